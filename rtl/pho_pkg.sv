@@ -1,0 +1,224 @@
+package pho_pkg;
+
+  // geometry
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned OFFSET_W = 5;
+  localparam int unsigned MAX_LANES = 16;
+  localparam int unsigned LANE_IDX_W = 4;
+  localparam int unsigned LANE_COUNT_W = 5;
+  localparam int unsigned NUM_GROUPS = 4;
+  localparam int unsigned GROUP_IDX_W = 2;
+  localparam int unsigned MATCHERS_PER_LANE = 4;
+  localparam int unsigned NUM_LANE_MATCHERS = MAX_LANES * MATCHERS_PER_LANE;
+  localparam int unsigned LANE_MATCHER_IDX_W = 6;
+  localparam int unsigned NUM_GROUP_MATCHERS = 8;
+  localparam int unsigned GROUP_MATCHER_IDX_W = 3;
+  localparam int unsigned NUM_LEVELS = 8;
+  localparam int unsigned LEVEL_IDX_W = 3;
+  localparam int unsigned NUM_SELECTORS = 4;
+  localparam int unsigned NUM_XTRIG = 4;
+  localparam int unsigned NUM_TRIG_OUT = 4;
+  localparam int unsigned NUM_DICT_PORTS = 4;
+
+  // widths
+  localparam int unsigned PATTERN_W = 64;
+  localparam int unsigned PATTERN_LEN_W = 7;
+  localparam int unsigned PATTERN_MIN_LEN = 8;
+  localparam int unsigned TIMESTAMP_W = 48;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned DISTANCE_W = 32;
+  localparam int unsigned TIMEOUT_W = 32;
+  localparam int unsigned DICT_ID_W = 11;
+  localparam int unsigned DOWN_LIMIT_W = 8;
+  localparam int unsigned MARKER_PERIOD_W = 16;
+  localparam int unsigned SKEW_W = 10;
+
+  // alignment limits
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned SKEW_LIMIT_UI = 256;
+  localparam int unsigned WANDER_UI = 64;
+  localparam int unsigned SEARCH_WINDOW_CYCLES = (SKEW_LIMIT_UI + WANDER_UI) / WORD_W;
+  localparam int unsigned MIN_MARKER_PERIOD = 2 * SEARCH_WINDOW_CYCLES;
+  localparam int unsigned SETTLE_CYCLES = 16;
+  localparam int unsigned MIN_DISTANCE_UI = 8;
+
+  // stage numbers: an _sK signal holds reference cycle T between edges T+K and T+K+1
+  localparam int unsigned STAGE_INGRESS = 0;
+  localparam int unsigned STAGE_ALIGNED = 3;
+  localparam int unsigned STAGE_LANE_HIT = 5;
+  localparam int unsigned STAGE_GROUP_HIT = 6;
+  localparam int unsigned STAGE_DICT_HIT = 7;
+  localparam int unsigned STAGE_EVENTS = 8;
+  localparam int unsigned STAGE_LEVEL_REPORT = 16;
+  localparam int unsigned STAGE_TRIG_FORMAT = 17;
+  localparam int unsigned STAGE_TRIG_OUT = 18;
+  localparam int unsigned TRIGGER_LATENCY = STAGE_TRIG_OUT;
+
+  // lane words
+  typedef struct packed {
+    logic              valid;
+    logic [WORD_W-1:0] data;
+  } pho_word_t;
+
+  // aligned lane word; first marks the group's first aligned word after lock
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic [WORD_W-1:0] data;
+  } pho_aligned_word_t;
+
+  // alignment state of a group
+  typedef enum logic [1:0] {
+    ALIGN_DISABLED = 2'd0,
+    ALIGN_SEARCH   = 2'd1,
+    ALIGN_SETTLE   = 2'd2,
+    ALIGN_LOCKED   = 2'd3
+  } pho_align_state_e;
+
+  // group alignment as seen by the matchers and the merge
+  typedef struct packed {
+    pho_align_state_e       state;
+    logic                   word_valid;
+    logic                   first_word;
+    logic                   lost;
+    logic [OFFSET_W-1:0]    byte_phase;
+    logic [LANE_IDX_W-1:0]  ref_lane;
+    logic [TIMESTAMP_W-1:0] first_lane_ui;
+  } pho_group_align_t;
+
+  // alignment status for the register file
+  typedef struct packed {
+    pho_align_state_e      state;
+    logic [OFFSET_W-1:0]   byte_phase;
+    logic [LANE_IDX_W-1:0] ref_lane;
+    logic                  loss_event;
+    logic                  error_event;
+    logic                  period_refused;
+    logic                  overlap_refused;
+  } pho_group_status_t;
+
+  // lane configuration, not shadowed
+  typedef struct packed {
+    logic                    invert;
+    logic                    msb_first;
+    logic [DOWN_LIMIT_W-1:0] down_limit;
+  } pho_lane_cfg_t;
+
+  // group configuration, not shadowed
+  typedef struct packed {
+    logic                       enable;
+    logic                       auto_realign;
+    logic [LANE_IDX_W-1:0]      first_lane;
+    logic [LANE_COUNT_W-1:0]    lane_count;
+    logic [PATTERN_LEN_W-1:0]   marker_len;
+    logic [PATTERN_W-1:0]       marker;
+    logic [PATTERN_W-1:0]       marker_mask;
+    logic [MARKER_PERIOD_W-1:0] marker_period;
+  } pho_group_cfg_t;
+
+  // mask and compare matcher setup, shadowed
+  typedef struct packed {
+    logic [PATTERN_W-1:0]     pattern;
+    logic [PATTERN_W-1:0]     mask;
+    logic [PATTERN_LEN_W-1:0] length;
+    logic                     not_equal;
+  } pho_match_cfg_t;
+
+  // group matcher setup, shadowed
+  typedef struct packed {
+    pho_match_cfg_t         match;
+    logic [GROUP_IDX_W-1:0] group;
+  } pho_group_match_cfg_t;
+
+  // event selector kinds
+  typedef enum logic [1:0] {
+    SEL_LANE_MATCH  = 2'd0,
+    SEL_GROUP_MATCH = 2'd1,
+    SEL_DICT        = 2'd2,
+    SEL_XTRIG       = 2'd3
+  } pho_sel_kind_e;
+
+  typedef struct packed {
+    pho_sel_kind_e                 kind;
+    logic [LANE_MATCHER_IDX_W-1:0] index;
+    logic [DICT_ID_W-1:0]          dict_id;
+    logic [DICT_ID_W-1:0]          dict_id_mask;
+  } pho_selector_cfg_t;
+
+  // sequencer level setup, shadowed
+  typedef struct packed {
+    pho_selector_cfg_t [NUM_SELECTORS-1:0] selector;
+    logic [(1<<NUM_SELECTORS)-1:0]         truth_table;
+    logic [COUNTER_W-1:0]                  count;
+    logic [DISTANCE_W-1:0]                 min_distance;
+    logic [DISTANCE_W-1:0]                 max_distance;
+    logic [TIMEOUT_W-1:0]                  timeout;
+    logic [LEVEL_IDX_W-1:0]                restart_level;
+    logic [GROUP_IDX_W-1:0]                distance_group;
+  } pho_level_cfg_t;
+
+  typedef struct packed {
+    logic                   continuous;
+    logic [LEVEL_IDX_W-1:0] final_level;
+  } pho_seq_cfg_t;
+
+  // trigger output and cross-trigger setup, shadowed
+  typedef struct packed {
+    logic                   enable;
+    logic [LEVEL_IDX_W-1:0] level;
+  } pho_trig_out_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic invert;
+    logic edge_detect;
+  } pho_xtrig_cfg_t;
+
+  // dictionary hit of one lookup port
+  typedef struct packed {
+    logic                 hit;
+    logic [OFFSET_W-1:0]  offset;
+    logic [DICT_ID_W-1:0] id;
+  } pho_dict_hit_t;
+
+  // per-group position for distances and timestamps
+  typedef struct packed {
+    logic                   word_valid;
+    logic [TIMESTAMP_W-1:0] base_ui;
+  } pho_group_position_t;
+
+  // events of one reference cycle, in UI offsets, after suppression
+  typedef struct packed {
+    logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]  lane_hit;
+    logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0] group_hit;
+    pho_dict_hit_t [NUM_DICT_PORTS-1:0]        dict_hit;
+    logic [NUM_XTRIG-1:0]                      xtrig;
+    pho_group_position_t [NUM_GROUPS-1:0]      position;
+  } pho_events_t;
+
+  // completion of one level in one reference cycle
+  typedef struct packed {
+    logic                   complete;
+    logic [OFFSET_W-1:0]    offset;
+    logic [GROUP_IDX_W-1:0] group;
+    logic [TIMESTAMP_W-1:0] timestamp;
+  } pho_level_report_t;
+
+  // trigger output
+  typedef struct packed {
+    logic                   valid;
+    logic [OFFSET_W-1:0]    offset;
+    logic [TIMESTAMP_W-1:0] timestamp;
+    logic [GROUP_IDX_W-1:0] group;
+  } pho_trigger_t;
+
+  // arm and commit control, each a reference-cycle pulse at stage 0
+  typedef struct packed {
+    logic armed;
+    logic arm;
+    logic disarm;
+    logic rearm;
+    logic commit;
+  } pho_ctrl_t;
+
+endpackage

@@ -1,0 +1,256 @@
+module pho_trig_top
+  import pho_pkg::*;
+#(
+  parameter int unsigned NUM_LANES = 16,
+  parameter bit DICT_EN = 1'b1,
+  parameter bit CAPTURE_EN = 1'b1,
+  parameter int unsigned AXI_ADDR_WIDTH = 40,
+  parameter int unsigned AXI_ID_WIDTH = 4
+) (
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+
+  // receive PHY
+  input  logic [NUM_LANES-1:0][WORD_W-1:0]       phy_rx_data,
+  input  logic [NUM_LANES-1:0]                   phy_rx_valid,
+
+  // cross-trigger inputs
+  input  logic [NUM_XTRIG-1:0]                   xtrig_in,
+
+  // trigger outputs
+  output logic [NUM_TRIG_OUT-1:0]                trig_valid,
+  output logic [NUM_TRIG_OUT-1:0][OFFSET_W-1:0]  trig_offset,
+  output logic [NUM_TRIG_OUT-1:0][TIMESTAMP_W-1:0] trig_timestamp,
+  output logic [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] trig_group,
+
+  // APB4 slave
+  input  logic                                   psel,
+  input  logic                                   penable,
+  input  logic                                   pwrite,
+  input  logic [15:0]                            paddr,
+  input  logic [31:0]                            pwdata,
+  input  logic [3:0]                             pstrb,
+  input  logic [2:0]                             pprot,
+  output logic [31:0]                            prdata,
+  output logic                                   pready,
+  output logic                                   pslverr,
+
+  // AXI4 write master
+  output logic                                   m_axi_awvalid,
+  input  logic                                   m_axi_awready,
+  output logic [AXI_ID_WIDTH-1:0]                m_axi_awid,
+  output logic [AXI_ADDR_WIDTH-1:0]              m_axi_awaddr,
+  output logic [7:0]                             m_axi_awlen,
+  output logic [2:0]                             m_axi_awsize,
+  output logic [1:0]                             m_axi_awburst,
+  output logic                                   m_axi_awlock,
+  output logic [3:0]                             m_axi_awcache,
+  output logic [2:0]                             m_axi_awprot,
+  output logic                                   m_axi_wvalid,
+  input  logic                                   m_axi_wready,
+  output logic [127:0]                           m_axi_wdata,
+  output logic [15:0]                            m_axi_wstrb,
+  output logic                                   m_axi_wlast,
+  input  logic                                   m_axi_bvalid,
+  output logic                                   m_axi_bready,
+  input  logic [AXI_ID_WIDTH-1:0]                m_axi_bid,
+  input  logic [1:0]                             m_axi_bresp,
+
+  // interrupt
+  output logic                                   irq
+);
+
+  logic rst_sync_n;
+
+  // register file outputs
+  pho_lane_cfg_t [NUM_LANES-1:0]                    regs_ingress_lane_cfg;
+  pho_group_cfg_t [NUM_GROUPS-1:0]                  regs_deskew_group_cfg;
+  logic [NUM_GROUPS-1:0]                            regs_deskew_realign;
+  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]           regs_match_shadow_cfg;
+  pho_level_cfg_t [NUM_LEVELS-1:0]                  regs_seq_shadow_level_cfg;
+  pho_seq_cfg_t                                     regs_seq_shadow_cfg;
+  pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]             regs_io_shadow_trig_cfg;
+  pho_xtrig_cfg_t [NUM_XTRIG-1:0]                   regs_io_shadow_xtrig_cfg;
+  pho_ctrl_t                                        regs_all_ctrl_s0;
+  logic                                             regs_merge_clear_hits;
+  logic                                             regs_merge_clear_suppressed;
+
+  // datapath
+  pho_word_t [NUM_LANES-1:0]                        ingress_deskew_word_s0;
+  logic [NUM_LANES-1:0]                             ingress_deskew_down_s0;
+  pho_aligned_word_t [NUM_LANES-1:0]                deskew_match_word_s3;
+  pho_group_align_t [NUM_GROUPS-1:0]                deskew_merge_align_s3;
+  pho_group_status_t [NUM_GROUPS-1:0]               deskew_regs_status;
+  logic [NUM_LANES-1:0][SKEW_W-1:0]                 deskew_regs_skew;
+  logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]         match_merge_hit_s5;
+  logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0]        group_merge_hit_s6;
+  pho_dict_hit_t [NUM_DICT_PORTS-1:0]               dict_merge_hit_s7;
+  logic [NUM_XTRIG-1:0]                             io_merge_xtrig_s0;
+  pho_events_t                                      merge_seq_events_s8;
+  logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0]      merge_regs_hit_count;
+  logic [NUM_GROUPS-1:0][COUNTER_W-1:0]             merge_regs_suppressed_count;
+  pho_level_report_t [NUM_LEVELS-1:0]               seq_io_report_s16;
+  logic [LEVEL_IDX_W-1:0]                           seq_regs_level;
+  logic                                             seq_regs_stopped;
+  logic [NUM_TRIG_OUT-1:0]                          io_regs_trigger;
+
+  // reset
+  pho_sync_reset u_sync_reset (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n)
+  );
+
+  // lane ingress
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ingress
+    pho_lane_ingress u_lane_ingress (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_ingress_cfg      (regs_ingress_lane_cfg[lane]),
+      .phy_ingress_data      (phy_rx_data[lane]),
+      .phy_ingress_valid     (phy_rx_valid[lane]),
+      .ingress_deskew_word_s0(ingress_deskew_word_s0[lane]),
+      .ingress_deskew_down_s0(ingress_deskew_down_s0[lane])
+    );
+  end
+
+  // deskew
+  pho_deskew_top #(
+    .NUM_LANES(NUM_LANES)
+  ) u_deskew (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .regs_deskew_group_cfg (regs_deskew_group_cfg),
+    .regs_deskew_realign   (regs_deskew_realign),
+    .ingress_deskew_word_s0(ingress_deskew_word_s0),
+    .ingress_deskew_down_s0(ingress_deskew_down_s0),
+    .deskew_match_word_s3  (deskew_match_word_s3),
+    .deskew_merge_align_s3 (deskew_merge_align_s3),
+    .deskew_regs_status    (deskew_regs_status),
+    .deskew_regs_skew      (deskew_regs_skew)
+  );
+
+  // lane matchers
+  pho_lane_match_array #(
+    .NUM_LANES(NUM_LANES)
+  ) u_lane_match (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .regs_match_cfg      (regs_match_shadow_cfg),
+    .regs_match_commit_s0(regs_all_ctrl_s0.commit),
+    .deskew_match_word_s3(deskew_match_word_s3),
+    .match_merge_hit_s5  (match_merge_hit_s5)
+  );
+
+  // group matchers and dictionary are not built yet
+  assign group_merge_hit_s6 = '0;
+  assign dict_merge_hit_s7  = '0;
+
+  // event merge
+  pho_event_merge #(
+    .NUM_LANES(NUM_LANES)
+  ) u_event_merge (
+    .clk                        (clk),
+    .rst_n                      (rst_sync_n),
+    .regs_merge_group_cfg       (regs_deskew_group_cfg),
+    .regs_merge_ctrl_s0         (regs_all_ctrl_s0),
+    .regs_merge_clear_hits      (regs_merge_clear_hits),
+    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+    .deskew_merge_align_s3      (deskew_merge_align_s3),
+    .match_merge_hit_s5         (match_merge_hit_s5),
+    .group_merge_hit_s6         (group_merge_hit_s6),
+    .dict_merge_hit_s7          (dict_merge_hit_s7),
+    .io_merge_xtrig_s0          (io_merge_xtrig_s0),
+    .merge_seq_events_s8        (merge_seq_events_s8),
+    .merge_regs_hit_count       (merge_regs_hit_count),
+    .merge_regs_suppressed_count(merge_regs_suppressed_count)
+  );
+
+  // sequencer
+  pho_seq_top u_seq (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .regs_seq_level_cfg     (regs_seq_shadow_level_cfg),
+    .regs_seq_cfg           (regs_seq_shadow_cfg),
+    .regs_seq_match_cfg     (regs_match_shadow_cfg),
+    .regs_seq_ctrl_s0       (regs_all_ctrl_s0),
+    .merge_seq_events_s8    (merge_seq_events_s8),
+    .seq_io_report_s16      (seq_io_report_s16),
+    .seq_regs_level         (seq_regs_level),
+    .seq_regs_stopped       (seq_regs_stopped)
+  );
+
+  // trigger outputs and cross-trigger inputs
+  pho_trig_io u_trig_io (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .regs_io_trig_cfg   (regs_io_shadow_trig_cfg),
+    .regs_io_xtrig_cfg  (regs_io_shadow_xtrig_cfg),
+    .regs_io_commit_s0  (regs_all_ctrl_s0.commit),
+    .xtrig_io_in        (xtrig_in),
+    .io_merge_xtrig_s0  (io_merge_xtrig_s0),
+    .seq_io_report_s16  (seq_io_report_s16),
+    .io_out_valid       (trig_valid),
+    .io_out_offset      (trig_offset),
+    .io_out_timestamp   (trig_timestamp),
+    .io_out_group       (trig_group),
+    .io_regs_trigger    (io_regs_trigger)
+  );
+
+  // register file
+  pho_regs #(
+    .NUM_LANES (NUM_LANES),
+    .DICT_EN   (DICT_EN),
+    .CAPTURE_EN(CAPTURE_EN)
+  ) u_regs (
+    .clk                        (clk),
+    .rst_n                      (rst_sync_n),
+    .psel                       (psel),
+    .penable                    (penable),
+    .pwrite                     (pwrite),
+    .paddr                      (paddr),
+    .pwdata                     (pwdata),
+    .pstrb                      (pstrb),
+    .pprot                      (pprot),
+    .prdata                     (prdata),
+    .pready                     (pready),
+    .pslverr                    (pslverr),
+    .regs_ingress_lane_cfg      (regs_ingress_lane_cfg),
+    .regs_deskew_group_cfg      (regs_deskew_group_cfg),
+    .regs_deskew_realign        (regs_deskew_realign),
+    .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+    .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
+    .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
+    .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
+    .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_all_ctrl_s0           (regs_all_ctrl_s0),
+    .regs_merge_clear_hits      (regs_merge_clear_hits),
+    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+    .ingress_regs_down          (ingress_deskew_down_s0),
+    .deskew_regs_status         (deskew_regs_status),
+    .deskew_regs_skew           (deskew_regs_skew),
+    .merge_regs_hit_count       (merge_regs_hit_count),
+    .merge_regs_suppressed_count(merge_regs_suppressed_count),
+    .seq_regs_level             (seq_regs_level),
+    .seq_regs_stopped           (seq_regs_stopped),
+    .io_regs_trigger            (io_regs_trigger),
+    .irq                        (irq)
+  );
+
+  // capture and DMA are not built yet, so the AXI master stays idle
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_awid    = '0;
+  assign m_axi_awaddr  = '0;
+  assign m_axi_awlen   = '0;
+  assign m_axi_awsize  = '0;
+  assign m_axi_awburst = '0;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = '0;
+  assign m_axi_awprot  = '0;
+  assign m_axi_wvalid  = 1'b0;
+  assign m_axi_wdata   = '0;
+  assign m_axi_wstrb   = '0;
+  assign m_axi_wlast   = 1'b0;
+  assign m_axi_bready  = 1'b0;
+
+endmodule
