@@ -1,0 +1,73 @@
+"""Simulator command lines for dv/run_tests.py and dv/mutate.py."""
+
+import os
+
+# the team simulator runs first, and alone for mutants
+TEAM = "poppy"
+
+VERILATOR_OPTIONS = [
+    "--binary",
+    "--assert",
+    "--timing",
+    "-Wno-fatal",
+    "-O2",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+]
+
+
+def source_arguments(sources, include_dirs, defines):
+    arguments = []
+    for directory in include_dirs:
+        arguments.append("+incdir+" + directory)
+    for define in defines:
+        arguments.append("+define+" + define)
+    return arguments + list(sources)
+
+
+class Poppy:
+    name = "poppy"
+    executable = "poppy"
+
+    def build(self, sources, include_dirs, defines, top, work_dir, jobs):
+        # elaborate alone first, so a build error is told apart from a failed run
+        return [
+            "poppy", "sim", "--lint-only", "--top", top,
+            "--cache", os.path.join(work_dir, "cache"),
+        ] + source_arguments(sources, include_dirs, defines)
+
+    def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
+        command = [
+            "poppy", "sim", "--top", top, "--seed", str(seed),
+            "--cache", os.path.join(work_dir, "cache"),
+        ]
+        if random_init is not None:
+            if random_init:
+                command += ["--two-state=random:%d" % seed, "--two-state-module", random_init]
+            else:
+                command += ["-initreg", "random:%d" % seed]
+        command += source_arguments(sources, include_dirs, defines)
+        return command + ["+seed=%d" % seed] + list(plusargs)
+
+
+class Verilator:
+    name = "verilator"
+    executable = "verilator"
+
+    def build(self, sources, include_dirs, defines, top, work_dir, jobs):
+        return [
+            "verilator", *VERILATOR_OPTIONS, "-j", str(jobs), "--top-module", top,
+            "-Mdir", os.path.join(work_dir, "obj"), "-o", "simulation",
+        ] + source_arguments(sources, include_dirs, defines)
+
+    def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
+        command = [os.path.join(work_dir, "obj", "simulation"), "+verilator+seed+%d" % seed]
+        if random_init is not None:
+            command.append("+verilator+rand+reset+2")
+        return command + ["+seed=%d" % seed] + list(plusargs)
+
+
+SIMULATORS = {simulator.name: simulator for simulator in (Poppy(), Verilator())}
+ORDER = [TEAM, "verilator"]

@@ -1,0 +1,26 @@
+# gatesyn script: SYNTH_TOP, SYNTH_SOURCES, SYNTH_PARAMS, SYNTH_LIBS, SYNTH_DONT_USE, SYNTH_SDC, SYNTH_OUT
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+
+set_thread_count $::env(SYNTH_THREADS)
+read_liberty {*}$::env(SYNTH_LIBS)
+set_dont_use -quiet $::env(SYNTH_DONT_USE)
+
+set parameters {}
+foreach assignment $::env(SYNTH_PARAMS) {
+  lappend parameters -parameter $assignment
+}
+read_rtl -top $top -ignore_assertions {*}$parameters {*}$::env(SYNTH_SOURCES)
+read_sdc $::env(SYNTH_SDC)
+
+synthesize
+write_netlist $out/$top.v
+
+puts "==== worst slack"
+report_worst_slack -max
+report_tns -max
+puts "==== worst path"
+report_checks -path_count 1 -path_delay max -format full
+puts "==== area"
+report_design_area
+report_results
