@@ -1,0 +1,55 @@
+# Phonolite-TRIG: the tools behind these targets are set in tools/flow.mk (see tools/README.rst)
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD_DIR ?= build
+
+TOP := pho_trig_top
+BUILDS := default trig_only 4lane
+
+FILELIST_default := rtl/pho_trig.f
+FILELIST_trig_only := rtl/pho_trig_only.f
+FILELIST_4lane := rtl/pho_trig_4lane.f
+
+PARAMS_default :=
+PARAMS_trig_only := DICT_EN=0 CAPTURE_EN=0
+PARAMS_4lane := NUM_LANES=4
+
+MACRO_MODELS := rtl/macros/pho_macros.f
+CHECKERS := dv/checkers.f
+TRIG_SDC := syn/pho_trig.sdc
+
+TEST_ARGS ?=
+MUTANT_ARGS ?=
+
+read_filelist = $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(1))
+
+include syn/asap7.mk
+include syn/pho_seq.mk
+include tools/flow.mk
+
+.PHONY: all lint elab test synth-seq synth mutants mutants-ci clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+test:
+	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/tests $(TEST_ARGS)
+
+# sequencer alone at the slow corner, before integration
+synth-seq: synth-seq-run
+
+# whole design, outside CI
+synth: synth-run
+
+mutants:
+	$(PYTHON) dv/mutate.py run $(MUTANT_ARGS)
+
+mutants-ci:
+	$(PYTHON) dv/mutate.py run --active $(MUTANT_ARGS)
+
+clean:
+	rm -rf $(addprefix $(BUILD_DIR)/,elab tests synth-seq synth mutants)

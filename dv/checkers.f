@@ -1,0 +1,4 @@
+// bound checker modules, for simulation and lint only
+rtl/checkers/pho_merge_checker.sv
+rtl/checkers/pho_regs_checker.sv
+rtl/checkers/pho_trig_io_checker.sv
