@@ -1,0 +1,146 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work began, by working concrete
+cases through it step by step. The detailed rules of the block were later
+reviewed again in the same way. Rows 1 to 9 come from the first review and rows
+10 to 15 from the second. Each row gives the failing case, its severity, the
+fix now in the specification and the test or run that covers it. A unit marked
+"not built yet" does not exist in the repository, and its test will be added
+with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A lane whose marker starts at ingress bit 12 built its aligned words
+       from two ingress words. A hit ending at aligned offset 10 sat in word k
+       but its aligned word completed with word k+1, so the latency from the
+       carrying word was 18, 19 or 19 plus a gap.
+     - high
+     - Aligned word boundaries sit on the ingress boundaries of the reference
+       lane, which is not shifted. The other lanes are shifted onto it, and
+       its marker offset is the byte phase.
+     - ``top_marker_phases``
+   * - 2
+     - In a four-lane group, 0xBC in bytes 0 to 7 gives 8 byte hits at only 2
+       offsets, and nothing said whether the sequencer counts 8 or 2.
+     - medium
+     - The sequencer works on UI offsets, so byte hits at one offset are one
+       occurrence. Hit counters count byte hits.
+     - not built yet (group matchers)
+   * - 3
+     - Pre-trigger depth 2,047 with a full buffer. The trigger is known about
+       13 cycles after its entry is written, so the entries written in that
+       time overwrote the oldest pre-trigger entries, which then drained as
+       history without a flag.
+     - high
+     - Post-trigger entries are 2,048 minus the depth, and the depth is
+       limited to 2,032 (a margin of 16). A larger value is refused with
+       PSLVERR.
+     - not built yet (capture)
+   * - 4
+     - Level "cross-trigger 0 OR matcher 5" with count 3 and one pulse of
+       input 0. The input was true at all 32 offsets and completed the level
+       within its word.
+     - medium
+     - The condition vector is ANDed with the offsets of the level's
+       bit-exact events and offset 31, so a cross-trigger input alone makes one
+       occurrence per word.
+     - ``seq_directed``
+   * - 5
+     - Marker period 8 words, lane 1 96 UI behind lane 0 and the search
+       started between the two copies of one marker. The lanes locked on
+       different marker instances, the measured 160 UI passed, and the group
+       ran one period off without a flag.
+     - high
+     - A nonzero marker period must be at least 20 aligned words, twice the
+       search window. A wrong pairing then measures over the limit and the
+       search restarts. Enable refuses a shorter period.
+     - ``deskew_pairing``, ``deskew_limits``
+   * - 6
+     - Lane 1 256 UI behind lane 0 with one valid gap on lane 1 just before its
+       marker. The measurement gave 288 UI and the group was refused, so the
+       limit test depended on the seed.
+     - medium
+     - The limit check accepts up to 256 UI plus the 64 UI wander allowance.
+       The skew report gives the measured value.
+     - ``deskew_limits``, ``top_skew_limit``
+   * - 7
+     - A bit slip on the timebase group realigned it for 64 to 130 cycles. Its
+       UI count advanced only on aligned words, so timestamps fell behind and
+       maximum-distance checks stopped during the search.
+     - medium
+     - Each group counts the bits of its first lane, through searches, and
+       the count is related to the aligned words again at each lock. The
+       sequencer measures distances on the same count.
+     - ``top_timebase_slip``
+   * - 8
+     - The sequencer loop as first drawn held a 32-bit window compare, a 32:1
+       select, 6-bit compares and a table select in series, about 3.3 ns
+       against a 1.74 ns cycle.
+     - high
+     - Only narrow values enter the loop. Counts and distances are reduced one
+       word ahead to flags and 6-bit targets, and the loop is synthesized
+       alone before integration.
+     - ``make synth-seq``
+   * - 9
+     - At 4 lanes the design is still near 200k cells and 92 macros, because
+       the sequencer and the dictionary do not shrink with the lane count.
+     - medium
+     - The whole 4-lane block is laid out first. If it does not close, the
+       layout runs unit by unit from one configuration and constraint file,
+       and the README says which.
+     - not built yet (layout)
+   * - 10
+     - After a restart, the minimum distance was measured from the restart
+       boundary, so an event early in the next word was dropped and a trigger
+       was lost.
+     - high
+     - The minimum distance applies only to a level entered by the previous
+       level's advance. A level entered at a boundary has none.
+     - ``seq_directed``, ``seq_random``
+   * - 11
+     - A valid gap during alignment made a lane that was not the latest look
+       latest at one instant. It became the reference lane and latency was 18
+       or 19.
+     - high
+     - The reference lane is the lane that is latest most often over the
+       16-cycle settle interval. Latency is defined on aligned words, whose
+       reference cycle is the latest sampling over the group's lanes.
+     - ``deskew_random``, ``top_marker_phases``
+   * - 12
+     - Positions ran backwards when the timebase group had a gap, because the
+       offset of another group's event was added to a stale word position.
+     - medium
+     - Each level measures distance on the level's distance group. In a cycle
+       in which that group delivers no word, the position is the next UI whatever
+       the offset.
+     - ``seq_directed``, ``seq_random``
+   * - 13
+     - A minimum distance of 8 let a 64-bit pattern of the next level overlap
+       the pattern that completed the level before.
+     - medium
+     - The effective minimum is the largest of the programmed minimum, 8 and
+       the longest span of the selectors in the level's true rows.
+     - ``seq_directed``
+   * - 14
+     - Half the indexes of dictionary half 1 were unreachable, because both
+       folds kept the window parity. Insert paths could also run in a cycle.
+     - medium
+     - The 7-bit fold leaves out the window's first bit. A path that revisits
+       a slot is rejected and the other candidate's path is tried.
+     - not built yet (dictionary)
+   * - 15
+     - A trigger soon after arm carried a negative, wrapped timestamp.
+     - medium
+     - UI 0 is bit 0 of the group's first aligned word at or after the arm
+       reference cycle.
+     - ``top_four_advances``

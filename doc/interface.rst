@@ -1,0 +1,1531 @@
+========================================
+Phonolite-TRIG interface specification
+========================================
+
+Phonolite-TRIG takes up to 16 serial lanes from a receive PHY as 32-bit words,
+aligns the lanes of each group to the unit interval (UI) and searches all bit
+offsets of each word for programmed patterns. The pattern events drive an
+8-level sequencer. A trigger output that names a level pulses 18 clock cycles
+after the word that completed that level, with the bit offset, a 48-bit UI
+timestamp and the group of the completion. A capture buffer keeps the aligned
+words around the trigger and drains them to host memory through an AXI4 write
+master. Software programs the block through an APB4 slave.
+
+Events come from four kinds of source:
+
+* 64 lane matchers, four per lane, each comparing a masked pattern of 8 to 64
+  bits at all 32 bit offsets of its lane
+* 8 group matchers, each comparing a masked pattern of whole bytes at each
+  byte of one group's de-striped byte stream
+* the dictionary, four tables of exact 16, 32, 48 and 64-bit patterns looked
+  up at four byte positions of one group per cycle
+* four cross-trigger inputs, which are word-granular
+
+The search path never stalls. Each stage takes one word per lane in each
+cycle, so the latency of an event depends neither on the data nor on the event
+density.
+
+Parameters and constants
+========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_LANES``
+     - 16
+     - Number of lanes, 1 to 16.
+   * - ``DICT_EN``
+     - 1
+     - The dictionary is built.
+   * - ``CAPTURE_EN``
+     - 1
+     - The capture buffer and the DMA are built.
+   * - ``AXI_ADDR_WIDTH``
+     - 40
+     - Width of ``m_axi_awaddr``.
+   * - ``AXI_ID_WIDTH``
+     - 4
+     - Width of ``m_axi_awid`` and ``m_axi_bid``.
+
+The following numbers are fixed in all builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Quantity
+     - Value
+     - Unit
+   * - Word width (offsets 0 to 31)
+     - 32
+     - bits
+   * - Groups
+     - 4
+     -
+   * - Lane matchers (4 per lane at 16 lanes)
+     - 64
+     -
+   * - Group matchers
+     - 8
+     -
+   * - Dictionary tables, entries per table, lookup ports
+     - 4, 512, 4
+     -
+   * - Sequencer levels, selectors per level
+     - 8, 4
+     -
+   * - Cross-trigger inputs, trigger outputs
+     - 4, 4
+     -
+   * - Pattern and marker length
+     - 8 to 64
+     - bits
+   * - Timestamp and position width
+     - 48
+     - bits
+   * - Counter, distance and timeout width
+     - 32
+     - bits
+   * - Dictionary pattern ID width
+     - 11
+     - bits
+   * - Deskew FIFO depth per lane
+     - 16
+     - words
+   * - Skew limit
+     - 256
+     - UI
+   * - Wander allowance
+     - 64
+     - UI
+   * - Search window
+     - 10
+     - cycles
+   * - Settle interval
+     - 16
+     - cycles
+   * - Minimum nonzero marker period
+     - 20
+     - aligned words
+   * - Skew report width (two's complement)
+     - 10
+     - bits
+   * - Trigger latency
+     - 18
+     - cycles
+   * - Capture buffer
+     - 2,048
+     - entries
+   * - Largest pre-trigger depth (2,048 minus a margin of 16)
+     - 2,032
+     - entries
+
+Ports
+=====
+
+All ports are synchronous to the rising edge of ``clk``. Inputs are sampled at
+the rising edge, and the trigger outputs change only just after a rising edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 14 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description and timing
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 575 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low. Assertion acts at once and release is
+       synchronized inside the block.
+   * - ``phy_rx_data[l]``
+     - in
+     - ``NUM_LANES`` x 32
+     - Lane word of lane ``l``, sampled at each rising edge together with its
+       valid.
+   * - ``phy_rx_valid[l]``
+     - in
+     - ``NUM_LANES``
+     - High when ``phy_rx_data[l]`` carries a word. Low is a valid gap. There
+       is no backpressure.
+   * - ``xtrig_in[i]``
+     - in
+     - 4
+     - Cross-trigger inputs, sampled at each rising edge.
+   * - ``trig_valid[k]``
+     - out
+     - 4
+     - One-cycle pulse per completion of the level named by output ``k``.
+   * - ``trig_offset[k]``
+     - out
+     - 4 x 5
+     - Offset of the completing bit in its aligned word. Meaningful while
+       ``trig_valid[k]`` is high.
+   * - ``trig_timestamp[k]``
+     - out
+     - 4 x 48
+     - Position of the completing bit in UI since arm. Meaningful while
+       ``trig_valid[k]`` is high.
+   * - ``trig_group[k]``
+     - out
+     - 4 x 2
+     - Group that the offset and timestamp refer to. Meaningful while
+       ``trig_valid[k]`` is high.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 transfer control.
+   * - ``paddr``
+     - in
+     - 16
+     - Byte address.
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - Write strobes. A write must set all four.
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - Read data, valid in the cycle in which ``pready`` is high.
+   * - ``pready``
+     - out
+     - 1
+     - Transfer completion. Transfers take wait states, and ``pready`` stays
+       low in reset and during a commit stall.
+   * - ``pslverr``
+     - out
+     - 1
+     - Error response, valid with ``pready``.
+   * - ``m_axi_aw*``
+     - out/in
+     - see text
+     - AXI4 write address channel (``awvalid``, ``awready``, ``awid``,
+       ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``,
+       ``awcache``, ``awprot``).
+   * - ``m_axi_w*``
+     - out/in
+     - 128-bit data
+     - AXI4 write data channel (``wvalid``, ``wready``, ``wdata``,
+       ``wstrb``, ``wlast``).
+   * - ``m_axi_b*``
+     - in/out
+     - see text
+     - AXI4 write response channel (``bvalid``, ``bready``, ``bid``,
+       ``bresp``).
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level. It is the OR of the enabled interrupt
+       status bits.
+
+The block has no read channels on AXI. The AXI, PHY and cross-trigger ports
+are all in the ``clk`` domain.
+
+Clock and reset
+===============
+
+The block has one clock and one reset. A low level on ``rst_n`` resets all
+flops at once. The release is synchronized by two flops, so the internal reset
+ends at the second rising edge of ``clk`` that samples ``rst_n`` high. That
+edge is called R below. A release that falls close to an edge can move R by
+one cycle.
+
+.. list-table:: Ports while the internal reset is asserted (up to edge R)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Port
+     - State
+   * - ``pready``
+     - Low. A transfer in progress waits.
+   * - ``prdata``, ``pslverr``
+     - 0
+   * - ``trig_valid``, ``trig_offset``, ``trig_timestamp``, ``trig_group``
+     - 0
+   * - ``irq``
+     - 0
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``
+     - Low. The other AXI outputs are 0.
+   * - ``phy_rx_data``, ``phy_rx_valid``, ``xtrig_in``
+     - Ignored.
+
+The first lane words and cross-trigger samples that the block takes are those
+sampled at edge R+1. An APB transfer whose setup phase lies in the cycle after
+edge R is handled as usual. A transfer that waited through the reset completes
+after it as an ordinary access to the reset state (a write takes effect, a
+read returns the reset value).
+
+After reset the registers hold their reset values, the groups are DISABLED,
+the sequencer is disarmed, the counters are zero, capture is idle and no trigger is
+pending. The dictionary tables are RAMs, so the dictionary clears them after
+each reset. It reports busy until the clear has finished and gives no hits
+before then.
+
+A reset in mid-traffic discards everything in the pipeline. Events whose
+trigger had not yet reached the outputs do not appear, and the lanes must be
+enabled and aligned again. The PHY and the cross-trigger sources need not stop,
+because their inputs are ignored during the reset. A reset in the middle of a
+drain drops ``m_axi_awvalid`` and ``m_axi_wvalid`` without completing the
+transfers in progress, so the memory side must be reset together with the
+block, as the AXI protocol expects of both ends of an interface.
+
+Reference timeline and latency
+==============================
+
+Rising edges of ``clk`` are numbered. A lane word or a cross-trigger input
+sampled at edge T belongs to reference cycle T. Inside the block a signal with
+the suffix ``_sK`` carries the data of reference cycle T between edges T+K and
+T+K+1. The input register is stage 0 and the trigger output register is stage
+18.
+
+.. list-table:: Stages
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Content
+   * - 0
+     - Input registers (lane words, valids, cross-trigger inputs)
+   * - 3
+     - Aligned words
+   * - 5
+     - Lane matcher hits
+   * - 6
+     - Group matcher hits
+   * - 7
+     - Dictionary hits
+   * - 8
+     - Events into the sequencer, after suppression
+   * - 16
+     - Level completions out of the sequencer
+   * - 17
+     - Trigger formatting
+   * - 18
+     - Trigger output registers
+
+Once a group is locked, its lanes are delivered as aligned words. The
+boundaries of aligned word n are the ingress word boundaries of the group's
+reference lane (see `Alignment`_). The reference cycle T(n) of aligned word n
+is the latest, over the group's lanes, of the sampling edges of the ingress
+words that hold each lane's copy of aligned bit 31 of word n. In steady state
+that is the sampling of the reference lane's own word. When valid gaps make
+another lane late for a word, that lane's sampling counts. The group's words
+leave the deskew FIFOs at stage 3 of T(n).
+
+An event whose last bit lies in aligned word n belongs to reference cycle
+T(n), and a cross-trigger event belongs to the cycle of its sample. When a
+level completes in reference cycle T, the trigger output register is updated at
+edge T+18, and ``trig_valid`` is high in the one cycle between edges T+18 and
+T+19. The 18 cycles are counted in rising edges, from the sampling edge of the
+word that completes the event on the latest lane of the group to the output
+register update. They hold for all events in all builds, modes and event
+densities.
+
+Lane ingress
+============
+
+Word format
+-----------
+
+``phy_rx_data[l]`` carries 32 consecutive bits of lane ``l``. With
+``msb_first`` = 0 bit 0 is the earliest bit in time. With ``msb_first`` = 1 bit
+31 is the earliest, and the block reverses the word. With ``invert`` = 1 all
+bits are complemented. The two steps commute. After them bit 0 of a word is the
+earliest bit, and offsets in this document count from it (0 to 31).
+
+A pattern, mask or marker is written as a number whose bit k is compared with
+the k-th bit in time of the window it is compared with. The earliest bit of a
+window therefore has weight 1.
+
+A cycle with ``phy_rx_valid[l]`` low is a valid gap. It carries no data and is
+skipped by the bit counts, windows and histories of the block.
+
+.. list-table:: Lane settings (not shadowed)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``invert``
+     - 1
+     - Complement the lane's bits.
+   * - ``msb_first``
+     - 1
+     - The PHY delivers the earliest bit in bit 31.
+   * - ``down_limit``
+     - 8
+     - Lane down threshold in cycles. 0 disables the detection.
+
+Lane down
+---------
+
+A lane is down from the reference cycle in which it has been sampled with valid
+low in ``down_limit`` + 1 consecutive cycles, and stays down until a cycle
+that samples valid high. The count of low cycles starts at reset, so a lane
+that sends no word goes down after ``down_limit`` + 1 cycles. The down
+state of each lane is readable as a level. For a lane of a LOCKED group, going
+down is a loss of alignment.
+
+Groups
+======
+
+Group g contains the lanes ``first_lane`` to ``first_lane + lane_count - 1``.
+A lane belongs to at most one enabled group. A lane in no enabled group delivers
+no aligned words, and its matchers do not hit.
+
+.. list-table:: Group settings (not shadowed)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``enable``
+     - 1
+     - Start alignment. Clearing it disables the group at once.
+   * - ``auto_realign``
+     - 1
+     - Return to SEARCH after a loss of alignment.
+   * - ``first_lane``
+     - 4
+     - Lowest lane of the group.
+   * - ``lane_count``
+     - 5
+     - Number of lanes, 1 to 16.
+   * - ``marker``
+     - 64
+     - Alignment marker.
+   * - ``marker_mask``
+     - 64
+     - Marker bits that are compared (1 compares).
+   * - ``marker_len``
+     - 7
+     - Marker length, 8 to 64. A value below 8 acts as 8 and one above 64 as
+       64.
+   * - ``marker_period``
+     - 16
+     - Marker repetition in aligned words. 0 turns the marker monitor off.
+
+The settings of a group are written while it is disabled. A write to the
+settings of an enabled group is ignored, except that clearing ``enable`` takes
+effect. Setting ``enable`` is refused when the lane range leaves the lanes that
+exist (``first_lane + lane_count > NUM_LANES``), when ``lane_count`` is 0, or
+when the range overlaps an enabled group. Then ``overlap_refused`` is set.
+It is also refused when ``marker_period`` is nonzero and below 20, and then
+``period_refused`` is set. A refused enable leaves the group DISABLED, and the
+APB write completes without error. The other fields written by the same write
+take effect. Both status bits are sticky and write-one-to-clear.
+
+Alignment
+=========
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - State
+     - Code
+     - Behaviour
+   * - DISABLED
+     - 0
+     - No search, no aligned words.
+   * - SEARCH
+     - 1
+     - The lanes look for the marker. No aligned words.
+   * - SETTLE
+     - 2
+     - All lanes have hit. The reference lane is chosen and the skew measured.
+       No aligned words.
+   * - LOCKED
+     - 3
+     - Aligned words are delivered. The flag ``lost`` is set after a loss of
+       alignment when ``auto_realign`` is 0.
+
+Setting ``enable`` moves the group from DISABLED to SEARCH. The search then
+leads to SETTLE and SETTLE to LOCKED, and a failed attempt returns to SEARCH.
+
+Marker hits
+-----------
+
+A lane hits at end offset o of one of its ingress words when the ``marker_len``
+bits of the lane that end at bit o match the marker. They match when, for each
+k below ``marker_len`` with ``marker_mask`` bit k set, marker bit k equals the
+k-th of these bits. The window can reach back over the lane's two previous
+valid words, and a window that reaches back before the first valid word after
+reset does not hit. The hit cycle is the sampling edge of the word that holds o.
+When several offsets of one word hit, the lowest one counts. The marker's first
+bit lies ``marker_len`` - 1 bits before o, possibly in an earlier word.
+
+Search
+------
+
+A search starts in reference cycle S. For an enable or realign written at edge
+W, S is W, and after a failed attempt S is the cycle after the failure. Marker hits of reference
+cycles S and later count. The first hit on any lane, in cycle t_first, opens
+the search window. Each lane of the group must hit in one of the cycles
+t_first to t_first+10. A lane that hits again keeps its first hit. The lock
+cycle t_lock is the cycle of the first hit of the last lane to hit. A one-lane
+group locks on its first hit.
+
+If some lane has not hit by the end of cycle t_first+10, ``error_event`` is set
+and a new search starts in cycle t_first+11.
+
+Settle and reference lane
+-------------------------
+
+For lane l, let b_l(t) be the number of bits received on lane l from the first
+bit of the marker instance it hit up to and including its word sampled at edge
+t. In each cycle t from t_lock+1 to t_lock+16, each lane whose b_l(t) equals
+the minimum of b over the group scores one point. The reference lane is the lane with the
+most points, and the lowest-numbered such lane on a tie. Scoring over the whole
+interval picks the lane that is latest most of the time, so a valid gap on one
+lane in one cycle does not choose the wrong lane.
+
+The byte phase p of the group is the offset, in its ingress word, of the first
+bit of the reference lane's marker instance.
+
+Skew report and limit
+---------------------
+
+At t_end = t_lock+16 the skew of lane l is
+
+``skew_l = b_l(t_end) - b_ref(t_end)``
+
+in UI. It is 0 for the reference lane and positive for a lane whose bits arrive
+earlier. The measured value contains the wander of that moment. If any
+``|skew_l|`` exceeds 320 (the 256 UI skew limit plus the 64 UI wander
+allowance), ``error_event`` is set and a new search starts in cycle t_end+1.
+Otherwise the group is LOCKED from cycle t_end+1.
+
+The skew registers are updated at each t_end, whether the attempt passed or
+failed. Each holds a 10-bit two's complement value, saturated to -512 and 511,
+and reads 0 after reset.
+
+Aligned stream
+--------------
+
+Number the valid ingress words of the reference lane. Aligned word n of lane l
+holds the 32 bits of lane l that were transmitted with bits 0 to 31 of the
+reference lane's ingress word n, where two bits are transmitted together when
+they lie at the same distance from the first bits of their lanes' marker
+instances. The reference lane is not shifted. Bit k of an aligned word is
+therefore the same transmitted UI on all lanes of the group, and aligned word
+boundaries fall on the reference lane's word boundaries. The locked marker
+instance begins at offset p of aligned word m0.
+
+The words of the settle interval are discarded. The first aligned word
+delivered is the first one whose reference cycle is t_lock+17 or later, and it is
+marked ``first``. Matcher histories begin with it. From then on the group
+delivers aligned word n of all its lanes together in reference cycle T(n), in
+order and without loss or duplication, as long as it stays LOCKED. A reference
+cycle in which the group delivers no word is a gap of the group.
+
+Deskew FIFO
+-----------
+
+Each lane buffers up to 16 ingress words. With the PHY inside the limits below,
+the FIFO neither overflows nor underflows. A valid word that arrives at a full
+FIFO is lost. In LOCKED this is a loss of alignment, and in SEARCH or SETTLE it
+ends the attempt as an alignment error (``error_event``, new search in the next
+cycle). The pop rule does not read an empty FIFO, but an underflow would be
+treated as a loss of alignment too.
+
+What the PHY must guarantee
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Requirement
+   * - Rate
+     - The lanes of a group carry the same bit rate, at most one word per lane
+       per cycle.
+   * - Skew
+     - 0 to 256 UI between any two lanes of a group.
+   * - Wander
+     - Over any interval of cycles, the numbers of valid words of two lanes of
+       a group differ by at most 2 (64 UI).
+   * - Marker
+     - The marker appears on all lanes of a group at the same transmitted
+       position, every ``marker_period`` words when the monitor is used.
+
+The block tolerates valid gaps at any rate within the wander bound. Behaviour
+outside these limits is defined by the rules of this document, but the group
+will usually fail to align or will lose alignment.
+
+Marker monitor and loss of alignment
+------------------------------------
+
+With ``marker_period`` P nonzero, each lane of a LOCKED group must show the
+marker starting at offset p of aligned words m0 + P, m0 + 2P and so on, where
+aligned words are counted as valid words of the reference lane. The check
+compares ``marker_len`` bits with ``marker_mask`` as in the search, and may
+extend into the next two aligned words.
+
+.. list-table:: Causes of a loss of alignment
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cause
+     - Detection cycle T_d
+   * - Marker mismatch on any lane (missing, moved, bit slip)
+     - Reference cycle of the aligned word holding the last bit of the
+       expected marker.
+   * - A lane of the group goes down
+     - Reference cycle in which the lane goes down.
+   * - FIFO overflow or underflow
+     - Reference cycle of the ingress word that did not fit (overflow) or of
+       the failed pop (underflow).
+
+On a loss the group's ``loss_event`` status is set (sticky, write-one-to-clear,
+interrupt source). The group's events of reference cycles T_d and later are
+suppressed and counted (see `Suppression and hit counters`_). Events between a
+bit slip and its detection are not suppressed.
+
+With ``auto_realign`` = 1 the group delivers the word of T_d with its events
+suppressed and returns to SEARCH in cycle T_d+1, which counts as the start S
+of the new search. With ``auto_realign`` = 0 the group stays LOCKED with
+``lost`` set. Its words keep flowing, and all its events are suppressed and
+counted until a realign command restarts the search. While ``lost`` is set
+the monitor makes no further checks.
+
+A realign command written at edge W restarts the search of an enabled group in
+reference cycle W, from any state other than DISABLED, and clears ``lost``.
+The group delivers no aligned word of reference cycle W or later until it is
+LOCKED again. Clearing ``enable`` at edge W returns the group to DISABLED in
+the same way and clears ``lost``. The sticky status bits keep their values.
+
+Positions and timestamps
+========================
+
+Each group has a UI count that keeps running while the group searches. Let
+c_f(T) be 32 times the number of valid words that the group's first lane has
+sampled from reset up to and including edge T, and let λ be the skew of the
+first lane measured at the last t_end of the group, or 0 when there has been
+none since reset. λ changes from reference cycle t_end+1 on. The value
+``first_lane_ui(T)`` of the group, 48 bits and wrapping, is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Group in reference cycle T
+     - ``first_lane_ui(T)``
+   * - LOCKED, word delivered
+     - Index of the first lane's aligned bit 0 of that word, counted in bits
+       received on the first lane since reset (the first bit after reset has
+       index 0).
+   * - LOCKED, no word
+     - The index that bit 0 of the next aligned word will have. After a
+       delivered word this is that word's value plus 32.
+   * - Any other state
+     - ``c_f(T) - λ``
+
+At the arm cycle Ta (arm or rearm) each group g takes the anchor
+``A_g = first_lane_ui(Ta)``. For a locked group that is the index of bit 0 of
+the group's first aligned word at or after Ta, so UI 0 of a timestamp is that
+bit.
+
+The position of group g at offset o of reference cycle T is
+
+* ``U_g(T,o) = first_lane_ui(T) - A_g + o`` when the group delivers a word in
+  T
+* ``U_g(T,o) = first_lane_ui(T) - A_g`` when it does not, whatever o is (the
+  next UI)
+
+modulo 2^48. The timestamp of an event at offset o of reference cycle T on
+group g is ``U_g(T,o)``. Positions do not decrease while the group stays
+LOCKED. They can step at the change into LOCKED, because the value before it
+is an estimate, and a group armed before its first lock can show timestamps
+that wrap below zero by up to the first lane's lead. Software that needs clean
+timestamps arms after the groups it uses are LOCKED.
+
+Lane matchers
+=============
+
+Matcher m (0 to ``4 * NUM_LANES - 1``) belongs to lane m div 4. Its settings are shadowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``pattern``
+     - 64
+     - Pattern, bit k compared with window bit k.
+   * - ``mask``
+     - 64
+     - Bits that are compared (1 compares).
+   * - ``length``
+     - 7
+     - Window length, 8 to 64. A value below 8 acts as 8 and one above 64 as
+       64.
+   * - ``not_equal``
+     - 1
+     - Hit on a difference instead of on equality.
+
+The window at offset o of aligned word n is the ``length`` bits of the lane's
+aligned stream that end at bit o of word n. Window bit k, with k = 0 the
+earliest, is compared with pattern bit k for each k below ``length`` whose
+mask bit is set. In equal mode the matcher hits when all compared bits are
+equal. A mask of zeros over the length therefore hits at each offset whose
+window is valid. In
+not-equal mode it hits when at least one compared bit differs, and not at
+all when the mask is zero over the length.
+
+History advances only on delivered aligned words, so a window spans group gaps
+and can reach over three aligned words. A window that reaches back before the
+group's first delivered word after lock does not hit. The matcher produces a
+32-bit hit vector per reference cycle in which bit o is a hit ending at offset
+o.
+
+Group matchers
+==============
+
+Byte stream of a group
+----------------------
+
+Bytes are framed by the group's marker, so they begin at the offsets that are
+congruent to p modulo 8. In each aligned word each lane completes four bytes,
+which end at the offsets
+
+``e_i = ((p + 7) mod 8) + 8 i``, for i = 0 to 3.
+
+When p mod 8 is not 0, the byte that ends at e_0 began in the previous aligned
+word. Within a lane the completed bytes of a word are numbered 0 to 3 in the
+order of e_i.
+
+A group of N lanes completes 4N bytes per aligned word. Byte j of the group
+word (j = 0 to 4N-1) is byte ``j div N`` completed by lane
+``first_lane + (j mod N)``, and it ends at offset ``e_(j div N)``. The
+de-striped stream of the group is these bytes in order of j, word after word,
+each byte with its bits in time order. A byte that began before the group's
+first delivered word is invalid.
+
+For example, with N = 2 and p = 3 the bytes end at offsets 2, 10, 18 and 26.
+Byte 0 is the first lane's byte ending at offset 2 (it began at offset 27 of
+the previous word), byte 1 is the second lane's byte ending at offset 2, byte 2
+is the first lane's byte ending at offset 10, and byte 7 is the second lane's
+byte ending at offset 26.
+
+Matching
+--------
+
+Each of the 8 group matchers has the fields of a lane matcher and a ``group``
+field (2 bits) that binds it to one group, all shadowed. Its length is in whole
+bytes. It is taken as 8 to 64 as for a lane matcher and then rounded down to a
+multiple of 8.
+
+At byte j of a group word the window is the ``length`` bits of the
+de-striped stream ending with the last bit of byte j. The compare is the one of
+a lane matcher. The window can reach back over two previous group words, and a
+window that contains an invalid byte does not hit.
+
+A hit at byte j is an event at offset ``e_(j div N)`` of the group word's
+reference cycle. Bytes of different lanes that end at one offset are
+simultaneous, so several byte hits can fall on one offset. The group matcher's
+32-bit hit vector has bit o set when at least one of its byte hits ends at o,
+and the sequencer sees that as one occurrence. The hit counter of a group
+matcher adds all byte hits.
+
+Dictionary
+==========
+
+Tables and lookup
+-----------------
+
+The dictionary holds four tables, one for each pattern length L of 16, 32, 48
+and 64 bits. Each table has 512 entries as two halves of 256. An entry holds a
+valid bit, a pattern of L bits and an 11-bit pattern ID. A pattern can only sit
+at one of its two candidate slots, ``h0(P)`` in half 0 and ``h1(P)`` in half 1.
+
+The dictionary searches the de-striped stream of one group (``dict_group``) at
+four byte positions per cycle (``dict_position[0..3]``, 6 bits each, default 0,
+1, 2 and 3). Both settings are shadowed. Lookup port k takes, at byte
+``dict_position[k]`` of each group word, the windows of 2, 4, 6 and 8 bytes
+that end with the last bit of that byte, and looks each one up in the table of
+its length. A table hits when a valid entry holds a pattern equal to the
+window. The port reports the longest length that hits, with its ID, as an event
+at the offset of the byte's last bit. A window that contains an invalid byte
+does not hit, and a position of 4N or more gives no hits. The four ports work
+independently and can name the same position.
+
+Hashes
+------
+
+Let w be the window or pattern, bit 0 the earliest, of length L. Then
+
+* ``fold8(w)`` is the XOR of the window's consecutive 8-bit chunks. Its bit
+  i is the XOR of ``w[8c + i]`` over c = 0 to L/8 - 1.
+* ``fold7(w)`` is the XOR of consecutive 7-bit chunks of the window without
+  its first bit, the last chunk padded with zeros. Its bit i is the XOR of
+  ``w[1 + 7c + i]`` over all c with ``1 + 7c + i <= L - 1``.
+* ``h0(w) = fold8(w)``.
+* ``h1(w) = fold8(w) XOR (fold7(w) << 1)``, 8 bits, with bit 0 of the shifted
+  term 0.
+
+Both folds of the whole window would keep its parity, so their XOR would reach
+only the 128 even indexes. Leaving the first bit out of ``fold7`` gives
+``h1(w)`` the parity of ``w[0]``, and all 256 indexes are reachable.
+
+For L = 16 and w = 0x1234, ``fold8`` is 0x34 XOR 0x12 = 0x26. Without its first
+bit the window is 0x091A, whose 7-bit chunks are 0x1A, 0x12 and 0x00, so
+``fold7`` = 0x08, and ``h1`` = 0x26 XOR 0x10 = 0x36.
+
+Commands
+--------
+
+The insert engine takes one command at a time from the register file. The
+fields ``dict_table`` (0 to 3 for 16 to 64 bits), ``dict_pattern`` (64 bits,
+bits at and above L ignored) and ``dict_id`` are written first, and the write
+of ``dict_op`` starts the command. The engine sets ``dict_busy`` while it
+works, and on completion writes ``dict_result`` and ``dict_moves`` and sets the
+``dict_done`` interrupt status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Command
+     - Action
+   * - Insert
+     - If the pattern sits in either candidate slot, whatever its ID, nothing
+       changes and the result is *present*. Otherwise the entry is placed in
+       the free slot ``(0, h0)`` or, if that is taken, ``(1, h1)``, with 0
+       moves. When both are taken, a cuckoo path is searched as described
+       below.
+   * - Delete
+     - The entry holding the pattern is made invalid and the result is *done*.
+       If neither candidate slot holds it, the result is *not found*.
+   * - Clear
+     - All entries of the four tables are made invalid. The result is *done*.
+
+.. list-table:: Result codes
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - done
+     - The command succeeded.
+   * - 1
+     - present
+     - Insert refused, the pattern is already in the table.
+   * - 2
+     - failed
+     - Insert found no path, and the table is unchanged.
+   * - 3
+     - not found
+     - Delete found no such pattern.
+
+A path starts at a candidate slot S_0 of the new entry. The occupant of S_i
+would move to its own alternate slot S_(i+1), the slot of its pattern in the
+other half. Step i (1 to 32) reads S_i. When S_i is free, the path has i moves.
+When S_i equals one of S_0 to S_(i-1), the path revisits a slot and is
+rejected. When S_32 is taken, the path is too long and is rejected. The path
+from ``(0, h0)`` is tried first. When it is rejected, the path from
+``(1, h1)`` is tried, and when both are rejected the insert fails. No entry is
+written while paths are searched.
+
+A path that succeeds is executed backwards. The occupant of S_(i-1) is written
+to S_i, then the occupant of S_(i-2) to S_(i-1), and so on, and at last the new
+entry is written to S_0. Each write overwrites the source of the move before
+it, so an entry sits in at least one slot in each cycle, and two slots
+hold the same entry for a while. ``dict_moves`` reports the steps read over
+the paths tried, from 0 to 64, for a failed insert as well as a placed one.
+
+Lookups keep running during a command. A lookup may see the table before or
+after each write, but does not miss an entry that was present before the command
+and is present after it. Commands change the tables for lookups of all
+reference cycles that begin after ``dict_busy`` has fallen.
+
+Cross-trigger inputs
+====================
+
+Input i sampled at edge n is an event of reference cycle n. Its settings are
+shadowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``enable``
+     - 1
+     - The input produces events.
+   * - ``invert``
+     - 1
+     - Complement the input.
+   * - ``edge_detect``
+     - 1
+     - Event on a rising edge only.
+
+Let x(n) be the input sampled at edge n, complemented when ``invert`` is set
+for reference cycle n. With ``edge_detect`` = 0 the event is x(n). With
+``edge_detect`` = 1 it is x(n) AND NOT x(n-1), where x(n-1) is the previous
+sample under the setting in force for cycle n-1, whether or not the input was
+enabled then. The sample before the first one after reset counts as 0.
+
+Suppression and hit counters
+============================
+
+In a reference cycle in which a group is suppressed (from T_d of a loss until
+the next search or disable), the hit vectors of the lane matchers of its lanes,
+of the group matchers bound to it, and the dictionary hits of the ports
+when it is the dictionary group, are forced to zero before they reach the
+sequencer and the hit counters. The group's 32-bit suppressed counter adds the
+number of set bits removed (lane and group matcher vector bits, and one per
+dictionary port hit).
+
+Each lane matcher has a 32-bit hit counter that adds the number of set bits in
+its hit vector after suppression, and each group matcher one that adds its
+byte hits after suppression. Counters count whether the sequencer is armed or
+not, and saturate at 2^32 - 1. The rules for reading and clearing them are in
+`Counters`_.
+
+Sequencer
+=========
+
+Level settings
+--------------
+
+Levels 0 to ``final_level`` are used. The fields below are shadowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``selector[0..3].kind``
+     - 2
+     - 0 lane matcher, 1 group matcher, 2 dictionary, 3 cross-trigger input.
+   * - ``selector[0..3].index``
+     - 6
+     - Matcher or input number. A value beyond the kind's range is refused.
+   * - ``selector[0..3].dict_id``
+     - 11
+     - ID value for a dictionary selector.
+   * - ``selector[0..3].dict_id_mask``
+     - 11
+     - ID bits compared for a dictionary selector.
+   * - ``truth_table``
+     - 16
+     - Row r is the level's condition for ``{s3, s2, s1, s0} = r``.
+   * - ``count``
+     - 32
+     - Occurrences needed to complete. 0 acts as 1.
+   * - ``min_distance``
+     - 32
+     - Minimum distance in UI from an advance entry.
+   * - ``max_distance``
+     - 32
+     - Maximum distance in UI from the entry. 0 is no maximum.
+   * - ``timeout``
+     - 32
+     - Cycles allowed in the level. 0 is no timeout.
+   * - ``restart_level``
+     - 3
+     - Level entered after a timeout or a passed maximum.
+   * - ``distance_group``
+     - 2
+     - Group whose positions measure the level's distances and timestamps.
+
+The global settings are ``final_level`` (3 bits) and ``continuous`` (1 bit,
+0 is single-shot).
+
+Selectors and condition
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Kind
+     - Index
+     - Selector true at offset o of reference cycle T
+   * - Lane matcher
+     - 0 to 63
+     - Bit o of the matcher's hit vector.
+   * - Group matcher
+     - 0 to 7
+     - Bit o of the matcher's hit vector.
+   * - Dictionary
+     - ignored
+     - Some port hits at o with ``(id & dict_id_mask) == (dict_id &
+       dict_id_mask)``. A port reports only its longest hit, so a shorter
+       pattern behind a longer one is not seen.
+   * - Cross-trigger
+     - 0 to 3
+     - The input has an event in T, at all o.
+
+The condition of level L at offset o is
+
+``cond_L[o] = truth_table[{s3,s2,s1,s0}] AND (b[o] OR o == 31)``,
+
+where row 0 always counts as false and b[o] is true when any of the level's
+selectors that is not a cross-trigger input is true at o. A cross-trigger input
+alone therefore makes at most one occurrence per word, at offset 31, and
+together with bit-exact selectors it qualifies their offsets. A selector that
+is not used is best pointed at a matcher that never hits (not-equal mode, mask
+0) and left out of the true rows.
+
+A selector *appears* in the truth table when its bit is 1 in some row r other
+than 0 that is true. The span of a selector is the effective ``length`` of a lane matcher (8 to
+64), 64 for a group matcher or the dictionary, and 0 for a cross-trigger input.
+The effective minimum distance of level L is
+
+``S_L = max(min_distance, 8, largest span of the appearing selectors)``.
+
+It keeps the pattern that completes a level from overlapping the one that
+completed the level before, and it limits a word to four advances.
+
+Processing
+----------
+
+The sequencer has the state L (current level), E (entry position on the
+distance group of L), the entry kind (ADVANCE or BOUNDARY), the occurrence count
+c, the entry cycle te, a pending restart and the stopped flag. It handles the
+events of one reference cycle at a time, in offset order from 0 to 31, whatever
+their group. Events of different groups at one offset are simultaneous for it.
+Each clock cycle is a reference cycle, including cycles in which no group
+delivers a word. g denotes the distance group of the current level, and all
+arithmetic on positions is modulo 2^48 with d compared unsigned.
+
+::
+
+   at the start of reference cycle T (armed, not stopped):
+     if restart pending, or timeout[L] != 0 and T - te >= timeout[L]:
+       L = restart_level[L]; kind = BOUNDARY
+       E = U_g(T, 0); c = 0; te = T; restart pending = no
+     for o = 0 to 31:
+       d = U_g(T, o) - E
+       if max_distance[L] != 0 and d > max_distance[L]:
+         restart pending = yes; end of cycle T
+       if cond_L[o] and (kind == BOUNDARY or d >= S_L):
+         c = c + 1
+         if c >= max(count[L], 1):
+           report level L complete at o, group g, timestamp U_g(T, o)
+           if L == final_level:
+             trigger
+             single-shot: stopped = yes; end of cycle T
+             continuous:  restart pending = yes; end of cycle T
+           else:
+             L = L + 1; kind = ADVANCE
+             E = U_g(T, o) on the new level's group; c = 0; te = T
+
+A few consequences follow.
+
+* A BOUNDARY entry has no minimum distance, so a level entered at a boundary
+  can count an occurrence at offset 0. An ADVANCE entry needs d of at least
+  S_L, which is at least 8. Each level therefore completes at most once per
+  word, and at most four levels advance in one word.
+* A passed maximum ends the level's counting for the rest of the word, and the
+  restart takes effect at the next word boundary.
+* A level entered in cycle te that has not completed by the end of cycle
+  te + timeout - 1 restarts at the boundary of cycle te + timeout. A
+  completion in the last cycle wins.
+* When the distance group delivers no word in T, d is the same at all offsets
+  (the next UI). An ADVANCE entry in such a cycle needs a later word to reach
+  S_L.
+* A negative d (a position that stepped back at a relock) is a very large
+  unsigned number and passes any maximum.
+
+Arm, disarm, rearm and commit
+-----------------------------
+
+Arm (or rearm) in reference cycle Ta takes the position anchors, enters level
+0 as a BOUNDARY entry at Ta (E = 0, c = 0, te = Ta) and clears the stopped
+flag. Events of reference cycles Ta and later are processed. Disarm in cycle Td
+stops the processing from Td on, and completions of earlier cycles still reach
+the outputs. A commit in cycle Tc while armed and not stopped enters level 0 as
+a BOUNDARY entry at Tc, with the anchors unchanged. The commands and their
+outcomes in each state are listed in `Arm states`_.
+
+Examples
+--------
+
+The examples use distance group 0, which delivers a word in each cycle shown.
+U(T,0) = 1000, each level has count 1, no maximum and no timeout, and the
+selectors not named point at a matcher that does not hit.
+
+*Four advances in one word, minimum met to the UI.* Levels 0 to 3 each select
+one lane matcher of length 8 with only truth-table row 1 true, and
+``min_distance`` is 0, so S = 8. ``final_level`` is 3. In word T the level-0
+matcher hits at offset 2, the level-1 matcher at 9 and 10, the level-2 matcher
+at 18 and the level-3 matcher at 26.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 14 64
+
+   * - Offset
+     - Level
+     - d
+     - Outcome
+   * - 2
+     - 0
+     - (boundary)
+     - Completes. Level 1 entered with E = 1002.
+   * - 9
+     - 1
+     - 7
+     - Below S = 8, not counted (missed by one UI).
+   * - 10
+     - 1
+     - 8
+     - Completes (met exactly). E = 1010.
+   * - 18
+     - 2
+     - 8
+     - Completes. E = 1018.
+   * - 26
+     - 3
+     - 8
+     - Completes. Trigger at offset 26, timestamp 1026.
+
+All four reports belong to reference cycle T, and a trigger output naming level
+3 pulses after edge T+18.
+
+*Restart in the next word.* Level 1 has ``max_distance`` 40 and
+``restart_level`` 0, and level 0 completes at offset 20 of word T, so E = 1020.
+In word T+1 (U(T+1,0) = 1032) d is 12 + o. A level-1 hit at offset 28 (d = 40)
+still counts. At offset 29 d = 41 passes the maximum, so nothing more counts in
+T+1, and level 0 is entered at the boundary of T+2 with E = 1064. A level-0 hit
+at offset 0 of T+2 completes level 0, because a boundary entry has no minimum.
+
+*Gap of the distance group.* Level 0 completes at offset 30 of word T, so
+E = 1030 and level 1 has S = 8. Group 0 delivers no word in T+1, so
+U(T+1,o) = 1032 and d = 2 at all offsets, and a level-1 event from another
+group in T+1 does not count. In word T+2 (U = 1032 + o) a level-1 hit at
+offset 6 (d = 8) completes the level.
+
+*Cross-trigger with a matcher.* Level 0 has s0 = cross-trigger input 0 and
+s1 = lane matcher 5, rows 1, 2 and 3 true, and count 3. Input 0 has one event
+in word T. With no hit of matcher 5, the level counts one occurrence (offset
+31). With hits of matcher 5 at offsets 4 and 9 of T, it counts occurrences at
+4, 9 and 31 and completes at 31.
+
+Trigger outputs
+===============
+
+Output k has the shadowed settings ``enable`` and ``level`` (3 bits). Each
+completion of that level in reference cycle T, while ``enable`` is set for
+cycle T, gives one pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Value for a completion of reference cycle T at offset o
+   * - ``trig_valid[k]``
+     - High between edges T+18 and T+19.
+   * - ``trig_offset[k]``
+     - o
+   * - ``trig_timestamp[k]``
+     - ``U_g(T,o)``, g being the level's ``distance_group``
+   * - ``trig_group[k]``
+     - g, the level's ``distance_group``
+
+A completion carries the level's distance group and its position on that
+group, whatever the group of the event that completed the level. A level
+completes at most once per cycle, so an output never has two pulses for one
+cycle. Two outputs may name one level. Each pulse sets the trigger interrupt
+status bit of its output.
+
+Capture and DMA
+===============
+
+Capture buffer
+--------------
+
+The capture buffer holds 2,048 entries. One entry is written for each
+reference cycle in which at least one group delivers an aligned word. An entry
+holds the aligned words of all lanes in that cycle (0 for a lane that
+delivered none), a lane-valid mask, per-group flags, the reference cycle
+relative to arm, and a trigger marker.
+
+Capture is used when ``capture_enable`` is set at arm. The settings
+``capture_enable``, ``pretrigger_depth`` and ``dma_base`` are read at arm, and
+writing them at other times affects the next arm. Capture starts with the
+first entry of reference cycle Ta or later. The trigger of a capture is the
+first completion of ``final_level`` after arm, also in continuous mode. The
+entry of the trigger is the first entry whose reference cycle is the trigger's
+or later, and its trigger marker is set. The capture ends when 2,048 - D
+entries have been written from the trigger entry on, the trigger entry
+included, where D is ``pretrigger_depth``. The buffer then holds the trigger
+entry, the entries after it and up to D entries before it.
+
+When fewer than D entries were written before the trigger entry, the buffer
+holds only those, and ``capture_count`` reports the number of entries held,
+which is the smaller of D and the entries before the trigger entry, plus
+2,048 - D.
+
+D may be 0 to 2,032. The trigger is known about 13 cycles after its entry is
+written, and the margin of 16 keeps the entries written in that time from
+overwriting the oldest pre-trigger entries. A write of a larger value completes
+with ``pslverr`` and leaves the register unchanged.
+
+A disarm before the capture ends abandons it without a drain. A capture that
+has no trigger runs until disarm.
+
+Host records
+------------
+
+The drain starts when the capture ends. It writes the entries oldest first, as
+one record each, in a gap-free stream of 16-byte beats from ``dma_base``
+upwards. A record is ``B = ceil(NUM_LANES / 4) + 1`` beats long (5 beats, 80
+bytes, at 16 lanes).
+
+.. list-table:: Lane beats of a record (beats 0 to B-2)
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Beat bits
+     - Content
+   * - ``[32q + 31 : 32q]`` of beat i
+     - Aligned word of lane 4i + q, offset 0 in the lowest bit. Lanes at and
+       above ``NUM_LANES`` are 0.
+
+.. list-table:: Metadata beat (beat B-1)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Content
+   * - ``[15:0]``
+     - Lane-valid mask, bit l set when lane l delivered a word.
+   * - ``[19:16]``
+     - Group valid, bit g set when group g delivered a word.
+   * - ``[23:20]``
+     - Group first, bit g set for the first delivered word of group g after a
+       lock.
+   * - ``[27:24]``
+     - Group lost, bit g set when the events of group g in this cycle were
+       suppressed.
+   * - ``[30:28]``
+     - 0
+   * - ``[31]``
+     - Trigger marker, set in the trigger entry only.
+   * - ``[79:32]``
+     - Reference cycle of the entry minus Ta, modulo 2^48.
+   * - ``[127:80]``
+     - 0
+
+The host buffer must hold ``capture_count`` x B x 16 bytes.
+
+AXI bursts
+----------
+
+``dma_base`` must be 256-byte aligned, and a write with any of its low 8 bits
+set completes with ``pslverr`` and leaves the register unchanged. Burst b
+starts at ``dma_base + 256 b`` and carries 16 beats, except the last burst,
+which carries the remaining beats. Records run across burst boundaries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Value
+   * - ``m_axi_awid``
+     - 0
+   * - ``m_axi_awlen``
+     - 15, or the remaining beats minus 1 for the last burst
+   * - ``m_axi_awsize``
+     - 4 (16 bytes)
+   * - ``m_axi_awburst``
+     - 1 (INCR)
+   * - ``m_axi_awlock``
+     - 0
+   * - ``m_axi_awcache``
+     - 0011 in binary (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot``
+     - 000
+   * - ``m_axi_wstrb``
+     - all ones
+   * - ``m_axi_wlast``
+     - High on the last beat of each burst
+
+Bursts are issued in address order, and their data follow in the same order.
+The first beat of a burst is not presented before the burst's address
+handshake. A burst is outstanding from its address handshake until its
+response handshake, and at most 32 bursts are outstanding. Out of reset
+``m_axi_bready`` is high at all times, and a response that matches no
+outstanding burst is ignored. While draining, the DMA keeps ``m_axi_wvalid``
+high in at least 90% of the cycles in which the memory is ready, against a
+memory with 500 ns write-response latency and random backpressure.
+
+A response of SLVERR or DECERR is counted in ``dma_error_count`` (32 bits,
+saturating, cleared when a drain starts) and sets the ``drain_error``
+interrupt status. The drain continues with the next beats. When the response
+of the last burst has been received, the capture is done and ``drain_done`` is
+set.
+
+Registers
+=========
+
+Access rules
+------------
+
+Registers are 32 bits wide at word-aligned byte addresses, and ``pprot`` is
+ignored. A transfer completes with ``pslverr`` in the following cases, and then
+has no effect:
+
+* an address that is not mapped or not word-aligned (``paddr[1:0]`` not 0),
+  where a read returns 0
+* a write to a read-only register
+* a write with any ``pstrb`` bit low
+* a refused value or command, which is a selector index beyond its kind's
+  range (``4 * NUM_LANES`` lane matchers, 8 group matchers, 4 cross-trigger
+  inputs), disarm written together with arm or rearm, a pre-trigger depth above
+  2,032, a DMA base that is not 256-byte aligned, arm or rearm while a drain
+  runs, or a dictionary command while the engine is busy
+
+Reads have no side effects. Command bits read as 0. A shadowed register reads
+back its shadow value, which is the value last written and not necessarily the
+active one. Transfers take wait states, and the write of a register takes
+effect at the edge at which its transfer completes.
+
+The register map follows.
+
+.. include:: registers.rst
+
+Shadow and commit
+-----------------
+
+The lane matchers, the group matchers, the dictionary search setup, the
+sequencer levels and global settings, the trigger outputs and the cross-trigger
+inputs are shadowed. Lanes, groups, capture and DMA settings, interrupt enables
+and commands are not. Dictionary contents change only through its commands.
+
+A commit command written at edge W has the commit cycle Tc = W. Events of
+reference cycle Tc or later are evaluated under the new setup, and events of
+earlier cycles under the old one. This holds at all stages, so a matcher
+window of cycle Tc uses the new pattern on history from before Tc, and a
+completion of cycle Tc - 1 reaches its output under the old output settings.
+Each unit loads its active copy when the commit, delayed to the unit's stage,
+arrives there. The commit is in flight until the last stage has loaded, at
+most 24 cycles after W. A write to a shadowed register, or a second commit,
+that arrives while a commit is in flight is held with ``pready`` low until the
+first commit completes, and then proceeds. Other registers are not held.
+
+A command or an unshadowed setting written at edge W acts on reference cycle W
+and later, with two exceptions. The lane settings ``invert`` and ``msb_first``
+may apply to the word sampled at edge W or only from edge W+1 on, and the
+counter clears follow the rule in `Counters`_.
+
+Arm states
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - DISARMED
+     - Reset state. No events are processed, no capture runs.
+   * - RUNNING
+     - Armed. The sequencer processes events.
+   * - STOPPED
+     - Armed after a single-shot trigger. No further reports until rearm.
+
+.. list-table:: Command outcomes
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Command
+     - State
+     - Outcome
+   * - arm
+     - any
+     - RUNNING from cycle W, new anchors, level 0. Capture starts if enabled.
+       Refused while a drain runs.
+   * - rearm
+     - RUNNING, STOPPED
+     - Same as arm.
+   * - rearm
+     - DISARMED
+     - Ignored.
+   * - disarm
+     - any
+     - DISARMED from cycle W. A running capture is abandoned. A drain
+       continues.
+   * - commit
+     - DISARMED
+     - Loads the setup.
+   * - commit
+     - RUNNING
+     - Loads the setup and enters level 0 at Tc.
+   * - commit
+     - STOPPED
+     - Loads the setup and stays STOPPED.
+
+A write that sets disarm together with arm or rearm is refused with
+``pslverr``.
+
+Interrupts
+----------
+
+The interrupt status bits are sticky, and each has an enable bit. ``irq`` is
+the OR of the status bits whose enable is set. A status bit is cleared by
+writing 1 to it, and an event in the cycle of the clear wins, so the bit stays
+set. The per-group status bits ``loss_event``, ``error_event``,
+``overlap_refused`` and ``period_refused`` follow the same rule.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Set by
+   * - ``trigger[k]``
+     - A pulse of trigger output k.
+   * - ``group_loss[g]``
+     - A loss of alignment of group g (``loss_event``).
+   * - ``group_error[g]``
+     - A failed alignment attempt (``error_event``) or a refused enable
+       (``overlap_refused``, ``period_refused``) of group g.
+   * - ``seq_stopped``
+     - The sequencer stops after a single-shot trigger.
+   * - ``dict_done``
+     - Completion of a dictionary command.
+   * - ``drain_done``
+     - The last response of a drain.
+   * - ``drain_error``
+     - An error response during a drain.
+
+Counters
+--------
+
+Hit counters and suppressed counters are 32 bits and saturate at 2^32 - 1. A
+counter adds the hits of reference cycle T at edge T+9. A clear command written
+at edge W sets the counters to the hits of reference cycle W - 8, so the hits
+of the cycle that meets the clear are kept and those of cycle W - 9 and before
+are dropped. A read returns a value that the counter held in some cycle
+between the setup phase and the completion of the transfer. A counter that
+sees no hits for 16 cycles before a read is read exactly. The command
+``clear_hit_counters`` clears the lane and group matcher hit counters, and
+``clear_suppressed_counters`` the suppressed counters.
+
+Concurrent requests
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - W1C clear in the cycle of a new event of the same bit
+     - The bit stays set.
+   * - Commit while a commit is in flight
+     - ``pready`` stays low until the first commit completes, then the second
+       completes, and its Tc is its own completion edge.
+   * - Shadow write while a commit is in flight
+     - Held with ``pready`` low until the commit completes.
+   * - Arm or rearm while a drain runs
+     - Refused with ``pslverr``. Nothing in that write takes effect.
+   * - Dictionary command while the engine is busy (during an insert, or
+       during the clear after reset)
+     - Refused with ``pslverr``. The running command is not affected.
+   * - Lookup during an insert or delete
+     - The lookup sees each slot before or after each write. An entry present
+       before and after the command is always found.
+   * - Counter clear in the cycle of a hit
+     - The hits that meet the clear are counted after it (see `Counters`_).
+   * - Pre-trigger depth above 2,032
+     - Refused with ``pslverr``. The register keeps its value.
+   * - Realign while searching or settling
+     - The search restarts from scratch in cycle W. Hits before W are
+       forgotten.
+   * - Realign of a disabled group
+     - Ignored.
+   * - Realign in the cycle of a lock or a loss
+     - The realign wins and the search restarts in cycle W. A loss still sets
+       ``loss_event``.
+   * - Group disable during a loss
+     - DISABLED from cycle W, ``lost`` cleared, ``loss_event`` kept.
+   * - Group enable that overlaps an enabled group
+     - Refused, ``overlap_refused`` set, no ``pslverr``.
+   * - Setting written to an enabled group
+     - Ignored, no ``pslverr``.
+   * - Arm and commit in one write
+     - Ta = Tc = W. Level 0 at W under the new setup.
+   * - Rearm while RUNNING
+     - A new acquisition, as arm.
+   * - Arm while armed
+     - A new acquisition.
+   * - Disarm with arm or rearm in one write
+     - Refused with ``pslverr``. Nothing in that write takes effect.
+   * - Commit in the cycle of a trigger
+     - A completion of a cycle before Tc fires under the old setup. From Tc
+       the sequencer starts at level 0 under the new one.
+   * - Timeout and completion in the last cycle of the timeout
+     - The completion wins.
+   * - Passed maximum and timeout in one cycle
+     - One restart at the next boundary to the same target.
+   * - Reset during an APB transfer
+     - ``pready`` stays low, and the transfer completes after reset as an
+       access to the reset state.
+   * - Reset during a drain
+     - The drain is abandoned. The memory side must be reset too.
+   * - Two trigger outputs naming one level
+     - Both pulse.
+   * - Several byte hits of one group matcher at one offset
+     - One occurrence in the sequencer, each byte in the hit counter.
+   * - Events of several groups at one offset
+     - Simultaneous for the sequencer.
+   * - Lane setting written while its group is enabled
+     - Takes effect from edge W or W+1 and will usually cause a loss of
+       alignment.
+   * - Capture or DMA setting written while armed or draining
+     - Takes effect at the next arm.
+   * - Disarm during a drain
+     - The drain continues to its end.
+   * - Disarm in the cycle of a completion
+     - Completions of reference cycles before W reach the outputs, later ones
+       do not occur.
+
+Trigger-only build
+==================
+
+With ``DICT_EN`` = 0 and ``CAPTURE_EN`` = 0 the dictionary, the capture buffer
+and the DMA are not built. The AXI outputs stay at 0 with ``m_axi_bready``
+low. The registers of the dictionary, capture and DMA stay mapped, read as 0
+and ignore writes without ``pslverr``, and their interrupt status bits stay 0.
+A dictionary selector is always false, and arm starts no capture. The lane
+and group matchers, the sequencer and the trigger outputs behave as in the full
+build, with the same 18-cycle latency.
