@@ -1,0 +1,207 @@
+Register map
+------------
+
+The address space is split into blocks, one per unit. Every register is one
+32-bit word. Addresses in the tables are byte addresses, and the offsets of a
+repeated block are added to its base. Bits not listed in a table are reserved,
+read as 0 and ignore writes. Every address that no table lists answers with
+``pslverr``, including the windows kept for the group matchers (0x4000 to
+0x4FFF), the dictionary (0x5000 to 0x5FFF) and capture and DMA (0x6000 to
+0x6FFF). Those units are not built yet, so their windows are reserved in every
+build.
+
+In the access column, RW registers read back what was written, RO registers
+refuse writes, WO registers hold commands and read as 0, and W1C bits are
+sticky status bits cleared by writing 1. All reset values are 0 except those
+of ``ID`` and ``BUILD``.
+
+Transfer timing
+~~~~~~~~~~~~~~~
+
+``pready`` is asserted in the third cycle of the access phase, so every
+transfer has two wait states, and ``pslverr`` and ``prdata`` are valid in that
+cycle. The only exception is the commit hold. If a commit completes at edge W,
+a write to a shadowed register or another commit that would complete before
+edge W+21 keeps ``pready`` low and completes at edge W+21. Units therefore load
+their active copy at edge W+21 at the latest (stage 20). Reads and writes of
+registers that are not shadowed are never held. A transfer whose access phase
+is in progress when the internal reset ends is served as a new transfer, with
+``pready`` in the third cycle after that edge.
+
+The following writes are refused with ``pslverr`` and have no effect:
+
+* a write with any ``pstrb`` bit low (reads ignore ``pstrb``)
+* a write to an RO register
+* a ``SELECTn`` value whose index is beyond its kind (lane matcher index of
+  ``4 * NUM_LANES`` or more, group matcher index of 8 or more, cross-trigger
+  index of 4 or more)
+* a ``CONTROL`` value with ``disarm`` together with ``arm`` or ``rearm``
+
+A write to the setup of an enabled group is not refused. It completes without
+error and changes only the ``enable`` bit of ``GROUP_CONFIG``, so the other
+setup registers of the group keep their values until it is disabled.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ===============  =============================  =======  ============  ======  ========
+Address  Register         Field                          Bits     Reset         Access  Shadowed
+=======  ===============  =============================  =======  ============  ======  ========
+0x0000   ``ID``           ``id``                         31:0     0x50484F54    RO      no
+0x0004   ``BUILD``        ``num_lanes``                  4:0      NUM_LANES     RO      no
+\        \                ``dict_en``                    8        DICT_EN       RO      no
+\        \                ``capture_en``                 9        CAPTURE_EN    RO      no
+0x0008   ``CONTROL``      ``arm``                        0        0             WO      no
+\        \                ``disarm``                     1        0             WO      no
+\        \                ``rearm``                      2        0             WO      no
+\        \                ``commit``                     3        0             WO      no
+\        \                ``clear_hit_counters``         4        0             WO      no
+\        \                ``clear_suppressed_counters``  5        0             WO      no
+0x000C   ``STATUS``       ``armed``                      0        0             RO      no
+\        \                ``stopped``                    1        0             RO      no
+\        \                ``commit_busy``                2        0             RO      no
+\        \                ``level``                      10:8     0             RO      no
+0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          12:0     0             W1C     no
+0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          12:0     0             RW      no
+0x0018   ``SEQ_CONFIG``   ``final_level``                2:0      0             RW      yes
+\        \                ``continuous``                 8        0             RW      yes
+=======  ===============  =============================  =======  ============  ======  ========
+
+The ``CONTROL`` bits act together. Each set bit gives a one-cycle pulse in
+cycle W after the completion edge W, and ``armed`` is 1 from the arm cycle on
+and 0 from the disarm cycle on. A ``rearm`` written while ``armed`` is 0 gives
+no pulse. ``stopped`` and ``level`` show the sequencer's stopped flag and
+current level. ``commit_busy`` is 1 from cycle W of a commit through cycle
+W+19.
+
+Interrupt bits
+~~~~~~~~~~~~~~
+
+=====  ==================  ====================================================
+Bit    Name                Set by
+=====  ==================  ====================================================
+3:0    ``trigger[k]``      a pulse of trigger output k
+7:4    ``group_loss[g]``   ``loss_event`` of group g
+11:8   ``group_error[g]``  ``error_event``, ``period_refused`` or
+                           ``overlap_refused`` of group g
+12     ``seq_stopped``     the rising edge of the sequencer's stopped flag
+15:13  \                   kept for ``dict_done``, ``drain_done`` and
+                           ``drain_error``, and 0 in this build
+=====  ==================  ====================================================
+
+An event sets its status bit at the end of its cycle, and ``irq`` follows one
+cycle later. A status bit is cleared at the completion edge of a write of 1 to
+it, unless its event is present in the completion cycle, in which case it
+stays set. ``seq_stopped`` is set only by the rising edge, so clearing it while
+the sequencer stays stopped leaves it clear. The ``GROUP_EVENTS`` bits follow
+the same rule and are separate from the interrupt status, so clearing one
+leaves the other set.
+
+Lane registers
+~~~~~~~~~~~~~~
+
+The lane block of lane l is at 0x0100 + 0x10 * l, for l below ``NUM_LANES``.
+
+======  =================  ==============  =====  =====  ======  ========
+Offset  Register           Field           Bits   Reset  Access  Shadowed
+======  =================  ==============  =====  =====  ======  ========
+0x0     ``LANE_CONFIG``    ``invert``      0      0      RW      no
+\       \                  ``msb_first``   1      0      RW      no
+\       \                  ``down_limit``  15:8   0      RW      no
+0x4     ``LANE_STATUS``    ``skew``        9:0    0      RO      no
+\       \                  ``down``        16     0      RO      no
+======  =================  ==============  =====  =====  ======  ========
+
+``skew`` is the signed skew in UI measured at the last alignment attempt, in
+two's complement.
+
+Group registers
+~~~~~~~~~~~~~~~
+
+The group block of group g is at 0x0200 + 0x40 * g, for g from 0 to 3.
+
+======  ==========================  ===================  =====  =====  ======  ========
+Offset  Register                    Field                Bits   Reset  Access  Shadowed
+======  ==========================  ===================  =====  =====  ======  ========
+0x00    ``GROUP_CONFIG``            ``enable``           0      0      RW      no
+\       \                           ``auto_realign``     1      0      RW      no
+\       \                           ``first_lane``       7:4    0      RW      no
+\       \                           ``lane_count``       12:8   0      RW      no
+\       \                           ``marker_len``       22:16  0      RW      no
+0x04    ``MARKER_LO``               ``marker``           31:0   0      RW      no
+0x08    ``MARKER_HI``               ``marker``           63:32  0      RW      no
+0x0C    ``MARKER_MASK_LO``          ``marker_mask``      31:0   0      RW      no
+0x10    ``MARKER_MASK_HI``          ``marker_mask``      63:32  0      RW      no
+0x14    ``MARKER_PERIOD``           ``marker_period``    15:0   0      RW      no
+0x18    ``GROUP_STATUS``            ``state``            1:0    0      RO      no
+\       \                           ``byte_phase``       12:8   0      RO      no
+\       \                           ``ref_lane``         19:16  0      RO      no
+0x1C    ``GROUP_EVENTS``            ``loss``             0      0      W1C     no
+\       \                           ``align_error``      1      0      W1C     no
+\       \                           ``period_refused``   2      0      W1C     no
+\       \                           ``overlap_refused``  3      0      W1C     no
+0x20    ``GROUP_REALIGN``           ``realign``          0      0      WO      no
+0x24    ``SUPPRESSED_COUNT``        ``count``            31:0   0      RO      no
+======  ==========================  ===================  =====  =====  ======  ========
+
+``state`` encodes DISABLED as 0, SEARCH as 1, SETTLE as 2 and LOCKED as 3.
+The register file passes every ``enable`` write through, and the deskew refuses
+an enable that breaks a group rule by reporting ``period_refused`` or
+``overlap_refused``. Writing 1 to ``realign`` gives a one-cycle realign pulse
+in cycle W, and writing 0 has no effect.
+
+Lane matcher registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block of lane matcher m = 4 * lane + k is at 0x1000 + 0x20 * m, for m below
+``4 * NUM_LANES``.
+
+======  ==================  =============  =====  =====  ======  ========
+Offset  Register            Field          Bits   Reset  Access  Shadowed
+======  ==================  =============  =====  =====  ======  ========
+0x00    ``PATTERN_LO``      ``pattern``    31:0   0      RW      yes
+0x04    ``PATTERN_HI``      ``pattern``    63:32  0      RW      yes
+0x08    ``MASK_LO``         ``mask``       31:0   0      RW      yes
+0x0C    ``MASK_HI``         ``mask``       63:32  0      RW      yes
+0x10    ``MATCH_CONFIG``    ``length``     6:0    0      RW      yes
+\       \                   ``not_equal``  8      0      RW      yes
+0x14    ``HIT_COUNT``       ``count``      31:0   0      RO      no
+======  ==================  =============  =====  =====  ======  ========
+
+Sequencer level registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block of level L is at 0x2000 + 0x40 * L, for L from 0 to 7. The four
+selector registers ``SELECT0`` to ``SELECT3`` share one layout.
+
+===============  ===================  ==================  =====  =====  ======  ========
+Offset           Register             Field               Bits   Reset  Access  Shadowed
+===============  ===================  ==================  =====  =====  ======  ========
+0x00 + 0x04 * s  ``SELECTs``          ``kind``            1:0    0      RW      yes
+\                \                    ``index``           7:2    0      RW      yes
+\                \                    ``dict_id``         18:8   0      RW      yes
+\                \                    ``dict_id_mask``    29:19  0      RW      yes
+0x10             ``TRUTH_TABLE``      ``truth_table``     15:0   0      RW      yes
+0x14             ``COUNT``            ``count``           31:0   0      RW      yes
+0x18             ``MIN_DISTANCE``     ``min_distance``    31:0   0      RW      yes
+0x1C             ``MAX_DISTANCE``     ``max_distance``    31:0   0      RW      yes
+0x20             ``TIMEOUT``          ``timeout``         31:0   0      RW      yes
+0x24             ``LEVEL_CONFIG``     ``restart_level``   2:0    0      RW      yes
+\                \                    ``distance_group``  9:8    0      RW      yes
+===============  ===================  ==================  =====  =====  ======  ========
+
+``kind`` encodes a lane matcher as 0, a group matcher as 1, the dictionary as 2
+and a cross-trigger input as 3. ``index`` is ignored for the dictionary.
+
+Trigger output and cross-trigger registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======================  =======================  ===============  =====  =====  ======  ========
+Address                  Register                 Field            Bits   Reset  Access  Shadowed
+=======================  =======================  ===============  =====  =====  ======  ========
+0x3000 + 0x4 * k         ``TRIG_OUT_CONFIGk``     ``enable``       0      0      RW      yes
+\                        \                        ``level``        10:8   0      RW      yes
+0x3010 + 0x4 * i         ``XTRIG_CONFIGi``        ``enable``       0      0      RW      yes
+\                        \                        ``invert``       1      0      RW      yes
+\                        \                        ``edge_detect``  2      0      RW      yes
+=======================  =======================  ===============  =====  =====  ======  ========

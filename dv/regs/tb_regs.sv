@@ -1,0 +1,1235 @@
+module tb_regs
+  import pho_pkg::*;
+#(
+  parameter int unsigned NUM_LANES = 16,
+  parameter bit DICT_EN = 1'b1,
+  parameter bit CAPTURE_EN = 1'b1
+);
+
+  // figures from the register map
+  localparam int unsigned NUM_MATCHERS = 4 * NUM_LANES;
+  localparam int unsigned FLIGHT = 20;
+  localparam int unsigned ACCESS_CYCLES = 3;
+  localparam logic [31:0] ID_VALUE = 32'h5048_4F54;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_BUILD = 16'h0004;
+  localparam logic [15:0] A_CONTROL = 16'h0008;
+  localparam logic [15:0] A_STATUS = 16'h000C;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] A_SEQ_CONFIG = 16'h0018;
+
+  localparam logic [31:0] C_ARM = 32'h01;
+  localparam logic [31:0] C_DISARM = 32'h02;
+  localparam logic [31:0] C_REARM = 32'h04;
+  localparam logic [31:0] C_COMMIT = 32'h08;
+  localparam logic [31:0] C_CLEAR_HITS = 32'h10;
+  localparam logic [31:0] C_CLEAR_SUPPRESSED = 32'h20;
+
+  typedef enum int {
+    ACC_NONE,
+    ACC_RW,
+    ACC_RO,
+    ACC_WO,
+    ACC_W1C
+  } access_e;
+
+  typedef struct {
+    access_e     access;
+    logic [31:0] mask;
+    bit          shadowed;
+    bit          group_setup;
+  } reg_info_t;
+
+  // clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: test hung");
+  end
+
+  // APB
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0]  pstrb = '0;
+  logic [2:0]  pprot = '0;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+
+  // unit outputs
+  pho_lane_cfg_t [NUM_LANES-1:0]               regs_ingress_lane_cfg;
+  pho_group_cfg_t [NUM_GROUPS-1:0]             regs_deskew_group_cfg;
+  logic [NUM_GROUPS-1:0]                       regs_deskew_realign;
+  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]      regs_match_shadow_cfg;
+  pho_level_cfg_t [NUM_LEVELS-1:0]             regs_seq_shadow_level_cfg;
+  pho_seq_cfg_t                                regs_seq_shadow_cfg;
+  pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]        regs_io_shadow_trig_cfg;
+  pho_xtrig_cfg_t [NUM_XTRIG-1:0]              regs_io_shadow_xtrig_cfg;
+  pho_ctrl_t                                   regs_all_ctrl_s0;
+  logic                                        regs_merge_clear_hits;
+  logic                                        regs_merge_clear_suppressed;
+  logic                                        irq;
+
+  // unit inputs
+  logic [NUM_LANES-1:0]                        ingress_regs_down = '0;
+  pho_group_status_t [NUM_GROUPS-1:0]          deskew_regs_status;
+  logic [NUM_LANES-1:0][SKEW_W-1:0]            deskew_regs_skew = '0;
+  logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count = '0;
+  logic [NUM_GROUPS-1:0][COUNTER_W-1:0]        merge_regs_suppressed_count = '0;
+  logic [LEVEL_IDX_W-1:0]                      seq_regs_level = '0;
+  logic                                        seq_regs_stopped = 1'b0;
+  logic [NUM_TRIG_OUT-1:0]                     io_regs_trigger;
+
+  // group status levels, and event pulses placed on chosen cycles
+  pho_align_state_e [NUM_GROUPS-1:0]           group_state = '0;
+  logic [NUM_GROUPS-1:0][OFFSET_W-1:0]         group_phase = '0;
+  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]       group_ref_lane = '0;
+  logic [NUM_GROUPS-1:0][3:0]                  group_pulse = '0;
+  logic [NUM_TRIG_OUT-1:0]                     trigger_pulse = '0;
+
+  int unsigned                                 inject_cycle = 0;
+  logic [NUM_GROUPS-1:0][3:0]                  inject_group = '0;
+  logic [NUM_TRIG_OUT-1:0]                     inject_trigger = '0;
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      deskew_regs_status[group].state           = group_state[group];
+      deskew_regs_status[group].byte_phase      = group_phase[group];
+      deskew_regs_status[group].ref_lane        = group_ref_lane[group];
+      deskew_regs_status[group].loss_event      = group_pulse[group][0];
+      deskew_regs_status[group].error_event     = group_pulse[group][1];
+      deskew_regs_status[group].period_refused  = group_pulse[group][2];
+      deskew_regs_status[group].overlap_refused = group_pulse[group][3];
+    end
+    io_regs_trigger = trigger_pulse;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (cycle == inject_cycle && inject_cycle != 0) begin
+      group_pulse   = inject_group;
+      trigger_pulse = inject_trigger;
+    end else begin
+      group_pulse   = '0;
+      trigger_pulse = '0;
+    end
+  end
+
+  pho_regs #(
+    .NUM_LANES (NUM_LANES),
+    .DICT_EN   (DICT_EN),
+    .CAPTURE_EN(CAPTURE_EN)
+  ) u_dut (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .psel                       (psel),
+    .penable                    (penable),
+    .pwrite                     (pwrite),
+    .paddr                      (paddr),
+    .pwdata                     (pwdata),
+    .pstrb                      (pstrb),
+    .pprot                      (pprot),
+    .prdata                     (prdata),
+    .pready                     (pready),
+    .pslverr                    (pslverr),
+    .regs_ingress_lane_cfg      (regs_ingress_lane_cfg),
+    .regs_deskew_group_cfg      (regs_deskew_group_cfg),
+    .regs_deskew_realign        (regs_deskew_realign),
+    .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+    .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
+    .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
+    .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
+    .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_all_ctrl_s0           (regs_all_ctrl_s0),
+    .regs_merge_clear_hits      (regs_merge_clear_hits),
+    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+    .ingress_regs_down          (ingress_regs_down),
+    .deskew_regs_status         (deskew_regs_status),
+    .deskew_regs_skew           (deskew_regs_skew),
+    .merge_regs_hit_count       (merge_regs_hit_count),
+    .merge_regs_suppressed_count(merge_regs_suppressed_count),
+    .seq_regs_level             (seq_regs_level),
+    .seq_regs_stopped           (seq_regs_stopped),
+    .io_regs_trigger            (io_regs_trigger),
+    .irq                        (irq)
+  );
+
+  // checks
+  int unsigned checks = 0;
+  int unsigned failures = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // command pulse log
+  localparam int unsigned P_ARM = 0;
+  localparam int unsigned P_DISARM = 1;
+  localparam int unsigned P_REARM = 2;
+  localparam int unsigned P_COMMIT = 3;
+  localparam int unsigned P_CLEAR_HITS = 4;
+  localparam int unsigned P_CLEAR_SUPPRESSED = 5;
+  localparam int unsigned P_REALIGN = 6;
+  localparam int unsigned PULSE_KINDS = P_REALIGN + NUM_GROUPS;
+
+  int unsigned pulse_log[PULSE_KINDS][$];
+  int unsigned pready_in_reset = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n && pready) pready_in_reset++;
+    if (rst_n) begin
+      if (regs_all_ctrl_s0.arm) pulse_log[P_ARM].push_back(cycle);
+      if (regs_all_ctrl_s0.disarm) pulse_log[P_DISARM].push_back(cycle);
+      if (regs_all_ctrl_s0.rearm) pulse_log[P_REARM].push_back(cycle);
+      if (regs_all_ctrl_s0.commit) pulse_log[P_COMMIT].push_back(cycle);
+      if (regs_merge_clear_hits) pulse_log[P_CLEAR_HITS].push_back(cycle);
+      if (regs_merge_clear_suppressed) pulse_log[P_CLEAR_SUPPRESSED].push_back(cycle);
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (regs_deskew_realign[group]) pulse_log[P_REALIGN+group].push_back(cycle);
+      end
+    end
+  end
+
+  function automatic void clear_logs();
+    for (int kind = 0; kind < PULSE_KINDS; kind++) pulse_log[kind].delete();
+  endfunction
+
+  task automatic step(input int unsigned count = 1);
+    repeat (count) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // APB host: the setup phase is the current cycle
+  int unsigned last_setup_cycle;
+  int unsigned last_complete_cycle;
+
+  // one transfer at a time, run by a single process so that callers stay small
+  event        apb_start;
+  bit          apb_busy = 1'b0;
+  bit          apb_request_write;
+  logic [15:0] apb_request_addr;
+  logic [31:0] apb_request_data;
+  logic [3:0]  apb_request_strb;
+  logic [31:0] apb_response_data;
+  bit          apb_response_err;
+
+  always begin
+    int unsigned waited;
+    @(apb_start);
+    last_setup_cycle = cycle;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = apb_request_write;
+    paddr   = apb_request_addr;
+    pwdata  = apb_request_write ? apb_request_data : 32'(0);
+    pstrb   = apb_request_write ? apb_request_strb : 4'h0;
+    pprot   = 3'(cycle);
+    step();
+    penable = 1'b1;
+    waited  = 0;
+    while (!pready) begin
+      step();
+      waited++;
+      if (waited > 200) $fatal(1, "pready never came for address %h", apb_request_addr);
+    end
+    apb_response_data   = prdata;
+    apb_response_err    = pslverr;
+    last_complete_cycle = cycle;
+    step();
+    psel     = 1'b0;
+    penable  = 1'b0;
+    pwrite   = 1'b0;
+    apb_busy = 1'b0;
+  end
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    apb_request_write = write;
+    apb_request_addr  = addr;
+    apb_request_data  = data;
+    apb_request_strb  = strb;
+    apb_busy          = 1'b1;
+    ->apb_start;
+    wait (!apb_busy);
+    rdata = apb_response_data;
+    err   = apb_response_err;
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data, output bit err);
+    logic [31:0] unused;
+    apb(1'b1, addr, data, 4'hF, unused, err);
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] data, output bit err);
+    apb(1'b0, addr, '0, 4'h0, data, err);
+  endtask
+
+  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+    bit err;
+    write_reg(addr, data, err);
+    check(!err, $sformatf("write %h got pslverr", addr));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    bit err;
+    read_reg(addr, data, err);
+    check(!err, $sformatf("%s: read %h got pslverr", what, addr));
+    check(data == expected, $sformatf("%s: read %h gave %h, expected %h", what, addr, data,
+                                      expected));
+  endtask
+
+  // register map model
+  logic [31:0] model_value[int];
+  bit          model_armed;
+  logic [12:0] model_irq_status;
+  logic [NUM_GROUPS-1:0][3:0] model_group_events;
+
+  function automatic reg_info_t info(input logic [15:0] addr);
+    reg_info_t result;
+    int unsigned offset;
+    result = '{access: ACC_NONE, mask: '0, shadowed: 1'b0, group_setup: 1'b0};
+    if (addr[1:0] != 0) return result;
+    if (addr < 16'h0100) begin
+      unique case (addr)
+        16'h0000: result.access = ACC_RO;
+        16'h0004: result.access = ACC_RO;
+        16'h0008: result = '{access: ACC_WO, mask: 32'h3F, shadowed: 1'b0, group_setup: 1'b0};
+        16'h000C: result.access = ACC_RO;
+        16'h0010: result = '{access: ACC_W1C, mask: 32'h1FFF, shadowed: 1'b0, group_setup: 1'b0};
+        16'h0014: result = '{access: ACC_RW, mask: 32'h1FFF, shadowed: 1'b0, group_setup: 1'b0};
+        16'h0018: result = '{access: ACC_RW, mask: 32'h107, shadowed: 1'b1, group_setup: 1'b0};
+        default: result.access = ACC_NONE;
+      endcase
+    end else if (addr < 16'h0200) begin
+      if (int'(addr[7:4]) < NUM_LANES) begin
+        if (addr[3:0] == 4'h0) result.access = ACC_RW;
+        if (addr[3:0] == 4'h0) result.mask = 32'h0000_FF03;
+        if (addr[3:0] == 4'h4) result.access = ACC_RO;
+      end
+    end else if (addr < 16'h0300) begin
+      offset = int'(addr[5:0]);
+      result.group_setup = offset <= 'h14;
+      unique case (offset)
+        'h00: result.mask = 32'h007F_1FF3;
+        'h04, 'h08, 'h0C, 'h10: result.mask = '1;
+        'h14: result.mask = 32'h0000_FFFF;
+        'h1C: result.mask = 32'h0000_000F;
+        'h20: result.mask = 32'h0000_0001;
+        default: result.mask = '0;
+      endcase
+      if (offset <= 'h14) result.access = ACC_RW;
+      else if (offset == 'h18 || offset == 'h24) result.access = ACC_RO;
+      else if (offset == 'h1C) result.access = ACC_W1C;
+      else if (offset == 'h20) result.access = ACC_WO;
+    end else if (addr >= 16'h1000 && addr < 16'h1800) begin
+      if (int'(addr[10:5]) < NUM_MATCHERS) begin
+        offset = int'(addr[4:0]);
+        result.shadowed = 1'b1;
+        if (offset <= 'h0C) result = '{access: ACC_RW, mask: '1, shadowed: 1'b1, group_setup: 1'b0};
+        if (offset == 'h10) result = '{access: ACC_RW, mask: 32'h17F, shadowed: 1'b1,
+                                       group_setup: 1'b0};
+        if (offset == 'h14) result.access = ACC_RO;
+      end
+    end else if (addr >= 16'h2000 && addr < 16'h2200) begin
+      offset = int'(addr[5:0]);
+      result.shadowed = 1'b1;
+      if (offset <= 'h0C) result.mask = 32'h3FFF_FFFF;
+      if (offset == 'h10) result.mask = 32'h0000_FFFF;
+      if (offset >= 'h14 && offset <= 'h20) result.mask = '1;
+      if (offset == 'h24) result.mask = 32'h0000_0307;
+      if (offset <= 'h24) result.access = ACC_RW;
+    end else if (addr >= 16'h3000 && addr < 16'h3020) begin
+      result.shadowed = 1'b1;
+      result.access   = ACC_RW;
+      result.mask     = (addr < 16'h3010) ? 32'h0000_0701 : 32'h0000_0007;
+    end
+    return result;
+  endfunction
+
+  function automatic bit refused(input logic [15:0] addr, input logic [31:0] data);
+    int unsigned index;
+    if (addr == A_CONTROL) return data[1] && (data[0] || data[2]);
+    if (addr >= 16'h2000 && addr < 16'h2200 && addr[5:0] <= 6'h0C) begin
+      index = int'(data[7:2]);
+      if (data[1:0] == 2'd0) return index >= NUM_MATCHERS;
+      if (data[1:0] == 2'd1) return index >= NUM_GROUP_MATCHERS;
+      if (data[1:0] == 2'd3) return index >= NUM_XTRIG;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit expect_error(input bit write, input logic [15:0] addr,
+                                      input logic [31:0] data, input logic [3:0] strb);
+    reg_info_t reg_info;
+    reg_info = info(addr);
+    if (reg_info.access == ACC_NONE) return 1'b1;
+    if (!write) return 1'b0;
+    if (reg_info.access == ACC_RO) return 1'b1;
+    if (strb != 4'hF) return 1'b1;
+    return refused(addr, data);
+  endfunction
+
+  function automatic logic [31:0] stored(input logic [15:0] addr);
+    return model_value.exists(int'(addr)) ? model_value[int'(addr)] : '0;
+  endfunction
+
+  function automatic logic [31:0] model_read(input logic [15:0] addr);
+    int unsigned index;
+    reg_info_t reg_info;
+    reg_info = info(addr);
+    if (addr == A_ID) return ID_VALUE;
+    if (addr == A_BUILD) return {22'd0, CAPTURE_EN, DICT_EN, 3'd0, 5'(NUM_LANES)};
+    if (addr == A_STATUS) return {21'd0, seq_regs_level, 5'd0, 1'b0, seq_regs_stopped,
+                                  model_armed};
+    if (addr == A_IRQ_STATUS) return 32'(model_irq_status);
+    if (addr >= 16'h0100 && addr < 16'h0200 && addr[3:0] == 4'h4) begin
+      index = int'(addr[7:4]);
+      return {15'd0, ingress_regs_down[index], 6'd0, deskew_regs_skew[index]};
+    end
+    if (addr >= 16'h0200 && addr < 16'h0300) begin
+      index = int'(addr[7:6]);
+      if (addr[5:0] == 6'h18) return {12'd0, group_ref_lane[index], 3'd0, group_phase[index],
+                                      6'd0, group_state[index]};
+      if (addr[5:0] == 6'h1C) return 32'(model_group_events[index]);
+      if (addr[5:0] == 6'h24) return merge_regs_suppressed_count[index];
+    end
+    if (addr >= 16'h1000 && addr < 16'h1800 && addr[4:0] == 5'h14) begin
+      return merge_regs_hit_count[int'(addr[10:5])];
+    end
+    if (reg_info.access == ACC_WO) return '0;
+    return stored(addr);
+  endfunction
+
+  // a write as the map describes it, for registers without side effects
+  function automatic void model_write(input logic [15:0] addr, input logic [31:0] data);
+    reg_info_t reg_info;
+    logic [15:0] config_addr;
+    logic [31:0] group_config;
+    reg_info = info(addr);
+    if (reg_info.access != ACC_RW) return;
+    if (reg_info.group_setup) begin
+      config_addr  = {addr[15:6], 6'h00};
+      group_config = stored(config_addr);
+      if (group_config[0]) begin
+        if (addr == config_addr) model_value[int'(addr)] = {group_config[31:1], data[0]};
+        return;
+      end
+    end
+    model_value[int'(addr)] = data & reg_info.mask;
+  endfunction
+
+  // outputs the map predicts for the stored values, checked by one process
+  event  outputs_check_start;
+  bit    outputs_check_busy = 1'b0;
+  string outputs_check_what;
+
+  task automatic check_outputs(input string what);
+    outputs_check_what = what;
+    outputs_check_busy = 1'b1;
+    ->outputs_check_start;
+    wait (!outputs_check_busy);
+  endtask
+
+  always begin
+    string what;
+    logic [31:0] word;
+    logic [31:0] extra;
+    logic [15:0] base;
+    pho_match_cfg_t match;
+    pho_level_cfg_t level;
+    @(outputs_check_start);
+    what = outputs_check_what;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      word = stored(16'(16'h0100 + 16 * lane));
+      check(regs_ingress_lane_cfg[lane].invert == word[0]
+            && regs_ingress_lane_cfg[lane].msb_first == word[1]
+            && regs_ingress_lane_cfg[lane].down_limit == word[15:8],
+            $sformatf("%s: lane %0d setup", what, lane));
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      base = 16'(16'h0200 + 64 * group);
+      word = stored(base);
+      check(regs_deskew_group_cfg[group].enable == word[0]
+            && regs_deskew_group_cfg[group].auto_realign == word[1]
+            && regs_deskew_group_cfg[group].first_lane == word[7:4]
+            && regs_deskew_group_cfg[group].lane_count == word[12:8]
+            && regs_deskew_group_cfg[group].marker_len == word[22:16]
+            && regs_deskew_group_cfg[group].marker == {stored(base + 8), stored(base + 4)}
+            && regs_deskew_group_cfg[group].marker_mask == {stored(base + 16), stored(base + 12)}
+            && regs_deskew_group_cfg[group].marker_period == 16'(stored(base + 20)),
+            $sformatf("%s: group %0d setup", what, group));
+    end
+    for (int matcher = 0; matcher < NUM_LANE_MATCHERS; matcher++) begin
+      base = 16'(16'h1000 + 32 * matcher);
+      match.pattern   = {stored(base + 4), stored(base)};
+      match.mask      = {stored(base + 12), stored(base + 8)};
+      word            = stored(base + 16);
+      match.length    = word[6:0];
+      match.not_equal = word[8];
+      check(regs_match_shadow_cfg[matcher] == match,
+            $sformatf("%s: matcher %0d setup", what, matcher));
+    end
+    for (int index = 0; index < NUM_LEVELS; index++) begin
+      base = 16'(16'h2000 + 64 * index);
+      for (int selector = 0; selector < NUM_SELECTORS; selector++) begin
+        word = stored(16'(base + 4 * selector));
+        level.selector[selector].kind         = pho_sel_kind_e'(word[1:0]);
+        level.selector[selector].index        = word[7:2];
+        level.selector[selector].dict_id      = word[18:8];
+        level.selector[selector].dict_id_mask = word[29:19];
+      end
+      level.truth_table    = 16'(stored(base + 16));
+      level.count          = stored(base + 20);
+      level.min_distance   = stored(base + 24);
+      level.max_distance   = stored(base + 28);
+      level.timeout        = stored(base + 32);
+      extra                = stored(base + 36);
+      level.restart_level  = extra[2:0];
+      level.distance_group = extra[9:8];
+      check(regs_seq_shadow_level_cfg[index] == level,
+            $sformatf("%s: level %0d setup", what, index));
+    end
+    word = stored(A_SEQ_CONFIG);
+    check(regs_seq_shadow_cfg.final_level == word[2:0] && regs_seq_shadow_cfg.continuous == word[8],
+          $sformatf("%s: sequencer setup", what));
+    for (int index = 0; index < NUM_TRIG_OUT; index++) begin
+      word = stored(16'(16'h3000 + 4 * index));
+      check(regs_io_shadow_trig_cfg[index].enable == word[0]
+            && regs_io_shadow_trig_cfg[index].level == word[10:8],
+            $sformatf("%s: trigger output %0d setup", what, index));
+    end
+    for (int index = 0; index < NUM_XTRIG; index++) begin
+      word = stored(16'(16'h3010 + 4 * index));
+      check(regs_io_shadow_xtrig_cfg[index].enable == word[0]
+            && regs_io_shadow_xtrig_cfg[index].invert == word[1]
+            && regs_io_shadow_xtrig_cfg[index].edge_detect == word[2],
+            $sformatf("%s: cross-trigger %0d setup", what, index));
+    end
+    check(regs_all_ctrl_s0.armed == model_armed, $sformatf("%s: armed level", what));
+    outputs_check_busy = 1'b0;
+  end
+
+  // every mapped address, in order
+  function automatic void mapped_addresses(ref logic [15:0] list[$]);
+    list.delete();
+    for (int addr = 0; addr < 16'h4000; addr += 4) begin
+      if (info(16'(addr)).access != ACC_NONE) list.push_back(16'(addr));
+    end
+  endfunction
+
+  task automatic randomize_inputs();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ingress_regs_down[lane] = 1'($urandom);
+      deskew_regs_skew[lane]  = SKEW_W'($urandom);
+    end
+    for (int matcher = 0; matcher < NUM_LANE_MATCHERS; matcher++) begin
+      merge_regs_hit_count[matcher] = $urandom;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      merge_regs_suppressed_count[group] = $urandom;
+      group_state[group]    = pho_align_state_e'(2'($urandom));
+      group_phase[group]    = OFFSET_W'($urandom);
+      group_ref_lane[group] = LANE_IDX_W'($urandom);
+    end
+    seq_regs_level = LEVEL_IDX_W'($urandom);
+  endtask
+
+  function automatic void reset_model();
+    model_value.delete();
+    model_armed        = 1'b0;
+    model_irq_status   = '0;
+    model_group_events = '0;
+  endfunction
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n   = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    step(cycles);
+    rst_n = 1'b1;
+    reset_model();
+  endtask
+
+  // reset values, access types and error responses over the whole map
+  task automatic test_map();
+    logic [15:0] list[$];
+    logic [31:0] data;
+    logic [31:0] pattern;
+    bit err;
+    reg_info_t reg_info;
+
+    randomize_inputs();
+    check_outputs("reset");
+    mapped_addresses(list);
+    foreach (list[position]) begin
+      expect_read(list[position], model_read(list[position]), "reset value");
+      check(last_complete_cycle - last_setup_cycle == ACCESS_CYCLES, "read wait states");
+    end
+
+    // stored registers take the written bits
+    foreach (list[position]) begin
+      reg_info = info(list[position]);
+      if (reg_info.access != ACC_RW) continue;
+      pattern = $urandom;
+      if (refused(list[position], pattern)) pattern[1:0] = 2'd2;
+      write_reg(list[position], pattern, err);
+      check(!err, $sformatf("write %h got pslverr", list[position]));
+      check(last_complete_cycle - last_setup_cycle == ACCESS_CYCLES, "write wait states");
+      model_write(list[position], pattern);
+      expect_read(list[position], model_read(list[position]), "read back");
+    end
+    check_outputs("after writes");
+
+    // read-only registers refuse writes and keep their value
+    foreach (list[position]) begin
+      reg_info = info(list[position]);
+      if (reg_info.access != ACC_RO) continue;
+      write_reg(list[position], $urandom, err);
+      check(err, $sformatf("write to read-only %h accepted", list[position]));
+      expect_read(list[position], model_read(list[position]), "read-only after write");
+    end
+
+    // every word address of the space, read
+    for (int addr = 0; addr < 32'h1_0000; addr += 4) begin
+      read_reg(16'(addr), data, err);
+      check(err == expect_error(1'b0, 16'(addr), '0, 4'h0),
+            $sformatf("read %h pslverr %0d", addr, err));
+      if (!err) check(data == model_read(16'(addr)), $sformatf("read %h data %h", addr, data));
+      else check(data == '0, $sformatf("read %h with error gave data", addr));
+    end
+
+    // writes to unmapped and reserved words change nothing
+    for (int addr = 0; addr < 32'h1_0000; addr += 4) begin
+      if (info(16'(addr)).access != ACC_NONE) continue;
+      if (addr >= 32'h4000 && (addr % 32'h40) != 0) continue;
+      write_reg(16'(addr), $urandom, err);
+      check(err, $sformatf("write to unmapped %h accepted", addr));
+    end
+    check_outputs("after unmapped writes");
+    clear_logs();
+  endtask
+
+  // PSLVERR cases named one by one
+  task automatic test_errors();
+    logic [31:0] data;
+    bit err;
+    logic [15:0] rw_addr[$];
+
+    rw_addr = '{16'h0014, 16'h0100, 16'h0204, 16'h1000, 16'h2014, 16'h3000};
+
+    // misaligned addresses
+    foreach (rw_addr[position]) begin
+      for (int low = 1; low < 4; low++) begin
+        read_reg(rw_addr[position] + 16'(low), data, err);
+        check(err, $sformatf("misaligned read %h accepted", rw_addr[position] + 16'(low)));
+        write_reg(rw_addr[position] + 16'(low), 32'hFFFF_FFFF, err);
+        check(err, $sformatf("misaligned write %h accepted", rw_addr[position] + 16'(low)));
+      end
+    end
+
+    // partial strobes
+    foreach (rw_addr[position]) begin
+      for (int strb = 0; strb < 15; strb++) begin
+        logic [31:0] unused;
+        apb(1'b1, rw_addr[position], $urandom, 4'(strb), unused, err);
+        check(err, $sformatf("write %h with strobe %h accepted", rw_addr[position], strb));
+      end
+      expect_read(rw_addr[position], model_read(rw_addr[position]), "after partial strobe");
+    end
+    check_outputs("after refused strobes");
+
+    // reserved windows
+    for (int window = 4; window < 7; window++) begin
+      read_reg(16'(window * 32'h1000), data, err);
+      check(err, $sformatf("reserved window %0d read accepted", window));
+      write_reg(16'(window * 32'h1000 + 32'h10), 32'h1, err);
+      check(err, $sformatf("reserved window %0d write accepted", window));
+    end
+
+    // refused selector indexes, with the highest accepted ones
+    write_reg(16'h2000, {24'd0, 6'd8, 2'd1}, err);
+    check(err, "group matcher selector 8 accepted");
+    write_reg(16'h2004, {24'd0, 6'd4, 2'd3}, err);
+    check(err, "cross-trigger selector 4 accepted");
+    write_reg(16'h2008, {24'd0, 6'd7, 2'd1}, err);
+    check(!err, "group matcher selector 7 refused");
+    model_write(16'h2008, {24'd0, 6'd7, 2'd1});
+    write_reg(16'h200C, {24'd0, 6'd3, 2'd3}, err);
+    check(!err, "cross-trigger selector 3 refused");
+    model_write(16'h200C, {24'd0, 6'd3, 2'd3});
+    write_reg(16'h2040, {24'd0, 6'(NUM_MATCHERS - 1), 2'd0}, err);
+    check(!err, "last lane matcher selector refused");
+    model_write(16'h2040, {24'd0, 6'(NUM_MATCHERS - 1), 2'd0});
+    if (NUM_MATCHERS < 64) begin
+      write_reg(16'h2044, {24'd0, 6'(NUM_MATCHERS), 2'd0}, err);
+      check(err, "absent lane matcher selector accepted");
+    end
+    write_reg(16'h2048, {2'd0, 11'h7FF, 11'h7FF, 6'h3F, 2'd2}, err);
+    check(!err, "dictionary selector refused");
+    model_write(16'h2048, {2'd0, 11'h7FF, 11'h7FF, 6'h3F, 2'd2});
+    expect_read(16'h2000, model_read(16'h2000), "refused selector kept");
+    step(FLIGHT);
+    check_outputs("after selector writes");
+
+    // refused command combinations do nothing
+    clear_logs();
+    write_reg(A_CONTROL, C_ARM | C_DISARM, err);
+    check(err, "arm with disarm accepted");
+    write_reg(A_CONTROL, C_REARM | C_DISARM | C_COMMIT, err);
+    check(err, "rearm with disarm accepted");
+    step(2);
+    check(pulse_log[P_ARM].size() == 0 && pulse_log[P_DISARM].size() == 0 && pulse_log[P_REARM].size() == 0
+          && pulse_log[P_COMMIT].size() == 0, "refused command pulsed");
+    check(!regs_all_ctrl_s0.armed, "refused command armed");
+
+    // write-only registers read as zero
+    expect_read(A_CONTROL, '0, "CONTROL read");
+    expect_read(16'h0220, '0, "GROUP_REALIGN read");
+  endtask
+
+  // group setup is frozen while the group is enabled
+  task automatic test_group_gate();
+    logic [15:0] base;
+    base = 16'h0240;
+    write_ok(base, 32'h0000_0000);
+    model_write(base, 32'h0000_0000);
+    write_ok(base, 32'h0000_0000);
+    model_write(base, 32'h0000_0000);
+    expect_read(base, 32'h0000_0000, "group disabled and cleared");
+    write_ok(base, 32'h0040_0400);
+    model_write(base, 32'h0040_0400);
+    write_ok(base + 4, 32'h1234_5678);
+    model_write(base + 4, 32'h1234_5678);
+    write_ok(base + 20, 32'h0000_0030);
+    model_write(base + 20, 32'h0000_0030);
+    write_ok(base, 32'h0040_0401);
+    model_write(base, 32'h0040_0401);
+    write_ok(base + 4, 32'h8765_4321);
+    model_write(base + 4, 32'h8765_4321);
+    write_ok(base + 20, 32'h0000_0040);
+    model_write(base + 20, 32'h0000_0040);
+    write_ok(base, 32'h0020_0813);
+    model_write(base, 32'h0020_0813);
+    check(stored(base) == 32'h0040_0401, "model keeps the frozen setup");
+    expect_read(base, 32'h0040_0401, "enabled group setup frozen");
+    expect_read(base + 4, 32'h1234_5678, "enabled group marker frozen");
+    expect_read(base + 20, 32'h0000_0030, "enabled group period frozen");
+    check_outputs("enabled group");
+
+    // disable through the same register, other fields stay
+    write_ok(base, 32'h0020_0812);
+    model_write(base, 32'h0020_0812);
+    expect_read(base, 32'h0040_0400, "disable keeps setup");
+    write_ok(base + 4, 32'hCAFE_F00D);
+    model_write(base + 4, 32'hCAFE_F00D);
+    expect_read(base + 4, 32'hCAFE_F00D, "disabled group marker written");
+    check_outputs("disabled group");
+  endtask
+
+  // sticky events and their clear
+  task automatic clear_with_event(input logic [15:0] addr, input logic [31:0] data,
+                                  input int offset, input logic [NUM_GROUPS-1:0][3:0] groups,
+                                  input logic [NUM_TRIG_OUT-1:0] triggers);
+    bit err;
+    inject_group   = groups;
+    inject_trigger = triggers;
+    inject_cycle   = cycle + ACCESS_CYCLES + 32'(offset);
+    write_reg(addr, data, err);
+    check(!err, $sformatf("clear %h got pslverr", addr));
+    check(last_complete_cycle == last_setup_cycle + ACCESS_CYCLES, "clear wait states");
+    step(2);
+    inject_cycle = 0;
+  endtask
+
+  task automatic pulse_events(input logic [NUM_GROUPS-1:0][3:0] groups,
+                              input logic [NUM_TRIG_OUT-1:0] triggers);
+    inject_group   = groups;
+    inject_trigger = triggers;
+    inject_cycle   = cycle + 1;
+    step(3);
+    inject_cycle = 0;
+  endtask
+
+  function automatic logic [12:0] irq_bits(input logic [NUM_GROUPS-1:0][3:0] groups,
+                                           input logic [NUM_TRIG_OUT-1:0] triggers,
+                                           input bit stopped);
+    logic [12:0] bits;
+    bits = '0;
+    bits[3:0] = triggers;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      bits[4+group] = groups[group][0];
+      bits[8+group] = |groups[group][3:1];
+    end
+    bits[12] = stopped;
+    return bits;
+  endfunction
+
+  task automatic test_w1c();
+    logic [NUM_GROUPS-1:0][3:0] groups;
+    logic [NUM_TRIG_OUT-1:0] triggers;
+    int unsigned event_cycle;
+
+    // every source sets its bits
+    expect_read(A_IRQ_STATUS, '0, "irq status idle");
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        groups = '0;
+        groups[group][kind] = 1'b1;
+        pulse_events(groups, '0);
+        model_group_events[group][kind] = 1'b1;
+        model_irq_status |= irq_bits(groups, '0, 1'b0);
+        expect_read(16'(16'h021C + 64 * group), 32'(model_group_events[group]), "group event set");
+        expect_read(A_IRQ_STATUS, 32'(model_irq_status), "irq status set by group");
+      end
+    end
+    for (int index = 0; index < NUM_TRIG_OUT; index++) begin
+      pulse_events('0, 4'(1 << index));
+      model_irq_status |= irq_bits('0, 4'(1 << index), 1'b0);
+      expect_read(A_IRQ_STATUS, 32'(model_irq_status), "irq status set by trigger");
+    end
+    seq_regs_stopped = 1'b1;
+    step(2);
+    model_irq_status[12] = 1'b1;
+    expect_read(A_IRQ_STATUS, 32'(model_irq_status), "irq status set by stop");
+    expect_read(A_STATUS, model_read(A_STATUS), "status stopped");
+
+    // writing zeros clears nothing
+    clear_with_event(A_IRQ_STATUS, '0, 0, '0, '0);
+    expect_read(A_IRQ_STATUS, 32'(model_irq_status), "zero write");
+
+    // the clear of a stopped flag that stays high does not bring it back
+    clear_with_event(A_IRQ_STATUS, 32'h1000, 0, '0, '0);
+    model_irq_status[12] = 1'b0;
+    expect_read(A_IRQ_STATUS, 32'(model_irq_status), "stop cleared while stopped");
+    seq_regs_stopped = 1'b0;
+    step(2);
+
+    // an event in the clear cycle wins, one cycle earlier it does not
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int index = 0; index < NUM_TRIG_OUT; index++) begin
+        clear_with_event(A_IRQ_STATUS, 32'(1 << index), offset, '0, 4'(1 << index));
+        model_irq_status[index] = (offset >= 0);
+        expect_read(A_IRQ_STATUS, 32'(model_irq_status),
+                    $sformatf("trigger %0d event at clear offset %0d", index, offset));
+      end
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        groups = '0;
+        groups[group] = 4'b0101;
+        clear_with_event(16'(16'h021C + 64 * group), 32'hF, offset, groups, '0);
+        model_group_events[group] = (offset >= 0) ? 4'b0101 : 4'b0000;
+        model_irq_status |= irq_bits(groups, '0, 1'b0);
+        expect_read(16'(16'h021C + 64 * group), 32'(model_group_events[group]),
+                    $sformatf("group %0d event at clear offset %0d", group, offset));
+        clear_with_event(A_IRQ_STATUS, {19'd0, irq_bits(groups, '0, 1'b0)}, offset, groups, '0);
+        if (offset < 0) model_irq_status &= ~irq_bits(groups, '0, 1'b0);
+        model_group_events[group] = 4'b0101;
+        expect_read(A_IRQ_STATUS, 32'(model_irq_status),
+                    $sformatf("group %0d irq at clear offset %0d", group, offset));
+      end
+    end
+
+    // interrupt follows status and enable
+    clear_with_event(A_IRQ_STATUS, 32'h1FFF, -5, '0, '0);
+    model_irq_status = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      clear_with_event(16'(16'h021C + 64 * group), 32'hF, -5, '0, '0);
+      model_group_events[group] = '0;
+    end
+    expect_read(A_IRQ_STATUS, '0, "all cleared");
+    write_ok(A_IRQ_ENABLE, 32'h0000_0004);
+    model_write(A_IRQ_ENABLE, 32'h0000_0004);
+    step(3);
+    check(!irq, "irq without status");
+    triggers = 4'b0010;
+    inject_trigger = triggers;
+    inject_group   = '0;
+    inject_cycle   = cycle + 1;
+    event_cycle    = cycle + 1;
+    while (cycle < event_cycle + 4) begin
+      check(!irq, "irq from a disabled source");
+      step();
+    end
+    inject_cycle = 0;
+    triggers = 4'b0100;
+    inject_trigger = triggers;
+    inject_cycle   = cycle + 1;
+    event_cycle    = cycle + 1;
+    while (cycle < event_cycle + 4) begin
+      check(irq == (cycle >= event_cycle + 2), $sformatf("irq timing, event in %0d", event_cycle));
+      step();
+    end
+    inject_cycle = 0;
+    clear_with_event(A_IRQ_STATUS, 32'h4, -5, '0, '0);
+    event_cycle = last_complete_cycle;
+    check(!irq, "irq after clear");
+    model_irq_status = 13'b0_0000_0000_0010;
+    expect_read(A_IRQ_STATUS, 32'(model_irq_status), "other status kept");
+    write_ok(A_IRQ_ENABLE, 32'h0000_0002);
+    model_write(A_IRQ_ENABLE, 32'h0000_0002);
+    step();
+    check(irq, "irq after enable");
+    clear_with_event(A_IRQ_STATUS, 32'h2, -5, '0, '0);
+    model_irq_status = '0;
+    step();
+    check(!irq, "irq after last clear");
+  endtask
+
+  // command pulses, armed level and the commit token
+  task automatic expect_pulse(input int unsigned kind, input int unsigned expected,
+                              input string what);
+    step();
+    check(pulse_log[kind].size() == 1, $sformatf("%s: %0d pulses", what, pulse_log[kind].size()));
+    if (pulse_log[kind].size() > 0) begin
+      check(pulse_log[kind][0] == expected,
+            $sformatf("%s: pulse in %0d, expected %0d", what, pulse_log[kind][0], expected));
+    end
+    pulse_log[kind].delete();
+  endtask
+
+  task automatic test_commands();
+    int unsigned complete;
+
+    clear_logs();
+    write_ok(A_CONTROL, C_ARM);
+    complete = last_complete_cycle;
+    model_armed = 1'b1;
+    step(2);
+    expect_pulse(P_ARM, complete + 1, "arm");
+    check(regs_all_ctrl_s0.armed, "armed after arm");
+    expect_read(A_STATUS, model_read(A_STATUS), "status armed");
+
+    write_ok(A_CONTROL, C_REARM);
+    expect_pulse(P_REARM, last_complete_cycle + 1, "rearm while armed");
+    write_ok(A_CONTROL, C_ARM);
+    expect_pulse(P_ARM, last_complete_cycle + 1, "arm while armed");
+
+    write_ok(A_CONTROL, C_DISARM);
+    complete = last_complete_cycle;
+    model_armed = 1'b0;
+    expect_pulse(P_DISARM, complete + 1, "disarm");
+    check(!regs_all_ctrl_s0.armed, "disarmed");
+
+    write_ok(A_CONTROL, C_REARM);
+    step(2);
+    check(pulse_log[P_REARM].size() == 0, "rearm while disarmed pulsed");
+
+    write_ok(A_CONTROL, C_CLEAR_HITS);
+    expect_pulse(P_CLEAR_HITS, last_complete_cycle + 1, "clear hit counters");
+    write_ok(A_CONTROL, C_CLEAR_SUPPRESSED);
+    expect_pulse(P_CLEAR_SUPPRESSED, last_complete_cycle + 1, "clear suppressed counters");
+    write_ok(A_CONTROL, C_CLEAR_HITS | C_CLEAR_SUPPRESSED);
+    expect_pulse(P_CLEAR_HITS, last_complete_cycle + 1, "both clears, hits");
+    expect_pulse(P_CLEAR_SUPPRESSED, last_complete_cycle + 1, "both clears, suppressed");
+
+    // arm and commit together pulse in one cycle
+    write_ok(A_CONTROL, C_ARM | C_COMMIT);
+    model_armed = 1'b1;
+    expect_pulse(P_ARM, last_complete_cycle + 1, "arm with commit");
+    expect_pulse(P_COMMIT, last_complete_cycle + 1, "commit with arm");
+    step(FLIGHT);
+
+    // realign commands
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      write_ok(16'(16'h0220 + 64 * group), 32'h1);
+      expect_pulse(P_REALIGN + group, last_complete_cycle + 1, "realign");
+      write_ok(16'(16'h0220 + 64 * group), 32'h0);
+      step(2);
+      check(pulse_log[P_REALIGN+group].size() == 0, "realign with zero pulsed");
+    end
+    check(pulse_log[P_ARM].size() == 0 && pulse_log[P_DISARM].size() == 0 && pulse_log[P_REARM].size() == 0
+          && pulse_log[P_COMMIT].size() == 0, "stray pulses");
+    check_outputs("after commands");
+
+    write_ok(A_CONTROL, C_DISARM);
+    model_armed = 1'b0;
+    expect_pulse(P_DISARM, last_complete_cycle + 1, "final disarm");
+  endtask
+
+  task automatic test_commit();
+    int unsigned token;
+    logic [31:0] data;
+    logic [15:0] shadow_addr;
+    bit err;
+
+    // token cycle and busy flag
+    clear_logs();
+    write_ok(A_CONTROL, C_COMMIT);
+    token = last_complete_cycle + 1;
+    expect_pulse(P_COMMIT, token, "commit");
+    read_reg(A_STATUS, data, err);
+    check(data[2], "commit_busy after commit");
+    step(FLIGHT);
+    read_reg(A_STATUS, data, err);
+    check(!data[2], "commit_busy after token");
+
+    // shadow writes started at every point of the flight
+    for (int start = 0; start <= FLIGHT; start++) begin
+      clear_logs();
+      write_ok(A_CONTROL, C_COMMIT);
+      token = last_complete_cycle + 1;
+      while (cycle < token + 32'(start)) step();
+      shadow_addr = 16'(16'h1000 + 32 * ($urandom % NUM_MATCHERS));
+      data = $urandom;
+      write_ok(shadow_addr, data);
+      model_write(shadow_addr, data);
+      check(last_complete_cycle == ((token + 32'(start) + ACCESS_CYCLES > token + FLIGHT)
+                                    ? token + 32'(start) + ACCESS_CYCLES : token + FLIGHT),
+            $sformatf("shadow write started at Tc+%0d completed at Tc+%0d", start,
+                      last_complete_cycle - token));
+      check_outputs("shadow write after token");
+      expect_pulse(P_COMMIT, token, "commit before shadow write");
+    end
+
+    // the output holds its old value until the write completes
+    clear_logs();
+    write_ok(A_CONTROL, C_COMMIT);
+    token = last_complete_cycle + 1;
+    fork
+      begin
+        write_ok(16'h2014, 32'h0BAD_CAFE);
+      end
+      begin
+        while (cycle <= token + FLIGHT) begin
+          check(regs_seq_shadow_level_cfg[0].count == stored(16'h2014), "shadow changed early");
+          step();
+        end
+        check(regs_seq_shadow_level_cfg[0].count == 32'h0BAD_CAFE, "shadow not written");
+      end
+    join
+    model_write(16'h2014, 32'h0BAD_CAFE);
+    check(last_complete_cycle == token + FLIGHT, "held level write");
+
+    // other accesses pass a token in flight
+    write_ok(A_CONTROL, C_COMMIT);
+    token = last_complete_cycle + 1;
+    write_ok(16'h0100, 32'h0000_1203);
+    model_write(16'h0100, 32'h0000_1203);
+    check(last_complete_cycle == token + ACCESS_CYCLES, "lane write held by token");
+    expect_read(16'h2014, 32'h0BAD_CAFE, "shadow read during flight");
+    check(last_complete_cycle < token + FLIGHT, "shadow read held by token");
+    write_ok(A_SEQ_CONFIG, 32'h105);
+    model_write(A_SEQ_CONFIG, 32'h105);
+    check(last_complete_cycle == token + FLIGHT, "SEQ_CONFIG write not held");
+    write_ok(16'h3000, 32'h301);
+    model_write(16'h3000, 32'h301);
+    write_ok(16'h301C, 32'h7);
+    model_write(16'h301C, 32'h7);
+    check_outputs("after trigger output writes");
+
+    // a second commit waits for the first token
+    clear_logs();
+    write_ok(A_CONTROL, C_COMMIT);
+    token = last_complete_cycle + 1;
+    write_ok(A_CONTROL, C_COMMIT);
+    check(last_complete_cycle == token + FLIGHT, "second commit completion");
+    step(2);
+    check(pulse_log[P_COMMIT].size() == 2, "two commit pulses");
+    if (pulse_log[P_COMMIT].size() == 2) begin
+      check(pulse_log[P_COMMIT][0] == token && pulse_log[P_COMMIT][1] == token + FLIGHT + 1,
+            "second commit pulse cycle");
+    end
+
+    // a refused shadow write is held the same way and changes nothing
+    write_ok(A_CONTROL, C_COMMIT);
+    token = last_complete_cycle + 1;
+    write_reg(16'h2000, {24'd0, 6'd9, 2'd1}, err);
+    check(err, "refused selector during flight accepted");
+    check(last_complete_cycle == token + FLIGHT, "refused shadow write hold");
+    step(FLIGHT);
+    check_outputs("after commit tests");
+    clear_logs();
+  endtask
+
+  // reset in mid-transfer, and a transfer in the first cycle out of reset
+  task automatic test_reset();
+    logic [31:0] data;
+    bit err;
+    int unsigned release_cycle;
+
+    // reset during the access phase of a lane write
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h0110;
+    pwdata  = 32'h0000_7703;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    step();
+    check(!pready, "pready before reset");
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(!pready && !pslverr, "pready low at once in reset");
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    reset_model();
+
+    // first cycle out of reset
+    read_reg(16'h0110, data, err);
+    check(last_setup_cycle == release_cycle, "setup in the first cycle after reset");
+    check(!err && data == '0, $sformatf("lane write survived reset: %h", data));
+    check(last_complete_cycle == release_cycle + ACCESS_CYCLES, "first access wait states");
+    check_outputs("after reset");
+
+    // reset while a shadow write waits for the token
+    write_ok(A_CONTROL, C_COMMIT | C_ARM);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h1004;
+    pwdata  = 32'hFFFF_0000;
+    pstrb   = 4'hF;
+    step();
+    penable = 1'b1;
+    step(6);
+    check(!pready, "shadow write not held");
+    rst_n   = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    reset_model();
+    release_cycle = cycle;
+    write_ok(16'h1004, 32'h0000_FFFF);
+    model_write(16'h1004, 32'h0000_FFFF);
+    check(last_complete_cycle == release_cycle + ACCESS_CYCLES, "token survived reset");
+    expect_read(A_STATUS, model_read(A_STATUS), "status after reset");
+    check_outputs("after reset in flight");
+
+    // a master left in its access phase through reset is served after release
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = A_ID;
+    pstrb   = 4'h0;
+    step();
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    step(3);
+    check(!pready, "pready in reset with a waiting master");
+    rst_n = 1'b1;
+    reset_model();
+    release_cycle = cycle;
+    while (!pready) begin
+      step();
+      if (cycle > release_cycle + 10) $fatal(1, "held transfer not served after reset");
+    end
+    check(cycle == release_cycle + ACCESS_CYCLES, "held transfer served late");
+    check(prdata == ID_VALUE && !pslverr, "held transfer data");
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    step();
+    check(pready_in_reset == 0, "pready seen while in reset");
+    check_outputs("after reset with a waiting master");
+    clear_logs();
+  endtask
+
+  // random accesses against the model
+  task automatic test_random(input int unsigned count);
+    logic [15:0] list[$];
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] rdata;
+    logic [3:0] strb;
+    bit write;
+    bit err;
+    bit expected_err;
+    reg_info_t reg_info;
+    int unsigned choice;
+
+    mapped_addresses(list);
+    for (int unsigned op = 0; op < count; op++) begin
+      if (($urandom % 16) == 0) randomize_inputs();
+      choice = $urandom % 10;
+      unique case (choice)
+        0: addr = 16'($urandom) & 16'hFFFC;
+        1: addr = list[$urandom % list.size()] | 16'($urandom % 4);
+        default: addr = list[$urandom % list.size()];
+      endcase
+      reg_info = info(addr);
+      if (reg_info.access inside {ACC_WO, ACC_W1C}) continue;
+      write = 1'($urandom);
+      data  = $urandom;
+      if (reg_info.group_setup && ($urandom % 4) == 0) data[0] = 1'b0;
+      if (($urandom % 8) == 0) data[1:0] = 2'($urandom);
+      strb  = (($urandom % 12) == 0) ? 4'($urandom) : 4'hF;
+      if (!write) strb = 4'h0;
+      expected_err = expect_error(write, addr, data, strb);
+      apb(write, addr, data, strb, rdata, err);
+      check(err == expected_err, $sformatf("%s %h data %h strobe %h: pslverr %0d",
+                                           write ? "write" : "read", addr, data, strb, err));
+      check(last_complete_cycle - last_setup_cycle == ACCESS_CYCLES, "random wait states");
+      if (write && !err) model_write(addr, data);
+      if (!write && !err) check(rdata == model_read(addr),
+                                $sformatf("read %h gave %h, expected %h", addr, rdata,
+                                          model_read(addr)));
+      if (write) check_outputs($sformatf("after write %h", addr));
+      if (($urandom % 4) == 0) step($urandom % 3);
+    end
+  endtask
+
+  initial begin
+    string mode;
+    int unsigned operations;
+
+    if (!$value$plusargs("mode=%s", mode)) mode = "directed";
+    if (!$value$plusargs("operations=%d", operations)) operations = 3000;
+    // a falling edge, so the reset acts whatever the initial state
+    inject_cycle = 0;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    apply_reset(4);
+    step();
+    check(pready_in_reset == 0, "pready in reset");
+
+    if (mode == "directed") begin
+      test_map();
+      test_errors();
+      test_group_gate();
+      test_w1c();
+      test_commands();
+      test_commit();
+      test_reset();
+    end else begin
+      test_random(operations);
+      test_reset();
+      test_random(operations / 4);
+    end
+
+    step(4);
+    if (failures == 0 && checks > 0) begin
+      $display("%0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "%0d of %0d checks failed", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,283 @@
+module pho_regs_apb
+  import pho_pkg::*;
+  import pho_regs_pkg::*;
+#(
+  parameter int unsigned NUM_LANES = 16
+) (
+  input  logic                                        clk,
+  input  logic                                        rst_n,
+
+  // APB4 slave
+  input  logic                                        psel,
+  input  logic                                        penable,
+  input  logic                                        pwrite,
+  input  logic [APB_ADDR_W-1:0]                       paddr,
+  input  logic [APB_DATA_W-1:0]                       pwdata,
+  input  logic [APB_STRB_W-1:0]                       pstrb,
+  output logic [APB_DATA_W-1:0]                       prdata,
+  output logic                                        pready,
+  output logic                                        pslverr,
+
+  // register banks
+  output logic [BANK_INDEX_W-1:0]                     apb_bank_read_index_p1,
+  output logic [BANK_WORD_W-1:0]                      apb_bank_read_offset_p1,
+  output logic                                        apb_bank_read_enable_p1,
+  input  logic [NUM_READ_BANKS-1:0][APB_DATA_W-1:0]   bank_apb_read_word_p2,
+  output pho_regs_write_t                             apb_bank_write,
+
+  // commit token
+  input  logic                                        global_apb_commit_hold
+);
+
+  typedef enum logic [1:0] {
+    APB_IDLE    = 2'd0,
+    APB_DECODE  = 2'd1,
+    APB_SELECT  = 2'd2,
+    APB_RESPOND = 2'd3
+  } pho_regs_apb_state_e;
+
+  localparam int unsigned NUM_MAPPED_MATCHERS = NUM_LANES * MATCHERS_PER_LANE;
+
+  pho_regs_apb_state_e apb_state_q;
+  pho_regs_apb_state_e apb_state_next;
+
+  logic                  request_write_p1;
+  logic [APB_ADDR_W-1:0] request_addr_p1;
+  logic [APB_DATA_W-1:0] request_data_p1;
+  logic [APB_STRB_W-1:0] request_strb_p1;
+
+  pho_regs_select_t      decode_select_p1;
+  logic                  decode_mapped_p1;
+  logic                  decode_writable_p1;
+  logic                  decode_shadowed_p1;
+  logic                  decode_refused_p1;
+  logic                  decode_error_p1;
+  logic                  decode_holds_p1;
+
+  pho_regs_select_t      decode_select_p2;
+  logic                  decode_write_p2;
+  logic                  decode_error_p2;
+  logic                  decode_holds_p2;
+
+  logic                  request_start;
+  logic                  decode_done;
+  logic                  select_done;
+  logic                  respond_done;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved bits of a written layout are dropped
+  pho_regs_control_t     request_control_p1;
+  pho_regs_select_word_t request_selector_p1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // state
+  assign request_start = (apb_state_q == APB_IDLE) && psel;
+  assign decode_done   = (apb_state_q == APB_DECODE);
+  assign select_done   = (apb_state_q == APB_SELECT) && !(decode_holds_p2 && global_apb_commit_hold);
+  assign respond_done  = (apb_state_q == APB_RESPOND);
+
+  always_comb begin
+    apb_state_next = apb_state_q;
+    unique case (apb_state_q)
+      APB_IDLE: begin
+        if (request_start) apb_state_next = APB_DECODE;
+      end
+      APB_DECODE: begin
+        apb_state_next = APB_SELECT;
+      end
+      APB_SELECT: begin
+        if (select_done) apb_state_next = APB_RESPOND;
+      end
+      APB_RESPOND: begin
+        apb_state_next = APB_IDLE;
+      end
+      default: begin
+        apb_state_next = APB_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+    end else begin
+      apb_state_q <= apb_state_next;
+    end
+  end
+
+  // request capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_write_p1 <= 1'b0;
+      request_addr_p1  <= '0;
+      request_data_p1  <= '0;
+      request_strb_p1  <= '0;
+    end else if (request_start) begin
+      request_write_p1 <= pwrite;
+      request_addr_p1  <= paddr;
+      request_data_p1  <= pwdata;
+      request_strb_p1  <= pstrb;
+    end
+  end
+
+  // address decode
+  always_comb begin
+    decode_select_p1   = '{bank: BANK_NONE, index: '0, offset: '0};
+    decode_mapped_p1   = 1'b0;
+    decode_writable_p1 = 1'b0;
+    decode_shadowed_p1 = 1'b0;
+
+    unique case (request_addr_p1[15:12])
+      4'h0: begin
+        unique case (request_addr_p1[11:8])
+          4'h0: begin
+            decode_select_p1.bank = BANK_GLOBAL;
+            decode_select_p1.offset = request_addr_p1[5:2];
+            decode_mapped_p1      = (request_addr_p1[7:6] == '0)
+                                  && (32'(request_addr_p1[5:2]) < GLOBAL_WORDS);
+            decode_writable_p1    = (request_addr_p1[5:2] == GLOBAL_CONTROL)
+                                  || (request_addr_p1[5:2] == GLOBAL_IRQ_STATUS)
+                                  || (request_addr_p1[5:2] == GLOBAL_IRQ_ENABLE)
+                                  || (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
+            decode_shadowed_p1    = (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
+          end
+          4'h1: begin
+            decode_select_p1.bank  = BANK_LANE;
+            decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:4]);
+            decode_select_p1.offset  = BANK_WORD_W'(request_addr_p1[3:2]);
+            decode_mapped_p1       = (32'(request_addr_p1[7:4]) < NUM_LANES)
+                                   && (32'(request_addr_p1[3:2]) < LANE_WORDS);
+            decode_writable_p1     = (BANK_WORD_W'(request_addr_p1[3:2]) == LANE_CONFIG);
+          end
+          4'h2: begin
+            decode_select_p1.bank  = BANK_GROUP;
+            decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:6]);
+            decode_select_p1.offset  = request_addr_p1[5:2];
+            decode_mapped_p1       = (32'(request_addr_p1[5:2]) < GROUP_WORDS);
+            decode_writable_p1     = (request_addr_p1[5:2] != GROUP_STATUS)
+                                   && (request_addr_p1[5:2] != GROUP_SUPPRESSED_COUNT);
+          end
+          default: begin
+            decode_mapped_p1 = 1'b0;
+          end
+        endcase
+      end
+      4'h1: begin
+        decode_select_p1.bank  = BANK_MATCH;
+        decode_select_p1.index = request_addr_p1[10:5];
+        decode_select_p1.offset  = BANK_WORD_W'(request_addr_p1[4:2]);
+        decode_mapped_p1       = !request_addr_p1[11]
+                               && (32'(request_addr_p1[10:5]) < NUM_MAPPED_MATCHERS)
+                               && (32'(request_addr_p1[4:2]) < MATCH_WORDS);
+        decode_writable_p1     = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
+        decode_shadowed_p1     = 1'b1;
+      end
+      4'h2: begin
+        decode_select_p1.bank  = BANK_LEVEL;
+        decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[8:6]);
+        decode_select_p1.offset  = request_addr_p1[5:2];
+        decode_mapped_p1       = (request_addr_p1[11:9] == '0)
+                               && (32'(request_addr_p1[5:2]) < LEVEL_WORDS);
+        decode_writable_p1     = 1'b1;
+        decode_shadowed_p1     = 1'b1;
+      end
+      4'h3: begin
+        decode_select_p1.bank = BANK_IO;
+        decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
+        decode_mapped_p1      = (request_addr_p1[11:5] == '0);
+        decode_writable_p1    = 1'b1;
+        decode_shadowed_p1    = 1'b1;
+      end
+      default: begin
+        // group matcher, dictionary and capture windows are reserved in this build
+        decode_mapped_p1 = 1'b0;
+      end
+    endcase
+  end
+
+  // refused values
+  assign request_control_p1  = pho_regs_control_t'(request_data_p1);
+  assign request_selector_p1 = pho_regs_select_word_t'(request_data_p1);
+
+  always_comb begin
+    decode_refused_p1 = 1'b0;
+    if (decode_select_p1.bank == BANK_GLOBAL && decode_select_p1.offset == GLOBAL_CONTROL) begin
+      decode_refused_p1 = request_control_p1.disarm
+                        && (request_control_p1.arm || request_control_p1.rearm);
+    end
+    if (decode_select_p1.bank == BANK_LEVEL && decode_select_p1.offset < LEVEL_TRUTH_TABLE) begin
+      unique case (request_selector_p1.kind)
+        SEL_LANE_MATCH: begin
+          decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_MAPPED_MATCHERS;
+        end
+        SEL_GROUP_MATCH: begin
+          decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_GROUP_MATCHERS;
+        end
+        SEL_XTRIG: begin
+          decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_XTRIG;
+        end
+        default: begin
+          decode_refused_p1 = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // error response
+  always_comb begin
+    decode_error_p1 = !decode_mapped_p1 || (request_addr_p1[1:0] != '0);
+    if (request_write_p1) begin
+      decode_error_p1 = decode_error_p1
+                      || !decode_writable_p1
+                      || (request_strb_p1 != '1)
+                      || decode_refused_p1;
+    end
+  end
+
+  // shadow writes and commits wait for the token in flight
+  assign decode_holds_p1 = request_write_p1
+                         && (decode_shadowed_p1
+                         || ((decode_select_p1.bank == BANK_GLOBAL)
+                         && (decode_select_p1.offset == GLOBAL_CONTROL)
+                         && request_control_p1.commit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_select_p2 <= '{bank: BANK_NONE, index: '0, offset: '0};
+      decode_write_p2  <= 1'b0;
+      decode_error_p2  <= 1'b0;
+      decode_holds_p2  <= 1'b0;
+    end else if (decode_done) begin
+      decode_select_p2 <= decode_select_p1;
+      decode_write_p2  <= request_write_p1;
+      decode_error_p2  <= decode_error_p1;
+      decode_holds_p2  <= decode_holds_p1;
+    end
+  end
+
+  // bank read
+  assign apb_bank_read_index_p1  = decode_select_p1.index;
+  assign apb_bank_read_offset_p1 = decode_select_p1.offset;
+  assign apb_bank_read_enable_p1 = decode_done;
+
+  // response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end else if (select_done || respond_done) begin
+      pready  <= select_done;
+      pslverr <= select_done && decode_error_p2;
+      prdata  <= (select_done && !decode_write_p2 && !decode_error_p2)
+               ? bank_apb_read_word_p2[decode_select_p2.bank] : '0;
+    end
+  end
+
+  // bank write
+  assign apb_bank_write.valid  = respond_done && psel && penable
+                               && decode_write_p2 && !decode_error_p2;
+  assign apb_bank_write.select = decode_select_p2;
+  assign apb_bank_write.data   = request_data_p1;
+
+endmodule

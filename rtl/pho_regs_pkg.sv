@@ -1,0 +1,217 @@
+package pho_regs_pkg;
+
+  import pho_pkg::*;
+
+  // bus
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam logic [APB_DATA_W-1:0] REGS_ID = 32'h5048_4F54;
+
+  // commit token lifetime, and so the latest edge a unit may load its active copy
+  localparam int unsigned COMMIT_FLIGHT_CYCLES = 20;
+  localparam int unsigned COMMIT_COUNT_W = $clog2(COMMIT_FLIGHT_CYCLES + 1);
+
+  // register banks
+  typedef enum logic [2:0] {
+    BANK_NONE   = 3'd0,
+    BANK_GLOBAL = 3'd1,
+    BANK_LANE   = 3'd2,
+    BANK_GROUP  = 3'd3,
+    BANK_MATCH  = 3'd4,
+    BANK_LEVEL  = 3'd5,
+    BANK_IO     = 3'd6
+  } pho_regs_bank_e;
+
+  localparam int unsigned NUM_READ_BANKS = 1 << $bits(pho_regs_bank_e);
+  localparam int unsigned BANK_INDEX_W = 6;
+  localparam int unsigned BANK_WORD_W = 4;
+
+  // word offsets in the global bank
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_ID = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_BUILD = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_CONTROL = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_STATUS = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_IRQ_STATUS = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_IRQ_ENABLE = 4'd5;
+  localparam logic [BANK_WORD_W-1:0] GLOBAL_SEQ_CONFIG = 4'd6;
+  localparam int unsigned GLOBAL_WORDS = 7;
+
+  // word offsets in a lane block
+  localparam logic [BANK_WORD_W-1:0] LANE_CONFIG = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] LANE_STATUS = 4'd1;
+  localparam int unsigned LANE_WORDS = 2;
+
+  // word offsets in a group block
+  localparam logic [BANK_WORD_W-1:0] GROUP_CONFIG = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] GROUP_MARKER_LO = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] GROUP_MARKER_HI = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] GROUP_MARKER_MASK_LO = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] GROUP_MARKER_MASK_HI = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] GROUP_MARKER_PERIOD = 4'd5;
+  localparam logic [BANK_WORD_W-1:0] GROUP_STATUS = 4'd6;
+  localparam logic [BANK_WORD_W-1:0] GROUP_EVENTS = 4'd7;
+  localparam logic [BANK_WORD_W-1:0] GROUP_REALIGN = 4'd8;
+  localparam logic [BANK_WORD_W-1:0] GROUP_SUPPRESSED_COUNT = 4'd9;
+  localparam int unsigned GROUP_WORDS = 10;
+
+  // word offsets in a lane matcher block
+  localparam logic [BANK_WORD_W-1:0] MATCH_PATTERN_LO = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] MATCH_PATTERN_HI = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] MATCH_MASK_LO = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] MATCH_MASK_HI = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] MATCH_CONFIG = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] MATCH_HIT_COUNT = 4'd5;
+  localparam int unsigned MATCH_WORDS = 6;
+
+  // word offsets in a sequencer level block
+  localparam logic [BANK_WORD_W-1:0] LEVEL_SELECT0 = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] LEVEL_TRUTH_TABLE = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] LEVEL_COUNT = 4'd5;
+  localparam logic [BANK_WORD_W-1:0] LEVEL_MIN_DISTANCE = 4'd6;
+  localparam logic [BANK_WORD_W-1:0] LEVEL_MAX_DISTANCE = 4'd7;
+  localparam logic [BANK_WORD_W-1:0] LEVEL_TIMEOUT = 4'd8;
+  localparam logic [BANK_WORD_W-1:0] LEVEL_CONFIG = 4'd9;
+  localparam int unsigned LEVEL_WORDS = 10;
+
+  // word offsets in the trigger output block
+  localparam logic [BANK_WORD_W-1:0] IO_TRIG_OUT_CONFIG0 = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] IO_XTRIG_CONFIG0 = 4'd4;
+  localparam int unsigned IO_WORDS = NUM_TRIG_OUT + NUM_XTRIG;
+
+  // one register access, decoded
+  typedef struct packed {
+    pho_regs_bank_e           bank;
+    logic [BANK_INDEX_W-1:0]  index;
+    logic [BANK_WORD_W-1:0]   offset;
+  } pho_regs_select_t;
+
+  // register write, valid in the completion cycle of the transfer
+  typedef struct packed {
+    logic                  valid;
+    pho_regs_select_t      select;
+    logic [APB_DATA_W-1:0] data;
+  } pho_regs_write_t;
+
+  // register layouts
+  typedef struct packed {
+    logic [21:0]       reserved;
+    logic              capture_en;
+    logic              dict_en;
+    logic [2:0]        reserved_lanes;
+    logic [4:0]        num_lanes;
+  } pho_regs_build_t;
+
+  typedef struct packed {
+    logic [25:0] reserved;
+    logic        clear_suppressed_counters;
+    logic        clear_hit_counters;
+    logic        commit;
+    logic        rearm;
+    logic        disarm;
+    logic        arm;
+  } pho_regs_control_t;
+
+  typedef struct packed {
+    logic [20:0]            reserved_high;
+    logic [LEVEL_IDX_W-1:0] level;
+    logic [4:0]             reserved_low;
+    logic                   commit_busy;
+    logic                   stopped;
+    logic                   armed;
+  } pho_regs_status_t;
+
+  typedef struct packed {
+    logic                    seq_stopped;
+    logic [NUM_GROUPS-1:0]   group_error;
+    logic [NUM_GROUPS-1:0]   group_loss;
+    logic [NUM_TRIG_OUT-1:0] trigger;
+  } pho_regs_irq_t;
+
+  typedef struct packed {
+    logic [22:0]            reserved_high;
+    logic                   continuous;
+    logic [4:0]             reserved_low;
+    logic [LEVEL_IDX_W-1:0] final_level;
+  } pho_regs_seq_config_t;
+
+  typedef struct packed {
+    logic [15:0]             reserved_high;
+    logic [DOWN_LIMIT_W-1:0] down_limit;
+    logic [5:0]              reserved_low;
+    logic                    msb_first;
+    logic                    invert;
+  } pho_regs_lane_config_t;
+
+  typedef struct packed {
+    logic [14:0]       reserved_high;
+    logic              down;
+    logic [5:0]        reserved_low;
+    logic [SKEW_W-1:0] skew;
+  } pho_regs_lane_status_t;
+
+  typedef struct packed {
+    logic [8:0]                 reserved_len;
+    logic [PATTERN_LEN_W-1:0]   marker_len;
+    logic [2:0]                 reserved_count;
+    logic [LANE_COUNT_W-1:0]    lane_count;
+    logic [LANE_IDX_W-1:0]      first_lane;
+    logic [1:0]                 reserved_low;
+    logic                       auto_realign;
+    logic                       enable;
+  } pho_regs_group_config_t;
+
+  typedef struct packed {
+    logic [11:0]           reserved_high;
+    logic [LANE_IDX_W-1:0] ref_lane;
+    logic [2:0]            reserved_phase;
+    logic [OFFSET_W-1:0]   byte_phase;
+    logic [5:0]            reserved_low;
+    pho_align_state_e      state;
+  } pho_regs_group_status_t;
+
+  typedef struct packed {
+    logic [27:0] reserved;
+    logic        overlap_refused;
+    logic        period_refused;
+    logic        align_error;
+    logic        loss;
+  } pho_regs_group_events_t;
+
+  typedef struct packed {
+    logic [22:0]              reserved_high;
+    logic                     not_equal;
+    logic                     reserved_low;
+    logic [PATTERN_LEN_W-1:0] length;
+  } pho_regs_match_config_t;
+
+  typedef struct packed {
+    logic [1:0]                    reserved;
+    logic [DICT_ID_W-1:0]          dict_id_mask;
+    logic [DICT_ID_W-1:0]          dict_id;
+    logic [LANE_MATCHER_IDX_W-1:0] index;
+    pho_sel_kind_e                 kind;
+  } pho_regs_select_word_t;
+
+  typedef struct packed {
+    logic [21:0]            reserved_high;
+    logic [GROUP_IDX_W-1:0] distance_group;
+    logic [4:0]             reserved_low;
+    logic [LEVEL_IDX_W-1:0] restart_level;
+  } pho_regs_level_config_t;
+
+  typedef struct packed {
+    logic [20:0]            reserved_high;
+    logic [LEVEL_IDX_W-1:0] level;
+    logic [6:0]             reserved_low;
+    logic                   enable;
+  } pho_regs_trig_out_config_t;
+
+  typedef struct packed {
+    logic [28:0] reserved;
+    logic        edge_detect;
+    logic        invert;
+    logic        enable;
+  } pho_regs_xtrig_config_t;
+
+endpackage

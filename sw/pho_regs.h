@@ -1,0 +1,156 @@
+#ifndef PHO_REGS_H
+#define PHO_REGS_H
+
+#include <stdint.h>
+
+/* byte addresses of the APB4 register file; every register is 32 bits */
+
+#define PHO_FIELD(value, name) (((uint32_t)(value) << name##_SHIFT) & name##_MASK)
+#define PHO_FIELD_GET(reg, name) (((uint32_t)(reg) & name##_MASK) >> name##_SHIFT)
+
+/* global registers */
+#define PHO_ID                                  0x0000u
+#define PHO_ID_VALUE                            0x50484F54u
+#define PHO_BUILD                               0x0004u
+#define PHO_BUILD_NUM_LANES_SHIFT               0
+#define PHO_BUILD_NUM_LANES_MASK                0x0000001Fu
+#define PHO_BUILD_DICT_EN_SHIFT                 8
+#define PHO_BUILD_DICT_EN_MASK                  0x00000100u
+#define PHO_BUILD_CAPTURE_EN_SHIFT              9
+#define PHO_BUILD_CAPTURE_EN_MASK               0x00000200u
+
+#define PHO_CONTROL                             0x0008u
+#define PHO_CONTROL_ARM                         0x00000001u
+#define PHO_CONTROL_DISARM                      0x00000002u
+#define PHO_CONTROL_REARM                       0x00000004u
+#define PHO_CONTROL_COMMIT                      0x00000008u
+#define PHO_CONTROL_CLEAR_HIT_COUNTERS          0x00000010u
+#define PHO_CONTROL_CLEAR_SUPPRESSED_COUNTERS   0x00000020u
+
+#define PHO_STATUS                              0x000Cu
+#define PHO_STATUS_ARMED                        0x00000001u
+#define PHO_STATUS_STOPPED                      0x00000002u
+#define PHO_STATUS_COMMIT_BUSY                  0x00000004u
+#define PHO_STATUS_LEVEL_SHIFT                  8
+#define PHO_STATUS_LEVEL_MASK                   0x00000700u
+
+#define PHO_IRQ_STATUS                          0x0010u
+#define PHO_IRQ_ENABLE                          0x0014u
+#define PHO_IRQ_TRIGGER(k)                      (0x00000001u << (k))
+#define PHO_IRQ_GROUP_LOSS(g)                   (0x00000010u << (g))
+#define PHO_IRQ_GROUP_ERROR(g)                  (0x00000100u << (g))
+#define PHO_IRQ_SEQ_STOPPED                     0x00001000u
+#define PHO_IRQ_ALL                             0x00001FFFu
+
+#define PHO_SEQ_CONFIG                          0x0018u
+#define PHO_SEQ_CONFIG_FINAL_LEVEL_SHIFT        0
+#define PHO_SEQ_CONFIG_FINAL_LEVEL_MASK         0x00000007u
+#define PHO_SEQ_CONFIG_CONTINUOUS               0x00000100u
+
+/* lane registers, l below NUM_LANES */
+#define PHO_LANE_BASE(l)                        (0x0100u + 0x10u * (uint32_t)(l))
+#define PHO_LANE_CONFIG(l)                      (PHO_LANE_BASE(l) + 0x0u)
+#define PHO_LANE_CONFIG_INVERT                  0x00000001u
+#define PHO_LANE_CONFIG_MSB_FIRST               0x00000002u
+#define PHO_LANE_CONFIG_DOWN_LIMIT_SHIFT        8
+#define PHO_LANE_CONFIG_DOWN_LIMIT_MASK         0x0000FF00u
+#define PHO_LANE_STATUS(l)                      (PHO_LANE_BASE(l) + 0x4u)
+#define PHO_LANE_STATUS_SKEW_SHIFT              0
+#define PHO_LANE_STATUS_SKEW_MASK               0x000003FFu
+#define PHO_LANE_STATUS_SKEW_BITS               10
+#define PHO_LANE_STATUS_DOWN                    0x00010000u
+
+/* group registers, g from 0 to 3 */
+#define PHO_GROUP_BASE(g)                       (0x0200u + 0x40u * (uint32_t)(g))
+#define PHO_GROUP_CONFIG(g)                     (PHO_GROUP_BASE(g) + 0x00u)
+#define PHO_GROUP_CONFIG_ENABLE                 0x00000001u
+#define PHO_GROUP_CONFIG_AUTO_REALIGN           0x00000002u
+#define PHO_GROUP_CONFIG_FIRST_LANE_SHIFT       4
+#define PHO_GROUP_CONFIG_FIRST_LANE_MASK        0x000000F0u
+#define PHO_GROUP_CONFIG_LANE_COUNT_SHIFT       8
+#define PHO_GROUP_CONFIG_LANE_COUNT_MASK        0x00001F00u
+#define PHO_GROUP_CONFIG_MARKER_LEN_SHIFT       16
+#define PHO_GROUP_CONFIG_MARKER_LEN_MASK        0x007F0000u
+#define PHO_MARKER_LO(g)                        (PHO_GROUP_BASE(g) + 0x04u)
+#define PHO_MARKER_HI(g)                        (PHO_GROUP_BASE(g) + 0x08u)
+#define PHO_MARKER_MASK_LO(g)                   (PHO_GROUP_BASE(g) + 0x0Cu)
+#define PHO_MARKER_MASK_HI(g)                   (PHO_GROUP_BASE(g) + 0x10u)
+#define PHO_MARKER_PERIOD(g)                    (PHO_GROUP_BASE(g) + 0x14u)
+#define PHO_MARKER_PERIOD_SHIFT                 0
+#define PHO_MARKER_PERIOD_MASK                  0x0000FFFFu
+#define PHO_GROUP_STATUS(g)                     (PHO_GROUP_BASE(g) + 0x18u)
+#define PHO_GROUP_STATUS_STATE_SHIFT            0
+#define PHO_GROUP_STATUS_STATE_MASK             0x00000003u
+#define PHO_GROUP_STATUS_BYTE_PHASE_SHIFT       8
+#define PHO_GROUP_STATUS_BYTE_PHASE_MASK        0x00001F00u
+#define PHO_GROUP_STATUS_REF_LANE_SHIFT         16
+#define PHO_GROUP_STATUS_REF_LANE_MASK          0x000F0000u
+#define PHO_GROUP_STATE_DISABLED                0u
+#define PHO_GROUP_STATE_SEARCH                  1u
+#define PHO_GROUP_STATE_SETTLE                  2u
+#define PHO_GROUP_STATE_LOCKED                  3u
+#define PHO_GROUP_EVENTS(g)                     (PHO_GROUP_BASE(g) + 0x1Cu)
+#define PHO_GROUP_EVENTS_LOSS                   0x00000001u
+#define PHO_GROUP_EVENTS_ALIGN_ERROR            0x00000002u
+#define PHO_GROUP_EVENTS_PERIOD_REFUSED         0x00000004u
+#define PHO_GROUP_EVENTS_OVERLAP_REFUSED        0x00000008u
+#define PHO_GROUP_REALIGN(g)                    (PHO_GROUP_BASE(g) + 0x20u)
+#define PHO_GROUP_REALIGN_REALIGN               0x00000001u
+#define PHO_SUPPRESSED_COUNT(g)                 (PHO_GROUP_BASE(g) + 0x24u)
+
+/* lane matcher registers, m = 4 * lane + k below 4 * NUM_LANES */
+#define PHO_MATCH_BASE(m)                       (0x1000u + 0x20u * (uint32_t)(m))
+#define PHO_PATTERN_LO(m)                       (PHO_MATCH_BASE(m) + 0x00u)
+#define PHO_PATTERN_HI(m)                       (PHO_MATCH_BASE(m) + 0x04u)
+#define PHO_MASK_LO(m)                          (PHO_MATCH_BASE(m) + 0x08u)
+#define PHO_MASK_HI(m)                          (PHO_MATCH_BASE(m) + 0x0Cu)
+#define PHO_MATCH_CONFIG(m)                     (PHO_MATCH_BASE(m) + 0x10u)
+#define PHO_MATCH_CONFIG_LENGTH_SHIFT           0
+#define PHO_MATCH_CONFIG_LENGTH_MASK            0x0000007Fu
+#define PHO_MATCH_CONFIG_NOT_EQUAL              0x00000100u
+#define PHO_HIT_COUNT(m)                        (PHO_MATCH_BASE(m) + 0x14u)
+
+/* sequencer level registers, L from 0 to 7, s from 0 to 3 */
+#define PHO_LEVEL_BASE(L)                       (0x2000u + 0x40u * (uint32_t)(L))
+#define PHO_SELECT(L, s)                        (PHO_LEVEL_BASE(L) + 0x04u * (uint32_t)(s))
+#define PHO_SELECT_KIND_SHIFT                   0
+#define PHO_SELECT_KIND_MASK                    0x00000003u
+#define PHO_SELECT_INDEX_SHIFT                  2
+#define PHO_SELECT_INDEX_MASK                   0x000000FCu
+#define PHO_SELECT_DICT_ID_SHIFT                8
+#define PHO_SELECT_DICT_ID_MASK                 0x0007FF00u
+#define PHO_SELECT_DICT_ID_MASK_SHIFT           19
+#define PHO_SELECT_DICT_ID_MASK_MASK            0x3FF80000u
+#define PHO_SELECT_KIND_LANE_MATCH              0u
+#define PHO_SELECT_KIND_GROUP_MATCH             1u
+#define PHO_SELECT_KIND_DICT                    2u
+#define PHO_SELECT_KIND_XTRIG                   3u
+#define PHO_TRUTH_TABLE(L)                      (PHO_LEVEL_BASE(L) + 0x10u)
+#define PHO_TRUTH_TABLE_SHIFT                   0
+#define PHO_TRUTH_TABLE_MASK                    0x0000FFFFu
+#define PHO_COUNT(L)                            (PHO_LEVEL_BASE(L) + 0x14u)
+#define PHO_MIN_DISTANCE(L)                     (PHO_LEVEL_BASE(L) + 0x18u)
+#define PHO_MAX_DISTANCE(L)                     (PHO_LEVEL_BASE(L) + 0x1Cu)
+#define PHO_TIMEOUT(L)                          (PHO_LEVEL_BASE(L) + 0x20u)
+#define PHO_LEVEL_CONFIG(L)                     (PHO_LEVEL_BASE(L) + 0x24u)
+#define PHO_LEVEL_CONFIG_RESTART_LEVEL_SHIFT    0
+#define PHO_LEVEL_CONFIG_RESTART_LEVEL_MASK     0x00000007u
+#define PHO_LEVEL_CONFIG_DISTANCE_GROUP_SHIFT   8
+#define PHO_LEVEL_CONFIG_DISTANCE_GROUP_MASK    0x00000300u
+
+/* trigger outputs k and cross-trigger inputs i, from 0 to 3 */
+#define PHO_TRIG_OUT_CONFIG(k)                  (0x3000u + 0x4u * (uint32_t)(k))
+#define PHO_TRIG_OUT_CONFIG_ENABLE              0x00000001u
+#define PHO_TRIG_OUT_CONFIG_LEVEL_SHIFT         8
+#define PHO_TRIG_OUT_CONFIG_LEVEL_MASK          0x00000700u
+#define PHO_XTRIG_CONFIG(i)                     (0x3010u + 0x4u * (uint32_t)(i))
+#define PHO_XTRIG_CONFIG_ENABLE                 0x00000001u
+#define PHO_XTRIG_CONFIG_INVERT                 0x00000002u
+#define PHO_XTRIG_CONFIG_EDGE_DETECT            0x00000004u
+
+/* windows reserved for units not built yet; every access answers pslverr */
+#define PHO_GROUP_MATCH_WINDOW                  0x4000u
+#define PHO_DICT_WINDOW                         0x5000u
+#define PHO_CAPTURE_WINDOW                      0x6000u
+
+#endif
