@@ -432,7 +432,10 @@ when the range overlaps an enabled group. Then ``overlap_refused`` is set.
 It is also refused when ``marker_period`` is nonzero and below 20, and then
 ``period_refused`` is set. A refused enable leaves the group DISABLED, and the
 APB write completes without error. The other fields written by the same write
-take effect. Both status bits are sticky and write-one-to-clear.
+take effect. Both status bits are sticky and write-one-to-clear. The
+``enable`` field keeps the value written, so software retries a refused enable
+by writing ``enable`` as 0 and then as 1. The reference lane is reported as an
+absolute lane number.
 
 Alignment
 =========
@@ -572,9 +575,16 @@ What the PHY must guarantee
      - The marker appears on all lanes of a group at the same transmitted
        position, every ``marker_period`` words when the monitor is used.
 
-The block tolerates valid gaps at any rate within the wander bound. Behaviour
-outside these limits is defined by the rules of this document, but the group
-will usually fail to align or will lose alignment.
+   * - Valid rate
+     - During a search, at least 8 valid words in any 10 consecutive cycles on
+       every lane, so that a 256 UI skew fits the search window. Once locked,
+       gaps may come at any rate within the wander bound.
+
+Behaviour outside these limits is defined by the rules of this document, but
+the group will usually fail to align or will lose alignment. A skew above the
+limit is refused only when the marker period exceeds (s + 320) / 32 words for
+a skew of s UI. With a shorter period the lanes can pair on different marker
+instances whose measured skew falls inside the limit.
 
 Marker monitor and loss of alignment
 ------------------------------------
