@@ -1,0 +1,5 @@
+rtl/pho_pkg.sv
+rtl/pho_lane_match.sv
+rtl/pho_lane_match_array.sv
+dv/match/tb_match.sv
+dv/match/tb_match_lanes4.sv

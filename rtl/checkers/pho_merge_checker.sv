@@ -1,0 +1,153 @@
+module pho_merge_checker
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = MAX_LANES
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the lane range is used here
+    input pho_group_cfg_t   [        NUM_GROUPS-1:0]                regs_merge_group_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                     regs_merge_clear_hits,
+    input logic                                                     regs_merge_clear_suppressed,
+    input pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
+    // hits of lanes past NUM_LANES are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s5,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic             [NUM_GROUP_MATCHERS-1:0][   WORD_W-1:0] group_merge_hit_s6,
+    input pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
+    input logic             [         NUM_XTRIG-1:0]                io_merge_xtrig_s0,
+    input pho_events_t                                              merge_seq_events_s8,
+    input logic             [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
+    input logic             [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count,
+    input logic             [        NUM_GROUPS-1:0][MAX_LANES-1:0] lane_member_s4
+);
+
+  // assertions sample the reset that the design uses asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned WARM_CYCLES = STAGE_EVENTS + 1;
+  localparam int unsigned WARM_W = 4;
+
+  logic [    WARM_W-1:0]                 warm_count;
+  logic                                  warm;
+  logic [ MAX_LANES-1:0]                 lane_lost_s3;
+  logic [NUM_GROUPS-1:0]                 word_valid_s3;
+  logic [ MAX_LANES-1:0][NUM_GROUPS-1:0] lane_groups;
+
+  // $past is only meaningful once the delay line has filled after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_count <= '0;
+    end else if (!warm) begin
+      warm_count <= warm_count + WARM_W'(1);
+    end
+  end
+
+  assign warm = warm_count >= WARM_W'(WARM_CYCLES);
+
+  always_comb begin
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      lane_lost_s3[lane] = 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        lane_groups[lane][g] = lane_member_s4[g][lane];
+        if (deskew_merge_align_s3[g].state != ALIGN_DISABLED &&
+            lane >= int'(regs_merge_group_cfg[g].first_lane) &&
+            lane < int'(regs_merge_group_cfg[g].first_lane) +
+                   int'(regs_merge_group_cfg[g].lane_count)) begin
+          lane_lost_s3[lane] = lane_lost_s3[lane] || deskew_merge_align_s3[g].lost;
+        end
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      word_valid_s3[g] = deskew_merge_align_s3[g].word_valid;
+    end
+  end
+
+  // groups never share a lane
+  for (genvar lane = 0; lane < MAX_LANES; lane++) begin : g_member
+    a_one_group :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_groups[lane]));
+  end
+
+  // suppression and lane hit depth
+  for (genvar m = 0; m < NUM_LANE_MATCHERS; m++) begin : g_matcher
+    localparam int unsigned LANE = m / MATCHERS_PER_LANE;
+    if (LANE < NUM_LANES) begin : g_used
+      a_lane_hit :
+      assert property (@(posedge clk) disable iff (!rst_n) warm |->
+          merge_seq_events_s8.lane_hit[m] ==
+          ($past(
+          lane_lost_s3[LANE], STAGE_EVENTS - STAGE_ALIGNED
+      ) ? '0 : $past(
+          match_merge_hit_s5[m], STAGE_EVENTS - STAGE_LANE_HIT
+      )));
+    end else begin : g_unused
+      a_no_lane_hit :
+      assert property (@(posedge clk) disable iff (!rst_n) merge_seq_events_s8.lane_hit[m] == '0);
+    end
+
+    a_hit_count_monotone :
+    assert property (@(posedge clk) disable iff (!rst_n) !regs_merge_clear_hits |=>
+        merge_regs_hit_count[m] >= $past(
+        merge_regs_hit_count[m]
+    ));
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    a_suppressed_count_monotone :
+    assert property (@(posedge clk) disable iff (!rst_n) !regs_merge_clear_suppressed |=>
+        merge_regs_suppressed_count[g] >= $past(
+        merge_regs_suppressed_count[g]
+    ));
+  end
+
+  // delay-line depths
+  a_xtrig_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |-> merge_seq_events_s8.xtrig == $past(
+      io_merge_xtrig_s0, STAGE_EVENTS - STAGE_INGRESS
+  ));
+
+  a_group_hit_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |->
+      merge_seq_events_s8.group_hit == $past(
+      group_merge_hit_s6, STAGE_EVENTS - STAGE_GROUP_HIT
+  ));
+
+  a_dict_hit_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |->
+      merge_seq_events_s8.dict_hit == $past(
+      dict_merge_hit_s7, STAGE_EVENTS - STAGE_DICT_HIT
+  ));
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_position
+    a_word_valid_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) warm |->
+        merge_seq_events_s8.position[g].word_valid ==
+        $past(
+        word_valid_s3[g], STAGE_EVENTS - STAGE_ALIGNED
+    ));
+  end
+
+endmodule
+
+bind pho_event_merge pho_merge_checker #(
+    .NUM_LANES(NUM_LANES)
+) u_merge_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_merge_group_cfg       (regs_merge_group_cfg),
+    .regs_merge_clear_hits      (regs_merge_clear_hits),
+    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+    .deskew_merge_align_s3      (deskew_merge_align_s3),
+    .match_merge_hit_s5         (match_merge_hit_s5),
+    .group_merge_hit_s6         (group_merge_hit_s6),
+    .dict_merge_hit_s7          (dict_merge_hit_s7),
+    .io_merge_xtrig_s0          (io_merge_xtrig_s0),
+    .merge_seq_events_s8        (merge_seq_events_s8),
+    .merge_regs_hit_count       (merge_regs_hit_count),
+    .merge_regs_suppressed_count(merge_regs_suppressed_count),
+    .lane_member_s4             (lane_member_s4)
+);

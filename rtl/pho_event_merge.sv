@@ -1,0 +1,244 @@
+module pho_event_merge
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = MAX_LANES
+) (
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the lane range is used here
+    input  pho_group_cfg_t   [        NUM_GROUPS-1:0]                regs_merge_group_cfg,
+    // disarm and commit do not touch the merge
+    input  pho_ctrl_t                                                regs_merge_ctrl_s0,
+    input  logic                                                     regs_merge_clear_hits,
+    input  logic                                                     regs_merge_clear_suppressed,
+    // first word, byte phase and reference lane are for other units
+    input  pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s5,
+    input  logic             [NUM_GROUP_MATCHERS-1:0][   WORD_W-1:0] group_merge_hit_s6,
+    input  pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
+    input  logic             [         NUM_XTRIG-1:0]                io_merge_xtrig_s0,
+    output pho_events_t                                              merge_seq_events_s8,
+    output logic             [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
+    output logic             [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count
+);
+
+  localparam int unsigned UI_LOW_W = TIMESTAMP_W / 2;
+  localparam int unsigned UI_HIGH_W = TIMESTAMP_W - UI_LOW_W;
+  localparam int unsigned XTRIG_DEPTH = STAGE_EVENTS - STAGE_INGRESS;
+  localparam int unsigned ANCHOR_DEPTH = STAGE_ALIGNED - STAGE_INGRESS;
+
+  logic                [                 NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_first;
+  logic                [                 NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_end;
+  logic                [                 NUM_GROUPS-1:0][  MAX_LANES-1:0] lane_member_s4;
+  logic                [                  MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s4;
+  logic                [                  MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s5;
+  logic                [                 ANCHOR_DEPTH:1]                  anchor_load;
+  logic                [                 NUM_GROUPS-1:0][TIMESTAMP_W-1:0] anchor_ui;
+  logic                [                 NUM_GROUPS-1:0][     UI_LOW_W:0] base_low_s3;
+  logic                [                 NUM_GROUPS-1:0][   UI_LOW_W-1:0] base_low_s4;
+  logic                [                 NUM_GROUPS-1:0]                  base_borrow_s4;
+  logic                [                 NUM_GROUPS-1:0][  UI_HIGH_W-1:0] ui_high_s4;
+  logic                [                 NUM_GROUPS-1:0]                  word_valid_s4;
+  logic                [                 NUM_GROUPS-1:0]                  lost_s4;
+  pho_group_position_t [                 NUM_GROUPS-1:0]                  position_s5;
+  pho_group_position_t [                 NUM_GROUPS-1:0]                  position_s6;
+  pho_group_position_t [                 NUM_GROUPS-1:0]                  position_s7;
+  logic                [                  MAX_LANES-1:0]                  lane_lost_s4;
+  logic                [                  MAX_LANES-1:0]                  lane_lost_s5;
+  logic                [NUM_LANES*MATCHERS_PER_LANE-1:0][     WORD_W-1:0] lane_hit_s6;
+  logic                [NUM_LANES*MATCHERS_PER_LANE-1:0][     WORD_W-1:0] lane_hit_s7;
+  logic                [         NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0] group_hit_s7;
+  logic                [                XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0] xtrig_delay;
+
+  // lanes of each group, taken from the group state rather than the enable bit because a refused
+  // enable leaves the group disabled with a range that may overlap another group
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_first[g] = (LANE_COUNT_W + 1)'(regs_merge_group_cfg[g].first_lane);
+      group_end[g]   = group_first[g] + (LANE_COUNT_W + 1)'(regs_merge_group_cfg[g].lane_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_member_s4 <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int lane = 0; lane < MAX_LANES; lane++) begin
+          lane_member_s4[g][lane] <= deskew_merge_align_s3[g].state != ALIGN_DISABLED &&
+              lane < NUM_LANES && (LANE_COUNT_W + 1)'(lane) >= group_first[g] &&
+              (LANE_COUNT_W + 1)'(lane) < group_end[g];
+        end
+      end
+    end
+  end
+
+  // arm anchor, taken from the first-lane count of the arm reference cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_load <= '0;
+    end else begin
+      anchor_load <= {
+        anchor_load[ANCHOR_DEPTH-1:1],
+        regs_merge_ctrl_s0.arm || (regs_merge_ctrl_s0.rearm && regs_merge_ctrl_s0.armed)
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_ui <= '0;
+    end else if (anchor_load[ANCHOR_DEPTH]) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        anchor_ui[g] <= deskew_merge_align_s3[g].first_lane_ui;
+      end
+    end
+  end
+
+  // position base, subtracted in two halves to keep one short carry chain per stage
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      base_low_s3[g] = {1'b0, deskew_merge_align_s3[g].first_lane_ui[UI_LOW_W-1:0]} -
+                       {1'b0, anchor_ui[g][UI_LOW_W-1:0]};
+      if (anchor_load[ANCHOR_DEPTH]) begin
+        base_low_s3[g] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_low_s4    <= '0;
+      base_borrow_s4 <= '0;
+      ui_high_s4     <= '0;
+      word_valid_s4  <= '0;
+      lost_s4        <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        base_low_s4[g]    <= base_low_s3[g][UI_LOW_W-1:0];
+        base_borrow_s4[g] <= base_low_s3[g][UI_LOW_W];
+        ui_high_s4[g]     <= deskew_merge_align_s3[g].first_lane_ui[TIMESTAMP_W-1:UI_LOW_W];
+        word_valid_s4[g]  <= deskew_merge_align_s3[g].word_valid;
+        lost_s4[g]        <= deskew_merge_align_s3[g].lost;
+      end
+    end
+  end
+
+  // the anchor is already new for the arm word when it reaches stage 4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_s5 <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        position_s5[g].word_valid <= word_valid_s4[g];
+        position_s5[g].base_ui <= {
+          ui_high_s4[g] - anchor_ui[g][TIMESTAMP_W-1:UI_LOW_W] - UI_HIGH_W'(base_borrow_s4[g]),
+          base_low_s4[g]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_s6 <= '0;
+      position_s7 <= '0;
+    end else begin
+      position_s6 <= position_s5;
+      position_s7 <= position_s6;
+    end
+  end
+
+  // lanes of a group that has lost alignment
+  always_comb begin
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      lane_lost_s4[lane]  = 1'b0;
+      lane_group_s4[lane] = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (lane_member_s4[g][lane]) begin
+          lane_lost_s4[lane]  = lost_s4[g];
+          lane_group_s4[lane] = GROUP_IDX_W'(g);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_lost_s5  <= '0;
+      lane_group_s5 <= '0;
+    end else begin
+      lane_lost_s5  <= lane_lost_s4;
+      lane_group_s5 <= lane_group_s4;
+    end
+  end
+
+  // suppress and delay lane hits
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    localparam int unsigned FIRST = lane * MATCHERS_PER_LANE;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_hit_s6[FIRST+:MATCHERS_PER_LANE] <= '0;
+        lane_hit_s7[FIRST+:MATCHERS_PER_LANE] <= '0;
+        merge_seq_events_s8.lane_hit[FIRST+:MATCHERS_PER_LANE] <= '0;
+      end else begin
+        lane_hit_s6[FIRST+:MATCHERS_PER_LANE] <=
+            lane_lost_s5[lane] ? '0 : match_merge_hit_s5[FIRST+:MATCHERS_PER_LANE];
+        lane_hit_s7[FIRST+:MATCHERS_PER_LANE] <= lane_hit_s6[FIRST+:MATCHERS_PER_LANE];
+        merge_seq_events_s8.lane_hit[FIRST+:MATCHERS_PER_LANE] <=
+            lane_hit_s7[FIRST+:MATCHERS_PER_LANE];
+      end
+    end
+  end
+
+  if (NUM_LANES < MAX_LANES) begin : g_unused_lanes
+    assign merge_seq_events_s8.lane_hit[NUM_LANE_MATCHERS-1:NUM_LANES*MATCHERS_PER_LANE] = '0;
+  end
+
+  // cross-trigger delay line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xtrig_delay <= '0;
+    end else begin
+      xtrig_delay[1] <= io_merge_xtrig_s0;
+      for (int stage = 2; stage < XTRIG_DEPTH; stage++) begin
+        xtrig_delay[stage] <= xtrig_delay[stage-1];
+      end
+    end
+  end
+
+  // event register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_hit_s7                  <= '0;
+      merge_seq_events_s8.group_hit <= '0;
+      merge_seq_events_s8.dict_hit  <= '0;
+      merge_seq_events_s8.xtrig     <= '0;
+      merge_seq_events_s8.position  <= '0;
+    end else begin
+      group_hit_s7                  <= group_merge_hit_s6;
+      merge_seq_events_s8.group_hit <= group_hit_s7;
+      merge_seq_events_s8.dict_hit  <= dict_merge_hit_s7;
+      merge_seq_events_s8.xtrig     <= xtrig_delay[XTRIG_DEPTH-1];
+      merge_seq_events_s8.position  <= position_s7;
+    end
+  end
+
+  // hit and suppressed counters
+  pho_event_merge_counters #(
+      .NUM_LANES(NUM_LANES)
+  ) u_counters (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_merge_clear_hits      (regs_merge_clear_hits),
+      .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+      .match_merge_hit_s5         (match_merge_hit_s5),
+      .merge_lane_lost_s5         (lane_lost_s5),
+      .merge_lane_group_s5        (lane_group_s5),
+      .merge_regs_hit_count       (merge_regs_hit_count),
+      .merge_regs_suppressed_count(merge_regs_suppressed_count)
+  );
+
+endmodule
