@@ -4,17 +4,20 @@ module pho_sync_reset (
     output logic rst_sync_n
 );
 
-  logic [1:0] sync_q;
+  logic meta_q;
+  logic sync_q;
 
   // assert at once, release after two edges
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_sync_n = sync_q[1];
+  assign rst_sync_n = sync_q;
 
 endmodule
