@@ -305,10 +305,10 @@ T+K+1. The input register is stage 0 and the trigger output register is stage
      - Input registers (lane words, valids, cross-trigger inputs)
    * - 3
      - Aligned words
-   * - 5
-     - Lane matcher hits
    * - 6
      - Group matcher hits
+   * - 7
+     - Lane matcher hits
    * - 7
      - Dictionary hits
    * - 8
@@ -703,10 +703,9 @@ The window at offset o of aligned word n is the ``length`` bits of the lane's
 aligned stream that end at bit o of word n. Window bit k, with k = 0 the
 earliest, is compared with pattern bit k for each k below ``length`` whose
 mask bit is set. In equal mode the matcher hits when all compared bits are
-equal. A mask of zeros over the length therefore hits at each offset whose
-window is valid. In
-not-equal mode it hits when at least one compared bit differs, and not at
-all when the mask is zero over the length.
+equal, and in not-equal mode when at least one compared bit differs. A matcher
+whose mask has no set bit within its length never hits in either mode, which
+includes every matcher left at its reset value.
 
 History advances only on delivered aligned words, so a window spans group gaps
 and can reach over three aligned words. A window that reaches back before the
@@ -919,8 +918,11 @@ dictionary port hit).
 Each lane matcher has a 32-bit hit counter that adds the number of set bits in
 its hit vector after suppression, and each group matcher one that adds its
 byte hits after suppression. Counters count whether the sequencer is armed or
-not, and saturate at 2^32 - 1. The rules for reading and clearing them are in
-`Counters`_.
+not, and saturate at 2^32 - 1. A counter adds the hits of reference cycle T at
+edge T+11, and a clear command written at edge W sets it to the hits of
+reference cycle W - 10, so the hits that meet the clear are kept and those of
+cycle W - 11 and before are dropped. Reads and the clear commands are described
+in `Counters`_.
 
 Sequencer
 =========
@@ -1007,8 +1009,8 @@ where row 0 always counts as false and b[o] is true when any of the level's
 selectors that is not a cross-trigger input is true at o. A cross-trigger input
 alone therefore makes at most one occurrence per word, at offset 31, and
 together with bit-exact selectors it qualifies their offsets. A selector that
-is not used is best pointed at a matcher that never hits (not-equal mode, mask
-0) and left out of the true rows.
+is not used is best pointed at a matcher that never hits (mask 0) and left out
+of the true rows.
 
 A selector *appears* in the truth table when its bit is 1 in some row r other
 than 0 that is true. The span of a selector is the effective ``length`` of a lane matcher (8 to
@@ -1354,7 +1356,7 @@ first commit completes, and then proceeds. Other registers are not held.
 A command or an unshadowed setting written at edge W acts on reference cycle W
 and later, with two exceptions. The lane settings ``invert`` and ``msb_first``
 may apply to the word sampled at edge W or only from edge W+1 on, and the
-counter clears follow the rule in `Counters`_.
+counter clears follow the rule in `Suppression and hit counters`_.
 
 Arm states
 ----------
@@ -1440,11 +1442,9 @@ set. The per-group status bits ``loss_event``, ``error_event``,
 Counters
 --------
 
-Hit counters and suppressed counters are 32 bits and saturate at 2^32 - 1. A
-counter adds the hits of reference cycle T at edge T+9. A clear command written
-at edge W sets the counters to the hits of reference cycle W - 8, so the hits
-of the cycle that meets the clear are kept and those of cycle W - 9 and before
-are dropped. A read returns a value that the counter held in some cycle
+Hit counters and suppressed counters are 32 bits and saturate at 2^32 - 1.
+Their timing and the effect of a clear are given in `Suppression and hit
+counters`_. A read returns a value that the counter held in some cycle
 between the setup phase and the completion of the transfer. A counter that
 sees no hits for 16 cycles before a read is read exactly. The command
 ``clear_hit_counters`` clears the lane and group matcher hit counters, and
@@ -1475,7 +1475,8 @@ Concurrent requests
      - The lookup sees each slot before or after each write. An entry present
        before and after the command is always found.
    * - Counter clear in the cycle of a hit
-     - The hits that meet the clear are counted after it (see `Counters`_).
+     - The hits that meet the clear are counted after it (see `Suppression and
+       hit counters`_).
    * - Pre-trigger depth above 2,032
      - Refused with ``pslverr``. The register keeps its value.
    * - Realign while searching or settling

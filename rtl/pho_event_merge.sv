@@ -15,7 +15,7 @@ module pho_event_merge
     // first word, byte phase and reference lane are for other units
     input  pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s5,
+    input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
     input  logic             [NUM_GROUP_MATCHERS-1:0][   WORD_W-1:0] group_merge_hit_s6,
     input  pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
     input  logic             [         NUM_XTRIG-1:0]                io_merge_xtrig_s0,
@@ -29,28 +29,30 @@ module pho_event_merge
   localparam int unsigned XTRIG_DEPTH = STAGE_EVENTS - STAGE_INGRESS;
   localparam int unsigned ANCHOR_DEPTH = STAGE_ALIGNED - STAGE_INGRESS;
 
-  logic                [                 NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_first;
-  logic                [                 NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_end;
-  logic                [                 NUM_GROUPS-1:0][  MAX_LANES-1:0] lane_member_s4;
-  logic                [                  MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s4;
-  logic                [                  MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s5;
-  logic                [                 ANCHOR_DEPTH:1]                  anchor_load;
-  logic                [                 NUM_GROUPS-1:0][TIMESTAMP_W-1:0] anchor_ui;
-  logic                [                 NUM_GROUPS-1:0][     UI_LOW_W:0] base_low_s3;
-  logic                [                 NUM_GROUPS-1:0][   UI_LOW_W-1:0] base_low_s4;
-  logic                [                 NUM_GROUPS-1:0]                  base_borrow_s4;
-  logic                [                 NUM_GROUPS-1:0][  UI_HIGH_W-1:0] ui_high_s4;
-  logic                [                 NUM_GROUPS-1:0]                  word_valid_s4;
-  logic                [                 NUM_GROUPS-1:0]                  lost_s4;
-  pho_group_position_t [                 NUM_GROUPS-1:0]                  position_s5;
-  pho_group_position_t [                 NUM_GROUPS-1:0]                  position_s6;
-  pho_group_position_t [                 NUM_GROUPS-1:0]                  position_s7;
-  logic                [                  MAX_LANES-1:0]                  lane_lost_s4;
-  logic                [                  MAX_LANES-1:0]                  lane_lost_s5;
-  logic                [NUM_LANES*MATCHERS_PER_LANE-1:0][     WORD_W-1:0] lane_hit_s6;
-  logic                [NUM_LANES*MATCHERS_PER_LANE-1:0][     WORD_W-1:0] lane_hit_s7;
-  logic                [         NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0] group_hit_s7;
-  logic                [                XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0] xtrig_delay;
+  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_first;
+  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_end;
+  logic                [        NUM_GROUPS-1:0][  MAX_LANES-1:0] lane_member_s4;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s4;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s5;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s6;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s7;
+  logic                [        ANCHOR_DEPTH:1]                  anchor_load;
+  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0] anchor_ui;
+  logic                [        NUM_GROUPS-1:0][     UI_LOW_W:0] base_low_s3;
+  logic                [        NUM_GROUPS-1:0][   UI_LOW_W-1:0] base_low_s4;
+  logic                [        NUM_GROUPS-1:0]                  base_borrow_s4;
+  logic                [        NUM_GROUPS-1:0][  UI_HIGH_W-1:0] ui_high_s4;
+  logic                [        NUM_GROUPS-1:0]                  word_valid_s4;
+  logic                [        NUM_GROUPS-1:0]                  lost_s4;
+  pho_group_position_t [        NUM_GROUPS-1:0]                  position_s5;
+  pho_group_position_t [        NUM_GROUPS-1:0]                  position_s6;
+  pho_group_position_t [        NUM_GROUPS-1:0]                  position_s7;
+  logic                [         MAX_LANES-1:0]                  lane_lost_s4;
+  logic                [         MAX_LANES-1:0]                  lane_lost_s5;
+  logic                [         MAX_LANES-1:0]                  lane_lost_s6;
+  logic                [         MAX_LANES-1:0]                  lane_lost_s7;
+  logic                [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0] group_hit_s7;
+  logic                [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0] xtrig_delay;
 
   // lanes of each group, taken from the group state rather than the enable bit because a refused
   // enable leaves the group disabled with a range that may overlap another group
@@ -168,27 +170,30 @@ module pho_event_merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_lost_s5  <= '0;
+      lane_lost_s6  <= '0;
+      lane_lost_s7  <= '0;
       lane_group_s5 <= '0;
+      lane_group_s6 <= '0;
+      lane_group_s7 <= '0;
     end else begin
       lane_lost_s5  <= lane_lost_s4;
+      lane_lost_s6  <= lane_lost_s5;
+      lane_lost_s7  <= lane_lost_s6;
       lane_group_s5 <= lane_group_s4;
+      lane_group_s6 <= lane_group_s5;
+      lane_group_s7 <= lane_group_s6;
     end
   end
 
-  // suppress and delay lane hits
+  // suppress lane hits
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam int unsigned FIRST = lane * MATCHERS_PER_LANE;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        lane_hit_s6[FIRST+:MATCHERS_PER_LANE] <= '0;
-        lane_hit_s7[FIRST+:MATCHERS_PER_LANE] <= '0;
         merge_seq_events_s8.lane_hit[FIRST+:MATCHERS_PER_LANE] <= '0;
       end else begin
-        lane_hit_s6[FIRST+:MATCHERS_PER_LANE] <=
-            lane_lost_s5[lane] ? '0 : match_merge_hit_s5[FIRST+:MATCHERS_PER_LANE];
-        lane_hit_s7[FIRST+:MATCHERS_PER_LANE] <= lane_hit_s6[FIRST+:MATCHERS_PER_LANE];
         merge_seq_events_s8.lane_hit[FIRST+:MATCHERS_PER_LANE] <=
-            lane_hit_s7[FIRST+:MATCHERS_PER_LANE];
+            lane_lost_s7[lane] ? '0 : match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE];
       end
     end
   end
@@ -234,9 +239,9 @@ module pho_event_merge
       .rst_n                      (rst_n),
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
-      .match_merge_hit_s5         (match_merge_hit_s5),
-      .merge_lane_lost_s5         (lane_lost_s5),
-      .merge_lane_group_s5        (lane_group_s5),
+      .match_merge_hit_s7         (match_merge_hit_s7),
+      .merge_lane_lost_s7         (lane_lost_s7),
+      .merge_lane_group_s7        (lane_group_s7),
       .merge_regs_hit_count       (merge_regs_hit_count),
       .merge_regs_suppressed_count(merge_regs_suppressed_count)
   );

@@ -9,9 +9,9 @@ module pho_event_merge_counters
     input  logic                                          regs_merge_clear_suppressed,
     /* verilator lint_off UNUSEDSIGNAL */
     // lanes past NUM_LANES carry no hits
-    input  logic [NUM_LANE_MATCHERS-1:0][     WORD_W-1:0] match_merge_hit_s5,
-    input  logic [        MAX_LANES-1:0]                  merge_lane_lost_s5,
-    input  logic [        MAX_LANES-1:0][GROUP_IDX_W-1:0] merge_lane_group_s5,
+    input  logic [NUM_LANE_MATCHERS-1:0][     WORD_W-1:0] match_merge_hit_s7,
+    input  logic [        MAX_LANES-1:0]                  merge_lane_lost_s7,
+    input  logic [        MAX_LANES-1:0][GROUP_IDX_W-1:0] merge_lane_group_s7,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [NUM_LANE_MATCHERS-1:0][  COUNTER_W-1:0] merge_regs_hit_count,
     output logic [       NUM_GROUPS-1:0][  COUNTER_W-1:0] merge_regs_suppressed_count
@@ -30,53 +30,54 @@ module pho_event_merge_counters
     return total;
   endfunction
 
-  logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] popcount_s6;
-  logic [ NUM_LANES-1:0]                                        lane_lost_s6;
-  logic [ NUM_LANES-1:0][      GROUP_IDX_W-1:0]                 lane_group_s6;
-  logic [ NUM_LANES-1:0][      GROUP_IDX_W-1:0]                 lane_group_s7;
-  logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] hit_addend_s7;
-  logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] hit_addend_s8;
-  logic [ NUM_LANES-1:0][       LANE_SUM_W-1:0]                 lane_suppressed_s7;
-  logic [NUM_GROUPS-1:0][      GROUP_SUM_W-1:0]                 group_suppressed_s7;
-  logic [NUM_GROUPS-1:0][      GROUP_SUM_W-1:0]                 group_suppressed_s8;
+  logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] popcount_s8;
+  logic [ NUM_LANES-1:0]                                        lane_lost_s8;
+  logic [ NUM_LANES-1:0][      GROUP_IDX_W-1:0]                 lane_group_s8;
+  logic [ NUM_LANES-1:0][      GROUP_IDX_W-1:0]                 lane_group_s9;
+  logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] hit_addend_s9;
+  logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] hit_addend_s10;
+  logic [ NUM_LANES-1:0][       LANE_SUM_W-1:0]                 lane_suppressed_s9;
+  logic [NUM_GROUPS-1:0][      GROUP_SUM_W-1:0]                 group_suppressed_s9;
+  logic [NUM_GROUPS-1:0][      GROUP_SUM_W-1:0]                 group_suppressed_s10;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic [LANE_SUM_W-1:0] lane_total_s6;
+    logic [LANE_SUM_W-1:0] lane_total_s8;
 
     // popcount of the raw hits
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        popcount_s6[lane]   <= '0;
-        lane_lost_s6[lane]  <= 1'b0;
-        lane_group_s6[lane] <= '0;
+        popcount_s8[lane]   <= '0;
+        lane_lost_s8[lane]  <= 1'b0;
+        lane_group_s8[lane] <= '0;
       end else begin
         for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
-          popcount_s6[lane][k] <= popcount(match_merge_hit_s5[lane*MATCHERS_PER_LANE+k]);
+          popcount_s8[lane][k] <= popcount(match_merge_hit_s7[lane*MATCHERS_PER_LANE+k]);
         end
-        lane_lost_s6[lane]  <= merge_lane_lost_s5[lane];
-        lane_group_s6[lane] <= merge_lane_group_s5[lane];
+        lane_lost_s8[lane]  <= merge_lane_lost_s7[lane];
+        lane_group_s8[lane] <= merge_lane_group_s7[lane];
       end
     end
 
     // split kept and suppressed hits
     always_comb begin
-      lane_total_s6 = '0;
+      lane_total_s8 = '0;
       for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
-        lane_total_s6 = lane_total_s6 + LANE_SUM_W'(popcount_s6[lane][k]);
+        lane_total_s8 = lane_total_s8 + LANE_SUM_W'(popcount_s8[lane][k]);
       end
     end
 
+    // hit addends wait for the group sums, so that every counter adds the same reference cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hit_addend_s7[lane]      <= '0;
-        hit_addend_s8[lane]      <= '0;
-        lane_suppressed_s7[lane] <= '0;
-        lane_group_s7[lane]      <= '0;
+        hit_addend_s9[lane]      <= '0;
+        hit_addend_s10[lane]     <= '0;
+        lane_suppressed_s9[lane] <= '0;
+        lane_group_s9[lane]      <= '0;
       end else begin
-        hit_addend_s7[lane]      <= lane_lost_s6[lane] ? '0 : popcount_s6[lane];
-        hit_addend_s8[lane]      <= hit_addend_s7[lane];
-        lane_suppressed_s7[lane] <= lane_lost_s6[lane] ? lane_total_s6 : '0;
-        lane_group_s7[lane]      <= lane_group_s6[lane];
+        hit_addend_s9[lane]      <= lane_lost_s8[lane] ? '0 : popcount_s8[lane];
+        hit_addend_s10[lane]     <= hit_addend_s9[lane];
+        lane_suppressed_s9[lane] <= lane_lost_s8[lane] ? lane_total_s8 : '0;
+        lane_group_s9[lane]      <= lane_group_s8[lane];
       end
     end
 
@@ -89,7 +90,7 @@ module pho_event_merge_counters
           .clk   (clk),
           .rst_n (rst_n),
           .clear (regs_merge_clear_hits),
-          .addend(hit_addend_s8[lane][k]),
+          .addend(hit_addend_s10[lane][k]),
           .count (merge_regs_hit_count[lane*MATCHERS_PER_LANE+k])
       );
     end
@@ -102,10 +103,10 @@ module pho_event_merge_counters
   // suppressed hits per group
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_suppressed_s7[g] = '0;
+      group_suppressed_s9[g] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_group_s7[lane] == GROUP_IDX_W'(g)) begin
-          group_suppressed_s7[g] = group_suppressed_s7[g] + GROUP_SUM_W'(lane_suppressed_s7[lane]);
+        if (lane_group_s9[lane] == GROUP_IDX_W'(g)) begin
+          group_suppressed_s9[g] = group_suppressed_s9[g] + GROUP_SUM_W'(lane_suppressed_s9[lane]);
         end
       end
     end
@@ -113,9 +114,9 @@ module pho_event_merge_counters
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_suppressed_s8 <= '0;
+      group_suppressed_s10 <= '0;
     end else begin
-      group_suppressed_s8 <= group_suppressed_s7;
+      group_suppressed_s10 <= group_suppressed_s9;
     end
   end
 
@@ -127,7 +128,7 @@ module pho_event_merge_counters
         .clk   (clk),
         .rst_n (rst_n),
         .clear (regs_merge_clear_suppressed),
-        .addend(group_suppressed_s8[g]),
+        .addend(group_suppressed_s10[g]),
         .count (merge_regs_suppressed_count[g])
     );
   end

@@ -11,23 +11,52 @@ module pho_lane_match_array
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                  regs_match_commit_s0,
     input  pho_aligned_word_t [        NUM_LANES-1:0]             deskew_match_word_s3,
-    output logic              [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] match_merge_hit_s5
+    output logic              [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] match_merge_hit_s7
 );
 
-  logic commit_s1;
-  logic commit_s2;
-  logic commit_s3;
+  logic                              commit_s1;
+  logic                              commit_s2;
+  logic                              commit_s3;
+  logic                              commit_s4;
+  logic                              commit_s5;
+  pho_aligned_word_t [NUM_LANES-1:0] word_s4;
+  pho_aligned_word_t [NUM_LANES-1:0] word_s5;
 
-  // commit token, loads the setup for the word of the commit cycle at stage 4
+  // commit token, loads the setup for the word of the commit cycle at stage 6
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_s1 <= 1'b0;
       commit_s2 <= 1'b0;
       commit_s3 <= 1'b0;
+      commit_s4 <= 1'b0;
+      commit_s5 <= 1'b0;
     end else begin
       commit_s1 <= regs_match_commit_s0;
       commit_s2 <= commit_s1;
       commit_s3 <= commit_s2;
+      commit_s4 <= commit_s3;
+      commit_s5 <= commit_s4;
+    end
+  end
+
+  // aligned words wait here, so that the merge has no wide hit vectors to delay
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_s4 <= '0;
+      word_s5 <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        word_s4[lane].valid <= deskew_match_word_s3[lane].valid;
+        word_s5[lane].valid <= word_s4[lane].valid;
+        if (deskew_match_word_s3[lane].valid) begin
+          word_s4[lane].first <= deskew_match_word_s3[lane].first;
+          word_s4[lane].data  <= deskew_match_word_s3[lane].data;
+        end
+        if (word_s4[lane].valid) begin
+          word_s5[lane].first <= word_s4[lane].first;
+          word_s5[lane].data  <= word_s4[lane].data;
+        end
+      end
     end
   end
 
@@ -35,15 +64,15 @@ module pho_lane_match_array
     localparam int unsigned FIRST = lane * MATCHERS_PER_LANE;
     if (lane < NUM_LANES) begin : g_used
       pho_lane_match u_lane_match (
-          .clk                 (clk),
-          .rst_n               (rst_n),
-          .regs_match_cfg      (regs_match_cfg[FIRST+:MATCHERS_PER_LANE]),
-          .array_match_load_s3 (commit_s3),
-          .deskew_match_word_s3(deskew_match_word_s3[lane]),
-          .match_merge_hit_s5  (match_merge_hit_s5[FIRST+:MATCHERS_PER_LANE])
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .regs_match_cfg     (regs_match_cfg[FIRST+:MATCHERS_PER_LANE]),
+          .array_match_load_s5(commit_s5),
+          .array_match_word_s5(word_s5[lane]),
+          .match_merge_hit_s7 (match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE])
       );
     end else begin : g_unused
-      assign match_merge_hit_s5[FIRST+:MATCHERS_PER_LANE] = '0;
+      assign match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE] = '0;
     end
   end
 

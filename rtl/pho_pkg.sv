@@ -43,9 +43,11 @@ package pho_pkg;
   localparam int unsigned MIN_DISTANCE_UI = 8;
 
   // stage numbers: an _sK signal holds reference cycle T between edges T+K and T+K+1
+  // the budget is listed whole, though some stages are only met inside a unit
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned STAGE_INGRESS = 0;
   localparam int unsigned STAGE_ALIGNED = 3;
-  localparam int unsigned STAGE_LANE_HIT = 5;
+  localparam int unsigned STAGE_LANE_HIT = 7;
   localparam int unsigned STAGE_GROUP_HIT = 6;
   localparam int unsigned STAGE_DICT_HIT = 7;
   localparam int unsigned STAGE_EVENTS = 8;
@@ -53,6 +55,7 @@ package pho_pkg;
   localparam int unsigned STAGE_TRIG_FORMAT = 17;
   localparam int unsigned STAGE_TRIG_OUT = 18;
   localparam int unsigned TRIGGER_LATENCY = STAGE_TRIG_OUT;
+  /* verilator lint_on UNUSEDPARAM */
 
   // lane words
   typedef struct packed {

@@ -36,6 +36,8 @@ module pho_trig_top
   output logic                                   pslverr,
 
   // AXI4 write master
+  // the drain is not built yet, so the ready and response inputs have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   output logic                                   m_axi_awvalid,
   input  logic                                   m_axi_awready,
   output logic [AXI_ID_WIDTH-1:0]                m_axi_awid,
@@ -55,6 +57,7 @@ module pho_trig_top
   output logic                                   m_axi_bready,
   input  logic [AXI_ID_WIDTH-1:0]                m_axi_bid,
   input  logic [1:0]                             m_axi_bresp,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // interrupt
   output logic                                   irq
@@ -82,7 +85,7 @@ module pho_trig_top
   pho_group_align_t [NUM_GROUPS-1:0]                deskew_merge_align_s3;
   pho_group_status_t [NUM_GROUPS-1:0]               deskew_regs_status;
   logic [NUM_LANES-1:0][SKEW_W-1:0]                 deskew_regs_skew;
-  logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]         match_merge_hit_s5;
+  logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]         match_merge_hit_s7;
   logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0]        group_merge_hit_s6;
   pho_dict_hit_t [NUM_DICT_PORTS-1:0]               dict_merge_hit_s7;
   logic [NUM_XTRIG-1:0]                             io_merge_xtrig_s0;
@@ -139,7 +142,7 @@ module pho_trig_top
     .regs_match_cfg      (regs_match_shadow_cfg),
     .regs_match_commit_s0(regs_all_ctrl_s0.commit),
     .deskew_match_word_s3(deskew_match_word_s3),
-    .match_merge_hit_s5  (match_merge_hit_s5)
+    .match_merge_hit_s7  (match_merge_hit_s7)
   );
 
   // group matchers and dictionary are not built yet
@@ -157,7 +160,7 @@ module pho_trig_top
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
     .deskew_merge_align_s3      (deskew_merge_align_s3),
-    .match_merge_hit_s5         (match_merge_hit_s5),
+    .match_merge_hit_s7         (match_merge_hit_s7),
     .group_merge_hit_s6         (group_merge_hit_s6),
     .dict_merge_hit_s7          (dict_merge_hit_s7),
     .io_merge_xtrig_s0          (io_merge_xtrig_s0),

@@ -7,7 +7,7 @@ module tb_match #(
   localparam int unsigned DIRECTED_CYCLES = 400;
   localparam int unsigned HIT_DEPTH = STAGE_LANE_HIT - STAGE_ALIGNED;
   localparam int unsigned SHADOW_HOLD_CYCLES = 24;
-  localparam int unsigned RING = 4;
+  localparam int unsigned RING = 8;
   localparam int unsigned RECENT_W = 128;
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] hits_t;
@@ -17,19 +17,20 @@ module tb_match #(
   // bit-serial reference model and lane stimulus; methods keep the simulator builds small
   class match_bench;
     cfg_set_t                       cfg;
-    logic            [RECENT_W-1:0] recent          [NUM_LANES];
-    int unsigned                    bits_since_first[NUM_LANES];
-    int unsigned                    data_mode       [NUM_LANES];
-    int unsigned                    valid_percent   [NUM_LANES];
-    int unsigned                    period          [NUM_LANES];
-    logic            [        63:0] period_bits     [NUM_LANES];
-    int unsigned                    period_phase    [NUM_LANES];
-    bit                             need_first      [NUM_LANES];
+    logic            [RECENT_W-1:0] recent             [NUM_LANES];
+    int unsigned                    bits_since_first   [NUM_LANES];
+    int unsigned                    data_mode          [NUM_LANES];
+    int unsigned                    valid_percent      [NUM_LANES];
+    int unsigned                    period             [NUM_LANES];
+    logic            [        63:0] period_bits        [NUM_LANES];
+    int unsigned                    period_phase       [NUM_LANES];
+    bit                             need_first         [NUM_LANES];
     longint unsigned                expected_hits;
     longint unsigned                expected_misses;
     longint unsigned                three_word_hits;
     longint unsigned                history_blocked;
     longint unsigned                not_equal_hits;
+    longint unsigned                empty_mask_windows;
     int unsigned                    errors;
 
     function new();
@@ -44,12 +45,13 @@ module tb_match #(
         period_bits[lane]      = '0;
         period_phase[lane]     = 0;
       end
-      expected_hits   = 0;
-      expected_misses = 0;
-      three_word_hits = 0;
-      history_blocked = 0;
-      not_equal_hits  = 0;
-      errors          = 0;
+      expected_hits      = 0;
+      expected_misses    = 0;
+      three_word_hits    = 0;
+      history_blocked    = 0;
+      not_equal_hits     = 0;
+      empty_mask_windows = 0;
+      errors             = 0;
     endfunction
 
     static function int unsigned clamp_length(logic [PATTERN_LEN_W-1:0] length);
@@ -70,20 +72,28 @@ module tb_match #(
           int unsigned    m;
           int unsigned    length;
           bit             differ;
+          bit             compared;
           pho_match_cfg_t setup;
           bit             hit;
-          m      = lane * MATCHERS_PER_LANE + k;
-          setup  = cfg[m];
-          length = clamp_length(setup.length);
-          differ = 1'b0;
+          m        = lane * MATCHERS_PER_LANE + k;
+          setup    = cfg[m];
+          length   = clamp_length(setup.length);
+          differ   = 1'b0;
+          compared = 1'b0;
           // window bit j is the j-th of the length bits, earliest first
           for (int j = 0; j < length; j++) begin
+            if (setup.mask[j]) compared = 1'b1;
             if (setup.mask[j] && recent[lane][length-1-j] != setup.pattern[j]) begin
               differ = 1'b1;
               break;
             end
           end
           hit = setup.not_equal ? differ : !differ;
+          // a matcher without a compared bit never hits, in either mode
+          if (!compared) begin
+            if (bits_since_first[lane] >= length) empty_mask_windows++;
+            hit = 1'b0;
+          end
           if (bits_since_first[lane] < length) begin
             if (hit) history_blocked++;
             hit = 1'b0;
@@ -164,14 +174,15 @@ module tb_match #(
       return setup;
     endfunction
 
-    // the two setups of the directed phase: every window hits, or none does
+    // the two setups of the directed phase on all-ones lanes: every window hits, or the mask is
+    // empty and none does
     static function cfg_set_t directed_cfg(bit all_hit);
       cfg_set_t setups;
       for (int m = 0; m < NUM_LANE_MATCHERS; m++) begin
-        setups[m].pattern   = '0;
-        setups[m].mask      = '0;
+        setups[m].not_equal = 1'($urandom_range(1));
+        setups[m].pattern   = setups[m].not_equal ? '0 : '1;
+        setups[m].mask      = all_hit ? {$urandom(), $urandom()} | PATTERN_W'(1) : '0;
         setups[m].length    = PATTERN_LEN_W'($urandom_range(PATTERN_W, PATTERN_MIN_LEN));
-        setups[m].not_equal = !all_hit;
       end
       return setups;
     endfunction
@@ -234,7 +245,7 @@ module tb_match #(
   cfg_set_t shadow_cfg;
   logic     commit_s0;
   words_t   word_s3;
-  hits_t    hit_s5;
+  hits_t    hit_s7;
 
   pho_lane_match_array #(
       .NUM_LANES(NUM_LANES)
@@ -244,7 +255,7 @@ module tb_match #(
       .regs_match_cfg      (shadow_cfg),
       .regs_match_commit_s0(commit_s0),
       .deskew_match_word_s3(word_s3),
-      .match_merge_hit_s5  (hit_s5)
+      .match_merge_hit_s7  (hit_s7)
   );
 
   match_bench  bench;
@@ -286,7 +297,7 @@ module tb_match #(
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n       = 1'b1;
-    next_commit = 0;
+    next_commit = $urandom_range(30, 10);
     last_commit = 0;
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
@@ -296,7 +307,7 @@ module tb_match #(
       // the output of this cycle
       if (expected_known[cycle%RING]) begin
         checks++;
-        bench.check_hits(cycle, hit_s5, expected[cycle%RING]);
+        bench.check_hits(cycle, hit_s7, expected[cycle%RING]);
       end
 
       // setup and commit
@@ -307,10 +318,10 @@ module tb_match #(
         pending_cycle.push_back(cycle);
         last_commit = cycle;
         commits++;
-        if (cycle < DIRECTED_CYCLES) next_commit = cycle + $urandom_range(9, 4);
+        if (cycle < DIRECTED_CYCLES) next_commit = cycle + $urandom_range(12, 4);
         else next_commit = cycle + $urandom_range(60, SHADOW_HOLD_CYCLES);
       end else if (cycle < DIRECTED_CYCLES) begin
-        if (cycle == last_commit + STAGE_LANE_HIT + 1) begin
+        if (cycle == last_commit + STAGE_LANE_HIT) begin
           directed_all_hit = !directed_all_hit;
           shadow_cfg = match_bench::directed_cfg(directed_all_hit);
         end
@@ -340,14 +351,15 @@ module tb_match #(
     errors += bench.errors;
     $display("checks %0d, commits %0d, hits %0d, misses %0d, three-word hits %0d", checks, commits,
              bench.expected_hits, bench.expected_misses, bench.three_word_hits);
-    $display("history-blocked windows %0d, not-equal hits %0d", bench.history_blocked,
-             bench.not_equal_hits);
+    $display("history-blocked windows %0d, not-equal hits %0d, empty-mask windows %0d",
+             bench.history_blocked, bench.not_equal_hits, bench.empty_mask_windows);
     if (bench.expected_hits == 0 || bench.expected_misses == 0) begin
       fail("no hits or no misses were expected");
     end
     if (bench.three_word_hits == 0) fail("no hit spanned three words");
     if (bench.history_blocked == 0) fail("no window was blocked by the first-word history reset");
     if (bench.not_equal_hits == 0) fail("no not-equal hit");
+    if (bench.empty_mask_windows == 0) fail("no window met a matcher with an empty mask");
     if (commits < 10) fail("too few commits");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors in %0d checks", errors, checks);

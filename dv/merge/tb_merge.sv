@@ -13,6 +13,7 @@ module tb_merge #(
   localparam int unsigned SAT_ADDEND_W = 12;
   localparam int unsigned SAT_SHORT_COUNT_W = 16;
   localparam int unsigned SAT_SHORT_ADDEND_W = 6;
+  localparam int unsigned COUNT_DELAY = 10;
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] lane_hits_t;
   typedef logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0] group_hits_t;
@@ -31,7 +32,7 @@ module tb_merge #(
   logic                                                     clear_hits;
   logic                                                     clear_suppressed;
   align_t                                                   align_s3;
-  lane_hits_t                                               hit_s5;
+  lane_hits_t                                               hit_s7;
   group_hits_t                                              group_hit_s6;
   dict_hits_t                                               dict_hit_s7;
   logic           [        NUM_XTRIG-1:0]                   xtrig_s0;
@@ -62,7 +63,7 @@ module tb_merge #(
       .regs_merge_clear_hits      (clear_hits),
       .regs_merge_clear_suppressed(clear_suppressed),
       .deskew_merge_align_s3      (align_s3),
-      .match_merge_hit_s5         (hit_s5),
+      .match_merge_hit_s7         (hit_s7),
       .group_merge_hit_s6         (group_hit_s6),
       .dict_merge_hit_s7          (dict_hit_s7),
       .io_merge_xtrig_s0          (xtrig_s0),
@@ -396,12 +397,13 @@ module tb_merge #(
     end
   endfunction
 
-  // hits of reference cycle c-8 are added in cycle c, and a clear in cycle c keeps them
+  // hits of reference cycle c-10 are added at the edge that ends cycle c, and a clear in cycle c
+  // keeps them
   function automatic void update_counters(int cycle);
     int t;
     bit any_hits;
     bit any_suppressed;
-    t = cycle - STAGE_EVENTS;
+    t = cycle - COUNT_DELAY;
     any_hits = 1'b0;
     any_suppressed = 1'b0;
     for (int m = 0; m < NUM_LANE_MATCHERS; m++) begin
@@ -557,7 +559,7 @@ module tb_merge #(
       clear_hits       = 1'b0;
       clear_suppressed = 1'b0;
       align_s3         = '0;
-      hit_s5           = '0;
+      hit_s7           = '0;
       group_hit_s6     = '0;
       dict_hit_s7      = '0;
       report_s16       = '0;
@@ -569,7 +571,7 @@ module tb_merge #(
       for (int i = 0; i < 4; i++) begin
         xtrig_in   = NUM_XTRIG'($urandom());
         report_s16 = '1;
-        hit_s5     = '1;
+        hit_s7     = '1;
         @(negedge clk);
         if (out_valid !== '0 || out_interrupt !== '0) fail("trigger output during reset");
         if (events_s8 !== '0 || hit_count !== '0 || suppressed_count !== '0 ||
@@ -578,7 +580,7 @@ module tb_merge #(
         end
       end
       report_s16  = '0;
-      hit_s5      = '0;
+      hit_s7      = '0;
       rst_n       = 1'b1;
       last_commit = -100;
 
@@ -652,7 +654,7 @@ module tb_merge #(
         if (!ref_xtrig_raw.exists(cycle)) ref_xtrig_raw[cycle] = '0;
 
         align_s3     = cycle >= STAGE_ALIGNED ? ref_align[cycle-STAGE_ALIGNED] : '0;
-        hit_s5       = cycle >= STAGE_LANE_HIT ? ref_hits[cycle-STAGE_LANE_HIT] : '0;
+        hit_s7       = cycle >= STAGE_LANE_HIT ? ref_hits[cycle-STAGE_LANE_HIT] : '0;
         group_hit_s6 = cycle >= STAGE_GROUP_HIT ? ref_group_hits[cycle-STAGE_GROUP_HIT] : '0;
         dict_hit_s7  = cycle >= STAGE_DICT_HIT ? ref_dict[cycle-STAGE_DICT_HIT] : '0;
         report_s16   = cycle >= STAGE_LEVEL_REPORT ? ref_reports[cycle-STAGE_LEVEL_REPORT] : '0;

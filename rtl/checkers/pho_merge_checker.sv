@@ -14,7 +14,7 @@ module pho_merge_checker
     input pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
     // hits of lanes past NUM_LANES are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s5,
+    input logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic             [NUM_GROUP_MATCHERS-1:0][   WORD_W-1:0] group_merge_hit_s6,
     input pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
@@ -82,7 +82,7 @@ module pho_merge_checker
           ($past(
           lane_lost_s3[LANE], STAGE_EVENTS - STAGE_ALIGNED
       ) ? '0 : $past(
-          match_merge_hit_s5[m], STAGE_EVENTS - STAGE_LANE_HIT
+          match_merge_hit_s7[m], STAGE_EVENTS - STAGE_LANE_HIT
       )));
     end else begin : g_unused
       a_no_lane_hit :
@@ -142,7 +142,7 @@ bind pho_event_merge pho_merge_checker #(
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
     .deskew_merge_align_s3      (deskew_merge_align_s3),
-    .match_merge_hit_s5         (match_merge_hit_s5),
+    .match_merge_hit_s7         (match_merge_hit_s7),
     .group_merge_hit_s6         (group_merge_hit_s6),
     .dict_merge_hit_s7          (dict_merge_hit_s7),
     .io_merge_xtrig_s0          (io_merge_xtrig_s0),
