@@ -1,4 +1,7 @@
 // bound checker modules, for simulation and lint only
+rtl/checkers/pho_deskew_checker.sv
+rtl/checkers/pho_lane_match_checker.sv
 rtl/checkers/pho_merge_checker.sv
 rtl/checkers/pho_regs_checker.sv
+rtl/checkers/pho_seq_checker.sv
 rtl/checkers/pho_trig_io_checker.sv

@@ -1,0 +1,181 @@
+Sequencer
+=========
+
+The sequencer (``pho_seq_top``) resolves the levels of every reference cycle in
+bit order with one word per clock cycle. It takes the events of stage 8 and
+delivers one report per level at stage 16 exactly. Work that does not depend on
+the sequencer state is done first, in stages 9 to 14, for every level and every
+offset at which a level could be entered. The state loop at stage 15 then holds
+only narrow values, and its registers are read back for the next word in the
+following cycle. The rules that it implements are in the interface
+specification, section Sequencer.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Stage
+     - Module
+     - Work
+   * - 9
+     - ``pho_seq_cond``
+     - Condition vector of each level (32 bits) from its four selectors, its
+       truth table and the cross-trigger position mask.
+   * - 10
+     - ``pho_seq_entry``
+     - Prefix popcount of each condition vector, P[o] for o = 0 to 31.
+   * - 11
+     - ``pho_seq_entry``
+     - For a fresh entry at every offset: the count target, the end of the
+       maximum window, the occurrences counted in the rest of the word, and
+       whether the maximum passes in the word.
+   * - 12
+     - ``pho_seq_entry``, ``pho_seq_next``
+     - Fresh-entry outcome table: for every level and entry offset, whether
+       the level completes in the word, and at which offset, or restarts. The
+       position step from the previous word is reduced against each level's
+       minimum and maximum.
+   * - 13
+     - ``pho_seq_compose``, ``pho_seq_next``
+     - Two-level composition of the outcome table. Occurrences before the
+       minimum window opens, and the end of the maximum window, for an entry
+       at every offset of the previous word.
+   * - 14
+     - ``pho_seq_compose``, ``pho_seq_next``
+     - Four-level composition, and the window descriptors of a level entered
+       in the previous word or at this word's boundary.
+   * - 15
+     - ``pho_seq_loop``, ``pho_seq_reduce``
+     - State loop, with the wide counters reduced beside it.
+   * - 16
+     - ``pho_seq_top``
+     - Reports with offsets, groups and timestamps.
+
+Positions, commands and the setup travel with the words. The commit is
+delayed to three points, and each loads its own copy of the setup
+(``pho_seq_cfg``). The copy for the selectors and the narrow limits feeds the
+logic that fills stage 9, the copy for the descriptors feeds stage 12 and the
+copy for the loop feeds stage 15, so each changes exactly between the words of
+cycles Tc - 1 and Tc. Values derived from a copy then travel with their word.
+Arm, disarm, rearm and commit act on the loop at the boundary of their own
+word.
+
+Tables
+------
+
+A fresh entry of level L at offset o is an ADVANCE entry with E = U(T, o). Its
+outcome in the rest of word T depends only on the word, so it is computed for
+all 256 pairs (L, o). With S the effective minimum distance and N the count,
+the n-th occurrence after the entry lies where the prefix count equals
+N + P[o + S - 1], so each pair needs one 6-bit compare per later offset and no
+search. An entry in a word where the level's distance group has no word cannot
+count in that word.
+
+The composed table gives, for an entry of level L at offset o, up to three
+completions with their offsets and how the chain leaves the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - End
+     - Meaning
+   * - persist
+     - The last level entered stays, as a fresh entry at a known offset.
+   * - restart
+     - The last level entered passes its maximum or has a timeout of one
+       cycle, and restarts at the next boundary.
+   * - trigger
+     - The final level completes.
+   * - continue
+     - Internal to the composition, never seen by the loop.
+
+Window descriptors
+------------------
+
+The loop sees the current level through a descriptor of the current word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - target
+     - 11
+     - Remaining count plus the occurrences before the minimum window opens.
+       The level completes where P[o] equals it.
+   * - exact
+     - 1
+     - The target is valid. It is set while the remaining count is below 1024.
+   * - limit
+     - 6
+     - Offsets below the limit lie inside the maximum window. A limit below 32
+       restarts the level at the next boundary.
+   * - step
+     - 6
+     - Occurrences counted in the word when the level stays.
+   * - carried
+     - 11
+     - Remaining count after the word when the level stays.
+   * - last
+     - 1
+     - The word is the last one of the level's timeout.
+
+A descriptor comes from one of three places. A level entered in the previous
+word reads the table of ``pho_seq_next`` at its entry offset, a level entered
+at the boundary reads the boundary entry of the same table, and a level that
+stays reads the descriptor that ``pho_seq_reduce`` built in the previous cycle.
+
+State loop
+----------
+
+The loop holds the armed and stopped flags, the level, how the level was
+entered (stays, fresh at an offset, or at the boundary), the entry kind and the
+descriptor of a level that stays. Level, entry offset and mode are also held
+one-hot, in copies kept apart for each group of loads. In one cycle the loop
+selects the descriptor of every level, compares each level's prefix counts
+with its target, picks the current level's result, which gives the completion
+offset as a one-hot vector, selects the composed table at the next level and
+that offset, and chooses the next state. Restarts take effect as boundary
+entries of the next word.
+
+The 48-bit entry position, the 32-bit remaining count and the timeout count are
+kept in ``pho_seq_reduce``. They are written every cycle and read only after a
+cycle in which the level stayed. For a fresh or boundary entry their values are
+formed from the setup and the position pipeline when the next word needs them.
+From these the reduction builds the descriptor of the next word: where the
+minimum window opens, where the maximum ends, and the count target, with a
+candidate target for each opening offset so that only a selection follows the
+wide compares. The count target is exact while the remaining count is below
+1024. A larger count is kept in the wide register only, and the target is
+loaded from it in the first word that the level stays below 1024, which is
+always before the count can complete.
+
+Status
+------
+
+``seq_regs_level`` is the level that processes the next word, after any
+pending restart. ``seq_regs_stopped`` is set while the sequencer is armed and
+stopped after a single-shot trigger.
+
+Distances
+---------
+
+Distances are taken modulo 2^48. A distance
+that steps back (a position below the entry) is a huge number, so it meets any
+minimum and passes any maximum. When it returns to zero within a word, the
+occurrences before that offset count, the minimum applies again after it, and
+the target is chosen on either side of the gap. With a maximum set the level
+has already restarted at offset 0 of that word, so the gap matters only without
+one.
+
+Limits
+------
+
+A level number above ``final_level``, reached through ``restart_level``,
+advances like any other level, and level 7 always acts as final.

@@ -1,0 +1,195 @@
+module pho_seq_cfg
+  import pho_pkg::*;
+(
+  input  logic                                                    clk,
+  input  logic                                                    rst_n,
+  input  pho_level_cfg_t [NUM_LEVELS-1:0]                         regs_seq_level_cfg,
+  input  pho_seq_cfg_t                                            regs_seq_cfg,
+  input  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]                  regs_seq_match_cfg,
+  input  logic                                                    top_cfg_load_cond,
+  input  logic                                                    top_cfg_load_next,
+  input  logic                                                    top_cfg_load_loop,
+  output pho_selector_cfg_t [NUM_LEVELS-1:0][NUM_SELECTORS-1:0]   cfg_cond_selector,
+  output logic [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0]           cfg_cond_truth_table,
+  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                       cfg_cond_span,
+  output logic [NUM_LEVELS-1:0]                                   cfg_cond_max_enable,
+  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                       cfg_cond_max,
+  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                       cfg_cond_count,
+  output logic [NUM_LEVELS-1:0]                                   cfg_cond_timeout_one,
+  output logic [NUM_LEVELS-1:0]                                   cfg_cond_final,
+  output logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                  cfg_cond_group,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_span,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_max,
+  output logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                    cfg_next_count,
+  output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                    cfg_next_timeout,
+  output logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                  cfg_next_group,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_loop_span,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_loop_max,
+  output logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                    cfg_loop_count,
+  output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                    cfg_loop_timeout,
+  output logic [NUM_LEVELS-1:0][LEVEL_IDX_W-1:0]                  cfg_loop_restart,
+  output logic [NUM_LEVELS-1:0]                                   cfg_loop_final,
+  output logic                                                    cfg_loop_continuous
+);
+
+  localparam int unsigned TABLE_ROWS = 1 << NUM_SELECTORS;
+  localparam logic [OFFSET_W:0] NARROW_LIMIT = (OFFSET_W + 1)'(WORD_W + 1);
+  localparam logic [DISTANCE_W-1:0] SPAN_FLOOR = DISTANCE_W'(MIN_DISTANCE_UI);
+
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] shadow_span;
+  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]  shadow_count;
+  logic [NUM_LEVELS-1:0]                 shadow_final;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] span_q;
+  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]  count_q;
+  logic [NUM_LEVELS-1:0]                 final_q;
+
+  // effective minimum distance of the shadow setup, with the matcher lengths picked a cycle ahead
+  localparam int unsigned SEL_SPAN_W = PATTERN_LEN_W;
+
+  logic [NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
+  logic [NUM_LANE_MATCHERS-1:0][PATTERN_LEN_W-1:0]          match_length;
+
+  always_comb begin
+    for (int matcher = 0; matcher < NUM_LANE_MATCHERS; matcher++) begin
+      match_length[matcher] = regs_seq_match_cfg[matcher].length;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_span_q <= '0;
+    end else begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
+          logic                     appears;
+          logic [PATTERN_LEN_W-1:0] length;
+          appears = 1'b0;
+          for (int row = 1; row < TABLE_ROWS; row++) begin
+            if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1) appears = 1'b1;
+          end
+          length = match_length[regs_seq_level_cfg[level].selector[sel].index];
+          if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
+          if (length > PATTERN_LEN_W'(PATTERN_W)) length = PATTERN_LEN_W'(PATTERN_W);
+          if (!appears) begin
+            sel_span_q[level][sel] <= '0;
+          end else begin
+            unique case (regs_seq_level_cfg[level].selector[sel].kind)
+              SEL_LANE_MATCH:  sel_span_q[level][sel] <= length;
+              SEL_GROUP_MATCH: sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
+              SEL_DICT:        sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
+              default:         sel_span_q[level][sel] <= '0;
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [SEL_SPAN_W-1:0] widest;
+      widest = SEL_SPAN_W'(MIN_DISTANCE_UI);
+      for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
+        if (sel_span_q[level][sel] > widest) widest = sel_span_q[level][sel];
+      end
+      shadow_span[level] = (regs_seq_level_cfg[level].min_distance > DISTANCE_W'(widest)) ?
+                           regs_seq_level_cfg[level].min_distance : DISTANCE_W'(widest);
+      shadow_count[level] = (regs_seq_level_cfg[level].count == '0) ? COUNTER_W'(1) :
+                                                                     regs_seq_level_cfg[level].count;
+      shadow_final[level] = (LEVEL_IDX_W'(level) == regs_seq_cfg.final_level) ||
+                            (level == NUM_LEVELS - 1);
+    end
+  end
+
+  // the shadow holds still while a commit is in flight, so its derived values may lag two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_q  <= '0;
+      count_q <= '0;
+      final_q <= '0;
+    end else begin
+      span_q  <= shadow_span;
+      count_q <= shadow_count;
+      final_q <= shadow_final;
+    end
+  end
+
+  // condition stage copy, narrowed at load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_cond_selector    <= '0;
+      cfg_cond_truth_table <= '0;
+      cfg_cond_max_enable  <= '0;
+      cfg_cond_max         <= '0;
+      cfg_cond_timeout_one <= '0;
+      cfg_cond_group       <= '0;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_cond_span[level]  <= (OFFSET_W + 1)'(MIN_DISTANCE_UI);
+        cfg_cond_count[level] <= (OFFSET_W + 1)'(1);
+        cfg_cond_final[level] <= (level == 0) || (level == NUM_LEVELS - 1);
+      end
+    end else if (top_cfg_load_cond) begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_cond_selector[level]    <= regs_seq_level_cfg[level].selector;
+        cfg_cond_truth_table[level] <= regs_seq_level_cfg[level].truth_table;
+        cfg_cond_span[level]        <= (span_q[level] > DISTANCE_W'(NARROW_LIMIT)) ?
+                                       NARROW_LIMIT : span_q[level][OFFSET_W:0];
+        cfg_cond_max_enable[level]  <= regs_seq_level_cfg[level].max_distance != '0;
+        cfg_cond_max[level]         <= (regs_seq_level_cfg[level].max_distance > DISTANCE_W'(NARROW_LIMIT)) ?
+                                       NARROW_LIMIT : regs_seq_level_cfg[level].max_distance[OFFSET_W:0];
+        cfg_cond_count[level]       <= (count_q[level] > COUNTER_W'(NARROW_LIMIT)) ?
+                                       NARROW_LIMIT : count_q[level][OFFSET_W:0];
+        cfg_cond_timeout_one[level] <= regs_seq_level_cfg[level].timeout == TIMEOUT_W'(1);
+        cfg_cond_final[level]       <= final_q[level];
+        cfg_cond_group[level]       <= regs_seq_level_cfg[level].distance_group;
+      end
+    end
+  end
+
+  // copy for the next-word descriptors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_next_max     <= '0;
+      cfg_next_timeout <= '0;
+      cfg_next_group   <= '0;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_next_span[level]  <= SPAN_FLOOR;
+        cfg_next_count[level] <= COUNTER_W'(1);
+      end
+    end else if (top_cfg_load_next) begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_next_span[level]    <= span_q[level];
+        cfg_next_max[level]     <= regs_seq_level_cfg[level].max_distance;
+        cfg_next_count[level]   <= count_q[level];
+        cfg_next_timeout[level] <= regs_seq_level_cfg[level].timeout;
+        cfg_next_group[level]   <= regs_seq_level_cfg[level].distance_group;
+      end
+    end
+  end
+
+  // copy for the state loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_loop_max        <= '0;
+      cfg_loop_timeout    <= '0;
+      cfg_loop_restart    <= '0;
+      cfg_loop_continuous <= 1'b0;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_loop_span[level]  <= SPAN_FLOOR;
+        cfg_loop_count[level] <= COUNTER_W'(1);
+        cfg_loop_final[level] <= (level == 0) || (level == NUM_LEVELS - 1);
+      end
+    end else if (top_cfg_load_loop) begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_loop_span[level]    <= span_q[level];
+        cfg_loop_max[level]     <= regs_seq_level_cfg[level].max_distance;
+        cfg_loop_count[level]   <= count_q[level];
+        cfg_loop_timeout[level] <= regs_seq_level_cfg[level].timeout;
+        cfg_loop_restart[level] <= regs_seq_level_cfg[level].restart_level;
+        cfg_loop_final[level]   <= final_q[level];
+      end
+      cfg_loop_continuous <= regs_seq_cfg.continuous;
+    end
+  end
+
+endmodule

@@ -1,0 +1,195 @@
+module pho_seq_entry
+  import pho_pkg::*;
+(
+  input  logic                                                  clk,
+  input  logic                                                  rst_n,
+  input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                     cond_entry_cond_s9,
+  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     top_entry_span_s9,
+  input  logic [NUM_LEVELS-1:0]                                 top_entry_max_enable_s9,
+  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     top_entry_max_s9,
+  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     top_entry_count_s9,
+  input  logic [NUM_LEVELS-1:0]                                 top_entry_timeout_one_s9,
+  input  logic [NUM_LEVELS-1:0]                                 top_entry_word_valid_s9,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     entry_top_cond_s12,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]         entry_top_prefix_s12,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]         entry_top_fresh_count_s12,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     entry_compose_done_s12,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]       entry_compose_offset_s12,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     entry_compose_restart_s12
+);
+
+  localparam int unsigned COUNT_W = OFFSET_W + 1;
+  localparam int unsigned TARGET_W = OFFSET_W + 2;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
+
+  // stage 10: prefix popcounts
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prefix;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0]              cond_s10;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prefix_s10;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]              span_s10;
+  logic [NUM_LEVELS-1:0]                          max_enable_s10;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]              limit_amount_s10;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]              count_s10;
+  logic [NUM_LEVELS-1:0]                          timeout_one_s10;
+  logic [NUM_LEVELS-1:0]                          word_valid_s10;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [WORD_W-1:0][COUNT_W-1:0] sum;
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        sum[offset] = COUNT_W'(cond_entry_cond_s9[level][offset]);
+      end
+      for (int step = 1; step < WORD_W; step = step * 2) begin
+        for (int offset = WORD_W - 1; offset >= step; offset--) begin
+          sum[offset] = sum[offset] + sum[offset-step];
+        end
+      end
+      prefix[level] = sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_s10        <= '0;
+      prefix_s10      <= '0;
+      span_s10        <= '0;
+      max_enable_s10  <= '0;
+      limit_amount_s10 <= '0;
+      count_s10       <= '0;
+      timeout_one_s10 <= '0;
+      word_valid_s10  <= '0;
+    end else begin
+      cond_s10        <= cond_entry_cond_s9;
+      prefix_s10      <= prefix;
+      span_s10        <= top_entry_span_s9;
+      max_enable_s10  <= top_entry_max_enable_s9;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        limit_amount_s10[level] <= top_entry_max_enable_s9[level] ?
+                                   top_entry_max_s9[level] + (OFFSET_W + 1)'(1) : (OFFSET_W + 1)'(WORD_W + 1);
+      end
+      count_s10       <= top_entry_count_s9;
+      timeout_one_s10 <= top_entry_timeout_one_s9;
+      word_valid_s10  <= top_entry_word_valid_s9;
+    end
+  end
+
+  // stage 11: count target and window of a fresh entry at every offset
+  logic [NUM_LEVELS-1:0][WORD_W:0][COUNT_W-1:0]    prior;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_low;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_limit;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] target;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   limit;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0]               expire;
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_window
+    always_comb begin
+      prior[level][0] = '0;
+      for (int offset = 1; offset <= WORD_W; offset++) prior[level][offset] = prefix_s10[level][offset-1];
+    end
+
+    pho_seq_shift u_shift_low (
+      .shift_table (prior[level]),
+      .shift_amount(span_s10[level]),
+      .shift_result(prior_low[level])
+    );
+
+    pho_seq_shift u_shift_limit (
+      .shift_table (prior[level]),
+      .shift_amount(limit_amount_s10[level]),
+      .shift_result(prior_limit[level])
+    );
+
+    always_comb begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        logic [OFFSET_W+1:0] reach;
+        target[level][offset] = TARGET_W'(count_s10[level]) + TARGET_W'(prior_low[level][offset]);
+        reach = (OFFSET_W + 2)'(offset) + (OFFSET_W + 2)'(limit_amount_s10[level]);
+        limit[level][offset] = (reach > (OFFSET_W + 2)'(WORD_W)) ? FULL : reach[OFFSET_W:0];
+        expire[level][offset] = max_enable_s10[level] && word_valid_s10[level] &&
+                                reach < (OFFSET_W + 2)'(WORD_W);
+      end
+    end
+  end
+
+  logic [NUM_LEVELS-1:0][WORD_W-1:0]               cond_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prefix_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] target_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   limit_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_low_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_limit_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0]               expire_s11;
+  logic [NUM_LEVELS-1:0]                           timeout_one_s11;
+  logic [NUM_LEVELS-1:0]                           word_valid_s11;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cond_s11        <= '0;
+      prefix_s11      <= '0;
+      target_s11      <= '0;
+      limit_s11       <= '0;
+      prior_low_s11   <= '0;
+      prior_limit_s11 <= '0;
+      expire_s11      <= '0;
+      timeout_one_s11 <= '0;
+      word_valid_s11  <= '0;
+    end else begin
+      cond_s11        <= cond_s10;
+      prefix_s11      <= prefix_s10;
+      target_s11      <= target;
+      limit_s11       <= limit;
+      prior_low_s11   <= prior_low;
+      prior_limit_s11 <= prior_limit;
+      expire_s11      <= expire;
+      timeout_one_s11 <= timeout_one_s10;
+      word_valid_s11  <= word_valid_s10;
+    end
+  end
+
+  // stage 12: completion of a fresh entry, one compare per later offset
+  logic [NUM_LEVELS-1:0][WORD_W-1:0]               done;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] done_offset;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0]               restart;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        done[level][offset] = 1'b0;
+        done_offset[level][offset] = '0;
+        for (int later = offset + MIN_DISTANCE_UI; later < WORD_W; later++) begin
+          logic hit;
+          hit = word_valid_s11[level] && cond_s11[level][later] &&
+                TARGET_W'(prefix_s11[level][later]) == target_s11[level][offset] &&
+                (OFFSET_W + 1)'(later) < limit_s11[level][offset];
+          done[level][offset] = done[level][offset] | hit;
+          done_offset[level][offset] = done_offset[level][offset] | ({OFFSET_W{hit}} & OFFSET_W'(later));
+        end
+        restart[level][offset] = !done[level][offset] && (expire_s11[level][offset] || timeout_one_s11[level]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_top_cond_s12        <= '0;
+      entry_top_prefix_s12      <= '0;
+      entry_top_fresh_count_s12 <= '0;
+      entry_compose_done_s12    <= '0;
+      entry_compose_offset_s12  <= '0;
+      entry_compose_restart_s12 <= '0;
+    end else begin
+      entry_top_cond_s12        <= cond_s11;
+      entry_top_prefix_s12      <= prefix_s11;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        for (int offset = 0; offset < WORD_W; offset++) begin
+          entry_top_fresh_count_s12[level][offset] <=
+              (word_valid_s11[level] && prior_limit_s11[level][offset] > prior_low_s11[level][offset]) ?
+              prior_limit_s11[level][offset] - prior_low_s11[level][offset] : '0;
+        end
+      end
+      entry_compose_done_s12    <= done;
+      entry_compose_offset_s12  <= done_offset;
+      entry_compose_restart_s12 <= restart;
+    end
+  end
+
+endmodule

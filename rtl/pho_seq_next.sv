@@ -1,0 +1,302 @@
+module pho_seq_next
+  import pho_pkg::*;
+(
+  input  logic                                              clk,
+  input  logic                                              rst_n,
+  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_span,
+  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_max,
+  input  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]              cfg_next_count,
+  input  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]              cfg_next_timeout,
+  input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]            cfg_next_group,
+  input  pho_group_position_t [NUM_GROUPS-1:0]              top_next_position_s11,
+  input  pho_group_position_t [NUM_GROUPS-1:0]              top_next_position_s12,
+  input  logic [NUM_GROUPS-1:0][DISTANCE_W+1:0]             top_next_delta_s11,
+  input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     top_next_prefix_s12,
+  input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     top_next_fresh_count_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                 next_loop_fresh_ok_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0]           next_loop_fresh_target_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                 next_loop_fresh_exact_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     next_loop_fresh_limit_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     next_loop_fresh_step_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0]           next_loop_fresh_carried_s14,
+  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     next_loop_fresh_count_s14,
+  output logic [NUM_LEVELS-1:0]                             next_loop_fresh_last_s14,
+  output logic [NUM_LEVELS-1:0]                             next_loop_bound_ok_s14,
+  output logic [NUM_LEVELS-1:0][10:0]                       next_loop_bound_target_s14,
+  output logic [NUM_LEVELS-1:0]                             next_loop_bound_exact_s14,
+  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                 next_loop_bound_limit_s14,
+  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                 next_loop_bound_step_s14,
+  output logic [NUM_LEVELS-1:0][10:0]                       next_loop_bound_carried_s14,
+  output logic [NUM_LEVELS-1:0]                             next_loop_bound_last_s14
+);
+
+  localparam int unsigned COUNT_W = OFFSET_W + 1;
+  localparam int unsigned TARGET_W = 11;
+  localparam int unsigned WIDE_W = DISTANCE_W + 3;
+  localparam int unsigned NARROW_W = 8;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
+  localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (TARGET_W - 1));
+
+  // stage 12: the setup of this word reduced against the step from the previous word
+  logic [NUM_LEVELS-1:0][6:0]          span_amount;
+  logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left;
+  logic [NUM_LEVELS-1:0][6:0]          span_amount_s12;
+  logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left_s12;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]   delta_s12;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]   back_amount_s12;
+  logic [NUM_LEVELS-1:0]               max_enable_s12;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]   bound_limit_s12;
+  logic [NUM_LEVELS-1:0]               exact_s12;
+  logic [NUM_LEVELS-1:0][TARGET_W-1:0] count_s12;
+  logic [NUM_LEVELS-1:0]               last_fresh_s12;
+  logic [NUM_LEVELS-1:0]               last_bound_s12;
+  logic [NUM_LEVELS-1:0]               word_valid_s12;
+  logic [NUM_LEVELS-1:0]               word_valid_prior_s12;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [DISTANCE_W+1:0]    delta;
+      logic signed [WIDE_W-1:0] span_left;
+      logic signed [WIDE_W-1:0] wide_max_left;
+
+      delta = top_next_delta_s11[cfg_next_group[level]];
+      span_left = $signed(WIDE_W'(cfg_next_span[level])) - $signed(WIDE_W'(delta));
+      wide_max_left = $signed(WIDE_W'(cfg_next_max[level])) - $signed(WIDE_W'(delta));
+
+      // clamp to -32..33 for the shifter, which adds the bias of 32
+      if (span_left < -WIDE_W'(signed'(32))) begin
+        span_amount[level] = 7'd0;
+      end else if (span_left > WIDE_W'(signed'(33))) begin
+        span_amount[level] = 7'd65;
+      end else begin
+        span_amount[level] = 7'(span_left + WIDE_W'(signed'(32)));
+      end
+      if (wide_max_left < -WIDE_W'(signed'(33))) begin
+        max_left[level] = -NARROW_W'(signed'(33));
+      end else if (wide_max_left > WIDE_W'(signed'(33))) begin
+        max_left[level] = NARROW_W'(33);
+      end else begin
+        max_left[level] = NARROW_W'(wide_max_left);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_amount_s12      <= '0;
+      max_left_s12         <= '0;
+      delta_s12            <= '0;
+      back_amount_s12      <= '0;
+      max_enable_s12       <= '0;
+      bound_limit_s12      <= '0;
+      exact_s12            <= '0;
+      count_s12            <= '0;
+      last_fresh_s12       <= '0;
+      last_bound_s12       <= '0;
+      word_valid_s12       <= '0;
+      word_valid_prior_s12 <= '0;
+    end else begin
+      span_amount_s12 <= span_amount;
+      max_left_s12    <= max_left;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        logic                  here_valid;
+        logic [DISTANCE_W+1:0] delta;
+        here_valid = top_next_position_s11[cfg_next_group[level]].word_valid;
+        delta = top_next_delta_s11[cfg_next_group[level]];
+        delta_s12[level] <= (delta > (DISTANCE_W + 2)'(WORD_W)) ? FULL : delta[OFFSET_W:0];
+        back_amount_s12[level] <= (delta > (DISTANCE_W + 2)'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
+        max_enable_s12[level] <= cfg_next_max[level] != '0;
+        if (cfg_next_max[level] == '0 || !here_valid || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1)) begin
+          bound_limit_s12[level] <= FULL;
+        end else begin
+          bound_limit_s12[level] <= COUNT_W'(cfg_next_max[level]) + COUNT_W'(1);
+        end
+        exact_s12[level]            <= cfg_next_count[level] < EXACT_LIMIT;
+        count_s12[level]            <= TARGET_W'(cfg_next_count[level]);
+        last_fresh_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(2);
+        last_bound_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(1);
+        word_valid_s12[level]       <= here_valid;
+        word_valid_prior_s12[level] <= top_next_position_s12[cfg_next_group[level]].word_valid;
+      end
+    end
+  end
+
+  // stage 13: occurrences before the minimum window opens, and the maximum, at every entry offset
+  logic [NUM_LEVELS-1:0][WORD_W:0][COUNT_W-1:0]   prior;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prior_span;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] skipped;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prior_back;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] counted_first;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]  limit;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      prior[level][0] = '0;
+      for (int offset = 1; offset <= WORD_W; offset++) prior[level][offset] = top_next_prefix_s12[level][offset-1];
+    end
+  end
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_fresh
+    pho_seq_shift #(
+      .AMOUNT_W(7),
+      .BIAS    (32)
+    ) u_shift_span (
+      .shift_table (prior[level]),
+      .shift_amount(span_amount_s12[level]),
+      .shift_result(prior_span[level])
+    );
+
+    // occurrences before the point where a stepped-back distance wraps to zero
+
+    pho_seq_shift #(
+      .AMOUNT_W(OFFSET_W + 1),
+      .BIAS    (32)
+    ) u_shift_back (
+      .shift_table (prior[level]),
+      .shift_amount(back_amount_s12[level]),
+      .shift_result(prior_back[level])
+    );
+
+    always_comb begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        logic signed [NARROW_W-1:0] open_at;
+        logic signed [NARROW_W-1:0] max_at;
+        logic                       step_back;
+
+        // seen from offset 0 of this word, for an entry at this offset of the previous word
+        open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(32));
+        max_at = $signed(max_left_s12[level]);
+        if (word_valid_prior_s12[level]) begin
+          open_at = open_at + NARROW_W'(offset);
+          max_at = max_at + NARROW_W'(offset);
+        end
+
+        // an entry beyond the start of this word is a step back, a huge distance modulo 2^48
+        step_back = word_valid_prior_s12[level] && (OFFSET_W + 1)'(offset) > delta_s12[level];
+
+        // A distance that steps back wraps to zero within this word. The occurrences before the
+        // wrap count and the minimum applies again after it.
+        counted_first[level][offset] = '0;
+        if (step_back && word_valid_s12[level] && !max_enable_s12[level]) begin
+          counted_first[level][offset] = prior_back[level][offset];
+          skipped[level][offset] = prior_span[level][offset] - prior_back[level][offset];
+        end else if (step_back) begin
+          skipped[level][offset] = '0;
+        end else if (!word_valid_s12[level]) begin
+          skipped[level][offset] = (open_at <= 0) ? '0 : prior[level][WORD_W];
+        end else begin
+          skipped[level][offset] = word_valid_prior_s12[level] ? prior_span[level][offset] : prior_span[level][0];
+        end
+
+        if (!max_enable_s12[level]) begin
+          limit[level][offset] = FULL;
+        end else if (step_back || max_at < 0) begin
+          limit[level][offset] = '0;
+        end else if (!word_valid_s12[level] || max_at >= NARROW_W'(signed'(WORD_W - 1))) begin
+          limit[level][offset] = FULL;
+        end else begin
+          limit[level][offset] = COUNT_W'(max_at + NARROW_W'(signed'(1)));
+        end
+      end
+    end
+  end
+
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]  limit_s13;
+  logic [NUM_LEVELS-1:0][COUNT_W-1:0]             total_s13;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]              bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                          exact_s13;
+  logic [NUM_LEVELS-1:0][TARGET_W-1:0]            count_s13;
+  logic [NUM_LEVELS-1:0]                          last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                          last_bound_s13;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipped_s13     <= '0;
+      counted_first_s13 <= '0;
+      limit_s13       <= '0;
+      total_s13       <= '0;
+      bound_limit_s13 <= '0;
+      exact_s13       <= '0;
+      count_s13       <= '0;
+      last_fresh_s13  <= '0;
+      last_bound_s13  <= '0;
+    end else begin
+      skipped_s13 <= skipped;
+      counted_first_s13 <= counted_first;
+      limit_s13   <= limit;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        total_s13[level] <= prior[level][WORD_W];
+      end
+      bound_limit_s13 <= bound_limit_s12;
+      exact_s13       <= exact_s12;
+      count_s13       <= count_s12;
+      last_fresh_s13  <= last_fresh_s12;
+      last_bound_s13  <= last_bound_s12;
+    end
+  end
+
+  // stage 14: count targets, which need the occurrences of the entry word itself
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] fresh_target;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] fresh_carried;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   fresh_step;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        logic [TARGET_W-1:0] remaining;
+        remaining = count_s13[level] - TARGET_W'(top_next_fresh_count_s14[level][offset]);
+        fresh_step[level][offset] = total_s13[level] - skipped_s13[level][offset];
+        fresh_carried[level][offset] = remaining - TARGET_W'(fresh_step[level][offset]);
+        if (remaining <= TARGET_W'(counted_first_s13[level][offset])) begin
+          fresh_target[level][offset] = remaining;
+        end else begin
+          fresh_target[level][offset] = remaining + TARGET_W'(skipped_s13[level][offset]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_loop_fresh_ok_s14     <= '0;
+      next_loop_fresh_target_s14 <= '0;
+      next_loop_fresh_exact_s14  <= '0;
+      next_loop_fresh_limit_s14  <= '0;
+      next_loop_fresh_step_s14   <= '0;
+      next_loop_fresh_carried_s14 <= '0;
+      next_loop_bound_carried_s14 <= '0;
+      next_loop_fresh_count_s14  <= '0;
+      next_loop_fresh_last_s14   <= '0;
+      next_loop_bound_ok_s14     <= '0;
+      next_loop_bound_target_s14 <= '0;
+      next_loop_bound_exact_s14  <= '0;
+      next_loop_bound_limit_s14  <= '0;
+      next_loop_bound_step_s14   <= '0;
+      next_loop_bound_last_s14   <= '0;
+    end else begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        for (int offset = 0; offset < WORD_W; offset++) begin
+          next_loop_fresh_ok_s14[level][offset] <= exact_s13[level] &&
+                                                   fresh_target[level][offset] < TARGET_W'(1 << COUNT_W);
+          next_loop_fresh_exact_s14[level][offset] <= exact_s13[level];
+        end
+        next_loop_bound_exact_s14[level]  <= exact_s13[level];
+        next_loop_bound_target_s14[level] <= count_s13[level];
+        next_loop_bound_ok_s14[level]     <= exact_s13[level] && count_s13[level] < TARGET_W'(1 << COUNT_W);
+        next_loop_bound_limit_s14[level]  <= bound_limit_s13[level];
+        next_loop_bound_step_s14[level]   <= total_s13[level];
+        next_loop_bound_carried_s14[level] <= count_s13[level] - TARGET_W'(total_s13[level]);
+      end
+      next_loop_fresh_target_s14 <= fresh_target;
+      next_loop_fresh_limit_s14  <= limit_s13;
+      next_loop_fresh_step_s14   <= fresh_step;
+      next_loop_fresh_carried_s14 <= fresh_carried;
+      next_loop_fresh_count_s14  <= top_next_fresh_count_s14;
+      next_loop_fresh_last_s14   <= last_fresh_s13;
+      next_loop_bound_last_s14   <= last_bound_s13;
+    end
+  end
+
+endmodule
