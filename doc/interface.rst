@@ -968,7 +968,8 @@ Levels 0 to ``final_level`` are used. The fields below are shadowed.
      - Cycles allowed in the level. 0 is no timeout.
    * - ``restart_level``
      - 3
-     - Level entered after a timeout or a passed maximum.
+     - Level entered after a timeout or a passed maximum. It must not
+       exceed ``final_level``, and the outcome is undefined if it does.
    * - ``distance_group``
      - 2
      - Group whose positions measure the level's distances and timestamps.
@@ -1071,7 +1072,7 @@ A few consequences follow.
   (the next UI). An ADVANCE entry in such a cycle needs a later word to reach
   S_L.
 * A negative d (a position that stepped back at a relock) is a very large
-  unsigned number and passes any maximum.
+  unsigned number, so it meets any minimum and passes any maximum.
 
 Arm, disarm, rearm and commit
 -----------------------------
