@@ -25,12 +25,12 @@ import simulators  # noqa: E402
 UNITS = {
     "sync_reset": (["rtl/pho_sync_reset.sv"], "dv/top/tests.list"),
     "ram": (["rtl/pho_ram_1r1w.sv", "rtl/pho_ram_1p.sv"], "dv/ram/tests.list"),
-    "ingress": (["rtl/pho_lane_ingress.sv"], "dv/ingress/tests.list"),
+    "ingress": (["rtl/pho_lane_ingress.sv"], "dv/deskew/tests.list"),
     "deskew": (["rtl/pho_deskew_*.sv"], "dv/deskew/tests.list"),
     "match": (["rtl/pho_lane_match*.sv"], "dv/match/tests.list"),
     "merge": (["rtl/pho_event_merge*.sv"], "dv/merge/tests.list"),
     "seq": (["rtl/pho_seq_*.sv"], "dv/seq/tests.list"),
-    "trig_io": (["rtl/pho_trig_io.sv"], "dv/io/tests.list"),
+    "trig_io": (["rtl/pho_trig_io.sv"], "dv/merge/tests.list"),
     "regs": (["rtl/pho_regs*.sv"], "dv/regs/tests.list"),
 }
 
