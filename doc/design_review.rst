@@ -54,7 +54,7 @@ with it.
      - The condition vector is ANDed with the offsets of the level's
        bit-exact events and offset 31, so a cross-trigger input alone makes one
        occurrence per word.
-     - ``seq_directed``
+     - ``seq_xtrig``
    * - 5
      - Marker period 8 words, lane 1 96 UI behind lane 0 and the search
        started between the two copies of one marker. The lanes locked on
@@ -106,7 +106,7 @@ with it.
      - high
      - The minimum distance applies only to a level entered by the previous
        level's advance. A level entered at a boundary has none.
-     - ``seq_directed``, ``seq_random``
+     - ``seq_restart_min``, ``seq_random``
    * - 11
      - A valid gap during alignment made a lane that was not the latest look
        latest at one instant. It became the reference lane and latency was 18
@@ -123,14 +123,14 @@ with it.
      - Each level measures distance on the level's distance group. In a cycle
        in which that group delivers no word, the position is the next UI whatever
        the offset.
-     - ``seq_directed``, ``seq_random``
+     - ``seq_gap_positions``, ``seq_random``
    * - 13
      - A minimum distance of 8 let a 64-bit pattern of the next level overlap
        the pattern that completed the level before.
      - medium
      - The effective minimum is the largest of the programmed minimum, 8 and
        the longest span of the selectors in the level's true rows.
-     - ``seq_directed``
+     - ``seq_overlap``, ``seq_four_advances``
    * - 14
      - Half the indexes of dictionary half 1 were unreachable, because both
        folds kept the window parity. Insert paths could also run in a cycle.

@@ -900,9 +900,11 @@ shadowed.
 
 Let x(n) be the input sampled at edge n, complemented when ``invert`` is set
 for reference cycle n. With ``edge_detect`` = 0 the event is x(n). With
-``edge_detect`` = 1 it is x(n) AND NOT x(n-1), where x(n-1) is the previous
-sample under the setting in force for cycle n-1, whether or not the input was
-enabled then. The sample before the first one after reset counts as 0.
+``edge_detect`` = 1 it is x(n) AND NOT x(n-1), where x(n-1) is the input
+sampled at edge n-1, complemented when ``invert`` is set for cycle n, whether
+or not the input was enabled then. A commit that changes ``invert`` therefore
+gives no edge by itself. The sample before the first one after reset counts
+as 0.
 
 Suppression and hit counters
 ============================
@@ -1536,8 +1538,8 @@ Trigger-only build
 
 With ``DICT_EN`` = 0 and ``CAPTURE_EN`` = 0 the dictionary, the capture buffer
 and the DMA are not built. The AXI outputs stay at 0 with ``m_axi_bready``
-low. The registers of the dictionary, capture and DMA stay mapped, read as 0
-and ignore writes without ``pslverr``, and their interrupt status bits stay 0.
+low. Their interrupt status bits stay 0. The register windows of units that are
+not built answer every access with ``pslverr`` (see the register map).
 A dictionary selector is always false, and arm starts no capture. The lane
 and group matchers, the sequencer and the trigger outputs behave as in the full
 build, with the same 18-cycle latency.

@@ -1,0 +1,655 @@
+=========
+Test plan
+=========
+
+Phonolite-TRIG is verified unit by unit and as a whole block against the
+interface specification. The expected values of every test come from a model
+or a hand-worked result written from the specification, never from the RTL.
+Where a model and the specification disagree, the specification decides.
+
+Approach
+========
+
+The two hardest units have testbenches with their own reference models. The
+deskew bench drives the lane ingress and the deskew with the PHY lane model
+(``pho_phy_lane.svh``) and compares every ingress word, down flag, aligned
+word, group flag, status value, skew report and event pulse with the alignment
+model (``pho_ref_align.svh``). The alignment model is checked on its own
+against the transmitted bit positions by ``deskew_model``. The sequencer
+bench feeds events at stage 8 and compares the level reports at stage 16 with
+the bit-serial sequencer model (``pho_ref_seq.svh``), and its directed tests
+also compare the model with hand-worked results.
+
+The lane matchers, the event merge with the trigger outputs, the register
+file and the RAM wrappers have unit tests with small models inside the bench.
+The top-level testbench drives the ports of ``pho_trig_top`` through the PHY
+lane models and an APB host, and predicts every trigger output, transfer
+timing, PSLVERR, counter, status and skew value with the transaction-level
+reference model (``pho_ref_top.svh``). That model combines the alignment,
+matcher and sequencer models and shares no code with the RTL.
+
+Bound checker modules (``dv/checkers.f``) carry the assertions of each unit
+and are bound in every simulation that contains the unit. Mutants drawn into
+``dv/mutants.tsv`` are one-line faults applied to copies of the RTL, and each
+row names the test that must catch it.
+
+Every test in ``dv/*/tests.list`` runs under both simulators with assertions
+on, and the tests marked ``+random_init`` start from random flop values.
+The longer runs in ``dv/top/long_tests.list`` are kept outside CI.
+
+Testbenches
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 26 30
+
+   * - Testbench
+     - Unit under test
+     - Reference
+     - Tests
+   * - ``tb_deskew``
+     - ``pho_lane_ingress``, ``pho_deskew_top``
+     - ``pho_ref_align``
+     - ``deskew_random``, ``deskew_phases``, ``deskew_limits``,
+       ``deskew_pairing``, ``deskew_slip``, ``deskew_reset``,
+       ``deskew_markers``, ``deskew_overflow``
+   * - ``tb_deskew_model``
+     - the alignment model
+     - transmitted bit positions
+     - ``deskew_model``
+   * - ``tb_match``
+     - ``pho_lane_match_array``
+     - bit-serial matcher in the bench
+     - ``match_random_1``, ``match_random_2``, ``match_lanes4_1``,
+       ``match_random_init_4``
+   * - ``tb_merge``
+     - ``pho_event_merge``, ``pho_trig_io``, ``pho_event_merge_counter``
+     - cycle model in the bench
+     - ``merge_random_1``, ``merge_dense_2``, ``merge_sparse_3``,
+       ``merge_lanes4_4``, ``merge_random_init_5``
+   * - ``tb_seq``
+     - ``pho_seq_top``
+     - ``pho_ref_seq``, hand-worked results
+     - ``seq_random``, ``seq_random_2``, ``seq_random_3``,
+       ``seq_four_advances``, ``seq_counts``, ``seq_expiry``, ``seq_modes``,
+       ``seq_xtrig``, ``seq_group_bytes``, ``seq_restart_min``,
+       ``seq_overlap``, ``seq_gap_positions``, ``seq_reset``
+   * - ``tb_regs``
+     - ``pho_regs``
+     - register map model in the bench
+     - ``regs_directed``, ``regs_random``, ``regs_random_3``,
+       ``regs_trig_only``, ``regs_trig_only_random``
+   * - ``tb_ram``
+     - ``pho_ram_1r1w``, ``pho_ram_1p``
+     - memory array in the bench
+     - ``ram_random``, ``ram_random_init``
+   * - ``tb_top``
+     - ``pho_trig_top``, 16 lanes
+     - ``pho_ref_top``
+     - ``top_smoke``, ``top_skew_limit``, ``top_four_advances``,
+       ``top_commit_trigger``, ``top_bit_slip``, ``top_stopped_lane``,
+       ``top_marker_phases``, ``top_timebase_slip``, ``top_reset_traffic``,
+       ``top_random``, ``top_random_init``
+
+The top-level testbench holds ``m_axi_awready`` and ``m_axi_wready`` high,
+gives no write responses and fails on any AXI write, because the capture
+buffer and the DMA are not built yet.
+
+.. list-table:: Bound checkers
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Checker
+     - Bound to
+   * - ``pho_deskew_checker``
+     - ``pho_deskew_top``
+   * - ``pho_lane_match_checker``
+     - ``pho_lane_match_array``
+   * - ``pho_merge_checker``
+     - ``pho_event_merge``
+   * - ``pho_seq_checker``
+     - ``pho_seq_top``
+   * - ``pho_trig_io_checker``
+     - ``pho_trig_io``
+   * - ``pho_regs_checker``
+     - ``pho_regs``
+
+Coverage of the specification
+=============================
+
+The tables name the tests whose code checks each rule. A unit marked "not
+built yet" has no RTL, and its tests will be added with it. A rule marked "not
+covered" has RTL that no test checks yet.
+
+Lane ingress
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - ``msb_first`` bit reversal and ``invert``, in all four combinations
+     - ``deskew_random``, ``deskew_reset``, ``top_smoke``,
+       ``top_skew_limit``, ``top_marker_phases``
+   * - Valid gaps are skipped by bit counts, windows and histories
+     - ``deskew_random``, ``deskew_limits``, ``deskew_pairing``,
+       ``top_random``
+   * - Lane down after ``down_limit`` + 1 low samples, cleared by a valid
+       sample, with 0 disabling it
+     - ``deskew_random``, ``deskew_slip``, ``deskew_overflow``,
+       ``top_stopped_lane``
+   * - Low count starting at reset for a lane that never sends
+     - not covered
+   * - ``down`` readable in ``LANE_STATUS``
+     - not covered
+   * - Lane setting written while its group is enabled acts from W or W+1
+     - not covered
+   * - PHY and cross-trigger inputs ignored during reset
+     - ``deskew_reset``, ``merge_random_1``, ``top_reset_traffic``
+
+Groups and alignment
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Enable starts SEARCH, clearing ``enable`` returns to DISABLED at once
+     - ``deskew_random``, ``deskew_markers``, ``deskew_pairing``
+   * - Enable refused for a range beyond ``NUM_LANES``, a ``lane_count`` of
+       0 or an overlap (``overlap_refused``)
+     - ``deskew_pairing``
+   * - Enable refused for a period of 1 to 19 (``period_refused``), 20
+       accepted, retry by writing 0 then 1
+     - ``deskew_pairing``
+   * - Two enables in one cycle, one moving onto the other's old range
+     - ``deskew_pairing``
+   * - Writes to an enabled group ignored except clearing ``enable``
+     - ``deskew_random``, ``regs_directed``
+   * - A lane in no enabled group delivers no words
+     - ``deskew_pairing``, ``deskew_phases``
+   * - Marker compare with mask, ``marker_len`` from 8 to 64 and its clamp
+     - ``deskew_markers``, ``deskew_random``
+   * - Search window of t_first to t_first+10, a lane that misses it gives
+       ``error_event``
+     - not covered
+   * - Reference lane by settle score, lowest lane on a tie
+     - ``deskew_random``, ``deskew_phases``, ``deskew_limits``, and
+       ``deskew_model`` for the scoring and ties of the model itself
+   * - Byte phase p, all 32 values
+     - ``deskew_phases``, ``top_marker_phases``
+   * - Skew limit of 320 UI, locks at 256 UI with gaps, refused at 321 UI
+     - ``deskew_limits``, ``top_skew_limit``
+   * - Wrong pairing on a short period measured over the limit
+     - ``deskew_pairing``
+   * - Skew report at each t_end, passed or failed, 0 after reset
+     - ``deskew_limits``, ``deskew_reset``, ``deskew_random``, every
+       ``top_`` test
+   * - Skew report saturated to -512 and 511
+     - not covered
+   * - Aligned words in order, without loss or duplication, each bit the same
+       transmitted UI on all lanes
+     - every ``deskew_`` test
+   * - First delivered word at t_lock+17 or later, marked ``first``
+     - every ``deskew_`` test
+   * - Reference cycle T(n) is the latest sampling over the group
+     - every ``deskew_`` test, every ``top_`` test
+   * - Marker monitor, loss at the detection cycle, period 0 turns it off
+     - ``deskew_slip``, ``deskew_markers``, ``top_bit_slip``
+   * - Loss by a down lane
+     - ``deskew_slip``, ``top_stopped_lane``
+   * - FIFO overflow while LOCKED is a loss
+     - ``deskew_overflow``
+   * - FIFO overflow in SEARCH or SETTLE is an alignment error
+     - not covered
+   * - FIFO underflow
+     - asserted impossible by ``pho_deskew_checker``
+   * - ``auto_realign`` = 1 searches again from T_d+1
+     - ``deskew_slip``, ``top_bit_slip``
+   * - ``auto_realign`` = 0 holds ``lost`` until a realign
+     - ``deskew_slip``, ``deskew_overflow``, ``top_bit_slip``,
+       ``top_stopped_lane``
+   * - Realign while searching or settling restarts the search
+     - ``deskew_markers``
+   * - Realign of a locked group, of a disabled group (ignored), and in the
+       cycle of a loss
+     - ``deskew_random``, ``deskew_pairing``, ``deskew_slip``
+   * - Realign in the cycle of a lock
+     - not covered
+   * - Disable while settling
+     - ``deskew_markers``
+   * - Disable during a loss clears ``lost`` and keeps ``loss_event``
+     - not covered
+   * - ``first_lane_ui`` in every state, through searches
+     - every ``deskew_`` test, ``top_timebase_slip``
+
+Lane matchers
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Masked compare at all 32 offsets in equal and not-equal mode
+     - ``match_random_1``, ``match_random_2``, ``match_lanes4_1``,
+       ``match_random_init_4``
+   * - ``length`` clamped below 8 and above 64
+     - ``match_random_1``, ``match_random_2``
+   * - A mask without a set bit in the length never hits, in either mode
+     - ``match_random_1``, ``match_random_2``
+   * - Window over group gaps, up to three aligned words
+     - ``match_random_1``, ``match_random_2``
+   * - No hit for a window reaching before the first word after lock
+     - ``match_random_1``, ``match_random_2``
+   * - Hits at stage 7, new setup from the words of Tc on
+     - ``match_random_1``, ``match_random_2``
+   * - ``NUM_LANES`` = 4
+     - ``match_lanes4_1``
+
+Group matchers
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Bytes framed on p, end offsets e_i and de-striped order
+     - not built yet (group matchers)
+   * - Length in whole bytes, window over two group words, invalid bytes
+     - not built yet (group matchers)
+   * - Several byte hits at one offset give one occurrence, and the hit
+       counter adds every byte hit
+     - not built yet (group matchers), sequencer side in
+       ``seq_group_bytes``
+   * - Hits of a suppressed group forced to zero and counted
+     - not built yet (group matchers)
+
+Dictionary
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Lookup of the 2, 4, 6 and 8-byte windows at four byte positions,
+       longest hit reported with its ID
+     - not built yet (dictionary)
+   * - Invalid bytes and positions of 4N or more give no hit
+     - not built yet (dictionary)
+   * - ``h0`` and ``h1`` of the worked example (0x1234 gives 0x26 and 0x36)
+     - not built yet (dictionary)
+   * - ``h1`` reaches all 256 indexes of half 1
+     - not built yet (dictionary)
+   * - Insert results done, present and failed, delete results done and not
+       found, clear
+     - not built yet (dictionary)
+   * - A cuckoo path that revisits a slot is rejected and the other
+       candidate's path is tried
+     - not built yet (dictionary)
+   * - A path whose S_32 is taken is rejected, ``dict_moves`` from 0 to 64
+     - not built yet (dictionary)
+   * - Lookups during an insert or delete never miss an entry present before
+       and after
+     - not built yet (dictionary)
+   * - Clear after reset with busy set, command while busy refused
+     - not built yet (dictionary)
+   * - At least 99% of random patterns placed at 40% occupancy of each table
+     - not built yet (dictionary)
+   * - Hits of the dictionary group suppressed and counted
+     - not built yet (dictionary)
+   * - Dictionary selector with ``dict_id`` and ``dict_id_mask``
+     - ``seq_group_bytes``, ``seq_random``
+
+Merge, positions and counters
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Events and positions at stage 8, positions relative to the arm anchor
+     - ``merge_random_1``, ``merge_dense_2``, ``merge_sparse_3``,
+       ``merge_lanes4_4``
+   * - Anchor taken at arm and at rearm while armed, not at an ignored rearm
+     - ``merge_random_1``, ``merge_sparse_3``
+   * - UI 0 of a timestamp is bit 0 of the first aligned word at or after Ta
+     - ``top_four_advances``, every ``top_`` test
+   * - Positions across the 48-bit wrap
+     - ``merge_random_1``, ``seq_gap_positions``
+   * - Lane matcher hits of a lost group suppressed from T_d
+     - ``merge_random_1``, ``merge_dense_2``, ``top_bit_slip``,
+       ``top_stopped_lane``
+   * - Events between a slip and its detection not suppressed
+     - ``top_bit_slip``, ``top_timebase_slip``
+   * - Suppressed counter adds the removed bits
+     - ``merge_random_1``, ``top_bit_slip``
+   * - Hit counter adds hits after suppression at edge T+11, armed or not
+     - ``merge_random_1``, ``merge_dense_2``, ``merge_sparse_3``
+   * - Clear at edge W keeps the hits of reference cycle W-10 and later
+     - ``merge_random_1``, ``merge_dense_2``
+   * - Saturation at the largest count
+     - ``merge_random_1`` on 16-bit and 20-bit copies of
+       ``pho_event_merge_counter``. The 32-bit counters are not covered.
+   * - Counter read within the transfer window, exact after 16 quiet cycles
+     - every ``top_`` test
+
+Cross-trigger inputs
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Event of the sampling cycle, ``enable``, ``invert`` and
+       ``edge_detect``
+     - ``merge_random_1``, ``top_random``
+   * - Sample before the first one after reset counts as 0
+     - ``merge_random_1``
+   * - Edge detect across a commit that changes ``invert``, with x(n-1) under
+       the setting of cycle n-1
+     - not covered. The bench model of ``merge_random_1`` applies the new
+       setting to x(n-1).
+
+Sequencer
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Lane matcher, group matcher, dictionary and cross-trigger selectors,
+       random truth tables
+     - ``seq_random``, ``seq_random_2``, ``seq_random_3``
+   * - Row 0 false, a cross-trigger alone counts once per word at offset 31,
+       with matchers it qualifies their offsets
+     - ``seq_xtrig``
+   * - Events of several groups at one offset are one occurrence
+     - ``seq_group_bytes``
+   * - Counts above 32, exactly 32 in one word, count 0 acting as 1
+     - ``seq_counts``
+   * - Count of 1,024 or more
+     - not covered
+   * - Effective minimum from ``min_distance``, 8 and the span of appearing
+       selectors
+     - ``seq_four_advances``, ``seq_overlap``
+   * - Four advances in one word, minimum met to the UI and missed by one
+     - ``seq_four_advances``, ``top_four_advances``
+   * - No minimum after a boundary entry
+     - ``seq_restart_min``, ``seq_modes``
+   * - Passed maximum, restart at the next boundary to ``restart_level``
+     - ``seq_expiry``
+   * - Timeout, with a completion in the last cycle winning
+     - ``seq_expiry``
+   * - Passed maximum and timeout in one cycle
+     - not covered
+   * - Distance group without a word, next UI at every offset
+     - ``seq_gap_positions``, ``seq_random``
+   * - Negative distance and positions that step at a relock
+     - ``seq_gap_positions``
+   * - Single-shot and continuous modes
+     - ``seq_modes``, ``seq_expiry``
+   * - Arm, rearm while running or stopped, rearm while disarmed ignored,
+       disarm
+     - ``seq_modes``, ``seq_four_advances``, ``seq_random``
+   * - Commit while disarmed, running and stopped, and arm with commit
+     - ``seq_modes``
+   * - Disarm in the cycle of a completion
+     - not covered
+   * - Completion group and timestamp on the level's ``distance_group``
+     - ``seq_gap_positions``, ``top_marker_phases``
+   * - ``level`` and ``stopped`` status
+     - every ``seq_`` test, ``regs_directed``
+   * - Reset in mid-traffic
+     - ``seq_reset``
+
+Trigger outputs
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Pulse, offset, timestamp and group at stage 18 for an enabled output
+     - ``merge_random_1``, every ``top_`` test
+   * - No pulse from a disabled output
+     - ``merge_random_1``, ``top_commit_trigger``
+   * - Two outputs naming one level both pulse
+     - ``top_commit_trigger``
+   * - Output settings change between the completions of Tc - 1 and Tc
+     - ``merge_random_1``, ``top_commit_trigger``
+   * - Each pulse sets the trigger interrupt status of its output
+     - ``merge_random_1``, ``regs_directed``
+
+Capture and DMA
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - One entry per cycle with a delivered word, trigger entry and marker
+     - not built yet (capture)
+   * - 2,048 - D entries from the trigger entry on, ``capture_count``
+     - not built yet (capture)
+   * - Trigger at buffer wrap with fewer entries than the pre-trigger depth
+     - not built yet (capture)
+   * - Largest pre-trigger depth of 2,032, a larger value refused
+     - not built yet (capture)
+   * - Disarm before the end abandons the capture
+     - not built yet (capture)
+   * - Record layout and metadata beat
+     - not built yet (DMA)
+   * - Burst addresses and fields, ``dma_base`` alignment refused
+     - not built yet (DMA)
+   * - At most 32 outstanding bursts, unmatched responses ignored
+     - not built yet (DMA)
+   * - Drain keeps ``m_axi_wvalid`` high in at least 90% of ready cycles
+       against 500 ns write responses and random backpressure
+     - not built yet (DMA)
+   * - SLVERR and DECERR counted, ``drain_error`` and ``drain_done``
+     - not built yet (DMA)
+   * - Arm or rearm while a drain runs refused
+     - not built yet (DMA)
+   * - Reset during a drain
+     - not built yet (DMA)
+
+Registers, commit, arm and interrupts
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Reset values, access types and read-back over the whole map
+     - ``regs_directed``, ``regs_random``, ``regs_random_3``
+   * - Unmapped, reserved-window and misaligned addresses, read data 0
+     - ``regs_directed``, ``regs_random``
+   * - Writes refused for a partial strobe or a read-only register
+     - ``regs_directed``, ``regs_random``
+   * - ``pprot`` ignored
+     - not covered
+   * - Two wait states on every transfer
+     - ``regs_directed``, ``regs_random``, every ``top_`` test
+   * - Selector index beyond its kind refused, highest legal index accepted
+     - ``regs_directed``, ``regs_trig_only``
+   * - Disarm with arm or rearm refused, nothing takes effect
+     - ``regs_directed``
+   * - Command pulses in cycle W, ``armed``, command bits read as 0
+     - ``regs_directed``
+   * - Shadowed registers read back the shadow value
+     - ``regs_directed``
+   * - Shadow write or second commit held until W+21, other registers not
+       held, ``commit_busy`` from W to W+19
+     - ``regs_directed``, ``top_commit_trigger``
+   * - Commit delivered to every unit at Tc
+     - ``match_random_1``, ``merge_random_1``, every ``seq_`` test,
+       ``top_commit_trigger``
+   * - Group setup frozen while enabled, ``enable`` passed through
+     - ``regs_directed``
+   * - Realign pulse for a 1, nothing for a 0
+     - ``regs_directed``
+   * - W1C status, an event in the clear cycle wins, writing 0 clears nothing
+     - ``regs_directed``
+   * - ``seq_stopped`` set only by the rising edge of the stopped flag
+     - ``regs_directed``
+   * - ``irq`` from enabled status bits, one cycle after the status
+     - ``regs_directed``
+   * - ``irq`` at the top-level port outside reset
+     - not covered
+   * - ``BUILD`` fields and the map at ``NUM_LANES`` = 4 without dictionary
+       and capture
+     - ``regs_trig_only``, ``regs_trig_only_random``
+   * - Trigger-only build at the top level, AXI outputs idle with
+       ``m_axi_bready`` low
+     - not covered
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Trigger outputs, ``pready``, ``irq`` and the AXI valids low while the
+       internal reset holds
+     - every ``top_`` test, ``regs_directed``, ``merge_random_1``
+   * - First lane words and cross-trigger samples taken at edge R+1
+     - every ``top_`` test
+   * - Transfer set up in the cycle after edge R
+     - ``top_reset_traffic``, ``regs_directed``
+   * - Transfer waiting through reset served after it as a new transfer
+     - ``top_reset_traffic``, ``regs_directed``
+   * - Reset in mid-traffic discards the pipeline
+     - ``top_reset_traffic``, ``deskew_reset``, ``seq_reset``,
+       ``merge_random_1``
+   * - Reset while searching and settling
+     - ``deskew_reset``
+   * - Start from random flop values
+     - every ``regs_`` test, every ``deskew_`` test but ``deskew_model``,
+       ``match_random_init_4``,
+       ``merge_random_init_5``, ``ram_random_init``, ``top_random_init``
+
+RAM wrappers
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Flop and macro builds of both wrappers, padded widths and depths
+     - ``ram_random``, ``ram_random_init``
+   * - Read during a write to the same address returns the old word
+     - ``ram_random``, ``ram_random_init``
+
+Invariants and corner cases
+---------------------------
+
+The acceptance criteria of the block name the following invariants and corner
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Invariant or corner case
+     - Tests
+   * - Each event appears once, at the model's UI timestamp
+     - every ``top_`` test, every ``seq_`` test
+   * - Trigger latency of exactly 18 cycles, with no spread
+     - every ``top_`` test
+   * - Deskew FIFOs neither lose nor duplicate words
+     - every ``deskew_`` test
+   * - A dictionary entry is never absent during relocation
+     - not built yet (dictionary)
+   * - Skew at the limit
+     - ``deskew_limits``, ``top_skew_limit``, ``deskew_overflow``
+   * - Four level advances in one word, a distance bound met to the UI
+     - ``seq_four_advances``, ``top_four_advances``
+   * - Trigger at buffer wrap with less data than the pre-trigger depth
+     - not built yet (capture)
+   * - Commit in the cycle of a trigger
+     - ``top_commit_trigger``
+   * - Bit slip on one lane of an armed group
+     - ``top_bit_slip``, ``top_timebase_slip``
+   * - Reset alone, in mid-traffic, with an access in the first cycle after
+     - ``top_reset_traffic``, ``regs_directed``
+
+Cover points
+============
+
+The coverage run must reach 90% of the lines and branches of the RTL and see
+each of the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Cover point
+   * - Ingress
+     - Each combination of ``invert`` and ``msb_first``. A lane going down and
+       coming back.
+   * - Alignment
+     - Each byte phase 0 to 31 locked. Each state transition, including a
+       search window that expires, a skew over the limit and each cause of
+       loss. A FIFO holding 14 unread words. A realign in the cycle of a lock
+       and of a loss.
+   * - Lane matchers
+     - Each clamp of ``length``. A not-equal hit. A window over three aligned
+       words. A window blocked by the first word after lock.
+   * - Merge
+     - A counter clear in a cycle with hits. A saturated counter. A
+       suppressed cycle for each group.
+   * - Cross-triggers
+     - Each combination of ``invert`` and ``edge_detect``. A commit that
+       changes ``invert`` under edge detect.
+   * - Sequencer
+     - Four completions in one word. Each selector kind in a true row. A
+       restart by maximum and by timeout, and both in one cycle. A completion
+       in the last cycle of a timeout. A count of 1,024 or more. A negative
+       distance. Each command in each arm state.
+   * - Trigger outputs
+     - Two outputs pulsing for one completion. A completion at a disabled
+       output.
+   * - Registers
+     - Each PSLVERR cause. A shadow write held at each cycle of a commit
+       flight. A W1C clear meeting an event for each status bit.
+   * - Reset
+     - A reset in each alignment state. A reset during an APB access phase.
+       An access in the first cycle after edge R.
+   * - Group matchers
+     - Several byte hits at one offset. Each byte end offset for p from 0
+       to 7.
+   * - Dictionary
+     - Each result code. A path that revisits a slot. ``dict_moves`` of 64.
+       A lookup hit during an insert.
+   * - Capture and DMA
+     - A trigger before the buffer has wrapped. D of 0 and of 2,032. 32
+       outstanding bursts. An error response.
