@@ -1,0 +1,166 @@
+Lane ingress and deskew
+=======================
+
+The deskew aligns the lanes of each group to the UI and delivers one aligned
+word per lane and group at stage 3. It has no backpressure and never stalls.
+Each lane has a marker comparator, a raw-word FIFO of 16 entries in flops and a
+shifter at the FIFO output. Each group has a control block, and one cross-lane
+block scores the lanes during settle and chooses the reference lane.
+
+Pipeline
+--------
+
+A word sampled at edge T is handled in the stages below. All alignment
+decisions for reference cycle T are made in stage 2, so the aligned word, its
+group flags and ``first_lane_ui`` leave the same register at edge T+3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Stage
+     - Register
+     - Work before the register
+   * - 0
+     - ``pho_lane_ingress``
+     - Bit reversal for ``msb_first``, inversion, lane-down count.
+   * - 1
+     - Lane word copy, group settings
+     - Enable checks. The settings of a disabled group are loaded in every
+       cycle, so a search that starts at edge W compares the words of cycle W
+       with the new marker.
+   * - 2
+     - Marker hit vector, FIFO write
+     - Masked compare of the marker at all 32 end offsets of the word.
+   * - 3
+     - Aligned words, group flags
+     - Hit processing, search window, settle scoring, pop decision, FIFO read,
+       shift, marker monitor, loss detection, ``first_lane_ui``.
+
+Lane ingress
+------------
+
+The stage-0 register holds the word after bit reversal and inversion. The
+down flag is set in the cycle whose sample makes more than ``down_limit``
+consecutive samples with valid low, counting from reset, and is cleared by the
+next valid sample. A ``down_limit`` of 0 disables it.
+
+Marker search
+-------------
+
+The comparator keeps the lane's two previous valid words, so the window of
+``marker_len`` bits ending at any offset of the current word is available. The
+marker and its mask are stored reversed and aligned to their last bit when the
+group is enabled, which makes the compare independent of the length. Offsets
+whose window reaches before the first valid word after reset do not hit. When
+several offsets of one word hit, the lowest one is taken. From the end offset
+o the lane derives its marker phase p_l (the offset of the marker's first bit
+in its word) and k, the number of words between the first bit and the hit word
+(0 to 2).
+
+FIFO start and head selection
+-----------------------------
+
+Every valid word is written into the lane's FIFO, whatever the group state.
+On the lane's first hit of a search the read pointer is placed on the word
+holding the marker's first bit, k+1 words back. The word before it is still
+in the FIFO and serves as the previous word of the first shift. The FIFO level
+is the number of words from the read pointer to the newest word.
+
+Once the reference lane and its byte phase p are known, each lane gets two
+constants:
+
+* ``adjust`` is 1 when p_l > p. The lane's head word is then one word after
+  the read pointer, because the aligned word ends in the following raw word.
+* ``take`` is (p - p_l) mod 32, the number of aligned bits that come from the
+  end of the previous word.
+
+Aligned bit k of lane l is bit 32 - take + k of the previous word for k below
+take and bit k - take of the head word otherwise. The reference lane has
+adjust and take 0.
+
+Pop rule
+--------
+
+A group pops when every lane's level minus its adjust is at least 1, that is
+when every lane holds the raw word with its copy of aligned bit 31. All lanes
+of the group pop together and the pop is decided in the cycle after the last
+of these words is written, which gives the fixed latency. In SETTLE the group
+drains every complete word in one step, up to 7 words, so no backlog is left
+when the stream starts. While locked at most one word can be complete per
+cycle.
+
+Reference lane, skew and the first word
+---------------------------------------
+
+In each of the 16 settle cycles the lanes whose bit count since their marker
+equals the group minimum score a point. The comparison uses the FIFO levels
+and marker phases, which differ from the bit counts by the same amount on all
+lanes. In the last settle cycle (t_end) the winner is chosen and, for every
+candidate in parallel, its adjust and take constants, the limit check, the
+first lane's lead and the rewind flag described below are registered. The
+skew report registers are loaded one cycle later.
+
+The settle drain uses adjust 0 because the reference lane is not known yet.
+When a lane with adjust 1 is among the lanes at the lowest level, the drain
+of t_end has taken one word that is not yet complete with adjust applied. The
+group then rewinds every read pointer by one word in the cycle after t_end.
+The word is still held as the previous word, and the level limit below keeps
+one spare entry for it.
+
+The first aligned word delivered is therefore the first word that completes
+in cycle t_lock+17 or later, and it carries ``first``.
+
+.. list-table:: FIFO capacity
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Entry
+     - Use
+   * - 14
+     - Unread words. A 15th unread word is an overflow.
+   * - 1
+     - Previous word of the next shift.
+   * - 1
+     - Spare for the rewind after settle.
+
+The largest level in normal operation is 14, reached during a search with a
+lead of 320 UI when the marker's first bit lies two words before the hit word.
+
+Marker monitor
+--------------
+
+Each lane counts its valid words from its hit word and checks that its own
+marker hits again at the original end offset every ``marker_period`` words.
+This is the position of the expected marker on that lane's raw stream. A
+mismatch is held per group until the aligned word holding the expected
+marker's last bit is popped, which is aligned word P + k_ref after the locked
+marker instance, and is reported in that word.
+
+Losses
+------
+
+A marker mismatch, a down lane of the group or a FIFO overflow in LOCKED sets
+``lost`` in the aligned word of the cycle of detection and pulses
+``loss_event``. With ``auto_realign`` set the group searches again from the
+next cycle. An overflow in SEARCH or SETTLE ends the attempt with
+``error_event``. The pop rule cannot underflow, and the checker asserts it.
+
+First-lane UI count
+-------------------
+
+Each lane counts its valid words since reset. While the group is locked,
+``first_lane_ui`` is 32 times the number of first-lane words before its FIFO
+head, plus p_f - p, where p_f is the first lane's marker phase. This is the
+index of aligned bit 0 of the word delivered now, or of the next word when
+none is delivered. In every other state it is 32 times the first lane's word
+count minus the first lane's lead measured at the last t_end.
+
+Bound checker
+-------------
+
+``pho_deskew_checker`` is bound to ``pho_deskew_top``. It asserts that an
+overflow is reported as a loss or an error, that no FIFO overflows while
+searching, that no pop takes a word that is not held, that all lanes of a
+group pop together, that a locked group pops at most one word per cycle, and
+that the states and flags of the aligned stream are consistent.

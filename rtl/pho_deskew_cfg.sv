@@ -1,0 +1,203 @@
+module pho_deskew_cfg
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 16
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  pho_group_cfg_t [NUM_GROUPS-1:0]                      regs_deskew_group_cfg,
+    input  logic           [NUM_GROUPS-1:0]                      regs_deskew_realign,
+    output logic           [NUM_GROUPS-1:0]                      cfg_group_active_s1,
+    output logic           [NUM_GROUPS-1:0]                      cfg_group_accept_s1,
+    output logic           [NUM_GROUPS-1:0]                      cfg_group_realign_s1,
+    output logic           [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] cfg_group_first_live_s1,
+    output logic           [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] cfg_group_first_lane,
+    output logic           [NUM_GROUPS-1:0]                      cfg_group_auto_realign,
+    output logic           [NUM_GROUPS-1:0][MARKER_PERIOD_W-1:0] cfg_group_period,
+    output logic           [NUM_GROUPS-1:0][  PATTERN_LEN_W-1:0] cfg_group_marker_len,
+    output logic           [NUM_GROUPS-1:0][      PATTERN_W-1:0] cfg_group_pattern,
+    output logic           [NUM_GROUPS-1:0][      PATTERN_W-1:0] cfg_group_mask,
+    output logic           [NUM_GROUPS-1:0][         WORD_W-1:0] cfg_group_reach_one,
+    output logic           [NUM_GROUPS-1:0][         WORD_W-1:0] cfg_group_reach_two,
+    output logic           [ NUM_LANES-1:0]                      cfg_lane_member_s1,
+    output logic           [ NUM_LANES-1:0][    GROUP_IDX_W-1:0] cfg_lane_group_s1,
+    output logic           [NUM_GROUPS-1:0]                      cfg_group_period_refused,
+    output logic           [NUM_GROUPS-1:0]                      cfg_group_overlap_refused
+);
+
+  localparam int unsigned RANGE_W = LANE_COUNT_W + 1;
+
+  logic [NUM_GROUPS-1:0]                    enable_last_q;
+  logic [NUM_GROUPS-1:0]                    active_q;
+  logic [NUM_GROUPS-1:0]                    enable_now;
+  logic [NUM_GROUPS-1:0]                    rising;
+  logic [NUM_GROUPS-1:0]                    overlap;
+  logic [NUM_GROUPS-1:0]                    period_bad;
+  logic [NUM_GROUPS-1:0]                    accept;
+  logic [NUM_GROUPS-1:0]                    active_next;
+  logic [NUM_GROUPS-1:0][   LANE_IDX_W-1:0] first_q;
+  logic [NUM_GROUPS-1:0][ LANE_COUNT_W-1:0] count_q;
+  logic [NUM_GROUPS-1:0][   LANE_IDX_W-1:0] first_next;
+  logic [NUM_GROUPS-1:0][ LANE_COUNT_W-1:0] count_next;
+  logic [NUM_GROUPS-1:0][PATTERN_LEN_W-1:0] length_port;
+  logic [NUM_GROUPS-1:0][    PATTERN_W-1:0] pattern_port;
+  logic [NUM_GROUPS-1:0][    PATTERN_W-1:0] mask_port;
+  logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_one_port;
+  logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_two_port;
+  logic [ NUM_LANES-1:0]                    member_next;
+  logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] group_next;
+
+  function automatic logic [PATTERN_W-1:0] reverse_bits(input logic [PATTERN_W-1:0] value);
+    for (int index = 0; index < PATTERN_W; index++) begin
+      reverse_bits[index] = value[PATTERN_W-1-index];
+    end
+  endfunction
+
+  function automatic logic ranges_meet(
+      input logic [LANE_IDX_W-1:0] first_a, input logic [LANE_COUNT_W-1:0] count_a,
+      input logic [LANE_IDX_W-1:0] first_b, input logic [LANE_COUNT_W-1:0] count_b);
+    logic [RANGE_W-1:0] start_a;
+    logic [RANGE_W-1:0] start_b;
+    start_a = RANGE_W'(first_a);
+    start_b = RANGE_W'(first_b);
+    return (start_a < start_b + RANGE_W'(count_b)) && (start_b < start_a + RANGE_W'(count_a));
+  endfunction
+
+  // refusal checks of an enable, lower groups first
+  always_comb begin
+    logic [NUM_GROUPS-1:0] granted;
+    granted = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      enable_now[group] = regs_deskew_group_cfg[group].enable;
+      rising[group] = regs_deskew_group_cfg[group].enable && !enable_last_q[group];
+      overlap[group] = (regs_deskew_group_cfg[group].lane_count == '0) ||
+          (regs_deskew_group_cfg[group].lane_count > LANE_COUNT_W'(MAX_LANES)) ||
+          (RANGE_W'(regs_deskew_group_cfg[group].first_lane) +
+           RANGE_W'(regs_deskew_group_cfg[group].lane_count) > RANGE_W'(NUM_LANES));
+      for (int other = 0; other < NUM_GROUPS; other++) begin
+        if (other < group && granted[other]) begin
+          if (ranges_meet(
+                  regs_deskew_group_cfg[group].first_lane,
+                  regs_deskew_group_cfg[group].lane_count,
+                  regs_deskew_group_cfg[other].first_lane,
+                  regs_deskew_group_cfg[other].lane_count
+              )) begin
+            overlap[group] = 1'b1;
+          end
+        end else if (other != group && active_q[other] && regs_deskew_group_cfg[other].enable) begin
+          if (ranges_meet(
+                  regs_deskew_group_cfg[group].first_lane,
+                  regs_deskew_group_cfg[group].lane_count,
+                  first_q[other],
+                  count_q[other]
+              )) begin
+            overlap[group] = 1'b1;
+          end
+        end
+      end
+      period_bad[group] = (regs_deskew_group_cfg[group].marker_period != '0) &&
+          (regs_deskew_group_cfg[group].marker_period < MARKER_PERIOD_W'(MIN_MARKER_PERIOD));
+      granted[group] = rising[group] && !overlap[group] && !period_bad[group];
+      active_next[group] = regs_deskew_group_cfg[group].enable && (active_q[group] || granted[group]);
+      first_next[group] = granted[group] ? regs_deskew_group_cfg[group].first_lane : first_q[group];
+      count_next[group] = granted[group] ? regs_deskew_group_cfg[group].lane_count : count_q[group];
+    end
+    accept = granted;
+  end
+
+  // marker aligned to its last bit, so that compare bit j sits j bits before the end offset
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      logic [PATTERN_LEN_W-1:0] shift;
+      if (regs_deskew_group_cfg[group].marker_len < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
+        length_port[group] = PATTERN_LEN_W'(PATTERN_MIN_LEN);
+      end else if (regs_deskew_group_cfg[group].marker_len > PATTERN_LEN_W'(PATTERN_W)) begin
+        length_port[group] = PATTERN_LEN_W'(PATTERN_W);
+      end else begin
+        length_port[group] = regs_deskew_group_cfg[group].marker_len;
+      end
+      shift = PATTERN_LEN_W'(PATTERN_W) - length_port[group];
+      pattern_port[group] = reverse_bits(regs_deskew_group_cfg[group].marker) >> shift;
+      mask_port[group] = reverse_bits(regs_deskew_group_cfg[group].marker_mask) >> shift;
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        reach_one_port[group][offset] = PATTERN_LEN_W'(offset + 1) < length_port[group];
+        reach_two_port[group][offset] = PATTERN_LEN_W'(offset + WORD_W + 1) < length_port[group];
+      end
+    end
+  end
+
+  // lane membership of the next reference cycle
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      member_next[lane] = 1'b0;
+      group_next[lane]  = '0;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (active_next[group] && (RANGE_W'(lane) >= RANGE_W'(first_next[group])) &&
+            (RANGE_W'(lane) < RANGE_W'(first_next[group]) + RANGE_W'(count_next[group]))) begin
+          member_next[lane] = 1'b1;
+          group_next[lane]  = GROUP_IDX_W'(group);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_last_q             <= '0;
+      active_q                  <= '0;
+      cfg_group_accept_s1       <= '0;
+      cfg_group_realign_s1      <= '0;
+      cfg_group_first_live_s1   <= '0;
+      cfg_group_period_refused  <= '0;
+      cfg_group_overlap_refused <= '0;
+      cfg_lane_member_s1        <= '0;
+      cfg_lane_group_s1         <= '0;
+    end else begin
+      enable_last_q             <= enable_now;
+      active_q                  <= active_next;
+      cfg_group_accept_s1       <= accept;
+      cfg_group_realign_s1      <= regs_deskew_realign & active_q & enable_now;
+      cfg_group_period_refused  <= rising & ~overlap & period_bad;
+      cfg_group_overlap_refused <= rising & overlap;
+      cfg_lane_member_s1        <= member_next;
+      cfg_lane_group_s1         <= group_next;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        cfg_group_first_live_s1[group] <= regs_deskew_group_cfg[group].first_lane;
+      end
+    end
+  end
+
+  // settings held from the accepted enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q                <= '0;
+      count_q                <= '0;
+      cfg_group_auto_realign <= '0;
+      cfg_group_period       <= '0;
+      cfg_group_marker_len   <= '0;
+      cfg_group_pattern      <= '0;
+      cfg_group_mask         <= '0;
+      cfg_group_reach_one    <= '0;
+      cfg_group_reach_two    <= '0;
+    end else begin
+      // loading every cycle while disabled keeps the refusal checks off this path
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (!active_q[group]) begin
+          first_q[group]                <= regs_deskew_group_cfg[group].first_lane;
+          count_q[group]                <= regs_deskew_group_cfg[group].lane_count;
+          cfg_group_auto_realign[group] <= regs_deskew_group_cfg[group].auto_realign;
+          cfg_group_period[group]       <= regs_deskew_group_cfg[group].marker_period;
+          cfg_group_marker_len[group]   <= length_port[group];
+          cfg_group_pattern[group]      <= pattern_port[group];
+          cfg_group_mask[group]         <= mask_port[group];
+          cfg_group_reach_one[group]    <= reach_one_port[group];
+          cfg_group_reach_two[group]    <= reach_two_port[group];
+        end
+      end
+    end
+  end
+
+  assign cfg_group_active_s1  = active_q;
+  assign cfg_group_first_lane = first_q;
+
+endmodule

@@ -1,0 +1,82 @@
+module pho_deskew_fifo
+  import pho_pkg::*;
+#(
+    parameter int unsigned LEVEL_W   = 5,
+    parameter int unsigned CONSUME_W = 3
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  pho_word_t                 ingress_fifo_word_s1,
+    input  logic                      lane_fifo_start_s2,
+    input  logic      [          1:0] lane_fifo_back_s2,
+    input  logic                      lane_fifo_keep_s2,
+    input  logic      [CONSUME_W-1:0] group_fifo_consume_s2,
+    input  logic                      group_fifo_rewind_s2,
+    input  logic                      rank_fifo_adjust,
+    output logic      [  LEVEL_W-1:0] fifo_group_level_s2,
+    output logic                      fifo_group_overflow_s2,
+    output logic      [   WORD_W-1:0] fifo_shift_head_s2,
+    output logic      [   WORD_W-1:0] fifo_shift_previous_s2
+);
+
+  localparam int unsigned POINTER_W = $clog2(FIFO_DEPTH);
+  // the previously popped word and one rewind word must survive the next write
+  localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+
+  logic [   WORD_W-1:0] storage_q      [FIFO_DEPTH];
+  logic [POINTER_W-1:0] write_q;
+  logic [POINTER_W-1:0] read_q;
+  logic [POINTER_W-1:0] read_next;
+  logic [POINTER_W-1:0] head_index;
+  logic [POINTER_W-1:0] previous_index;
+  logic [  LEVEL_W-1:0] level_q;
+  logic [  LEVEL_W-1:0] level_next;
+  logic [    LEVEL_W:0] level_sum;
+
+  // every valid word is written, the read pointer is placed on a marker hit
+  always_ff @(posedge clk) begin
+    if (ingress_fifo_word_s1.valid) begin
+      storage_q[write_q] <= ingress_fifo_word_s1.data;
+    end
+  end
+
+  always_comb begin
+    level_sum = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(group_fifo_rewind_s2) +
+        (LEVEL_W + 1)'(ingress_fifo_word_s1.valid) - (LEVEL_W + 1)'(group_fifo_consume_s2);
+    if (lane_fifo_start_s2) begin
+      level_next = LEVEL_W'(lane_fifo_back_s2) + LEVEL_W'(1) + LEVEL_W'(ingress_fifo_word_s1.valid);
+      read_next = write_q - POINTER_W'(lane_fifo_back_s2) - POINTER_W'(1);
+    end else begin
+      level_next = (level_sum > (LEVEL_W + 1)'(LEVEL_LIMIT)) ? LEVEL_W'(LEVEL_LIMIT + 1)
+                                                             : LEVEL_W'(level_sum);
+      read_next = read_q - POINTER_W'(group_fifo_rewind_s2) + POINTER_W'(group_fifo_consume_s2);
+    end
+    if (!lane_fifo_keep_s2) begin
+      level_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= '0;
+      read_q  <= '0;
+      level_q <= '0;
+    end else begin
+      if (ingress_fifo_word_s1.valid) begin
+        write_q <= write_q + 1'b1;
+      end
+      read_q  <= read_next;
+      level_q <= level_next;
+    end
+  end
+
+  // head of the next aligned word and the word before it
+  assign head_index = read_q + POINTER_W'(rank_fifo_adjust) - POINTER_W'(group_fifo_rewind_s2);
+  assign previous_index = head_index - 1'b1;
+
+  assign fifo_group_level_s2 = level_q;
+  assign fifo_group_overflow_s2 = level_q > LEVEL_W'(LEVEL_LIMIT);
+  assign fifo_shift_head_s2 = storage_q[head_index];
+  assign fifo_shift_previous_s2 = storage_q[previous_index];
+
+endmodule

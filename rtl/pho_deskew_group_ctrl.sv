@@ -1,0 +1,343 @@
+module pho_deskew_group_ctrl
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 16,
+    parameter int unsigned CONSUME_W = 3,
+    parameter int unsigned LEAD_W = SKEW_W + 1,
+    parameter int unsigned COUNT_W = TIMESTAMP_W - OFFSET_W
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        cfg_group_active_s2,
+    input  logic                                                        cfg_group_accept_s2,
+    input  logic                                                        cfg_group_realign_s2,
+    input  logic                                                        cfg_group_auto_realign,
+    input  logic              [MARKER_PERIOD_W-1:0]                     cfg_group_period,
+    input  logic                                                        cfg_group_period_refused,
+    input  logic                                                        cfg_group_overlap_refused,
+    input  logic              [      NUM_LANES-1:0]                     cfg_group_member_s2,
+    input  logic              [      NUM_LANES-1:0]                     lane_group_hit_s2,
+    input  logic              [      NUM_LANES-1:0]                     lane_group_mismatch_s2,
+    input  logic              [      NUM_LANES-1:0]                     ingress_group_down_s2,
+    input  logic              [      NUM_LANES-1:0]                     fifo_group_overflow_s2,
+    input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_ready_s2,
+    input  logic                                                        lane_group_first_start_s2,
+    input  logic              [                1:0]                     lane_group_first_back_s2,
+    input  logic              [        COUNT_W-1:0]                     lane_group_first_count_s2,
+    input  logic                                                        rank_group_limit_fail,
+    input  logic                                                        rank_group_rewind,
+    input  logic              [         OFFSET_W:0]                     rank_group_delta,
+    input  logic              [         LEAD_W-1:0]                     rank_group_lead,
+    input  logic              [     LANE_IDX_W-1:0]                     rank_group_ref_lane,
+    input  logic              [       OFFSET_W-1:0]                     rank_group_phase,
+    input  logic              [                1:0]                     rank_group_back,
+    output logic                                                        group_lane_search_s2,
+    output logic                                                        group_lane_fresh_s2,
+    output logic                                                        group_lane_keep_s2,
+    output logic                                                        group_lane_clear_s2,
+    output logic                                                        group_lane_locked,
+    output logic              [      CONSUME_W-1:0]                     group_fifo_consume_s2,
+    output logic                                                        group_fifo_rewind_s2,
+    output logic                                                        group_rank_settle_s2,
+    output logic                                                        group_rank_first_s2,
+    output logic                                                        group_rank_last_s2,
+    output logic                                                        group_skew_update_s2,
+    output logic                                                        group_shift_valid_s2,
+    output logic                                                        group_shift_first_s2,
+    output logic                                                        group_check_locked,
+    output logic                                                        group_check_lost,
+    output pho_group_align_t                                            group_merge_align_s3,
+    output pho_group_status_t                                           group_regs_status
+);
+
+  localparam int unsigned CONSUME_MAX = (1 << CONSUME_W) - 1;
+  localparam int unsigned WINDOW_W = $clog2(SEARCH_WINDOW_CYCLES + 1);
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
+  localparam int unsigned CONSUMED_W = 6;
+  localparam int unsigned STEP_W = CONSUME_W + 1;
+  localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 2;
+
+  pho_align_state_e                       state_q;
+  pho_align_state_e                       state_now;
+  pho_align_state_e                       state_next;
+  logic                                   window_open_q;
+  logic             [       WINDOW_W-1:0] window_count_q;
+  logic             [       SETTLE_W-1:0] settle_count_q;
+  logic                                   check_q;
+  logic                                   first_q;
+  logic                                   lost_q;
+  logic                                   pending_q;
+  logic                                   measured_q;
+  logic             [MARKER_PERIOD_W-1:0] monitor_q;
+  logic             [     CONSUMED_W-1:0] consumed_q;
+  logic             [        COUNT_W-1:0] base_q;
+  logic             [         STEP_W-1:0] step_q;
+  logic             [       OFFSET_W-1:0] phase_q;
+  logic             [     LANE_IDX_W-1:0] ref_lane_q;
+
+  logic                                   window_open_next;
+  logic             [       WINDOW_W-1:0] window_count_next;
+  logic             [       SETTLE_W-1:0] settle_count_next;
+  logic                                   check_next;
+  logic                                   first_next;
+  logic                                   lost_next;
+  logic                                   pending_next;
+  logic             [MARKER_PERIOD_W-1:0] monitor_next;
+  logic             [     CONSUMED_W-1:0] consumed_next;
+
+  logic                                   restart;
+  logic                                   searching;
+  logic                                   settling;
+  logic                                   locked_now;
+  logic                                   checking;
+  logic                                   rewind;
+  logic                                   window_open;
+  logic                                   all_hit;
+  logic                                   any_hit;
+  logic             [    CONSUME_MAX-1:0] ready_all;
+  logic             [      CONSUME_W-1:0] consume_ready;
+  logic             [      CONSUME_W-1:0] consume;
+  logic                                   pop_ready;
+  logic                                   pop;
+  logic             [MARKER_PERIOD_W-1:0] monitor_now;
+  logic                                   check_pop;
+  logic                                   mismatch_any;
+  logic                                   down_any;
+  logic                                   overflow_any;
+  logic                                   loss;
+  logic                                   lost_now;
+  logic                                   error;
+  logic                                   clear;
+  logic                                   first_word;
+
+  logic             [   CORRECTION_W-1:0] correction;
+  logic             [    TIMESTAMP_W-1:0] ui_locked;
+  logic             [    TIMESTAMP_W-1:0] ui_open;
+  pho_group_align_t                       align_q;
+  logic                                   loss_event_q;
+  logic                                   error_event_q;
+
+  // state seen by this reference cycle
+  assign restart = cfg_group_active_s2 && (cfg_group_accept_s2 ||
+      (cfg_group_realign_s2 && (state_q != ALIGN_DISABLED)) || (check_q && rank_group_limit_fail));
+
+  always_comb begin
+    if (!cfg_group_active_s2) begin
+      state_now = ALIGN_DISABLED;
+    end else if (restart) begin
+      state_now = ALIGN_SEARCH;
+    end else begin
+      state_now = state_q;
+    end
+  end
+
+  assign searching   = state_now == ALIGN_SEARCH;
+  assign settling    = state_now == ALIGN_SETTLE;
+  assign locked_now  = state_now == ALIGN_LOCKED;
+  assign checking    = locked_now && check_q;
+  assign rewind      = checking && rank_group_rewind;
+  assign window_open = window_open_q && !restart;
+
+  // marker hits of the search
+  assign all_hit     = (&(lane_group_hit_s2 | ~cfg_group_member_s2)) && (|cfg_group_member_s2);
+  assign any_hit     = |(lane_group_hit_s2 & cfg_group_member_s2);
+
+  // pop when every lane holds the word it needs
+  always_comb begin
+    ready_all = '1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (cfg_group_member_s2[lane]) begin
+        ready_all &= fifo_group_ready_s2[lane];
+      end
+    end
+    consume_ready = '0;
+    for (int count = 0; count < CONSUME_MAX; count++) begin
+      if (ready_all[count]) begin
+        consume_ready = CONSUME_W'(count + 1);
+      end
+    end
+  end
+
+  assign pop_ready = (state_q == ALIGN_LOCKED) && (consume_ready != '0);
+  assign consume = (settling || locked_now) ? consume_ready : '0;
+  assign pop = locked_now && (consume_ready != '0);
+
+  // marker monitor and loss of alignment
+  assign monitor_now = check_q ? cfg_group_period + MARKER_PERIOD_W'(rank_group_back) +
+      MARKER_PERIOD_W'(rank_group_rewind) - MARKER_PERIOD_W'(consumed_q) : monitor_q;
+  assign check_pop = pop_ready && (cfg_group_period != '0) && (monitor_now == '0);
+  assign mismatch_any = |(lane_group_mismatch_s2 & cfg_group_member_s2);
+  assign down_any = |(ingress_group_down_s2 & cfg_group_member_s2);
+  assign overflow_any = |(fifo_group_overflow_s2 & cfg_group_member_s2);
+  assign loss = cfg_group_active_s2 && (state_q == ALIGN_LOCKED) && !lost_q &&
+      !(check_q && rank_group_limit_fail) &&
+      ((check_pop && (pending_q || mismatch_any)) || down_any || overflow_any);
+  assign lost_now = locked_now && (lost_q || loss);
+  assign first_word = pop && (first_q || checking);
+
+  // next state
+  always_comb begin
+    state_next        = state_now;
+    window_open_next  = 1'b0;
+    window_count_next = window_count_q;
+    settle_count_next = settle_count_q;
+    check_next        = 1'b0;
+    first_next        = 1'b0;
+    lost_next         = 1'b0;
+    pending_next      = 1'b0;
+    monitor_next      = monitor_q;
+    consumed_next     = consumed_q;
+    error             = 1'b0;
+    clear             = 1'b0;
+    unique case (state_now)
+      ALIGN_SEARCH: begin
+        if (all_hit) begin
+          state_next        = ALIGN_SETTLE;
+          settle_count_next = '0;
+          consumed_next     = '0;
+        end else if (window_open) begin
+          if (window_count_q == WINDOW_W'(SEARCH_WINDOW_CYCLES - 1)) begin
+            error = 1'b1;
+            clear = 1'b1;
+          end else begin
+            window_open_next  = 1'b1;
+            window_count_next = window_count_q + 1'b1;
+          end
+        end else if (any_hit) begin
+          window_open_next  = 1'b1;
+          window_count_next = '0;
+        end
+      end
+      ALIGN_SETTLE: begin
+        pending_next = pending_q || mismatch_any;
+        consumed_next = (consumed_q > CONSUMED_W'((1 << CONSUMED_W) - 1 - CONSUME_MAX)) ?
+            consumed_q : consumed_q + CONSUMED_W'(consume);
+        if (overflow_any) begin
+          state_next = ALIGN_SEARCH;
+          error      = 1'b1;
+          clear      = 1'b1;
+        end else if (settle_count_q == SETTLE_W'(SETTLE_CYCLES - 1)) begin
+          state_next = ALIGN_LOCKED;
+          check_next = 1'b1;
+        end else begin
+          settle_count_next = settle_count_q + 1'b1;
+        end
+      end
+      ALIGN_LOCKED: begin
+        first_next = (first_q || checking) && !pop;
+        pending_next = !check_pop && (pending_q || mismatch_any);
+        monitor_next = check_pop ? cfg_group_period - 1'b1 : monitor_now - MARKER_PERIOD_W'(consume);
+        lost_next = lost_q || loss;
+        if ((lost_q || loss) && cfg_group_auto_realign) begin
+          state_next = ALIGN_SEARCH;
+          clear      = 1'b1;
+          lost_next  = 1'b0;
+        end
+      end
+      default: begin
+        state_next = ALIGN_DISABLED;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= ALIGN_DISABLED;
+      window_open_q  <= 1'b0;
+      window_count_q <= '0;
+      settle_count_q <= '0;
+      check_q        <= 1'b0;
+      first_q        <= 1'b0;
+      lost_q         <= 1'b0;
+      pending_q      <= 1'b0;
+      measured_q     <= 1'b0;
+      monitor_q      <= '0;
+      consumed_q     <= '0;
+      phase_q        <= '0;
+      ref_lane_q     <= '0;
+    end else begin
+      state_q        <= state_next;
+      window_open_q  <= window_open_next;
+      window_count_q <= window_count_next;
+      settle_count_q <= settle_count_next;
+      check_q        <= check_next;
+      first_q        <= first_next;
+      lost_q         <= lost_next;
+      pending_q      <= pending_next;
+      measured_q     <= group_rank_last_s2;
+      monitor_q      <= monitor_next;
+      consumed_q     <= consumed_next;
+      if (checking) begin
+        phase_q    <= rank_group_phase;
+        ref_lane_q <= rank_group_ref_lane;
+      end
+    end
+  end
+
+  // words of the first lane before its FIFO head, base_q plus the step of the last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+      step_q <= '0;
+    end else if (lane_group_first_start_s2) begin
+      base_q <= lane_group_first_count_s2 - COUNT_W'(lane_group_first_back_s2) - 1'b1;
+      step_q <= '0;
+    end else begin
+      base_q <= base_q + COUNT_W'(signed'(step_q));
+      step_q <= (settling || locked_now) ? STEP_W'(consume) - STEP_W'(rewind) : '0;
+    end
+  end
+
+  // first lane UI count
+  assign correction = CORRECTION_W'(signed'(step_q)) * CORRECTION_W'(WORD_W) +
+      CORRECTION_W'(signed'(rank_group_delta)) - CORRECTION_W'(rewind) * CORRECTION_W'(WORD_W);
+  assign ui_locked = {base_q, {OFFSET_W{1'b0}}} + TIMESTAMP_W'(signed'(correction));
+  assign ui_open = {lane_group_first_count_s2, {OFFSET_W{1'b0}}} -
+      TIMESTAMP_W'(signed'(rank_group_lead));
+
+  // stage 3 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_q       <= '0;
+      loss_event_q  <= 1'b0;
+      error_event_q <= 1'b0;
+    end else begin
+      align_q.state         <= state_now;
+      align_q.word_valid    <= pop;
+      align_q.first_word    <= first_word;
+      align_q.lost          <= lost_now;
+      align_q.byte_phase    <= checking ? rank_group_phase : locked_now ? phase_q : '0;
+      align_q.ref_lane      <= checking ? rank_group_ref_lane : locked_now ? ref_lane_q : '0;
+      align_q.first_lane_ui <= locked_now ? ui_locked : ui_open;
+      loss_event_q          <= loss;
+      error_event_q         <= error || (cfg_group_active_s2 && check_q && rank_group_limit_fail);
+    end
+  end
+
+  assign group_lane_search_s2 = searching;
+  assign group_lane_fresh_s2 = restart;
+  assign group_lane_keep_s2 = (settling || locked_now) && !clear;
+  assign group_lane_clear_s2 = clear;
+  assign group_lane_locked = state_q == ALIGN_LOCKED;
+  assign group_fifo_consume_s2 = consume;
+  assign group_fifo_rewind_s2 = rewind;
+  assign group_rank_settle_s2 = settling;
+  assign group_rank_first_s2 = settle_count_q == '0;
+  assign group_rank_last_s2 = settling && (settle_count_q == SETTLE_W'(SETTLE_CYCLES - 1));
+  assign group_skew_update_s2 = measured_q;
+  assign group_shift_valid_s2 = pop;
+  assign group_shift_first_s2 = first_word;
+  assign group_check_locked = locked_now;
+  assign group_check_lost = lost_q;
+
+  assign group_merge_align_s3 = align_q;
+
+  assign group_regs_status.state = align_q.state;
+  assign group_regs_status.byte_phase = phase_q;
+  assign group_regs_status.ref_lane = ref_lane_q;
+  assign group_regs_status.loss_event = loss_event_q;
+  assign group_regs_status.error_event = error_event_q;
+  assign group_regs_status.period_refused = cfg_group_period_refused;
+  assign group_regs_status.overlap_refused = cfg_group_overlap_refused;
+
+endmodule

@@ -1,0 +1,267 @@
+module pho_deskew_rank
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 16,
+    parameter int unsigned LEVEL_W = 5,
+    parameter int unsigned LEAD_W = SKEW_W + 1
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [ NUM_LANES-1:0]                  cfg_rank_member_s2,
+    input  logic [ NUM_LANES-1:0][GROUP_IDX_W-1:0] cfg_rank_group_s2,
+    input  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] cfg_rank_first_lane,
+    input  logic [ NUM_LANES-1:0][    LEVEL_W-1:0] fifo_rank_level_s2,
+    input  logic [ NUM_LANES-1:0][   OFFSET_W-1:0] lane_rank_phase,
+    input  logic [ NUM_LANES-1:0][            1:0] lane_rank_back,
+    input  logic [NUM_GROUPS-1:0]                  group_rank_settle_s2,
+    input  logic [NUM_GROUPS-1:0]                  group_rank_first_s2,
+    input  logic [NUM_GROUPS-1:0]                  group_rank_last_s2,
+    output logic [ NUM_LANES-1:0]                  rank_lane_adjust,
+    output logic [ NUM_LANES-1:0][   OFFSET_W-1:0] rank_lane_take,
+    output logic [ NUM_LANES-1:0][     SKEW_W-1:0] rank_lane_skew,
+    output logic [NUM_GROUPS-1:0]                  rank_group_limit_fail,
+    output logic [NUM_GROUPS-1:0]                  rank_group_rewind,
+    output logic [NUM_GROUPS-1:0][     OFFSET_W:0] rank_group_delta,
+    output logic [NUM_GROUPS-1:0][     LEAD_W-1:0] rank_group_lead,
+    output logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] rank_group_ref_lane,
+    output logic [NUM_GROUPS-1:0][   OFFSET_W-1:0] rank_group_phase,
+    output logic [NUM_GROUPS-1:0][            1:0] rank_group_back
+);
+
+  localparam int unsigned SCORE_W = $clog2(SETTLE_CYCLES) + 1;
+  localparam int unsigned DIFF_W = SCORE_W + 2;
+  localparam int unsigned SPAN_W = LEAD_W + 1;
+  localparam int LIMIT_UI = SKEW_LIMIT_UI + WANDER_UI;
+  localparam int SKEW_HIGH = (1 << (SKEW_W - 1)) - 1;
+  localparam int SKEW_LOW = -(1 << (SKEW_W - 1));
+
+  logic [ NUM_LANES-1:0][NUM_LANES-1:0] same;
+  logic [ NUM_LANES-1:0][NUM_LANES-1:0] not_later;
+  logic [ NUM_LANES-1:0][NUM_LANES-1:0] level_not_above;
+  logic [ NUM_LANES-1:0][NUM_LANES-1:0] phase_above;
+  logic [ NUM_LANES-1:0][NUM_LANES-1:0] far;
+  logic [ NUM_LANES-1:0][NUM_LANES-1:0] beats;
+  logic [ NUM_LANES-1:0]                settle;
+  logic [ NUM_LANES-1:0]                restart;
+  logic [ NUM_LANES-1:0]                last;
+  logic [ NUM_LANES-1:0]                lowest;
+  logic [ NUM_LANES-1:0]                lowest_level;
+  logic [ NUM_LANES-1:0]                winner;
+  logic [ NUM_LANES-1:0]                far_if_ref;
+  logic [ NUM_LANES-1:0]                rewind_if_ref;
+  logic [ NUM_LANES-1:0]                adjust_next;
+  logic [ NUM_LANES-1:0][ OFFSET_W-1:0] take_next;
+  logic [ NUM_LANES-1:0][  SCORE_W-1:0] score_q;
+  logic [ NUM_LANES-1:0]                ref_q;
+  logic [ NUM_LANES-1:0][  LEVEL_W-1:0] snapshot_q;
+  logic [ NUM_LANES-1:0]                adjust_q;
+  logic [ NUM_LANES-1:0][ OFFSET_W-1:0] take_q;
+  logic [NUM_GROUPS-1:0]                limit_fail_next;
+  logic [NUM_GROUPS-1:0]                rewind_next;
+  logic [NUM_GROUPS-1:0][   OFFSET_W:0] delta_next;
+  logic [NUM_GROUPS-1:0][   LEAD_W-1:0] lead_next;
+  logic [NUM_GROUPS-1:0]                limit_fail_q;
+  logic [NUM_GROUPS-1:0]                rewind_q;
+  logic [NUM_GROUPS-1:0][   OFFSET_W:0] delta_q;
+  logic [NUM_GROUPS-1:0][   LEAD_W-1:0] lead_q;
+
+  // distance in UI between two lanes, from FIFO levels and marker phases
+  function automatic logic signed [SPAN_W-1:0] span(
+      input logic [LEVEL_W-1:0] level_a, input logic [OFFSET_W-1:0] phase_a,
+      input logic [LEVEL_W-1:0] level_b, input logic [OFFSET_W-1:0] phase_b);
+    logic signed [SPAN_W-1:0] words;
+    logic signed [SPAN_W-1:0] bits;
+    words = SPAN_W'(level_a) - SPAN_W'(level_b);
+    bits  = SPAN_W'(phase_a) - SPAN_W'(phase_b);
+    return (words <<< OFFSET_W) - bits;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      settle[lane] = cfg_rank_member_s2[lane] && group_rank_settle_s2[cfg_rank_group_s2[lane]];
+      restart[lane] = group_rank_first_s2[cfg_rank_group_s2[lane]];
+      last[lane] = settle[lane] && group_rank_last_s2[cfg_rank_group_s2[lane]];
+    end
+  end
+
+  // pairwise order of the lanes
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int other = 0; other < NUM_LANES; other++) begin
+        logic signed [SPAN_W-1:0] distance;
+        same[lane][other] = cfg_rank_member_s2[lane] && cfg_rank_member_s2[other] &&
+            (cfg_rank_group_s2[lane] == cfg_rank_group_s2[other]) && (lane != other);
+        not_later[lane][other] = (fifo_rank_level_s2[lane] < fifo_rank_level_s2[other]) ||
+            ((fifo_rank_level_s2[lane] == fifo_rank_level_s2[other]) &&
+             (lane_rank_phase[lane] >= lane_rank_phase[other]));
+        level_not_above[lane][other] = fifo_rank_level_s2[lane] <= fifo_rank_level_s2[other];
+        phase_above[lane][other] = lane_rank_phase[lane] > lane_rank_phase[other];
+        distance = span(
+          fifo_rank_level_s2[lane],
+          lane_rank_phase[lane],
+          fifo_rank_level_s2[other],
+          lane_rank_phase[other]
+        );
+        far[lane][other] = (distance > SPAN_W'(LIMIT_UI)) || (distance < -SPAN_W'(LIMIT_UI));
+      end
+    end
+  end
+
+  // this cycle's latest lanes and the winner of the final score
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lowest[lane] = 1'b1;
+      lowest_level[lane] = 1'b1;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (same[lane][other] && !not_later[lane][other]) lowest[lane] = 1'b0;
+        if (same[lane][other] && !level_not_above[lane][other]) lowest_level[lane] = 1'b0;
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int other = 0; other < NUM_LANES; other++) begin
+        logic signed [DIFF_W-1:0] lead;
+        logic                     tie_wins;
+        lead = DIFF_W'(score_q[lane]) - DIFF_W'(score_q[other]);
+        tie_wins = lane < other;
+        // final score lead + lowest(lane) - lowest(other) must be positive, or zero for the lower lane
+        unique case ({
+          lowest[lane], lowest[other]
+        })
+          2'b10:   beats[lane][other] = tie_wins ? (lead >= -DIFF_W'(1)) : (lead >= DIFF_W'(0));
+          2'b01:   beats[lane][other] = tie_wins ? (lead >= DIFF_W'(1)) : (lead >= DIFF_W'(2));
+          default: beats[lane][other] = tie_wins ? (lead >= DIFF_W'(0)) : (lead >= DIFF_W'(1));
+        endcase
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      winner[lane] = cfg_rank_member_s2[lane];
+      far_if_ref[lane] = 1'b0;
+      rewind_if_ref[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (same[lane][other] && !beats[lane][other]) winner[lane] = 1'b0;
+        if (same[lane][other] && far[other][lane]) far_if_ref[lane] = 1'b1;
+        if (same[lane][other] && phase_above[other][lane] && lowest_level[other]) begin
+          rewind_if_ref[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // lane results for every candidate reference lane, picked by the one-hot winner
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      adjust_next[lane] = 1'b0;
+      take_next[lane]   = '0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        logic pick;
+        pick = winner[other] && same[lane][other];
+        adjust_next[lane] |= pick && phase_above[lane][other];
+        take_next[lane] |= {OFFSET_W{pick}} & (lane_rank_phase[other] - lane_rank_phase[lane]);
+      end
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int unsigned first;
+      first = (int'(cfg_rank_first_lane[group]) < NUM_LANES) ? int'(cfg_rank_first_lane[group]) : 0;
+      limit_fail_next[group] = 1'b0;
+      rewind_next[group] = 1'b0;
+      delta_next[group] = '0;
+      lead_next[group] = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic pick;
+        pick = winner[lane] && (cfg_rank_group_s2[lane] == GROUP_IDX_W'(group));
+        limit_fail_next[group] |= pick && far_if_ref[lane];
+        rewind_next[group] |= pick && rewind_if_ref[lane];
+        delta_next[group] |= {(OFFSET_W + 1){pick}} &
+            ((OFFSET_W + 1)'(lane_rank_phase[first]) - (OFFSET_W + 1)'(lane_rank_phase[lane]));
+        lead_next[group] |= {LEAD_W{pick}} & LEAD_W'(span(
+            fifo_rank_level_s2[first],
+            lane_rank_phase[first],
+            fifo_rank_level_s2[lane],
+            lane_rank_phase[lane]
+        ));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      score_q    <= '0;
+      ref_q      <= '0;
+      snapshot_q <= '0;
+      adjust_q   <= '0;
+      take_q     <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (settle[lane]) begin
+          score_q[lane] <= (restart[lane] ? '0 : score_q[lane]) + SCORE_W'(lowest[lane]);
+        end
+        if (last[lane]) begin
+          ref_q[lane]      <= winner[lane];
+          snapshot_q[lane] <= fifo_rank_level_s2[lane];
+          adjust_q[lane]   <= adjust_next[lane];
+          take_q[lane]     <= take_next[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_fail_q <= '0;
+      rewind_q     <= '0;
+      delta_q      <= '0;
+      lead_q       <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (group_rank_last_s2[group]) begin
+          limit_fail_q[group] <= limit_fail_next[group];
+          rewind_q[group]     <= rewind_next[group];
+          delta_q[group]      <= delta_next[group];
+          lead_q[group]       <= lead_next[group];
+        end
+      end
+    end
+  end
+
+  // reference lane of each group and the skew report
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      rank_group_ref_lane[group] = '0;
+      rank_group_phase[group]    = '0;
+      rank_group_back[group]     = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (ref_q[lane] && cfg_rank_member_s2[lane] &&
+            (cfg_rank_group_s2[lane] == GROUP_IDX_W'(group))) begin
+          rank_group_ref_lane[group] = LANE_IDX_W'(lane);
+          rank_group_phase[group]    = lane_rank_phase[lane];
+          rank_group_back[group]     = lane_rank_back[lane];
+        end
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic signed [SPAN_W-1:0] skew;
+      skew = '0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (ref_q[other] && same[lane][other]) begin
+          skew = span(snapshot_q[lane], lane_rank_phase[lane], snapshot_q[other],
+                      lane_rank_phase[other]);
+        end
+      end
+      if (skew > SPAN_W'(SKEW_HIGH)) begin
+        rank_lane_skew[lane] = SKEW_W'(SKEW_HIGH);
+      end else if (skew < SPAN_W'(SKEW_LOW)) begin
+        rank_lane_skew[lane] = SKEW_W'(SKEW_LOW);
+      end else begin
+        rank_lane_skew[lane] = SKEW_W'(skew);
+      end
+    end
+  end
+
+  assign rank_lane_adjust      = adjust_q;
+  assign rank_lane_take        = take_q;
+  assign rank_group_limit_fail = limit_fail_q;
+  assign rank_group_rewind     = rewind_q;
+  assign rank_group_delta      = delta_q;
+  assign rank_group_lead       = lead_q;
+
+endmodule
