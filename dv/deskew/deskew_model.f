@@ -1,0 +1,3 @@
++incdir+dv/model
+rtl/pho_pkg.sv
+dv/deskew/tb_deskew_model.sv

@@ -1,0 +1,944 @@
+package pho_deskew_tb_pkg;
+  `include "pho_phy_lane.svh"
+  `include "pho_ref_align.svh"
+endpackage
+
+module tb_deskew;
+  import pho_pkg::*;
+  import pho_deskew_tb_pkg::*;
+
+  localparam int unsigned LANES = MAX_LANES;
+  localparam int unsigned GROUPS = NUM_GROUPS;
+  localparam int unsigned STATUS_SLACK = 6;
+  localparam int unsigned MAX_REPORTS = 40;
+
+  typedef struct packed {
+    pho_aligned_word_t [LANES-1:0] word;
+    pho_group_align_t [GROUPS-1:0] align;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+
+  pho_lane_cfg_t [LANES-1:0]         lane_cfg;
+  logic [LANES-1:0][WORD_W-1:0]      phy_data;
+  logic [LANES-1:0]                  phy_valid;
+  pho_word_t [LANES-1:0]             ingress_word_s0;
+  logic [LANES-1:0]                  ingress_down_s0;
+  pho_group_cfg_t [GROUPS-1:0]       group_cfg;
+  logic [GROUPS-1:0]                 realign;
+  pho_aligned_word_t [LANES-1:0]     aligned_word_s3;
+  pho_group_align_t [GROUPS-1:0]     align_s3;
+  pho_group_status_t [GROUPS-1:0]    status;
+  logic [LANES-1:0][SKEW_W-1:0]      skew;
+
+  // units under test
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_ingress
+    pho_lane_ingress u_lane_ingress (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_ingress_cfg      (lane_cfg[lane]),
+      .phy_ingress_data      (phy_data[lane]),
+      .phy_ingress_valid     (phy_valid[lane]),
+      .ingress_deskew_word_s0(ingress_word_s0[lane]),
+      .ingress_deskew_down_s0(ingress_down_s0[lane])
+    );
+  end
+
+  pho_deskew_top #(
+    .NUM_LANES(LANES)
+  ) u_deskew (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .regs_deskew_group_cfg (group_cfg),
+    .regs_deskew_realign   (realign),
+    .ingress_deskew_word_s0(ingress_word_s0),
+    .ingress_deskew_down_s0(ingress_down_s0),
+    .deskew_match_word_s3  (aligned_word_s3),
+    .deskew_merge_align_s3 (align_s3),
+    .deskew_regs_status    (status),
+    .deskew_regs_skew      (skew)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  pho_phy       phy;
+  pho_ref_align model;
+
+  string       test_name;
+  longint      cycle;
+  longint      record_from;
+  longint      watchdog;
+  int unsigned checks;
+  int unsigned failures;
+  bit          slipped[GROUPS];
+  bit          spurious[GROUPS];
+
+  // a group whose loss time the rules leave open is checked by bounds only
+  bit          loose[GROUPS];
+  longint      loose_end[GROUPS];
+  longint      loose_skew_end[GROUPS];
+  longint      loose_loss_seen[GROUPS];
+  longint      loose_lost_seen[GROUPS];
+  bit          running;
+
+  expect_t                   expected[longint];
+  pho_align_state_e          state_seen[GROUPS][longint];
+  int unsigned               phase_seen[GROUPS][longint];
+  int unsigned               ref_seen[GROUPS][longint];
+  int                        skew_seen[LANES][longint];
+  longint                    event_due[4][GROUPS][$];
+
+  function automatic void fail(string what);
+    failures++;
+    if (failures <= MAX_REPORTS) $error("%s cycle %0d: %s", test_name, cycle, what);
+    if (failures == MAX_REPORTS) $fatal(1, "%s: too many failures", test_name);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  function automatic bit group_loose(int unsigned g, longint t);
+    return loose[g] || t < loose_end[g];
+  endfunction
+
+  function automatic bit lane_loose(int unsigned l, longint t);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (model.in_group(g, l) && group_loose(g, t)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // checks of the words and the group flags at stage 3
+  function automatic void check_aligned(longint t);
+    expect_t e;
+    if (!expected.exists(t)) return;
+    e = expected[t];
+    expected.delete(t);
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_loose(l, t)) continue;
+      check(aligned_word_s3[l].valid == e.word[l].valid,
+            $sformatf("ref cycle %0d lane %0d valid %0b, expected %0b", t, l, aligned_word_s3[l].valid,
+                      e.word[l].valid));
+      if (e.word[l].valid && aligned_word_s3[l].valid) begin
+        check(aligned_word_s3[l].first == e.word[l].first,
+              $sformatf("ref cycle %0d lane %0d first %0b, expected %0b", t, l, aligned_word_s3[l].first,
+                        e.word[l].first));
+        check(aligned_word_s3[l].data == e.word[l].data,
+              $sformatf("ref cycle %0d lane %0d data %08h, expected %08h", t, l, aligned_word_s3[l].data,
+                        e.word[l].data));
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      pho_group_align_t a = align_s3[g];
+      pho_group_align_t x = e.align[g];
+      if (group_loose(g, t)) begin
+        if (a.lost && loose_lost_seen[g] < 0) loose_lost_seen[g] = t;
+        continue;
+      end
+      check(a.state == x.state, $sformatf("ref cycle %0d group %0d state %s, expected %s", t, g,
+                                          a.state.name(), x.state.name()));
+      check(a.word_valid == x.word_valid && a.first_word == x.first_word && a.lost == x.lost,
+            $sformatf("ref cycle %0d group %0d word_valid/first/lost %0b%0b%0b, expected %0b%0b%0b", t, g,
+                      a.word_valid, a.first_word, a.lost, x.word_valid, x.first_word, x.lost));
+      if (x.state == ALIGN_LOCKED) begin
+        check(a.byte_phase == x.byte_phase && a.ref_lane == x.ref_lane,
+              $sformatf("ref cycle %0d group %0d phase %0d ref lane %0d, expected %0d and %0d", t, g,
+                        a.byte_phase, a.ref_lane, x.byte_phase, x.ref_lane));
+      end
+      check(a.first_lane_ui == x.first_lane_ui,
+            $sformatf("ref cycle %0d group %0d first_lane_ui %0d, expected %0d (%s)", t, g,
+                      a.first_lane_ui, x.first_lane_ui, x.state.name()));
+    end
+  endfunction
+
+  function automatic bit skew_loose(int unsigned l, longint now);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (!model.in_group(g, l)) continue;
+      if (group_loose(g, now) || loose_skew_end[g] < 0 || now < loose_skew_end[g]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // status and skew registers follow within a few cycles
+  function automatic void check_status(longint now);
+    for (int g = 0; g < GROUPS; g++) begin
+      bit found = 1'b0;
+      for (longint t = now - STATUS_SLACK; t <= now; t++) begin
+        if (t < record_from || !state_seen[g].exists(t)) continue;
+        if (status[g].state != state_seen[g][t]) continue;
+        if (status[g].state == ALIGN_LOCKED &&
+            (status[g].byte_phase != phase_seen[g][t] || status[g].ref_lane != ref_seen[g][t])) continue;
+        found = 1'b1;
+      end
+      if (now - STATUS_SLACK >= record_from && !group_loose(g, now - STATUS_SLACK)) begin
+        check(found, $sformatf("group %0d status %s phase %0d ref lane %0d matches no cycle of the last %0d",
+                               g, status[g].state.name(), status[g].byte_phase, status[g].ref_lane,
+                               STATUS_SLACK));
+      end
+      if (state_seen[g].exists(now - 4 * STATUS_SLACK)) begin
+        state_seen[g].delete(now - 4 * STATUS_SLACK);
+        phase_seen[g].delete(now - 4 * STATUS_SLACK);
+        ref_seen[g].delete(now - 4 * STATUS_SLACK);
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      bit found = 1'b0;
+      for (longint t = now - STATUS_SLACK; t <= now; t++) begin
+        if (skew_seen[l].exists(t) && $signed(skew[l]) == skew_seen[l][t]) found = 1'b1;
+      end
+      if (now - STATUS_SLACK >= record_from && !skew_loose(l, now)) begin
+        check(found, $sformatf("lane %0d skew report %0d matches no cycle of the last %0d", l,
+                               $signed(skew[l]), STATUS_SLACK));
+      end
+      if (skew_seen[l].exists(now - 4 * STATUS_SLACK)) skew_seen[l].delete(now - 4 * STATUS_SLACK);
+    end
+  endfunction
+
+  // every event pulse meets one model event of the same kind within the slack
+  function automatic void check_events(longint now);
+    string names[4] = '{"loss_event", "error_event", "period_refused", "overlap_refused"};
+    for (int g = 0; g < GROUPS; g++) begin
+      bit pulse[4];
+      pulse[0] = status[g].loss_event;
+      pulse[1] = status[g].error_event;
+      pulse[2] = status[g].period_refused;
+      pulse[3] = status[g].overlap_refused;
+      for (int k = 0; k < 4; k++) begin
+        while (event_due[k][g].size() > 0 && event_due[k][g][0] + STATUS_SLACK < now) begin
+          fail($sformatf("group %0d %s of ref cycle %0d never seen", g, names[k], event_due[k][g][0]));
+          void'(event_due[k][g].pop_front());
+        end
+        if (group_loose(g, now - STATUS_SLACK)) begin
+          event_due[k][g].delete();
+          if (k == 0 && pulse[k] && loose_loss_seen[g] < 0) loose_loss_seen[g] = now;
+          continue;
+        end
+        if (!pulse[k] || now < record_from) continue;
+        checks++;
+        if (event_due[k][g].size() > 0 && event_due[k][g][0] <= now) begin
+          void'(event_due[k][g].pop_front());
+        end else if (!(k == 0 && model.lost[g])) begin
+          fail($sformatf("group %0d %s without a cause", g, names[k]));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_ingress(longint t);
+    for (int l = 0; l < LANES; l++) begin
+      bit valid = model.lane_valid[l];
+      check(ingress_word_s0[l].valid == valid,
+            $sformatf("lane %0d ingress valid %0b, expected %0b", l, ingress_word_s0[l].valid, valid));
+      if (valid && ingress_word_s0[l].valid) begin
+        bit [31:0] data = phy.lanes[l].word_data[model.lane_words[l] - 1];
+        check(ingress_word_s0[l].data == data,
+              $sformatf("lane %0d ingress data %08h, expected %08h", l, ingress_word_s0[l].data, data));
+      end
+      check(ingress_down_s0[l] == model.lane_down[l],
+            $sformatf("lane %0d down %0b, expected %0b", l, ingress_down_s0[l], model.lane_down[l]));
+    end
+  endfunction
+
+  // model of reference cycle `cycle`, then the checks of this cycle
+  function automatic void evaluate();
+    expect_t e;
+    string why;
+    if (rst_n && cycle >= record_from) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        model.cfg_port[g] = group_cfg[g];
+        model.realign[g]  = realign[g];
+      end
+      for (int l = 0; l < LANES; l++) model.down_limit[l] = lane_cfg[l].down_limit;
+      model.step(cycle);
+      for (int l = 0; l < LANES; l++) e.word[l] = model.word[l];
+      for (int g = 0; g < GROUPS; g++) begin
+        e.align[g] = model.align[g];
+        state_seen[g][cycle] = model.align[g].state;
+        phase_seen[g][cycle] = model.byte_phase[g];
+        ref_seen[g][cycle]   = model.ref_lane[g];
+        if (model.loss_event[g]) event_due[0][g].push_back(cycle);
+        if (model.error_event[g]) event_due[1][g].push_back(cycle);
+        if (model.period_refused[g]) event_due[2][g].push_back(cycle);
+        if (model.overlap_refused[g]) event_due[3][g].push_back(cycle);
+        if (model.fifo_near_full[g] && !model.lost[g] && !group_loose(g, cycle)) begin
+          $fatal(1, "%s: group %0d fills a FIFO in cycle %0d, where the rules leave the loss cycle open",
+                 test_name, g, cycle);
+        end
+        if (model.skew_measured[g]) slipped[g] = 1'b0;
+        if (model.skew_measured[g] && !loose[g] && cycle >= loose_end[g] && loose_skew_end[g] < 0) begin
+          loose_skew_end[g] = cycle + STATUS_SLACK + 1;
+        end
+        if (model.word_index[g] >= 0 && !slipped[g] && !spurious[g] && !model.aligned_to_tx(g, why)) begin
+          $fatal(1, "%s: the model delivers words that the transmitter did not align: %s", test_name, why);
+        end
+      end
+      for (int l = 0; l < LANES; l++) skew_seen[l][cycle] = model.skew_reg[l];
+      expected[cycle] = e;
+      check_ingress(cycle);
+      check_aligned(cycle - STAGE_ALIGNED);
+      check_status(cycle);
+      check_events(cycle);
+    end
+  endfunction
+
+  // the cycle sampled at the last rising edge is evaluated at the falling edge,
+  // after the test program has set the inputs that belong to it
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
+  end
+
+  always @(negedge clk) begin
+    logic [LANES-1:0][31:0] data;
+    logic [LANES-1:0] valid;
+    if (running) begin
+      evaluate();
+      phy.drive(cycle + 1, rst_n, data, valid);
+      phy_data  <= data;
+      phy_valid <= valid;
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+    realign = '0;
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic run_until_locked(int unsigned g, int unsigned limit);
+    int unsigned count = 0;
+    while (!(model.state[g] == ALIGN_LOCKED && !model.lost[g]) && count < limit) begin
+      step();
+      count++;
+    end
+    if (model.state[g] != ALIGN_LOCKED) begin
+      $fatal(1, "%s: the model did not lock group %0d within %0d cycles, the stimulus is wrong",
+             test_name, g, limit);
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    rst_n     = 1'b0;
+    running   = 1'b1;
+    group_cfg = '0;
+    realign   = '0;
+    model.reset();
+    phy.restart_record();
+    expected.delete();
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < 4; k++) event_due[k][g].delete();
+      state_seen[g].delete();
+      phase_seen[g].delete();
+      ref_seen[g].delete();
+    end
+    for (int l = 0; l < LANES; l++) skew_seen[l].delete();
+    repeat (cycles) step();
+    rst_n = 1'b1;
+    record_from = cycle + 1;
+  endtask
+
+  function automatic pho_group_cfg_t make_group(int unsigned first, int unsigned count, bit [63:0] marker,
+                                                int unsigned len, int unsigned period,
+                                                bit auto_realign);
+    pho_group_cfg_t c;
+    c = '0;
+    c.auto_realign  = auto_realign;
+    c.first_lane    = first;
+    c.lane_count    = count;
+    c.marker_len    = len;
+    c.marker        = marker;
+    c.marker_mask   = (len >= 64) ? '1 : ((64'd1 << len) - 1);
+    c.marker_period = period;
+    return c;
+  endfunction
+
+  function automatic bit [63:0] random_marker();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // lanes of a group: markers at one transmitted UI, one gap domain
+  function automatic void phy_group(int unsigned first, int unsigned count, bit [63:0] marker,
+                                    int unsigned len, int unsigned period, int unsigned rate,
+                                    int unsigned jitter);
+    longint start = 0;
+    for (int l = first; l < first + count; l++) begin
+      if (phy.lanes[l].tx_position() > start) start = phy.lanes[l].tx_position();
+    end
+    phy.set_marker(first, count, marker, len, period, start + 2048 + $urandom_range(32 * period));
+    phy.set_domain(first, count, first, rate, jitter);
+  endfunction
+
+  task automatic enable_group(int unsigned g, pho_group_cfg_t c);
+    group_cfg[g] = c;
+    group_cfg[g].enable = 1'b1;
+  endtask
+
+  task automatic disable_group(int unsigned g);
+    group_cfg[g].enable = 1'b0;
+  endtask
+
+  // the next marker of lane first..first+count-1 starts far enough ahead to be
+  // the same on every lane, with the given offset in the reference lane's words
+  function automatic void phy_restart_markers(int unsigned first, int unsigned count, bit [63:0] marker,
+                                              int unsigned len, int unsigned period,
+                                              int unsigned ref_skew, int unsigned phase);
+    longint start = 0;
+    for (int l = first; l < first + count; l++) begin
+      longint consumed = phy.lanes[l].tx_position() + 2048;
+      if (consumed > start) start = consumed;
+    end
+    start = start + ((phase - ref_skew - start) & 31);
+    phy.set_marker(first, count, marker, len, period, start);
+  endfunction
+
+  // tests
+
+  // a stopped lane without down detection fills the FIFOs of the others
+  localparam int stop_delay = 1;
+
+  task automatic test_overflow();
+    bit [63:0] marker[GROUPS];
+    longint stop;
+    int lead_words;
+    int overflow;
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < 8; l++) phy.lanes[l].skew_ui = $urandom_range(256);
+    phy_group(0, 4, marker[0], 64, 20, 100, 0);
+    phy_group(4, 4, marker[1], 64, 20, 100, 0);
+    apply_reset(4);
+    run(3);
+    enable_group(0, make_group(0, 4, marker[0], 64, 20, 1'b1));
+    enable_group(1, make_group(4, 4, marker[1], 64, 20, 1'b0));
+    run_until_locked(0, 600);
+    run_until_locked(1, 600);
+    run(50);
+
+    for (int g = 0; g < 2; g++) begin
+      // pops go on while the stopped lane has words buffered, then the FIFO of
+      // the lane that leads most fills first, 16 - lead words later
+      lead_words = 0;
+      for (int l = 4 * g; l < 4 * g + 4; l++) begin
+        if (l != 4 * g + 1 && model.lane_skew[l] / 32 > lead_words) lead_words = model.lane_skew[l] / 32;
+      end
+      overflow = stop_delay + 16 - lead_words + model.lane_skew[4 * g + 1] / 32;
+      loose[g] = 1'b1;
+      slipped[g] = 1'b1;
+      loose_loss_seen[g] = -1;
+      loose_lost_seen[g] = -1;
+      phy.lanes[4 * g + 1].stopped = 1'b1;
+      stop = cycle;
+      run(40);
+      phy.lanes[4 * g + 1].stopped = 1'b0;
+      run(20);
+      realign[g] = 1'b1;
+      loose[g] = 1'b0;
+      loose_end[g] = cycle;
+      loose_skew_end[g] = -1;
+      check(loose_loss_seen[g] >= stop + overflow - 3 &&
+            loose_loss_seen[g] <= stop + overflow + 3 + STATUS_SLACK,
+            $sformatf("group %0d lane %0d stopped at %0d, lead %0d words: loss_event seen at %0d", g,
+                      4 * g + 1, stop, lead_words, loose_loss_seen[g]));
+      $display("%s: group %0d lane %0d stopped at %0d, overflow due at %0d, loss_event at %0d, lost from %0d",
+               test_name, g, 4 * g + 1, stop, stop + overflow, loose_loss_seen[g],
+               loose_lost_seen[g]);
+      check(loose_lost_seen[g] >= stop || g == 0,
+            $sformatf("group %0d lost flag never set after the overflow", g));
+      run_until_locked(g, 600);
+      run(100);
+    end
+  endtask
+
+  task automatic run_until_state(int unsigned g, pho_align_state_e state, int unsigned limit);
+    int unsigned count = 0;
+    while (model.state[g] != state && count < limit) begin
+      step();
+      count++;
+    end
+    if (model.state[g] != state) $fatal(1, "%s: group %0d never reached %s", test_name, g, state.name());
+  endtask
+
+  task automatic test_markers();
+    bit [63:0] marker[GROUPS];
+    pho_group_cfg_t c;
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < LANES; l++) begin
+      phy.lanes[l].skew_ui   = $urandom_range(256);
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].msb_first  = phy.lanes[l].msb_first;
+    end
+
+    // one group of every lane, realign and disable while settling
+    phy_group(0, 16, marker[0], 64, 20, 96, 10);
+    apply_reset(4);
+    run(3);
+    c = make_group(0, 16, marker[0], 64, 20, 1'b1);
+    enable_group(0, c);
+    run_until_locked(0, 800);
+    run(200);
+    realign[0] = 1'b1;
+    run_until_state(0, ALIGN_SETTLE, 800);
+    run($urandom_range(15));
+    realign[0] = 1'b1;
+    run_until_state(0, ALIGN_SETTLE, 800);
+    run($urandom_range(15));
+    disable_group(0);
+    run(3);
+    enable_group(0, c);
+    run_until_locked(0, 800);
+    run(200);
+    disable_group(0);
+    run(2);
+
+    // short, clamped and masked markers, and a group with the monitor off
+    phy_group(0, 4, marker[0], 12, 20, 95, 10);
+    phy_group(4, 4, marker[1], 8, 20, 100, 0);
+    phy_group(8, 4, marker[2], 64, 20, 95, 10);
+    phy_group(12, 4, marker[3], 40, 25, 95, 10);
+    for (int g = 0; g < 2; g++) spurious[g] = 1'b1;
+    enable_group(0, make_group(0, 4, marker[0], 12, 20, 1'b1));
+    run(1);
+    c = make_group(4, 4, marker[1], 8, 20, 1'b1);
+    c.marker_len = 3;
+    enable_group(1, c);
+    c = make_group(8, 4, marker[2], 64, 20, 1'b0);
+    c.marker_len = 100;
+    c.marker_mask = {$urandom(), $urandom()} | {$urandom(), $urandom()};
+    enable_group(2, c);
+    enable_group(3, make_group(12, 4, marker[3], 40, 0, 1'b0));
+    run_until_locked(2, 800);
+    run_until_locked(3, 800);
+    run(300);
+    phy.lanes[14].slip(1'b0);
+    slipped[3] = 1'b1;
+    run(1200);
+    check(model.loss_count[3] == 0 && model.lock_count[2] >= 1, "stimulus: monitor off or masked marker");
+  endtask
+
+  task automatic test_random();
+    int unsigned first = 0;
+    int unsigned sizes[GROUPS];
+    int unsigned rates[GROUPS] = '{100, 95, 90, 85};
+    pho_group_cfg_t c[GROUPS];
+
+    // random partition of the lanes
+    sizes[0] = 1 + $urandom_range(6);
+    sizes[1] = 1 + $urandom_range(5);
+    sizes[2] = 1 + $urandom_range(3);
+    sizes[3] = LANES - sizes[0] - sizes[1] - sizes[2];
+    for (int l = 0; l < LANES; l++) begin
+      phy.lanes[l].skew_ui   = $urandom_range(256);
+      phy.lanes[l].invert    = $urandom_range(1);
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].invert     = phy.lanes[l].invert;
+      lane_cfg[l].msb_first  = phy.lanes[l].msb_first;
+      lane_cfg[l].down_limit = $urandom_range(1) ? 0 : 40 + $urandom_range(200);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      bit [63:0] marker = random_marker();
+      int unsigned len = 40 + $urandom_range(24);
+      int unsigned period = 20 + $urandom_range(20);
+      phy_group(first, sizes[g], marker, len, period, rates[g], 5 + $urandom_range(10));
+      c[g] = make_group(first, sizes[g], marker, len, (g == 3) ? 0 : period, $urandom_range(1));
+      first += sizes[g];
+    end
+    apply_reset(8);
+    run(20);
+
+    for (int g = 0; g < GROUPS; g++) begin
+      enable_group(g, c[g]);
+      run(1 + $urandom_range(40));
+    end
+    run(400);
+
+    // a write to an enabled group is ignored
+    group_cfg[0].marker = ~group_cfg[0].marker;
+    group_cfg[1].first_lane = 0;
+    run(300);
+
+    // realign, then disable and enable again with a new marker
+    realign[1] = 1'b1;
+    run(200 + $urandom_range(100));
+    disable_group(2);
+    run(5);
+    begin
+      bit [63:0] marker = random_marker();
+      int unsigned period = 24;
+      phy_group(c[2].first_lane, c[2].lane_count, marker, 64, period, rates[2], 10);
+      c[2] = make_group(c[2].first_lane, c[2].lane_count, marker, 64, period, 1'b1);
+      group_cfg[2] = c[2];
+    end
+    run(3);
+    enable_group(2, c[2]);
+    run(900);
+
+    for (int g = 0; g < GROUPS; g++) begin
+      check(model.lock_count[g] >= 1 && model.word_count[g] >= 100,
+            $sformatf("stimulus: group %0d locked %0d times, %0d words", g, model.lock_count[g],
+                      model.word_count[g]));
+    end
+    check(model.lock_count[1] >= 2 && model.lock_count[2] >= 2, "stimulus: no lock after realign");
+  endtask
+
+  task automatic test_phases();
+    bit [63:0] marker = random_marker();
+    int unsigned period = 20 + $urandom_range(8);
+    int unsigned ref_skew = 150 + $urandom_range(106);
+    pho_group_cfg_t c;
+
+    phy.lanes[0].skew_ui = $urandom_range(40);
+    phy.lanes[1].skew_ui = ref_skew - 96;
+    phy.lanes[2].skew_ui = $urandom_range(ref_skew - 64);
+    phy.lanes[3].skew_ui = ref_skew;
+    phy.set_domain(0, 4, 0, 92, 10);
+    phy.set_domain(4, 12, 1, 100, 0);
+    apply_reset(6);
+    run(10);
+
+    for (int p = 0; p < 32; p++) begin
+      marker = random_marker();
+      disable_group(0);
+      phy_restart_markers(0, 4, marker, 64, period, ref_skew, p);
+      c = make_group(0, 4, marker, 64, period, p[0]);
+      group_cfg[0] = c;
+      run(2);
+      enable_group(0, c);
+      run_until_locked(0, 1000);
+      check(model.byte_phase[0] == p && model.ref_lane[0] == 3,
+            $sformatf("stimulus: phase %0d gave byte phase %0d reference lane %0d", p, model.byte_phase[0],
+                      model.ref_lane[0]));
+      run(3 * period + $urandom_range(20));
+    end
+  endtask
+
+  task automatic test_limits();
+    // 0 and 1: 256 UI with the jitter on the late lane or on the early lane
+    phy.lanes[0].skew_ui = 0;
+    phy.lanes[1].skew_ui = 256;
+    phy.lanes[2].skew_ui = 0;
+    phy.lanes[3].skew_ui = 256;
+    phy.set_domain(0, 2, 0, 96, 30);
+    phy.set_domain(2, 2, 2, 96, 30);
+    phy.lane_jitter[0] = 1'b0;
+    phy.lane_jitter[3] = 1'b0;
+
+    // 2: just over the limit plus the allowance, no gaps
+    phy.lanes[4].skew_ui = 0;
+    phy.lanes[5].skew_ui = 321;
+    phy.set_domain(4, 2, 4, 100, 0);
+
+    // 3: ten lanes up to 256 UI apart
+    for (int l = 6; l < 16; l++) phy.lanes[l].skew_ui = $urandom_range(256);
+    phy.lanes[6 + $urandom_range(4)].skew_ui = 0;
+    phy.lanes[11 + $urandom_range(4)].skew_ui = 256;
+    phy.set_domain(6, 10, 6, 97, 10);
+
+    begin
+      bit [63:0] marker[GROUPS];
+      for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+      phy_group(0, 2, marker[0], 64, 20, 96, 30);
+      phy_group(2, 2, marker[1], 64, 20, 96, 30);
+      phy_group(4, 2, marker[2], 64, 40, 100, 0);
+      phy_group(6, 10, marker[3], 64, 20, 97, 10);
+      apply_reset(5);
+      run(5);
+      enable_group(0, make_group(0, 2, marker[0], 64, 20, 1'b1));
+      enable_group(1, make_group(2, 2, marker[1], 64, 20, 1'b0));
+      enable_group(2, make_group(4, 2, marker[2], 64, 40, 1'b1));
+      enable_group(3, make_group(6, 10, marker[3], 64, 20, 1'b1));
+    end
+    run(2500);
+
+    check(model.lock_count[0] >= 1 && model.lock_count[1] >= 1 && model.lock_count[3] >= 1,
+          "stimulus: a group at 256 UI did not lock");
+    check(model.loss_count[0] == 0 && model.loss_count[1] == 0 && model.loss_count[3] == 0,
+          "stimulus: a group at 256 UI lost alignment");
+    check(model.lock_count[2] == 0 && model.error_count[2] >= 3,
+          $sformatf("stimulus: 321 UI gave %0d locks and %0d errors", model.lock_count[2],
+                    model.error_count[2]));
+    check(model.ref_lane[0] == 1 && model.lane_skew[0] >= 192 && model.lane_skew[0] <= 320,
+          $sformatf("stimulus: group 0 reference lane %0d skew %0d", model.ref_lane[0], model.lane_skew[0]));
+    check(model.ref_lane[1] == 3 && model.lane_skew[2] >= 192 && model.lane_skew[2] <= 320,
+          $sformatf("stimulus: group 1 reference lane %0d skew %0d", model.ref_lane[1], model.lane_skew[2]));
+  endtask
+
+  task automatic test_pairing();
+    bit [63:0] marker = random_marker();
+    pho_group_cfg_t c;
+
+    phy.lanes[0].skew_ui = 0;
+    phy.lanes[1].skew_ui = 96;
+    phy.lanes[2].skew_ui = 200;
+    phy.set_domain(0, 3, 0, 100, 0);
+    phy.set_domain(3, 13, 3, 100, 0);
+    phy_group(0, 3, marker, 64, 20, 100, 0);
+    phy_group(3, 13, random_marker(), 64, 20, 100, 0);
+    apply_reset(4);
+    run(7);
+
+    // a start in every cycle of the marker period, no gaps
+    c = make_group(0, 3, marker, 64, 20, 1'b0);
+    for (int k = 0; k < 20; k++) begin
+      enable_group(0, c);
+      run(100);
+      disable_group(0);
+      run(1);
+    end
+    check(model.error_count[0] >= 2, "stimulus: no wrong pairing in the sweep");
+    check(model.lock_count[0] == 20, $sformatf("stimulus: %0d locks in the sweep", model.lock_count[0]));
+
+    // and with gaps, at random points
+    phy.set_domain(0, 3, 0, 92, 10);
+    for (int k = 0; k < 12; k++) begin
+      enable_group(0, c);
+      run(120 + $urandom_range(20));
+      disable_group(0);
+      run(1 + $urandom_range(20));
+    end
+
+    // short period, then the shortest legal one
+    group_cfg[1] = make_group(4, 2, marker, 64, MIN_MARKER_PERIOD - 1, 1'b0);
+    run(2);
+    enable_group(1, group_cfg[1]);
+    run(10);
+    check(model.state[1] == ALIGN_DISABLED && model.refused_count[1] == 1, "stimulus: period 19 not refused");
+    disable_group(1);
+    run(2);
+    group_cfg[1].marker_period = MIN_MARKER_PERIOD;
+    enable_group(1, group_cfg[1]);
+    run(5);
+    check(model.state[1] != ALIGN_DISABLED, "stimulus: period 20 refused");
+
+    // realign of a disabled group is ignored
+    realign[2] = 1'b1;
+    run(3);
+
+    // overlap, range and empty group
+    enable_group(0, c);
+    run(3);
+    enable_group(2, make_group(2, 2, marker, 64, 0, 1'b0));
+    run(3);
+    disable_group(2);
+    run(2);
+    enable_group(2, make_group(14, 3, marker, 64, 0, 1'b0));
+    run(3);
+    disable_group(2);
+    run(2);
+    enable_group(3, make_group(8, 0, marker, 64, 0, 1'b0));
+    run(3);
+    disable_group(3);
+    run(2);
+    enable_group(3, make_group(4, 3, marker, 64, 0, 1'b0));
+    run(3);
+    disable_group(3);
+    run(2);
+    check(model.refused_count[2] == 2 && model.refused_count[3] == 2, "stimulus: overlap not refused");
+    enable_group(3, make_group(6, 10, phy.lanes[6].marker, 64, 20, 1'b0));
+    run(200);
+    check(model.lock_count[3] >= 1, "stimulus: group 3 did not lock");
+
+    // two enables in one cycle, the new ranges clear of each other and of the
+    // range that group 3 had before
+    disable_group(3);
+    run(3);
+    enable_group(2, make_group(6, 6, phy.lanes[6].marker, 64, 20, 1'b0));
+    enable_group(3, make_group(12, 4, phy.lanes[12].marker, 64, 20, 1'b0));
+    run(200);
+    check(model.lock_count[2] >= 1 && model.lock_count[3] >= 2, "stimulus: groups 2 and 3 did not lock");
+
+    // and with the lower group moving onto the range the other one had
+    disable_group(0);
+    disable_group(1);
+    run(3);
+    phy_group(0, 6, marker, 64, 20, 100, 0);
+    enable_group(0, make_group(3, 3, marker, 64, 20, 1'b0));
+    enable_group(1, make_group(0, 3, marker, 64, 20, 1'b0));
+    run(2);
+    check(model.state[0] != ALIGN_DISABLED && model.state[1] != ALIGN_DISABLED, "stimulus: enable refused");
+    run_until_locked(0, 800);
+    run_until_locked(1, 800);
+    run(100);
+  endtask
+
+  task automatic test_slip();
+    bit [63:0] marker[GROUPS];
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < 12; l++) phy.lanes[l].skew_ui = $urandom_range(256);
+    for (int l = 12; l < 16; l++) phy.lanes[l].skew_ui = $urandom_range(64);
+    for (int l = 8; l < 16; l++) lane_cfg[l].down_limit = (l < 12) ? 4 : 6;
+    phy_group(0, 4, marker[0], 64, 24, 92, 10);
+    phy_group(4, 4, marker[1], 64, 20, 95, 10);
+    phy_group(8, 4, marker[2], 48, 20, 100, 0);
+    phy_group(12, 4, marker[3], 64, 20, 100, 0);
+    apply_reset(6);
+    run(3);
+    enable_group(0, make_group(0, 4, marker[0], 64, 24, 1'b1));
+    enable_group(1, make_group(4, 4, marker[1], 64, 20, 1'b0));
+    enable_group(2, make_group(8, 4, marker[2], 48, 20, 1'b1));
+    enable_group(3, make_group(12, 4, marker[3], 64, 20, 1'b0));
+    for (int g = 0; g < GROUPS; g++) run_until_locked(g, 600);
+    run(100);
+
+    // drop a bit with auto-realign
+    phy.lanes[2].slip(1'b0);
+    slipped[0] = 1'b1;
+    run(150);
+    check(model.loss_count[0] == 1, "stimulus: no loss after the first slip");
+    run_until_locked(0, 600);
+
+    // repeat a bit without auto-realign, then the realign command
+    phy.lanes[5].slip(1'b1);
+    slipped[1] = 1'b1;
+    run(150);
+    check(model.loss_count[1] == 1 && model.lost[1], "stimulus: lost flag not held");
+    run(60);
+    realign[1] = 1'b1;
+    run(1);
+    run_until_locked(1, 600);
+
+    // a stopped lane goes down
+    phy.lanes[9].stopped = 1'b1;
+    run(60);
+    phy.lanes[9].stopped = 1'b0;
+    check(model.loss_count[2] == 1, "stimulus: no loss for the stopped lane");
+    run_until_locked(2, 600);
+
+    // down without auto-realign, realign before the other lanes fill up
+    phy.lanes[13].stopped = 1'b1;
+    run(9);
+    check(model.lost[3], "stimulus: stopped lane not lost");
+    realign[3] = 1'b1;
+    run(30);
+    phy.lanes[13].stopped = 1'b0;
+    run_until_locked(3, 600);
+
+    // realign in the cycle in which the lane goes down
+    phy.lanes[13].stopped = 1'b1;
+    run(lane_cfg[13].down_limit + 1);
+    realign[3] = 1'b1;
+    run(30);
+    phy.lanes[13].stopped = 1'b0;
+    check(model.loss_count[3] == 2 && model.state[3] == ALIGN_SEARCH, "stimulus: realign in the loss cycle");
+    run_until_locked(3, 600);
+
+    // a slip on the reference lane
+    phy.lanes[model.ref_lane[0]].slip($urandom_range(1));
+    slipped[0] = 1'b1;
+    run(150);
+    check(model.loss_count[0] == 2, "stimulus: no loss after the slip on the reference lane");
+    run(300);
+  endtask
+
+  task automatic test_reset();
+    bit [63:0] marker[GROUPS];
+    int unsigned first = 0;
+    for (int l = 0; l < LANES; l++) begin
+      phy.lanes[l].skew_ui = $urandom_range(256);
+      phy.lanes[l].invert  = $urandom_range(1);
+      lane_cfg[l].invert   = phy.lanes[l].invert;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      marker[g] = random_marker();
+      phy_group(4 * g, 4, marker[g], 64, 20 + g, 94, 10);
+    end
+    apply_reset(5);
+    run(4);
+    for (int g = 0; g < GROUPS; g++) enable_group(g, make_group(4 * g, 4, marker[g], 64, 20 + g, 1'b1));
+    for (int g = 0; g < GROUPS; g++) run_until_locked(g, 600);
+    run(50 + $urandom_range(50));
+
+    // reset in traffic, then align again with other lane settings
+    for (int l = 0; l < LANES; l++) begin
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].msb_first  = phy.lanes[l].msb_first;
+    end
+    apply_reset(3 + $urandom_range(5));
+    run($urandom_range(20));
+    for (int g = 0; g < GROUPS; g++) enable_group(g, make_group(4 * g, 4, marker[g], 64, 20 + g, g[0]));
+    for (int g = 0; g < GROUPS; g++) run_until_locked(g, 600);
+    run(100);
+
+    // reset while searching and settling
+    for (int g = 0; g < GROUPS; g++) disable_group(g);
+    run(2);
+    for (int g = 0; g < GROUPS; g++) enable_group(g, make_group(4 * g, 4, marker[g], 64, 20 + g, 1'b1));
+    run(15 + $urandom_range(20));
+    apply_reset(2);
+    for (int g = 0; g < GROUPS; g++) enable_group(g, make_group(4 * g, 4, marker[g], 64, 20 + g, 1'b0));
+    for (int g = 0; g < GROUPS; g++) run_until_locked(g, 600);
+    run(200);
+    for (int g = 0; g < GROUPS; g++) begin
+      check(model.lock_count[g] >= 3, "stimulus: group did not lock after reset");
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "deskew_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 20000;
+
+    phy   = new();
+    model = new(phy, LANES);
+    model.verbose = $test$plusargs("verbose");
+    for (int l = 0; l < LANES; l++) phy.lanes[l].keep_tx_index = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      slipped[g]  = 1'b0;
+      spurious[g] = 1'b0;
+      loose[g]    = 1'b0;
+      loose_end[g]       = 0;
+      loose_skew_end[g]  = 0;
+      loose_loss_seen[g] = -1;
+      loose_lost_seen[g] = -1;
+    end
+    running     = 1'b0;
+    checks      = 0;
+    failures    = 0;
+    cycle       = 0;
+    record_from = 1;
+
+    // random inputs while reset is held from time zero
+    rst_n     = 1'b0;
+    realign   = '0;
+    group_cfg = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_cfg[l]  = '0;
+      phy_data[l]  = $urandom();
+      phy_valid[l] = $urandom_range(1);
+    end
+    step();
+
+    case (test_name)
+      "deskew_random":  test_random();
+      "deskew_phases":  test_phases();
+      "deskew_limits":  test_limits();
+      "deskew_pairing": test_pairing();
+      "deskew_slip":    test_slip();
+      "deskew_reset":   test_reset();
+      "deskew_markers": test_markers();
+      "deskew_overflow": test_overflow();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    // drain the pipeline
+    run(STAGE_ALIGNED + STATUS_SLACK + 2);
+
+    $display("%s: %0d checks, %0d failures, locks %0d %0d %0d %0d, words %0d %0d %0d %0d", test_name, checks,
+             failures, model.lock_count[0], model.lock_count[1], model.lock_count[2], model.lock_count[3],
+             model.word_count[0], model.word_count[1], model.word_count[2], model.word_count[3]);
+    if (failures == 0 && checks > 0) $display("TEST PASSED");
+    else $fatal(1, "%s: %0d failures", test_name, failures);
+    $finish;
+  end
+
+endmodule
