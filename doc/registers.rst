@@ -25,8 +25,8 @@ a write to a shadowed register or another commit that would complete before
 edge W+21 keeps ``pready`` low and completes at edge W+21. Units therefore load
 their active copy at edge W+21 at the latest (stage 20). Reads and writes of
 registers that are not shadowed are never held. A transfer whose access phase
-is in progress when the internal reset ends is served as a new transfer, with
-``pready`` in the third cycle after that edge.
+is in progress when the internal reset ends at edge R is served as if its setup
+phase were the cycle after edge R, so it completes at edge R+4.
 
 The following writes are refused with ``pslverr`` and have no effect:
 
