@@ -92,9 +92,10 @@ module pho_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) completion && !pwrite |-> !$isunknown(prdata))
   else $error("read data unknown");
 
-  // checked through reset, so no disable
+  // checked through reset from its second edge, because a flop whose reset is already low at
+  // time zero in a random-start simulation only takes its reset value at the first edge
   a_no_pready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !pready && !pslverr)
   else $error("pready while in reset");
 
   // commit token
