@@ -45,7 +45,13 @@ synth-seq-run:
 synth-run:
 	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth,$(call read_filelist,$(FILELIST_default)),$(PARAMS_default),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
-.PHONY: synth-seq-run synth-run
+synth-trig-only-run:
+	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-trig-only,$(call read_filelist,$(FILELIST_trig_only)),$(PARAMS_trig_only),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
+
+synth-4lane-run:
+	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-4lane,$(call read_filelist,$(FILELIST_4lane)),$(PARAMS_4lane),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
+
+.PHONY: synth-seq-run synth-run synth-trig-only-run synth-4lane-run
 
 # every tool that the targets above and the test scripts call
 POPPY ?= poppy
