@@ -28,7 +28,7 @@ include syn/asap7.mk
 include syn/pho_seq.mk
 include tools/flow.mk
 
-.PHONY: all lint elab test synth-seq synth mutants mutants-ci clean
+.PHONY: all lint elab test synth-seq synth synth-trig-only synth-4lane mutants mutants-ci clean
 
 all: lint elab test
 
@@ -45,6 +45,11 @@ synth-seq: synth-seq-run
 # whole design, outside CI
 synth: synth-run
 
+# trigger-only and 4-lane builds at the slow corner
+synth-trig-only: synth-trig-only-run
+
+synth-4lane: synth-4lane-run
+
 mutants:
 	$(PYTHON) dv/mutate.py run $(MUTANT_ARGS)
 
@@ -52,4 +57,4 @@ mutants-ci:
 	$(PYTHON) dv/mutate.py run --active $(MUTANT_ARGS)
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,elab tests synth-seq synth mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,elab tests synth-seq synth synth-trig-only synth-4lane mutants)

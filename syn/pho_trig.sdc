@@ -5,7 +5,7 @@ set io_delay_max [expr {0.2 * $clock_period}]
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 20 [get_clocks clk]
 
-set data_inputs [get_ports {phy_rx_* xtrig_in psel penable pwrite paddr pwdata pstrb pprot m_axi_*ready m_axi_bvalid m_axi_bid m_axi_bresp}]
+set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 set_input_delay -clock clk -max $io_delay_max $data_inputs
@@ -13,5 +13,6 @@ set_input_delay -clock clk -min 0 $data_inputs
 set_output_delay -clock clk -max $io_delay_max $data_outputs
 set_output_delay -clock clk -min 0 $data_outputs
 
-# the reset tree is not buffered before placement, so only data pins are timed here
+# rst_n is asynchronous and clears only the two flops of the reset synchronizer, which release
+# it in step with clk, so the port is cut here. The synchronized reset stays timed for recovery.
 set_false_path -from [get_ports rst_n]

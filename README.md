@@ -76,7 +76,35 @@ The tools behind each target, and their versions, are given in `tools/README.rst
 
 ## Measured results
 
+The figures below come from synthesis before layout, at the slow corner (ASAP7 RVT, SS) with the
+clock at 1739 ps. Slack is timed on ideal clocks, with wire loads by fan-out and before the reset
+tree is buffered.
+
 | Result | Target | Measured | Make target |
 |---|---|---|---|
+| Worst setup slack, sequencer alone (before layout, slow corner) | 0 ps or more | +17.7 ps | `make synth-seq` |
+| Total negative slack, sequencer alone (before layout, slow corner) | 0 ps | 0 ps | `make synth-seq` |
+| Cells, sequencer alone | none | 276,578 | `make synth-seq` |
+| Registers, sequencer alone | none | 45,421 | `make synth-seq` |
+| Cell area, sequencer alone | none | 42,083 µm² | `make synth-seq` |
+| Worst setup path, sequencer alone | none | `u_loop.loop_entry_hot_reduce` to `u_loop.loop_window` (sequencer loop) | `make synth-seq` |
+| Worst setup slack, default build (before layout, slow corner) | 0 ps or more | -320.6 ps | `make synth` |
+| Total negative slack, default build (before layout, slow corner) | 0 ps | -54,737 ps | `make synth` |
+| Cells, default build | none | 738,560 | `make synth` |
+| Registers, default build | none | 93,162 | `make synth` |
+| Cell area, default build | none | 108,810 µm² | `make synth` |
+| Worst setup path, default build | none | `u_seq.u_cfg.cfg_next_group` to `u_seq.u_next.span_amount_s12` (sequencer next level) | `make synth` |
+| Worst setup slack, trigger-only build (before layout, slow corner) | 0 ps or more | -219.5 ps | `make synth-trig-only` |
+| Total negative slack, trigger-only build (before layout, slow corner) | 0 ps | -43,444 ps | `make synth-trig-only` |
+| Cells, trigger-only build | none | 739,332 | `make synth-trig-only` |
+| Registers, trigger-only build | none | 93,162 | `make synth-trig-only` |
+| Cell area, trigger-only build | none | 108,910 µm² | `make synth-trig-only` |
+| Worst setup path, trigger-only build | none | `u_regs.u_config.regs_deskew_group_cfg` to `u_deskew.u_cfg.cfg_group_mask` (deskew configuration) | `make synth-trig-only` |
+| Worst setup slack, 4-lane build (before layout, slow corner) | 0 ps or more | -76.4 ps | `make synth-4lane` |
+| Total negative slack, 4-lane build (before layout, slow corner) | 0 ps | -1,683 ps | `make synth-4lane` |
+| Cells, 4-lane build | none | 366,200 | `make synth-4lane` |
+| Registers, 4-lane build | none | 62,120 | `make synth-4lane` |
+| Cell area, 4-lane build | none | 56,323 µm² | `make synth-4lane` |
+| Worst setup path, 4-lane build | none | `u_seq.u_loop.loop_level_hot_reduce` to `u_seq.u_loop.loop_window` (sequencer loop) | `make synth-4lane` |
 
 Results are added with the make target that measured them.
