@@ -1,0 +1,651 @@
+`ifndef PHO_REF_TOP_SVH
+`define PHO_REF_TOP_SVH
+
+// Writes that complete at edge W must reach write() before step(W), because
+// commands and unshadowed settings act on reference cycle W.
+class pho_ref_top;
+
+  localparam int unsigned LANES = pho_pkg::MAX_LANES;
+  localparam int unsigned GROUPS = pho_pkg::NUM_GROUPS;
+  localparam int unsigned MATCHERS = pho_pkg::NUM_LANE_MATCHERS;
+  localparam int unsigned LEVELS = pho_pkg::NUM_LEVELS;
+  localparam int unsigned OUTPUTS = pho_pkg::NUM_TRIG_OUT;
+  localparam int unsigned XTRIGS = pho_pkg::NUM_XTRIG;
+  localparam int unsigned HISTORY = 64;
+  localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
+
+  // register map
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_CONTROL = 16'h0008;
+  localparam logic [15:0] REG_STATUS = 16'h000C;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_SEQ_CONFIG = 16'h0018;
+  localparam logic [15:0] REG_LANE_BASE = 16'h0100;
+  localparam logic [15:0] REG_GROUP_BASE = 16'h0200;
+  localparam logic [15:0] REG_MATCH_BASE = 16'h1000;
+  localparam logic [15:0] REG_LEVEL_BASE = 16'h2000;
+  localparam logic [15:0] REG_TRIG_BASE = 16'h3000;
+  localparam logic [15:0] REG_XTRIG_BASE = 16'h3010;
+  localparam int unsigned LANE_STRIDE = 'h10;
+  localparam int unsigned GROUP_STRIDE = 'h40;
+  localparam int unsigned MATCH_STRIDE = 'h20;
+  localparam int unsigned LEVEL_STRIDE = 'h40;
+  localparam logic [31:0] ID_VALUE = 32'h5048_4F54;
+  localparam int unsigned ACCESS_CYCLES = 3;
+  localparam int unsigned COMMIT_HOLD = 21;
+
+  // control bits
+  localparam int unsigned CTRL_ARM = 0;
+  localparam int unsigned CTRL_DISARM = 1;
+  localparam int unsigned CTRL_REARM = 2;
+  localparam int unsigned CTRL_COMMIT = 3;
+  localparam int unsigned CTRL_CLEAR_HITS = 4;
+  localparam int unsigned CTRL_CLEAR_SUPPRESSED = 5;
+
+  typedef enum int {
+    ACCESS_NONE,
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_WO,
+    ACCESS_W1C
+  } access_e;
+
+  typedef struct {
+    longint          out_edge;
+    longint          cycle;
+    int unsigned     out;
+    int unsigned     level;
+    int unsigned     offset;
+    longint unsigned timestamp;
+    int unsigned     group;
+  } trigger_t;
+
+  typedef struct {
+    longint          cycle;
+    int unsigned     level;
+    int unsigned     offset;
+    int unsigned     group;
+    longint unsigned timestamp;
+  } completion_t;
+
+  pho_phy       phy;
+  pho_ref_align align;
+  pho_ref_match match;
+  pho_ref_seq   seq;
+  int unsigned  num_lanes;
+
+  // register images
+  pho_pkg::pho_lane_cfg_t    lane_cfg[LANES];
+  pho_pkg::pho_group_cfg_t   group_cfg[GROUPS];
+  pho_ref_seq::level_cfg_t   level_shadow;
+  pho_pkg::pho_seq_cfg_t     seq_shadow;
+  pho_pkg::pho_trig_out_cfg_t trig_shadow[OUTPUTS];
+  pho_pkg::pho_trig_out_cfg_t trig_active[OUTPUTS];
+  pho_pkg::pho_xtrig_cfg_t   xtrig_shadow[XTRIGS];
+  pho_pkg::pho_xtrig_cfg_t   xtrig_active[XTRIGS];
+
+  // commands for the next step
+  bit cmd_arm;
+  bit cmd_disarm;
+  bit cmd_rearm;
+  bit cmd_commit;
+  bit cmd_clear_hits;
+  bit cmd_clear_suppressed;
+  bit cmd_realign[GROUPS];
+
+  // counters, with the hits of recent reference cycles for clears and reads
+  longint unsigned hit_count[MATCHERS];
+  longint unsigned suppressed_count[GROUPS];
+  protected int unsigned     hit_recent[HISTORY][MATCHERS];
+  protected int unsigned     suppressed_recent[HISTORY][GROUPS];
+  protected longint unsigned hit_snapshot[HISTORY][MATCHERS];
+  protected longint unsigned suppressed_snapshot[HISTORY][GROUPS];
+  protected int              skew_snapshot[HISTORY][LANES];
+  protected pho_pkg::pho_align_state_e state_snapshot[HISTORY][GROUPS];
+  protected int unsigned     ref_lane_snapshot[HISTORY][GROUPS];
+  protected int unsigned     phase_snapshot[HISTORY][GROUPS];
+  protected int unsigned     level_snapshot[HISTORY];
+
+  // positions and cross-triggers
+  logic [pho_pkg::TIMESTAMP_W-1:0] anchor[GROUPS];
+  logic [pho_pkg::TIMESTAMP_W-1:0] position_base[GROUPS];
+  bit                              xtrig_last[XTRIGS];
+  bit [XTRIGS-1:0]                 xtrig_event;
+
+  // results
+  longint      first_cycle;
+  longint      cycle;
+  bit [31:0]   lane_hit[MATCHERS];
+  trigger_t    expected[$];
+  completion_t completion_log[$];
+  longint      commit_log[$];
+  longint      trigger_cycles[$];
+  longint      first_word_log[GROUPS][$];
+  int unsigned model_errors;
+
+  function new(pho_phy phy, int unsigned num_lanes = LANES);
+    this.phy       = phy;
+    this.num_lanes = num_lanes;
+    this.align     = new(phy, num_lanes);
+    this.match     = new();
+    this.seq       = new();
+    reset(0);
+  endfunction
+
+  // reset of the block; the first reference cycle after it is first
+  function void reset(longint first);
+    align.reset();
+    for (int g = 0; g < GROUPS; g++) align.cfg_port[g] = '0;
+    for (int l = 0; l < LANES; l++) align.down_limit[l] = 0;
+    match.reset();
+    seq.reset();
+    for (int l = 0; l < LANES; l++) lane_cfg[l] = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_cfg[g]        = '0;
+      anchor[g]           = '0;
+      position_base[g]    = '0;
+      suppressed_count[g] = 0;
+      cmd_realign[g]      = 1'b0;
+    end
+    level_shadow = '0;
+    seq_shadow   = '0;
+    for (int k = 0; k < OUTPUTS; k++) begin
+      trig_shadow[k] = '0;
+      trig_active[k] = '0;
+    end
+    for (int i = 0; i < XTRIGS; i++) begin
+      xtrig_shadow[i] = '0;
+      xtrig_active[i] = '0;
+      xtrig_last[i]   = 1'b0;
+    end
+    xtrig_event = '0;
+    for (int m = 0; m < MATCHERS; m++) begin
+      hit_count[m] = 0;
+      lane_hit[m]  = '0;
+    end
+    for (int h = 0; h < HISTORY; h++) begin
+      for (int m = 0; m < MATCHERS; m++) begin
+        hit_recent[h][m]   = 0;
+        hit_snapshot[h][m] = 0;
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        suppressed_recent[h][g]   = 0;
+        suppressed_snapshot[h][g] = 0;
+        state_snapshot[h][g]      = pho_pkg::ALIGN_DISABLED;
+        ref_lane_snapshot[h][g]   = 0;
+        phase_snapshot[h][g]      = 0;
+      end
+      for (int l = 0; l < LANES; l++) skew_snapshot[h][l] = 0;
+      level_snapshot[h] = 0;
+    end
+    cmd_arm              = 1'b0;
+    cmd_disarm           = 1'b0;
+    cmd_rearm            = 1'b0;
+    cmd_commit           = 1'b0;
+    cmd_clear_hits       = 1'b0;
+    cmd_clear_suppressed = 1'b0;
+    expected.delete();
+    first_cycle = first;
+    cycle       = first - 1;
+  endfunction
+
+  static function int unsigned popcount(bit [31:0] value);
+    int unsigned count = 0;
+    for (int o = 0; o < 32; o++) count += value[o];
+    return count;
+  endfunction
+
+  static function longint unsigned saturate(longint unsigned value);
+    return (value > COUNT_MAX) ? COUNT_MAX : value;
+  endfunction
+
+  // register decode, every address outside the tables answers with an error
+  function access_e access(logic [15:0] addr);
+    int unsigned offset;
+    if (addr[1:0] != 2'b00) return ACCESS_NONE;
+    case (addr)
+      REG_ID, REG_BUILD, REG_STATUS: return ACCESS_RO;
+      REG_CONTROL: return ACCESS_WO;
+      REG_IRQ_STATUS: return ACCESS_W1C;
+      REG_IRQ_ENABLE, REG_SEQ_CONFIG: return ACCESS_RW;
+      default: ;
+    endcase
+    if (addr >= REG_LANE_BASE && addr < REG_LANE_BASE + LANE_STRIDE * num_lanes) begin
+      offset = (addr - REG_LANE_BASE) % LANE_STRIDE;
+      if (offset == 0) return ACCESS_RW;
+      if (offset == 4) return ACCESS_RO;
+      return ACCESS_NONE;
+    end
+    if (addr >= REG_GROUP_BASE && addr < REG_GROUP_BASE + GROUP_STRIDE * GROUPS) begin
+      offset = (addr - REG_GROUP_BASE) % GROUP_STRIDE;
+      if (offset <= 'h14) return ACCESS_RW;
+      if (offset == 'h18 || offset == 'h24) return ACCESS_RO;
+      if (offset == 'h1C) return ACCESS_W1C;
+      if (offset == 'h20) return ACCESS_WO;
+      return ACCESS_NONE;
+    end
+    if (addr >= REG_MATCH_BASE && addr < REG_MATCH_BASE + MATCH_STRIDE * 4 * num_lanes) begin
+      offset = (addr - REG_MATCH_BASE) % MATCH_STRIDE;
+      if (offset <= 'h10) return ACCESS_RW;
+      if (offset == 'h14) return ACCESS_RO;
+      return ACCESS_NONE;
+    end
+    if (addr >= REG_LEVEL_BASE && addr < REG_LEVEL_BASE + LEVEL_STRIDE * LEVELS) begin
+      offset = (addr - REG_LEVEL_BASE) % LEVEL_STRIDE;
+      if (offset <= 'h24) return ACCESS_RW;
+      return ACCESS_NONE;
+    end
+    if (addr >= REG_TRIG_BASE && addr < REG_XTRIG_BASE + 4 * XTRIGS) return ACCESS_RW;
+    return ACCESS_NONE;
+  endfunction
+
+  // writes that wait for a commit in flight
+  function bit shadowed(logic [15:0] addr, logic [31:0] data);
+    access_e kind = access(addr);
+    if (kind != ACCESS_RW) return addr == REG_CONTROL && data[CTRL_COMMIT];
+    if (addr == REG_SEQ_CONFIG) return 1'b1;
+    if (addr >= REG_MATCH_BASE && addr < REG_LEVEL_BASE) return 1'b1;
+    if (addr >= REG_LEVEL_BASE && addr < REG_TRIG_BASE) return 1'b1;
+    return addr >= REG_TRIG_BASE && addr < REG_XTRIG_BASE + 4 * XTRIGS;
+  endfunction
+
+  // selector values outside the range of their kind are refused
+  function bit selector_refused(logic [31:0] data);
+    pho_pkg::pho_selector_cfg_t selector = unpack_selector(data);
+    case (selector.kind)
+      pho_pkg::SEL_LANE_MATCH: return selector.index >= 4 * num_lanes;
+      pho_pkg::SEL_GROUP_MATCH: return selector.index >= pho_pkg::NUM_GROUP_MATCHERS;
+      pho_pkg::SEL_XTRIG: return selector.index >= XTRIGS;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  static function pho_pkg::pho_selector_cfg_t unpack_selector(logic [31:0] data);
+    pho_pkg::pho_selector_cfg_t selector;
+    selector.kind         = pho_pkg::pho_sel_kind_e'(data[1:0]);
+    selector.index        = data[7:2];
+    selector.dict_id      = data[18:8];
+    selector.dict_id_mask = data[29:19];
+    return selector;
+  endfunction
+
+  static function logic [31:0] pack_selector(pho_pkg::pho_selector_cfg_t selector);
+    return {2'b00, selector.dict_id_mask, selector.dict_id, selector.index, selector.kind};
+  endfunction
+
+  // register words
+  static function logic [31:0] pack_lane(bit invert, bit msb_first, int unsigned down_limit);
+    return {16'd0, 8'(down_limit), 6'd0, msb_first, invert};
+  endfunction
+
+  static function logic [31:0] pack_group(bit enable, bit auto_realign, int unsigned first_lane,
+                                          int unsigned lane_count, int unsigned marker_len);
+    return {9'd0, 7'(marker_len), 3'd0, 5'(lane_count), 4'(first_lane), 2'd0, auto_realign,
+            enable};
+  endfunction
+
+  static function logic [31:0] pack_match(int unsigned length, bit not_equal);
+    return {23'd0, not_equal, 1'b0, 7'(length)};
+  endfunction
+
+  static function logic [31:0] pack_level(int unsigned restart_level, int unsigned distance_group);
+    return {22'd0, 2'(distance_group), 5'd0, 3'(restart_level)};
+  endfunction
+
+  static function logic [31:0] pack_seq(int unsigned final_level, bit continuous);
+    return {23'd0, continuous, 5'd0, 3'(final_level)};
+  endfunction
+
+  static function logic [31:0] pack_trig(bit enable, int unsigned level);
+    return {21'd0, 3'(level), 7'd0, enable};
+  endfunction
+
+  static function logic [31:0] pack_xtrig(bit enable, bit invert, bit edge_detect);
+    return {29'd0, edge_detect, invert, enable};
+  endfunction
+
+  static function int lane_skew_field(logic [31:0] data);
+    return int'(signed'(data[9:0]));
+  endfunction
+
+  // effect of one APB write at its completion edge; returns the expected PSLVERR
+  function bit write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+    access_e kind = access(addr);
+    int unsigned offset;
+    int unsigned index;
+    if (kind == ACCESS_NONE || kind == ACCESS_RO) return 1'b1;
+    if (strb != 4'hF) return 1'b1;
+
+    if (addr == REG_CONTROL) begin
+      if (data[CTRL_DISARM] && (data[CTRL_ARM] || data[CTRL_REARM])) return 1'b1;
+      cmd_arm              |= data[CTRL_ARM];
+      cmd_disarm           |= data[CTRL_DISARM];
+      cmd_rearm            |= data[CTRL_REARM];
+      cmd_commit           |= data[CTRL_COMMIT];
+      cmd_clear_hits       |= data[CTRL_CLEAR_HITS];
+      cmd_clear_suppressed |= data[CTRL_CLEAR_SUPPRESSED];
+      return 1'b0;
+    end
+    if (addr == REG_IRQ_ENABLE || addr == REG_IRQ_STATUS) return 1'b0;
+    if (addr == REG_SEQ_CONFIG) begin
+      seq_shadow.final_level = data[2:0];
+      seq_shadow.continuous  = data[8];
+      return 1'b0;
+    end
+
+    if (addr >= REG_LANE_BASE && addr < REG_GROUP_BASE) begin
+      index = (addr - REG_LANE_BASE) / LANE_STRIDE;
+      lane_cfg[index].invert     = data[0];
+      lane_cfg[index].msb_first  = data[1];
+      lane_cfg[index].down_limit = data[15:8];
+      return 1'b0;
+    end
+
+    if (addr >= REG_GROUP_BASE && addr < REG_GROUP_BASE + GROUP_STRIDE * GROUPS) begin
+      index  = (addr - REG_GROUP_BASE) / GROUP_STRIDE;
+      offset = (addr - REG_GROUP_BASE) % GROUP_STRIDE;
+      if (offset == 'h20) begin
+        cmd_realign[index] |= data[0];
+        return 1'b0;
+      end
+      if (offset == 'h1C) return 1'b0;
+      if (align.state[index] != pho_pkg::ALIGN_DISABLED) begin
+        // only clearing enable reaches an enabled group
+        if (offset == 'h00) group_cfg[index].enable = data[0];
+        return 1'b0;
+      end
+      case (offset)
+        'h00: begin
+          group_cfg[index].enable       = data[0];
+          group_cfg[index].auto_realign = data[1];
+          group_cfg[index].first_lane   = data[7:4];
+          group_cfg[index].lane_count   = data[12:8];
+          group_cfg[index].marker_len   = data[22:16];
+        end
+        'h04: group_cfg[index].marker[31:0] = data;
+        'h08: group_cfg[index].marker[63:32] = data;
+        'h0C: group_cfg[index].marker_mask[31:0] = data;
+        'h10: group_cfg[index].marker_mask[63:32] = data;
+        'h14: group_cfg[index].marker_period = data[15:0];
+        default: ;
+      endcase
+      return 1'b0;
+    end
+
+    if (addr >= REG_MATCH_BASE && addr < REG_LEVEL_BASE) begin
+      index  = (addr - REG_MATCH_BASE) / MATCH_STRIDE;
+      offset = (addr - REG_MATCH_BASE) % MATCH_STRIDE;
+      case (offset)
+        'h00: match.shadow[index].pattern[31:0] = data;
+        'h04: match.shadow[index].pattern[63:32] = data;
+        'h08: match.shadow[index].mask[31:0] = data;
+        'h0C: match.shadow[index].mask[63:32] = data;
+        'h10: begin
+          match.shadow[index].length    = data[6:0];
+          match.shadow[index].not_equal = data[8];
+        end
+        default: ;
+      endcase
+      return 1'b0;
+    end
+
+    if (addr >= REG_LEVEL_BASE && addr < REG_TRIG_BASE) begin
+      index  = (addr - REG_LEVEL_BASE) / LEVEL_STRIDE;
+      offset = (addr - REG_LEVEL_BASE) % LEVEL_STRIDE;
+      case (offset)
+        'h00, 'h04, 'h08, 'h0C: begin
+          if (selector_refused(data)) return 1'b1;
+          level_shadow[index].selector[offset / 4] = unpack_selector(data);
+        end
+        'h10: level_shadow[index].truth_table = data[15:0];
+        'h14: level_shadow[index].count = data;
+        'h18: level_shadow[index].min_distance = data;
+        'h1C: level_shadow[index].max_distance = data;
+        'h20: level_shadow[index].timeout = data;
+        'h24: begin
+          level_shadow[index].restart_level  = data[2:0];
+          level_shadow[index].distance_group = data[9:8];
+        end
+        default: ;
+      endcase
+      return 1'b0;
+    end
+
+    if (addr >= REG_TRIG_BASE && addr < REG_XTRIG_BASE) begin
+      index = (addr - REG_TRIG_BASE) / 4;
+      trig_shadow[index].enable = data[0];
+      trig_shadow[index].level  = data[10:8];
+      return 1'b0;
+    end
+    if (addr >= REG_XTRIG_BASE && addr < REG_XTRIG_BASE + 4 * XTRIGS) begin
+      index = (addr - REG_XTRIG_BASE) / 4;
+      xtrig_shadow[index].enable      = data[0];
+      xtrig_shadow[index].invert      = data[1];
+      xtrig_shadow[index].edge_detect = data[2];
+      return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  // snapshots of recent reference cycles
+  function bit in_history(longint c);
+    return c <= cycle && c > cycle - HISTORY;
+  endfunction
+
+  static function int unsigned slot(longint c);
+    return int'(c & (HISTORY - 1));
+  endfunction
+
+  function longint unsigned hit_count_at(int unsigned m, longint c);
+    if (c < first_cycle) return 0;
+    if (!in_history(c)) $fatal(1, "model: hit count of cycle %0d not kept", c);
+    return hit_snapshot[slot(c)][m];
+  endfunction
+
+  function longint unsigned suppressed_count_at(int unsigned g, longint c);
+    if (c < first_cycle) return 0;
+    if (!in_history(c)) $fatal(1, "model: suppressed count of cycle %0d not kept", c);
+    return suppressed_snapshot[slot(c)][g];
+  endfunction
+
+  function int skew_at(int unsigned l, longint c);
+    if (c < first_cycle) return 0;
+    if (!in_history(c)) $fatal(1, "model: skew of cycle %0d not kept", c);
+    return skew_snapshot[slot(c)][l];
+  endfunction
+
+  // level for the next reference cycle, after any pending restart
+  function int unsigned level_at(longint c);
+    if (c < first_cycle || !in_history(c)) return 0;
+    return level_snapshot[slot(c)];
+  endfunction
+
+  function void status_at(int unsigned g, longint c, output pho_pkg::pho_align_state_e state,
+                          output int unsigned ref_lane, output int unsigned phase);
+    state    = pho_pkg::ALIGN_DISABLED;
+    ref_lane = 0;
+    phase    = 0;
+    if (c < first_cycle || !in_history(c)) return;
+    state    = state_snapshot[slot(c)][g];
+    ref_lane = ref_lane_snapshot[slot(c)][g];
+    phase    = phase_snapshot[slot(c)][g];
+  endfunction
+
+  // the pop of a group must come with the last sampling of aligned bit 31 over its lanes
+  protected function void check_reference_cycle(int unsigned g, longint t);
+    longint n = align.word_index[g];
+    longint latest = -1;
+    for (int l = 0; l < LANES; l++) begin
+      longint bit31;
+      int w;
+      if (!align.in_group(g, l)) continue;
+      bit31 = 32 * n + 31 + align.lane_delta[l];
+      w = int'(bit31 >>> 5);
+      if (w < 0 || w >= phy.lanes[l].words()) begin
+        $error("model: group %0d word %0d lane %0d has no record of bit 31", g, n, l);
+        model_errors++;
+        return;
+      end
+      if (phy.lanes[l].word_cycle[w] > latest) latest = phy.lanes[l].word_cycle[w];
+    end
+    if (latest != t) begin
+      $error("model: group %0d word %0d popped in %0d, last sampling at %0d", g, n, t, latest);
+      model_errors++;
+    end
+  endfunction
+
+  protected function void clear_counters(bit hits, bit suppressed, longint t);
+    // keep the hits of reference cycles t-10 and later
+    for (int m = 0; m < MATCHERS && hits; m++) begin
+      longint unsigned total = 0;
+      for (longint c = t - 10; c < t; c++) begin
+        if (c < first_cycle) continue;
+        total = saturate(total + hit_recent[slot(c)][m]);
+        hit_snapshot[slot(c)][m] = total;
+      end
+      hit_count[m] = total;
+    end
+    for (int g = 0; g < GROUPS && suppressed; g++) begin
+      longint unsigned total = 0;
+      for (longint c = t - 10; c < t; c++) begin
+        if (c < first_cycle) continue;
+        total = saturate(total + suppressed_recent[slot(c)][g]);
+        suppressed_snapshot[slot(c)][g] = total;
+      end
+      suppressed_count[g] = total;
+    end
+  endfunction
+
+  // reference cycle t; xtrig holds the cross-trigger inputs sampled at edge t
+  function void step(longint t, logic [XTRIGS-1:0] xtrig);
+    pho_ref_seq::lane_hit_t             packed_hits;
+    pho_ref_seq::base_ui_t              base_ui;
+    logic [GROUPS-1:0]                  word_valid;
+    pho_ref_seq::match_cfg_t            match_shadow;
+    bit                                 acquire;
+
+    if (t != cycle + 1) $fatal(1, "model: reference cycle %0d after %0d", t, cycle);
+    cycle = t;
+
+    // alignment under the settings of this cycle
+    for (int g = 0; g < GROUPS; g++) begin
+      align.cfg_port[g] = group_cfg[g];
+      align.realign[g]  = cmd_realign[g];
+    end
+    for (int l = 0; l < LANES; l++) align.down_limit[l] = lane_cfg[l].down_limit;
+    align.step(t);
+    for (int g = 0; g < GROUPS; g++) begin
+      align.realign[g] = 1'b0;
+      if (align.align[g].word_valid) check_reference_cycle(g, t);
+      if (align.align[g].first_word) first_word_log[g].push_back(t);
+    end
+
+    // commit reaches every unit at the same reference cycle
+    if (cmd_commit) begin
+      match.commit();
+      for (int k = 0; k < OUTPUTS; k++) trig_active[k] = trig_shadow[k];
+      for (int i = 0; i < XTRIGS; i++) xtrig_active[i] = xtrig_shadow[i];
+      commit_log.push_back(t);
+    end
+    match.step(align.word);
+
+    // suppression of lost groups
+    for (int m = 0; m < MATCHERS; m++) lane_hit[m] = match.hit[m];
+    for (int g = 0; g < GROUPS; g++) begin
+      int unsigned removed = 0;
+      if (!(align.align[g].state == pho_pkg::ALIGN_LOCKED && align.align[g].lost)) begin
+        suppressed_recent[slot(t)][g] = 0;
+        continue;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (!align.in_group(g, l)) continue;
+        for (int k = 0; k < pho_pkg::MATCHERS_PER_LANE; k++) begin
+          int unsigned m = pho_pkg::MATCHERS_PER_LANE * l + k;
+          removed += popcount(lane_hit[m]);
+          lane_hit[m] = '0;
+        end
+      end
+      suppressed_recent[slot(t)][g] = removed;
+    end
+
+    // counters
+    if (cmd_clear_hits || cmd_clear_suppressed) clear_counters(cmd_clear_hits, cmd_clear_suppressed, t);
+    for (int m = 0; m < MATCHERS; m++) begin
+      hit_recent[slot(t)][m]   = popcount(lane_hit[m]);
+      hit_count[m]             = saturate(hit_count[m] + hit_recent[slot(t)][m]);
+      hit_snapshot[slot(t)][m] = hit_count[m];
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      suppressed_count[g]             = saturate(suppressed_count[g] + suppressed_recent[slot(t)][g]);
+      suppressed_snapshot[slot(t)][g] = suppressed_count[g];
+      state_snapshot[slot(t)][g]      = align.state[g];
+      ref_lane_snapshot[slot(t)][g]   = align.ref_lane[g];
+      phase_snapshot[slot(t)][g]      = align.byte_phase[g];
+    end
+    for (int l = 0; l < LANES; l++) skew_snapshot[slot(t)][l] = align.skew_reg[l];
+
+    // cross-trigger events
+    for (int i = 0; i < XTRIGS; i++) begin
+      bit level = xtrig[i] ^ xtrig_active[i].invert;
+      xtrig_event[i] = xtrig_active[i].enable &&
+                       (xtrig_active[i].edge_detect ? (level && !xtrig_last[i]) : level);
+      xtrig_last[i] = level;
+    end
+
+    // positions, anchored at arm
+    acquire = cmd_arm || (cmd_rearm && seq.armed);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (acquire) anchor[g] = align.align[g].first_lane_ui;
+      position_base[g] = align.align[g].first_lane_ui - anchor[g];
+      base_ui[g]       = position_base[g];
+      word_valid[g]    = align.align[g].word_valid;
+    end
+
+    // sequencer
+    for (int m = 0; m < MATCHERS; m++) begin
+      packed_hits[m]  = lane_hit[m];
+      match_shadow[m] = match.shadow[m];
+    end
+    seq.set_shadow(level_shadow, seq_shadow, match_shadow);
+    seq.step(packed_hits, '0, '0, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
+             cmd_rearm, cmd_commit);
+    level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
+
+    // trigger outputs
+    foreach (seq.completions[i]) begin
+      completion_t done;
+      done.cycle     = t;
+      done.level     = seq.completions[i].level;
+      done.offset    = seq.completions[i].offset;
+      done.group     = seq.completions[i].group;
+      done.timestamp = seq.completions[i].timestamp;
+      completion_log.push_back(done);
+      for (int k = 0; k < OUTPUTS; k++) begin
+        trigger_t trigger;
+        if (!trig_active[k].enable || trig_active[k].level != done.level) continue;
+        trigger.out_edge  = t + pho_pkg::TRIGGER_LATENCY;
+        trigger.cycle     = t;
+        trigger.out       = k;
+        trigger.level     = done.level;
+        trigger.offset    = done.offset;
+        trigger.timestamp = done.timestamp;
+        trigger.group     = done.group;
+        expected.push_back(trigger);
+        if (trigger_cycles.size() == 0 || trigger_cycles[$] != t) trigger_cycles.push_back(t);
+      end
+    end
+
+    cmd_arm              = 1'b0;
+    cmd_disarm           = 1'b0;
+    cmd_rearm            = 1'b0;
+    cmd_commit           = 1'b0;
+    cmd_clear_hits       = 1'b0;
+    cmd_clear_suppressed = 1'b0;
+    for (int g = 0; g < GROUPS; g++) cmd_realign[g] = 1'b0;
+  endfunction
+
+endclass
+
+`endif

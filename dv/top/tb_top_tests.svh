@@ -1,0 +1,715 @@
+  // common setup: group 0 on lanes 0 to 3, one matcher, one level, output 0
+  localparam logic [63:0] SMOKE_PATTERN = 64'h0000_0000_00C6_3A95;
+
+  task automatic smoke_phy();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    phy_group(0, 4, skews, 85, 15, 1600, 24);
+  endtask
+
+  task automatic smoke_setup();
+    set_lane(0, 1'b0, 1'b0, 0);
+    set_lane(1, 1'b1, 1'b0, 0);
+    set_lane(2, 1'b0, 1'b1, 0);
+    set_lane(3, 1'b1, 1'b1, 0);
+    set_group(0, 0, 4, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, SMOKE_PATTERN, 64'hFF_FFFF, 24, 1'b0);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 600);
+  endtask
+
+  task automatic smoke_traffic(input int unsigned patterns);
+    for (int i = 0; i < patterns; i++) begin
+      void'(inject(0, 0, 1, SMOKE_PATTERN, 24, $urandom_range(31)));
+      wait_cycles(40 + $urandom_range(40));
+    end
+  endtask
+
+  task automatic test_smoke();
+    smoke_phy();
+    apply_reset(4);
+    check_id();
+    smoke_setup();
+    command(CMD_ARM);
+    smoke_traffic(12);
+    final_checks(12);
+  endtask
+
+  // two groups with lanes at the skew limit
+  task automatic test_skew_limit();
+    int unsigned skews0[] = '{0, 256, 128, 256};
+    int unsigned skews1[] = '{256, 0, 3, 255};
+    int largest = 0;
+    phy_group(0, 4, skews0, 80, 20, 1600, 24);
+    phy_group(4, 4, skews1, 80, 20, 1700, 24);
+    apply_reset(4);
+    for (int l = 0; l < 8; l++) set_lane(l, l[0], l[1], 0);
+    set_group(0, 0, 4, 64, 24, 1'b1);
+    set_group(1, 4, 4, 48, 24, 1'b1);
+    enable_group(0, 1'b1);
+    enable_group(1, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h05, 64'h0F, 8, 1'b0);
+    set_matcher(20, 64'h0A3, 64'h0F3, 12, 1'b0);
+    set_matcher(12, 64'h8000_0000_0000_0001, 64'h8000_0000_0000_0001, 64, 1'b0);
+    set_matcher(31, 64'h1, 64'h3, 8, 1'b1);
+    set_simple_level(0, 0, 3, 0, 0, 0, 0);
+    set_simple_level(1, 20, 1, 40, 3000, 0, 1);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 1);
+    set_trig(1, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    wait_locked(1, 800);
+    command(CMD_ARM);
+    wait_cycles(1500);
+    for (int l = 0; l < 8; l++) begin
+      int skew = model.align.lane_skew[l];
+      if (skew < 0) skew = -skew;
+      if (skew > largest) largest = skew;
+    end
+    checks++;
+    if (largest < int'(SKEW_LIMIT_UI - WANDER_UI)) begin
+      fail($sformatf("largest measured skew %0d, the test wants about 256", largest));
+    end
+    final_checks(20);
+  endtask
+
+  // levels 0 to 3 complete in one word, each minimum distance met exactly
+  localparam logic [63:0] ADVANCE_P0 = 64'hC3A1_5E7D_0B96_24F9;
+  localparam logic [7:0] ADVANCE_P2 = 8'h5A;
+  localparam logic [7:0] ADVANCE_P3 = 8'hC9;
+
+  task automatic test_four_advances();
+    int unsigned skews[] = '{0, 33};
+    longint last_ui;
+    longint level0_cycles[$];
+    bit exact_seen;
+    bit missed_seen;
+    phy_group(0, 2, skews, 85, 15, 1600, 24);
+    apply_reset(4);
+    set_lane(0, 1'b0, 1'b0, 0);
+    set_lane(1, 1'b0, 1'b0, 0);
+    set_group(0, 0, 2, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, ADVANCE_P0, '1, 64, 1'b0);
+    set_matcher(1, 64'hFF, 64'hFF, 8, 1'b0);
+    set_matcher(2, 64'(ADVANCE_P2), 64'hFF, 8, 1'b0);
+    set_matcher(3, 64'(ADVANCE_P3), 64'hFF, 8, 1'b0);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_simple_level(1, 1, 1, 0, 0, 0, 0);
+    set_simple_level(2, 2, 1, 0, 8, 0, 0);
+    set_simple_level(3, 3, 1, 0, 8, 0, 0);
+    set_seq(3, 1'b0);
+    set_trig(0, 1'b1, 3);
+    set_trig(1, 1'b1, 0);
+    set_trig(2, 1'b1, 1);
+    set_trig(3, 1'b1, 2);
+    command(CMD_COMMIT);
+    wait_locked(0, 600);
+    command(CMD_ARM);
+    wait_cycles(20);
+
+    // offsets 2, 10, 18 and 26 of one word
+    last_ui = inject(0, 0, 1, ADVANCE_P0, 64, 2, 24);
+    phy.force_range(0, 1, last_ui + 1, 64'hFF, 8);
+    phy.force_range(0, 1, last_ui + 9, 64'(ADVANCE_P2), 8);
+    phy.force_range(0, 1, last_ui + 17, 64'(ADVANCE_P3), 8);
+    wait_cycles(150);
+
+    // the same word with level 1 one UI short
+    command(CMD_REARM);
+    wait_cycles(20);
+    last_ui = inject(0, 0, 1, ADVANCE_P0, 64, 2, 24);
+    phy.force_range(0, 1, last_ui + 1, 64'h7F, 8);
+    phy.force_range(0, 1, last_ui + 9, 64'(ADVANCE_P2), 8);
+    phy.force_range(0, 1, last_ui + 17, 64'(ADVANCE_P3), 8);
+    wait_cycles(300);
+
+    foreach (model.completion_log[i]) begin
+      if (model.completion_log[i].level == 0) level0_cycles.push_back(model.completion_log[i].cycle);
+    end
+    exact_seen  = 1'b0;
+    missed_seen = 1'b0;
+    if (level0_cycles.size() >= 2) begin
+      int unsigned offsets[4];
+      bit done[4];
+      for (int round = 0; round < 2; round++) begin
+        for (int l = 0; l < 4; l++) done[l] = 1'b0;
+        foreach (model.completion_log[i]) begin
+          if (model.completion_log[i].cycle != level0_cycles[round]) continue;
+          done[model.completion_log[i].level]    = 1'b1;
+          offsets[model.completion_log[i].level] = model.completion_log[i].offset;
+        end
+        if (round == 0 && done[0] && done[1] && done[2] && done[3] && offsets[0] == 2 &&
+            offsets[1] == 10 && offsets[2] == 18 && offsets[3] == 26) exact_seen = 1'b1;
+        if (round == 1 && done[0] && offsets[0] == 2 && !done[1]) missed_seen = 1'b1;
+      end
+    end
+    checks++;
+    if (!exact_seen) fail("four advances at offsets 2, 10, 18 and 26 did not occur in the model");
+    if (!missed_seen) fail("level 1 one UI short was not refused in the model");
+    final_checks(5);
+  endtask
+
+  // commits that land in cycles with completions
+  task automatic test_commit_trigger();
+    int unsigned skews[] = '{10, 70, 0, 45};
+    int unsigned landed = 0;
+    longint commit_edge;
+    longint write_edge;
+    phy_group(0, 4, skews, 90, 10, 1600, 24);
+    apply_reset(4);
+    for (int l = 0; l < 4; l++) set_lane(l, 1'b0, 1'b0, 0);
+    set_group(0, 0, 4, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h01, 64'h01, 8, 1'b0);
+    set_matcher(1, 64'h3C, 64'hFF, 8, 1'b0);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    set_trig(1, 1'b0, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 600);
+    command(CMD_ARM);
+
+    for (int round = 0; round < 10; round++) begin
+      wait_cycles(20 + $urandom_range(40));
+      set_trig(0, round[0], 0);
+      set_trig(1, !round[0], 0);
+      set_simple_level(0, round[0] ? 0 : 1, round[1] ? 2 : 1, 0, 0, 0, 0);
+      write_timed(pho_ref_top::REG_CONTROL, CMD_COMMIT, commit_edge);
+      if (round % 3 == 2) begin
+        // a shadow write and a second commit while the first is in flight
+        write_timed(16'(pho_ref_top::REG_TRIG_BASE + 8), pho_ref_top::pack_trig(1'b1, 0), write_edge);
+        command(CMD_COMMIT);
+      end
+    end
+    wait_cycles(50);
+
+    foreach (model.commit_log[i]) begin
+      foreach (model.trigger_cycles[j]) begin
+        if (model.trigger_cycles[j] == model.commit_log[i]) landed++;
+      end
+    end
+    checks++;
+    if (landed == 0) fail("no commit landed in a cycle with a trigger");
+    if (commit_holds < 3) fail($sformatf("only %0d transfers held behind a commit", commit_holds));
+    $display("%0d of %0d commits landed on a trigger cycle", landed, model.commit_log.size());
+    final_checks(100);
+  endtask
+
+  // dense events on the groups that lose alignment
+  task automatic slip_setup(input bit down_detect);
+    for (int l = 0; l < 8; l++) set_lane(l, 1'b0, l[0], down_detect ? 8 : 0);
+    set_group(0, 0, 4, 64, 24, 1'b1);
+    set_group(1, 4, 4, 64, 20, 1'b0);
+    enable_group(0, 1'b1);
+    enable_group(1, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(8, 64'h0001, 64'h8001, 16, 1'b0);
+    set_matcher(9, 64'h15, 64'h1F, 8, 1'b0);
+    set_matcher(20, 64'h2, 64'h3, 8, 1'b0);
+    begin
+      logic [31:0] select[4];
+      select[0] = select_lane(8);
+      select[1] = select_lane(20);
+      select[2] = select_lane(NEVER);
+      select[3] = select_lane(NEVER);
+      set_level(0, select, 16'hEEEE, 50, 0, 0, 0, 0, 0);
+    end
+    set_simple_level(1, 9, 2, 0, 0, 0, 1);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 1);
+    set_trig(1, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    wait_locked(1, 800);
+    command(CMD_ARM);
+  endtask
+
+  task automatic test_bit_slip();
+    int unsigned skews0[] = '{30, 0, 120, 64};
+    int unsigned skews1[] = '{5, 90, 0, 40};
+    phy_group(0, 4, skews0, 85, 15, 1600, 24);
+    phy_group(4, 4, skews1, 90, 10, 1650, 20);
+    apply_reset(4);
+    slip_setup(1'b0);
+    wait_cycles(300);
+    phy.lanes[2].slip(1'b0);
+    wait_cycles(500);
+    phy.lanes[6].slip(1'b1);
+    wait_cycles(400);
+    realign_group(1);
+    wait_locked(1, 800);
+    wait_cycles(300);
+    checks++;
+    if (model.align.loss_count[0] < 1 || model.align.lock_count[0] < 2) fail("group 0 did not lose and relock");
+    if (model.align.loss_count[1] < 1 || model.align.lock_count[1] < 2) fail("group 1 did not lose and relock");
+    if (model.suppressed_count[0] == 0 || model.suppressed_count[1] == 0) fail("no suppressed events");
+    final_checks(5);
+  endtask
+
+  task automatic test_stopped_lane();
+    int unsigned skews0[] = '{30, 0, 120, 64};
+    int unsigned skews1[] = '{5, 90, 0, 40};
+    phy_group(0, 4, skews0, 90, 10, 1600, 24);
+    phy_group(4, 4, skews1, 90, 10, 1650, 20);
+    apply_reset(4);
+    slip_setup(1'b1);
+    wait_cycles(300);
+    phy.lanes[1].stopped = 1'b1;
+    wait_cycles(30);
+    phy.lanes[1].stopped = 1'b0;
+    wait_cycles(300);
+    wait_locked(0, 800);
+    phy.lanes[5].stopped = 1'b1;
+    wait_cycles(20);
+    phy.lanes[5].stopped = 1'b0;
+    wait_cycles(200);
+    realign_group(1);
+    wait_locked(1, 800);
+    wait_cycles(300);
+    checks++;
+    if (model.align.loss_count[0] < 1 || model.align.lock_count[0] < 2) fail("group 0 did not lose and relock");
+    if (model.align.loss_count[1] < 1 || model.align.lock_count[1] < 2) fail("group 1 did not lose and relock");
+    final_checks(5);
+  endtask
+
+  // byte phases 0 to 31, eight rounds of four two-lane groups
+  task automatic test_marker_phases();
+    bit covered[32];
+    int unsigned missing = 0;
+    for (int g = 0; g < 4; g++) begin
+      int unsigned skews[] = '{10 * g, 10 * g + 120};
+      phy_group(2 * g, 2, skews, 85, 15, longint'(1) << 40, 20);
+    end
+    apply_reset(4);
+    for (int l = 0; l < 8; l++) set_lane(l, l[1], l[0], 0);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    begin
+      logic [31:0] select[4];
+      for (int g = 0; g < 4; g++) begin
+        set_matcher(8 * g, 64'h2A5, 64'h2A5, 10, 1'b0);
+        select[g] = select_lane(8 * g);
+      end
+      set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, 0);
+    end
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+
+    for (int round = 0; round < 8; round++) begin
+      for (int g = 0; g < 4; g++) enable_group(g, 1'b0);
+      for (int g = 0; g < 4; g++) begin
+        int unsigned phase = 4 * round + g;
+        longint start = phy.tx_front(2 * g, 2) + 200;
+        start += ((longint'(phase) - (start + phy.lanes[2 * g + 1].skew_ui)) % 32 + 32) % 32;
+        phy.set_marker(2 * g, 2, MARKER, 64, 20, start);
+        set_group(g, 2 * g, 2, 64, 20, 1'b1);
+        enable_group(g, 1'b1);
+      end
+      for (int g = 0; g < 4; g++) wait_locked(g, 600);
+      for (int g = 0; g < 4; g++) begin
+        covered[model.align.byte_phase[g]] = 1'b1;
+        checks++;
+        if (model.align.byte_phase[g] != 4 * round + g) begin
+          fail($sformatf("group %0d locked at phase %0d, wanted %0d", g, model.align.byte_phase[g],
+                         4 * round + g));
+        end
+      end
+      begin
+        logic [31:0] select[4];
+        for (int g = 0; g < 4; g++) select[g] = select_lane(8 * g);
+        set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, round % 4);
+      end
+      if (round == 0) command(CMD_COMMIT | CMD_ARM);
+      else command(CMD_COMMIT);
+      wait_cycles(120);
+    end
+    for (int p = 0; p < 32; p++) if (!covered[p]) missing++;
+    checks++;
+    if (missing != 0) fail($sformatf("%0d byte phases not reached", missing));
+    final_checks(100);
+  endtask
+
+  // a slip on the group that measures distances
+  task automatic test_timebase_slip();
+    int unsigned skews0[] = '{0, 50};
+    int unsigned skews1[] = '{20, 0, 100, 60};
+    int unsigned searching = 0;
+    phy_group(0, 2, skews0, 90, 10, 1600, 20);
+    phy_group(2, 4, skews1, 85, 15, 1700, 24);
+    apply_reset(4);
+    for (int l = 0; l < 6; l++) set_lane(l, 1'b0, 1'b0, 0);
+    set_group(0, 0, 2, 64, 20, 1'b1);
+    set_group(1, 2, 4, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    enable_group(1, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(8, 64'h15, 64'h1F, 8, 1'b0);
+    set_matcher(12, 64'h2A, 64'h3F, 8, 1'b0);
+    set_simple_level(0, 8, 1, 0, 0, 0, 0);
+    set_simple_level(1, 12, 1, 16, 300, 0, 0);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 1);
+    set_trig(1, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 600);
+    wait_locked(1, 600);
+    command(CMD_ARM);
+    wait_cycles(500);
+    phy.lanes[1].slip(1'b0);
+    wait_cycles(600);
+    phy.lanes[0].slip(1'b1);
+    wait_cycles(600);
+    foreach (model.completion_log[i]) begin
+      if (model.completion_log[i].group == 0 && model.completion_log[i].level == 0) searching++;
+    end
+    checks++;
+    if (model.align.loss_count[0] < 2 || model.align.lock_count[0] < 3) fail("the timebase group did not realign twice");
+    if (searching == 0) fail("no completions measured on the timebase group");
+    final_checks(20);
+  endtask
+
+  // reset in mid-traffic, an access in the first cycle after reset, then traffic again
+  task automatic test_reset_traffic();
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    int unsigned count_before;
+    smoke_phy();
+    apply_reset(4);
+    smoke_setup();
+    command(CMD_ARM);
+    smoke_traffic(6);
+    count_before = triggers_seen;
+    checks++;
+    if (count_before == 0) fail("no trigger before the reset");
+    wait_cycles($urandom_range(9));
+
+    // first access right after edge R
+    fork
+      apply_reset(3);
+      begin
+        logic err;
+        wait_cycles(1);
+        apb_transfer(1'b1, 16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * 1),
+                     pho_ref_top::pack_lane(1'b1, 1'b0, 0), 4'hF, data, err, setup_edge, done_edge,
+                     1'b1);
+      end
+    join
+    checks++;
+    if (apb_setup_edge != reset_edge + 1) fail("first access did not start right after reset");
+    read_reg(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * 1), data, setup_edge, done_edge);
+    checks++;
+    if (data !== pho_ref_top::pack_lane(1'b1, 1'b0, 0)) fail($sformatf("lane 1 setup reads %08h after reset", data));
+    smoke_setup();
+    command(CMD_ARM);
+    smoke_traffic(3);
+
+    // an access that waits through a reset
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (5) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      begin
+        wait_cycles(2);
+        read_reg(pho_ref_top::REG_ID, data, setup_edge, done_edge);
+        checks++;
+        if (data !== pho_ref_top::ID_VALUE) fail($sformatf("ID read through reset gives %08h", data));
+        if (done_edge <= reset_edge) fail("read completed inside reset");
+      end
+    join
+    smoke_setup();
+    command(CMD_ARM);
+    count_before = triggers_seen;
+    smoke_traffic(6);
+    checks++;
+    if (triggers_seen - count_before < 6) fail("too few triggers after the last reset");
+    final_checks(12);
+  endtask
+
+  // random setup of groups, matchers, levels and cross-triggers
+  typedef struct {
+    int unsigned first;
+    int unsigned count;
+    int unsigned period;
+    int unsigned marker_len;
+    bit          auto_realign;
+  } random_group_t;
+
+  random_group_t random_groups[$];
+  int unsigned   random_matchers[$];
+  bit            matcher_live[int unsigned];
+
+  // a matcher with an empty mask never hits, so those are kept rare and not used as s0
+  task automatic random_matcher(input int unsigned m);
+    int unsigned length = $urandom_range(127);
+    int unsigned effective = pho_ref_match::effective_length(length);
+    int unsigned pick = $urandom_range(15);
+    logic [63:0] mask = '0;
+    bit not_equal = $urandom_range(9) == 0;
+    if (pick == 1) begin
+      mask      = pho_ref_match::length_mask(effective);
+      not_equal = 1'b1;
+    end else if (pick != 0) begin
+      for (int i = 0; i < 3 + $urandom_range(2); i++) mask[$urandom_range(effective - 1)] = 1'b1;
+    end
+    matcher_live[m] = pick != 0;
+    set_matcher(m, {$urandom(), $urandom()}, mask, length, not_equal);
+  endtask
+
+  task automatic random_levels(input int unsigned final_level);
+    for (int level = 0; level <= int'(final_level); level++) begin
+      logic [31:0] select[4];
+      logic [15:0] truth;
+      int unsigned live[$];
+      foreach (random_matchers[i]) begin
+        if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
+      end
+      for (int s = 0; s < 4; s++) begin
+        int unsigned pick = $urandom_range(99);
+        if (s == 0 && live.size() != 0) begin
+          select[s] = select_lane(live[$urandom_range(live.size() - 1)]);
+        end else if (pick < 70 && random_matchers.size() != 0) begin
+          select[s] = select_lane(random_matchers[$urandom_range(random_matchers.size() - 1)]);
+        end else if (pick < 85) begin
+          select[s] = select_xtrig($urandom_range(NUM_XTRIG - 1));
+        end else begin
+          select[s] = select_lane(NEVER);
+        end
+      end
+      truth = (16'($urandom()) & 16'hFFFE) | 16'h0002;
+      set_level(level, select, truth, 1 + $urandom_range(2),
+                ($urandom_range(3) == 0) ? $urandom_range(100) : 0,
+                ($urandom_range(2) == 0) ? 64 + $urandom_range(3000) : 0,
+                ($urandom_range(2) == 0) ? 16 + $urandom_range(400) : 0,
+                $urandom_range(level), $urandom_range(random_groups.size() - 1));
+    end
+  endtask
+
+  task automatic test_random();
+    int unsigned groups = 2 + $urandom_range(2);
+    int unsigned next_lane = 0;
+    int unsigned final_level = $urandom_range(3);
+    int unsigned cycles;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 2400;
+
+    // lanes, skews and gaps before the clock starts
+    for (int g = 0; g < int'(groups) && next_lane < NUM_LANES - 1; g++) begin
+      random_group_t group;
+      int unsigned skews[];
+      group.count = 1 + $urandom_range(3);
+      if (next_lane + group.count > NUM_LANES) group.count = NUM_LANES - next_lane;
+      group.first        = next_lane;
+      group.period       = ($urandom_range(2) == 0) ? 0 : 20 + $urandom_range(10);
+      group.marker_len   = 32 + $urandom_range(32);
+      group.auto_realign = $urandom_range(3) != 0;
+      skews = new[group.count];
+      foreach (skews[i]) skews[i] = $urandom_range(200);
+      phy_group(group.first, group.count, skews, 70 + $urandom_range(30), $urandom_range(25),
+                1500 + $urandom_range(500), (group.period == 0) ? 24 : group.period);
+      random_groups.push_back(group);
+      next_lane += group.count + $urandom_range(1);
+    end
+    for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = $urandom_range(50);
+
+    apply_reset(4);
+    foreach (random_groups[g]) begin
+      for (int unsigned l = random_groups[g].first; l < random_groups[g].first + random_groups[g].count; l++) begin
+        set_lane(l, $urandom_range(1), $urandom_range(1), 0);
+        for (int k = 0; k < 4; k++) begin
+          if (4 * l + k != NEVER && $urandom_range(2) == 0) random_matchers.push_back(4 * l + k);
+        end
+      end
+      set_group(g, random_groups[g].first, random_groups[g].count, random_groups[g].marker_len,
+                random_groups[g].period, random_groups[g].auto_realign);
+      enable_group(g, 1'b1);
+    end
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    foreach (random_matchers[i]) random_matcher(random_matchers[i]);
+    random_levels(final_level);
+    set_seq(final_level, $urandom_range(4) != 0);
+    for (int k = 0; k < NUM_TRIG_OUT; k++) set_trig(k, k == 0 || $urandom_range(9) != 0, $urandom_range(final_level));
+    for (int i = 0; i < NUM_XTRIG; i++) set_xtrig(i, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    command(CMD_COMMIT);
+    foreach (random_groups[g]) wait_locked(g, 800);
+    command(CMD_ARM);
+
+    wait_cycles(cycles / 3);
+    for (int i = 0; i < 3 && random_matchers.size() != 0; i++) begin
+      random_matcher(random_matchers[$urandom_range(random_matchers.size() - 1)]);
+    end
+    random_levels(final_level);
+    command(CMD_COMMIT);
+    wait_cycles(cycles / 6);
+    command(CMD_CLEAR_HITS | CMD_CLEAR_SUPPRESSED);
+    foreach (random_groups[g]) begin
+      if (random_groups[g].period != 0 && $urandom_range(1)) phy.lanes[random_groups[g].first].slip($urandom_range(1));
+    end
+    wait_cycles(cycles / 6);
+    command(CMD_REARM);
+    wait_cycles(cycles / 3);
+    foreach (random_groups[g]) begin
+      if (!random_groups[g].auto_realign) realign_group(g);
+    end
+    wait_cycles(100);
+    final_checks(1);
+  endtask
+
+  // windows that reach back before the first aligned word after each lock
+  task automatic test_first_window();
+    int unsigned skews[] = '{70, 0, 150};
+    int unsigned covered = 0;
+    logic [31:0] select[4];
+    phy_group(0, 3, skews, 85, 10, 1600, 24);
+    apply_reset(4);
+    for (int l = 0; l < 3; l++) set_lane(l, 1'b0, l == 2, 0);
+    set_group(0, 0, 3, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+
+    // zero fill, one fill and stale history would each make one of these hit
+    set_matcher(0, 64'h0, 64'h1, 64, 1'b0);
+    set_matcher(1, 64'h1, 64'h1, 64, 1'b0);
+    set_matcher(4, 64'h0, '1, 64, 1'b1);
+    set_matcher(8, 64'h0, 64'h8000_0000_0000_0000, 64, 1'b1);
+    set_matcher(9, 64'h5, 64'h7, 40, 1'b0);
+    select[0] = select_lane(4);
+    select[1] = select_lane(0);
+    select[2] = select_lane(9);
+    select[3] = select_lane(NEVER);
+    set_level(0, select, 16'hAAAA, 1, 0, 0, 0, 0, 0);
+    set_simple_level(1, 1, 1, 0, 0, 0, 0);
+    set_simple_level(2, 8, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+
+    for (int round = 0; round < 6; round++) begin
+      wait_cycles(60 + $urandom_range(60));
+      if (round == 2) begin
+        enable_group(0, 1'b0);
+        enable_group(0, 1'b1);
+      end else if (round == 4) begin
+        phy.lanes[1].slip(1'b0);
+        wait_cycles(200);
+      end else begin
+        realign_group(0);
+      end
+      wait_locked(0, 800);
+      if (round == 3) begin
+        set_seq(2, 1'b1);
+        set_trig(1, 1'b1, 1);
+        set_trig(2, 1'b1, 2);
+        command(CMD_COMMIT);
+      end
+    end
+    wait_cycles(100);
+
+    // the first trigger after each lock needs the whole 64-bit window
+    foreach (model.first_word_log[0][i]) begin
+      longint first = model.first_word_log[0][i];
+      foreach (model.completion_log[j]) begin
+        if (model.completion_log[j].cycle < first) continue;
+        if (model.completion_log[j].cycle > first && model.completion_log[j].offset == 31) covered++;
+        break;
+      end
+    end
+    checks++;
+    if (model.first_word_log[0].size() < 6) fail($sformatf("only %0d locks", model.first_word_log[0].size()));
+    if (covered < 4) fail($sformatf("only %0d locks were followed by a trigger at offset 31 of a later word",
+                                    covered));
+    $display("%0d locks, %0d with the first trigger at offset 31", model.first_word_log[0].size(), covered);
+    final_checks(20);
+  endtask
+
+  // timestamps after arm on a group whose first lane leads the reference lane by 256 UI
+  task automatic test_arm_timestamp();
+    int unsigned skews[] = '{0, 256, 120};
+    int unsigned gap_arms = 0;
+    int unsigned rounds_checked = 0;
+    phy_group(0, 3, skews, 80, 10, 1600, 24);
+    apply_reset(4);
+    for (int l = 0; l < 3; l++) set_lane(l, l == 1, 1'b0, 0);
+    set_group(0, 0, 3, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h0, 64'hFF, 8, 1'b1);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    checks++;
+    if (model.align.ref_lane[0] != 1 || model.align.lane_skew[0] < int'(SKEW_LIMIT_UI - WANDER_UI)) begin
+      fail($sformatf("reference lane %0d, lane 0 leads by %0d UI", model.align.ref_lane[0],
+                     model.align.lane_skew[0]));
+    end
+    record_seen = 1'b1;
+
+    for (int round = 0; round < 12; round++) begin
+      longint arm_edge;
+      longint next_base;
+      int unsigned pulses = 0;
+      wait_cycles(20 + $urandom_range(30));
+      seen.delete();
+      write_timed(pho_ref_top::REG_CONTROL, (round == 0) ? CMD_ARM : CMD_REARM, arm_edge);
+      if (!model.align.align[0].word_valid) gap_arms++;
+      wait_cycles(60);
+
+      // one pulse a word, UI 0 at bit 0 of the first word at or after arm
+      next_base = 0;
+      foreach (seen[i]) begin
+        longint unsigned base;
+        if (seen[i].cycle < arm_edge || seen[i].out != 0) continue;
+        base = seen[i].timestamp - seen[i].offset;
+        checks++;
+        if (seen[i].timestamp >= (longint'(1) << (TIMESTAMP_W - 1)) || base != next_base ||
+            seen[i].group != 0) begin
+          fail($sformatf("arm at %0d: pulse of cycle %0d has offset %0d timestamp %0d group %0d, expected base %0d",
+                         arm_edge, seen[i].cycle, seen[i].offset, seen[i].timestamp, seen[i].group,
+                         next_base));
+          break;
+        end
+        next_base += 32;
+        pulses++;
+      end
+      checks++;
+      if (pulses < 20) fail($sformatf("arm at %0d: only %0d pulses", arm_edge, pulses));
+      else rounds_checked++;
+    end
+    record_seen = 1'b0;
+    $display("%0d arms checked, %0d of them in a gap of the group", rounds_checked, gap_arms);
+    final_checks(200);
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "skew_limit": test_skew_limit();
+      "four_advances": test_four_advances();
+      "commit_trigger": test_commit_trigger();
+      "bit_slip": test_bit_slip();
+      "stopped_lane": test_stopped_lane();
+      "marker_phases": test_marker_phases();
+      "timebase_slip": test_timebase_slip();
+      "reset_traffic": test_reset_traffic();
+      "first_window": test_first_window();
+      "arm_timestamp": test_arm_timestamp();
+      "random": test_random();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
