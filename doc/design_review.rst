@@ -143,4 +143,4 @@ with it.
      - medium
      - UI 0 is bit 0 of the group's first aligned word at or after the arm
        reference cycle.
-     - ``top_four_advances``
+     - ``top_arm_timestamp``
