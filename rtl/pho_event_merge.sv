@@ -24,35 +24,38 @@ module pho_event_merge
     output logic             [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count
 );
 
-  localparam int unsigned UI_LOW_W = TIMESTAMP_W / 2;
-  localparam int unsigned UI_HIGH_W = TIMESTAMP_W - UI_LOW_W;
+  localparam int unsigned UI_PARTS = 3;
+  localparam int unsigned UI_PART_W = TIMESTAMP_W / UI_PARTS;
   localparam int unsigned XTRIG_DEPTH = STAGE_EVENTS - STAGE_INGRESS;
   localparam int unsigned ANCHOR_DEPTH = STAGE_ALIGNED - STAGE_INGRESS;
 
-  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_first;
-  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0] group_end;
-  logic                [        NUM_GROUPS-1:0][  MAX_LANES-1:0] lane_member_s4;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s4;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s5;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s6;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0] lane_group_s7;
-  logic                [        ANCHOR_DEPTH:1]                  anchor_load;
-  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0] anchor_ui;
-  logic                [        NUM_GROUPS-1:0][     UI_LOW_W:0] base_low_s3;
-  logic                [        NUM_GROUPS-1:0][   UI_LOW_W-1:0] base_low_s4;
-  logic                [        NUM_GROUPS-1:0]                  base_borrow_s4;
-  logic                [        NUM_GROUPS-1:0][  UI_HIGH_W-1:0] ui_high_s4;
-  logic                [        NUM_GROUPS-1:0]                  word_valid_s4;
-  logic                [        NUM_GROUPS-1:0]                  lost_s4;
-  pho_group_position_t [        NUM_GROUPS-1:0]                  position_s5;
-  pho_group_position_t [        NUM_GROUPS-1:0]                  position_s6;
-  pho_group_position_t [        NUM_GROUPS-1:0]                  position_s7;
-  logic                [         MAX_LANES-1:0]                  lane_lost_s4;
-  logic                [         MAX_LANES-1:0]                  lane_lost_s5;
-  logic                [         MAX_LANES-1:0]                  lane_lost_s6;
-  logic                [         MAX_LANES-1:0]                  lane_lost_s7;
-  logic                [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0] group_hit_s7;
-  logic                [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0] xtrig_delay;
+  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_first;
+  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_end;
+  logic                [        NUM_GROUPS-1:0][  MAX_LANES-1:0]              lane_member_s4;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s4;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s5;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s6;
+  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s7;
+  logic                [        ANCHOR_DEPTH:1]                               anchor_load;
+  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              anchor_ui;
+  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              ui_s4;
+  logic                [        NUM_GROUPS-1:0]                               word_valid_s4;
+  logic                [        NUM_GROUPS-1:0]                               lost_s4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the low part takes no borrow and the top part passes none on
+  logic                [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_s5;
+  logic                [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_borrowed_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [        NUM_GROUPS-1:0]                               word_valid_s5;
+  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s5;
+  pho_group_position_t [        NUM_GROUPS-1:0]                               position_s6;
+  pho_group_position_t [        NUM_GROUPS-1:0]                               position_s7;
+  logic                [         MAX_LANES-1:0]                               lane_lost_s4;
+  logic                [         MAX_LANES-1:0]                               lane_lost_s5;
+  logic                [         MAX_LANES-1:0]                               lane_lost_s6;
+  logic                [         MAX_LANES-1:0]                               lane_lost_s7;
+  logic                [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0]              group_hit_s7;
+  logic                [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0]              xtrig_delay;
 
   // lanes of each group, taken from the group state rather than the enable bit because a refused
   // enable leaves the group disabled with a range that may overlap another group
@@ -99,46 +102,54 @@ module pho_event_merge
     end
   end
 
-  // position base, subtracted in two halves to keep one short carry chain per stage
+  // group state at stage 4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ui_s4         <= '0;
+      word_valid_s4 <= '0;
+      lost_s4       <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        ui_s4[g]         <= deskew_merge_align_s3[g].first_lane_ui;
+        word_valid_s4[g] <= deskew_merge_align_s3[g].word_valid;
+        lost_s4[g]       <= deskew_merge_align_s3[g].lost;
+      end
+    end
+  end
+
+  // position base as a carry-select subtraction in parts, both borrow-in results registered
+  // before the select, because synthesis merges the parts into one long chain otherwise
+  // the anchor register holds the anchor of every word at stage 4, the arm word included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_part_s5          <= '0;
+      base_part_borrowed_s5 <= '0;
+      word_valid_s5         <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int part = 0; part < UI_PARTS; part++) begin
+          base_part_s5[g][part] <= {1'b0, ui_s4[g][part*UI_PART_W+:UI_PART_W]} -
+              {1'b0, anchor_ui[g][part*UI_PART_W+:UI_PART_W]};
+          base_part_borrowed_s5[g][part] <= {1'b0, ui_s4[g][part*UI_PART_W+:UI_PART_W]} +
+              {1'b1, ~anchor_ui[g][part*UI_PART_W+:UI_PART_W]};
+        end
+        word_valid_s5[g] <= word_valid_s4[g];
+      end
+    end
+  end
+
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      base_low_s3[g] = {1'b0, deskew_merge_align_s3[g].first_lane_ui[UI_LOW_W-1:0]} -
-                       {1'b0, anchor_ui[g][UI_LOW_W-1:0]};
-      if (anchor_load[ANCHOR_DEPTH]) begin
-        base_low_s3[g] = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_low_s4    <= '0;
-      base_borrow_s4 <= '0;
-      ui_high_s4     <= '0;
-      word_valid_s4  <= '0;
-      lost_s4        <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        base_low_s4[g]    <= base_low_s3[g][UI_LOW_W-1:0];
-        base_borrow_s4[g] <= base_low_s3[g][UI_LOW_W];
-        ui_high_s4[g]     <= deskew_merge_align_s3[g].first_lane_ui[TIMESTAMP_W-1:UI_LOW_W];
-        word_valid_s4[g]  <= deskew_merge_align_s3[g].word_valid;
-        lost_s4[g]        <= deskew_merge_align_s3[g].lost;
-      end
-    end
-  end
-
-  // the anchor is already new for the arm word when it reaches stage 4
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      position_s5 <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        position_s5[g].word_valid <= word_valid_s4[g];
-        position_s5[g].base_ui <= {
-          ui_high_s4[g] - anchor_ui[g][TIMESTAMP_W-1:UI_LOW_W] - UI_HIGH_W'(base_borrow_s4[g]),
-          base_low_s4[g]
-        };
+      logic borrow;
+      borrow = 1'b0;
+      for (int part = 0; part < UI_PARTS; part++) begin
+        if (borrow) begin
+          base_ui_s5[g][part*UI_PART_W+:UI_PART_W] = base_part_borrowed_s5[g][part][UI_PART_W-1:0];
+          borrow = base_part_borrowed_s5[g][part][UI_PART_W];
+        end else begin
+          base_ui_s5[g][part*UI_PART_W+:UI_PART_W] = base_part_s5[g][part][UI_PART_W-1:0];
+          borrow = base_part_s5[g][part][UI_PART_W];
+        end
       end
     end
   end
@@ -148,7 +159,10 @@ module pho_event_merge
       position_s6 <= '0;
       position_s7 <= '0;
     end else begin
-      position_s6 <= position_s5;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        position_s6[g].word_valid <= word_valid_s5[g];
+        position_s6[g].base_ui    <= base_ui_s5[g];
+      end
       position_s7 <= position_s6;
     end
   end

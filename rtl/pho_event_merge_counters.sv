@@ -18,8 +18,10 @@ module pho_event_merge_counters
 );
 
   localparam int unsigned POPCOUNT_W = OFFSET_W + 1;
-  localparam int unsigned LANE_SUM_W = POPCOUNT_W + 2;
-  localparam int unsigned GROUP_SUM_W = LANE_SUM_W + LANE_IDX_W;
+  localparam int unsigned PAIR_LANES = 2;
+  localparam int unsigned NUM_PAIRS = (NUM_LANES + PAIR_LANES - 1) / PAIR_LANES;
+  localparam int unsigned PAIR_SUM_W = POPCOUNT_W + $clog2(PAIR_LANES * MATCHERS_PER_LANE);
+  localparam int unsigned GROUP_SUM_W = POPCOUNT_W + $clog2(MAX_LANES * MATCHERS_PER_LANE);
 
   function automatic logic [POPCOUNT_W-1:0] popcount(logic [WORD_W-1:0] bits);
     logic [POPCOUNT_W-1:0] total;
@@ -32,52 +34,42 @@ module pho_event_merge_counters
 
   logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] popcount_s8;
   logic [ NUM_LANES-1:0]                                        lane_lost_s8;
-  logic [ NUM_LANES-1:0][      GROUP_IDX_W-1:0]                 lane_group_s8;
-  logic [ NUM_LANES-1:0][      GROUP_IDX_W-1:0]                 lane_group_s9;
+  logic [ NUM_LANES-1:0][       NUM_GROUPS-1:0]                 lane_suppress_s8;
   logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] hit_addend_s9;
   logic [ NUM_LANES-1:0][MATCHERS_PER_LANE-1:0][POPCOUNT_W-1:0] hit_addend_s10;
-  logic [ NUM_LANES-1:0][       LANE_SUM_W-1:0]                 lane_suppressed_s9;
+  logic [NUM_GROUPS-1:0][        NUM_PAIRS-1:0][PAIR_SUM_W-1:0] pair_suppressed_s8;
+  logic [NUM_GROUPS-1:0][        NUM_PAIRS-1:0][PAIR_SUM_W-1:0] pair_suppressed_s9;
   logic [NUM_GROUPS-1:0][      GROUP_SUM_W-1:0]                 group_suppressed_s9;
   logic [NUM_GROUPS-1:0][      GROUP_SUM_W-1:0]                 group_suppressed_s10;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic [LANE_SUM_W-1:0] lane_total_s8;
 
-    // popcount of the raw hits
+    // popcount of the raw hits, and the group that takes the suppressed ones
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        popcount_s8[lane]   <= '0;
-        lane_lost_s8[lane]  <= 1'b0;
-        lane_group_s8[lane] <= '0;
+        popcount_s8[lane]      <= '0;
+        lane_lost_s8[lane]     <= 1'b0;
+        lane_suppress_s8[lane] <= '0;
       end else begin
         for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
           popcount_s8[lane][k] <= popcount(match_merge_hit_s7[lane*MATCHERS_PER_LANE+k]);
         end
-        lane_lost_s8[lane]  <= merge_lane_lost_s7[lane];
-        lane_group_s8[lane] <= merge_lane_group_s7[lane];
-      end
-    end
-
-    // split kept and suppressed hits
-    always_comb begin
-      lane_total_s8 = '0;
-      for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
-        lane_total_s8 = lane_total_s8 + LANE_SUM_W'(popcount_s8[lane][k]);
+        lane_lost_s8[lane] <= merge_lane_lost_s7[lane];
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          lane_suppress_s8[lane][g] <= merge_lane_lost_s7[lane] &&
+              merge_lane_group_s7[lane] == GROUP_IDX_W'(g);
+        end
       end
     end
 
     // hit addends wait for the group sums, so that every counter adds the same reference cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hit_addend_s9[lane]      <= '0;
-        hit_addend_s10[lane]     <= '0;
-        lane_suppressed_s9[lane] <= '0;
-        lane_group_s9[lane]      <= '0;
+        hit_addend_s9[lane]  <= '0;
+        hit_addend_s10[lane] <= '0;
       end else begin
-        hit_addend_s9[lane]      <= lane_lost_s8[lane] ? '0 : popcount_s8[lane];
-        hit_addend_s10[lane]     <= hit_addend_s9[lane];
-        lane_suppressed_s9[lane] <= lane_lost_s8[lane] ? lane_total_s8 : '0;
-        lane_group_s9[lane]      <= lane_group_s8[lane];
+        hit_addend_s9[lane]  <= lane_lost_s8[lane] ? '0 : popcount_s8[lane];
+        hit_addend_s10[lane] <= hit_addend_s9[lane];
       end
     end
 
@@ -100,22 +92,39 @@ module pho_event_merge_counters
     assign merge_regs_hit_count[NUM_LANE_MATCHERS-1:NUM_LANES*MATCHERS_PER_LANE] = '0;
   end
 
+  // suppressed hits per group and lane pair
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        pair_suppressed_s8[g][pair] = '0;
+        for (int lane = pair * PAIR_LANES; lane < (pair + 1) * PAIR_LANES; lane++) begin
+          if (lane < NUM_LANES) begin
+            for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
+              pair_suppressed_s8[g][pair] = pair_suppressed_s8[g][pair] +
+                  PAIR_SUM_W'(popcount_s8[lane][k] & {POPCOUNT_W{lane_suppress_s8[lane][g]}});
+            end
+          end
+        end
+      end
+    end
+  end
+
   // suppressed hits per group
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_suppressed_s9[g] = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_group_s9[lane] == GROUP_IDX_W'(g)) begin
-          group_suppressed_s9[g] = group_suppressed_s9[g] + GROUP_SUM_W'(lane_suppressed_s9[lane]);
-        end
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        group_suppressed_s9[g] = group_suppressed_s9[g] + GROUP_SUM_W'(pair_suppressed_s9[g][pair]);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pair_suppressed_s9   <= '0;
       group_suppressed_s10 <= '0;
     end else begin
+      pair_suppressed_s9   <= pair_suppressed_s8;
       group_suppressed_s10 <= group_suppressed_s9;
     end
   end

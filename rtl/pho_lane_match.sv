@@ -4,6 +4,7 @@ module pho_lane_match
     input  logic                                                  clk,
     input  logic                                                  rst_n,
     input  pho_match_cfg_t    [MATCHERS_PER_LANE-1:0]             regs_match_cfg,
+    input  logic                                                  array_match_decode_s4,
     input  logic                                                  array_match_load_s5,
     input  pho_aligned_word_t                                     array_match_word_s5,
     output logic              [MATCHERS_PER_LANE-1:0][WORD_W-1:0] match_merge_hit_s7
@@ -13,6 +14,7 @@ module pho_lane_match
   localparam int unsigned HISTORY_W = HISTORY_WORDS * WORD_W;
   localparam int unsigned HISTORY_COUNT_W = 2;
   localparam logic [HISTORY_COUNT_W-1:0] HISTORY_FULL = HISTORY_COUNT_W'(HISTORY_WORDS);
+  localparam int unsigned SHIFT_W = $clog2(PATTERN_W);
 
   // pattern and mask sit at the top of the 64-bit field, so bit 63 meets the window end
   typedef struct packed {
@@ -23,39 +25,53 @@ module pho_lane_match
     logic                     live;
   } active_cfg_t;
 
-  function automatic active_cfg_t end_align(pho_match_cfg_t cfg);
-    active_cfg_t                     result;
-    logic        [PATTERN_LEN_W-1:0] length;
-    logic        [PATTERN_LEN_W-1:0] shift;
-    logic        [    PATTERN_W-1:0] in_length;
-    if (cfg.length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
-      length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
-    end else if (cfg.length > PATTERN_LEN_W'(PATTERN_W)) begin
-      length = PATTERN_LEN_W'(PATTERN_W);
+  typedef struct packed {
+    logic [PATTERN_LEN_W-1:0] length;
+    logic [SHIFT_W-1:0]       shift;
+    logic                     live;
+  } decoded_cfg_t;
+
+  function automatic decoded_cfg_t decode(logic [PATTERN_W-1:0] mask,
+                                          logic [PATTERN_LEN_W-1:0] length);
+    decoded_cfg_t                 result;
+    logic         [PATTERN_W-1:0] in_length;
+    if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
+      result.length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
+    end else if (length > PATTERN_LEN_W'(PATTERN_W)) begin
+      result.length = PATTERN_LEN_W'(PATTERN_W);
     end else begin
-      length = cfg.length;
+      result.length = length;
     end
-    shift            = PATTERN_LEN_W'(PATTERN_W) - length;
-    result.pattern   = cfg.pattern << shift;
-    result.mask      = cfg.mask << shift;
-    result.length    = length;
-    result.not_equal = cfg.not_equal;
+    result.shift = SHIFT_W'(PATTERN_LEN_W'(PATTERN_W) - result.length);
     // a matcher without a compared bit never hits in either mode, so an unset matcher stays quiet
-    // the check sits beside the shifter, not behind it, to keep the load path short
     for (int j = 0; j < PATTERN_W; j++) begin
-      in_length[j] = j < PATTERN_MIN_LEN || PATTERN_LEN_W'(j) < cfg.length;
+      in_length[j] = j < PATTERN_MIN_LEN || PATTERN_LEN_W'(j) < length;
     end
-    result.live = |(cfg.mask & in_length);
+    result.live = |(mask & in_length);
     return result;
   endfunction
 
-  active_cfg_t [MATCHERS_PER_LANE-1:0]             active_cfg;
+  decoded_cfg_t [MATCHERS_PER_LANE-1:0]             decoded_cfg;
+  active_cfg_t  [MATCHERS_PER_LANE-1:0]             active_cfg;
 
-  logic        [        HISTORY_W-1:0]             history_s6;
-  logic        [  HISTORY_COUNT_W-1:0]             history_count_s6;
-  logic                                            word_valid_s6;
-  logic                                            word_valid_s7;
-  logic        [MATCHERS_PER_LANE-1:0][WORD_W-1:0] hit_s6;
+  logic         [        HISTORY_W-1:0]             history_s6;
+  logic         [  HISTORY_COUNT_W-1:0]             history_count_s6;
+  logic                                             word_valid_s6;
+  logic                                             word_valid_s7;
+  logic         [MATCHERS_PER_LANE-1:0][WORD_W-1:0] hit_s6;
+
+  // length and empty-mask decode, one cycle ahead of the load
+  // the register file holds the shadow setup while a commit is in flight, so the decode and the
+  // load below see the same value
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_cfg <= '0;
+    end else if (array_match_decode_s4) begin
+      for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
+        decoded_cfg[m] <= decode(regs_match_cfg[m].mask, regs_match_cfg[m].length);
+      end
+    end
+  end
 
   // active setup
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +79,11 @@ module pho_lane_match
       active_cfg <= '0;
     end else if (array_match_load_s5) begin
       for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
-        active_cfg[m] <= end_align(regs_match_cfg[m]);
+        active_cfg[m].pattern   <= regs_match_cfg[m].pattern << decoded_cfg[m].shift;
+        active_cfg[m].mask      <= regs_match_cfg[m].mask << decoded_cfg[m].shift;
+        active_cfg[m].length    <= decoded_cfg[m].length;
+        active_cfg[m].not_equal <= regs_match_cfg[m].not_equal;
+        active_cfg[m].live      <= decoded_cfg[m].live;
       end
     end
   end

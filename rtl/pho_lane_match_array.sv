@@ -22,7 +22,8 @@ module pho_lane_match_array
   pho_aligned_word_t [NUM_LANES-1:0] word_s4;
   pho_aligned_word_t [NUM_LANES-1:0] word_s5;
 
-  // commit token, loads the setup for the word of the commit cycle at stage 6
+  // commit token, decodes the setup at stage 4 and loads it at stage 5 for the word of the commit
+  // cycle at stage 6
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_s1 <= 1'b0;
@@ -64,12 +65,13 @@ module pho_lane_match_array
     localparam int unsigned FIRST = lane * MATCHERS_PER_LANE;
     if (lane < NUM_LANES) begin : g_used
       pho_lane_match u_lane_match (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .regs_match_cfg     (regs_match_cfg[FIRST+:MATCHERS_PER_LANE]),
-          .array_match_load_s5(commit_s5),
-          .array_match_word_s5(word_s5[lane]),
-          .match_merge_hit_s7 (match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .regs_match_cfg       (regs_match_cfg[FIRST+:MATCHERS_PER_LANE]),
+          .array_match_decode_s4(commit_s4),
+          .array_match_load_s5  (commit_s5),
+          .array_match_word_s5  (word_s5[lane]),
+          .match_merge_hit_s7   (match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE])
       );
     end else begin : g_unused
       assign match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE] = '0;

@@ -5,7 +5,7 @@ module pho_lane_match_checker
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
-    // pattern and mode do not matter to an empty mask
+    // setups of lanes past NUM_LANES are never read
     /* verilator lint_off UNUSEDSIGNAL */
     input pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0]             regs_match_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,6 +51,12 @@ module pho_lane_match_checker
   a_one_load_per_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_match_load_s5 == commit_delay[LOAD_STAGE]);
+
+  // the matchers decode the setup one cycle before they load it
+  a_setup_stable_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) array_match_load_s5 |-> $stable(
+      regs_match_cfg[NUM_LANES*MATCHERS_PER_LANE-1:0]
+  ));
 
   // matchers without a compared bit, as loaded; all of them after reset
   always_ff @(posedge clk or negedge rst_n) begin
