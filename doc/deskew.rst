@@ -99,7 +99,9 @@ and marker phases, which differ from the bit counts by the same amount on all
 lanes. In the last settle cycle (t_end) the winner is chosen and, for every
 candidate in parallel, its adjust and take constants, the limit check, the
 first lane's lead and the rewind flag described below are registered. The
-skew report registers are loaded one cycle later.
+reference lane number, its marker phase and its k are registered at t_end as
+well, because the group reads them only in cycle t_end+1. The skew report
+registers are loaded one cycle later.
 
 The settle drain uses adjust 0 because the reference lane is not known yet.
 When a lane with adjust 1 is among the lanes at the lowest level, the drain

@@ -26,6 +26,7 @@ module pho_deskew_cfg
 );
 
   localparam int unsigned RANGE_W = LANE_COUNT_W + 1;
+  localparam int unsigned SHIFT_W = $clog2(PATTERN_W);
 
   logic [NUM_GROUPS-1:0]                    enable_last_q;
   logic [NUM_GROUPS-1:0]                    active_q;
@@ -37,13 +38,13 @@ module pho_deskew_cfg
   logic [NUM_GROUPS-1:0]                    active_next;
   logic [NUM_GROUPS-1:0][   LANE_IDX_W-1:0] first_q;
   logic [NUM_GROUPS-1:0][ LANE_COUNT_W-1:0] count_q;
-  logic [NUM_GROUPS-1:0][   LANE_IDX_W-1:0] first_next;
-  logic [NUM_GROUPS-1:0][ LANE_COUNT_W-1:0] count_next;
   logic [NUM_GROUPS-1:0][PATTERN_LEN_W-1:0] length_port;
   logic [NUM_GROUPS-1:0][    PATTERN_W-1:0] pattern_port;
   logic [NUM_GROUPS-1:0][    PATTERN_W-1:0] mask_port;
   logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_one_port;
   logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_two_port;
+  logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_new;
+  logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_held;
   logic [ NUM_LANES-1:0]                    member_next;
   logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] group_next;
 
@@ -53,17 +54,22 @@ module pho_deskew_cfg
     end
   endfunction
 
-  function automatic logic ranges_meet(
-      input logic [LANE_IDX_W-1:0] first_a, input logic [LANE_COUNT_W-1:0] count_a,
-      input logic [LANE_IDX_W-1:0] first_b, input logic [LANE_COUNT_W-1:0] count_b);
-    logic [RANGE_W-1:0] start_a;
-    logic [RANGE_W-1:0] start_b;
-    start_a = RANGE_W'(first_a);
-    start_b = RANGE_W'(first_b);
-    return (start_a < start_b + RANGE_W'(count_b)) && (start_b < start_a + RANGE_W'(count_a));
-  endfunction
+  // lanes of the written and of the held range of every group
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        range_new[group][lane] =
+            (RANGE_W'(lane) >= RANGE_W'(regs_deskew_group_cfg[group].first_lane)) &&
+            (RANGE_W'(lane) < RANGE_W'(regs_deskew_group_cfg[group].first_lane) +
+             RANGE_W'(regs_deskew_group_cfg[group].lane_count));
+        range_held[group][lane] = (RANGE_W'(lane) >= RANGE_W'(first_q[group])) &&
+            (RANGE_W'(lane) < RANGE_W'(first_q[group]) + RANGE_W'(count_q[group]));
+      end
+    end
+  end
 
   // refusal checks of an enable, lower groups first
+  // ranges are compared as lane masks, which is exact once the range itself is in bounds
   always_comb begin
     logic [NUM_GROUPS-1:0] granted;
     granted = '0;
@@ -75,22 +81,12 @@ module pho_deskew_cfg
           (RANGE_W'(regs_deskew_group_cfg[group].first_lane) +
            RANGE_W'(regs_deskew_group_cfg[group].lane_count) > RANGE_W'(NUM_LANES));
       for (int other = 0; other < NUM_GROUPS; other++) begin
-        if (other < group && granted[other]) begin
-          if (ranges_meet(
-                  regs_deskew_group_cfg[group].first_lane,
-                  regs_deskew_group_cfg[group].lane_count,
-                  regs_deskew_group_cfg[other].first_lane,
-                  regs_deskew_group_cfg[other].lane_count
-              )) begin
+        if (other != group) begin
+          if (active_q[other] && regs_deskew_group_cfg[other].enable &&
+              (|(range_new[group] & range_held[other]))) begin
             overlap[group] = 1'b1;
           end
-        end else if (other != group && active_q[other] && regs_deskew_group_cfg[other].enable) begin
-          if (ranges_meet(
-                  regs_deskew_group_cfg[group].first_lane,
-                  regs_deskew_group_cfg[group].lane_count,
-                  first_q[other],
-                  count_q[other]
-              )) begin
+          if (other < group && granted[other] && (|(range_new[group] & range_new[other]))) begin
             overlap[group] = 1'b1;
           end
         end
@@ -99,26 +95,42 @@ module pho_deskew_cfg
           (regs_deskew_group_cfg[group].marker_period < MARKER_PERIOD_W'(MIN_MARKER_PERIOD));
       granted[group] = rising[group] && !overlap[group] && !period_bad[group];
       active_next[group] = regs_deskew_group_cfg[group].enable && (active_q[group] || granted[group]);
-      first_next[group] = granted[group] ? regs_deskew_group_cfg[group].first_lane : first_q[group];
-      count_next[group] = granted[group] ? regs_deskew_group_cfg[group].lane_count : count_q[group];
     end
     accept = granted;
   end
 
   // marker aligned to its last bit, so that compare bit j sits j bits before the end offset
+  // the shift takes the low length bits as they are and the clamp only picks the result, which
+  // keeps the length clamp and any subtraction off the shifter selects
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      logic [PATTERN_LEN_W-1:0] shift;
-      if (regs_deskew_group_cfg[group].marker_len < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
-        length_port[group] = PATTERN_LEN_W'(PATTERN_MIN_LEN);
-      end else if (regs_deskew_group_cfg[group].marker_len > PATTERN_LEN_W'(PATTERN_W)) begin
-        length_port[group] = PATTERN_LEN_W'(PATTERN_W);
+      logic                 short_len;
+      logic                 long_len;
+      logic [  SHIFT_W-1:0] amount;
+      logic [PATTERN_W-1:0] marker_reversed;
+      logic [PATTERN_W-1:0] mask_reversed;
+      logic [PATTERN_W-1:0] marker_shifted;
+      logic [PATTERN_W-1:0] mask_shifted;
+      short_len = regs_deskew_group_cfg[group].marker_len < PATTERN_LEN_W'(PATTERN_MIN_LEN);
+      long_len = regs_deskew_group_cfg[group].marker_len >= PATTERN_LEN_W'(PATTERN_W);
+      amount = regs_deskew_group_cfg[group].marker_len[SHIFT_W-1:0];
+      marker_reversed = reverse_bits(regs_deskew_group_cfg[group].marker);
+      mask_reversed = reverse_bits(regs_deskew_group_cfg[group].marker_mask);
+      marker_shifted = PATTERN_W'(({{PATTERN_W{1'b0}}, marker_reversed} << amount) >> PATTERN_W);
+      mask_shifted = PATTERN_W'(({{PATTERN_W{1'b0}}, mask_reversed} << amount) >> PATTERN_W);
+      if (short_len) begin
+        length_port[group]  = PATTERN_LEN_W'(PATTERN_MIN_LEN);
+        pattern_port[group] = marker_reversed >> (PATTERN_W - PATTERN_MIN_LEN);
+        mask_port[group]    = mask_reversed >> (PATTERN_W - PATTERN_MIN_LEN);
+      end else if (long_len) begin
+        length_port[group]  = PATTERN_LEN_W'(PATTERN_W);
+        pattern_port[group] = marker_reversed;
+        mask_port[group]    = mask_reversed;
       end else begin
-        length_port[group] = regs_deskew_group_cfg[group].marker_len;
+        length_port[group]  = regs_deskew_group_cfg[group].marker_len;
+        pattern_port[group] = marker_shifted;
+        mask_port[group]    = mask_shifted;
       end
-      shift = PATTERN_LEN_W'(PATTERN_W) - length_port[group];
-      pattern_port[group] = reverse_bits(regs_deskew_group_cfg[group].marker) >> shift;
-      mask_port[group] = reverse_bits(regs_deskew_group_cfg[group].marker_mask) >> shift;
       for (int offset = 0; offset < WORD_W; offset++) begin
         reach_one_port[group][offset] = PATTERN_LEN_W'(offset + 1) < length_port[group];
         reach_two_port[group][offset] = PATTERN_LEN_W'(offset + WORD_W + 1) < length_port[group];
@@ -127,16 +139,23 @@ module pho_deskew_cfg
   end
 
   // lane membership of the next reference cycle
+  // both lane ranges are decoded ahead and the grant only picks one, because the grant waits
+  // for the overlap checks of the lower groups
   always_comb begin
+    logic [NUM_GROUPS-1:0][NUM_LANES-1:0] in_range;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        in_range[group][lane] = enable_now[group] &&
+            (accept[group] ? range_new[group][lane] : active_q[group] && range_held[group][lane]);
+      end
+    end
+    // the refusal checks keep the ranges of enabled groups apart, so at most one group holds a lane
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       member_next[lane] = 1'b0;
       group_next[lane]  = '0;
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        if (active_next[group] && (RANGE_W'(lane) >= RANGE_W'(first_next[group])) &&
-            (RANGE_W'(lane) < RANGE_W'(first_next[group]) + RANGE_W'(count_next[group]))) begin
-          member_next[lane] = 1'b1;
-          group_next[lane]  = GROUP_IDX_W'(group);
-        end
+        member_next[lane] |= in_range[group][lane];
+        group_next[lane] |= {GROUP_IDX_W{in_range[group][lane]}} & GROUP_IDX_W'(group);
       end
     end
   end

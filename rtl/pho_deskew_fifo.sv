@@ -22,8 +22,9 @@ module pho_deskew_fifo
   localparam int unsigned POINTER_W = $clog2(FIFO_DEPTH);
   // the previously popped word and one rewind word must survive the next write
   localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
 
-  logic [   WORD_W-1:0] storage_q      [FIFO_DEPTH];
+  logic [   WORD_W-1:0] storage_q      [   FIFO_DEPTH];
   logic [POINTER_W-1:0] write_q;
   logic [POINTER_W-1:0] read_q;
   logic [POINTER_W-1:0] read_next;
@@ -31,7 +32,9 @@ module pho_deskew_fifo
   logic [POINTER_W-1:0] previous_index;
   logic [  LEVEL_W-1:0] level_q;
   logic [  LEVEL_W-1:0] level_next;
-  logic [    LEVEL_W:0] level_sum;
+  logic [    LEVEL_W:0] level_sum      [CONSUME_COUNT];
+  logic [  LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
+  logic [POINTER_W-1:0] read_pop       [CONSUME_COUNT];
 
   // every valid word is written, the read pointer is placed on a marker hit
   always_ff @(posedge clk) begin
@@ -40,16 +43,28 @@ module pho_deskew_fifo
     end
   end
 
+  // next level and read pointer for every pop count, so that the late pop count only selects
   always_comb begin
-    level_sum = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(group_fifo_rewind_s2) +
-        (LEVEL_W + 1)'(ingress_fifo_word_s1.valid) - (LEVEL_W + 1)'(group_fifo_consume_s2);
+    logic [LEVEL_W:0] level_base;
+    logic [POINTER_W-1:0] read_base;
+    level_base = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(group_fifo_rewind_s2) +
+        (LEVEL_W + 1)'(ingress_fifo_word_s1.valid);
+    read_base = read_q - POINTER_W'(group_fifo_rewind_s2);
+    for (int count = 0; count < CONSUME_COUNT; count++) begin
+      level_sum[count] = level_base - (LEVEL_W + 1)'(count);
+      level_pop[count] = (level_sum[count] > (LEVEL_W + 1)'(LEVEL_LIMIT)) ?
+          LEVEL_W'(LEVEL_LIMIT + 1) : LEVEL_W'(level_sum[count]);
+      read_pop[count] = read_base + POINTER_W'(count);
+    end
+  end
+
+  always_comb begin
     if (lane_fifo_start_s2) begin
       level_next = LEVEL_W'(lane_fifo_back_s2) + LEVEL_W'(1) + LEVEL_W'(ingress_fifo_word_s1.valid);
       read_next = write_q - POINTER_W'(lane_fifo_back_s2) - POINTER_W'(1);
     end else begin
-      level_next = (level_sum > (LEVEL_W + 1)'(LEVEL_LIMIT)) ? LEVEL_W'(LEVEL_LIMIT + 1)
-                                                             : LEVEL_W'(level_sum);
-      read_next = read_q - POINTER_W'(group_fifo_rewind_s2) + POINTER_W'(group_fifo_consume_s2);
+      level_next = level_pop[group_fifo_consume_s2];
+      read_next  = read_pop[group_fifo_consume_s2];
     end
     if (!lane_fifo_keep_s2) begin
       level_next = '0;
@@ -71,8 +86,19 @@ module pho_deskew_fifo
   end
 
   // head of the next aligned word and the word before it
-  assign head_index = read_q + POINTER_W'(rank_fifo_adjust) - POINTER_W'(group_fifo_rewind_s2);
-  assign previous_index = head_index - 1'b1;
+  // the pointers are offset ahead, so that the late rewind only selects one
+  always_comb begin
+    if (rank_fifo_adjust == group_fifo_rewind_s2) begin
+      head_index     = read_q;
+      previous_index = read_q - POINTER_W'(1);
+    end else if (rank_fifo_adjust) begin
+      head_index     = read_q + POINTER_W'(1);
+      previous_index = read_q;
+    end else begin
+      head_index     = read_q - POINTER_W'(1);
+      previous_index = read_q - POINTER_W'(2);
+    end
+  end
 
   assign fifo_group_level_s2 = level_q;
   assign fifo_group_overflow_s2 = level_q > LEVEL_W'(LEVEL_LIMIT);

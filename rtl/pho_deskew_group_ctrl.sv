@@ -56,6 +56,7 @@ module pho_deskew_group_ctrl
   localparam int unsigned CONSUMED_W = 6;
   localparam int unsigned STEP_W = CONSUME_W + 1;
   localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 2;
+  localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
 
   pho_align_state_e                       state_q;
   pho_align_state_e                       state_now;
@@ -117,6 +118,23 @@ module pho_deskew_group_ctrl
   logic                                   loss_event_q;
   logic                                   error_event_q;
 
+  // a wide count plus a small signed value, with the upper part chosen by the low carry
+  function automatic logic [TIMESTAMP_W-1:0] add_small(input logic [TIMESTAMP_W-1:0] wide,
+                                                       input logic [SMALL_W-1:0] offset);
+    logic [              SMALL_W:0] low;
+    logic [TIMESTAMP_W-SMALL_W-1:0] high;
+    low  = {1'b0, wide[SMALL_W-1:0]} + {1'b0, offset};
+    high = wide[TIMESTAMP_W-1:SMALL_W];
+    unique case ({
+      offset[SMALL_W-1], low[SMALL_W]
+    })
+      2'b01:   high = high + 1'b1;
+      2'b10:   high = high - 1'b1;
+      default: high = wide[TIMESTAMP_W-1:SMALL_W];
+    endcase
+    return {high, low[SMALL_W-1:0]};
+  endfunction
+
   // state seen by this reference cycle
   assign restart = cfg_group_active_s2 && (cfg_group_accept_s2 ||
       (cfg_group_realign_s2 && (state_q != ALIGN_DISABLED)) || (check_q && rank_group_limit_fail));
@@ -131,16 +149,18 @@ module pho_deskew_group_ctrl
     end
   end
 
-  assign searching   = state_now == ALIGN_SEARCH;
-  assign settling    = state_now == ALIGN_SETTLE;
-  assign locked_now  = state_now == ALIGN_LOCKED;
-  assign checking    = locked_now && check_q;
-  assign rewind      = checking && rank_group_rewind;
+  assign searching = state_now == ALIGN_SEARCH;
+  assign settling = state_now == ALIGN_SETTLE;
+  assign locked_now = state_now == ALIGN_LOCKED;
+  // check_q is only set on the way into LOCKED, so the flops give the first locked cycle directly
+  assign checking    = check_q && cfg_group_active_s2 && !cfg_group_accept_s2 &&
+      !cfg_group_realign_s2 && !rank_group_limit_fail;
+  assign rewind = checking && rank_group_rewind;
   assign window_open = window_open_q && !restart;
 
   // marker hits of the search
-  assign all_hit     = (&(lane_group_hit_s2 | ~cfg_group_member_s2)) && (|cfg_group_member_s2);
-  assign any_hit     = |(lane_group_hit_s2 & cfg_group_member_s2);
+  assign all_hit = (&(lane_group_hit_s2 | ~cfg_group_member_s2)) && (|cfg_group_member_s2);
+  assign any_hit = |(lane_group_hit_s2 & cfg_group_member_s2);
 
   // pop when every lane holds the word it needs
   always_comb begin
@@ -291,9 +311,10 @@ module pho_deskew_group_ctrl
   // first lane UI count
   assign correction = CORRECTION_W'(signed'(step_q)) * CORRECTION_W'(WORD_W) +
       CORRECTION_W'(signed'(rank_group_delta)) - CORRECTION_W'(rewind) * CORRECTION_W'(WORD_W);
-  assign ui_locked = {base_q, {OFFSET_W{1'b0}}} + TIMESTAMP_W'(signed'(correction));
-  assign ui_open = {lane_group_first_count_s2, {OFFSET_W{1'b0}}} -
-      TIMESTAMP_W'(signed'(rank_group_lead));
+  assign ui_locked = add_small({base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction)));
+  assign ui_open = add_small(
+      {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, -SMALL_W'(signed'(rank_group_lead))
+  );
 
   // stage 3 register
   always_ff @(posedge clk or negedge rst_n) begin

@@ -35,35 +35,41 @@ module pho_deskew_rank
   localparam int SKEW_HIGH = (1 << (SKEW_W - 1)) - 1;
   localparam int SKEW_LOW = -(1 << (SKEW_W - 1));
 
-  logic [ NUM_LANES-1:0][NUM_LANES-1:0] same;
-  logic [ NUM_LANES-1:0][NUM_LANES-1:0] not_later;
-  logic [ NUM_LANES-1:0][NUM_LANES-1:0] level_not_above;
-  logic [ NUM_LANES-1:0][NUM_LANES-1:0] phase_above;
-  logic [ NUM_LANES-1:0][NUM_LANES-1:0] far;
-  logic [ NUM_LANES-1:0][NUM_LANES-1:0] beats;
-  logic [ NUM_LANES-1:0]                settle;
-  logic [ NUM_LANES-1:0]                restart;
-  logic [ NUM_LANES-1:0]                last;
-  logic [ NUM_LANES-1:0]                lowest;
-  logic [ NUM_LANES-1:0]                lowest_level;
-  logic [ NUM_LANES-1:0]                winner;
-  logic [ NUM_LANES-1:0]                far_if_ref;
-  logic [ NUM_LANES-1:0]                rewind_if_ref;
-  logic [ NUM_LANES-1:0]                adjust_next;
-  logic [ NUM_LANES-1:0][ OFFSET_W-1:0] take_next;
-  logic [ NUM_LANES-1:0][  SCORE_W-1:0] score_q;
-  logic [ NUM_LANES-1:0]                ref_q;
-  logic [ NUM_LANES-1:0][  LEVEL_W-1:0] snapshot_q;
-  logic [ NUM_LANES-1:0]                adjust_q;
-  logic [ NUM_LANES-1:0][ OFFSET_W-1:0] take_q;
-  logic [NUM_GROUPS-1:0]                limit_fail_next;
-  logic [NUM_GROUPS-1:0]                rewind_next;
-  logic [NUM_GROUPS-1:0][   OFFSET_W:0] delta_next;
-  logic [NUM_GROUPS-1:0][   LEAD_W-1:0] lead_next;
-  logic [NUM_GROUPS-1:0]                limit_fail_q;
-  logic [NUM_GROUPS-1:0]                rewind_q;
-  logic [NUM_GROUPS-1:0][   OFFSET_W:0] delta_q;
-  logic [NUM_GROUPS-1:0][   LEAD_W-1:0] lead_q;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] same;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] not_later;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] level_not_above;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] phase_above;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] far;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] beats;
+  logic [ NUM_LANES-1:0]                 settle;
+  logic [ NUM_LANES-1:0]                 restart;
+  logic [ NUM_LANES-1:0]                 last;
+  logic [ NUM_LANES-1:0]                 lowest;
+  logic [ NUM_LANES-1:0]                 lowest_level;
+  logic [ NUM_LANES-1:0]                 winner;
+  logic [ NUM_LANES-1:0]                 far_if_ref;
+  logic [ NUM_LANES-1:0]                 rewind_if_ref;
+  logic [ NUM_LANES-1:0]                 adjust_next;
+  logic [ NUM_LANES-1:0][  OFFSET_W-1:0] take_next;
+  logic [ NUM_LANES-1:0][   SCORE_W-1:0] score_q;
+  logic [ NUM_LANES-1:0]                 ref_q;
+  logic [ NUM_LANES-1:0][   LEVEL_W-1:0] snapshot_q;
+  logic [ NUM_LANES-1:0]                 adjust_q;
+  logic [ NUM_LANES-1:0][  OFFSET_W-1:0] take_q;
+  logic [NUM_GROUPS-1:0]                 limit_fail_next;
+  logic [NUM_GROUPS-1:0]                 rewind_next;
+  logic [NUM_GROUPS-1:0][    OFFSET_W:0] delta_next;
+  logic [NUM_GROUPS-1:0][    LEAD_W-1:0] lead_next;
+  logic [NUM_GROUPS-1:0]                 limit_fail_q;
+  logic [NUM_GROUPS-1:0]                 rewind_q;
+  logic [NUM_GROUPS-1:0][    OFFSET_W:0] delta_q;
+  logic [NUM_GROUPS-1:0][    LEAD_W-1:0] lead_q;
+  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0] ref_lane_next;
+  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0] phase_next;
+  logic [NUM_GROUPS-1:0][           1:0] back_next;
+  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0] ref_lane_q;
+  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0] phase_q;
+  logic [NUM_GROUPS-1:0][           1:0] back_q;
 
   // distance in UI between two lanes, from FIFO levels and marker phases
   function automatic logic signed [SPAN_W-1:0] span(
@@ -164,6 +170,9 @@ module pho_deskew_rank
       first = (int'(cfg_rank_first_lane[group]) < NUM_LANES) ? int'(cfg_rank_first_lane[group]) : 0;
       limit_fail_next[group] = 1'b0;
       rewind_next[group] = 1'b0;
+      ref_lane_next[group] = '0;
+      phase_next[group] = '0;
+      back_next[group] = '0;
       delta_next[group] = '0;
       lead_next[group] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -171,6 +180,9 @@ module pho_deskew_rank
         pick = winner[lane] && (cfg_rank_group_s2[lane] == GROUP_IDX_W'(group));
         limit_fail_next[group] |= pick && far_if_ref[lane];
         rewind_next[group] |= pick && rewind_if_ref[lane];
+        ref_lane_next[group] |= {LANE_IDX_W{pick}} & LANE_IDX_W'(lane);
+        phase_next[group] |= {OFFSET_W{pick}} & lane_rank_phase[lane];
+        back_next[group] |= {2{pick}} & lane_rank_back[lane];
         delta_next[group] |= {(OFFSET_W + 1){pick}} &
             ((OFFSET_W + 1)'(lane_rank_phase[first]) - (OFFSET_W + 1)'(lane_rank_phase[lane]));
         lead_next[group] |= {LEAD_W{pick}} & LEAD_W'(span(
@@ -211,6 +223,9 @@ module pho_deskew_rank
       rewind_q     <= '0;
       delta_q      <= '0;
       lead_q       <= '0;
+      ref_lane_q   <= '0;
+      phase_q      <= '0;
+      back_q       <= '0;
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (group_rank_last_s2[group]) begin
@@ -218,6 +233,9 @@ module pho_deskew_rank
           rewind_q[group]     <= rewind_next[group];
           delta_q[group]      <= delta_next[group];
           lead_q[group]       <= lead_next[group];
+          ref_lane_q[group]   <= ref_lane_next[group];
+          phase_q[group]      <= phase_next[group];
+          back_q[group]       <= back_next[group];
         end
       end
     end
@@ -225,19 +243,6 @@ module pho_deskew_rank
 
   // reference lane of each group and the skew report
   always_comb begin
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      rank_group_ref_lane[group] = '0;
-      rank_group_phase[group]    = '0;
-      rank_group_back[group]     = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (ref_q[lane] && cfg_rank_member_s2[lane] &&
-            (cfg_rank_group_s2[lane] == GROUP_IDX_W'(group))) begin
-          rank_group_ref_lane[group] = LANE_IDX_W'(lane);
-          rank_group_phase[group]    = lane_rank_phase[lane];
-          rank_group_back[group]     = lane_rank_back[lane];
-        end
-      end
-    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic signed [SPAN_W-1:0] skew;
       skew = '0;
@@ -263,5 +268,9 @@ module pho_deskew_rank
   assign rank_group_rewind     = rewind_q;
   assign rank_group_delta      = delta_q;
   assign rank_group_lead       = lead_q;
+  // registered with the winner, and read by the group only in the cycle after
+  assign rank_group_ref_lane   = ref_lane_q;
+  assign rank_group_phase      = phase_q;
+  assign rank_group_back       = back_q;
 
 endmodule

@@ -43,6 +43,8 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0]                      cfg_group_realign_s2;
   logic      [ NUM_LANES-1:0]                      cfg_lane_member_s2;
   logic      [ NUM_LANES-1:0][    GROUP_IDX_W-1:0] cfg_lane_group_s2;
+  logic      [ NUM_LANES-1:0][     NUM_GROUPS-1:0] cfg_lane_select_s2;
+  logic      [NUM_GROUPS-1:0][      NUM_LANES-1:0] cfg_group_member_s2;
 
   // lanes
   pho_word_t [ NUM_LANES-1:0]                      ingress_word_s1;
@@ -52,6 +54,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0]                      ingress_valid_s2;
   logic      [ NUM_LANES-1:0]                      ingress_down_s2;
   logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_q;
+  logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_next;
   logic      [ NUM_LANES-1:0]                      lane_group_hit_s2;
   logic      [ NUM_LANES-1:0]                      lane_group_mismatch_s2;
   logic      [ NUM_LANES-1:0]                      lane_fifo_start_s2;
@@ -139,6 +142,8 @@ module pho_deskew_top
       cfg_group_realign_s2 <= '0;
       cfg_lane_member_s2   <= '0;
       cfg_lane_group_s2    <= '0;
+      cfg_lane_select_s2   <= '0;
+      cfg_group_member_s2  <= '0;
       ingress_down_s1      <= '0;
       ingress_valid_s2     <= '0;
       ingress_down_s2      <= '0;
@@ -150,13 +155,20 @@ module pho_deskew_top
       cfg_group_realign_s2 <= cfg_group_realign_s1;
       cfg_lane_member_s2   <= cfg_lane_member_s1;
       cfg_lane_group_s2    <= cfg_lane_group_s1;
-      ingress_down_s1      <= ingress_deskew_down_s0;
-      ingress_down_s2      <= ingress_down_s1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int group = 0; group < NUM_GROUPS; group++) begin
+          cfg_lane_select_s2[lane][group] <= cfg_lane_group_s1[lane] == GROUP_IDX_W'(group);
+          cfg_group_member_s2[group][lane] <= cfg_lane_member_s1[lane] &&
+              (cfg_lane_group_s1[lane] == GROUP_IDX_W'(group));
+        end
+      end
+      ingress_down_s1 <= ingress_deskew_down_s0;
+      ingress_down_s2 <= ingress_down_s1;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         ingress_valid_s1[lane] <= ingress_deskew_word_s0[lane].valid;
         ingress_valid_s2[lane] <= ingress_valid_s1[lane];
         if (ingress_valid_s1[lane]) begin
-          ingress_count_q[lane] <= ingress_count_q[lane] + 1'b1;
+          ingress_count_q[lane] <= ingress_count_next[lane];
         end
       end
     end
@@ -174,24 +186,67 @@ module pho_deskew_top
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       ingress_word_s1[lane].valid = ingress_valid_s1[lane];
       ingress_word_s1[lane].data  = ingress_data_s1[lane];
+      ingress_count_next[lane]    = ingress_count_q[lane] + COUNT_W'(ingress_valid_s1[lane]);
     end
   end
 
   // lane slices
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic [GROUP_IDX_W-1:0] group_s1;
-    logic [GROUP_IDX_W-1:0] group_s2;
-    logic                   member_s2;
-    logic [     WORD_W-1:0] hit_s2;
-    logic                   any_s2;
-    logic [   OFFSET_W-1:0] end_s2;
-    logic [   OFFSET_W-1:0] phase_s2;
-    logic [            1:0] back_s2;
-    logic [      LEVEL_W:0] level_need;
+    logic [    GROUP_IDX_W-1:0] group_s1;
+    logic [     NUM_GROUPS-1:0] select_s2;
+    logic                       member_s2;
+    logic [         WORD_W-1:0] hit_s2;
+    logic                       any_s2;
+    logic [       OFFSET_W-1:0] end_s2;
+    logic [       OFFSET_W-1:0] phase_s2;
+    logic [                1:0] back_s2;
+    logic [    CONSUME_MAX+1:0] level_at_least;
+    logic [  PATTERN_LEN_W-1:0] marker_len_s2;
+    logic [MARKER_PERIOD_W-1:0] period_s2;
+    logic                       search_s2;
+    logic                       fresh_s2;
+    logic                       keep_s2;
+    logic                       clear_s2;
+    logic [      CONSUME_W-1:0] consume_s2;
+    logic                       rewind_s2;
+    logic                       locked_s2;
+    logic                       shift_valid_s2;
+    logic                       shift_first_s2;
+    logic                       skew_update_s2;
 
     assign group_s1  = cfg_lane_group_s1[lane];
-    assign group_s2  = cfg_lane_group_s2[lane];
+    assign select_s2 = cfg_lane_select_s2[lane];
     assign member_s2 = cfg_lane_member_s2[lane];
+
+    // group signals of this lane
+    always_comb begin
+      marker_len_s2 = '0;
+      period_s2 = '0;
+      search_s2 = '0;
+      fresh_s2 = '0;
+      keep_s2 = '0;
+      clear_s2 = '0;
+      consume_s2 = '0;
+      rewind_s2 = '0;
+      locked_s2 = '0;
+      shift_valid_s2 = '0;
+      shift_first_s2 = '0;
+      skew_update_s2 = '0;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        marker_len_s2 |= {PATTERN_LEN_W{select_s2[group]}} & cfg_group_marker_len[group];
+        period_s2 |= {MARKER_PERIOD_W{select_s2[group]}} & cfg_group_period[group];
+        search_s2 |= select_s2[group] && group_lane_search_s2[group];
+        fresh_s2 |= select_s2[group] && group_lane_fresh_s2[group];
+        keep_s2 |= select_s2[group] && group_lane_keep_s2[group];
+        clear_s2 |= select_s2[group] && group_lane_clear_s2[group];
+        consume_s2 |= {CONSUME_W{select_s2[group]}} & group_fifo_consume_s2[group];
+        rewind_s2 |= select_s2[group] && group_fifo_rewind_s2[group];
+        locked_s2 |= select_s2[group] && group_lane_locked[group];
+        shift_valid_s2 |= select_s2[group] && group_shift_valid_s2[group];
+        shift_first_s2 |= select_s2[group] && group_shift_first_s2[group];
+        skew_update_s2 |= select_s2[group] && group_skew_update_s2[group];
+      end
+    end
 
     pho_deskew_marker_search u_marker_search (
         .clk                   (clk),
@@ -201,7 +256,7 @@ module pho_deskew_top
         .cfg_search_mask       (cfg_group_mask[group_s1]),
         .cfg_search_reach_one  (cfg_group_reach_one[group_s1]),
         .cfg_search_reach_two  (cfg_group_reach_two[group_s1]),
-        .cfg_search_len        (cfg_group_marker_len[group_s2]),
+        .cfg_search_len        (marker_len_s2),
         .search_lane_hit_s2    (hit_s2),
         .search_lane_any_s2    (any_s2),
         .search_lane_end_s2    (end_s2),
@@ -213,12 +268,12 @@ module pho_deskew_top
         .clk                   (clk),
         .rst_n                 (rst_n),
         .cfg_lane_member_s2    (member_s2),
-        .cfg_lane_period       (cfg_group_period[group_s2]),
+        .cfg_lane_period       (period_s2),
         .ingress_lane_valid_s2 (ingress_valid_s2[lane]),
-        .group_lane_search_s2  (group_lane_search_s2[group_s2]),
-        .group_lane_fresh_s2   (group_lane_fresh_s2[group_s2]),
-        .group_lane_keep_s2    (group_lane_keep_s2[group_s2]),
-        .group_lane_clear_s2   (group_lane_clear_s2[group_s2]),
+        .group_lane_search_s2  (search_s2),
+        .group_lane_fresh_s2   (fresh_s2),
+        .group_lane_keep_s2    (keep_s2),
+        .group_lane_clear_s2   (clear_s2),
         .search_lane_hit_s2    (hit_s2),
         .search_lane_any_s2    (any_s2),
         .search_lane_end_s2    (end_s2),
@@ -233,9 +288,9 @@ module pho_deskew_top
         .lane_rank_back        (lane_rank_back[lane])
     );
 
-    assign lane_consume_s2[lane] = member_s2 ? group_fifo_consume_s2[group_s2] : '0;
-    assign lane_rewind_s2[lane] = member_s2 && group_fifo_rewind_s2[group_s2];
-    assign lane_adjust_s2[lane]  = member_s2 && group_lane_locked[group_s2] && rank_lane_adjust[lane];
+    assign lane_consume_s2[lane] = member_s2 ? consume_s2 : '0;
+    assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
+    assign lane_adjust_s2[lane]  = member_s2 && locked_s2 && rank_lane_adjust[lane];
 
     pho_deskew_fifo #(
         .LEVEL_W  (LEVEL_W),
@@ -256,12 +311,21 @@ module pho_deskew_top
         .fifo_shift_previous_s2(fifo_shift_previous_s2[lane])
     );
 
-    // words held beyond the one each pop needs
-    assign level_need = (LEVEL_W + 1)'(fifo_group_level_s2[lane]) +
-        (LEVEL_W + 1)'(lane_rewind_s2[lane]) - (LEVEL_W + 1)'(lane_adjust_s2[lane]);
-    for (genvar count = 0; count < CONSUME_MAX; count++) begin : g_ready
-      assign fifo_group_ready_s2[lane][count] = !level_need[LEVEL_W] &&
-          (level_need >= (LEVEL_W + 1)'(count + 1));
+    // words held beyond the one each pop needs, level thresholds first and the late rewind and
+    // adjust only pick among them
+    always_comb begin
+      for (int count = 0; count <= CONSUME_MAX + 1; count++) begin
+        level_at_least[count] = fifo_group_level_s2[lane] >= LEVEL_W'(count);
+      end
+      for (int count = 0; count < CONSUME_MAX; count++) begin
+        unique case ({
+          lane_rewind_s2[lane], lane_adjust_s2[lane]
+        })
+          2'b10:   fifo_group_ready_s2[lane][count] = level_at_least[count];
+          2'b01:   fifo_group_ready_s2[lane][count] = level_at_least[count+2];
+          default: fifo_group_ready_s2[lane][count] = level_at_least[count+1];
+        endcase
+      end
     end
 
     pho_deskew_shift u_shift (
@@ -270,8 +334,8 @@ module pho_deskew_top
         .fifo_shift_head_s2    (fifo_shift_head_s2[lane]),
         .fifo_shift_previous_s2(fifo_shift_previous_s2[lane]),
         .rank_shift_take       (rank_lane_take[lane]),
-        .group_shift_valid_s2  (member_s2 && group_shift_valid_s2[group_s2]),
-        .group_shift_first_s2  (group_shift_first_s2[group_s2]),
+        .group_shift_valid_s2  (member_s2 && shift_valid_s2),
+        .group_shift_first_s2  (shift_first_s2),
         .deskew_match_word_s3  (deskew_match_word_s3[lane])
     );
 
@@ -279,7 +343,7 @@ module pho_deskew_top
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         skew_q[lane] <= '0;
-      end else if (member_s2 && group_skew_update_s2[group_s2]) begin
+      end else if (member_s2 && skew_update_s2) begin
         skew_q[lane] <= rank_lane_skew[lane];
       end
     end
@@ -325,7 +389,7 @@ module pho_deskew_top
       first_count_s1 = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (first_index_s1 == LANE_IDX_W'(lane)) begin
-          first_count_s1 = ingress_count_q[lane] + COUNT_W'(ingress_valid_s1[lane]);
+          first_count_s1 = ingress_count_next[lane];
         end
       end
     end
@@ -341,12 +405,9 @@ module pho_deskew_top
     end
 
     always_comb begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        group_member_s2[group][lane] = cfg_lane_member_s2[lane] &&
-            (cfg_lane_group_s2[lane] == GROUP_IDX_W'(group));
-      end
+      group_member_s2[group] = cfg_group_member_s2[group];
       group_first_start_s2[group] = 1'b0;
-      group_first_back_s2[group]  = '0;
+      group_first_back_s2[group] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (group_first_index_s2[group] == LANE_IDX_W'(lane)) begin
           group_first_start_s2[group] = lane_fifo_start_s2[lane] && group_member_s2[group][lane];
