@@ -33,20 +33,22 @@ Stages
        maximum window, the occurrences counted in the rest of the word, and
        whether the maximum passes in the word.
    * - 12
-     - ``pho_seq_entry``, ``pho_seq_next``
+     - ``pho_seq_entry``, ``pho_seq_next``, ``pho_seq_reduce``
      - Fresh-entry outcome table: for every level and entry offset, whether
        the level completes in the word, and at which offset, or restarts. The
        position step from the previous word is reduced against each level's
-       minimum and maximum.
+       minimum and maximum. The position differences of every group around
+       the word, in three parts.
    * - 13
-     - ``pho_seq_compose``, ``pho_seq_next``
+     - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_reduce``
      - Two-level composition of the outcome table. Occurrences before the
        minimum window opens, and the end of the maximum window, for an entry
-       at every offset of the previous word.
+       at every offset of the previous word. The position differences joined.
    * - 14
-     - ``pho_seq_compose``, ``pho_seq_next``
+     - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_reduce``
      - Four-level composition, and the window descriptors of a level entered
-       in the previous word or at this word's boundary.
+       in the previous word or at this word's boundary. The distances of every
+       level for the next word, in the narrow form where the loop needs it.
    * - 15
      - ``pho_seq_loop``, ``pho_seq_reduce``
      - State loop, with the wide counters reduced beside it.
@@ -55,11 +57,14 @@ Stages
      - Reports with offsets, groups and timestamps.
 
 Positions, commands and the setup travel with the words. The commit is
-delayed to three points, and each loads its own copy of the setup
+delayed to four points, and each loads its own copy of the setup
 (``pho_seq_cfg``). The copy for the selectors and the narrow limits feeds the
-logic that fills stage 9, the copy for the descriptors feeds stage 12 and the
-copy for the loop feeds stage 15, so each changes exactly between the words of
-cycles Tc - 1 and Tc. Values derived from a copy then travel with their word.
+logic that fills stage 9, the copy for the descriptors feeds stage 12, the
+copy for the distances of the reduction feeds stage 14 and the copy for the
+loop feeds stage 15, so each changes exactly between the words of cycles
+Tc - 1 and Tc. The setup values that are compared with a distance are held as
+thresholds, formed from the shadow registers while the commit is in flight,
+so that a distance is compared with them and only its low bits are subtracted. Values derived from a copy then travel with their word.
 Arm, disarm, rearm and commit act on the loop at the boundary of their own
 word.
 
@@ -137,21 +142,27 @@ State loop
 The loop holds the armed and stopped flags, the level, how the level was
 entered (stays, fresh at an offset, or at the boundary), the entry kind and the
 descriptor of a level that stays. Level, entry offset and mode are also held
-one-hot, in copies kept apart for each group of loads. In one cycle the loop
+one-hot, in copies kept apart for each group of loads, including copies for
+the prefix counts, the wide distances and the setup that the reduction
+selects. In one cycle the loop
 selects the descriptor of every level, compares each level's prefix counts
 with its target, picks the current level's result, which gives the completion
 offset as a one-hot vector, selects the composed table at the next level and
 that offset, and chooses the next state. Restarts take effect as boundary
 entries of the next word.
 
-The 48-bit entry position, the 32-bit remaining count and the timeout count are
-kept in ``pho_seq_reduce``. They are written every cycle and read only after a
-cycle in which the level stayed. For a fresh or boundary entry their values are
-formed from the setup and the position pipeline when the next word needs them.
-From these the reduction builds the descriptor of the next word: where the
-minimum window opens, where the maximum ends, and the count target, with a
-candidate target for each opening offset so that only a selection follows the
-wide compares. The count target is exact while the remaining count is below
+The 48-bit distance of the next word from the entry, the 32-bit remaining count
+and the timeout count are kept in ``pho_seq_reduce``. They are written every
+cycle and read only after a cycle in which the level stayed. A level that stays
+adds the position step of its group to the distance. A fresh or boundary entry
+takes it from the position differences that stages 12 to 14 prepared for every
+level, less the entry offset. The minimum and maximum minus the distance are
+also kept, saturated to -64 to 63, so the loop reads them without a wide
+subtraction. For a level entered in the previous word or at the boundary the
+same narrow forms come from stage 14, and only the entry offset is added in the
+loop. From these the reduction builds the descriptor of the next word: where
+the minimum window opens, where the maximum ends, and the count target, with a
+candidate target for each opening offset so that only a selection follows. The count target is exact while the remaining count is below
 1024. A larger count is kept in the wide register only, and the target is
 loaded from it in the first word that the level stays below 1024, which is
 always before the count can complete.

@@ -8,6 +8,7 @@ module pho_seq_cfg
   input  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]                  regs_seq_match_cfg,
   input  logic                                                    top_cfg_load_cond,
   input  logic                                                    top_cfg_load_next,
+  input  logic                                                    top_cfg_load_reduce,
   input  logic                                                    top_cfg_load_loop,
   output pho_selector_cfg_t [NUM_LEVELS-1:0][NUM_SELECTORS-1:0]   cfg_cond_selector,
   output logic [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0]           cfg_cond_truth_table,
@@ -18,11 +19,20 @@ module pho_seq_cfg
   output logic [NUM_LEVELS-1:0]                                   cfg_cond_timeout_one,
   output logic [NUM_LEVELS-1:0]                                   cfg_cond_final,
   output logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                  cfg_cond_group,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_span,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_next_span_over,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_span_under,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_next_max_over,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_max_under,
   output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_max,
   output logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                    cfg_next_count,
   output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                    cfg_next_timeout,
-  output logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                  cfg_next_group,
+  output logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                   cfg_next_group_hot,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_reduce_span_over,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_reduce_span_under,
+  output logic [NUM_LEVELS-1:0][7:0]                              cfg_reduce_span_low,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_reduce_max_over,
+  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_reduce_max_under,
+  output logic [NUM_LEVELS-1:0][7:0]                              cfg_reduce_max_low,
   output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_loop_span,
   output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_loop_max,
   output logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                    cfg_loop_count,
@@ -35,6 +45,9 @@ module pho_seq_cfg
   localparam int unsigned TABLE_ROWS = 1 << NUM_SELECTORS;
   localparam logic [OFFSET_W:0] NARROW_LIMIT = (OFFSET_W + 1)'(WORD_W + 1);
   localparam logic [DISTANCE_W-1:0] SPAN_FLOOR = DISTANCE_W'(MIN_DISTANCE_UI);
+  localparam int unsigned SPAN_BIAS = WORD_W;
+  localparam int unsigned MAX_BOUND = WORD_W + 1;
+  localparam int unsigned LEFT_HIGH = 63;
 
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] shadow_span;
   logic [NUM_LEVELS-1:0][COUNTER_W-1:0]  shadow_count;
@@ -47,6 +60,7 @@ module pho_seq_cfg
   localparam int unsigned SEL_SPAN_W = PATTERN_LEN_W;
 
   logic [NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
+  logic [NUM_LEVELS-1:0][SEL_SPAN_W-1:0]                    widest_q;
   logic [NUM_LANE_MATCHERS-1:0][PATTERN_LEN_W-1:0]          match_length;
 
   always_comb begin
@@ -85,15 +99,25 @@ module pho_seq_cfg
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      widest_q <= '0;
+    end else begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        logic [SEL_SPAN_W-1:0] widest;
+        widest = SEL_SPAN_W'(MIN_DISTANCE_UI);
+        for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
+          if (sel_span_q[level][sel] > widest) widest = sel_span_q[level][sel];
+        end
+        widest_q[level] <= widest;
+      end
+    end
+  end
+
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [SEL_SPAN_W-1:0] widest;
-      widest = SEL_SPAN_W'(MIN_DISTANCE_UI);
-      for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
-        if (sel_span_q[level][sel] > widest) widest = sel_span_q[level][sel];
-      end
-      shadow_span[level] = (regs_seq_level_cfg[level].min_distance > DISTANCE_W'(widest)) ?
-                           regs_seq_level_cfg[level].min_distance : DISTANCE_W'(widest);
+      shadow_span[level] = (regs_seq_level_cfg[level].min_distance > DISTANCE_W'(widest_q[level])) ?
+                           regs_seq_level_cfg[level].min_distance : DISTANCE_W'(widest_q[level]);
       shadow_count[level] = (regs_seq_level_cfg[level].count == '0) ? COUNTER_W'(1) :
                                                                      regs_seq_level_cfg[level].count;
       shadow_final[level] = (LEVEL_IDX_W'(level) == regs_seq_cfg.final_level) ||
@@ -101,7 +125,7 @@ module pho_seq_cfg
     end
   end
 
-  // the shadow holds still while a commit is in flight, so its derived values may lag two cycles
+  // the shadow holds still while a commit is in flight, so its derived values may lag four cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_q  <= '0;
@@ -111,6 +135,52 @@ module pho_seq_cfg
       span_q  <= shadow_span;
       count_q <= shadow_count;
       final_q <= shadow_final;
+    end
+  end
+
+  // Thresholds on a distance at which a setting minus that distance leaves a narrow range. The
+  // next-word copy uses -32..33, the reduction copy -64..63.
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   span_over_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] span_under_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   max_over_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_under_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   span_wide_over_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] span_wide_under_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   max_wide_over_q;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_wide_under_q;
+
+  function automatic logic [DISTANCE_W:0] over_of(logic [DISTANCE_W-1:0] setting, int unsigned bound);
+    return (DISTANCE_W + 1)'(setting) + (DISTANCE_W + 1)'(bound);
+  endfunction
+
+  function automatic logic [DISTANCE_W-1:0] under_of(logic [DISTANCE_W-1:0] setting, int unsigned bound);
+    return (setting > DISTANCE_W'(bound)) ? setting - DISTANCE_W'(bound) : '0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_q             <= '0;
+      span_over_q       <= '0;
+      span_under_q      <= '0;
+      max_over_q        <= '0;
+      max_under_q       <= '0;
+      span_wide_over_q  <= '0;
+      span_wide_under_q <= '0;
+      max_wide_over_q   <= '0;
+      max_wide_under_q  <= '0;
+    end else begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        max_q[level]             <= regs_seq_level_cfg[level].max_distance;
+        span_over_q[level]       <= over_of(span_q[level], SPAN_BIAS);
+        span_under_q[level]      <= under_of(span_q[level], SPAN_BIAS + 1);
+        max_over_q[level]        <= over_of(max_q[level], MAX_BOUND);
+        max_under_q[level]       <= under_of(max_q[level], MAX_BOUND);
+        span_wide_over_q[level]  <= over_of(span_q[level], LEFT_HIGH + 1);
+        span_wide_under_q[level] <= under_of(span_q[level], LEFT_HIGH - 1);
+        max_wide_over_q[level]   <= over_of(max_q[level], LEFT_HIGH + 1);
+        max_wide_under_q[level]  <= under_of(max_q[level], LEFT_HIGH - 1);
+      end
     end
   end
 
@@ -149,20 +219,49 @@ module pho_seq_cfg
   // copy for the next-word descriptors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_next_max     <= '0;
-      cfg_next_timeout <= '0;
-      cfg_next_group   <= '0;
+      cfg_next_max_under  <= '0;
+      cfg_next_max        <= '0;
+      cfg_next_timeout    <= '0;
+      cfg_next_span_under <= '0;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        cfg_next_span[level]  <= SPAN_FLOOR;
-        cfg_next_count[level] <= COUNTER_W'(1);
+        cfg_next_span_over[level] <= (DISTANCE_W + 1)'(MIN_DISTANCE_UI + SPAN_BIAS);
+        cfg_next_max_over[level]  <= (DISTANCE_W + 1)'(MAX_BOUND);
+        cfg_next_count[level]     <= COUNTER_W'(1);
+        cfg_next_group_hot[level] <= NUM_GROUPS'(1);
       end
     end else if (top_cfg_load_next) begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        cfg_next_span[level]    <= span_q[level];
-        cfg_next_max[level]     <= regs_seq_level_cfg[level].max_distance;
-        cfg_next_count[level]   <= count_q[level];
-        cfg_next_timeout[level] <= regs_seq_level_cfg[level].timeout;
-        cfg_next_group[level]   <= regs_seq_level_cfg[level].distance_group;
+        cfg_next_span_over[level]  <= span_over_q[level];
+        cfg_next_span_under[level] <= span_under_q[level];
+        cfg_next_max_over[level]   <= max_over_q[level];
+        cfg_next_max_under[level]  <= max_under_q[level];
+        cfg_next_max[level]        <= regs_seq_level_cfg[level].max_distance;
+        cfg_next_count[level]      <= count_q[level];
+        cfg_next_timeout[level]    <= regs_seq_level_cfg[level].timeout;
+        cfg_next_group_hot[level]  <= NUM_GROUPS'(1) << regs_seq_level_cfg[level].distance_group;
+      end
+    end
+  end
+
+  // copy for the distances that the reduction prepares one word ahead of the loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_reduce_span_under <= '0;
+      cfg_reduce_max_under  <= '0;
+      cfg_reduce_max_low    <= '0;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_reduce_span_over[level] <= (DISTANCE_W + 1)'(MIN_DISTANCE_UI + LEFT_HIGH + 1);
+        cfg_reduce_span_low[level]  <= 8'(MIN_DISTANCE_UI);
+        cfg_reduce_max_over[level]  <= (DISTANCE_W + 1)'(LEFT_HIGH + 1);
+      end
+    end else if (top_cfg_load_reduce) begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_reduce_span_over[level]  <= span_wide_over_q[level];
+        cfg_reduce_span_under[level] <= span_wide_under_q[level];
+        cfg_reduce_span_low[level]   <= span_q[level][7:0];
+        cfg_reduce_max_over[level]   <= max_wide_over_q[level];
+        cfg_reduce_max_under[level]  <= max_wide_under_q[level];
+        cfg_reduce_max_low[level]    <= max_q[level][7:0];
       end
     end
   end

@@ -46,6 +46,10 @@ module pho_seq_loop
   output logic [10:0]                                           loop_reduce_carried,
   output logic [OFFSET_W:0]                                     loop_reduce_fresh_count,
   output logic [NUM_LEVELS-1:0]                                 loop_reduce_level_hot,
+  output logic [NUM_LEVELS-1:0]                                 loop_reduce_level_hot_prior,
+  output logic [NUM_LEVELS-1:0]                                 loop_reduce_level_hot_wide,
+  output logic [NUM_LEVELS-1:0]                                 loop_reduce_level_hot_setup,
+  output logic [NUM_LEVELS-1:0]                                 loop_reduce_level_hot_count,
   output logic                                                  loop_top_valid_s15,
   output logic [LEVEL_IDX_W-1:0]                                loop_top_level_s15,
   output logic                                                  loop_top_first_s15,
@@ -89,6 +93,10 @@ module pho_seq_loop
   (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_compare;
   (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_window;
   (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_reduce;
+  (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_prior;
+  (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_wide;
+  (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_setup;
+  (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_count;
   (* keep *) logic [2:0]            loop_mode_hot_reduce;
   (* keep *) logic [WORD_W-1:0]     loop_entry_hot_compare;
   (* keep *) logic [WORD_W-1:0]     loop_entry_hot_reduce;
@@ -332,6 +340,10 @@ module pho_seq_loop
       loop_level_hot_compare <= NUM_LEVELS'(1);
       loop_level_hot_window  <= NUM_LEVELS'(1);
       loop_level_hot_reduce  <= NUM_LEVELS'(1);
+      loop_level_hot_prior   <= NUM_LEVELS'(1);
+      loop_level_hot_wide    <= NUM_LEVELS'(1);
+      loop_level_hot_setup   <= NUM_LEVELS'(1);
+      loop_level_hot_count   <= NUM_LEVELS'(1);
       loop_mode_hot_reduce   <= 3'(1 << MODE_BOUNDARY);
       loop_entry_hot_compare <= WORD_W'(1);
       loop_entry_hot_reduce  <= WORD_W'(1);
@@ -348,6 +360,10 @@ module pho_seq_loop
       loop_level_hot_compare <= next_level_hot;
       loop_level_hot_window  <= next_level_hot;
       loop_level_hot_reduce  <= next_level_hot;
+      loop_level_hot_prior   <= next_level_hot;
+      loop_level_hot_wide    <= next_level_hot;
+      loop_level_hot_setup   <= next_level_hot;
+      loop_level_hot_count   <= next_level_hot;
       loop_mode_hot_reduce   <= 3'(1 << next_mode);
       loop_entry_hot_compare <= WORD_W'(1) << next_entry_offset;
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
@@ -382,6 +398,10 @@ module pho_seq_loop
   end
 
   assign loop_reduce_level_hot    = loop_level_hot_reduce;
+  assign loop_reduce_level_hot_prior = loop_level_hot_prior;
+  assign loop_reduce_level_hot_wide = loop_level_hot_wide;
+  assign loop_reduce_level_hot_setup = loop_level_hot_setup;
+  assign loop_reduce_level_hot_count = loop_level_hot_count;
   assign loop_reduce_mode_hot     = loop_mode_hot_reduce;
   assign loop_reduce_entry_offset = loop_entry_offset;
   assign loop_reduce_boundary     = loop_boundary;

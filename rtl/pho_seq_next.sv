@@ -3,11 +3,14 @@ module pho_seq_next
 (
   input  logic                                              clk,
   input  logic                                              rst_n,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_span,
+  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]               cfg_next_span_over,
+  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_span_under,
+  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]               cfg_next_max_over,
+  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_max_under,
   input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_max,
   input  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]              cfg_next_count,
   input  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]              cfg_next_timeout,
-  input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]            cfg_next_group,
+  input  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]             cfg_next_group_hot,
   input  pho_group_position_t [NUM_GROUPS-1:0]              top_next_position_s11,
   input  pho_group_position_t [NUM_GROUPS-1:0]              top_next_position_s12,
   input  logic [NUM_GROUPS-1:0][DISTANCE_W+1:0]             top_next_delta_s11,
@@ -32,7 +35,7 @@ module pho_seq_next
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned TARGET_W = 11;
-  localparam int unsigned WIDE_W = DISTANCE_W + 3;
+  localparam int unsigned DELTA_W = DISTANCE_W + 2;
   localparam int unsigned NARROW_W = 8;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
   localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (TARGET_W - 1));
@@ -53,30 +56,47 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0]               word_valid_s12;
   logic [NUM_LEVELS-1:0]               word_valid_prior_s12;
 
+  logic [NUM_LEVELS-1:0][DELTA_W-1:0] level_delta;
+  logic [NUM_LEVELS-1:0]               here_valid;
+  logic [NUM_LEVELS-1:0]               prior_valid;
+
+  // step and word valids of each level's group
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [DISTANCE_W+1:0]    delta;
-      logic signed [WIDE_W-1:0] span_left;
-      logic signed [WIDE_W-1:0] wide_max_left;
+      level_delta[level] = '0;
+      here_valid[level] = 1'b0;
+      prior_valid[level] = 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (cfg_next_group_hot[level][g]) begin
+          level_delta[level] = level_delta[level] | top_next_delta_s11[g];
+          here_valid[level] = here_valid[level] | top_next_position_s11[g].word_valid;
+          prior_valid[level] = prior_valid[level] | top_next_position_s12[g].word_valid;
+        end
+      end
+    end
+  end
 
-      delta = top_next_delta_s11[cfg_next_group[level]];
-      span_left = $signed(WIDE_W'(cfg_next_span[level])) - $signed(WIDE_W'(delta));
-      wide_max_left = $signed(WIDE_W'(cfg_next_max[level])) - $signed(WIDE_W'(delta));
+  // The limits are compared with the step against thresholds prepared at load, so that only the
+  // low bits of the difference are formed here.
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [DELTA_W-1:0] delta;
+      delta = level_delta[level];
 
       // clamp to -32..33 for the shifter, which adds the bias of 32
-      if (span_left < -WIDE_W'(signed'(32))) begin
+      if (delta > DELTA_W'(cfg_next_span_over[level])) begin
         span_amount[level] = 7'd0;
-      end else if (span_left > WIDE_W'(signed'(33))) begin
+      end else if (delta < DELTA_W'(cfg_next_span_under[level])) begin
         span_amount[level] = 7'd65;
       end else begin
-        span_amount[level] = 7'(span_left + WIDE_W'(signed'(32)));
+        span_amount[level] = 7'(cfg_next_span_over[level][6:0] - delta[6:0]);
       end
-      if (wide_max_left < -WIDE_W'(signed'(33))) begin
+      if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
-      end else if (wide_max_left > WIDE_W'(signed'(33))) begin
+      end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
         max_left[level] = NARROW_W'(33);
       end else begin
-        max_left[level] = NARROW_W'(wide_max_left);
+        max_left[level] = cfg_next_max[level][NARROW_W-1:0] - delta[NARROW_W-1:0];
       end
     end
   end
@@ -99,14 +119,12 @@ module pho_seq_next
       span_amount_s12 <= span_amount;
       max_left_s12    <= max_left;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic                  here_valid;
-        logic [DISTANCE_W+1:0] delta;
-        here_valid = top_next_position_s11[cfg_next_group[level]].word_valid;
-        delta = top_next_delta_s11[cfg_next_group[level]];
-        delta_s12[level] <= (delta > (DISTANCE_W + 2)'(WORD_W)) ? FULL : delta[OFFSET_W:0];
-        back_amount_s12[level] <= (delta > (DISTANCE_W + 2)'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
+        logic [DELTA_W-1:0] delta;
+        delta = level_delta[level];
+        delta_s12[level] <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
+        back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
         max_enable_s12[level] <= cfg_next_max[level] != '0;
-        if (cfg_next_max[level] == '0 || !here_valid || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1)) begin
+        if (cfg_next_max[level] == '0 || !here_valid[level] || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1)) begin
           bound_limit_s12[level] <= FULL;
         end else begin
           bound_limit_s12[level] <= COUNT_W'(cfg_next_max[level]) + COUNT_W'(1);
@@ -115,8 +133,8 @@ module pho_seq_next
         count_s12[level]            <= TARGET_W'(cfg_next_count[level]);
         last_fresh_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(2);
         last_bound_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(1);
-        word_valid_s12[level]       <= here_valid;
-        word_valid_prior_s12[level] <= top_next_position_s12[cfg_next_group[level]].word_valid;
+        word_valid_s12[level]       <= here_valid[level];
+        word_valid_prior_s12[level] <= prior_valid[level];
       end
     end
   end

@@ -87,11 +87,20 @@ module pho_seq_top
   logic [NUM_LEVELS-1:0]                                 cfg_cond_timeout_one;
   logic [NUM_LEVELS-1:0]                                 cfg_cond_final;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                cfg_cond_group;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_span;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_next_span_over;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_span_under;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_next_max_over;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_max_under;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_max;
   logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                  cfg_next_count;
   logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                  cfg_next_timeout;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                cfg_next_group;
+  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                 cfg_next_group_hot;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_reduce_span_over;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_reduce_span_under;
+  logic [NUM_LEVELS-1:0][7:0]                            cfg_reduce_span_low;
+  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_reduce_max_over;
+  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_reduce_max_under;
+  logic [NUM_LEVELS-1:0][7:0]                            cfg_reduce_max_low;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_loop_span;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_loop_max;
   logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                  cfg_loop_count;
@@ -109,6 +118,7 @@ module pho_seq_top
     .regs_seq_match_cfg  (regs_seq_match_cfg),
     .top_cfg_load_cond   (ctrl_delay[STAGE_EVENTS-1].commit),
     .top_cfg_load_next   (ctrl_delay[CTRL_STAGES-3].commit),
+    .top_cfg_load_reduce (ctrl_delay[CTRL_STAGES-1].commit),
     .top_cfg_load_loop   (ctrl_delay[CTRL_STAGES].commit),
     .cfg_cond_selector   (cfg_cond_selector),
     .cfg_cond_truth_table(cfg_cond_truth_table),
@@ -119,11 +129,20 @@ module pho_seq_top
     .cfg_cond_timeout_one(cfg_cond_timeout_one),
     .cfg_cond_final      (cfg_cond_final),
     .cfg_cond_group      (cfg_cond_group),
-    .cfg_next_span       (cfg_next_span),
+    .cfg_next_span_over  (cfg_next_span_over),
+    .cfg_next_span_under (cfg_next_span_under),
+    .cfg_next_max_over   (cfg_next_max_over),
+    .cfg_next_max_under  (cfg_next_max_under),
     .cfg_next_max        (cfg_next_max),
     .cfg_next_count      (cfg_next_count),
     .cfg_next_timeout    (cfg_next_timeout),
-    .cfg_next_group      (cfg_next_group),
+    .cfg_next_group_hot  (cfg_next_group_hot),
+    .cfg_reduce_span_over (cfg_reduce_span_over),
+    .cfg_reduce_span_under(cfg_reduce_span_under),
+    .cfg_reduce_span_low (cfg_reduce_span_low),
+    .cfg_reduce_max_over (cfg_reduce_max_over),
+    .cfg_reduce_max_under(cfg_reduce_max_under),
+    .cfg_reduce_max_low  (cfg_reduce_max_low),
     .cfg_loop_span       (cfg_loop_span),
     .cfg_loop_max        (cfg_loop_max),
     .cfg_loop_count      (cfg_loop_count),
@@ -286,11 +305,14 @@ module pho_seq_top
   pho_seq_next u_next (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .cfg_next_span             (cfg_next_span),
+    .cfg_next_span_over        (cfg_next_span_over),
+    .cfg_next_span_under       (cfg_next_span_under),
+    .cfg_next_max_over         (cfg_next_max_over),
+    .cfg_next_max_under        (cfg_next_max_under),
     .cfg_next_max              (cfg_next_max),
     .cfg_next_count            (cfg_next_count),
     .cfg_next_timeout          (cfg_next_timeout),
-    .cfg_next_group            (cfg_next_group),
+    .cfg_next_group_hot        (cfg_next_group_hot),
     .top_next_position_s11     (position[STAGE_LEVEL_REPORT-5]),
     .top_next_position_s12     (position[STAGE_LEVEL_REPORT-4]),
     .top_next_delta_s11        (delta_s11),
@@ -314,13 +336,17 @@ module pho_seq_top
   );
 
   // position of each level's distance group, for the loop and the reports
+  localparam int unsigned UPPER_SPLIT = 28;
+
   pho_group_position_t [NUM_LEVELS-1:0]  level_position_s13;
   pho_group_position_t [NUM_LEVELS-1:0]  level_position_s14;
   pho_group_position_t [NUM_LEVELS-1:0]  level_position_s15;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s13;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s14;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s15;
-  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:OFFSET_W] upper_next_s15;
+  logic [NUM_LEVELS-1:0][UPPER_SPLIT:OFFSET_W]           upper_low_next_s14;
+  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:UPPER_SPLIT]      upper_high_next_s14;
+  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:OFFSET_W]         upper_next_s15;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +356,8 @@ module pho_seq_top
       group_s13          <= '0;
       group_s14          <= '0;
       group_s15          <= '0;
+      upper_low_next_s14  <= '0;
+      upper_high_next_s14 <= '0;
       upper_next_s15     <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -337,8 +365,13 @@ module pho_seq_top
       end
       level_position_s14 <= level_position_s13;
       level_position_s15 <= level_position_s14;
+      // the upper bits are incremented in two halves, and the carry of the lower one is applied a stage later
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        upper_next_s15[level] <= level_position_s14[level].base_ui[TIMESTAMP_W-1:OFFSET_W] + 1'b1;
+        upper_low_next_s14[level]  <= {1'b0, level_position_s13[level].base_ui[UPPER_SPLIT-1:OFFSET_W]} + 1'b1;
+        upper_high_next_s14[level] <= level_position_s13[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT] + 1'b1;
+        upper_next_s15[level] <= {upper_low_next_s14[level][UPPER_SPLIT] ? upper_high_next_s14[level] :
+                                      level_position_s14[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT],
+                                  upper_low_next_s14[level][UPPER_SPLIT-1:OFFSET_W]};
       end
       group_s13          <= group_s12;
       group_s14          <= group_s13;
@@ -348,6 +381,10 @@ module pho_seq_top
 
   // stage 15: state loop, with the wide state reduced beside it
   logic [NUM_LEVELS-1:0]    loop_reduce_level_hot;
+  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_prior;
+  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_wide;
+  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_setup;
+  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_count;
   logic [2:0]               loop_reduce_mode_hot;
   logic [OFFSET_W-1:0]      loop_reduce_entry_offset;
   logic                     loop_reduce_boundary;
@@ -369,18 +406,46 @@ module pho_seq_top
   logic [1:0]               loop_top_chain_count_s15;
   logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15;
 
+  logic [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
+  logic [NUM_LEVELS-1:0]                                              ahead_valid_s13;
+  logic [NUM_LEVELS-1:0]                                              back_valid_s15;
+
+  always_comb begin
+    for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) position_base[stage][g] = position[stage][g].base_ui;
+    end
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      ahead_valid_s13[level] = level_position_s13[level].word_valid;
+      back_valid_s15[level] = level_position_s15[level].word_valid;
+    end
+  end
+
   pho_seq_reduce u_reduce (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .cfg_reduce_span_over    (cfg_reduce_span_over),
+    .cfg_reduce_span_under   (cfg_reduce_span_under),
+    .cfg_reduce_span_low     (cfg_reduce_span_low),
+    .cfg_reduce_max_over     (cfg_reduce_max_over),
+    .cfg_reduce_max_under    (cfg_reduce_max_under),
+    .cfg_reduce_max_low      (cfg_reduce_max_low),
     .cfg_loop_span           (cfg_loop_span),
     .cfg_loop_max            (cfg_loop_max),
     .cfg_loop_count          (cfg_loop_count),
     .cfg_loop_timeout        (cfg_loop_timeout),
-    .top_reduce_position_s13 (level_position_s13),
-    .top_reduce_position_s14 (level_position_s14),
-    .top_reduce_position_s15 (level_position_s15),
+    .top_reduce_base_s9      (position_base[STAGE_LEVEL_REPORT-7]),
+    .top_reduce_base_s10     (position_base[STAGE_LEVEL_REPORT-6]),
+    .top_reduce_base_s11     (position_base[STAGE_LEVEL_REPORT-5]),
+    .top_reduce_base_s12     (position_base[STAGE_LEVEL_REPORT-4]),
+    .top_reduce_group_s12    (group_s12),
+    .top_reduce_ahead_valid_s13(ahead_valid_s13),
+    .top_reduce_back_valid_s15(back_valid_s15),
     .top_reduce_prefix_s13   (prefix_s13),
     .loop_reduce_level_hot   (loop_reduce_level_hot),
+    .loop_reduce_level_hot_prior(loop_reduce_level_hot_prior),
+    .loop_reduce_level_hot_wide(loop_reduce_level_hot_wide),
+    .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
+    .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
     .loop_reduce_mode_hot    (loop_reduce_mode_hot),
     .loop_reduce_entry_offset(loop_reduce_entry_offset),
     .loop_reduce_boundary    (loop_reduce_boundary),
@@ -433,6 +498,10 @@ module pho_seq_top
     .reduce_loop_carried       (reduce_loop_carried),
     .reduce_loop_last          (reduce_loop_last),
     .loop_reduce_level_hot     (loop_reduce_level_hot),
+    .loop_reduce_level_hot_prior(loop_reduce_level_hot_prior),
+    .loop_reduce_level_hot_wide(loop_reduce_level_hot_wide),
+    .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
+    .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
     .loop_reduce_mode_hot      (loop_reduce_mode_hot),
     .loop_reduce_entry_offset  (loop_reduce_entry_offset),
     .loop_reduce_boundary      (loop_reduce_boundary),
