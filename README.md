@@ -33,17 +33,21 @@ the block over APB4.
 
 | Feature | State |
 |---|---|
-| Lane ingress: polarity, bit order, valid gaps, lane-down detection | built |
-| Marker search, skew measurement and bit-granular deskew, up to 4 groups | built |
-| 64 lane matchers, 8 to 64 bits with mask, equal or not equal, all 32 offsets | built |
-| Event merge, hit and suppressed counters, UI positions | built |
-| 8-level sequencer with counts, distances, timeouts and restarts | built |
-| Trigger outputs and cross-trigger inputs | built |
-| APB4 register file with shadow and commit | built |
-| Group matchers | not yet built |
-| Folded-hash dictionary with insert engine | not yet built |
+| Lane ingress: polarity, bit order, valid gaps, lane-down detection | built, tested in `dv/deskew` and `dv/top` |
+| Marker search, skew measurement and bit-granular deskew, up to 4 groups | built, own bench `dv/deskew`, tested in `dv/top` |
+| 64 lane matchers, 8 to 64 bits with mask, equal or not equal, all 32 offsets | built, tested in `dv/match` and `dv/top` |
+| Event merge: suppression, hit and suppressed counters, UI positions and timestamps | built, tested in `dv/merge` and `dv/top` |
+| 8-level sequencer with counts, distances, timeouts, restarts and bit-order resolution | built, own bench `dv/seq`, tested in `dv/top` |
+| Trigger outputs and cross-trigger inputs | built, tested in `dv/merge` and `dv/top` |
+| APB4 register file with shadow, commit, arm and interrupts | built, tested in `dv/regs` and `dv/top` |
+| Group de-striper and group matchers | not yet built (their hit inputs are tied to zero) |
+| Folded-hash dictionary with insert engine | not yet built (its hit inputs are tied to zero) |
 | Capture buffer | not yet built |
-| AXI4 capture DMA | not yet built |
+| AXI4 capture DMA | not yet built (the AXI outputs are held idle) |
+
+The specification is `doc/interface.rst` with the register map in `doc/registers.rst`. The unit
+notes are `doc/deskew.rst` and `doc/sequencer.rst`, the test plan is `doc/test_plan.rst` and the
+plan review is kept in `doc/design_review.rst`. Software uses `sw/pho_regs.h`.
 
 ## Builds
 
@@ -73,6 +77,25 @@ exits with status 0 and prints `TEST PASSED`. Tests that are known to fail are l
 in `dv/known_issues.list`, and they are reported apart from the failures.
 
 The tools behind each target, and their versions, are given in `tools/README.rst`.
+
+## Known issues
+
+Each line is one known issue with its reason. Tests and mutants among them are also listed in
+`dv/known_issues.list`, which the test runner reads.
+
+| Issue | Reason |
+|---|---|
+| Group matchers, dictionary, capture buffer and AXI DMA | Not yet built. Their hit inputs are tied to zero, the AXI outputs are idle and their register windows answer with PSLVERR. |
+| Whole-design timing at 575 MHz | The default, trigger-only and 4-lane builds missed the clock before layout (figures below, measured before the last timing changes to the deskew, merge, matcher and sequencer RTL, which have not yet been re-measured in the whole design). |
+| Sequencer area | About 277k cells alone, well above the 100k the plan assumed, so the 4-lane layout will be large. |
+| Layout, equivalence of the routed netlist, coverage and formal targets | Not run yet (`make pnr`, coverage and formal targets do not exist yet). |
+| Mutant M012 | Waived: the default index of the address decode is overwritten in every bank that reads it. The unbounded equivalence check did not finish, so this is unproved. |
+| Mutants M006 and M007 | Shown equivalent only for the first 14 cycles after reset by a bounded check (`dv/equiv`). |
+| Mutant M017 | Survivor not yet analysed: no killing test or proof yet. |
+| Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a given bit on the latest lane can be one cycle earlier than that reference cycle. |
+| Deskew FIFO | An overflow is flagged at the 15th unread word, one word before a strict reading of 16 words. |
+| `restart_level` above `final_level` | Undefined in the specification, so software must not program it. |
+| Random start state in simulation | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is already low at time zero only take their reset value at that edge. |
 
 ## Measured results
 
