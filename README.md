@@ -86,11 +86,11 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Group matchers, dictionary, capture buffer and AXI DMA | Not yet built. Their hit inputs are tied to zero, the AXI outputs are idle and their register windows answer with PSLVERR. |
-| Whole-design timing at 575 MHz | The default, trigger-only and 4-lane builds missed the clock before layout (figures below, measured before the last timing changes to the deskew, merge, matcher and sequencer RTL, which have not yet been re-measured in the whole design). |
+| Timing at 575 MHz | The sequencer alone misses the clock by 102.5 ps in its state loop after two restructurings, and the default, trigger-only and 4-lane builds missed it before layout (figures below; the whole design was measured before the last timing changes to the deskew, merge, matcher and sequencer RTL and has not been re-measured). |
 | Sequencer area | About 277k cells alone, well above the 100k the plan assumed, so the 4-lane layout will be large. |
 | Layout, equivalence of the routed netlist, coverage and formal targets | Not run yet (`make pnr`, coverage and formal targets do not exist yet). |
 | Mutant M012 | Waived: the default index of the address decode is overwritten in every bank that reads it. The unbounded equivalence check did not finish, so this is unproved. |
-| Mutants M006 and M007 | Shown equivalent only for the first 14 cycles after reset by a bounded check (`dv/equiv`). |
+| Mutants M006 and M007 | Shown equivalent only for the first 14 cycles after reset by a bounded check (`dv/equiv`), run on the sequencer RTL before its last timing change and not repeated since. |
 | Mutant M017 | Survivor not yet analysed: no killing test or proof yet. |
 | Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a given bit on the latest lane can be one cycle earlier than that reference cycle. |
 | Deskew FIFO | An overflow is flagged at the 15th unread word, one word before a strict reading of 16 words. |
@@ -99,35 +99,23 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Measured results
 
-The figures below come from synthesis before layout, at the slow corner (ASAP7 RVT, SS) with the
-clock at 1739 ps. Slack is timed on ideal clocks, with wire loads by fan-out and before the reset
-tree is buffered.
+The figures come from synthesis before layout, at the slow corner (ASAP7 RVT, SS) with the clock at
+1739 ps. Slack is timed on ideal clocks, with wire loads by fan-out and before the reset tree is
+buffered. Synthesis also prints its own estimate with layout wires, which is given where noted.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Worst setup slack, sequencer alone (before layout, slow corner) | 0 ps or more | +17.7 ps | `make synth-seq` |
-| Total negative slack, sequencer alone (before layout, slow corner) | 0 ps | 0 ps | `make synth-seq` |
-| Cells, sequencer alone | none | 276,578 | `make synth-seq` |
-| Registers, sequencer alone | none | 45,421 | `make synth-seq` |
-| Cell area, sequencer alone | none | 42,083 µm² | `make synth-seq` |
-| Worst setup path, sequencer alone | none | `u_loop.loop_entry_hot_reduce` to `u_loop.loop_window` (sequencer loop) | `make synth-seq` |
-| Worst setup slack, default build (before layout, slow corner) | 0 ps or more | -320.6 ps | `make synth` |
-| Total negative slack, default build (before layout, slow corner) | 0 ps | -54,737 ps | `make synth` |
-| Cells, default build | none | 738,560 | `make synth` |
-| Registers, default build | none | 93,162 | `make synth` |
-| Cell area, default build | none | 108,810 µm² | `make synth` |
-| Worst setup path, default build | none | `u_seq.u_cfg.cfg_next_group` to `u_seq.u_next.span_amount_s12` (sequencer next level) | `make synth` |
-| Worst setup slack, trigger-only build (before layout, slow corner) | 0 ps or more | -219.5 ps | `make synth-trig-only` |
-| Total negative slack, trigger-only build (before layout, slow corner) | 0 ps | -43,444 ps | `make synth-trig-only` |
-| Cells, trigger-only build | none | 739,332 | `make synth-trig-only` |
-| Registers, trigger-only build | none | 93,162 | `make synth-trig-only` |
-| Cell area, trigger-only build | none | 108,910 µm² | `make synth-trig-only` |
-| Worst setup path, trigger-only build | none | `u_regs.u_config.regs_deskew_group_cfg` to `u_deskew.u_cfg.cfg_group_mask` (deskew configuration) | `make synth-trig-only` |
-| Worst setup slack, 4-lane build (before layout, slow corner) | 0 ps or more | -76.4 ps | `make synth-4lane` |
-| Total negative slack, 4-lane build (before layout, slow corner) | 0 ps | -1,683 ps | `make synth-4lane` |
-| Cells, 4-lane build | none | 366,200 | `make synth-4lane` |
-| Registers, 4-lane build | none | 62,120 | `make synth-4lane` |
-| Cell area, 4-lane build | none | 56,323 µm² | `make synth-4lane` |
-| Worst setup path, 4-lane build | none | `u_seq.u_loop.loop_level_hot_reduce` to `u_seq.u_loop.loop_window` (sequencer loop) | `make synth-4lane` |
+| Worst setup slack, sequencer alone | 0 ps or more | -102.5 ps (TNS -1,333 ps), missed | `make synth-seq` |
+| Worst path, sequencer alone | none | `u_loop.loop_level_hot_wide` to `u_reduce.reduce_span_left` (state loop into the one-word-ahead reduction) | `make synth-seq` |
+| Size, sequencer alone | none | 302,931 cells, 53,475 registers, 46,997 µm² | `make synth-seq` |
+| Worst setup slack, sequencer alone, earlier loop | 0 ps or more | +17.7 ps (best figure, 276,578 cells), with `u_next` failing by 321 ps inside the whole design | `make synth-seq` on the earlier loop |
+| Worst setup slack, default build | 0 ps or more | -320.6 ps (TNS -54,737 ps), missed, measured before the last timing changes | `make synth` |
+| Size, default build | none | 738,560 cells, 93,162 registers, 108,810 µm², measured before the last timing changes | `make synth` |
+| Worst setup slack, trigger-only build | 0 ps or more | -219.5 ps (TNS -43,444 ps), missed, measured before the last timing changes | `make synth-trig-only` |
+| Worst setup slack, 4-lane build | 0 ps or more | -76.4 ps (TNS -1,683 ps), missed, measured before the last timing changes | `make synth-4lane` |
+| Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every top-level test | `make test` (`dv/top`) |
 
-Results are added with the make target that measured them.
+The sequencer loop was restructured twice. The first structure met the clock alone but not inside
+the whole design, and the second moved the wide arithmetic out of the feed-forward stages but left
+the loop 102.5 ps short. Both are listed here as a miss, and the whole design has not been
+synthesized again since the last changes.
