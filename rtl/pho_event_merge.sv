@@ -16,7 +16,7 @@ module pho_event_merge
     input  pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
-    input  logic             [NUM_GROUP_MATCHERS-1:0][   WORD_W-1:0] group_merge_hit_s6,
+    input  pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]                group_merge_hit_s6,
     input  pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
     input  logic             [         NUM_XTRIG-1:0]                io_merge_xtrig_s0,
     output pho_events_t                                              merge_seq_events_s8,
@@ -237,7 +237,9 @@ module pho_event_merge
       merge_seq_events_s8.xtrig     <= '0;
       merge_seq_events_s8.position  <= '0;
     end else begin
-      group_hit_s7                  <= group_merge_hit_s6;
+      for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+        group_hit_s7[m] <= group_merge_hit_s6[m].hit;
+      end
       merge_seq_events_s8.group_hit <= group_hit_s7;
       merge_seq_events_s8.dict_hit  <= dict_merge_hit_s7;
       merge_seq_events_s8.xtrig     <= xtrig_delay[XTRIG_DEPTH-1];

@@ -47,6 +47,7 @@ package pho_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned STAGE_INGRESS = 0;
   localparam int unsigned STAGE_ALIGNED = 3;
+  localparam int unsigned STAGE_GROUP_STREAM = 4;
   localparam int unsigned STAGE_LANE_HIT = 7;
   localparam int unsigned STAGE_GROUP_HIT = 6;
   localparam int unsigned STAGE_DICT_HIT = 7;
@@ -183,6 +184,130 @@ package pho_pkg;
     logic [OFFSET_W-1:0]  offset;
     logic [DICT_ID_W-1:0] id;
   } pho_dict_hit_t;
+
+  // group byte stream
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned LANE_BYTES = WORD_W / BYTE_W;
+  localparam int unsigned STREAM_BYTES = LANE_BYTES * MAX_LANES;
+  localparam int unsigned STREAM_HISTORY_BYTES = PATTERN_W / BYTE_W - 1;
+  localparam int unsigned STREAM_WINDOW_BYTES = STREAM_HISTORY_BYTES + STREAM_BYTES;
+  localparam int unsigned BYTE_IDX_W = 6;
+  localparam int unsigned BYTE_HITS_W = BYTE_IDX_W + 1;
+
+  // de-striped word of one group: element k below STREAM_HISTORY_BYTES is history, the last
+  // history byte being the one just before byte 0, and element STREAM_HISTORY_BYTES + j is byte j
+  typedef struct packed {
+    logic                                           word_valid;
+    logic [GROUP_IDX_W-1:0]                         group;
+    logic [LANE_COUNT_W-1:0]                        lane_count;
+    logic [OFFSET_W-1:0]                            byte_phase;
+    logic [STREAM_WINDOW_BYTES-1:0]                 byte_valid;
+    logic [STREAM_WINDOW_BYTES-1:0][BYTE_W-1:0]     data;
+  } pho_group_stream_t;
+
+  // group matcher result of one reference cycle, before suppression
+  typedef struct packed {
+    logic [GROUP_IDX_W-1:0] group;
+    logic [BYTE_HITS_W-1:0] byte_hits;
+    logic [WORD_W-1:0]      hit;
+  } pho_group_hit_t;
+
+  // dictionary
+  localparam int unsigned NUM_DICT_TABLES = 4;
+  localparam int unsigned DICT_TABLE_IDX_W = 2;
+  localparam int unsigned DICT_HALVES = 2;
+  localparam int unsigned DICT_HALF_ENTRIES = 256;
+  localparam int unsigned DICT_INDEX_W = 8;
+  localparam int unsigned DICT_POSITION_W = 6;
+  localparam int unsigned DICT_MAX_MOVES = 32;
+  localparam int unsigned DICT_MOVES_W = 7;
+
+  typedef enum logic [1:0] {
+    DICT_OP_NONE   = 2'd0,
+    DICT_OP_INSERT = 2'd1,
+    DICT_OP_DELETE = 2'd2,
+    DICT_OP_CLEAR  = 2'd3
+  } pho_dict_op_e;
+
+  typedef enum logic [1:0] {
+    DICT_RESULT_DONE      = 2'd0,
+    DICT_RESULT_PRESENT   = 2'd1,
+    DICT_RESULT_FAILED    = 2'd2,
+    DICT_RESULT_NOT_FOUND = 2'd3
+  } pho_dict_result_e;
+
+  // dictionary search setup, shadowed
+  typedef struct packed {
+    logic [GROUP_IDX_W-1:0]                         group;
+    logic [NUM_DICT_PORTS-1:0][DICT_POSITION_W-1:0] position;
+  } pho_dict_cfg_t;
+
+  // insert engine command, valid for one cycle
+  typedef struct packed {
+    logic                        valid;
+    pho_dict_op_e                op;
+    logic [DICT_TABLE_IDX_W-1:0] table_index;
+    logic [PATTERN_W-1:0]        pattern;
+    logic [DICT_ID_W-1:0]        id;
+  } pho_dict_cmd_t;
+
+  // insert engine state; done is a one-cycle pulse with the result and moves
+  typedef struct packed {
+    logic                    busy;
+    logic                    done;
+    pho_dict_result_e        result;
+    logic [DICT_MOVES_W-1:0] moves;
+  } pho_dict_status_t;
+
+  // table entry, the pattern above the table's length being zero
+  typedef struct packed {
+    logic                 valid;
+    logic [DICT_ID_W-1:0] id;
+    logic [PATTERN_W-1:0] pattern;
+  } pho_dict_entry_t;
+
+  // one write, to the same index of every selected half and to every copy of each
+  typedef struct packed {
+    logic [NUM_DICT_TABLES-1:0][DICT_HALVES-1:0] enable;
+    logic [DICT_INDEX_W-1:0]                     index;
+    pho_dict_entry_t                             entry;
+  } pho_dict_write_t;
+
+  // capture
+  localparam int unsigned CAPTURE_ENTRIES = 2048;
+  localparam int unsigned CAPTURE_IDX_W = 11;
+  localparam int unsigned CAPTURE_COUNT_W = 12;
+  localparam int unsigned PRETRIGGER_MARGIN = 16;
+  localparam int unsigned PRETRIGGER_MAX = CAPTURE_ENTRIES - PRETRIGGER_MARGIN;
+  localparam int unsigned HOST_ADDR_W = 64;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_BURST_BEATS = 16;
+  localparam int unsigned AXI_MAX_OUTSTANDING = 32;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // capture and DMA settings, read at arm
+  typedef struct packed {
+    logic                     enable;
+    logic [CAPTURE_IDX_W-1:0] pretrigger_depth;
+    logic [HOST_ADDR_W-1:0]   dma_base;
+  } pho_capture_cfg_t;
+
+  typedef enum logic [1:0] {
+    CAPTURE_IDLE     = 2'd0,
+    CAPTURE_RUNNING  = 2'd1,
+    CAPTURE_DRAINING = 2'd2,
+    CAPTURE_DONE     = 2'd3
+  } pho_capture_state_e;
+
+  // capture status; drain_done and drain_error are one-cycle pulses
+  typedef struct packed {
+    pho_capture_state_e         state;
+    logic [CAPTURE_COUNT_W-1:0] count;
+    logic [COUNTER_W-1:0]       error_count;
+    logic                       drain_done;
+    logic                       drain_error;
+  } pho_capture_status_t;
 
   // per-group position for distances and timestamps
   typedef struct packed {

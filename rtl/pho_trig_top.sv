@@ -70,6 +70,10 @@ module pho_trig_top
   pho_group_cfg_t [NUM_GROUPS-1:0]                  regs_deskew_group_cfg;
   logic [NUM_GROUPS-1:0]                            regs_deskew_realign;
   pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]           regs_match_shadow_cfg;
+  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0]    regs_group_shadow_cfg;
+  pho_dict_cfg_t                                    regs_dict_shadow_cfg;
+  pho_dict_cmd_t                                    regs_dict_cmd;
+  pho_capture_cfg_t                                 regs_capture_cfg;
   pho_level_cfg_t [NUM_LEVELS-1:0]                  regs_seq_shadow_level_cfg;
   pho_seq_cfg_t                                     regs_seq_shadow_cfg;
   pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]             regs_io_shadow_trig_cfg;
@@ -86,8 +90,13 @@ module pho_trig_top
   pho_group_status_t [NUM_GROUPS-1:0]               deskew_regs_status;
   logic [NUM_LANES-1:0][SKEW_W-1:0]                 deskew_regs_skew;
   logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]         match_merge_hit_s7;
-  logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0]        group_merge_hit_s6;
+  pho_group_hit_t [NUM_GROUP_MATCHERS-1:0]          group_merge_hit_s6;
+  pho_group_stream_t                                group_dict_stream_s4;
   pho_dict_hit_t [NUM_DICT_PORTS-1:0]               dict_merge_hit_s7;
+  logic [GROUP_IDX_W-1:0]                           dict_merge_group_s7;
+  pho_dict_status_t                                 dict_regs_status;
+  pho_capture_status_t                              capture_regs_status;
+  logic                                             seq_capture_trigger_s16;
   logic [NUM_XTRIG-1:0]                             io_merge_xtrig_s0;
   pho_events_t                                      merge_seq_events_s8;
   logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0]      merge_regs_hit_count;
@@ -145,9 +154,14 @@ module pho_trig_top
     .match_merge_hit_s7  (match_merge_hit_s7)
   );
 
-  // group matchers and dictionary are not built yet
-  assign group_merge_hit_s6 = '0;
-  assign dict_merge_hit_s7  = '0;
+  // group de-striper and group matchers
+  assign group_merge_hit_s6   = '0;
+  assign group_dict_stream_s4 = '0;
+
+  // dictionary
+  assign dict_merge_hit_s7   = '0;
+  assign dict_merge_group_s7 = '0;
+  assign dict_regs_status    = '0;
 
   // event merge
   pho_event_merge #(
@@ -240,7 +254,8 @@ module pho_trig_top
     .irq                        (irq)
   );
 
-  // capture and DMA are not built yet, so the AXI master stays idle
+  // capture and DMA
+  assign capture_regs_status = '0;
   assign m_axi_awvalid = 1'b0;
   assign m_axi_awid    = '0;
   assign m_axi_awaddr  = '0;
