@@ -130,6 +130,15 @@ Ports
 All ports are synchronous to the rising edge of ``clk``. Inputs are sampled at
 the rising edge, and the trigger outputs change only just after a rising edge.
 
+Every input other than ``rst_n`` is sampled straight into flops, the
+cross-trigger inputs included, so its source must be synchronous to ``clk``.
+The timing constraints assume that each input settles no later than 348 ps
+(a fifth of the period) after a rising edge and holds until that edge has
+passed (an input delay of 0 to 348 ps). A cross-trigger source in another
+clock domain must be synchronized to ``clk`` before the pin, and its event
+then belongs to the reference cycle of the edge that samples the synchronized
+level.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 6 14 56
