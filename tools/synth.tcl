@@ -21,6 +21,8 @@ report_worst_slack -max
 report_tns -max
 puts "==== worst path"
 report_checks -path_count 1 -path_delay max -format full
+puts "==== failing endpoints"
+report_checks -group_count 500 -path_delay max -slack_max 0 -format end
 puts "==== area"
 report_design_area
 report_results
