@@ -35,41 +35,41 @@ module pho_deskew_rank
   localparam int SKEW_HIGH = (1 << (SKEW_W - 1)) - 1;
   localparam int SKEW_LOW = -(1 << (SKEW_W - 1));
 
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] same;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] not_later;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] level_not_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] phase_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] far;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0] beats;
-  logic [ NUM_LANES-1:0]                 settle;
-  logic [ NUM_LANES-1:0]                 restart;
-  logic [ NUM_LANES-1:0]                 last;
-  logic [ NUM_LANES-1:0]                 lowest;
-  logic [ NUM_LANES-1:0]                 lowest_level;
-  logic [ NUM_LANES-1:0]                 winner;
-  logic [ NUM_LANES-1:0]                 far_if_ref;
-  logic [ NUM_LANES-1:0]                 rewind_if_ref;
-  logic [ NUM_LANES-1:0]                 adjust_next;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0] take_next;
-  logic [ NUM_LANES-1:0][   SCORE_W-1:0] score_q;
-  logic [ NUM_LANES-1:0]                 ref_q;
-  logic [ NUM_LANES-1:0][   LEVEL_W-1:0] snapshot_q;
-  logic [ NUM_LANES-1:0]                 adjust_q;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0] take_q;
-  logic [NUM_GROUPS-1:0]                 limit_fail_next;
-  logic [NUM_GROUPS-1:0]                 rewind_next;
-  logic [NUM_GROUPS-1:0][    OFFSET_W:0] delta_next;
-  logic [NUM_GROUPS-1:0][    LEAD_W-1:0] lead_next;
-  logic [NUM_GROUPS-1:0]                 limit_fail_q;
-  logic [NUM_GROUPS-1:0]                 rewind_q;
-  logic [NUM_GROUPS-1:0][    OFFSET_W:0] delta_q;
-  logic [NUM_GROUPS-1:0][    LEAD_W-1:0] lead_q;
-  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0] ref_lane_next;
-  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0] phase_next;
-  logic [NUM_GROUPS-1:0][           1:0] back_next;
-  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0] ref_lane_q;
-  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0] phase_q;
-  logic [NUM_GROUPS-1:0][           1:0] back_q;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             same;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             not_later;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             level_not_above;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             phase_above;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             far;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             beats;
+  logic [ NUM_LANES-1:0]                             settle;
+  logic [ NUM_LANES-1:0]                             restart;
+  logic [ NUM_LANES-1:0]                             last;
+  logic [ NUM_LANES-1:0]                             lowest;
+  logic [ NUM_LANES-1:0]                             lowest_level;
+  logic [ NUM_LANES-1:0]                             winner;
+  logic [ NUM_LANES-1:0]                             far_if_ref;
+  logic [ NUM_LANES-1:0]                             rewind_if_ref;
+  logic [ NUM_LANES-1:0]                             adjust_next;
+  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_next;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
+  logic [ NUM_LANES-1:0]                             ref_q;
+  logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             snapshot_q;
+  logic [ NUM_LANES-1:0]                             adjust_q;
+  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_q;
+  logic [NUM_GROUPS-1:0]                             limit_fail_next;
+  logic [NUM_GROUPS-1:0]                             rewind_next;
+  logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_next;
+  logic [NUM_GROUPS-1:0][    LEAD_W-1:0]             lead_next;
+  logic [NUM_GROUPS-1:0]                             limit_fail_q;
+  logic [NUM_GROUPS-1:0]                             rewind_q;
+  logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_q;
+  logic [NUM_GROUPS-1:0][    LEAD_W-1:0]             lead_q;
+  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]             ref_lane_next;
+  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0]             phase_next;
+  logic [NUM_GROUPS-1:0][           1:0]             back_next;
+  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]             ref_lane_q;
+  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0]             phase_q;
+  logic [NUM_GROUPS-1:0][           1:0]             back_q;
 
   // distance in UI between two lanes, from FIFO levels and marker phases
   function automatic logic signed [SPAN_W-1:0] span(
@@ -113,7 +113,8 @@ module pho_deskew_rank
     end
   end
 
-  // this cycle's latest lanes and the winner of the final score
+  // this cycle's latest lanes and the winner of the final score; the scores are kept as
+  // pairwise leads, so that the winner needs no subtraction
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lowest[lane] = 1'b1;
@@ -127,7 +128,7 @@ module pho_deskew_rank
       for (int other = 0; other < NUM_LANES; other++) begin
         logic signed [DIFF_W-1:0] lead;
         logic                     tie_wins;
-        lead = DIFF_W'(score_q[lane]) - DIFF_W'(score_q[other]);
+        lead = score_lead_q[lane][other];
         tie_wins = lane < other;
         // final score lead + lowest(lane) - lowest(other) must be positive, or zero for the lower lane
         unique case ({
@@ -197,15 +198,18 @@ module pho_deskew_rank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      score_q    <= '0;
-      ref_q      <= '0;
-      snapshot_q <= '0;
-      adjust_q   <= '0;
-      take_q     <= '0;
+      score_lead_q <= '0;
+      ref_q        <= '0;
+      snapshot_q   <= '0;
+      adjust_q     <= '0;
+      take_q       <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (settle[lane]) begin
-          score_q[lane] <= (restart[lane] ? '0 : score_q[lane]) + SCORE_W'(lowest[lane]);
+        for (int other = 0; other < NUM_LANES; other++) begin
+          if (settle[lane]) begin
+            score_lead_q[lane][other] <= (restart[lane] ? '0 : score_lead_q[lane][other]) +
+                DIFF_W'(lowest[lane]) - DIFF_W'(lowest[other]);
+          end
         end
         if (last[lane]) begin
           ref_q[lane]      <= winner[lane];
