@@ -51,6 +51,9 @@ synth-trig-only-run:
 synth-4lane-run:
 	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-4lane,$(call read_filelist,$(FILELIST_4lane)),$(PARAMS_4lane),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
+synth-unit-%:
+	$(call run_synthesis,$(UNIT_TOP_$*),$(BUILD_DIR)/synth-$*,$(UNIT_SOURCES_$*),,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
+
 .PHONY: synth-seq-run synth-run synth-trig-only-run synth-4lane-run
 
 # every tool that the targets above and the test scripts call
