@@ -26,9 +26,11 @@ read_filelist = $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(1))
 
 include syn/asap7.mk
 include syn/pho_seq.mk
+include syn/units.mk
 include tools/flow.mk
 
-.PHONY: all lint elab test synth-seq synth synth-trig-only synth-4lane mutants mutants-ci clean
+.PHONY: all lint elab test synth-seq synth synth-trig-only synth-4lane mutants mutants-ci clean \
+  $(addprefix synth-,$(UNITS_ALONE))
 
 all: lint elab test
 
@@ -50,6 +52,9 @@ synth-trig-only: synth-trig-only-run
 
 synth-4lane: synth-4lane-run
 
+# one unit alone, before integration
+$(addprefix synth-,$(UNITS_ALONE)): synth-%: synth-unit-%
+
 mutants:
 	$(PYTHON) dv/mutate.py run $(MUTANT_ARGS)
 
@@ -57,4 +62,5 @@ mutants-ci:
 	$(PYTHON) dv/mutate.py run --active $(MUTANT_ARGS)
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,elab tests synth-seq synth synth-trig-only synth-4lane mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,elab tests synth-seq synth synth-trig-only synth-4lane mutants) \
+	  $(addprefix $(BUILD_DIR)/synth-,$(UNITS_ALONE))

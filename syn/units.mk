@@ -1,0 +1,17 @@
+# units synthesized alone at the slow corner before integration, each with the top's constraints
+UNITS_ALONE := deskew group dict dict-insert capture
+
+UNIT_TOP_deskew = pho_deskew_top
+UNIT_SOURCES_deskew = rtl/pho_pkg.sv $(sort $(wildcard rtl/pho_deskew_*.sv))
+
+UNIT_TOP_group = pho_group_match_top
+UNIT_SOURCES_group = rtl/pho_pkg.sv rtl/pho_destripe.sv $(sort $(wildcard rtl/pho_group_match*.sv))
+
+UNIT_TOP_dict = pho_dict_top
+UNIT_SOURCES_dict = rtl/pho_pkg.sv rtl/pho_ram_1r1w.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_dict_*.sv))
+
+UNIT_TOP_dict-insert = pho_dict_insert
+UNIT_SOURCES_dict-insert = rtl/pho_pkg.sv rtl/pho_ram_1r1w.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_dict_insert*.sv))
+
+UNIT_TOP_capture = pho_capture_top
+UNIT_SOURCES_capture = rtl/pho_pkg.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_capture*.sv)) $(sort $(wildcard rtl/pho_axi_dma*.sv))
