@@ -54,6 +54,7 @@ module pho_deskew_group_ctrl
   localparam int unsigned WINDOW_W = $clog2(SEARCH_WINDOW_CYCLES + 1);
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
   localparam int unsigned CONSUMED_W = 6;
+  localparam int unsigned ADJUST_W = CONSUMED_W + 2;
   localparam int unsigned STEP_W = CONSUME_W + 1;
   localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 2;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
@@ -100,7 +101,10 @@ module pho_deskew_group_ctrl
   logic             [      CONSUME_W-1:0] consume;
   logic                                   pop_ready;
   logic                                   pop;
-  logic             [MARKER_PERIOD_W-1:0] monitor_now;
+  logic signed      [       ADJUST_W-1:0] monitor_adjust;
+  logic signed      [       ADJUST_W-1:0] monitor_adjust_step;
+  logic                                   monitor_zero;
+  logic             [MARKER_PERIOD_W-1:0] monitor_stepped;
   logic                                   check_pop;
   logic                                   mismatch_any;
   logic                                   down_any;
@@ -183,9 +187,17 @@ module pho_deskew_group_ctrl
   assign pop = locked_now && (consume_ready != '0);
 
   // marker monitor and loss of alignment
-  assign monitor_now = check_q ? cfg_group_period + MARKER_PERIOD_W'(rank_group_back) +
-      MARKER_PERIOD_W'(rank_group_rewind) - MARKER_PERIOD_W'(consumed_q) : monitor_q;
-  assign check_pop = pop_ready && (cfg_group_period != '0) && (monitor_now == '0);
+  // the first count after lock is the period plus a narrow signed adjustment, so its zero test
+  // is an equality with the negated adjustment and the wide add stays off the check path
+  assign monitor_adjust = ADJUST_W'(rank_group_back) + ADJUST_W'(rank_group_rewind) -
+      ADJUST_W'(consumed_q);
+  assign monitor_adjust_step = monitor_adjust - ADJUST_W'(consume);
+  assign monitor_zero = check_q ?
+      (cfg_group_period == MARKER_PERIOD_W'(-monitor_adjust)) : (monitor_q == '0);
+  assign monitor_stepped = check_q ?
+      cfg_group_period + MARKER_PERIOD_W'(monitor_adjust_step) :
+      monitor_q - MARKER_PERIOD_W'(consume);
+  assign check_pop = pop_ready && (cfg_group_period != '0) && monitor_zero;
   assign mismatch_any = |(lane_group_mismatch_s2 & cfg_group_member_s2);
   assign down_any = |(ingress_group_down_s2 & cfg_group_member_s2);
   assign overflow_any = |(fifo_group_overflow_s2 & cfg_group_member_s2);
@@ -246,7 +258,7 @@ module pho_deskew_group_ctrl
       ALIGN_LOCKED: begin
         first_next = (first_q || checking) && !pop;
         pending_next = !check_pop && (pending_q || mismatch_any);
-        monitor_next = check_pop ? cfg_group_period - 1'b1 : monitor_now - MARKER_PERIOD_W'(consume);
+        monitor_next = check_pop ? cfg_group_period - 1'b1 : monitor_stepped;
         lost_next = lost_q || loss;
         if ((lost_q || loss) && cfg_group_auto_realign) begin
           state_next = ALIGN_SEARCH;
