@@ -1,0 +1,683 @@
+module tb_group #(
+    parameter int unsigned NUM_LANES = 16
+);
+  import pho_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned HIT_DEPTH = STAGE_GROUP_HIT - STAGE_ALIGNED;
+  localparam int unsigned STREAM_DEPTH = STAGE_GROUP_STREAM - STAGE_ALIGNED;
+  localparam int unsigned SHADOW_HOLD_CYCLES = 24;
+  localparam int unsigned RING = 8;
+  localparam int unsigned HISTORY = STREAM_HISTORY_BYTES;
+  localparam int unsigned WINDOW = STREAM_WINDOW_BYTES;
+  localparam int unsigned NUM_SIZES = 6;
+  localparam int unsigned LOCK_CYCLES = 17;
+
+  typedef pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] cfg_set_t;
+  typedef pho_group_hit_t [NUM_GROUP_MATCHERS-1:0] hits_t;
+  typedef pho_aligned_word_t [NUM_LANES-1:0] words_t;
+  typedef pho_group_align_t [NUM_GROUPS-1:0] aligns_t;
+  typedef pho_group_cfg_t [NUM_GROUPS-1:0] lane_cfgs_t;
+  typedef logic [BYTE_W-1:0] byte_t;
+
+  // byte-serial reference model of the de-striped stream and the group matchers, with the
+  // stimulus of a deskew unit: groups are enabled, lock, deliver words with gaps, realign and
+  // are disabled again
+  class group_bench;
+    cfg_set_t                          cfg;
+    logic            [GROUP_IDX_W-1:0] dict_group;
+
+    // group life
+    bit                                enabled            [NUM_GROUPS];
+    bit                                running            [NUM_GROUPS];
+    int                                timer              [NUM_GROUPS];
+    int unsigned                       first_lane         [NUM_GROUPS];
+    int unsigned                       lane_count         [NUM_GROUPS];
+    int unsigned                       phase              [NUM_GROUPS];
+    bit                                need_first         [NUM_GROUPS];
+    int unsigned                       valid_percent      [NUM_GROUPS];
+    int unsigned                       data_mode          [NUM_GROUPS];
+    byte_t                             alphabet           [NUM_GROUPS] [     4];
+    int unsigned                       alphabet_size      [NUM_GROUPS];
+    byte_t                             symbol             [ NUM_LANES];
+    pho_group_cfg_t                    lane_cfg           [NUM_GROUPS];
+    int unsigned                       wanted             [NUM_GROUPS];
+    int                                waiting;
+
+    // model state
+    logic            [     WORD_W-1:0] previous           [ NUM_LANES];
+    bit                                have_previous      [NUM_GROUPS];
+    byte_t                             window_byte        [NUM_GROUPS] [WINDOW];
+    bit                                window_valid       [NUM_GROUPS] [WINDOW];
+    int unsigned                       window_bytes       [NUM_GROUPS];
+
+    // coverage
+    longint unsigned                   words_of_size      [ NUM_SIZES];
+    longint unsigned                   phases_seen        [    BYTE_W];
+    longint unsigned                   byte_hits;
+    longint unsigned                   byte_misses;
+    longint unsigned                   shared_offsets;
+    longint unsigned                   not_equal_hits;
+    longint unsigned                   invalid_blocked;
+    longint unsigned                   empty_mask_windows;
+    longint unsigned                   two_word_reach;
+    longint unsigned                   first_words;
+    longint unsigned                   dict_words;
+    int unsigned                       errors;
+
+    function new();
+      cfg        = '0;
+      dict_group = '0;
+      waiting    = -1;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        enabled[g]       = 1'b0;
+        running[g]       = 1'b0;
+        timer[g]         = $urandom_range(20, 1);
+        first_lane[g]    = 0;
+        lane_count[g]    = 0;
+        phase[g]         = 0;
+        need_first[g]    = 1'b1;
+        valid_percent[g] = 100;
+        data_mode[g]     = 0;
+        alphabet_size[g] = 1;
+        lane_cfg[g]      = '0;
+        wanted[g]        = 0;
+        have_previous[g] = 1'b0;
+        window_bytes[g]  = 0;
+        for (int k = 0; k < 4; k++) alphabet[g][k] = '0;
+        for (int k = 0; k < WINDOW; k++) begin
+          window_byte[g][k]  = '0;
+          window_valid[g][k] = 1'b0;
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        previous[lane] = '0;
+        symbol[lane]   = '0;
+      end
+      for (int s = 0; s < NUM_SIZES; s++) words_of_size[s] = 0;
+      for (int p = 0; p < BYTE_W; p++) phases_seen[p] = 0;
+      byte_hits          = 0;
+      byte_misses        = 0;
+      shared_offsets     = 0;
+      not_equal_hits     = 0;
+      invalid_blocked    = 0;
+      empty_mask_windows = 0;
+      two_word_reach     = 0;
+      first_words        = 0;
+      dict_words         = 0;
+      errors             = 0;
+    endfunction
+
+    static function int unsigned size_of(int unsigned index);
+      case (index)
+        0: return 1;
+        1: return 2;
+        2: return 3;
+        3: return 5;
+        4: return 8;
+        default: return 16;
+      endcase
+    endfunction
+
+    static function int unsigned span_bytes(logic [PATTERN_LEN_W-1:0] length);
+      int unsigned value;
+      value = int'(length);
+      if (value < PATTERN_MIN_LEN) value = PATTERN_MIN_LEN;
+      if (value > PATTERN_W) value = PATTERN_W;
+      return value / BYTE_W;
+    endfunction
+
+    // lanes of the other enabled groups
+    function bit lane_taken(int g, int unsigned lane);
+      for (int other = 0; other < NUM_GROUPS; other++) begin
+        if (other != g && enabled[other] && lane >= first_lane[other] &&
+            lane < first_lane[other] + lane_count[other]) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // a free range of one of the sizes of the plan, or of any size up to NUM_LANES
+    // a group that found no room keeps its size and the others wait, so that wide groups occur
+    function bit pick_range(int g);
+      int unsigned size;
+      int unsigned starts[$];
+      if (waiting >= 0 && waiting != g) return 1'b0;
+      if (wanted[g] != 0) begin
+        size = wanted[g];
+      end else if (NUM_LANES == MAX_LANES && $urandom_range(3) != 0) begin
+        size = size_of($urandom_range(NUM_SIZES - 1));
+      end else begin
+        size = $urandom_range(NUM_LANES, 1);
+      end
+      for (int unsigned start = 0; start + size <= NUM_LANES; start++) begin
+        bit free;
+        free = 1'b1;
+        for (int unsigned lane = start; lane < start + size; lane++) begin
+          if (lane_taken(g, lane)) free = 1'b0;
+        end
+        if (free) starts.push_back(start);
+      end
+      if (starts.size() == 0) begin
+        wanted[g] = size;
+        waiting   = g;
+        return 1'b0;
+      end
+      wanted[g]     = 0;
+      waiting       = -1;
+      first_lane[g] = starts[$urandom_range(starts.size()-1)];
+      lane_count[g] = size;
+      return 1'b1;
+    endfunction
+
+    function void new_segment(int g);
+      case ($urandom_range(
+          9
+      ))
+        0, 1: data_mode[g] = 0;
+        2: data_mode[g] = 2;
+        3: data_mode[g] = 3;
+        default: data_mode[g] = 1;
+      endcase
+      alphabet_size[g] = $urandom_range(4, 1);
+      for (int k = 0; k < 4; k++) alphabet[g][k] = byte_t'($urandom());
+      case ($urandom_range(
+          3
+      ))
+        0: valid_percent[g] = 40;
+        1: valid_percent[g] = 80;
+        default: valid_percent[g] = 100;
+      endcase
+    endfunction
+
+    // enable, lock, realign and disable
+    function void step_life(int g);
+      timer[g]--;
+      if (timer[g] > 0) return;
+      if (!enabled[g]) begin
+        if (pick_range(g)) begin
+          enabled[g]                = 1'b1;
+          running[g]                = 1'b0;
+          lane_cfg[g]               = '0;
+          lane_cfg[g].enable        = 1'b1;
+          lane_cfg[g].first_lane    = LANE_IDX_W'(first_lane[g]);
+          lane_cfg[g].lane_count    = LANE_COUNT_W'(lane_count[g]);
+          lane_cfg[g].marker_period = MARKER_PERIOD_W'($urandom());
+          lane_cfg[g].marker        = {$urandom(), $urandom()};
+          phase[g]                  = $urandom_range(WORD_W - 1);
+          timer[g]                  = $urandom_range(40, LOCK_CYCLES);
+        end else begin
+          timer[g] = $urandom_range(30, 5);
+        end
+      end else if (!running[g]) begin
+        running[g]    = 1'b1;
+        need_first[g] = 1'b1;
+        timer[g]      = $urandom_range(300, 20);
+        new_segment(g);
+      end else if ($urandom_range(2) == 0) begin
+        // a realignment, possibly to another phase
+        running[g] = 1'b0;
+        if ($urandom_range(1) == 0) phase[g] = $urandom_range(WORD_W - 1);
+        timer[g] = $urandom_range(40, LOCK_CYCLES);
+      end else begin
+        enabled[g]         = 1'b0;
+        running[g]         = 1'b0;
+        lane_cfg[g].enable = 1'b0;
+        timer[g]           = $urandom_range(30, 3);
+        // a disabled group may hold any range, even one over the lanes of an enabled group
+        if ($urandom_range(2) == 0) begin
+          lane_cfg[g].first_lane = LANE_IDX_W'($urandom());
+          lane_cfg[g].lane_count = LANE_COUNT_W'($urandom());
+        end
+      end
+    endfunction
+
+    function logic [WORD_W-1:0] next_data(int g, int unsigned lane);
+      logic [WORD_W-1:0] data;
+      case (data_mode[g])
+        0: data = $urandom();
+        1: begin
+          // bytes framed by the marker, drawn from a small alphabet
+          for (int o = 0; o < WORD_W; o++) begin
+            int unsigned bit_index;
+            bit_index = (o + WORD_W - phase[g]) % BYTE_W;
+            if (bit_index == 0) symbol[lane] = alphabet[g][$urandom_range(alphabet_size[g]-1)];
+            data[o] = symbol[lane][bit_index];
+          end
+        end
+        2: begin
+          data = '0;
+          for (int o = 0; o < WORD_W; o++) data[o] = $urandom_range(15) == 0;
+        end
+        default: data = {WORD_W{alphabet[g][0][0]}};
+      endcase
+      return data;
+    endfunction
+
+    // one group word: bytes from the lanes as the byte stream of a group defines them, then a
+    // compare of every bound matcher at every byte
+    function void model_word(int g, bit first, words_t words, ref hits_t hits,
+                             ref bit matched[NUM_GROUP_MATCHERS]);
+      int unsigned n;
+      int unsigned end_first;
+      byte_t       bytes     [WINDOW];
+      bit          valid     [WINDOW];
+      n         = lane_count[g];
+      end_first = (phase[g] + BYTE_W - 1) % BYTE_W;
+      phases_seen[phase[g]%BYTE_W]++;
+      for (int s = 0; s < NUM_SIZES; s++) begin
+        if (size_of(s) == n) words_of_size[s]++;
+      end
+      if (first) begin
+        have_previous[g] = 1'b0;
+        first_words++;
+      end
+
+      // history, the last seven bytes before this word, none of them valid after a lock
+      for (int k = 0; k < WINDOW; k++) begin
+        bytes[k] = '0;
+        valid[k] = 1'b0;
+      end
+      for (int k = 0; k < HISTORY; k++) begin
+        if (window_bytes[g] >= HISTORY) begin
+          bytes[k] = window_byte[g][window_bytes[g]-HISTORY+k];
+          valid[k] = window_valid[g][window_bytes[g]-HISTORY+k] && !first;
+        end
+      end
+
+      // byte j of the word ends at offset e_(j div N) of lane first_lane + (j mod N)
+      for (int unsigned j = 0; j < LANE_BYTES * n; j++) begin
+        int unsigned lane;
+        int          last;
+        lane = first_lane[g] + j % n;
+        last = int'(end_first + BYTE_W * (j / n));
+        for (int b = 0; b < BYTE_W; b++) begin
+          int position;
+          position = last - (BYTE_W - 1) + b;
+          bytes[HISTORY+j][b] = position >= 0 ? words[lane].data[position] :
+              previous[lane][WORD_W+position];
+        end
+        valid[HISTORY+j] = last >= BYTE_W - 1 || have_previous[g];
+      end
+      for (int unsigned lane = first_lane[g]; lane < first_lane[g] + n; lane++) begin
+        previous[lane] = words[lane].data;
+      end
+      have_previous[g] = 1'b1;
+      window_bytes[g]  = HISTORY + LANE_BYTES * n;
+      for (int k = 0; k < WINDOW; k++) begin
+        window_byte[g][k]  = bytes[k];
+        window_valid[g][k] = valid[k];
+      end
+
+      for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+        pho_match_cfg_t                 setup;
+        int unsigned                    span;
+        logic           [PATTERN_W-1:0] in_length;
+        int unsigned                    count_at  [WORD_W];
+        if (cfg[m].group != GROUP_IDX_W'(g)) continue;
+        matched[m] = 1'b1;
+        setup = cfg[m].match;
+        span = span_bytes(setup.length);
+        in_length = '0;
+        for (int k = 0; k < BYTE_W * span; k++) in_length[k] = 1'b1;
+        for (int o = 0; o < WORD_W; o++) count_at[o] = 0;
+        for (int unsigned j = 0; j < LANE_BYTES * n; j++) begin
+          logic        [PATTERN_W-1:0] bits;
+          bit                          complete;
+          bit                          differ;
+          bit                          hit;
+          int                          earliest;
+          int unsigned                 offset;
+          earliest = int'(HISTORY + j) - int'(span) + 1;
+          bits     = '0;
+          complete = 1'b1;
+          // window bit k is the k-th of the window's bits in time
+          for (int a = 0; a < int'(span); a++) begin
+            bits[BYTE_W*a+:BYTE_W] = bytes[earliest+a];
+            if (!valid[earliest+a]) complete = 1'b0;
+          end
+          differ = |((bits ^ setup.pattern) & setup.mask & in_length);
+          hit    = setup.not_equal ? differ : !differ;
+          if ((setup.mask & in_length) == '0) begin
+            empty_mask_windows++;
+            hit = 1'b0;
+          end
+          if (!complete) begin
+            if (hit) invalid_blocked++;
+            hit = 1'b0;
+          end
+          offset = end_first + BYTE_W * (j / n);
+          if (hit) begin
+            count_at[offset]++;
+            hits[m].hit[offset] = 1'b1;
+            hits[m].byte_hits++;
+            byte_hits++;
+            if (setup.not_equal) not_equal_hits++;
+            if (n == 1 && earliest < HISTORY - LANE_BYTES) two_word_reach++;
+          end else begin
+            byte_misses++;
+          end
+        end
+        hits[m].group = GROUP_IDX_W'(g);
+        for (int o = 0; o < WORD_W; o++) begin
+          if (count_at[o] > 1) shared_offsets++;
+        end
+      end
+
+      if (dict_group == GROUP_IDX_W'(g)) dict_words++;
+    endfunction
+
+    // the stream of the dictionary group as it must appear
+    function pho_group_stream_t stream_of(int g, bit delivered);
+      pho_group_stream_t stream;
+      stream            = '0;
+      stream.group      = GROUP_IDX_W'(g);
+      stream.word_valid = delivered;
+      stream.lane_count = LANE_COUNT_W'(lane_count[g]);
+      stream.byte_phase = OFFSET_W'(phase[g]);
+      for (int k = 0; k < WINDOW; k++) begin
+        if (k < window_bytes[g]) begin
+          stream.data[k]       = window_byte[g][k];
+          stream.byte_valid[k] = window_valid[g][k];
+        end
+      end
+      return stream;
+    endfunction
+
+    // the inputs of one cycle and the results they must give
+    function void drive(int cycle, ref words_t words, ref aligns_t aligns, ref lane_cfgs_t cfgs,
+                        ref hits_t hits, ref bit matched[NUM_GROUP_MATCHERS],
+                        ref pho_group_stream_t stream);
+      bit delivered[NUM_GROUPS];
+      hits = '0;
+      for (int m = 0; m < NUM_GROUP_MATCHERS; m++) matched[m] = 1'b0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        words[lane].valid = 1'b0;
+        words[lane].first = 1'b0;
+        words[lane].data  = $urandom();
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        step_life(g);
+        cfgs[g] = lane_cfg[g];
+        delivered[g] = running[g] && $urandom_range(99) < valid_percent[g];
+        aligns[g] = '0;
+        aligns[g].state = running[g] ? ALIGN_LOCKED : enabled[g] ? ALIGN_SEARCH : ALIGN_DISABLED;
+        aligns[g].word_valid = delivered[g];
+        aligns[g].byte_phase = running[g] ? OFFSET_W'(phase[g]) : '0;
+        aligns[g].ref_lane = LANE_IDX_W'($urandom());
+        aligns[g].first_lane_ui = {$urandom(), $urandom()};
+        if (delivered[g]) begin
+          bit first;
+          first = need_first[g];
+          need_first[g] = 1'b0;
+          aligns[g].first_word = first;
+          for (
+              int unsigned lane = first_lane[g]; lane < first_lane[g] + lane_count[g]; lane++
+          ) begin
+            words[lane].valid = 1'b1;
+            words[lane].first = first;
+            words[lane].data  = next_data(g, lane);
+          end
+          model_word(g, first, words, hits, matched);
+        end
+        if (running[g] && $urandom_range(499) == 0) new_segment(g);
+      end
+      stream = stream_of(int'(dict_group), delivered[dict_group]);
+    endfunction
+
+    static function logic [PATTERN_W-1:0] random_mask();
+      logic [PATTERN_W-1:0] mask;
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2: mask = '1;
+        3, 4: mask = {$urandom(), $urandom()};
+        5, 6: begin
+          mask = '0;
+          for (int k = 0; k < PATTERN_W; k++) mask[k] = $urandom_range(7) == 0;
+        end
+        7: mask = {$urandom(), $urandom()} & {$urandom(), $urandom()} & {$urandom(), $urandom()};
+        8: mask = ~64'hff << ($urandom_range(7) * BYTE_W);
+        default: mask = '0;
+      endcase
+      return mask;
+    endfunction
+
+    static function logic [PATTERN_LEN_W-1:0] random_length();
+      case ($urandom_range(
+          9
+      ))
+        0: return PATTERN_LEN_W'($urandom_range(PATTERN_MIN_LEN - 1));
+        1: return PATTERN_LEN_W'($urandom_range((1 << PATTERN_LEN_W) - 1, PATTERN_W + 1));
+        2: return PATTERN_LEN_W'(PATTERN_W);
+        3, 4: return PATTERN_LEN_W'(BYTE_W * $urandom_range(4, 1));
+        default: return PATTERN_LEN_W'($urandom_range(PATTERN_W, PATTERN_MIN_LEN));
+      endcase
+    endfunction
+
+    // patterns are often cut from the recent stream of the group, so that they hit again
+    function pho_group_match_cfg_t random_cfg();
+      pho_group_match_cfg_t setup;
+      int unsigned          g;
+      int unsigned          span;
+      g = $urandom_range(NUM_GROUPS - 1);
+      if ($urandom_range(3) != 0) begin
+        for (int tries = 0; tries < 8 && !running[g]; tries++) g = $urandom_range(NUM_GROUPS - 1);
+      end
+      setup.group           = GROUP_IDX_W'(g);
+      setup.match.length    = random_length();
+      setup.match.mask      = random_mask();
+      setup.match.not_equal = $urandom_range(3) == 0;
+      setup.match.pattern   = {$urandom(), $urandom()};
+      span                  = span_bytes(setup.match.length);
+      if ($urandom_range(2) != 0 && window_bytes[g] >= span) begin
+        int unsigned last;
+        last = $urandom_range(window_bytes[g] - 1, span - 1);
+        for (int a = 0; a < int'(span); a++) begin
+          setup.match.pattern[BYTE_W*a+:BYTE_W] = window_byte[g][last-span+1+a];
+        end
+      end
+      return setup;
+    endfunction
+
+    function void check(int cycle, hits_t seen, hits_t want, bit matched[NUM_GROUP_MATCHERS]);
+      for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+        if (seen[m].hit !== want[m].hit || seen[m].byte_hits !== want[m].byte_hits ||
+            (matched[m] && seen[m].group !== want[m].group)) begin
+          errors++;
+          $error("cycle %0d matcher %0d: hit %h, byte hits %0d, group %0d, expected %h, %0d, %0d",
+                 cycle, m, seen[m].hit, seen[m].byte_hits, seen[m].group, want[m].hit,
+                 want[m].byte_hits, want[m].group);
+        end
+      end
+    endfunction
+
+    function void check_stream(int cycle, pho_group_stream_t seen, pho_group_stream_t want);
+      bit wrong;
+      wrong = seen.word_valid !== want.word_valid || seen.group !== want.group;
+      if (want.word_valid) begin
+        if (seen.lane_count !== want.lane_count || seen.byte_phase !== want.byte_phase ||
+            seen.byte_valid !== want.byte_valid) begin
+          wrong = 1'b1;
+        end
+        for (int k = 0; k < WINDOW; k++) begin
+          if (want.byte_valid[k] && seen.data[k] !== want.data[k]) wrong = 1'b1;
+        end
+      end
+      if (wrong) begin
+        errors++;
+        $error("cycle %0d dictionary stream: %p, expected %p", cycle, seen, want);
+      end
+    endfunction
+  endclass
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                                rst_n;
+  cfg_set_t                            shadow_cfg;
+  logic              [GROUP_IDX_W-1:0] shadow_dict_group;
+  logic                                commit_s0;
+  lane_cfgs_t                          lane_cfg;
+  words_t                              word_s3;
+  aligns_t                             align_s3;
+  pho_group_stream_t                   stream_s4;
+  hits_t                               hit_s6;
+
+  pho_group_match_top #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_group_cfg       (shadow_cfg),
+      .regs_group_dict_group(shadow_dict_group),
+      .regs_group_commit_s0 (commit_s0),
+      .regs_group_lane_cfg  (lane_cfg),
+      .deskew_group_word_s3 (word_s3),
+      .deskew_group_align_s3(align_s3),
+      .group_dict_stream_s4 (stream_s4),
+      .group_merge_hit_s6   (hit_s6)
+  );
+
+  group_bench                          bench;
+  cfg_set_t                            pending_cfg     [   $];
+  logic              [GROUP_IDX_W-1:0] pending_dict    [   $];
+  int                                  pending_cycle   [   $];
+  hits_t                               expected        [RING];
+  bit                                  expected_matched[RING] [NUM_GROUP_MATCHERS];
+  bit                                  expected_known  [RING];
+  pho_group_stream_t                   expected_stream [RING];
+  bit                                  stream_known    [RING];
+  int unsigned                         checks;
+  int unsigned                         errors;
+  int unsigned                         commits;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    int unsigned cycles;
+    int unsigned next_commit;
+    int unsigned last_commit;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 8000;
+    void'($urandom(seed));
+
+    bench   = new();
+    checks  = 0;
+    errors  = 0;
+    commits = 0;
+    for (int r = 0; r < RING; r++) begin
+      expected_known[r] = 1'b0;
+      stream_known[r]   = 1'b0;
+    end
+
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) shadow_cfg[m] = bench.random_cfg();
+    shadow_dict_group = '0;
+    commit_s0         = 1'b0;
+    lane_cfg          = '0;
+    word_s3           = '0;
+    align_s3          = '0;
+    rst_n             = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n       = 1'b1;
+    next_commit = $urandom_range(30, 10);
+    last_commit = 0;
+
+    for (int cycle = 0; cycle < int'(cycles); cycle++) begin
+      hits_t             hits;
+      bit                matched[NUM_GROUP_MATCHERS];
+      pho_group_stream_t stream;
+      words_t            words;
+      aligns_t           aligns;
+      lane_cfgs_t        cfgs;
+
+      // the outputs of this cycle
+      if (expected_known[cycle%RING]) begin
+        checks++;
+        bench.check(cycle, hit_s6, expected[cycle%RING], expected_matched[cycle%RING]);
+      end
+      if (stream_known[cycle%RING]) begin
+        checks++;
+        bench.check_stream(cycle, stream_s4, expected_stream[cycle%RING]);
+      end
+
+      // shadow setup and commit
+      commit_s0 = 1'b0;
+      if (cycle == int'(next_commit)) begin
+        commit_s0 = 1'b1;
+        pending_cfg.push_back(shadow_cfg);
+        pending_dict.push_back(shadow_dict_group);
+        pending_cycle.push_back(cycle);
+        last_commit = cycle;
+        commits++;
+        next_commit = cycle + $urandom_range(90, SHADOW_HOLD_CYCLES);
+      end else if (cycle >= int'(last_commit + SHADOW_HOLD_CYCLES) && $urandom_range(5) == 0) begin
+        if ($urandom_range(7) == 0) begin
+          shadow_dict_group = GROUP_IDX_W'($urandom());
+        end else begin
+          shadow_cfg[$urandom_range(NUM_GROUP_MATCHERS-1)] = bench.random_cfg();
+        end
+      end
+
+      // the words of reference cycle cycle-3 use the setup committed at or before that cycle
+      while (pending_cycle.size() > 0 && pending_cycle[0] + int'(STAGE_ALIGNED) <= cycle) begin
+        bench.cfg        = pending_cfg.pop_front();
+        bench.dict_group = pending_dict.pop_front();
+        void'(pending_cycle.pop_front());
+      end
+
+      bench.drive(cycle, words, aligns, cfgs, hits, matched, stream);
+      word_s3                                    = words;
+      align_s3                                   = aligns;
+      lane_cfg                                   = cfgs;
+      expected[(cycle+HIT_DEPTH)%RING]           = hits;
+      expected_matched[(cycle+HIT_DEPTH)%RING]   = matched;
+      expected_known[(cycle+HIT_DEPTH)%RING]     = 1'b1;
+      expected_stream[(cycle+STREAM_DEPTH)%RING] = stream;
+      stream_known[(cycle+STREAM_DEPTH)%RING]    = 1'b1;
+
+      @(negedge clk);
+    end
+
+    errors += bench.errors;
+    $display("checks %0d, commits %0d, byte hits %0d, byte misses %0d, first words %0d", checks,
+             commits, bench.byte_hits, bench.byte_misses, bench.first_words);
+    $display("shared offsets %0d, not-equal hits %0d, blocked by invalid bytes %0d",
+             bench.shared_offsets, bench.not_equal_hits, bench.invalid_blocked);
+    $display("empty-mask windows %0d, two-word reaches %0d, dictionary words %0d",
+             bench.empty_mask_windows, bench.two_word_reach, bench.dict_words);
+    for (int s = 0; s < NUM_SIZES; s++) begin
+      $display("words of %0d lanes: %0d", group_bench::size_of(s), bench.words_of_size[s]);
+      if (group_bench::size_of(s) <= NUM_LANES && bench.words_of_size[s] == 0) begin
+        fail($sformatf("no word of a %0d-lane group", group_bench::size_of(s)));
+      end
+    end
+    for (int p = 0; p < BYTE_W; p++) begin
+      if (bench.phases_seen[p] == 0) fail($sformatf("no word at byte phase %0d", p));
+    end
+    if (bench.byte_hits == 0 || bench.byte_misses == 0) fail("no byte hits or no misses");
+    if (bench.shared_offsets == 0) fail("no offset with several byte hits");
+    if (bench.not_equal_hits == 0) fail("no not-equal hit");
+    if (bench.invalid_blocked == 0) fail("no window was blocked by an invalid byte");
+    if (bench.empty_mask_windows == 0) fail("no window met a matcher with an empty mask");
+    if (bench.two_word_reach == 0) fail("no hit reached two words back");
+    if (bench.dict_words == 0) fail("no word of the dictionary group");
+    if (commits < 10) fail("too few commits");
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

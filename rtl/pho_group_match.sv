@@ -1,0 +1,196 @@
+module pho_group_match
+  import pho_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  pho_group_match_cfg_t                  regs_match_cfg,
+    input  logic                                  group_match_decode_s2,
+    input  logic                                  group_match_load_s3,
+    // the phase bits above the byte are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pho_group_stream_t    [NUM_GROUPS-1:0] destripe_match_stream_s4,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output pho_group_hit_t                        match_merge_hit_s6
+);
+
+  localparam int unsigned SPAN_BYTES = PATTERN_W / BYTE_W;
+  localparam int unsigned SHIFT_W = $clog2(PATTERN_W);
+  localparam int unsigned BIT_IDX_W = $clog2(BYTE_W);
+  localparam int unsigned PART_BYTES = BYTE_W;
+  localparam int unsigned PARTS = STREAM_BYTES / PART_BYTES;
+  localparam int unsigned PART_COUNT_W = $clog2(PART_BYTES) + 1;
+
+  // pattern and mask sit at the top of the 64-bit field, so bit 63 meets the end of byte j
+  typedef struct packed {
+    logic [PATTERN_W-1:0]   pattern;
+    logic [PATTERN_W-1:0]   mask;
+    logic [SPAN_BYTES-1:0]  span;
+    logic                   not_equal;
+    logic                   live;
+    logic [GROUP_IDX_W-1:0] group;
+  } active_cfg_t;
+
+  typedef struct packed {
+    logic [SHIFT_W-1:0]    shift;
+    logic [SPAN_BYTES-1:0] span;
+    logic                  live;
+  } decoded_cfg_t;
+
+  function automatic decoded_cfg_t decode(logic [PATTERN_W-1:0] mask,
+                                          logic [PATTERN_LEN_W-1:0] length);
+    decoded_cfg_t                     result;
+    logic         [PATTERN_LEN_W-1:0] rounded;
+    logic         [    PATTERN_W-1:0] in_length;
+    // clamp to 8 to 64 bits, then whole bytes
+    if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
+      rounded = PATTERN_LEN_W'(PATTERN_MIN_LEN);
+    end else if (length > PATTERN_LEN_W'(PATTERN_W)) begin
+      rounded = PATTERN_LEN_W'(PATTERN_W);
+    end else begin
+      rounded = {length[PATTERN_LEN_W-1:BIT_IDX_W], BIT_IDX_W'(0)};
+    end
+    result.shift = SHIFT_W'(PATTERN_LEN_W'(PATTERN_W) - rounded);
+    for (int k = 0; k < SPAN_BYTES; k++) begin
+      result.span[k] = PATTERN_LEN_W'(BYTE_W * (SPAN_BYTES - k)) <= rounded;
+    end
+    // a matcher without a compared bit never hits in either mode
+    for (int k = 0; k < PATTERN_W; k++) begin
+      in_length[k] = PATTERN_LEN_W'(k) < rounded;
+    end
+    result.live = |(mask & in_length);
+    return result;
+  endfunction
+
+  function automatic logic [PART_COUNT_W-1:0] count_part(logic [PART_BYTES-1:0] bits);
+    logic [1:0] pair[4];
+    logic [2:0] quad[2];
+    for (int k = 0; k < 4; k++) begin
+      pair[k] = {1'b0, bits[2*k]} + {1'b0, bits[2*k+1]};
+    end
+    for (int k = 0; k < 2; k++) begin
+      quad[k] = {1'b0, pair[2*k]} + {1'b0, pair[2*k+1]};
+    end
+    return {1'b0, quad[0]} + {1'b0, quad[1]};
+  endfunction
+
+  decoded_cfg_t                                           decoded_cfg;
+  active_cfg_t                                            active_cfg;
+
+  pho_group_stream_t                                      window_s4;
+  logic              [STREAM_BYTES-1:0]                   byte_hit_s4;
+  logic              [STREAM_BYTES-1:0]                   byte_hit_s5;
+  logic                                                   word_valid_s5;
+  logic              [   BIT_IDX_W-1:0]                   first_end_s5;
+  logic              [LANE_COUNT_W-1:0]                   lane_count_s5;
+  logic              [ GROUP_IDX_W-1:0]                   group_s5;
+  logic              [  LANE_BYTES-1:0]                   lane_byte_hit_s5;
+  logic              [      WORD_W-1:0]                   hit_s5;
+  logic              [       PARTS-1:0][PART_COUNT_W-1:0] part_count_s5;
+  logic              [ BYTE_HITS_W-1:0]                   byte_hits_s5;
+  logic                                                   word_valid_s6;
+
+  // length and empty-mask decode, one cycle ahead of the load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_cfg <= '0;
+    end else if (group_match_decode_s2) begin
+      decoded_cfg <= decode(regs_match_cfg.match.mask, regs_match_cfg.match.length);
+    end
+  end
+
+  // active setup
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_cfg <= '0;
+    end else if (group_match_load_s3) begin
+      active_cfg.pattern   <= regs_match_cfg.match.pattern << decoded_cfg.shift;
+      active_cfg.mask      <= regs_match_cfg.match.mask << decoded_cfg.shift;
+      active_cfg.span      <= decoded_cfg.span;
+      active_cfg.not_equal <= regs_match_cfg.match.not_equal;
+      active_cfg.live      <= decoded_cfg.live;
+      active_cfg.group     <= regs_match_cfg.group;
+    end
+  end
+
+  // compare at every byte of the word
+  assign window_s4 = destripe_match_stream_s4[active_cfg.group];
+
+  always_comb begin
+    for (int j = 0; j < STREAM_BYTES; j++) begin
+      logic [PATTERN_W-1:0] window;
+      logic                 differ;
+      logic                 complete;
+      window = window_s4.data[j+:SPAN_BYTES];
+      differ = |((window ^ active_cfg.pattern) & active_cfg.mask);
+      complete = &(window_s4.byte_valid[j+:SPAN_BYTES] | ~active_cfg.span);
+      byte_hit_s4[j] = window_s4.word_valid && active_cfg.live && complete &&
+          (differ == active_cfg.not_equal);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byte_hit_s5   <= '0;
+      word_valid_s5 <= 1'b0;
+      first_end_s5  <= '0;
+      lane_count_s5 <= '0;
+      group_s5      <= '0;
+    end else begin
+      byte_hit_s5   <= byte_hit_s4;
+      word_valid_s5 <= window_s4.word_valid;
+      if (window_s4.word_valid) begin
+        first_end_s5  <= window_s4.byte_phase[BIT_IDX_W-1:0] + BIT_IDX_W'(BYTE_W - 1);
+        lane_count_s5 <= window_s4.lane_count;
+        group_s5      <= window_s4.group;
+      end
+    end
+  end
+
+  // byte hits to UI offsets, bytes i*N to i*N+N-1 end at offset e_i
+  always_comb begin
+    lane_byte_hit_s5 = '0;
+    for (int n = 1; n <= MAX_LANES; n++) begin
+      for (int i = 0; i < LANE_BYTES; i++) begin
+        for (int k = 0; k < n; k++) begin
+          if (lane_count_s5 == LANE_COUNT_W'(n)) begin
+            lane_byte_hit_s5[i] |= byte_hit_s5[i*n+k];
+          end
+        end
+      end
+    end
+    hit_s5 = '0;
+    for (int i = 0; i < LANE_BYTES; i++) begin
+      hit_s5[OFFSET_W'(BYTE_W*i)+OFFSET_W'(first_end_s5)] = lane_byte_hit_s5[i];
+    end
+  end
+
+  // byte hit count
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      part_count_s5[p] = count_part(byte_hit_s5[PART_BYTES*p+:PART_BYTES]);
+    end
+    byte_hits_s5 = ((BYTE_HITS_W'(part_count_s5[0]) + BYTE_HITS_W'(part_count_s5[1])) +
+                    (BYTE_HITS_W'(part_count_s5[2]) + BYTE_HITS_W'(part_count_s5[3]))) +
+                   ((BYTE_HITS_W'(part_count_s5[4]) + BYTE_HITS_W'(part_count_s5[5])) +
+                    (BYTE_HITS_W'(part_count_s5[6]) + BYTE_HITS_W'(part_count_s5[7])));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_s6 <= 1'b0;
+    end else begin
+      word_valid_s6 <= word_valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_merge_hit_s6 <= '0;
+    end else if (word_valid_s5 || word_valid_s6) begin
+      match_merge_hit_s6.hit       <= hit_s5;
+      match_merge_hit_s6.byte_hits <= byte_hits_s5;
+      match_merge_hit_s6.group     <= group_s5;
+    end
+  end
+
+endmodule
