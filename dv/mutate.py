@@ -32,6 +32,12 @@ UNITS = {
     "seq": (["rtl/pho_seq_*.sv"], "dv/seq/tests.list"),
     "trig_io": (["rtl/pho_trig_io.sv"], "dv/merge/tests.list"),
     "regs": (["rtl/pho_regs*.sv"], "dv/regs/tests.list"),
+    "group": (["rtl/pho_destripe.sv", "rtl/pho_group_match*.sv"], "dv/group/tests.list"),
+    "dict": (["rtl/pho_dict_top.sv", "rtl/pho_dict_hash.sv", "rtl/pho_dict_lookup*.sv"],
+             "dv/dict/tests.list"),
+    "dict_insert": (["rtl/pho_dict_insert*.sv"], "dv/dict_insert/tests.list"),
+    "capture": (["rtl/pho_capture*.sv"], "dv/capture/tests.list"),
+    "axi_dma": (["rtl/pho_axi_dma*.sv"], "dv/capture/tests.list"),
 }
 
 DECLARATION = re.compile(
