@@ -309,6 +309,14 @@ package pho_pkg;
     logic                       drain_error;
   } pho_capture_status_t;
 
+  // per-entry fields kept beside the lane words in the capture RAM
+  typedef struct packed {
+    logic [TIMESTAMP_W-1:0] cycle;
+    logic [NUM_GROUPS-1:0]  lost;
+    logic [NUM_GROUPS-1:0]  first;
+    logic [NUM_GROUPS-1:0]  valid;
+  } pho_capture_meta_t;
+
   // per-group position for distances and timestamps
   typedef struct packed {
     logic                   word_valid;

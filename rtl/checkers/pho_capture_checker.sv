@@ -1,0 +1,167 @@
+module pho_capture_checker
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = MAX_LANES
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    // only some fields of the control, stream and status words are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pho_ctrl_t                                 regs_capture_ctrl_s0,
+    input pho_aligned_word_t   [      NUM_LANES-1:0] deskew_capture_word_s3,
+    input pho_group_align_t    [     NUM_GROUPS-1:0] deskew_capture_align_s3,
+    input pho_capture_status_t                       capture_regs_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                      buffer_ram_write_s4,
+    input logic                                      dma_ram_read,
+    input logic                                      buffer_dma_start,
+    input logic                                      dma_buffer_done,
+    input logic                [  CAPTURE_IDX_W-1:0] buffer_depth,
+    input logic                [    CAPTURE_IDX_W:0] buffer_writes,
+    input logic                                      buffer_full,
+    input logic                                      buffer_end_valid,
+    input logic                [  CAPTURE_IDX_W-1:0] buffer_oldest,
+    input logic                [  CAPTURE_IDX_W-1:0] buffer_trigger_index,
+    input logic                [CAPTURE_COUNT_W-1:0] buffer_count,
+    input logic                [                1:0] prefetch_level,
+    input logic                                      prefetch_push,
+    input logic                                      prefetch_pop,
+    input logic                                      prefetch_take,
+    input logic                [                5:0] dma_presented,
+    input logic                [                5:0] dma_data_owed
+);
+
+  // assertions sample the reset that the design uses asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned PREFETCH_DEPTH = 2;
+
+  pho_capture_state_e                     state;
+  logic                                   any_lane_s3;
+  logic                                   any_group_s3;
+  logic               [CAPTURE_IDX_W-1:0] held_before;
+
+  assign state = capture_regs_status.state;
+  assign held_before = buffer_trigger_index - buffer_oldest;
+
+  always_comb begin
+    any_lane_s3  = 1'b0;
+    any_group_s3 = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      any_lane_s3 = any_lane_s3 || deskew_capture_word_s3[lane].valid;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      any_group_s3 = any_group_s3 || deskew_capture_align_s3[group].word_valid;
+    end
+  end
+
+  // the port is written while capturing and read while draining, never both
+  a_write_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_ram_write_s4 |-> (state == CAPTURE_RUNNING));
+
+  a_read_while_draining :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_ram_read |-> (state == CAPTURE_DRAINING));
+
+  a_one_port_user :
+  assert property (@(posedge clk) disable iff (!rst_n) !(buffer_ram_write_s4 && dma_ram_read));
+
+  // an entry has a lane word exactly when some group delivers
+  a_entry_has_group :
+  assert property (@(posedge clk) disable iff (!rst_n) any_lane_s3 == any_group_s3);
+
+  // pointer and count bounds
+  a_depth_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == CAPTURE_RUNNING) |-> (buffer_depth <= CAPTURE_IDX_W'(PRETRIGGER_MAX)));
+
+  a_writes_before_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !buffer_full |-> (buffer_writes < (CAPTURE_IDX_W + 1)'(CAPTURE_ENTRIES)));
+
+  a_held_before_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_end_valid |-> ((held_before <= buffer_depth) &&
+                          (buffer_count == CAPTURE_COUNT_W'(held_before) +
+                           CAPTURE_COUNT_W'(CAPTURE_ENTRIES) - CAPTURE_COUNT_W'(buffer_depth))));
+
+  a_held_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((state == CAPTURE_DRAINING) || (state == CAPTURE_DONE)) |->
+      ((capture_regs_status.count >= CAPTURE_COUNT_W'(PRETRIGGER_MARGIN)) &&
+       (capture_regs_status.count <= CAPTURE_COUNT_W'(CAPTURE_ENTRIES))));
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((state == CAPTURE_IDLE) || (state == CAPTURE_RUNNING)) |-> (capture_regs_status.count == '0));
+
+  // drain follows capture
+  a_drain_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_dma_start |-> ((state == CAPTURE_DRAINING) && $past(
+      state == CAPTURE_RUNNING
+  )));
+
+  a_drain_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_buffer_done |-> (state == CAPTURE_DRAINING));
+
+  a_status_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (capture_regs_status.drain_done || capture_regs_status.drain_error) |->
+      (state == CAPTURE_DRAINING));
+
+  // prefetch queue
+  a_prefetch_level :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_level <= 2'(PREFETCH_DEPTH));
+
+  a_prefetch_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prefetch_push |-> ((prefetch_level < 2'(PREFETCH_DEPTH)) || prefetch_pop));
+
+  a_prefetch_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_take |-> (prefetch_level != '0));
+
+  // burst window
+  a_window_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_presented <= 6'(AXI_MAX_OUTSTANDING));
+
+  a_data_owed_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_data_owed <= dma_presented);
+
+  // an arm that meets a drain is dropped
+  c_arm_while_draining :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_capture_ctrl_s0.arm && (state == CAPTURE_DRAINING));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind pho_capture_top pho_capture_checker #(
+    .NUM_LANES(NUM_LANES)
+) u_capture_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_capture_ctrl_s0   (regs_capture_ctrl_s0),
+    .deskew_capture_word_s3 (deskew_capture_word_s3),
+    .deskew_capture_align_s3(deskew_capture_align_s3),
+    .capture_regs_status    (capture_regs_status),
+    .buffer_ram_write_s4    (buffer_ram_write_s4),
+    .dma_ram_read           (dma_ram_read),
+    .buffer_dma_start       (buffer_dma_start),
+    .dma_buffer_done        (dma_buffer_done),
+    .buffer_depth           (u_buffer.depth_q),
+    .buffer_writes          (u_buffer.writes_q),
+    .buffer_full            (u_buffer.full_q),
+    .buffer_end_valid       (u_buffer.end_valid_q),
+    .buffer_oldest          (u_buffer.oldest_q),
+    .buffer_trigger_index   (u_buffer.trigger_index_q),
+    .buffer_count           (u_buffer.count_q),
+    .prefetch_level         (u_dma.u_prefetch.level_q),
+    .prefetch_push          (u_dma.u_prefetch.read_pending_q),
+    .prefetch_pop           (u_dma.u_prefetch.pop_now),
+    .prefetch_take          (u_dma.u_prefetch.dma_prefetch_take),
+    .dma_presented          (u_dma.presented_q),
+    .dma_data_owed          (u_dma.data_owed_q)
+);

@@ -1,0 +1,314 @@
+module pho_capture_buffer
+  import pho_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = MAX_LANES,
+    parameter int unsigned ADDR_W = 40,
+    parameter int unsigned ENTRY_W = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  pho_capture_cfg_t                         regs_capture_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pho_ctrl_t                                regs_capture_ctrl_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  pho_aligned_word_t  [      NUM_LANES-1:0] deskew_capture_word_s3,
+    input  pho_group_align_t   [     NUM_GROUPS-1:0] deskew_capture_align_s3,
+    input  logic                                     seq_capture_trigger_s16,
+    input  logic                                     dma_buffer_done,
+    output logic                                     buffer_ram_write_s4,
+    output logic               [  CAPTURE_IDX_W-1:0] buffer_ram_index_s4,
+    output logic               [        ENTRY_W-1:0] buffer_ram_entry_s4,
+    output logic                                     buffer_dma_start,
+    output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_oldest,
+    output logic               [CAPTURE_COUNT_W-1:0] buffer_dma_count,
+    output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_trigger_index,
+    output logic               [         ADDR_W-1:0] buffer_dma_base,
+    output pho_capture_state_e                       buffer_regs_state,
+    output logic               [CAPTURE_COUNT_W-1:0] buffer_regs_count
+);
+
+  localparam int unsigned WRITE_STAGE = STAGE_ALIGNED + 1;
+  localparam int unsigned TRIGGER_STAGE = STAGE_LEVEL_REPORT;
+  localparam int unsigned TRIGGER_LAG = TRIGGER_STAGE - WRITE_STAGE;
+  localparam int unsigned WRITES_W = CAPTURE_IDX_W + 1;
+  localparam int unsigned CYCLE_PARTS = 3;
+  localparam int unsigned CYCLE_PART_W = TIMESTAMP_W / CYCLE_PARTS;
+  localparam int unsigned BURST_ALIGN_W = 8;
+
+  typedef struct packed {
+    logic                full;
+    logic [WRITES_W-1:0] writes;
+  } write_mark_t;
+
+  // arm and disarm, delayed to the write and trigger stages
+  logic                                                       start_s0;
+  logic               [    TRIGGER_STAGE:1]                   start_q;
+  logic               [      WRITE_STAGE:1]                   disarm_q;
+  logic                                                       disarm_s4;
+
+  // settings taken at arm
+  logic               [  CAPTURE_IDX_W-1:0]                   depth_q;
+  logic               [         ADDR_W-1:0]                   base_q;
+
+  // state
+  pho_capture_state_e                                         state_q;
+  logic                                                       live_q;
+  logic                                                       waiting_q;
+  logic               [CAPTURE_COUNT_W-1:0]                   count_status_q;
+
+  // entry at the write stage
+  logic                                                       entry_valid_s4;
+  logic               [      NUM_LANES-1:0]                   lane_valid_s4;
+  logic               [      NUM_LANES-1:0][      WORD_W-1:0] lane_data_s4;
+  logic               [     NUM_GROUPS-1:0]                   group_valid_s4;
+  logic               [     NUM_GROUPS-1:0]                   group_first_s4;
+  logic               [     NUM_GROUPS-1:0]                   group_lost_s4;
+  logic               [    CYCLE_PARTS-1:0][CYCLE_PART_W-1:0] cycle_q;
+  logic                                                       cycle_wrap_q;
+  logic                                                       cycle_count;
+  pho_capture_meta_t                                          meta_s4;
+
+  // write position
+  logic                                                       write_s4;
+  logic               [       WRITES_W-1:0]                   writes_q;
+  logic                                                       full_q;
+  write_mark_t        [      TRIGGER_LAG:1]                   mark_q;
+
+  // trigger, end of capture and drain setup
+  logic                                                       accept_s16;
+  logic                                                       trigger_s17;
+  write_mark_t                                                trigger_mark_s17;
+  logic               [CAPTURE_COUNT_W-1:0]                   depth_wide;
+  logic               [CAPTURE_COUNT_W-1:0]                   before_available;
+  logic               [CAPTURE_COUNT_W-1:0]                   before_held;
+  logic                                                       end_valid_q;
+  logic               [       WRITES_W-1:0]                   last_writes_q;
+  logic               [  CAPTURE_IDX_W-1:0]                   oldest_q;
+  logic               [CAPTURE_COUNT_W-1:0]                   count_q;
+  logic               [  CAPTURE_IDX_W-1:0]                   trigger_index_q;
+  logic                                                       ending_s4;
+  logic                                                       start_dma_q;
+
+  // commands
+  // a new arm drops the start and disarm pulses still on their way from an earlier command
+  assign start_s0 = (regs_capture_ctrl_s0.arm || regs_capture_ctrl_s0.rearm) &&
+      (state_q != CAPTURE_DRAINING);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q  <= '0;
+      disarm_q <= '0;
+    end else if (start_s0) begin
+      start_q  <= TRIGGER_STAGE'(regs_capture_cfg.enable);
+      disarm_q <= '0;
+    end else begin
+      start_q  <= {start_q[TRIGGER_STAGE-1:1], 1'b0};
+      disarm_q <= {disarm_q[WRITE_STAGE-1:1], regs_capture_ctrl_s0.disarm};
+    end
+  end
+
+  assign disarm_s4 = disarm_q[WRITE_STAGE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_q <= '0;
+      base_q  <= '0;
+    end else if (start_s0) begin
+      depth_q <= regs_capture_cfg.pretrigger_depth;
+      base_q  <= {regs_capture_cfg.dma_base[ADDR_W-1:BURST_ALIGN_W], BURST_ALIGN_W'(0)};
+    end
+  end
+
+  // entry register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_s4 <= 1'b0;
+    end else begin
+      entry_valid_s4 <= 1'b0;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (deskew_capture_align_s3[group].word_valid) begin
+          entry_valid_s4 <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CAPTURE_RUNNING) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_valid_s4[lane] <= deskew_capture_word_s3[lane].valid;
+        lane_data_s4[lane]  <= deskew_capture_word_s3[lane].valid ?
+            deskew_capture_word_s3[lane].data : '0;
+      end
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        group_valid_s4[group] <= deskew_capture_align_s3[group].word_valid;
+        group_first_s4[group] <= deskew_capture_align_s3[group].first_word;
+        group_lost_s4[group]  <= deskew_capture_align_s3[group].lost;
+      end
+    end
+  end
+
+  // reference cycle since arm, in three parts whose carries come from registers
+  assign cycle_count = (state_q == CAPTURE_RUNNING);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q      <= '0;
+      cycle_wrap_q <= 1'b0;
+    end else if (start_q[WRITE_STAGE-1]) begin
+      cycle_q      <= '0;
+      cycle_wrap_q <= 1'b0;
+    end else if (cycle_count) begin
+      cycle_q[0]   <= cycle_q[0] + 1'b1;
+      cycle_wrap_q <= (cycle_q[0] == CYCLE_PART_W'({CYCLE_PART_W{1'b1}} - 1));
+      if (cycle_wrap_q) begin
+        cycle_q[1] <= cycle_q[1] + 1'b1;
+      end
+      if (cycle_wrap_q && (&cycle_q[1])) begin
+        cycle_q[2] <= cycle_q[2] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    meta_s4       = '0;
+    meta_s4.cycle = cycle_q;
+    meta_s4.lost  = group_lost_s4;
+    meta_s4.first = group_first_s4;
+    meta_s4.valid = group_valid_s4;
+  end
+
+  // write; a write that meets a new arm belongs to the abandoned capture, so it may go to the RAM,
+  // and the arm overrides its end of capture
+  assign write_s4  = entry_valid_s4 && (live_q || start_q[WRITE_STAGE]) && !disarm_s4;
+  assign ending_s4 = write_s4 && end_valid_q && (writes_q == last_writes_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_q <= '0;
+      full_q   <= 1'b0;
+    end else if (start_q[WRITE_STAGE-1]) begin
+      writes_q <= '0;
+      full_q   <= 1'b0;
+    end else if (write_s4) begin
+      writes_q <= writes_q + 1'b1;
+      if (&writes_q[CAPTURE_IDX_W-1:0]) begin
+        full_q <= 1'b1;
+      end
+    end
+  end
+
+  assign buffer_ram_write_s4 = write_s4;
+  assign buffer_ram_index_s4 = writes_q[CAPTURE_IDX_W-1:0];
+  assign buffer_ram_entry_s4 = ENTRY_W'({meta_s4, lane_valid_s4, lane_data_s4});
+
+  // write position of each reference cycle, carried to the trigger stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= '0;
+    end else begin
+      mark_q[1].writes <= writes_q;
+      mark_q[1].full   <= full_q;
+      for (int stage = 2; stage <= TRIGGER_LAG; stage++) begin
+        mark_q[stage] <= mark_q[stage-1];
+      end
+    end
+  end
+
+  // first trigger of reference cycle Ta or later
+  assign accept_s16 = seq_capture_trigger_s16 && (waiting_q || start_q[TRIGGER_STAGE]) &&
+      (state_q == CAPTURE_RUNNING) && !start_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+    end else if (start_s0 || accept_s16 || (state_q != CAPTURE_RUNNING)) begin
+      waiting_q <= 1'b0;
+    end else if (start_q[TRIGGER_STAGE]) begin
+      waiting_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_s17      <= 1'b0;
+      trigger_mark_s17 <= '0;
+    end else begin
+      trigger_s17 <= accept_s16;
+      if (accept_s16) begin
+        trigger_mark_s17 <= mark_q[TRIGGER_LAG];
+      end
+    end
+  end
+
+  // entries kept before the trigger entry, and the last write after it
+  assign depth_wide = CAPTURE_COUNT_W'(depth_q);
+  assign before_available = trigger_mark_s17.full ? CAPTURE_COUNT_W'(CAPTURE_ENTRIES) :
+      trigger_mark_s17.writes;
+  assign before_held = (depth_wide < before_available) ? depth_wide : before_available;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q     <= 1'b0;
+      last_writes_q   <= '0;
+      oldest_q        <= '0;
+      count_q         <= '0;
+      trigger_index_q <= '0;
+    end else if (start_s0) begin
+      end_valid_q <= 1'b0;
+    end else if (trigger_s17) begin
+      end_valid_q <= 1'b1;
+      last_writes_q <= trigger_mark_s17.writes + WRITES_W'(CAPTURE_ENTRIES - 1) - depth_wide;
+      oldest_q <= trigger_mark_s17.writes[CAPTURE_IDX_W-1:0] - before_held[CAPTURE_IDX_W-1:0];
+      count_q <= before_held + CAPTURE_COUNT_W'(CAPTURE_ENTRIES) - depth_wide;
+      trigger_index_q <= trigger_mark_s17.writes[CAPTURE_IDX_W-1:0];
+    end
+  end
+
+  // capture state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CAPTURE_IDLE;
+      live_q  <= 1'b0;
+    end else if (start_s0) begin
+      state_q <= regs_capture_cfg.enable ? CAPTURE_RUNNING : CAPTURE_IDLE;
+      live_q  <= 1'b0;
+    end else begin
+      if (start_q[WRITE_STAGE] && !disarm_s4) begin
+        live_q <= 1'b1;
+      end else if (disarm_s4 || ending_s4) begin
+        live_q <= 1'b0;
+      end
+      if (state_q == CAPTURE_RUNNING && disarm_s4) begin
+        state_q <= CAPTURE_IDLE;
+      end else if (ending_s4) begin
+        state_q <= CAPTURE_DRAINING;
+      end else if (state_q == CAPTURE_DRAINING && dma_buffer_done) begin
+        state_q <= CAPTURE_DONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_dma_q    <= 1'b0;
+      count_status_q <= '0;
+    end else begin
+      start_dma_q <= ending_s4 && !start_s0;
+      if (start_s0) begin
+        count_status_q <= '0;
+      end else if (ending_s4) begin
+        count_status_q <= count_q;
+      end
+    end
+  end
+
+  assign buffer_dma_start         = start_dma_q;
+  assign buffer_dma_oldest        = oldest_q;
+  assign buffer_dma_count         = count_q;
+  assign buffer_dma_trigger_index = trigger_index_q;
+  assign buffer_dma_base          = base_q;
+  assign buffer_regs_state        = state_q;
+  assign buffer_regs_count        = count_status_q;
+
+endmodule
