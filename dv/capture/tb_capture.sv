@@ -48,7 +48,6 @@ module tb_capture #(
   pho_ctrl_t                            ctrl_s0;
   pho_aligned_word_t   [ NUM_LANES-1:0] word_s3;
   pho_group_align_t    [NUM_GROUPS-1:0] align_s3;
-  pho_group_cfg_t      [NUM_GROUPS-1:0] group_cfg;
   logic                                 trigger_s16;
   pho_capture_status_t                  status;
   logic                                 awvalid;
@@ -84,7 +83,6 @@ module tb_capture #(
       .regs_capture_ctrl_s0   (ctrl_s0),
       .deskew_capture_word_s3 (word_s3),
       .deskew_capture_align_s3(align_s3),
-      .regs_capture_group_cfg (group_cfg),
       .seq_capture_trigger_s16(trigger_s16),
       .capture_regs_status    (status),
       .m_axi_awvalid          (awvalid),
@@ -795,10 +793,6 @@ module tb_capture #(
     for (int group = 0; group < NUM_GROUPS; group++) begin
       group_first_lane[group] = (group * NUM_LANES) / NUM_GROUPS;
       group_lanes[group] = ((group + 1) * NUM_LANES) / NUM_GROUPS - group_first_lane[group];
-      group_cfg[group] = '0;
-      group_cfg[group].enable = (group_lanes[group] != 0);
-      group_cfg[group].first_lane = LANE_IDX_W'(group_first_lane[group]);
-      group_cfg[group].lane_count = LANE_COUNT_W'(group_lanes[group]);
       for (
           int unsigned lane = group_first_lane[group];
           lane < group_first_lane[group] + group_lanes[group];
