@@ -1,0 +1,193 @@
+module pho_dict_lookup_port
+  import pho_pkg::*;
+#(
+    parameter logic [DICT_POSITION_W-1:0] RESET_POSITION = '0
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic              [DICT_POSITION_W-1:0] regs_port_position,
+    input  logic                                    top_port_load_s3,
+    input  logic                                    top_port_ready,
+    // the group number travels beside the ports in the top
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pho_group_stream_t                       group_dict_stream_s4,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  pho_dict_write_t                         insert_lookup_write,
+    output pho_dict_hit_t                           port_merge_hit_s7
+);
+
+  localparam int unsigned LOOKUP_BYTES = PATTERN_W / BYTE_W;
+  localparam int unsigned TABLE_BYTES_STEP = 2;
+  localparam int unsigned RANGE_W = DICT_POSITION_W + 1;
+  localparam int unsigned LANE_BYTE_W = OFFSET_W - 3;
+  localparam int unsigned BYTE_END_W = 3;
+
+  typedef logic [NUM_DICT_TABLES-1:0][DICT_HALVES-1:0][DICT_INDEX_W-1:0] table_index_t;
+
+  logic          [           DICT_POSITION_W-1:0]                active_position;
+
+  logic          [                   RANGE_W-1:0]                window_start_s4;
+  // only the low bytes of the shifted stream are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [STREAM_WINDOW_BYTES*BYTE_W-1:0]                stream_shifted_s4;
+  logic          [       STREAM_WINDOW_BYTES-1:0]                valid_shifted_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [              LOOKUP_BYTES-1:0][   BYTE_W-1:0] window_s4;
+  logic          [              LOOKUP_BYTES-1:0]                byte_valid_s4;
+  logic          [                   RANGE_W-1:0]                range_limit_s4;
+  logic          [                   RANGE_W-1:0]                lane_stride_1_s4;
+  logic          [                   RANGE_W-1:0]                lane_stride_2_s4;
+  logic          [                   RANGE_W-1:0]                lane_stride_3_s4;
+  logic                                                          position_in_range_s4;
+  logic          [               LANE_BYTE_W-1:0]                lane_byte_s4;
+  logic          [                BYTE_END_W-1:0]                byte_end_s4;
+  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s4;
+  table_index_t                                                  table_index_s4;
+
+  logic          [                 PATTERN_W-1:0]                window_s5;
+  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s5;
+  logic          [                  OFFSET_W-1:0]                offset_s5;
+  table_index_t                                                  table_index_s5;
+
+  logic          [                 PATTERN_W-1:0]                window_s6;
+  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s6;
+  logic          [                  OFFSET_W-1:0]                offset_s6;
+  logic          [           NUM_DICT_TABLES-1:0]                table_port_hit_s6;
+  logic          [           NUM_DICT_TABLES-1:0][DICT_ID_W-1:0] table_port_id_s6;
+  pho_dict_hit_t                                                 hit_s6;
+
+  // active position, loaded a stage ahead of its first word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_position <= RESET_POSITION;
+    end else if (top_port_load_s3) begin
+      active_position <= regs_port_position;
+    end
+  end
+
+  // window of eight bytes ending with the position's byte
+  // a shift rather than a part-select, so that no index can pass the end of the stream
+  assign window_start_s4 = RANGE_W'(active_position);
+  assign stream_shifted_s4 = group_dict_stream_s4.data >> {window_start_s4, 3'b000};
+  assign valid_shifted_s4 = group_dict_stream_s4.byte_valid >> window_start_s4;
+  assign window_s4 = stream_shifted_s4[PATTERN_W-1:0];
+  assign byte_valid_s4 = valid_shifted_s4[LOOKUP_BYTES-1:0];
+
+  // lane byte of the position, by compare against multiples of the lane count
+  assign lane_stride_1_s4 = RANGE_W'(group_dict_stream_s4.lane_count);
+  assign lane_stride_2_s4 = lane_stride_1_s4 << 1;
+  assign lane_stride_3_s4 = lane_stride_1_s4 + lane_stride_2_s4;
+  assign range_limit_s4 = lane_stride_1_s4 << 2;
+  assign position_in_range_s4 = window_start_s4 < range_limit_s4;
+  assign lane_byte_s4 = LANE_BYTE_W'(window_start_s4 >= lane_stride_1_s4) +
+      LANE_BYTE_W'(window_start_s4 >= lane_stride_2_s4) +
+      LANE_BYTE_W'(window_start_s4 >= lane_stride_3_s4);
+  assign byte_end_s4 = group_dict_stream_s4.byte_phase[BYTE_END_W-1:0] + BYTE_END_W'(7);
+
+  // per table, hash and whole-window validity
+  for (genvar table_index = 0; table_index < NUM_DICT_TABLES; table_index++) begin : g_hash
+    localparam int unsigned BYTES = TABLE_BYTES_STEP * (table_index + 1);
+    localparam int unsigned LENGTH = BYTES * BYTE_W;
+
+    assign window_ok_s4[table_index] = group_dict_stream_s4.word_valid && position_in_range_s4 &&
+        &byte_valid_s4[LOOKUP_BYTES-1-:BYTES];
+
+    pho_dict_hash #(
+        .LENGTH(LENGTH)
+    ) u_hash (
+        .window     (window_s4[LOOKUP_BYTES-1-:BYTES]),
+        .half0_index(table_index_s4[table_index][0]),
+        .half1_index(table_index_s4[table_index][1])
+    );
+  end
+
+  // RAM address at stage 5
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_ok_s5 <= '0;
+    end else begin
+      window_ok_s5 <= window_ok_s4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_s5 <= '0;
+      offset_s5 <= '0;
+    end else if (group_dict_stream_s4.word_valid) begin
+      window_s5 <= window_s4;
+      offset_s5 <= {lane_byte_s4, byte_end_s4};
+    end
+  end
+
+  // the address loads in every cycle, because a hold mux would sit at the end of the hash
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_index_s5 <= '0;
+    end else begin
+      table_index_s5 <= table_index_s4;
+    end
+  end
+
+  // RAM read at stage 6
+  // ready is taken here, a cycle earlier than the read needs it, to keep it off the compare path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_ok_s6 <= '0;
+    end else begin
+      window_ok_s6 <= window_ok_s5 & {NUM_DICT_TABLES{top_port_ready}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_s6 <= '0;
+      offset_s6 <= '0;
+    end else if (|window_ok_s5) begin
+      window_s6 <= window_s5;
+      offset_s6 <= offset_s5;
+    end
+  end
+
+  for (genvar table_index = 0; table_index < NUM_DICT_TABLES; table_index++) begin : g_table
+    localparam int unsigned LENGTH = TABLE_BYTES_STEP * (table_index + 1) * BYTE_W;
+
+    pho_dict_lookup_table #(
+        .LENGTH(LENGTH)
+    ) u_table (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .insert_table_write_enable(insert_lookup_write.enable[table_index]),
+        .insert_table_write_index (insert_lookup_write.index),
+        .insert_table_write_entry (insert_lookup_write.entry),
+        .port_table_index_s5      (table_index_s5[table_index]),
+        .port_table_window_s6     (window_s6[PATTERN_W-1-:LENGTH]),
+        .table_port_hit_s6        (table_port_hit_s6[table_index]),
+        .table_port_id_s6         (table_port_id_s6[table_index])
+    );
+  end
+
+  // longest length that hits
+  always_comb begin
+    hit_s6 = '0;
+    for (int table_index = 0; table_index < NUM_DICT_TABLES; table_index++) begin
+      if (window_ok_s6[table_index] && table_port_hit_s6[table_index]) begin
+        hit_s6.hit = 1'b1;
+        hit_s6.id  = table_port_id_s6[table_index];
+      end
+    end
+    if (hit_s6.hit) begin
+      hit_s6.offset = offset_s6;
+    end
+  end
+
+  // hit at stage 7
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_merge_hit_s7 <= '0;
+    end else if (|window_ok_s6 || port_merge_hit_s7.hit) begin
+      port_merge_hit_s7 <= hit_s6;
+    end
+  end
+
+endmodule
