@@ -33,25 +33,26 @@ Stages
        maximum window, the occurrences counted in the rest of the word, and
        whether the maximum passes in the word.
    * - 12
-     - ``pho_seq_entry``, ``pho_seq_next``, ``pho_seq_reduce``
+     - ``pho_seq_entry``, ``pho_seq_next``, ``pho_seq_distance``
      - Fresh-entry outcome table: for every level and entry offset, whether
        the level completes in the word, and at which offset, or restarts. The
        position step from the previous word is reduced against each level's
        minimum and maximum. The position differences of every group around
        the word, in three parts.
    * - 13
-     - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_reduce``
+     - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Two-level composition of the outcome table. Occurrences before the
        minimum window opens, and the end of the maximum window, for an entry
        at every offset of the previous word. The position differences joined.
    * - 14
-     - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_reduce``
+     - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Four-level composition, and the window descriptors of a level entered
        in the previous word or at this word's boundary. The distances of every
-       level for the next word, in the narrow form where the loop needs it.
+       level for the first three words after such an entry, in the narrow
+       form where the loop needs it.
    * - 15
-     - ``pho_seq_loop``, ``pho_seq_reduce``
-     - State loop, with the wide counters reduced beside it.
+     - ``pho_seq_loop``, ``pho_seq_reduce``, ``pho_seq_distance``
+     - State loop, with the state of a level that stays kept beside it.
    * - 16
      - ``pho_seq_top``
      - Reports with offsets, groups and timestamps.
@@ -142,37 +143,54 @@ State loop
 The loop holds the armed and stopped flags, the level, how the level was
 entered (stays, fresh at an offset, or at the boundary), the entry kind and the
 descriptor of a level that stays. Level, entry offset and mode are also held
-one-hot, in copies kept apart for each group of loads, including copies for
-the prefix counts, the wide distances and the setup that the reduction
-selects. In one cycle the loop
+one-hot, in copies kept apart for each group of loads, with a copy of the
+entry offset for each level and copies of the level for the prefix counts,
+the distances and the setup that the reduction selects. In one cycle the loop
 selects the descriptor of every level, compares each level's prefix counts
 with its target, picks the current level's result, which gives the completion
 offset as a one-hot vector, selects the composed table at the next level and
-that offset, and chooses the next state. Restarts take effect as boundary
-entries of the next word.
+that offset, and chooses the next state. The next level is picked from
+candidates for every chain length, formed before the completion is known.
+Restarts take effect as boundary entries of the next word.
 
-The 48-bit distance of the next word from the entry, the 32-bit remaining count
-and the timeout count are kept in ``pho_seq_reduce``. They are written every
-cycle and read only after a cycle in which the level stayed. A level that stays
-adds the position step of its group to the distance. A fresh or boundary entry
-takes it from the position differences that stages 12 to 14 prepared for every
-level, less the entry offset. The minimum and maximum minus the distance are
-also kept, saturated to -64 to 63, so the loop reads them without a wide
-subtraction. For a level entered in the previous word or at the boundary the
-same narrow forms come from stage 14, and only the entry offset is added in the
-loop. From these the reduction builds the descriptor of the next word: where
-the minimum window opens, where the maximum ends, and the count target, with a
-candidate target for each opening offset so that only a selection follows. The count target is exact while the remaining count is below
-1024. A larger count is kept in the wide register only, and the target is
-loaded from it in the first word that the level stays below 1024, which is
-always before the count can complete.
+``pho_seq_reduce`` keeps the state of a level that stays and builds from it
+the descriptor of the next word: where the minimum window opens, where the
+maximum ends, and the count target, with a candidate target for each opening
+offset so that only a selection follows. Its state is written every cycle and
+read only after a cycle in which the level stayed. No wide add or compare
+lies between two registers of the loop. The loop selects among registered
+values and adds or compares at most eight bits, and a count wider than that
+takes its upper part by carry-select.
+
+The distance is kept only in narrow form, as the minimum and maximum less the
+distance, saturated to -64 to 63, together with the low bits that place a
+wrap to zero. For the first three words of a stay these forms come from stage
+14, which prepares them for every level from the position differences of the
+three words after the loop's word, and only the entry offset is added in the
+loop. Later words take them from the entry position of the stay, which
+``pho_seq_distance`` keeps for every group and loads in the first word of the
+stay. The position
+two words ahead of the loop's word is subtracted from it in one stage, the
+upper half selected by the borrow of the lower one, and the difference is
+compared with the thresholds of the level in the next stage, so the loop
+selects a registered result.
+
+The remaining count is kept as an 11-bit low part and an upper part, and the
+cycles left of the timeout as a 6-bit low part and an upper part. A borrow of
+the low part selects an upper part decremented one cycle earlier, or in the
+first word of a stay the one loaded with the entry. The count target is exact
+while the remaining count is below 1024. A larger count is kept in the counter
+only, and the target is loaded from it in the first word that the level stays
+below 1024, which is always before the count can complete.
 
 Status
 ------
 
 ``seq_regs_level`` is the level that processes the next word, after any
 pending restart. ``seq_regs_stopped`` is set while the sequencer is armed and
-stopped after a single-shot trigger.
+stopped after a single-shot trigger. ``seq_capture_trigger_s16`` is set in the
+report cycle (stage 16) of a word in which a final level completes, which is
+the trigger of the processing rules in the interface specification.
 
 Distances
 ---------
@@ -184,9 +202,3 @@ occurrences before that offset count, the minimum applies again after it, and
 the target is chosen on either side of the gap. With a maximum set the level
 has already restarted at offset 0 of that word, so the gap matters only without
 one.
-
-Limits
-------
-
-A level number above ``final_level``, reached through ``restart_level``,
-advances like any other level, and level 7 always acts as final.

@@ -56,6 +56,7 @@ module pho_seq_loop
   output logic [OFFSET_W-1:0]                                   loop_top_first_offset_s15,
   output logic [1:0]                                            loop_top_chain_count_s15,
   output logic [2:0][OFFSET_W-1:0]                              loop_top_chain_offset_s15,
+  output logic                                                  loop_top_trigger_s15,
   output logic [LEVEL_IDX_W-1:0]                                loop_top_level,
   output logic                                                  loop_top_stopped
 );
@@ -98,7 +99,7 @@ module pho_seq_loop
   (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_setup;
   (* keep *) logic [NUM_LEVELS-1:0] loop_level_hot_count;
   (* keep *) logic [2:0]            loop_mode_hot_reduce;
-  (* keep *) logic [WORD_W-1:0]     loop_entry_hot_compare;
+  (* keep *) logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_entry_hot_compare;
   (* keep *) logic [WORD_W-1:0]     loop_entry_hot_reduce;
   logic                   loop_boundary;
   window_t                loop_window;
@@ -153,7 +154,7 @@ module pho_seq_loop
       fresh = '0;
       level_fresh_count[level] = '0;
       for (int offset = 0; offset < WORD_W; offset++) begin
-        if (loop_entry_hot_compare[offset]) begin
+        if (loop_entry_hot_compare[level][offset]) begin
           fresh.ok    = fresh.ok | next_loop_fresh_ok_s14[level][offset];
           fresh.limit = fresh.limit | next_loop_fresh_limit_s14[level][offset];
           fresh.target[OFFSET_W:0] = fresh.target[OFFSET_W:0] |
@@ -250,8 +251,26 @@ module pho_seq_loop
 
   // next state, then the commands of the next word
   always_comb begin
-    logic [NUM_LEVELS-1:0] last_hot;
-    logic [NUM_LEVELS-1:0] final_hot;
+    logic [3:0][LEVEL_IDX_W-1:0] fresh_level;
+    logic [3:0][NUM_LEVELS-1:0]  fresh_hot;
+    logic [3:0][LEVEL_IDX_W-1:0] restart_last;
+    logic [3:0][NUM_LEVELS-1:0]  restart_last_hot;
+    logic [3:0][LEVEL_IDX_W-1:0] restart_final;
+    logic [3:0][NUM_LEVELS-1:0]  restart_final_hot;
+    logic [LEVEL_IDX_W-1:0]      restart_here;
+    logic [NUM_LEVELS-1:0]       restart_here_hot;
+
+    // levels for every chain length, formed before the completion is known
+    restart_here = restart_of(loop_level_hot, cfg_loop_restart);
+    restart_here_hot = hot_of(restart_here);
+    for (int count = 0; count < 4; count++) begin
+      fresh_level[count] = chain_level + LEVEL_IDX_W'(count);
+      fresh_hot[count] = hot_of(fresh_level[count]);
+      restart_last[count] = restart_of(chain_hot << count, cfg_loop_restart);
+      restart_last_hot[count] = hot_of(restart_last[count]);
+      restart_final[count] = restart_of(chain_hot << ((count == 0) ? 0 : count - 1), cfg_loop_restart);
+      restart_final_hot[count] = hot_of(restart_final[count]);
+    end
 
     next_armed = loop_armed;
     next_stopped = loop_stopped;
@@ -260,30 +279,21 @@ module pho_seq_loop
     next_mode = loop_mode;
     next_entry_offset = loop_entry_offset;
     next_boundary = loop_boundary;
-    unique case (chain_count)
-      2'd0: last_hot = chain_hot;
-      2'd1: last_hot = {chain_hot[NUM_LEVELS-2:0], 1'b0};
-      2'd2: last_hot = {chain_hot[NUM_LEVELS-3:0], 2'b0};
-      default: last_hot = {chain_hot[NUM_LEVELS-4:0], 3'b0};
-    endcase
-    unique case (chain_count)
-      2'd2: final_hot = {chain_hot[NUM_LEVELS-2:0], 1'b0};
-      2'd3: final_hot = {chain_hot[NUM_LEVELS-3:0], 2'b0};
-      default: final_hot = chain_hot;
-    endcase
 
     if (run) begin
       if (!done) begin
         if (window.limit != FULL || window.last) begin
           next_mode = MODE_BOUNDARY;
-          next_level = restart_of(loop_level_hot, cfg_loop_restart);
+          next_level = restart_here;
+          next_level_hot = restart_here_hot;
         end else begin
           next_mode = MODE_PERSIST;
         end
       end else if (is_final) begin
         if (cfg_loop_continuous) begin
           next_mode = MODE_BOUNDARY;
-          next_level = restart_of(loop_level_hot, cfg_loop_restart);
+          next_level = restart_here;
+          next_level_hot = restart_here_hot;
         end else begin
           next_stopped = 1'b1;
         end
@@ -291,19 +301,22 @@ module pho_seq_loop
         unique case (chain_end)
           END_RESTART: begin
             next_mode = MODE_BOUNDARY;
-            next_level = restart_of(last_hot, cfg_loop_restart);
+            next_level = restart_last[chain_count];
+            next_level_hot = restart_last_hot[chain_count];
           end
           END_TRIGGER: begin
             if (cfg_loop_continuous) begin
               next_mode = MODE_BOUNDARY;
-              next_level = restart_of(final_hot, cfg_loop_restart);
+              next_level = restart_final[chain_count];
+              next_level_hot = restart_final_hot[chain_count];
             end else begin
               next_stopped = 1'b1;
             end
           end
           default: begin
             next_mode = MODE_FRESH;
-            next_level = chain_level + LEVEL_IDX_W'(chain_count);
+            next_level = fresh_level[chain_count];
+            next_level_hot = fresh_hot[chain_count];
             next_entry_offset = chain_position;
           end
         endcase
@@ -318,11 +331,12 @@ module pho_seq_loop
       next_stopped = 1'b0;
       next_mode = MODE_BOUNDARY;
       next_level = '0;
+      next_level_hot = NUM_LEVELS'(1);
     end else if (top_loop_ctrl_s13.commit && loop_armed) begin
       next_mode = MODE_BOUNDARY;
       next_level = '0;
+      next_level_hot = NUM_LEVELS'(1);
     end
-    next_level_hot = hot_of(next_level);
     if (next_mode == MODE_BOUNDARY) next_boundary = 1'b1;
     if (next_mode == MODE_FRESH) next_boundary = 1'b0;
   end
@@ -345,7 +359,7 @@ module pho_seq_loop
       loop_level_hot_setup   <= NUM_LEVELS'(1);
       loop_level_hot_count   <= NUM_LEVELS'(1);
       loop_mode_hot_reduce   <= 3'(1 << MODE_BOUNDARY);
-      loop_entry_hot_compare <= WORD_W'(1);
+      loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
       loop_boundary     <= 1'b1;
       loop_window       <= '0;
@@ -365,7 +379,7 @@ module pho_seq_loop
       loop_level_hot_setup   <= next_level_hot;
       loop_level_hot_count   <= next_level_hot;
       loop_mode_hot_reduce   <= 3'(1 << next_mode);
-      loop_entry_hot_compare <= WORD_W'(1) << next_entry_offset;
+      loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
       loop_boundary     <= next_boundary;
       loop_window.ok     <= reduce_loop_ok;
@@ -387,6 +401,7 @@ module pho_seq_loop
       loop_top_first_offset_s15 <= '0;
       loop_top_chain_count_s15  <= '0;
       loop_top_chain_offset_s15 <= '0;
+      loop_top_trigger_s15      <= 1'b0;
     end else begin
       loop_top_valid_s15        <= run;
       loop_top_level_s15        <= loop_level;
@@ -394,6 +409,7 @@ module pho_seq_loop
       loop_top_first_offset_s15 <= first_offset;
       loop_top_chain_count_s15  <= (done && !is_final) ? chain_count : 2'd0;
       loop_top_chain_offset_s15 <= chain_offset;
+      loop_top_trigger_s15      <= done && (is_final || chain_end == END_TRIGGER);
     end
   end
 

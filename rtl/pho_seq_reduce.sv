@@ -3,24 +3,35 @@ module pho_seq_reduce
 (
   input  logic                                          clk,
   input  logic                                          rst_n,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]           cfg_reduce_span_over,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_reduce_span_under,
-  input  logic [NUM_LEVELS-1:0][7:0]                    cfg_reduce_span_low,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]           cfg_reduce_max_over,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_reduce_max_under,
-  input  logic [NUM_LEVELS-1:0][7:0]                    cfg_reduce_max_low,
   input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_loop_span,
   input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_loop_max,
   input  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]          cfg_loop_count,
   input  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]          cfg_loop_timeout,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_reduce_base_s9,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_reduce_base_s10,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_reduce_base_s11,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_reduce_base_s12,
-  input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]        top_reduce_group_s12,
   input  logic [NUM_LEVELS-1:0]                         top_reduce_ahead_valid_s13,
   input  logic [NUM_LEVELS-1:0]                         top_reduce_back_valid_s15,
   input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_max_left_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_span_left_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_max_left_s14,
+  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_low_s14,
+  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_near_zero_s14,
+  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_near_wrap_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_later_max_left_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_later_span_left_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_later_max_left_s14,
+  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_later_low_s14,
+  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_later_near_zero_s14,
+  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_later_near_wrap_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_latest_max_left_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_latest_span_left_s14,
+  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_latest_max_left_s14,
+  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_latest_low_s14,
+  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_latest_near_zero_s14,
+  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_latest_near_wrap_s14,
+  input  logic [7:0]                                    distance_reduce_stay_span_left,
+  input  logic [7:0]                                    distance_reduce_stay_max_left,
+  input  logic [OFFSET_W:0]                             distance_reduce_stay_wrap_at,
+  input  logic                                          distance_reduce_stay_wrap,
   input  logic [2:0]                                    loop_reduce_mode_hot,
   input  logic [OFFSET_W-1:0]                           loop_reduce_entry_offset,
   input  logic                                          loop_reduce_boundary,
@@ -31,7 +42,6 @@ module pho_seq_reduce
   input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot,
   input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_prior,
   input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_wide,
-  input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_setup,
   input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_count,
   output logic                                          reduce_loop_ok,
   output logic [10:0]                                   reduce_loop_target,
@@ -49,23 +59,33 @@ module pho_seq_reduce
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned TARGET_W = 11;
   localparam int unsigned LEFT_W = 8;
-  localparam int unsigned DIFF_W = DISTANCE_W + 3;
-  localparam int unsigned HALF_W = TIMESTAMP_W / 2;
-  localparam int unsigned PART_W = TIMESTAMP_W / 3;
-  localparam int unsigned NEAR_W = DISTANCE_W + 1;
+  localparam int unsigned REMAINING_HIGH_W = COUNTER_W - TARGET_W;
+  localparam int unsigned CYCLES_LOW_W = OFFSET_W + 1;
+  localparam int unsigned CYCLES_HIGH_W = TIMEOUT_W - CYCLES_LOW_W;
+  localparam int unsigned MIDDLE_W = TARGET_W - COUNT_W;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
-  localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (TARGET_W - 1));
 
-  // A setting minus a distance, saturated to -64..63. That range still decides every window once
-  // an entry offset of up to 31 is added.
-  function automatic logic signed [LEFT_W-1:0] left_of(logic [DISTANCE_W-1:0] setting,
-                                                       logic [TIMESTAMP_W-1:0] distance);
-    logic signed [DIFF_W-1:0] difference;
-    if (distance[TIMESTAMP_W-1:DISTANCE_W+1] != '0) return -LEFT_W'(signed'(64));
-    difference = $signed(DIFF_W'(setting)) - $signed(DIFF_W'(distance[DISTANCE_W:0]));
-    if (difference < -DIFF_W'(signed'(64))) return -LEFT_W'(signed'(64));
-    if (difference > DIFF_W'(signed'(63))) return LEFT_W'(signed'(63));
-    return LEFT_W'(difference);
+  // An 11-bit count plus or less a value below 64. Only the low six bits are added, and their carry
+  // selects an upper part incremented or decremented beside them.
+  function automatic logic [TARGET_W-1:0] more_of(logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_more,
+                                                  logic [COUNT_W-1:0] amount);
+    logic [COUNT_W:0] low;
+    low = {1'b0, value[COUNT_W-1:0]} + {1'b0, amount};
+    return {low[COUNT_W] ? upper_more : value[TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
+  endfunction
+
+  function automatic logic [TARGET_W-1:0] less_of(logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_less,
+                                                  logic [COUNT_W-1:0] amount);
+    logic [COUNT_W:0] low;
+    low = {1'b0, value[COUNT_W-1:0]} - {1'b0, amount};
+    return {low[COUNT_W] ? upper_less : value[TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
+  endfunction
+
+  // whether an 11-bit count plus a value below 64 stays below 64
+  function automatic logic small_of(logic [TARGET_W-1:0] value, logic [COUNT_W-1:0] amount);
+    logic [COUNT_W:0] low;
+    low = {1'b0, value[COUNT_W-1:0]} + {1'b0, amount};
+    return value[TARGET_W-1:COUNT_W] == '0 && !low[COUNT_W];
   endfunction
 
   function automatic logic [COUNT_W-1:0] open_of(logic signed [LEFT_W-1:0] left, logic word_valid);
@@ -80,148 +100,53 @@ module pho_seq_reduce
     return COUNT_W'(left) + COUNT_W'(1);
   endfunction
 
-  // The position differences around the loop's word are taken in three parts, the borrows are joined a
-  // stage later, and the narrow forms of the distances follow in a third stage.
-  localparam int unsigned KINDS = 5;
-  localparam int unsigned STEP = 0;
-  localparam int unsigned BOUND_AHEAD = 1;
-  localparam int unsigned FRESH_AHEAD = 2;
-  localparam int unsigned BOUND_LATER = 3;
-  localparam int unsigned FRESH_LATER = 4;
+  // Narrow state of a level that stays, written every cycle and read only after a cycle in which the
+  // level stayed: the distance of the next word against the setup, the remaining count and the
+  // cycles left. The borrow of a counter's low part selects an upper part decremented a cycle
+  // ahead, or the one loaded with the entry in the first word of a stay.
+  logic                          reduce_stayed;
+  logic signed [LEFT_W-1:0]      reduce_first_span_left;
+  logic signed [LEFT_W-1:0]      reduce_first_max_left;
+  logic                          reduce_first_wrap;
+  logic [COUNT_W-1:0]            reduce_first_wrap_at;
+  logic [REMAINING_HIGH_W-1:0]   remaining_high_less_ahead;
+  logic                          remaining_high_zero_ahead;
+  logic [CYCLES_HIGH_W-1:0]      cycles_high_less_ahead;
+  logic                          cycles_high_zero_ahead;
+  logic signed [LEFT_W-1:0]      reduce_span_left;
+  logic signed [LEFT_W-1:0]      reduce_max_left;
+  logic                          reduce_wrap;
+  logic [COUNT_W-1:0]            reduce_wrap_at;
+  logic [TARGET_W-1:0]           reduce_remaining_low;
+  logic [REMAINING_HIGH_W-1:0]   reduce_remaining_high;
+  logic [REMAINING_HIGH_W-1:0]   reduce_remaining_high_less;
+  logic                          reduce_remaining_high_zero;
+  logic [CYCLES_LOW_W-1:0]       reduce_cycles_low;
+  logic [CYCLES_HIGH_W-1:0]      reduce_cycles_high;
+  logic [CYCLES_HIGH_W-1:0]      reduce_cycles_high_less;
+  logic                          reduce_cycles_high_zero;
 
-  logic [KINDS-1:0][NUM_GROUPS-1:0][PART_W:0]   low_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][PART_W:0]   middle_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][PART_W-1:0] high_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] difference_s13;
-  logic [KINDS-1:0][NUM_LEVELS-1:0][NUM_GROUPS-1:0]  group_hot_s13;
+  logic signed [LEFT_W-1:0]      span_left;
+  logic signed [LEFT_W-1:0]      max_left;
+  logic                          wrap_next;
+  logic [COUNT_W-1:0]            wrap_at_next;
+  logic signed [LEFT_W-1:0]      first_span_left;
+  logic signed [LEFT_W-1:0]      first_max_left;
+  logic                          first_wrap;
+  logic [COUNT_W-1:0]            first_wrap_at;
+  logic [REMAINING_HIGH_W-1:0]   remaining_high_less_now;
+  logic                          remaining_high_zero_now;
+  logic [CYCLES_HIGH_W-1:0]      cycles_high_less_now;
+  logic                          cycles_high_zero_now;
+  logic [TARGET_W-1:0]           remaining_low;
+  logic [REMAINING_HIGH_W-1:0]   remaining_high;
+  logic [REMAINING_HIGH_W-1:0]   remaining_high_less;
+  logic                          remaining_high_zero;
+  logic [CYCLES_LOW_W-1:0]       cycles_low;
+  logic [CYCLES_HIGH_W-1:0]      cycles_high;
+  logic [CYCLES_HIGH_W-1:0]      cycles_high_less;
+  logic                          cycles_high_zero;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_s12    <= '0;
-      middle_s12 <= '0;
-      high_s12   <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] minuend;
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] subtrahend;
-        minuend[STEP] = top_reduce_base_s9[g];
-        subtrahend[STEP] = top_reduce_base_s10[g];
-        minuend[BOUND_AHEAD] = top_reduce_base_s10[g];
-        subtrahend[BOUND_AHEAD] = top_reduce_base_s11[g];
-        minuend[FRESH_AHEAD] = top_reduce_base_s10[g];
-        subtrahend[FRESH_AHEAD] = top_reduce_base_s12[g];
-        minuend[BOUND_LATER] = top_reduce_base_s9[g];
-        subtrahend[BOUND_LATER] = top_reduce_base_s11[g];
-        minuend[FRESH_LATER] = top_reduce_base_s9[g];
-        subtrahend[FRESH_LATER] = top_reduce_base_s12[g];
-        for (int kind = 0; kind < KINDS; kind++) begin
-          low_s12[kind][g]    <= {1'b0, minuend[kind][PART_W-1:0]} - {1'b0, subtrahend[kind][PART_W-1:0]};
-          middle_s12[kind][g] <= {1'b0, minuend[kind][2*PART_W-1:PART_W]} -
-                                 {1'b0, subtrahend[kind][2*PART_W-1:PART_W]};
-          high_s12[kind][g]   <= minuend[kind][TIMESTAMP_W-1:2*PART_W] - subtrahend[kind][TIMESTAMP_W-1:2*PART_W];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      difference_s13 <= '0;
-      group_hot_s13  <= '0;
-    end else begin
-      for (int kind = 0; kind < KINDS; kind++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          logic [PART_W:0] middle;
-          middle = middle_s12[kind][g] - (PART_W + 1)'(low_s12[kind][g][PART_W]);
-          difference_s13[kind][g] <= {high_s12[kind][g] - PART_W'(middle[PART_W]),
-                                      middle[PART_W-1:0], low_s12[kind][g][PART_W-1:0]};
-        end
-        for (int level = 0; level < NUM_LEVELS; level++) begin
-          group_hot_s13[kind][level] <= NUM_GROUPS'(1) << top_reduce_group_s12[level];
-        end
-      end
-    end
-  end
-
-  // a distance against thresholds that the setup copy prepared, compared in halves
-  function automatic logic at_least(logic [NEAR_W-1:0] value, logic [NEAR_W-1:0] bound);
-    logic [NEAR_W-HALF_W-1:0] value_high;
-    logic [NEAR_W-HALF_W-1:0] bound_high;
-    value_high = value[NEAR_W-1:HALF_W];
-    bound_high = bound[NEAR_W-1:HALF_W];
-    return value_high > bound_high || (value_high == bound_high && value[HALF_W-1:0] >= bound[HALF_W-1:0]);
-  endfunction
-
-  function automatic logic signed [LEFT_W-1:0] near_left_of(logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under,
-                                                            logic [7:0] low, logic [TIMESTAMP_W-1:0] distance);
-    if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over)) return -LEFT_W'(signed'(64));
-    if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under))) return LEFT_W'(signed'(63));
-    return low - distance[7:0];
-  endfunction
-
-  // distances of every level one word ahead of the loop, on the setup of the loop's word
-  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:0]   step_s14;
-  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:0]   bound_distance_s14;
-  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:0]   fresh_distance_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        bound_max_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_span_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]        fresh_low_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_near_wrap_s14;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_s14            <= '0;
-      bound_distance_s14  <= '0;
-      fresh_distance_s14  <= '0;
-      bound_max_left_s14  <= '0;
-      fresh_span_left_s14 <= '0;
-      fresh_max_left_s14  <= '0;
-      fresh_low_s14       <= '0;
-      fresh_near_zero_s14 <= '0;
-      fresh_near_wrap_s14 <= '0;
-    end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
-        distance = '0;
-        for (int kind = 0; kind < KINDS; kind++) begin
-          for (int g = 0; g < NUM_GROUPS; g++) begin
-            if (group_hot_s13[kind][level][g]) distance[kind] = distance[kind] | difference_s13[kind][g];
-          end
-        end
-        step_s14[level]            <= distance[STEP];
-        bound_distance_s14[level]  <= distance[BOUND_LATER];
-        fresh_distance_s14[level]  <= distance[FRESH_LATER];
-        bound_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                   cfg_reduce_max_low[level], distance[BOUND_AHEAD]);
-        fresh_span_left_s14[level] <= near_left_of(cfg_reduce_span_over[level], cfg_reduce_span_under[level],
-                                                   cfg_reduce_span_low[level], distance[FRESH_AHEAD]);
-        fresh_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                   cfg_reduce_max_low[level], distance[FRESH_AHEAD]);
-        fresh_low_s14[level]       <= distance[FRESH_AHEAD][OFFSET_W:0];
-        fresh_near_zero_s14[level] <= distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_near_wrap_s14[level] <= &distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1];
-      end
-    end
-  end
-
-  // Distance state of a level that stays, written every cycle and read only after a cycle in which
-  // the level stayed. It holds the distance of the next word and its narrow forms.
-  logic [TIMESTAMP_W-1:0]   reduce_distance;
-  logic signed [LEFT_W-1:0] reduce_span_left;
-  logic signed [LEFT_W-1:0] reduce_max_left;
-  logic                     reduce_wrap;
-  logic [COUNT_W-1:0]       reduce_wrap_at;
-  logic [COUNTER_W-1:0]     reduce_remaining;
-  logic [TIMEOUT_W-1:0]     reduce_cycles_left;
-
-  logic [TIMESTAMP_W-1:0]   distance;
-  logic [COUNTER_W-1:0]     remaining;
-  logic [TIMEOUT_W-1:0]     cycles_left;
-  logic [DISTANCE_W-1:0]    span;
-  logic [DISTANCE_W-1:0]    max;
-  logic [COUNTER_W-1:0]     count;
   logic                     span_wide;
   logic [OFFSET_W:0]        span_low;
   logic                     timeout_two;
@@ -229,15 +154,18 @@ module pho_seq_reduce
   logic                     max_zero;
   logic                     ahead_valid;
   logic                     back_valid;
-  logic [TIMESTAMP_W-1:0]   step;
-  logic [TIMESTAMP_W-1:0]   bound_distance;
-  logic [TIMESTAMP_W-1:0]   fresh_distance;
   logic signed [LEFT_W-1:0] bound_max_left;
   logic signed [LEFT_W-1:0] fresh_span_left;
   logic signed [LEFT_W-1:0] fresh_max_left;
   logic [OFFSET_W:0]        fresh_low;
   logic                     fresh_near_zero;
   logic                     fresh_near_wrap;
+  logic signed [LEFT_W-1:0] bound_later_max_left;
+  logic signed [LEFT_W-1:0] fresh_later_span_left;
+  logic signed [LEFT_W-1:0] fresh_later_max_left;
+  logic [OFFSET_W:0]        fresh_later_low;
+  logic                     fresh_later_near_zero;
+  logic                     fresh_later_near_wrap;
   logic [WORD_W-1:0][OFFSET_W:0] prior_next;
   logic [TARGET_W-1:0]      carried;
   logic [WORD_W:0][TARGET_W-1:0] candidate;
@@ -248,7 +176,7 @@ module pho_seq_reduce
   logic [WORD_W:0][COUNT_W-1:0] prior;
   logic                     reload;
 
-  // setup and distances of the current level, each group of loads on its own copy of the level
+  // setup and narrow distances of the current level, each group of loads on its own copy of the level
   always_comb begin
     span_wide = 1'b0;
     span_low = '0;
@@ -272,12 +200,12 @@ module pho_seq_reduce
         max_zero = max_zero | (cfg_loop_max[level] == '0);
         ahead_valid = ahead_valid | top_reduce_ahead_valid_s13[level];
         back_valid = back_valid | top_reduce_back_valid_s15[level];
-        bound_max_left = bound_max_left | bound_max_left_s14[level];
-        fresh_span_left = fresh_span_left | fresh_span_left_s14[level];
-        fresh_max_left = fresh_max_left | fresh_max_left_s14[level];
-        fresh_low = fresh_low | fresh_low_s14[level];
-        fresh_near_zero = fresh_near_zero | fresh_near_zero_s14[level];
-        fresh_near_wrap = fresh_near_wrap | fresh_near_wrap_s14[level];
+        bound_max_left = bound_max_left | distance_reduce_bound_max_left_s14[level];
+        fresh_span_left = fresh_span_left | distance_reduce_fresh_span_left_s14[level];
+        fresh_max_left = fresh_max_left | distance_reduce_fresh_max_left_s14[level];
+        fresh_low = fresh_low | distance_reduce_fresh_low_s14[level];
+        fresh_near_zero = fresh_near_zero | distance_reduce_fresh_near_zero_s14[level];
+        fresh_near_wrap = fresh_near_wrap | distance_reduce_fresh_near_wrap_s14[level];
       end
     end
   end
@@ -289,45 +217,126 @@ module pho_seq_reduce
     end
   end
 
+  logic signed [LEFT_W-1:0] bound_latest_max_left;
+  logic signed [LEFT_W-1:0] fresh_latest_span_left;
+  logic signed [LEFT_W-1:0] fresh_latest_max_left;
+  logic [OFFSET_W:0]        fresh_latest_low;
+  logic                     fresh_latest_near_zero;
+  logic                     fresh_latest_near_wrap;
+
   always_comb begin
-    step = '0;
-    bound_distance = '0;
-    fresh_distance = '0;
+    bound_latest_max_left = '0;
+    fresh_latest_span_left = '0;
+    fresh_latest_max_left = '0;
+    fresh_latest_low = '0;
+    fresh_latest_near_zero = 1'b0;
+    fresh_latest_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
-        step = step | step_s14[level];
-        bound_distance = bound_distance | bound_distance_s14[level];
-        fresh_distance = fresh_distance | fresh_distance_s14[level];
+        bound_latest_max_left = bound_latest_max_left | distance_reduce_bound_latest_max_left_s14[level];
+        fresh_latest_span_left = fresh_latest_span_left | distance_reduce_fresh_latest_span_left_s14[level];
+        fresh_latest_max_left = fresh_latest_max_left | distance_reduce_fresh_latest_max_left_s14[level];
+        fresh_latest_low = fresh_latest_low | distance_reduce_fresh_latest_low_s14[level];
+        fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_fresh_latest_near_zero_s14[level];
+        fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_fresh_latest_near_wrap_s14[level];
       end
     end
   end
 
   always_comb begin
-    span = '0;
-    max = '0;
+    bound_later_max_left = '0;
+    fresh_later_span_left = '0;
+    fresh_later_max_left = '0;
+    fresh_later_low = '0;
+    fresh_later_near_zero = 1'b0;
+    fresh_later_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      if (loop_reduce_level_hot_setup[level]) begin
-        span = span | cfg_loop_span[level];
-        max = max | cfg_loop_max[level];
+      if (loop_reduce_level_hot_wide[level]) begin
+        bound_later_max_left = bound_later_max_left | distance_reduce_bound_later_max_left_s14[level];
+        fresh_later_span_left = fresh_later_span_left | distance_reduce_fresh_later_span_left_s14[level];
+        fresh_later_max_left = fresh_later_max_left | distance_reduce_fresh_later_max_left_s14[level];
+        fresh_later_low = fresh_later_low | distance_reduce_fresh_later_low_s14[level];
+        fresh_later_near_zero = fresh_later_near_zero | distance_reduce_fresh_later_near_zero_s14[level];
+        fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_fresh_later_near_wrap_s14[level];
       end
     end
   end
 
-  // the timeout counts of a fresh or boundary entry, decremented ahead of the level choice
-  logic [TIMEOUT_W-1:0] fresh_cycles;
-  logic [TIMEOUT_W-1:0] bound_cycles;
+  // count and timeout of a fresh or boundary entry, split where the loop selects them
+  logic [TARGET_W-1:0]         count_low;
+  logic [MIDDLE_W-1:0]         count_middle_less;
+  logic                        count_middle_zero;
+  logic [REMAINING_HIGH_W-1:0] count_high;
+  logic [REMAINING_HIGH_W-1:0] count_high_less;
+  logic [REMAINING_HIGH_W-1:0] count_high_least;
+  logic                        count_high_zero;
+  logic                        count_high_one;
+  logic [TIMEOUT_W-1:0]        fresh_cycles;
+  logic [CYCLES_HIGH_W-1:0]    fresh_cycles_less;
+  logic                        fresh_cycles_zero;
+  logic [TIMEOUT_W-1:0]        bound_cycles;
+  logic [CYCLES_HIGH_W-1:0]    bound_cycles_less;
+  logic                        bound_cycles_zero;
 
   always_comb begin
-    count = '0;
+    count_low = '0;
+    count_middle_less = '0;
+    count_middle_zero = 1'b0;
+    count_high = '0;
+    count_high_less = '0;
+    count_high_least = '0;
+    count_high_zero = 1'b0;
+    count_high_one = 1'b0;
     fresh_cycles = '0;
+    fresh_cycles_less = '0;
+    fresh_cycles_zero = 1'b0;
     bound_cycles = '0;
+    bound_cycles_less = '0;
+    bound_cycles_zero = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [TIMEOUT_W-1:0] timeout;
-      timeout = cfg_loop_timeout[level];
+      logic [REMAINING_HIGH_W-1:0] high;
+      logic [CYCLES_HIGH_W-1:0]    upper;
+      logic [CYCLES_HIGH_W-1:0]    upper_less;
+      logic [CYCLES_HIGH_W-1:0]    upper_least;
+      logic [CYCLES_LOW_W-1:0]     lower;
+      logic                        upper_zero;
+      logic                        upper_one;
+      logic                        fresh_borrow;
+      logic                        bound_borrow;
+      logic                        fresh_none;
+      logic                        bound_none;
+
+      // timeout less two for a fresh entry and less one at a boundary, none left for 0 and 1
+      high = cfg_loop_count[level][COUNTER_W-1:TARGET_W];
+      upper = cfg_loop_timeout[level][TIMEOUT_W-1:CYCLES_LOW_W];
+      lower = cfg_loop_timeout[level][CYCLES_LOW_W-1:0];
+      upper_less = upper - CYCLES_HIGH_W'(1);
+      upper_least = upper - CYCLES_HIGH_W'(2);
+      upper_zero = upper == '0;
+      upper_one = upper == CYCLES_HIGH_W'(1);
+      fresh_borrow = lower < CYCLES_LOW_W'(2);
+      bound_borrow = lower == '0;
+      fresh_none = upper_zero && fresh_borrow;
+      bound_none = upper_zero && bound_borrow;
       if (loop_reduce_level_hot_count[level]) begin
-        count = count | cfg_loop_count[level];
-        fresh_cycles = fresh_cycles | ((timeout <= TIMEOUT_W'(1)) ? '0 : timeout - TIMEOUT_W'(2));
-        bound_cycles = bound_cycles | ((timeout == '0) ? '0 : timeout - TIMEOUT_W'(1));
+        count_low = count_low | cfg_loop_count[level][TARGET_W-1:0];
+        count_middle_less = count_middle_less | (cfg_loop_count[level][TARGET_W-1:COUNT_W] - MIDDLE_W'(1));
+        count_middle_zero = count_middle_zero | (cfg_loop_count[level][TARGET_W-1:COUNT_W] == '0);
+        count_high = count_high | high;
+        count_high_less = count_high_less | (high - REMAINING_HIGH_W'(1));
+        count_high_least = count_high_least | (high - REMAINING_HIGH_W'(2));
+        count_high_zero = count_high_zero | (high == '0);
+        count_high_one = count_high_one | (high == REMAINING_HIGH_W'(1));
+        if (!fresh_none) begin
+          fresh_cycles = fresh_cycles | {fresh_borrow ? upper_less : upper, lower - CYCLES_LOW_W'(2)};
+        end
+        fresh_cycles_less = fresh_cycles_less | (fresh_borrow ? upper_least : upper_less);
+        fresh_cycles_zero = fresh_cycles_zero | fresh_none | (fresh_borrow ? upper_one : upper_zero);
+        if (!bound_none) begin
+          bound_cycles = bound_cycles | {bound_borrow ? upper_less : upper, lower - CYCLES_LOW_W'(1)};
+        end
+        bound_cycles_less = bound_cycles_less | (bound_borrow ? upper_least : upper_less);
+        bound_cycles_zero = bound_cycles_zero | bound_none | (bound_borrow ? upper_one : upper_zero);
       end
     end
   end
@@ -336,7 +345,11 @@ module pho_seq_reduce
   always_comb begin
     logic [OFFSET_W-1:0]         offset;
     logic signed [LEFT_W-1:0]    low_difference;
+    logic signed [LEFT_W-1:0]    later_difference;
+    logic signed [LEFT_W-1:0]    latest_difference;
     logic                        under;
+    logic                        later_under;
+    logic                        latest_under;
     logic [2:0][COUNT_W-1:0]     mode_open;
     logic [2:0][COUNT_W-1:0]     mode_limit;
     logic [2:0]                  mode_wrap;
@@ -348,6 +361,18 @@ module pho_seq_reduce
     logic [COUNT_W-1:0]          first_count;
     logic [COUNT_W-1:0]          gap_count;
     logic [TARGET_W-1:0]         wrap_target;
+    logic [COUNT_W:0]            remaining_step_low;
+    logic [MIDDLE_W-1:0]         remaining_middle_less;
+    logic [TARGET_W-1:0]         remaining_step;
+    logic                        remaining_borrow;
+    logic signed [COUNT_W+1:0]   entry_step_low;
+    logic [TARGET_W-1:0]         entry_step;
+    logic                        entry_borrow;
+    logic [MIDDLE_W-1:0]         carried_more;
+    logic [MIDDLE_W-1:0]         carried_less;
+    logic                        carried_within;
+    logic [CYCLES_LOW_W-1:0]     stay_cycles_low;
+    logic [CYCLES_HIGH_W-1:0]    stay_cycles_high;
 
     offset = back_valid ? loop_reduce_entry_offset : '0;
 
@@ -364,12 +389,9 @@ module pho_seq_reduce
     if (under) begin
       mode_open[MODE_FRESH] = '0;
       mode_limit[MODE_FRESH] = '0;
-    end else if (back_valid) begin
-      mode_open[MODE_FRESH] = open_of(fresh_span_left + LEFT_W'(loop_reduce_entry_offset), ahead_valid);
-      mode_limit[MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(loop_reduce_entry_offset), ahead_valid);
     end else begin
-      mode_open[MODE_FRESH] = open_of(fresh_span_left, ahead_valid);
-      mode_limit[MODE_FRESH] = limit_of(fresh_max_left, ahead_valid);
+      mode_open[MODE_FRESH] = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
+      mode_limit[MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(offset), ahead_valid);
     end
     mode_wrap[MODE_FRESH] = (under || (fresh_near_wrap && low_difference > LEFT_W'(signed'(WORD_W)))) &&
                             ahead_valid;
@@ -390,24 +412,98 @@ module pho_seq_reduce
     end
     if (max_zero) reduce_loop_limit = FULL;
 
-    // wide state for the next word
-    distance = '0;
-    remaining = '0;
-    cycles_left = '0;
+    // Narrow distance of the word after next. A boundary entry has no minimum and no wrap, so only
+    // its maximum is kept.
+    later_difference = $signed(LEFT_W'(fresh_later_low)) - $signed(LEFT_W'(offset));
+    later_under = fresh_later_near_zero && later_difference < 0;
+    span_left = '0;
+    max_left = '0;
+    wrap_next = 1'b0;
+    wrap_at_next = '0;
     if (loop_reduce_mode_hot[MODE_PERSIST]) begin
-      distance = reduce_distance + step;
-      remaining = reduce_remaining;
-      cycles_left = (reduce_cycles_left == '0) ? '0 : reduce_cycles_left - TIMEOUT_W'(1);
+      span_left = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
+      max_left = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
+      wrap_next = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
+      wrap_at_next = reduce_stayed ? distance_reduce_stay_wrap_at : reduce_first_wrap_at;
     end
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
-      distance = fresh_distance - TIMESTAMP_W'(offset);
-      remaining = count - COUNTER_W'(loop_reduce_fresh_count);
-      cycles_left = fresh_cycles;
+      span_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_span_left + LEFT_W'(offset);
+      max_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_max_left + LEFT_W'(offset);
+      wrap_next = later_under || (fresh_later_near_wrap && later_difference > LEFT_W'(signed'(WORD_W)));
+      wrap_at_next = FULL - COUNT_W'(later_difference[OFFSET_W-1:0]);
     end
     if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
-      distance = bound_distance;
-      remaining = count;
-      cycles_left = bound_cycles;
+      max_left = bound_later_max_left;
+    end
+
+    // the same two words later, for the first word in which the level stays
+    latest_difference = $signed(LEFT_W'(fresh_latest_low)) - $signed(LEFT_W'(offset));
+    latest_under = fresh_latest_near_zero && latest_difference < 0;
+    first_span_left = '0;
+    first_max_left = bound_latest_max_left;
+    first_wrap = 1'b0;
+    first_wrap_at = '0;
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+      first_span_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_span_left + LEFT_W'(offset);
+      first_max_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_max_left + LEFT_W'(offset);
+      first_wrap = latest_under || (fresh_latest_near_wrap && latest_difference > LEFT_W'(signed'(WORD_W)));
+      first_wrap_at = FULL - COUNT_W'(latest_difference[OFFSET_W-1:0]);
+    end
+
+    // remaining count of the next word, with the borrow of its low part selecting the upper part
+    remaining_step_low = {1'b0, reduce_remaining_low[COUNT_W-1:0]} - {1'b0, loop_reduce_step};
+    remaining_middle_less = reduce_remaining_low[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
+    remaining_step = {remaining_step_low[COUNT_W] ? remaining_middle_less :
+                                                    reduce_remaining_low[TARGET_W-1:COUNT_W],
+                      remaining_step_low[COUNT_W-1:0]};
+    remaining_borrow = remaining_step_low[COUNT_W] && reduce_remaining_low[TARGET_W-1:COUNT_W] == '0;
+    entry_step_low = $signed({2'b0, count_low[COUNT_W-1:0]}) - $signed({2'b0, loop_reduce_step}) -
+                     (loop_reduce_mode_hot[MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
+    entry_step = {entry_step_low < 0 ? count_middle_less : count_low[TARGET_W-1:COUNT_W],
+                  entry_step_low[COUNT_W-1:0]};
+    entry_borrow = entry_step_low < 0 && count_middle_zero;
+    remaining_high_less_now = reduce_stayed ? remaining_high_less_ahead : reduce_remaining_high_less;
+    remaining_high_zero_now = reduce_stayed ? remaining_high_zero_ahead : reduce_remaining_high_zero;
+    remaining_high_less = entry_borrow ? count_high_least : count_high_less;
+    remaining_high_zero = entry_borrow ? count_high_one : count_high_zero;
+    if (loop_reduce_mode_hot[MODE_PERSIST]) begin
+      remaining_low = remaining_step;
+      remaining_high = remaining_borrow ? remaining_high_less_now : reduce_remaining_high;
+    end else begin
+      remaining_low = entry_step;
+      remaining_high = entry_borrow ? count_high_less : count_high;
+    end
+
+    // cycles left, which stop at zero
+    cycles_high_less_now = reduce_stayed ? cycles_high_less_ahead : reduce_cycles_high_less;
+    cycles_high_zero_now = reduce_stayed ? cycles_high_zero_ahead : reduce_cycles_high_zero;
+    stay_cycles_low = reduce_cycles_low;
+    stay_cycles_high = reduce_cycles_high;
+    if (reduce_cycles_low != '0) begin
+      stay_cycles_low = reduce_cycles_low - CYCLES_LOW_W'(1);
+    end else if (!cycles_high_zero_now) begin
+      stay_cycles_low = '1;
+      stay_cycles_high = cycles_high_less_now;
+    end
+    cycles_low = '0;
+    cycles_high = '0;
+    cycles_high_less = bound_cycles_less;
+    cycles_high_zero = bound_cycles_zero;
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+      cycles_high_less = fresh_cycles_less;
+      cycles_high_zero = fresh_cycles_zero;
+    end
+    if (loop_reduce_mode_hot[MODE_PERSIST]) begin
+      cycles_low = stay_cycles_low;
+      cycles_high = stay_cycles_high;
+    end
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+      cycles_low = fresh_cycles[CYCLES_LOW_W-1:0];
+      cycles_high = fresh_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
+    end
+    if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
+      cycles_low = bound_cycles[CYCLES_LOW_W-1:0];
+      cycles_high = bound_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
 
     // A count too large for the narrow form is loaded from the wide register once it gets small.
@@ -415,21 +511,24 @@ module pho_seq_reduce
     for (int place = 1; place <= WORD_W; place++) begin
       prior[place] = prior_next[place-1];
     end
-    reload = !loop_reduce_exact && loop_reduce_mode_hot[MODE_PERSIST] && reduce_remaining < EXACT_LIMIT;
+    reload = !loop_reduce_exact && loop_reduce_mode_hot[MODE_PERSIST] && remaining_high_zero_now &&
+             !reduce_remaining_low[TARGET_W-1];
     if (loop_reduce_exact) begin
       carried = loop_reduce_carried;
     end else begin
-      carried = TARGET_W'(reduce_remaining) - TARGET_W'(loop_reduce_step);
+      carried = remaining_step;
     end
+    carried_more = carried[TARGET_W-1:COUNT_W] + MIDDLE_W'(1);
+    carried_less = carried[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
 
     // count target for every opening offset, picked once the offset is known
     for (int open = 0; open <= WORD_W; open++) begin
       open_step[open] = prior[WORD_W] - prior[open];
     end
     for (int open = 0; open <= WORD_W; open++) begin
-      candidate[open] = carried + TARGET_W'(prior[open]);
-      candidate_small[open] = candidate[open] < TARGET_W'(1 << COUNT_W);
-      candidate_carried[open] = carried - TARGET_W'(open_step[open]);
+      candidate[open] = more_of(carried, carried_more, prior[open]);
+      candidate_small[open] = small_of(carried, prior[open]);
+      candidate_carried[open] = less_of(carried, carried_less, open_step[open]);
     end
     reduce_loop_exact = loop_reduce_exact || reload;
 
@@ -453,13 +552,14 @@ module pho_seq_reduce
     end
     first_count = wrap_at[OFFSET_W] ? prior[WORD_W] : prior[wrap_at[OFFSET_W-1:0]];
     gap_count = (wrap_open[OFFSET_W] ? prior[WORD_W] : prior[wrap_open[OFFSET_W-1:0]]) - first_count;
-    wrap_target = (carried <= TARGET_W'(first_count)) ? carried : carried + TARGET_W'(gap_count);
+    carried_within = carried[TARGET_W-1:COUNT_W] == '0 && carried[COUNT_W-1:0] <= first_count;
+    wrap_target = carried_within ? carried : more_of(carried, carried_more, gap_count);
 
     if (wrap) begin
       reduce_loop_target = wrap_target;
-      reduce_loop_ok = reduce_loop_exact && wrap_target < TARGET_W'(1 << COUNT_W);
+      reduce_loop_ok = reduce_loop_exact && (carried_within || small_of(carried, gap_count));
       reduce_loop_step = prior[WORD_W] - gap_count;
-      reduce_loop_carried = carried + TARGET_W'(gap_count) - TARGET_W'(prior[WORD_W]);
+      reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - gap_count);
     end else begin
       reduce_loop_target = open_offset[OFFSET_W] ? candidate[WORD_W] : candidate[open_offset[OFFSET_W-1:0]];
       reduce_loop_ok = reduce_loop_exact &&
@@ -468,28 +568,64 @@ module pho_seq_reduce
       reduce_loop_carried = open_offset[OFFSET_W] ? candidate_carried[WORD_W] :
                                                     candidate_carried[open_offset[OFFSET_W-1:0]];
     end
-    reduce_loop_last = (loop_reduce_mode_hot[MODE_PERSIST] && reduce_cycles_left == TIMEOUT_W'(2)) ||
+    reduce_loop_last = (loop_reduce_mode_hot[MODE_PERSIST] && cycles_high_zero_now &&
+                        reduce_cycles_low == CYCLES_LOW_W'(2)) ||
                        (loop_reduce_mode_hot[MODE_FRESH] && timeout_three) ||
                        (loop_reduce_mode_hot[MODE_BOUNDARY] && timeout_two);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduce_distance    <= '0;
-      reduce_span_left   <= '0;
-      reduce_max_left    <= '0;
-      reduce_wrap        <= 1'b0;
-      reduce_wrap_at     <= '0;
-      reduce_remaining   <= '0;
-      reduce_cycles_left <= '0;
+      reduce_span_left           <= '0;
+      reduce_max_left            <= '0;
+      reduce_wrap                <= 1'b0;
+      reduce_wrap_at             <= '0;
+      reduce_remaining_low       <= '0;
+      reduce_remaining_high      <= '0;
+      reduce_remaining_high_less <= '0;
+      reduce_remaining_high_zero <= 1'b0;
+      reduce_cycles_low          <= '0;
+      reduce_cycles_high         <= '0;
+      reduce_cycles_high_less    <= '0;
+      reduce_cycles_high_zero    <= 1'b0;
+      reduce_stayed              <= 1'b0;
+      reduce_first_span_left     <= '0;
+      reduce_first_max_left      <= '0;
+      reduce_first_wrap          <= 1'b0;
+      reduce_first_wrap_at       <= '0;
     end else begin
-      reduce_distance    <= distance;
-      reduce_span_left   <= left_of(span, distance);
-      reduce_max_left    <= left_of(max, distance);
-      reduce_wrap        <= (&distance[TIMESTAMP_W-1:OFFSET_W]) && distance[OFFSET_W-1:0] != '0;
-      reduce_wrap_at     <= FULL - COUNT_W'(distance[OFFSET_W-1:0]);
-      reduce_remaining   <= remaining - COUNTER_W'(loop_reduce_step);
-      reduce_cycles_left <= cycles_left;
+      reduce_span_left           <= span_left;
+      reduce_max_left            <= max_left;
+      reduce_wrap                <= wrap_next;
+      reduce_wrap_at             <= wrap_at_next;
+      reduce_remaining_low       <= remaining_low;
+      reduce_remaining_high      <= remaining_high;
+      reduce_remaining_high_less <= remaining_high_less;
+      reduce_remaining_high_zero <= remaining_high_zero;
+      reduce_cycles_low          <= cycles_low;
+      reduce_cycles_high         <= cycles_high;
+      reduce_cycles_high_less    <= cycles_high_less;
+      reduce_cycles_high_zero    <= cycles_high_zero;
+      reduce_stayed              <= loop_reduce_mode_hot[MODE_PERSIST];
+      reduce_first_span_left     <= first_span_left;
+      reduce_first_max_left      <= first_max_left;
+      reduce_first_wrap          <= first_wrap;
+      reduce_first_wrap_at       <= first_wrap_at;
+    end
+  end
+
+  // upper parts of the counters decremented a cycle ahead, read only once a level has stayed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_high_less_ahead <= '0;
+      remaining_high_zero_ahead <= 1'b0;
+      cycles_high_less_ahead    <= '0;
+      cycles_high_zero_ahead    <= 1'b0;
+    end else begin
+      remaining_high_less_ahead <= reduce_remaining_high - REMAINING_HIGH_W'(1);
+      remaining_high_zero_ahead <= reduce_remaining_high == '0;
+      cycles_high_less_ahead    <= reduce_cycles_high - CYCLES_HIGH_W'(1);
+      cycles_high_zero_ahead    <= reduce_cycles_high == '0;
     end
   end
 

@@ -9,13 +9,14 @@ module pho_seq_top
   input  pho_ctrl_t                              regs_seq_ctrl_s0,
   input  pho_events_t                            merge_seq_events_s8,
   output pho_level_report_t [NUM_LEVELS-1:0]     seq_io_report_s16,
+  output logic                                   seq_capture_trigger_s16,
   output logic [LEVEL_IDX_W-1:0]                 seq_regs_level,
   output logic                                   seq_regs_stopped
 );
 
   localparam int unsigned CTRL_STAGES = STAGE_LEVEL_REPORT - 3;
   localparam int unsigned POSITION_FIRST = STAGE_EVENTS + 1;
-  localparam int unsigned POSITION_LAST = STAGE_LEVEL_REPORT - 4;
+  localparam int unsigned POSITION_LAST = STAGE_LEVEL_REPORT - 1;
 
   // commands, delayed to the stage that uses them
   pho_ctrl_t [CTRL_STAGES:1] ctrl_delay;
@@ -405,61 +406,146 @@ module pho_seq_top
   logic [OFFSET_W-1:0]      loop_top_first_offset_s15;
   logic [1:0]               loop_top_chain_count_s15;
   logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15;
+  logic                     loop_top_trigger_s15;
 
-  logic [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
+  logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
   logic [NUM_LEVELS-1:0]                                              ahead_valid_s13;
   logic [NUM_LEVELS-1:0]                                              back_valid_s15;
+  logic [NUM_GROUPS-1:0]                                              valid_s15;
 
   always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) position_base[STAGE_EVENTS][g] = merge_seq_events_s8.position[g].base_ui;
     for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
       for (int g = 0; g < NUM_GROUPS; g++) position_base[stage][g] = position[stage][g].base_ui;
     end
+    for (int g = 0; g < NUM_GROUPS; g++) valid_s15[g] = position[STAGE_LEVEL_REPORT-1][g].word_valid;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       ahead_valid_s13[level] = level_position_s13[level].word_valid;
       back_valid_s15[level] = level_position_s15[level].word_valid;
     end
   end
 
+  // narrow distances of every level, and of a level that stays
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_bound_max_left_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_span_left_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]         distance_reduce_fresh_low_s14;
+  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_bound_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_later_span_left_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]         distance_reduce_fresh_later_low_s14;
+  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_later_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_later_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_bound_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_latest_span_left_s14;
+  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0]         distance_reduce_fresh_latest_low_s14;
+  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_latest_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_latest_near_wrap_s14;
+  logic [7:0]                                distance_reduce_stay_span_left;
+  logic [7:0]                                distance_reduce_stay_max_left;
+  logic                                      distance_reduce_stay_wrap;
+  logic [OFFSET_W:0]                         distance_reduce_stay_wrap_at;
+
+  pho_seq_distance u_distance (
+    .clk                                        (clk),
+    .rst_n                                      (rst_n),
+    .cfg_reduce_span_over                       (cfg_reduce_span_over),
+    .cfg_reduce_span_under                      (cfg_reduce_span_under),
+    .cfg_reduce_span_low                        (cfg_reduce_span_low),
+    .cfg_reduce_max_over                        (cfg_reduce_max_over),
+    .cfg_reduce_max_under                       (cfg_reduce_max_under),
+    .cfg_reduce_max_low                         (cfg_reduce_max_low),
+    .top_distance_base_s8                       (position_base[STAGE_EVENTS]),
+    .top_distance_base_s9                       (position_base[STAGE_LEVEL_REPORT-7]),
+    .top_distance_base_s10                      (position_base[STAGE_LEVEL_REPORT-6]),
+    .top_distance_base_s11                      (position_base[STAGE_LEVEL_REPORT-5]),
+    .top_distance_base_s12                      (position_base[STAGE_LEVEL_REPORT-4]),
+    .top_distance_base_s14                      (position_base[STAGE_LEVEL_REPORT-2]),
+    .top_distance_base_s15                      (position_base[STAGE_LEVEL_REPORT-1]),
+    .top_distance_valid_s15                     (valid_s15),
+    .top_distance_group_s12                     (group_s12),
+    .loop_distance_mode_hot                     (loop_reduce_mode_hot),
+    .loop_distance_entry_offset                 (loop_reduce_entry_offset),
+    .loop_distance_boundary                     (loop_reduce_boundary),
+    .loop_distance_level_hot_wide               (loop_reduce_level_hot_wide),
+    .loop_distance_level_hot_setup              (loop_reduce_level_hot_setup),
+    .distance_reduce_bound_max_left_s14         (distance_reduce_bound_max_left_s14),
+    .distance_reduce_fresh_span_left_s14        (distance_reduce_fresh_span_left_s14),
+    .distance_reduce_fresh_max_left_s14         (distance_reduce_fresh_max_left_s14),
+    .distance_reduce_fresh_low_s14              (distance_reduce_fresh_low_s14),
+    .distance_reduce_fresh_near_zero_s14        (distance_reduce_fresh_near_zero_s14),
+    .distance_reduce_fresh_near_wrap_s14        (distance_reduce_fresh_near_wrap_s14),
+    .distance_reduce_bound_later_max_left_s14   (distance_reduce_bound_later_max_left_s14),
+    .distance_reduce_fresh_later_span_left_s14  (distance_reduce_fresh_later_span_left_s14),
+    .distance_reduce_fresh_later_max_left_s14   (distance_reduce_fresh_later_max_left_s14),
+    .distance_reduce_fresh_later_low_s14        (distance_reduce_fresh_later_low_s14),
+    .distance_reduce_fresh_later_near_zero_s14  (distance_reduce_fresh_later_near_zero_s14),
+    .distance_reduce_fresh_later_near_wrap_s14  (distance_reduce_fresh_later_near_wrap_s14),
+    .distance_reduce_bound_latest_max_left_s14  (distance_reduce_bound_latest_max_left_s14),
+    .distance_reduce_fresh_latest_span_left_s14 (distance_reduce_fresh_latest_span_left_s14),
+    .distance_reduce_fresh_latest_max_left_s14  (distance_reduce_fresh_latest_max_left_s14),
+    .distance_reduce_fresh_latest_low_s14       (distance_reduce_fresh_latest_low_s14),
+    .distance_reduce_fresh_latest_near_zero_s14 (distance_reduce_fresh_latest_near_zero_s14),
+    .distance_reduce_fresh_latest_near_wrap_s14 (distance_reduce_fresh_latest_near_wrap_s14),
+    .distance_reduce_stay_span_left             (distance_reduce_stay_span_left),
+    .distance_reduce_stay_max_left              (distance_reduce_stay_max_left),
+    .distance_reduce_stay_wrap                  (distance_reduce_stay_wrap),
+    .distance_reduce_stay_wrap_at               (distance_reduce_stay_wrap_at)
+  );
+
   pho_seq_reduce u_reduce (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .cfg_reduce_span_over    (cfg_reduce_span_over),
-    .cfg_reduce_span_under   (cfg_reduce_span_under),
-    .cfg_reduce_span_low     (cfg_reduce_span_low),
-    .cfg_reduce_max_over     (cfg_reduce_max_over),
-    .cfg_reduce_max_under    (cfg_reduce_max_under),
-    .cfg_reduce_max_low      (cfg_reduce_max_low),
-    .cfg_loop_span           (cfg_loop_span),
-    .cfg_loop_max            (cfg_loop_max),
-    .cfg_loop_count          (cfg_loop_count),
-    .cfg_loop_timeout        (cfg_loop_timeout),
-    .top_reduce_base_s9      (position_base[STAGE_LEVEL_REPORT-7]),
-    .top_reduce_base_s10     (position_base[STAGE_LEVEL_REPORT-6]),
-    .top_reduce_base_s11     (position_base[STAGE_LEVEL_REPORT-5]),
-    .top_reduce_base_s12     (position_base[STAGE_LEVEL_REPORT-4]),
-    .top_reduce_group_s12    (group_s12),
-    .top_reduce_ahead_valid_s13(ahead_valid_s13),
-    .top_reduce_back_valid_s15(back_valid_s15),
-    .top_reduce_prefix_s13   (prefix_s13),
-    .loop_reduce_level_hot   (loop_reduce_level_hot),
-    .loop_reduce_level_hot_prior(loop_reduce_level_hot_prior),
-    .loop_reduce_level_hot_wide(loop_reduce_level_hot_wide),
-    .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
-    .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
-    .loop_reduce_mode_hot    (loop_reduce_mode_hot),
-    .loop_reduce_entry_offset(loop_reduce_entry_offset),
-    .loop_reduce_boundary    (loop_reduce_boundary),
-    .loop_reduce_exact       (loop_reduce_exact),
-    .loop_reduce_step        (loop_reduce_step),
-    .loop_reduce_carried     (loop_reduce_carried),
-    .loop_reduce_fresh_count (loop_reduce_fresh_count),
-    .reduce_loop_ok          (reduce_loop_ok),
-    .reduce_loop_target      (reduce_loop_target),
-    .reduce_loop_exact       (reduce_loop_exact),
-    .reduce_loop_limit       (reduce_loop_limit),
-    .reduce_loop_step        (reduce_loop_step),
-    .reduce_loop_carried     (reduce_loop_carried),
-    .reduce_loop_last        (reduce_loop_last)
+    .clk                                        (clk),
+    .rst_n                                      (rst_n),
+    .cfg_loop_span                              (cfg_loop_span),
+    .cfg_loop_max                               (cfg_loop_max),
+    .cfg_loop_count                             (cfg_loop_count),
+    .cfg_loop_timeout                           (cfg_loop_timeout),
+    .distance_reduce_bound_max_left_s14         (distance_reduce_bound_max_left_s14),
+    .distance_reduce_fresh_span_left_s14        (distance_reduce_fresh_span_left_s14),
+    .distance_reduce_fresh_max_left_s14         (distance_reduce_fresh_max_left_s14),
+    .distance_reduce_fresh_low_s14              (distance_reduce_fresh_low_s14),
+    .distance_reduce_fresh_near_zero_s14        (distance_reduce_fresh_near_zero_s14),
+    .distance_reduce_fresh_near_wrap_s14        (distance_reduce_fresh_near_wrap_s14),
+    .distance_reduce_bound_later_max_left_s14   (distance_reduce_bound_later_max_left_s14),
+    .distance_reduce_fresh_later_span_left_s14  (distance_reduce_fresh_later_span_left_s14),
+    .distance_reduce_fresh_later_max_left_s14   (distance_reduce_fresh_later_max_left_s14),
+    .distance_reduce_fresh_later_low_s14        (distance_reduce_fresh_later_low_s14),
+    .distance_reduce_fresh_later_near_zero_s14  (distance_reduce_fresh_later_near_zero_s14),
+    .distance_reduce_fresh_later_near_wrap_s14  (distance_reduce_fresh_later_near_wrap_s14),
+    .distance_reduce_bound_latest_max_left_s14  (distance_reduce_bound_latest_max_left_s14),
+    .distance_reduce_fresh_latest_span_left_s14 (distance_reduce_fresh_latest_span_left_s14),
+    .distance_reduce_fresh_latest_max_left_s14  (distance_reduce_fresh_latest_max_left_s14),
+    .distance_reduce_fresh_latest_low_s14       (distance_reduce_fresh_latest_low_s14),
+    .distance_reduce_fresh_latest_near_zero_s14 (distance_reduce_fresh_latest_near_zero_s14),
+    .distance_reduce_fresh_latest_near_wrap_s14 (distance_reduce_fresh_latest_near_wrap_s14),
+    .distance_reduce_stay_span_left             (distance_reduce_stay_span_left),
+    .distance_reduce_stay_max_left              (distance_reduce_stay_max_left),
+    .distance_reduce_stay_wrap                  (distance_reduce_stay_wrap),
+    .distance_reduce_stay_wrap_at               (distance_reduce_stay_wrap_at),
+    .top_reduce_ahead_valid_s13                 (ahead_valid_s13),
+    .top_reduce_back_valid_s15                  (back_valid_s15),
+    .top_reduce_prefix_s13                      (prefix_s13),
+    .loop_reduce_level_hot                      (loop_reduce_level_hot),
+    .loop_reduce_level_hot_prior                (loop_reduce_level_hot_prior),
+    .loop_reduce_level_hot_wide                 (loop_reduce_level_hot_wide),
+    .loop_reduce_level_hot_count                (loop_reduce_level_hot_count),
+    .loop_reduce_mode_hot                       (loop_reduce_mode_hot),
+    .loop_reduce_entry_offset                   (loop_reduce_entry_offset),
+    .loop_reduce_boundary                       (loop_reduce_boundary),
+    .loop_reduce_exact                          (loop_reduce_exact),
+    .loop_reduce_step                           (loop_reduce_step),
+    .loop_reduce_carried                        (loop_reduce_carried),
+    .loop_reduce_fresh_count                    (loop_reduce_fresh_count),
+    .reduce_loop_ok                             (reduce_loop_ok),
+    .reduce_loop_target                         (reduce_loop_target),
+    .reduce_loop_exact                          (reduce_loop_exact),
+    .reduce_loop_limit                          (reduce_loop_limit),
+    .reduce_loop_step                           (reduce_loop_step),
+    .reduce_loop_carried                        (reduce_loop_carried),
+    .reduce_loop_last                           (reduce_loop_last)
   );
 
   pho_seq_loop u_loop (
@@ -515,15 +601,18 @@ module pho_seq_top
     .loop_top_first_offset_s15 (loop_top_first_offset_s15),
     .loop_top_chain_count_s15  (loop_top_chain_count_s15),
     .loop_top_chain_offset_s15 (loop_top_chain_offset_s15),
+    .loop_top_trigger_s15      (loop_top_trigger_s15),
     .loop_top_level            (seq_regs_level),
     .loop_top_stopped          (seq_regs_stopped)
   );
 
-  // stage 16: one report per completed level, with its timestamp
+  // stage 16: one report per completed level, with its timestamp, and the trigger for capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_io_report_s16 <= '0;
+      seq_io_report_s16       <= '0;
+      seq_capture_trigger_s16 <= 1'b0;
     end else begin
+      seq_capture_trigger_s16 <= loop_top_trigger_s15;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         logic [LEVEL_IDX_W-1:0] rank;
         logic                   complete;

@@ -247,7 +247,7 @@ class pho_ref_seq;
       if (occurrences < needed) continue;
 
       completions.push_back('{level, offset, cfg.distance_group, here});
-      if (level == active_seq.final_level) begin
+      if (level == active_seq.final_level || level == pho_pkg::NUM_LEVELS - 1) begin
         if (active_seq.continuous) schedule_restart(cfg.restart_level);
         else stopped = 1'b1;
         word_done = 1'b1;

@@ -4,6 +4,7 @@ rtl/pho_seq_cfg.sv
 rtl/pho_seq_cond.sv
 rtl/pho_seq_entry.sv
 rtl/pho_seq_compose.sv
+rtl/pho_seq_distance.sv
 rtl/pho_seq_reduce.sv
 rtl/pho_seq_shift.sv
 rtl/pho_seq_next.sv

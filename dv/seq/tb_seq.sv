@@ -35,20 +35,22 @@ module tb_seq;
   pho_ctrl_t                              tb_seq_ctrl_s0;
   pho_events_t                            tb_seq_events_s8;
   pho_level_report_t [NUM_LEVELS-1:0]     seq_tb_report_s16;
+  logic                                   seq_tb_trigger_s16;
   logic [LEVEL_IDX_W-1:0]                 seq_tb_level;
   logic                                   seq_tb_stopped;
 
   pho_seq_top u_seq (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .regs_seq_level_cfg (tb_seq_level_cfg),
-    .regs_seq_cfg       (tb_seq_cfg),
-    .regs_seq_match_cfg (tb_seq_match_cfg),
-    .regs_seq_ctrl_s0   (tb_seq_ctrl_s0),
-    .merge_seq_events_s8(tb_seq_events_s8),
-    .seq_io_report_s16  (seq_tb_report_s16),
-    .seq_regs_level     (seq_tb_level),
-    .seq_regs_stopped   (seq_tb_stopped)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_seq_level_cfg     (tb_seq_level_cfg),
+    .regs_seq_cfg           (tb_seq_cfg),
+    .regs_seq_match_cfg     (tb_seq_match_cfg),
+    .regs_seq_ctrl_s0       (tb_seq_ctrl_s0),
+    .merge_seq_events_s8    (tb_seq_events_s8),
+    .seq_io_report_s16      (seq_tb_report_s16),
+    .seq_capture_trigger_s16(seq_tb_trigger_s16),
+    .seq_regs_level         (seq_tb_level),
+    .seq_regs_stopped       (seq_tb_stopped)
   );
 
   pho_ref_seq model;
@@ -64,6 +66,7 @@ module tb_seq;
   // pipelines between stimulus, events and reports
   pho_events_t                         event_queue[$];
   pho_level_report_t [NUM_LEVELS-1:0]  report_queue[$];
+  bit                                  trigger_queue[$];
   expected_t                           hand_queue[$];
 
   // results
@@ -74,6 +77,7 @@ module tb_seq;
   int unsigned busy_words;
   int unsigned full_words;
   int unsigned hand_checks;
+  int unsigned triggers;
   int unsigned status_checks;
   int unsigned resets;
   int unsigned quiet_cycles;
@@ -216,6 +220,8 @@ module tb_seq;
     pho_level_report_t [NUM_LEVELS-1:0] expected;
     pho_level_report_t [NUM_LEVELS-1:0] checked;
     bit [NUM_LEVELS-1:0] seen;
+    bit trigger;
+    bit trigger_checked;
 
     @(negedge clk);
 
@@ -244,8 +250,12 @@ module tb_seq;
                stim_ctrl.arm, stim_ctrl.disarm, stim_ctrl.rearm, stim_ctrl.commit);
     expected = '0;
     seen = '0;
+    trigger = 1'b0;
     foreach (model.completions[i]) begin
       pho_ref_seq::completion_t done = model.completions[i];
+
+      // the final level and level 7 trigger
+      if (done.level == int'(model.active_seq.final_level) || done.level == NUM_LEVELS - 1) trigger = 1'b1;
       if (seen[done.level]) begin
         fail($sformatf("model: level %0d completes twice in cycle %0d", done.level, cycle));
       end
@@ -276,9 +286,17 @@ module tb_seq;
     if (model.completions.size() > 1) busy_words++;
     if (model.completions.size() == 4) full_words++;
     report_queue.push_back(expected);
+    trigger_queue.push_back(trigger);
+    if (trigger) triggers++;
 
     // reports of reference cycle cycle - 16
     checked = report_queue.pop_front();
+    trigger_checked = trigger_queue.pop_front();
+    checks++;
+    if (seq_tb_trigger_s16 !== trigger_checked) begin
+      fail($sformatf("cycle %0d: capture trigger %b, expected %b", cycle - longint'(REPORT_DELAY), seq_tb_trigger_s16,
+                     trigger_checked));
+    end
     for (int l = 0; l < NUM_LEVELS; l++) begin
       pho_level_report_t seen_report = seq_tb_report_s16[l];
       bit same = seen_report.complete === checked[l].complete;
@@ -333,14 +351,19 @@ module tb_seq;
         if (seq_tb_report_s16[l].complete !== 1'b0) fail($sformatf("level %0d reports during reset", l));
       end
       if (seq_tb_stopped !== 1'b0) fail("stopped status during reset");
+      if (seq_tb_trigger_s16 !== 1'b0) fail("capture trigger during reset");
     end
 
     model.reset();
     clear_setup();
     event_queue.delete();
     report_queue.delete();
+    trigger_queue.delete();
     for (int i = 0; i < EVENT_DELAY; i++) event_queue.push_back('0);
-    for (int i = 0; i < REPORT_DELAY; i++) report_queue.push_back('0);
+    for (int i = 0; i < REPORT_DELAY; i++) begin
+      report_queue.push_back('0);
+      trigger_queue.push_back(1'b0);
+    end
     tb_seq_ctrl_s0 = '0;
     tb_seq_events_s8 = '0;
     armed = 1'b0;
@@ -1082,6 +1105,108 @@ module tb_seq;
     end
   endtask
 
+  // restart levels above the final level: they advance, and level 7 acts as final
+  task automatic run_restart_above_final();
+    clear_setup();
+    set_sequence(1, 1'b0);
+    tb_seq_level_cfg[0] = make_level(lane_sel(0), TT_S0, 1);
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1, 0, 20, 0, 5);
+    tb_seq_level_cfg[5] = make_level(lane_sel(5), TT_S0, 1);
+    tb_seq_level_cfg[6] = make_level(lane_sel(6), TT_S0, 1);
+    tb_seq_level_cfg[7] = make_level(lane_sel(7), TT_S0, 1);
+    publish_setup();
+
+    // the maximum of level 1 passes at offset 24, level 5 is entered at the next boundary
+    expect_completion(4, 0, 3, 67);
+    expect_completion(5, 5, 2, 98);
+    expect_completion(5, 6, 10, 106);
+    expect_completion(5, 7, 18, 114);
+    for (int k = 0; k < 40; k++) begin
+      clear_stimulus();
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        2: stim_ctrl.arm = 1'b1;
+        4: lane_hit(0, 3);
+        5: begin
+          lane_hit(5, 2);
+          lane_hit(6, 10);
+          lane_hit(7, 18);
+        end
+        6: begin
+          lane_hit(0, 0);
+          lane_hit(5, 4);
+          lane_hit(7, 20);
+        end
+        default: ;
+      endcase
+      step();
+    end
+    drain();
+    if (triggers != 1) fail($sformatf("%0d triggers after the single-shot part, expected 1", triggers));
+
+    // continuous: the final level restarts above itself, and level 7 restarts at level 0
+    set_sequence(2, 1'b1);
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1);
+    tb_seq_level_cfg[2] = make_level(lane_sel(2), TT_S0, 1, 0, 0, 0, 6);
+    publish_setup();
+    expect_completion(cycle + 4, 0, 0, 64);
+    expect_completion(cycle + 4, 1, 8, 72);
+    expect_completion(cycle + 4, 2, 16, 80);
+    expect_completion(cycle + 5, 6, 1, 97);
+    expect_completion(cycle + 5, 7, 9, 105);
+    expect_completion(cycle + 6, 0, 5, 133);
+    for (int k = 0; k < 20; k++) begin
+      clear_stimulus();
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        2: stim_ctrl.rearm = 1'b1;
+        4: begin
+          lane_hit(0, 0);
+          lane_hit(1, 8);
+          lane_hit(2, 16);
+          lane_hit(6, 20);
+        end
+        5: begin
+          lane_hit(6, 1);
+          lane_hit(7, 9);
+        end
+        6: lane_hit(0, 5);
+        default: ;
+      endcase
+      step();
+    end
+    drain();
+    if (triggers != 3) fail($sformatf("%0d triggers in all, expected 3", triggers));
+  endtask
+
+  // counts and timeouts beyond the narrow parts of their counters
+  task automatic run_wide_counts();
+    clear_setup();
+    set_sequence(2, 1'b0);
+    tb_seq_level_cfg[0] = make_level(lane_sel(0), TT_S0, 1, 0, 0, 1000);
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 2100, 0, 0, 200);
+    tb_seq_level_cfg[2] = make_level(lane_sel(2), TT_S0, 1, 0, 0, 130);
+    publish_setup();
+
+    // level 2 times out after 130 cycles, and completes in the last cycle of its second stay
+    expect_completion(3, 0, 10, 42);
+    expect_completion(69, 1, 5, 2149);
+    expect_completion(199, 0, 0, 6304);
+    expect_completion(264, 1, 27, 8411);
+    expect_completion(393, 2, 3, 12515);
+    for (int k = 0; k < 420; k++) begin
+      clear_stimulus();
+      if (k == 0) stim_ctrl.commit = 1'b1;
+      if (k == 2) stim_ctrl.arm = 1'b1;
+      if (k == 3) lane_hit(0, 10);
+      if (k == 199) lane_hit(0, 0);
+      if (k >= 3 && k <= 300) stim_events.lane_hit[1] = '1;
+      if (k == 393 || k == 394) lane_hit(2, 3);
+      step();
+    end
+    if (triggers != 1) fail($sformatf("%0d triggers, expected 1", triggers));
+  endtask
+
   // random numbers that do not depend on the simulator
   longint unsigned random_state;
 
@@ -1312,6 +1437,7 @@ module tb_seq;
     busy_words = 0;
     full_words = 0;
     hand_checks = 0;
+    triggers = 0;
     status_checks = 0;
     resets = 0;
     quiet_cycles = 0;
@@ -1325,7 +1451,10 @@ module tb_seq;
     tb_seq_ctrl_s0 = '0;
     tb_seq_events_s8 = '0;
     for (int i = 0; i < EVENT_DELAY; i++) event_queue.push_back('0);
-    for (int i = 0; i < REPORT_DELAY; i++) report_queue.push_back('0);
+    for (int i = 0; i < REPORT_DELAY; i++) begin
+      report_queue.push_back('0);
+      trigger_queue.push_back(1'b0);
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "seq_random";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1349,6 +1478,8 @@ module tb_seq;
       "seq_restart_min": run_restart_min();
       "seq_overlap": run_overlap();
       "seq_gap_positions": run_gap_positions();
+      "seq_restart_above_final": run_restart_above_final();
+      "seq_wide_counts": run_wide_counts();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
@@ -1359,8 +1490,8 @@ module tb_seq;
     end
     $display("%s: %0d cycles, %0d resets, %0d report checks, %0d status checks", test_name, cycle, resets,
              checks, status_checks);
-    $display("  %0d completions, %0d words with several, %0d with four, %0d hand results", completions,
-             busy_words, full_words, hand_checks);
+    $display("  %0d completions, %0d words with several, %0d with four, %0d hand results, %0d triggers",
+             completions, busy_words, full_words, hand_checks, triggers);
     for (int l = 0; l < NUM_LEVELS; l++) $display("  level %0d completions %0d", l, level_completions[l]);
     if ((test_name == "seq_random" || test_name == "seq_reset") && completions < 100) begin
       fail("too few completions for a random test");

@@ -10,7 +10,8 @@ module pho_seq_checker
   input logic [1:0]                         loop_top_chain_count_s15,
   input logic [2:0][OFFSET_W-1:0]           loop_top_chain_offset_s15,
   input logic [NUM_LEVELS-1:0]              cfg_loop_final,
-  input pho_level_report_t [NUM_LEVELS-1:0] seq_io_report_s16
+  input pho_level_report_t [NUM_LEVELS-1:0] seq_io_report_s16,
+  input logic                               seq_capture_trigger_s16
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -22,13 +23,16 @@ module pho_seq_checker
   logic                  contiguous_s16;
   logic                  spaced_s15;
   logic [NUM_LEVELS-1:0] final_s15;
+  logic [NUM_LEVELS-1:0] final_s16;
 
-  // final flags of the word in the report register
+  // final flags of the word in the loop's output and report registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       final_s15 <= '0;
+      final_s16 <= '0;
     end else begin
       final_s15 <= cfg_loop_final;
+      final_s16 <= final_s15;
     end
   end
 
@@ -95,6 +99,10 @@ module pho_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (loop_top_valid_s15 && loop_top_chain_count_s15 != '0) |-> !final_s15[loop_top_level_s15]);
 
+  // the capture trigger marks exactly the words in which a final level completes
+  a_trigger_on_final :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_capture_trigger_s16 == |(complete_s16 & final_s16));
+
   // reports only from a running sequencer
   a_report_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,5 +122,6 @@ bind pho_seq_top pho_seq_checker u_seq_checker (
   .loop_top_chain_count_s15 (loop_top_chain_count_s15),
   .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
   .cfg_loop_final           (cfg_loop_final),
-  .seq_io_report_s16        (seq_io_report_s16)
+  .seq_io_report_s16        (seq_io_report_s16),
+  .seq_capture_trigger_s16  (seq_capture_trigger_s16)
 );
