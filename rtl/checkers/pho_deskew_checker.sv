@@ -23,7 +23,8 @@ module pho_deskew_checker
     input logic              [NUM_GROUPS-1:0]                  group_lost,
     input logic              [NUM_GROUPS-1:0]                  group_pop,
     input pho_group_status_t [NUM_GROUPS-1:0]                  group_status,
-    input pho_group_align_t  [NUM_GROUPS-1:0]                  group_align
+    input pho_group_align_t  [NUM_GROUPS-1:0]                  group_align,
+    input pho_aligned_word_t [ NUM_LANES-1:0]                  lane_word
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -104,6 +105,19 @@ module pho_deskew_checker
     else $error("group %0d: first flag without a word", group);
   end
 
+  // a lane word leaves only with a group word, also in the first cycle after reset
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_word
+    logic [NUM_GROUPS-1:0] group_word_valid;
+
+    for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_word
+      assign group_word_valid[group] = group_align[group].word_valid;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_word[lane].valid |-> |group_word_valid)
+    else $error("lane %0d: aligned word without a group word", lane);
+  end
+
 endmodule
 
 bind pho_deskew_top pho_deskew_checker #(
@@ -129,5 +143,6 @@ bind pho_deskew_top pho_deskew_checker #(
     .group_lost   (group_check_lost),
     .group_pop    (group_shift_valid_s2),
     .group_status (deskew_regs_status),
-    .group_align  (deskew_merge_align_s3)
+    .group_align  (deskew_merge_align_s3),
+    .lane_word    (deskew_match_word_s3)
 );
