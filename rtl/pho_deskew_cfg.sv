@@ -37,14 +37,13 @@ module pho_deskew_cfg
   logic [NUM_GROUPS-1:0]                    accept;
   logic [NUM_GROUPS-1:0]                    active_next;
   logic [NUM_GROUPS-1:0][   LANE_IDX_W-1:0] first_q;
-  logic [NUM_GROUPS-1:0][ LANE_COUNT_W-1:0] count_q;
   logic [NUM_GROUPS-1:0][PATTERN_LEN_W-1:0] length_port;
   logic [NUM_GROUPS-1:0][    PATTERN_W-1:0] pattern_port;
   logic [NUM_GROUPS-1:0][    PATTERN_W-1:0] mask_port;
   logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_one_port;
   logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_two_port;
   logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_new;
-  logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_held;
+  logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_held_q;
   logic [ NUM_LANES-1:0]                    member_next;
   logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] group_next;
 
@@ -54,7 +53,7 @@ module pho_deskew_cfg
     end
   endfunction
 
-  // lanes of the written and of the held range of every group
+  // lanes of the written range of every group
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -62,8 +61,6 @@ module pho_deskew_cfg
             (RANGE_W'(lane) >= RANGE_W'(regs_deskew_group_cfg[group].first_lane)) &&
             (RANGE_W'(lane) < RANGE_W'(regs_deskew_group_cfg[group].first_lane) +
              RANGE_W'(regs_deskew_group_cfg[group].lane_count));
-        range_held[group][lane] = (RANGE_W'(lane) >= RANGE_W'(first_q[group])) &&
-            (RANGE_W'(lane) < RANGE_W'(first_q[group]) + RANGE_W'(count_q[group]));
       end
     end
   end
@@ -83,7 +80,7 @@ module pho_deskew_cfg
       for (int other = 0; other < NUM_GROUPS; other++) begin
         if (other != group) begin
           if (active_q[other] && regs_deskew_group_cfg[other].enable &&
-              (|(range_new[group] & range_held[other]))) begin
+              (|(range_new[group] & range_held_q[other]))) begin
             overlap[group] = 1'b1;
           end
           if (other < group && granted[other] && (|(range_new[group] & range_new[other]))) begin
@@ -146,7 +143,7 @@ module pho_deskew_cfg
     for (int group = 0; group < NUM_GROUPS; group++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         in_range[group][lane] = enable_now[group] &&
-            (accept[group] ? range_new[group][lane] : active_q[group] && range_held[group][lane]);
+            (accept[group] ? range_new[group][lane] : active_q[group] && range_held_q[group][lane]);
       end
     end
     // the refusal checks keep the ranges of enabled groups apart, so at most one group holds a lane
@@ -190,7 +187,7 @@ module pho_deskew_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q                <= '0;
-      count_q                <= '0;
+      range_held_q           <= '0;
       cfg_group_auto_realign <= '0;
       cfg_group_period       <= '0;
       cfg_group_marker_len   <= '0;
@@ -199,11 +196,12 @@ module pho_deskew_cfg
       cfg_group_reach_one    <= '0;
       cfg_group_reach_two    <= '0;
     end else begin
-      // loading every cycle while disabled keeps the refusal checks off this path
+      // loading every cycle while disabled keeps the refusal checks off this path, and the held
+      // range is kept decoded so that the checks need no add
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (!active_q[group]) begin
           first_q[group]                <= regs_deskew_group_cfg[group].first_lane;
-          count_q[group]                <= regs_deskew_group_cfg[group].lane_count;
+          range_held_q[group]           <= range_new[group];
           cfg_group_auto_realign[group] <= regs_deskew_group_cfg[group].auto_realign;
           cfg_group_period[group]       <= regs_deskew_group_cfg[group].marker_period;
           cfg_group_marker_len[group]   <= length_port[group];
