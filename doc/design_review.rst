@@ -6,9 +6,8 @@ The architecture was reviewed before design work began, by working concrete
 cases through it step by step. The detailed rules of the block were later
 reviewed again in the same way. Rows 1 to 9 come from the first review and rows
 10 to 15 from the second. Each row gives the failing case, its severity, the
-fix now in the specification and the test or run that covers it. A unit marked
-"not built yet" does not exist in the repository, and its test will be added
-with it.
+fix now in the specification and the test or run that covers it. A run marked
+"not run yet" does not exist in the repository yet.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +34,7 @@ with it.
      - medium
      - The sequencer works on UI offsets, so byte hits at one offset are one
        occurrence. Hit counters count byte hits.
-     - not built yet (group matchers)
+     - ``top_group_bytes``, ``group_random_1``
    * - 3
      - Pre-trigger depth 2,047 with a full buffer. The trigger is known about
        13 cycles after its entry is written, so the entries written in that
@@ -45,7 +44,7 @@ with it.
      - Post-trigger entries are 2,048 minus the depth, and the depth is
        limited to 2,032 (a margin of 16). A larger value is refused with
        PSLVERR.
-     - not built yet (capture)
+     - ``top_capture_depth``, ``top_capture_registers``
    * - 4
      - Level "cross-trigger 0 OR matcher 5" with count 3 and one pulse of
        input 0. The input was true at all 32 offsets and completed the level
@@ -98,7 +97,7 @@ with it.
      - The whole 4-lane block is laid out first. If it does not close, the
        layout runs unit by unit from one configuration and constraint file,
        and the README says which.
-     - not built yet (layout)
+     - not run yet (layout)
    * - 10
      - After a restart, the minimum distance was measured from the restart
        boundary, so an event early in the next word was dropped and a trigger
@@ -137,7 +136,7 @@ with it.
      - medium
      - The 7-bit fold leaves out the window's first bit. A path that revisits
        a slot is rejected and the other candidate's path is tried.
-     - not built yet (dictionary)
+     - ``dict_insert_results``, ``dict_insert_cycle``
    * - 15
      - A trigger soon after arm carried a negative, wrapped timestamp.
      - medium
