@@ -979,8 +979,10 @@ Levels 0 to ``final_level`` are used. The fields below are shadowed.
      - Cycles allowed in the level. 0 is no timeout.
    * - ``restart_level``
      - 3
-     - Level entered after a timeout or a passed maximum. It must not
-       exceed ``final_level``, and the outcome is undefined if it does.
+     - Level entered after a timeout or a passed maximum. A level above
+       ``final_level`` is entered as programmed, the levels above
+       ``final_level`` then advance like any other, and level 7 acts as
+       final.
    * - ``distance_group``
      - 2
      - Group whose positions measure the level's distances and timestamps.
@@ -1060,7 +1062,7 @@ arithmetic on positions is modulo 2^48 with d compared unsigned.
          c = c + 1
          if c >= max(count[L], 1):
            report level L complete at o, group g, timestamp U_g(T, o)
-           if L == final_level:
+           if L == final_level or L == 7:
              trigger
              single-shot: stopped = yes; end of cycle T
              continuous:  restart pending = yes; end of cycle T
@@ -1204,7 +1206,7 @@ Capture is used when ``capture_enable`` is set at arm. The settings
 ``capture_enable``, ``pretrigger_depth`` and ``dma_base`` are read at arm, and
 writing them at other times affects the next arm. Capture starts with the
 first entry of reference cycle Ta or later. The trigger of a capture is the
-first completion of ``final_level`` after arm, also in continuous mode. The
+first sequencer trigger after arm (see `Processing`_), also in continuous mode. The
 entry of the trigger is the first entry whose reference cycle is the trigger's
 or later, and its trigger marker is set. The capture ends when 2,048 - D
 entries have been written from the trigger entry on, the trigger entry

@@ -5,15 +5,15 @@ The address space is split into blocks, one per unit. Every register is one
 32-bit word. Addresses in the tables are byte addresses, and the offsets of a
 repeated block are added to its base. Bits not listed in a table are reserved,
 read as 0 and ignore writes. Every address that no table lists answers with
-``pslverr``, including the windows kept for the group matchers (0x4000 to
-0x4FFF), the dictionary (0x5000 to 0x5FFF) and capture and DMA (0x6000 to
-0x6FFF). Those units are not built yet, so their windows are reserved in every
-build.
+``pslverr``. The group matcher window exists in every build. In a build
+without the dictionary (``DICT_EN`` = 0) every access to the dictionary window
+(0x5000 to 0x5FFF), and in a build without capture (``CAPTURE_EN`` = 0) every
+access to the capture window (0x6000 to 0x6FFF), answers with ``pslverr``.
 
 In the access column, RW registers read back what was written, RO registers
 refuse writes, WO registers hold commands and read as 0, and W1C bits are
 sticky status bits cleared by writing 1. All reset values are 0 except those
-of ``ID`` and ``BUILD``.
+of ``ID``, ``BUILD`` and ``DICT_POSITION``.
 
 Transfer timing
 ~~~~~~~~~~~~~~~
@@ -36,6 +36,18 @@ The following writes are refused with ``pslverr`` and have no effect:
   ``4 * NUM_LANES`` or more, group matcher index of 8 or more, cross-trigger
   index of 4 or more)
 * a ``CONTROL`` value with ``disarm`` together with ``arm`` or ``rearm``
+* a ``CONTROL`` value with ``arm`` or ``rearm`` while the capture state is
+  DRAINING
+* a ``DICT_COMMAND`` value with a nonzero ``op`` while the dictionary is busy
+* a ``PRETRIGGER_DEPTH`` value above 2,032, where the whole word is compared,
+  so a value with reserved bits set is refused too
+* a ``DMA_BASE_LO`` value with any of bits 7:0 set
+
+The capture state and the dictionary busy flag come from other units and can
+change while a transfer waits. Both refusals take the state of the last wait
+state, the cycle before ``pready`` is asserted. A drain that begins in the
+completion cycle or in the cycle after it therefore meets an arm pulse, and the
+capture unit then lets the drain run on and starts no capture for that arm.
 
 A write to the setup of an enabled group is not refused. It completes without
 error and changes only the ``enable`` bit of ``GROUP_CONFIG``, so the other
@@ -61,8 +73,8 @@ Address  Register         Field                          Bits     Reset         
 \        \                ``stopped``                    1        0             RO      no
 \        \                ``commit_busy``                2        0             RO      no
 \        \                ``level``                      10:8     0             RO      no
-0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          12:0     0             W1C     no
-0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          12:0     0             RW      no
+0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          15:0     0             W1C     no
+0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          15:0     0             RW      no
 0x0018   ``SEQ_CONFIG``   ``final_level``                2:0      0             RW      yes
 \        \                ``continuous``                 8        0             RW      yes
 =======  ===============  =============================  =======  ============  ======  ========
@@ -87,9 +99,14 @@ Bit    Name                Set by
 11:8   ``group_error[g]``  ``error_event``, ``period_refused`` or
                            ``overlap_refused`` of group g
 12     ``seq_stopped``     the rising edge of the sequencer's stopped flag
-15:13  \                   kept for ``dict_done``, ``drain_done`` and
-                           ``drain_error``, and 0 in this build
+13     ``dict_done``       the completion of a dictionary command
+14     ``drain_done``      the last write response of a drain
+15     ``drain_error``     a SLVERR or DECERR response during a drain
 =====  ==================  ====================================================
+
+In a build without the dictionary, ``dict_done`` and its enable bit read as 0
+and ignore writes, and so do ``drain_done`` and ``drain_error`` and their
+enable bits in a build without capture.
 
 An event sets its status bit at the end of its cycle, and ``irq`` follows one
 cycle later. A status bit is cleared at the completion edge of a write of 1 to
@@ -207,3 +224,86 @@ Address                  Register                 Field            Bits   Reset 
 \                        \                        ``invert``       1      0      RW      yes
 \                        \                        ``edge_detect``  2      0      RW      yes
 =======================  =======================  ===============  =====  =====  ======  ========
+
+Group matcher registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The block of group matcher m is at 0x4000 + 0x20 * m, for m from 0 to 7.
+
+======  ==================  =============  =====  =====  ======  ========
+Offset  Register            Field          Bits   Reset  Access  Shadowed
+======  ==================  =============  =====  =====  ======  ========
+0x00    ``PATTERN_LO``      ``pattern``    31:0   0      RW      yes
+0x04    ``PATTERN_HI``      ``pattern``    63:32  0      RW      yes
+0x08    ``MASK_LO``         ``mask``       31:0   0      RW      yes
+0x0C    ``MASK_HI``         ``mask``       63:32  0      RW      yes
+0x10    ``MATCH_CONFIG``    ``length``     6:0    0      RW      yes
+\       \                   ``not_equal``  8      0      RW      yes
+\       \                   ``group``      17:16  0      RW      yes
+0x14    ``HIT_COUNT``       ``count``      31:0   0      RO      no
+======  ==================  =============  =====  =====  ======  ========
+
+``length`` is stored as written and the matcher rounds it to whole bytes.
+``HIT_COUNT`` adds the byte hits of the matcher that remain after suppression,
+so several byte hits at one offset count separately.
+
+Dictionary registers
+~~~~~~~~~~~~~~~~~~~~
+
+The dictionary block is at 0x5000 and exists only with ``DICT_EN`` = 1.
+
+===============  ===================  ===============  =====  =====  ======  ========
+Offset           Register             Field            Bits   Reset  Access  Shadowed
+===============  ===================  ===============  =====  =====  ======  ========
+0x00             ``DICT_COMMAND``     ``op``           1:0    0      WO      no
+0x04             ``DICT_TABLE``       ``table``        1:0    0      RW      no
+0x08             ``DICT_PATTERN_LO``  ``pattern``      31:0   0      RW      no
+0x0C             ``DICT_PATTERN_HI``  ``pattern``      63:32  0      RW      no
+0x10             ``DICT_ID``          ``id``           10:0   0      RW      no
+0x14             ``DICT_STATUS``      ``busy``         0      0      RO      no
+\                \                    ``result``       9:8    0      RO      no
+\                \                    ``moves``        22:16  0      RO      no
+0x18             ``DICT_SEARCH``      ``group``        1:0    0      RW      yes
+0x1C             ``DICT_POSITION``    ``position[0]``  5:0    0      RW      yes
+\                \                    ``position[1]``  13:8   1      RW      yes
+\                \                    ``position[2]``  21:16  2      RW      yes
+\                \                    ``position[3]``  29:24  3      RW      yes
+0x20 + 0x04 * k  ``DICT_HIT_COUNTk``  ``count``        31:0   0      RO      no
+===============  ===================  ===============  =====  =====  ======  ========
+
+``op`` encodes insert as 1, delete as 2 and clear as 3. A write of a nonzero
+``op`` starts the command with a one-cycle pulse in cycle W after the
+completion edge W, and the command takes ``DICT_TABLE``, ``DICT_PATTERN`` and
+``DICT_ID`` as they stand at that edge. A write of 0 is no command. It
+completes without error even while the dictionary is busy and has no effect.
+
+``busy`` is 1 while a command or the clear after reset runs. It is already 1
+in a read that starts in the cycle after the completion of an accepted
+command, and the insert engine must raise its own busy flag within two cycles
+of the command pulse to keep it so. ``result`` (0 done, 1 present, 2 failed,
+3 not found) and ``moves`` are those of the last completed command.
+
+``DICT_HIT_COUNTk`` adds the hits of port k that remain after suppression.
+The dictionary hit counters are cleared by ``clear_hit_counters`` together with
+the lane and group matcher hit counters, with the same timing.
+
+Capture and DMA registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture block is at 0x6000 and exists only with ``CAPTURE_EN`` = 1.
+
+======  =======================  ====================  =====  =====  ======  ========
+Offset  Register                 Field                 Bits   Reset  Access  Shadowed
+======  =======================  ====================  =====  =====  ======  ========
+0x00    ``CAPTURE_CONFIG``       ``capture_enable``    0      0      RW      no
+0x04    ``PRETRIGGER_DEPTH``     ``pretrigger_depth``  10:0   0      RW      no
+0x08    ``DMA_BASE_LO``          ``dma_base``          31:0   0      RW      no
+0x0C    ``DMA_BASE_HI``          ``dma_base``          63:32  0      RW      no
+0x10    ``CAPTURE_STATUS``       ``state``             1:0    0      RO      no
+\       \                        ``capture_count``     27:16  0      RO      no
+0x14    ``DMA_ERROR_COUNT``      ``dma_error_count``   31:0   0      RO      no
+======  =======================  ====================  =====  =====  ======  ========
+
+``state`` encodes IDLE as 0, RUNNING as 1, DRAINING as 2 and DONE as 3. The
+settings are read at arm, so a write at other times affects the next arm, and
+a refused depth or base leaves the register unchanged.

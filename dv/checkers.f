@@ -5,3 +5,8 @@ rtl/checkers/pho_merge_checker.sv
 rtl/checkers/pho_regs_checker.sv
 rtl/checkers/pho_seq_checker.sv
 rtl/checkers/pho_trig_io_checker.sv
+rtl/checkers/pho_capture_checker.sv
+rtl/checkers/pho_axi_checker.sv
+rtl/checkers/pho_dict_insert_checker.sv
+rtl/checkers/pho_dict_checker.sv
+rtl/checkers/pho_group_match_checker.sv

@@ -18,9 +18,12 @@ module pho_event_merge
     input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
     input  pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]                group_merge_hit_s6,
     input  pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
+    input  logic             [       GROUP_IDX_W-1:0]                dict_merge_group_s7,
     input  logic             [         NUM_XTRIG-1:0]                io_merge_xtrig_s0,
     output pho_events_t                                              merge_seq_events_s8,
     output logic             [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
+    output logic             [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count,
+    output logic             [    NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count,
     output logic             [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count
 );
 
@@ -41,6 +44,9 @@ module pho_event_merge
   logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              ui_s4;
   logic                [        NUM_GROUPS-1:0]                               word_valid_s4;
   logic                [        NUM_GROUPS-1:0]                               lost_s4;
+  logic                [        NUM_GROUPS-1:0]                               lost_s5;
+  logic                [        NUM_GROUPS-1:0]                               lost_s6;
+  logic                [        NUM_GROUPS-1:0]                               lost_s7;
   /* verilator lint_off UNUSEDSIGNAL */
   // the low part takes no borrow and the top part passes none on
   logic                [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_s5;
@@ -55,6 +61,11 @@ module pho_event_merge
   logic                [         MAX_LANES-1:0]                               lane_lost_s6;
   logic                [         MAX_LANES-1:0]                               lane_lost_s7;
   logic                [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0]              group_hit_s7;
+  logic                [NUM_GROUP_MATCHERS-1:0][BYTE_HITS_W-1:0]              group_byte_hits_s7;
+  logic                [NUM_GROUP_MATCHERS-1:0][GROUP_IDX_W-1:0]              group_bound_s7;
+  logic                [NUM_GROUP_MATCHERS-1:0]                               group_lost_s7;
+  logic                                                                       dict_lost_s7;
+  logic                [    NUM_DICT_PORTS-1:0]                               dict_port_hit_s7;
   logic                [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0]              xtrig_delay;
 
   // lanes of each group, taken from the group state rather than the enable bit because a refused
@@ -181,6 +192,19 @@ module pho_event_merge
     end
   end
 
+  // groups that have lost alignment, for the group matchers and the dictionary
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_s5 <= '0;
+      lost_s6 <= '0;
+      lost_s7 <= '0;
+    end else begin
+      lost_s5 <= lost_s4;
+      lost_s6 <= lost_s5;
+      lost_s7 <= lost_s6;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_lost_s5  <= '0;
@@ -228,22 +252,46 @@ module pho_event_merge
     end
   end
 
+  // group matcher hits with the state of their bound group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_hit_s7       <= '0;
+      group_byte_hits_s7 <= '0;
+      group_bound_s7     <= '0;
+      group_lost_s7      <= '0;
+    end else begin
+      for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+        group_hit_s7[m]       <= group_merge_hit_s6[m].hit;
+        group_byte_hits_s7[m] <= group_merge_hit_s6[m].byte_hits;
+        group_bound_s7[m]     <= group_merge_hit_s6[m].group;
+        group_lost_s7[m]      <= lost_s6[group_merge_hit_s6[m].group];
+      end
+    end
+  end
+
+  // dictionary hits with the state of the searched group
+  assign dict_lost_s7 = lost_s7[dict_merge_group_s7];
+
+  always_comb begin
+    for (int p = 0; p < NUM_DICT_PORTS; p++) begin
+      dict_port_hit_s7[p] = dict_merge_hit_s7[p].hit;
+    end
+  end
+
   // event register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_hit_s7                  <= '0;
       merge_seq_events_s8.group_hit <= '0;
       merge_seq_events_s8.dict_hit  <= '0;
       merge_seq_events_s8.xtrig     <= '0;
       merge_seq_events_s8.position  <= '0;
     end else begin
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
-        group_hit_s7[m] <= group_merge_hit_s6[m].hit;
+        merge_seq_events_s8.group_hit[m] <= group_lost_s7[m] ? '0 : group_hit_s7[m];
       end
-      merge_seq_events_s8.group_hit <= group_hit_s7;
-      merge_seq_events_s8.dict_hit  <= dict_merge_hit_s7;
-      merge_seq_events_s8.xtrig     <= xtrig_delay[XTRIG_DEPTH-1];
-      merge_seq_events_s8.position  <= position_s7;
+      merge_seq_events_s8.dict_hit <= dict_lost_s7 ? '0 : dict_merge_hit_s7;
+      merge_seq_events_s8.xtrig    <= xtrig_delay[XTRIG_DEPTH-1];
+      merge_seq_events_s8.position <= position_s7;
     end
   end
 
@@ -258,7 +306,16 @@ module pho_event_merge
       .match_merge_hit_s7         (match_merge_hit_s7),
       .merge_lane_lost_s7         (lane_lost_s7),
       .merge_lane_group_s7        (lane_group_s7),
+      .merge_group_hit_s7         (group_hit_s7),
+      .merge_group_byte_hits_s7   (group_byte_hits_s7),
+      .merge_group_bound_s7       (group_bound_s7),
+      .merge_group_lost_s7        (group_lost_s7),
+      .merge_dict_hit_s7          (dict_port_hit_s7),
+      .merge_dict_group_s7        (dict_merge_group_s7),
+      .merge_dict_lost_s7         (dict_lost_s7),
       .merge_regs_hit_count       (merge_regs_hit_count),
+      .merge_regs_group_hit_count (merge_regs_group_hit_count),
+      .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
       .merge_regs_suppressed_count(merge_regs_suppressed_count)
   );
 

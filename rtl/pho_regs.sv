@@ -34,10 +34,16 @@ module pho_regs
 
   // trigger setup, shadowed
   output pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]      regs_match_shadow_cfg,
+  output pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
+  output pho_dict_cfg_t                               regs_dict_shadow_cfg,
   output pho_level_cfg_t [NUM_LEVELS-1:0]             regs_seq_shadow_level_cfg,
   output pho_seq_cfg_t                                regs_seq_shadow_cfg,
   output pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]        regs_io_shadow_trig_cfg,
   output pho_xtrig_cfg_t [NUM_XTRIG-1:0]              regs_io_shadow_xtrig_cfg,
+
+  // dictionary commands and capture settings
+  output pho_dict_cmd_t                               regs_dict_cmd,
+  output pho_capture_cfg_t                            regs_capture_cfg,
 
   // commands
   output pho_ctrl_t                                   regs_all_ctrl_s0,
@@ -50,6 +56,13 @@ module pho_regs
   input  logic [NUM_LANES-1:0][SKEW_W-1:0]            deskew_regs_skew,
   input  logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
   input  logic [NUM_GROUPS-1:0][COUNTER_W-1:0]        merge_regs_suppressed_count,
+  input  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the trigger-only build reads neither the dictionary nor the capture
+  input  logic [NUM_DICT_PORTS-1:0][COUNTER_W-1:0]    merge_regs_dict_hit_count,
+  input  pho_dict_status_t                            dict_regs_status,
+  input  pho_capture_status_t                         capture_regs_status,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [LEVEL_IDX_W-1:0]                      seq_regs_level,
   input  logic                                        seq_regs_stopped,
   input  logic [NUM_TRIG_OUT-1:0]                     io_regs_trigger,
@@ -62,10 +75,14 @@ module pho_regs
   logic [NUM_READ_BANKS-1:0][APB_DATA_W-1:0]       bank_apb_read_word_p2;
   pho_regs_write_t                                 apb_bank_write;
   logic                                            global_apb_commit_hold;
+  logic                                            dict_apb_busy;
+  logic                                            capture_apb_draining;
 
   // bus interface
   pho_regs_apb #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES (NUM_LANES),
+    .DICT_EN   (DICT_EN),
+    .CAPTURE_EN(CAPTURE_EN)
   ) u_apb (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -83,12 +100,14 @@ module pho_regs
     .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
     .bank_apb_read_word_p2  (bank_apb_read_word_p2),
     .apb_bank_write         (apb_bank_write),
-    .global_apb_commit_hold (global_apb_commit_hold)
+    .global_apb_commit_hold (global_apb_commit_hold),
+    .dict_apb_busy          (dict_apb_busy),
+    .capture_apb_draining   (capture_apb_draining)
   );
 
   // bank codes without registers read as 0
-  assign bank_apb_read_word_p2[BANK_NONE]        = '0;
-  assign bank_apb_read_word_p2[NUM_READ_BANKS-1] = '0;
+  assign bank_apb_read_word_p2[BANK_NONE] = '0;
+  assign bank_apb_read_word_p2[NUM_READ_BANKS-1:FIRST_FREE_BANK] = '0;
 
   // control, status and interrupts
   pho_regs_global #(
@@ -111,6 +130,9 @@ module pho_regs
     .seq_regs_level             (seq_regs_level),
     .seq_regs_stopped           (seq_regs_stopped),
     .io_regs_trigger            (io_regs_trigger),
+    .dict_regs_done             (dict_regs_status.done),
+    .capture_regs_drain_done    (capture_regs_status.drain_done),
+    .capture_regs_drain_error   (capture_regs_status.drain_error),
     .irq                        (irq)
   );
 
@@ -149,6 +171,61 @@ module pho_regs
     .regs_match_shadow_cfg  (regs_match_shadow_cfg),
     .merge_regs_hit_count   (merge_regs_hit_count)
   );
+
+  // group matchers
+  pho_regs_group_match u_group_match (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .apb_bank_read_index_p1      (apb_bank_read_index_p1),
+    .apb_bank_read_offset_p1     (apb_bank_read_offset_p1),
+    .apb_bank_read_enable_p1     (apb_bank_read_enable_p1),
+    .group_match_apb_read_word_p2(bank_apb_read_word_p2[BANK_GROUP_MATCH]),
+    .apb_bank_write              (apb_bank_write),
+    .regs_group_shadow_cfg       (regs_group_shadow_cfg),
+    .merge_regs_group_hit_count  (merge_regs_group_hit_count)
+  );
+
+  // dictionary
+  if (DICT_EN) begin : g_dict
+    pho_regs_dict u_dict (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apb_bank_read_offset_p1  (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1  (apb_bank_read_enable_p1),
+      .dict_apb_read_word_p2    (bank_apb_read_word_p2[BANK_DICT]),
+      .apb_bank_write           (apb_bank_write),
+      .dict_apb_busy            (dict_apb_busy),
+      .regs_dict_shadow_cfg     (regs_dict_shadow_cfg),
+      .regs_dict_cmd            (regs_dict_cmd),
+      .dict_regs_status         (dict_regs_status),
+      .merge_regs_dict_hit_count(merge_regs_dict_hit_count)
+    );
+  end else begin : g_no_dict
+    assign bank_apb_read_word_p2[BANK_DICT] = '0;
+    assign dict_apb_busy                    = 1'b0;
+    assign regs_dict_shadow_cfg             = '0;
+    assign regs_dict_cmd                    = '0;
+  end
+
+  // capture and DMA
+  if (CAPTURE_EN) begin : g_capture
+    pho_regs_capture u_capture (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_bank_read_offset_p1 (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1 (apb_bank_read_enable_p1),
+      .capture_apb_read_word_p2(bank_apb_read_word_p2[BANK_CAPTURE]),
+      .apb_bank_write          (apb_bank_write),
+      .regs_capture_cfg        (regs_capture_cfg),
+      .capture_regs_status     (capture_regs_status)
+    );
+
+    assign capture_apb_draining = (capture_regs_status.state == CAPTURE_DRAINING);
+  end else begin : g_no_capture
+    assign bank_apb_read_word_p2[BANK_CAPTURE] = '0;
+    assign capture_apb_draining                = 1'b0;
+    assign regs_capture_cfg                    = '0;
+  end
 
   // sequencer levels
   pho_regs_level u_level (

@@ -2,7 +2,9 @@ module pho_regs_apb
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 16
+  parameter int unsigned NUM_LANES = 16,
+  parameter bit DICT_EN = 1'b1,
+  parameter bit CAPTURE_EN = 1'b1
 ) (
   input  logic                                        clk,
   input  logic                                        rst_n,
@@ -25,8 +27,10 @@ module pho_regs_apb
   input  logic [NUM_READ_BANKS-1:0][APB_DATA_W-1:0]   bank_apb_read_word_p2,
   output pho_regs_write_t                             apb_bank_write,
 
-  // commit token
-  input  logic                                        global_apb_commit_hold
+  // commit token, and unit states that refuse a command
+  input  logic                                        global_apb_commit_hold,
+  input  logic                                        dict_apb_busy,
+  input  logic                                        capture_apb_draining
 );
 
   typedef enum logic [1:0] {
@@ -58,6 +62,7 @@ module pho_regs_apb
   logic                  decode_write_p2;
   logic                  decode_error_p2;
   logic                  decode_holds_p2;
+  logic                  command_refused_p2;
 
   logic                  request_start;
   logic                  decode_done;
@@ -68,6 +73,7 @@ module pho_regs_apb
   // reserved bits of a written layout are dropped
   pho_regs_control_t     request_control_p1;
   pho_regs_select_word_t request_selector_p1;
+  pho_regs_dict_command_t request_dict_command_p1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // state
@@ -188,16 +194,45 @@ module pho_regs_apb
         decode_writable_p1    = 1'b1;
         decode_shadowed_p1    = 1'b1;
       end
+      4'h4: begin
+        decode_select_p1.bank   = BANK_GROUP_MATCH;
+        decode_select_p1.index  = BANK_INDEX_W'(request_addr_p1[7:5]);
+        decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
+        decode_mapped_p1        = (request_addr_p1[11:8] == '0)
+                                && (32'(request_addr_p1[4:2]) < MATCH_WORDS);
+        decode_writable_p1      = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
+        decode_shadowed_p1      = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
+      end
+      4'h5: begin
+        decode_select_p1.bank   = BANK_DICT;
+        decode_select_p1.offset = request_addr_p1[5:2];
+        decode_mapped_p1        = DICT_EN
+                                && (request_addr_p1[11:6] == '0)
+                                && (32'(request_addr_p1[5:2]) < DICT_WORDS);
+        decode_writable_p1      = (request_addr_p1[5:2] < DICT_STATUS)
+                                || (request_addr_p1[5:2] == DICT_SEARCH)
+                                || (request_addr_p1[5:2] == DICT_POSITION);
+        decode_shadowed_p1      = (request_addr_p1[5:2] == DICT_SEARCH)
+                                || (request_addr_p1[5:2] == DICT_POSITION);
+      end
+      4'h6: begin
+        decode_select_p1.bank   = BANK_CAPTURE;
+        decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
+        decode_mapped_p1        = CAPTURE_EN
+                                && (request_addr_p1[11:5] == '0)
+                                && (32'(request_addr_p1[4:2]) < CAPTURE_WORDS);
+        decode_writable_p1      = (BANK_WORD_W'(request_addr_p1[4:2]) < CAPTURE_STATUS);
+      end
       default: begin
-        // group matcher, dictionary and capture windows are reserved in this build
         decode_mapped_p1 = 1'b0;
       end
     endcase
   end
 
   // refused values
-  assign request_control_p1  = pho_regs_control_t'(request_data_p1);
-  assign request_selector_p1 = pho_regs_select_word_t'(request_data_p1);
+  assign request_control_p1      = pho_regs_control_t'(request_data_p1);
+  assign request_selector_p1     = pho_regs_select_word_t'(request_data_p1);
+  assign request_dict_command_p1 = pho_regs_dict_command_t'(request_data_p1);
 
   always_comb begin
     decode_refused_p1 = 1'b0;
@@ -220,6 +255,14 @@ module pho_regs_apb
           decode_refused_p1 = 1'b0;
         end
       endcase
+    end
+    if (decode_select_p1.bank == BANK_CAPTURE) begin
+      if (decode_select_p1.offset == CAPTURE_PRETRIGGER_DEPTH) begin
+        decode_refused_p1 = request_data_p1 > APB_DATA_W'(PRETRIGGER_MAX);
+      end
+      if (decode_select_p1.offset == CAPTURE_DMA_BASE_LO) begin
+        decode_refused_p1 = request_data_p1[DMA_BASE_ALIGN_W-1:0] != '0;
+      end
     end
   end
 
@@ -255,6 +298,21 @@ module pho_regs_apb
     end
   end
 
+  // a drain or a dictionary command can start while the transfer waits, so these two refusals
+  // take the unit state of the last wait cycle
+  always_comb begin
+    command_refused_p2 = 1'b0;
+    if (decode_write_p2 && (decode_select_p2.bank == BANK_GLOBAL)
+        && (decode_select_p2.offset == GLOBAL_CONTROL)) begin
+      command_refused_p2 = capture_apb_draining
+                         && (request_control_p1.arm || request_control_p1.rearm);
+    end
+    if (decode_write_p2 && (decode_select_p2.bank == BANK_DICT)
+        && (decode_select_p2.offset == DICT_COMMAND)) begin
+      command_refused_p2 = dict_apb_busy && (request_dict_command_p1.op != DICT_OP_NONE);
+    end
+  end
+
   // bank read
   assign apb_bank_read_index_p1  = decode_select_p1.index;
   assign apb_bank_read_offset_p1 = decode_select_p1.offset;
@@ -268,15 +326,15 @@ module pho_regs_apb
       prdata  <= '0;
     end else if (select_done || respond_done) begin
       pready  <= select_done;
-      pslverr <= select_done && decode_error_p2;
+      pslverr <= select_done && (decode_error_p2 || command_refused_p2);
       prdata  <= (select_done && !decode_write_p2 && !decode_error_p2)
                ? bank_apb_read_word_p2[decode_select_p2.bank] : '0;
     end
   end
 
-  // bank write
+  // bank write, unless pslverr refused it
   assign apb_bank_write.valid  = respond_done && psel && penable
-                               && decode_write_p2 && !decode_error_p2;
+                               && decode_write_p2 && !pslverr;
   assign apb_bank_write.select = decode_select_p2;
   assign apb_bank_write.data   = request_data_p1;
 

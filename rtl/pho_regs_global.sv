@@ -27,6 +27,9 @@ module pho_regs_global
   input  logic [LEVEL_IDX_W-1:0]             seq_regs_level,
   input  logic                               seq_regs_stopped,
   input  logic [NUM_TRIG_OUT-1:0]            io_regs_trigger,
+  input  logic                               dict_regs_done,
+  input  logic                               capture_regs_drain_done,
+  input  logic                               capture_regs_drain_error,
   output logic                               irq
 );
 
@@ -44,6 +47,7 @@ module pho_regs_global
   logic [COMMIT_COUNT_W-1:0] commit_count_q;
   logic                      commit_busy;
 
+  pho_regs_irq_t             irq_built;
   pho_regs_irq_t             irq_status_q;
   pho_regs_irq_t             irq_enable_q;
   pho_regs_irq_t             irq_event;
@@ -136,10 +140,21 @@ module pho_regs_global
     end
   end
 
+  // bits of units this build leaves out stay 0
+  always_comb begin
+    irq_built             = '1;
+    irq_built.dict_done   = DICT_EN;
+    irq_built.drain_done  = CAPTURE_EN;
+    irq_built.drain_error = CAPTURE_EN;
+  end
+
   always_comb begin
     irq_event             = '0;
     irq_event.trigger     = io_regs_trigger;
     irq_event.seq_stopped = seq_regs_stopped && !seq_stopped_q;
+    irq_event.dict_done   = dict_regs_done;
+    irq_event.drain_done  = capture_regs_drain_done;
+    irq_event.drain_error = capture_regs_drain_error;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       irq_event.group_loss[group]  = deskew_regs_status[group].loss_event;
       irq_event.group_error[group] = deskew_regs_status[group].error_event
@@ -156,7 +171,7 @@ module pho_regs_global
     if (!rst_n) begin
       irq_status_q <= '0;
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq_status_q <= ((irq_status_q & ~irq_clear) | irq_event) & irq_built;
     end
   end
 
@@ -164,7 +179,7 @@ module pho_regs_global
     if (!rst_n) begin
       irq_enable_q <= '0;
     end else if (irq_enable_write_valid) begin
-      irq_enable_q <= apb_bank_write.data[$bits(pho_regs_irq_t)-1:0];
+      irq_enable_q <= apb_bank_write.data[$bits(pho_regs_irq_t)-1:0] & irq_built;
     end
   end
 

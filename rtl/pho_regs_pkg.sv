@@ -13,17 +13,21 @@ package pho_regs_pkg;
   localparam int unsigned COMMIT_COUNT_W = $clog2(COMMIT_FLIGHT_CYCLES + 1);
 
   // register banks
-  typedef enum logic [2:0] {
-    BANK_NONE   = 3'd0,
-    BANK_GLOBAL = 3'd1,
-    BANK_LANE   = 3'd2,
-    BANK_GROUP  = 3'd3,
-    BANK_MATCH  = 3'd4,
-    BANK_LEVEL  = 3'd5,
-    BANK_IO     = 3'd6
+  typedef enum logic [3:0] {
+    BANK_NONE        = 4'd0,
+    BANK_GLOBAL      = 4'd1,
+    BANK_LANE        = 4'd2,
+    BANK_GROUP       = 4'd3,
+    BANK_MATCH       = 4'd4,
+    BANK_LEVEL       = 4'd5,
+    BANK_IO          = 4'd6,
+    BANK_GROUP_MATCH = 4'd7,
+    BANK_DICT        = 4'd8,
+    BANK_CAPTURE     = 4'd9
   } pho_regs_bank_e;
 
   localparam int unsigned NUM_READ_BANKS = 1 << $bits(pho_regs_bank_e);
+  localparam int unsigned FIRST_FREE_BANK = 32'(BANK_CAPTURE) + 1;
   localparam int unsigned BANK_INDEX_W = 6;
   localparam int unsigned BANK_WORD_W = 4;
 
@@ -63,6 +67,30 @@ package pho_regs_pkg;
   localparam logic [BANK_WORD_W-1:0] MATCH_CONFIG = 4'd4;
   localparam logic [BANK_WORD_W-1:0] MATCH_HIT_COUNT = 4'd5;
   localparam int unsigned MATCH_WORDS = 6;
+
+  // word offsets in the dictionary block
+  localparam logic [BANK_WORD_W-1:0] DICT_COMMAND = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] DICT_TABLE = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] DICT_PATTERN_LO = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] DICT_PATTERN_HI = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] DICT_ID = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] DICT_STATUS = 4'd5;
+  localparam logic [BANK_WORD_W-1:0] DICT_SEARCH = 4'd6;
+  localparam logic [BANK_WORD_W-1:0] DICT_POSITION = 4'd7;
+  localparam logic [BANK_WORD_W-1:0] DICT_HIT_COUNT0 = 4'd8;
+  localparam int unsigned DICT_WORDS = 32'(DICT_HIT_COUNT0) + NUM_DICT_PORTS;
+
+  // word offsets in the capture block
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_CONFIG = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_PRETRIGGER_DEPTH = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_DMA_BASE_LO = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_DMA_BASE_HI = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_STATUS = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_DMA_ERROR_COUNT = 4'd5;
+  localparam int unsigned CAPTURE_WORDS = 6;
+
+  // the DMA base must be aligned to this many bytes
+  localparam int unsigned DMA_BASE_ALIGN_W = 8;
 
   // word offsets in a sequencer level block
   localparam logic [BANK_WORD_W-1:0] LEVEL_SELECT0 = 4'd0;
@@ -122,6 +150,9 @@ package pho_regs_pkg;
   } pho_regs_status_t;
 
   typedef struct packed {
+    logic                    drain_error;
+    logic                    drain_done;
+    logic                    dict_done;
     logic                    seq_stopped;
     logic [NUM_GROUPS-1:0]   group_error;
     logic [NUM_GROUPS-1:0]   group_loss;
@@ -184,6 +215,43 @@ package pho_regs_pkg;
     logic                     reserved_low;
     logic [PATTERN_LEN_W-1:0] length;
   } pho_regs_match_config_t;
+
+  typedef struct packed {
+    logic [13:0]              reserved_high;
+    logic [GROUP_IDX_W-1:0]   group;
+    logic [6:0]               reserved_mode;
+    logic                     not_equal;
+    logic                     reserved_low;
+    logic [PATTERN_LEN_W-1:0] length;
+  } pho_regs_group_match_config_t;
+
+  typedef struct packed {
+    logic [29:0]  reserved;
+    pho_dict_op_e op;
+  } pho_regs_dict_command_t;
+
+  typedef struct packed {
+    logic [8:0]              reserved_high;
+    logic [DICT_MOVES_W-1:0] moves;
+    logic [5:0]              reserved_result;
+    pho_dict_result_e        result;
+    logic [6:0]              reserved_low;
+    logic                    busy;
+  } pho_regs_dict_status_t;
+
+  typedef struct packed {
+    logic [1:0]                 reserved;
+    logic [DICT_POSITION_W-1:0] position;
+  } pho_regs_dict_position_t;
+
+  typedef pho_regs_dict_position_t [NUM_DICT_PORTS-1:0] pho_regs_dict_positions_t;
+
+  typedef struct packed {
+    logic [3:0]                 reserved_high;
+    logic [CAPTURE_COUNT_W-1:0] count;
+    logic [13:0]                reserved_low;
+    pho_capture_state_e         state;
+  } pho_regs_capture_status_t;
 
   typedef struct packed {
     logic [1:0]                    reserved;

@@ -14,6 +14,16 @@ rtl/pho_deskew_shift.sv
 rtl/pho_deskew_top.sv
 rtl/pho_lane_match_array.sv
 rtl/pho_lane_match.sv
+rtl/pho_destripe.sv
+rtl/pho_group_match.sv
+rtl/pho_group_match_top.sv
+rtl/pho_dict_hash.sv
+rtl/pho_dict_lookup_table.sv
+rtl/pho_dict_lookup_port.sv
+rtl/pho_dict_insert_tables.sv
+rtl/pho_dict_insert_path.sv
+rtl/pho_dict_insert.sv
+rtl/pho_dict_top.sv
 rtl/pho_event_merge.sv
 rtl/pho_event_merge_counter.sv
 rtl/pho_event_merge_counters.sv
@@ -23,6 +33,7 @@ rtl/pho_seq_cond.sv
 rtl/pho_seq_entry.sv
 rtl/pho_seq_loop.sv
 rtl/pho_seq_next.sv
+rtl/pho_seq_distance.sv
 rtl/pho_seq_reduce.sv
 rtl/pho_seq_shift.sv
 rtl/pho_seq_top.sv
@@ -34,4 +45,11 @@ rtl/pho_regs_global.sv
 rtl/pho_regs_io.sv
 rtl/pho_regs_level.sv
 rtl/pho_regs_match.sv
+rtl/pho_regs_group_match.sv
+rtl/pho_regs_dict.sv
+rtl/pho_regs_capture.sv
+rtl/pho_capture_buffer.sv
+rtl/pho_axi_dma_prefetch.sv
+rtl/pho_axi_dma.sv
+rtl/pho_capture_top.sv
 rtl/pho_trig_top.sv

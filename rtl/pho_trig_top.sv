@@ -36,7 +36,7 @@ module pho_trig_top
   output logic                                   pslverr,
 
   // AXI4 write master
-  // the drain is not built yet, so the ready and response inputs have no reader
+  // the trigger-only build has no reader of the ready and response inputs
   /* verilator lint_off UNUSEDSIGNAL */
   output logic                                   m_axi_awvalid,
   input  logic                                   m_axi_awready,
@@ -71,9 +71,6 @@ module pho_trig_top
   logic [NUM_GROUPS-1:0]                            regs_deskew_realign;
   pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]           regs_match_shadow_cfg;
   pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0]    regs_group_shadow_cfg;
-  pho_dict_cfg_t                                    regs_dict_shadow_cfg;
-  pho_dict_cmd_t                                    regs_dict_cmd;
-  pho_capture_cfg_t                                 regs_capture_cfg;
   pho_level_cfg_t [NUM_LEVELS-1:0]                  regs_seq_shadow_level_cfg;
   pho_seq_cfg_t                                     regs_seq_shadow_cfg;
   pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]             regs_io_shadow_trig_cfg;
@@ -81,6 +78,15 @@ module pho_trig_top
   pho_ctrl_t                                        regs_all_ctrl_s0;
   logic                                             regs_merge_clear_hits;
   logic                                             regs_merge_clear_suppressed;
+
+  // read only by the dictionary and capture, which the trigger-only build leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
+  pho_dict_cfg_t                                    regs_dict_shadow_cfg;
+  pho_dict_cmd_t                                    regs_dict_cmd;
+  pho_capture_cfg_t                                 regs_capture_cfg;
+  pho_group_stream_t                                group_dict_stream_s4;
+  logic                                             seq_capture_trigger_s16;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // datapath
   pho_word_t [NUM_LANES-1:0]                        ingress_deskew_word_s0;
@@ -91,15 +97,15 @@ module pho_trig_top
   logic [NUM_LANES-1:0][SKEW_W-1:0]                 deskew_regs_skew;
   logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]         match_merge_hit_s7;
   pho_group_hit_t [NUM_GROUP_MATCHERS-1:0]          group_merge_hit_s6;
-  pho_group_stream_t                                group_dict_stream_s4;
   pho_dict_hit_t [NUM_DICT_PORTS-1:0]               dict_merge_hit_s7;
   logic [GROUP_IDX_W-1:0]                           dict_merge_group_s7;
   pho_dict_status_t                                 dict_regs_status;
   pho_capture_status_t                              capture_regs_status;
-  logic                                             seq_capture_trigger_s16;
   logic [NUM_XTRIG-1:0]                             io_merge_xtrig_s0;
   pho_events_t                                      merge_seq_events_s8;
   logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0]      merge_regs_hit_count;
+  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0]     merge_regs_group_hit_count;
+  logic [NUM_DICT_PORTS-1:0][COUNTER_W-1:0]         merge_regs_dict_hit_count;
   logic [NUM_GROUPS-1:0][COUNTER_W-1:0]             merge_regs_suppressed_count;
   pho_level_report_t [NUM_LEVELS-1:0]               seq_io_report_s16;
   logic [LEVEL_IDX_W-1:0]                           seq_regs_level;
@@ -155,13 +161,39 @@ module pho_trig_top
   );
 
   // group de-striper and group matchers
-  assign group_merge_hit_s6   = '0;
-  assign group_dict_stream_s4 = '0;
+  pho_group_match_top #(
+    .NUM_LANES(NUM_LANES)
+  ) u_group_match (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .regs_group_cfg       (regs_group_shadow_cfg),
+    .regs_group_dict_group(regs_dict_shadow_cfg.group),
+    .regs_group_commit_s0 (regs_all_ctrl_s0.commit),
+    .regs_group_lane_cfg  (regs_deskew_group_cfg),
+    .deskew_group_word_s3 (deskew_match_word_s3),
+    .deskew_group_align_s3(deskew_merge_align_s3),
+    .group_dict_stream_s4 (group_dict_stream_s4),
+    .group_merge_hit_s6   (group_merge_hit_s6)
+  );
 
   // dictionary
-  assign dict_merge_hit_s7   = '0;
-  assign dict_merge_group_s7 = '0;
-  assign dict_regs_status    = '0;
+  if (DICT_EN) begin : g_dict
+    pho_dict_top u_dict (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .regs_dict_cfg       (regs_dict_shadow_cfg),
+      .regs_dict_commit_s0 (regs_all_ctrl_s0.commit),
+      .regs_dict_cmd       (regs_dict_cmd),
+      .group_dict_stream_s4(group_dict_stream_s4),
+      .dict_merge_hit_s7   (dict_merge_hit_s7),
+      .dict_merge_group_s7 (dict_merge_group_s7),
+      .dict_regs_status    (dict_regs_status)
+    );
+  end else begin : g_no_dict
+    assign dict_merge_hit_s7   = '0;
+    assign dict_merge_group_s7 = '0;
+    assign dict_regs_status    = '0;
+  end
 
   // event merge
   pho_event_merge #(
@@ -177,9 +209,12 @@ module pho_trig_top
     .match_merge_hit_s7         (match_merge_hit_s7),
     .group_merge_hit_s6         (group_merge_hit_s6),
     .dict_merge_hit_s7          (dict_merge_hit_s7),
+    .dict_merge_group_s7        (dict_merge_group_s7),
     .io_merge_xtrig_s0          (io_merge_xtrig_s0),
     .merge_seq_events_s8        (merge_seq_events_s8),
     .merge_regs_hit_count       (merge_regs_hit_count),
+    .merge_regs_group_hit_count (merge_regs_group_hit_count),
+    .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
     .merge_regs_suppressed_count(merge_regs_suppressed_count)
   );
 
@@ -194,7 +229,8 @@ module pho_trig_top
     .merge_seq_events_s8    (merge_seq_events_s8),
     .seq_io_report_s16      (seq_io_report_s16),
     .seq_regs_level         (seq_regs_level),
-    .seq_regs_stopped       (seq_regs_stopped)
+    .seq_regs_stopped       (seq_regs_stopped),
+    .seq_capture_trigger_s16(seq_capture_trigger_s16)
   );
 
   // trigger outputs and cross-trigger inputs
@@ -236,10 +272,14 @@ module pho_trig_top
     .regs_deskew_group_cfg      (regs_deskew_group_cfg),
     .regs_deskew_realign        (regs_deskew_realign),
     .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+    .regs_group_shadow_cfg      (regs_group_shadow_cfg),
+    .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
     .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
     .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
     .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
     .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_dict_cmd              (regs_dict_cmd),
+    .regs_capture_cfg           (regs_capture_cfg),
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
@@ -248,6 +288,10 @@ module pho_trig_top
     .deskew_regs_skew           (deskew_regs_skew),
     .merge_regs_hit_count       (merge_regs_hit_count),
     .merge_regs_suppressed_count(merge_regs_suppressed_count),
+    .merge_regs_group_hit_count (merge_regs_group_hit_count),
+    .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
+    .dict_regs_status           (dict_regs_status),
+    .capture_regs_status        (capture_regs_status),
     .seq_regs_level             (seq_regs_level),
     .seq_regs_stopped           (seq_regs_stopped),
     .io_regs_trigger            (io_regs_trigger),
@@ -255,20 +299,56 @@ module pho_trig_top
   );
 
   // capture and DMA
-  assign capture_regs_status = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid    = '0;
-  assign m_axi_awaddr  = '0;
-  assign m_axi_awlen   = '0;
-  assign m_axi_awsize  = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot  = '0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_wdata   = '0;
-  assign m_axi_wstrb   = '0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_bready  = 1'b0;
+  if (CAPTURE_EN) begin : g_capture
+    pho_capture_top #(
+      .NUM_LANES     (NUM_LANES),
+      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH),
+      .AXI_ID_WIDTH  (AXI_ID_WIDTH)
+    ) u_capture (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .regs_capture_cfg       (regs_capture_cfg),
+      .regs_capture_ctrl_s0   (regs_all_ctrl_s0),
+      .deskew_capture_word_s3 (deskew_match_word_s3),
+      .deskew_capture_align_s3(deskew_merge_align_s3),
+      .seq_capture_trigger_s16(seq_capture_trigger_s16),
+      .capture_regs_status    (capture_regs_status),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awsize           (m_axi_awsize),
+      .m_axi_awburst          (m_axi_awburst),
+      .m_axi_awlock           (m_axi_awlock),
+      .m_axi_awcache          (m_axi_awcache),
+      .m_axi_awprot           (m_axi_awprot),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (m_axi_bresp)
+    );
+  end else begin : g_no_capture
+    assign capture_regs_status = '0;
+    assign m_axi_awvalid       = 1'b0;
+    assign m_axi_awid          = '0;
+    assign m_axi_awaddr        = '0;
+    assign m_axi_awlen         = '0;
+    assign m_axi_awsize        = '0;
+    assign m_axi_awburst       = '0;
+    assign m_axi_awlock        = 1'b0;
+    assign m_axi_awcache       = '0;
+    assign m_axi_awprot        = '0;
+    assign m_axi_wvalid        = 1'b0;
+    assign m_axi_wdata         = '0;
+    assign m_axi_wstrb         = '0;
+    assign m_axi_wlast         = 1'b0;
+    assign m_axi_bready        = 1'b0;
+  end
 
 endmodule

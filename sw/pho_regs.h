@@ -40,7 +40,10 @@
 #define PHO_IRQ_GROUP_LOSS(g)                   (0x00000010u << (g))
 #define PHO_IRQ_GROUP_ERROR(g)                  (0x00000100u << (g))
 #define PHO_IRQ_SEQ_STOPPED                     0x00001000u
-#define PHO_IRQ_ALL                             0x00001FFFu
+#define PHO_IRQ_DICT_DONE                       0x00002000u
+#define PHO_IRQ_DRAIN_DONE                      0x00004000u
+#define PHO_IRQ_DRAIN_ERROR                     0x00008000u
+#define PHO_IRQ_ALL                             0x0000FFFFu
 
 #define PHO_SEQ_CONFIG                          0x0018u
 #define PHO_SEQ_CONFIG_FINAL_LEVEL_SHIFT        0
@@ -148,9 +151,71 @@
 #define PHO_XTRIG_CONFIG_INVERT                 0x00000002u
 #define PHO_XTRIG_CONFIG_EDGE_DETECT            0x00000004u
 
-/* windows reserved for units not built yet; every access answers pslverr */
-#define PHO_GROUP_MATCH_WINDOW                  0x4000u
-#define PHO_DICT_WINDOW                         0x5000u
-#define PHO_CAPTURE_WINDOW                      0x6000u
+/* group matchers m, from 0 to 7 */
+#define PHO_GROUP_MATCH_BASE(m)                 (0x4000u + 0x20u * (uint32_t)(m))
+#define PHO_GROUP_PATTERN_LO(m)                 (PHO_GROUP_MATCH_BASE(m) + 0x00u)
+#define PHO_GROUP_PATTERN_HI(m)                 (PHO_GROUP_MATCH_BASE(m) + 0x04u)
+#define PHO_GROUP_MASK_LO(m)                    (PHO_GROUP_MATCH_BASE(m) + 0x08u)
+#define PHO_GROUP_MASK_HI(m)                    (PHO_GROUP_MATCH_BASE(m) + 0x0Cu)
+#define PHO_GROUP_MATCH_CONFIG(m)               (PHO_GROUP_MATCH_BASE(m) + 0x10u)
+#define PHO_GROUP_MATCH_CONFIG_LENGTH_SHIFT     0
+#define PHO_GROUP_MATCH_CONFIG_LENGTH_MASK      0x0000007Fu
+#define PHO_GROUP_MATCH_CONFIG_NOT_EQUAL        0x00000100u
+#define PHO_GROUP_MATCH_CONFIG_GROUP_SHIFT      16
+#define PHO_GROUP_MATCH_CONFIG_GROUP_MASK       0x00030000u
+#define PHO_GROUP_HIT_COUNT(m)                  (PHO_GROUP_MATCH_BASE(m) + 0x14u)
+
+/* dictionary, with DICT_EN = 1; k from 0 to 3 */
+#define PHO_DICT_COMMAND                        0x5000u
+#define PHO_DICT_COMMAND_OP_SHIFT               0
+#define PHO_DICT_COMMAND_OP_MASK                0x00000003u
+#define PHO_DICT_OP_INSERT                      1u
+#define PHO_DICT_OP_DELETE                      2u
+#define PHO_DICT_OP_CLEAR                       3u
+#define PHO_DICT_TABLE                          0x5004u
+#define PHO_DICT_TABLE_SHIFT                    0
+#define PHO_DICT_TABLE_MASK                     0x00000003u
+#define PHO_DICT_PATTERN_LO                     0x5008u
+#define PHO_DICT_PATTERN_HI                     0x500Cu
+#define PHO_DICT_ID                             0x5010u
+#define PHO_DICT_ID_SHIFT                       0
+#define PHO_DICT_ID_MASK                        0x000007FFu
+#define PHO_DICT_STATUS                         0x5014u
+#define PHO_DICT_STATUS_BUSY                    0x00000001u
+#define PHO_DICT_STATUS_RESULT_SHIFT            8
+#define PHO_DICT_STATUS_RESULT_MASK             0x00000300u
+#define PHO_DICT_STATUS_MOVES_SHIFT             16
+#define PHO_DICT_STATUS_MOVES_MASK              0x007F0000u
+#define PHO_DICT_RESULT_DONE                    0u
+#define PHO_DICT_RESULT_PRESENT                 1u
+#define PHO_DICT_RESULT_FAILED                  2u
+#define PHO_DICT_RESULT_NOT_FOUND               3u
+#define PHO_DICT_SEARCH                         0x5018u
+#define PHO_DICT_SEARCH_GROUP_SHIFT             0
+#define PHO_DICT_SEARCH_GROUP_MASK              0x00000003u
+#define PHO_DICT_POSITION                       0x501Cu
+#define PHO_DICT_POSITION_SHIFT(k)              (8u * (uint32_t)(k))
+#define PHO_DICT_POSITION_MASK(k)               (0x0000003Fu << PHO_DICT_POSITION_SHIFT(k))
+#define PHO_DICT_POSITION_RESET                 0x03020100u
+#define PHO_DICT_HIT_COUNT(k)                   (0x5020u + 0x4u * (uint32_t)(k))
+
+/* capture and DMA, with CAPTURE_EN = 1 */
+#define PHO_CAPTURE_CONFIG                      0x6000u
+#define PHO_CAPTURE_CONFIG_ENABLE               0x00000001u
+#define PHO_PRETRIGGER_DEPTH                    0x6004u
+#define PHO_PRETRIGGER_DEPTH_MAX                2032u
+#define PHO_DMA_BASE_LO                         0x6008u
+#define PHO_DMA_BASE_ALIGN                      0x00000100u
+#define PHO_DMA_BASE_HI                         0x600Cu
+#define PHO_CAPTURE_STATUS                      0x6010u
+#define PHO_CAPTURE_STATUS_STATE_SHIFT          0
+#define PHO_CAPTURE_STATUS_STATE_MASK           0x00000003u
+#define PHO_CAPTURE_STATUS_COUNT_SHIFT          16
+#define PHO_CAPTURE_STATUS_COUNT_MASK           0x0FFF0000u
+#define PHO_CAPTURE_STATE_IDLE                  0u
+#define PHO_CAPTURE_STATE_RUNNING               1u
+#define PHO_CAPTURE_STATE_DRAINING              2u
+#define PHO_CAPTURE_STATE_DONE                  3u
+#define PHO_DMA_ERROR_COUNT                     0x6014u
 
 #endif

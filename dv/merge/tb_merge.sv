@@ -8,15 +8,16 @@ module tb_merge #(
   localparam int unsigned PHASES = 2;
   localparam int unsigned POPCOUNT_W = 12;
   localparam longint unsigned COUNT_MAX = (64'd1 << COUNTER_W) - 1;
-  localparam int unsigned SAT_COUNTERS = 2;
+  localparam int unsigned SAT_COUNTERS = 3;
   localparam int unsigned SAT_COUNT_W = 20;
   localparam int unsigned SAT_ADDEND_W = 12;
   localparam int unsigned SAT_SHORT_COUNT_W = 16;
   localparam int unsigned SAT_SHORT_ADDEND_W = 6;
+  localparam int unsigned SAT_PORT_COUNT_W = 8;
   localparam int unsigned COUNT_DELAY = 10;
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] lane_hits_t;
-  typedef logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0] group_hits_t;
+  typedef pho_group_hit_t [NUM_GROUP_MATCHERS-1:0] group_hits_t;
   typedef pho_dict_hit_t [NUM_DICT_PORTS-1:0] dict_hits_t;
   typedef pho_group_align_t [NUM_GROUPS-1:0] align_t;
   typedef pho_level_report_t [NUM_LEVELS-1:0] reports_t;
@@ -26,32 +27,35 @@ module tb_merge #(
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                                                     rst_n;
-  pho_group_cfg_t [       NUM_GROUPS-1:0]                   group_cfg;
-  pho_ctrl_t                                                ctrl_s0;
-  logic                                                     clear_hits;
-  logic                                                     clear_suppressed;
-  align_t                                                   align_s3;
-  lane_hits_t                                               hit_s7;
-  group_hits_t                                              group_hit_s6;
-  dict_hits_t                                               dict_hit_s7;
-  logic           [        NUM_XTRIG-1:0]                   xtrig_s0;
-  pho_events_t                                              events_s8;
-  logic           [NUM_LANE_MATCHERS-1:0][   COUNTER_W-1:0] hit_count;
-  logic           [       NUM_GROUPS-1:0][   COUNTER_W-1:0] suppressed_count;
-  trig_cfgs_t                                               trig_cfg;
-  xtrig_cfgs_t                                              xtrig_cfg;
-  logic                                                     commit_s0;
-  logic           [        NUM_XTRIG-1:0]                   xtrig_in;
-  reports_t                                                 report_s16;
-  logic           [     NUM_TRIG_OUT-1:0]                   out_valid;
-  logic           [     NUM_TRIG_OUT-1:0][    OFFSET_W-1:0] out_offset;
-  logic           [     NUM_TRIG_OUT-1:0][ TIMESTAMP_W-1:0] out_timestamp;
-  logic           [     NUM_TRIG_OUT-1:0][ GROUP_IDX_W-1:0] out_group;
-  logic           [     NUM_TRIG_OUT-1:0]                   out_interrupt;
-  logic           [     SAT_COUNTERS-1:0]                   sat_clear;
-  logic           [     SAT_COUNTERS-1:0][SAT_ADDEND_W-1:0] sat_addend;
-  logic           [     SAT_COUNTERS-1:0][ SAT_COUNT_W-1:0] sat_count;
+  logic                                                      rst_n;
+  pho_group_cfg_t [        NUM_GROUPS-1:0]                   group_cfg;
+  pho_ctrl_t                                                 ctrl_s0;
+  logic                                                      clear_hits;
+  logic                                                      clear_suppressed;
+  align_t                                                    align_s3;
+  lane_hits_t                                                hit_s7;
+  group_hits_t                                               group_hit_s6;
+  dict_hits_t                                                dict_hit_s7;
+  logic           [       GROUP_IDX_W-1:0]                   dict_group_s7;
+  logic           [         NUM_XTRIG-1:0]                   xtrig_s0;
+  pho_events_t                                               events_s8;
+  logic           [ NUM_LANE_MATCHERS-1:0][   COUNTER_W-1:0] hit_count;
+  logic           [        NUM_GROUPS-1:0][   COUNTER_W-1:0] suppressed_count;
+  logic           [NUM_GROUP_MATCHERS-1:0][   COUNTER_W-1:0] group_hit_count;
+  logic           [    NUM_DICT_PORTS-1:0][   COUNTER_W-1:0] dict_hit_count;
+  trig_cfgs_t                                                trig_cfg;
+  xtrig_cfgs_t                                               xtrig_cfg;
+  logic                                                      commit_s0;
+  logic           [         NUM_XTRIG-1:0]                   xtrig_in;
+  reports_t                                                  report_s16;
+  logic           [      NUM_TRIG_OUT-1:0]                   out_valid;
+  logic           [      NUM_TRIG_OUT-1:0][    OFFSET_W-1:0] out_offset;
+  logic           [      NUM_TRIG_OUT-1:0][ TIMESTAMP_W-1:0] out_timestamp;
+  logic           [      NUM_TRIG_OUT-1:0][ GROUP_IDX_W-1:0] out_group;
+  logic           [      NUM_TRIG_OUT-1:0]                   out_interrupt;
+  logic           [      SAT_COUNTERS-1:0]                   sat_clear;
+  logic           [      SAT_COUNTERS-1:0][SAT_ADDEND_W-1:0] sat_addend;
+  logic           [      SAT_COUNTERS-1:0][ SAT_COUNT_W-1:0] sat_count;
 
   pho_event_merge #(
       .NUM_LANES(NUM_LANES)
@@ -66,9 +70,12 @@ module tb_merge #(
       .match_merge_hit_s7         (hit_s7),
       .group_merge_hit_s6         (group_hit_s6),
       .dict_merge_hit_s7          (dict_hit_s7),
+      .dict_merge_group_s7        (dict_group_s7),
       .io_merge_xtrig_s0          (xtrig_s0),
       .merge_seq_events_s8        (events_s8),
       .merge_regs_hit_count       (hit_count),
+      .merge_regs_group_hit_count (group_hit_count),
+      .merge_regs_dict_hit_count  (dict_hit_count),
       .merge_regs_suppressed_count(suppressed_count)
   );
 
@@ -113,20 +120,37 @@ module tb_merge #(
       .count (sat_count[1])
   );
 
+  // the one-bit addend of the dictionary port counters
+  pho_event_merge_counter #(
+      .COUNT_W (SAT_PORT_COUNT_W),
+      .ADDEND_W(1)
+  ) u_saturating_ports (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (sat_clear[2]),
+      .addend(sat_addend[2][0]),
+      .count (sat_count[2][SAT_PORT_COUNT_W-1:0])
+  );
+
+  assign sat_count[2][SAT_COUNT_W-1:SAT_PORT_COUNT_W] = '0;
+
   // per reference cycle stimulus
   align_t                                            ref_align             [int];
   lane_hits_t                                        ref_hits              [int];
   group_hits_t                                       ref_group_hits        [int];
   dict_hits_t                                        ref_dict              [int];
+  logic            [ GROUP_IDX_W-1:0]                ref_dict_group        [int];
   reports_t                                          ref_reports           [int];
   logic            [   NUM_XTRIG-1:0]                ref_xtrig_raw         [int];
   bit                                                ref_anchor            [int];
 
   // model state
-  logic            [ TIMESTAMP_W-1:0]                anchor                [       NUM_GROUPS];
-  longint unsigned                                   model_hit_count       [NUM_LANE_MATCHERS];
-  longint unsigned                                   model_suppressed_count[       NUM_GROUPS];
-  longint unsigned                                   model_sat_count       [     SAT_COUNTERS];
+  logic            [ TIMESTAMP_W-1:0]                anchor                [        NUM_GROUPS];
+  longint unsigned                                   model_hit_count       [ NUM_LANE_MATCHERS];
+  longint unsigned                                   model_suppressed_count[        NUM_GROUPS];
+  longint unsigned                                   model_group_hit_count [NUM_GROUP_MATCHERS];
+  longint unsigned                                   model_dict_hit_count  [    NUM_DICT_PORTS];
+  longint unsigned                                   model_sat_count       [      SAT_COUNTERS];
   trig_cfgs_t                                        model_trig_cfg;
   xtrig_cfgs_t                                       model_xtrig_cfg;
   trig_cfgs_t                                        trig_commits          [int];
@@ -135,16 +159,22 @@ module tb_merge #(
   logic            [  NUM_GROUPS-1:0][MAX_LANES-1:0] member;
 
   // stimulus state
-  logic            [ TIMESTAMP_W-1:0]                ui                    [       NUM_GROUPS];
+  logic            [ TIMESTAMP_W-1:0]                ui                    [        NUM_GROUPS];
   logic            [  NUM_GROUPS-1:0]                lost;
-  bit                                                running               [       NUM_GROUPS];
-  bit                                                used_group            [       NUM_GROUPS];
+  logic            [ GROUP_IDX_W-1:0]                dict_group;
+  logic            [ GROUP_IDX_W-1:0]                bound                 [NUM_GROUP_MATCHERS];
+  bit                                                running               [        NUM_GROUPS];
+  bit                                                used_group            [        NUM_GROUPS];
   bit                                                armed;
   int unsigned                                       hit_percent;
 
   int unsigned                                       checks;
   int unsigned                                       errors;
   int unsigned                                       suppressed_hits;
+  int unsigned                                       suppressed_group_bits;
+  int unsigned                                       suppressed_dict_hits;
+  int unsigned                                       counted_byte_hits;
+  int unsigned                                       counted_dict_hits;
   int unsigned                                       clear_with_hits;
   int unsigned                                       clear_with_suppressed;
   int unsigned                                       anchors;
@@ -154,8 +184,8 @@ module tb_merge #(
   int unsigned                                       xtrig_inverted_events;
   int unsigned                                       trigger_pulses;
   int unsigned                                       triggers_disabled;
-  int unsigned                                       sat_reached           [     SAT_COUNTERS];
-  int unsigned                                       sat_clear_with_addend [     SAT_COUNTERS];
+  int unsigned                                       sat_reached           [      SAT_COUNTERS];
+  int unsigned                                       sat_clear_with_addend [      SAT_COUNTERS];
   int unsigned                                       ui_wraps;
 
   function automatic void fail(string message);
@@ -172,6 +202,16 @@ module tb_merge #(
 
   function automatic longint unsigned saturate(longint unsigned value);
     return value > COUNT_MAX ? COUNT_MAX : value;
+  endfunction
+
+  function automatic int unsigned sat_width(int unsigned index);
+    if (index == 0) return SAT_SHORT_COUNT_W;
+    if (index == 2) return SAT_PORT_COUNT_W;
+    return SAT_COUNT_W;
+  endfunction
+
+  function automatic bit group_lost(int t, logic [GROUP_IDX_W-1:0] g);
+    return ref_align[t][g].lost;
   endfunction
 
   // non-overlapping groups with some lanes left out, and one spare group over every lane as if
@@ -259,8 +299,19 @@ module tb_merge #(
       if ($urandom_range(99) < hit_percent) hits[m] = random_hits();
     end
 
-    for (int k = 0; k < NUM_GROUP_MATCHERS; k++)
-    group_hits[k] = $urandom_range(3) == 0 ? $urandom() : '0;
+    // a matcher keeps its group between rare rebinds, and the byte count is at least the number
+    // of hit offsets
+    for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
+      int unsigned bytes;
+      if ($urandom_range(99) == 0) bound[k] = GROUP_IDX_W'($urandom());
+      group_hits[k].group = bound[k];
+      group_hits[k].hit = $urandom_range(3) == 0 ? random_hits() : '0;
+      bytes = popcount(group_hits[k].hit);
+      if (bytes != 0) bytes += $urandom_range(64 - bytes);
+      if ($urandom_range(9) == 0) bytes = $urandom_range(64);
+      group_hits[k].byte_hits = BYTE_HITS_W'(bytes);
+    end
+    if ($urandom_range(79) == 0) dict_group = GROUP_IDX_W'($urandom());
     for (int p = 0; p < NUM_DICT_PORTS; p++) dict[p] = pho_dict_hit_t'($urandom());
     for (int l = 0; l < NUM_LEVELS; l++) begin
       reports[l].complete  = $urandom_range(3) == 0;
@@ -273,6 +324,7 @@ module tb_merge #(
     ref_hits[t]       = hits;
     ref_group_hits[t] = group_hits;
     ref_dict[t]       = dict;
+    ref_dict_group[t] = dict_group;
     ref_reports[t]    = reports;
   endfunction
 
@@ -333,10 +385,27 @@ module tb_merge #(
              ));
       end
     end
-    if (events_s8.group_hit !== ref_group_hits[t])
-      fail($sformatf("cycle %0d: group hits differ", cycle));
-    if (events_s8.dict_hit !== ref_dict[t])
-      fail($sformatf("cycle %0d: dictionary hits differ", cycle));
+    for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
+      logic [WORD_W-1:0] want;
+      want = group_lost(t, ref_group_hits[t][k].group) ? '0 : ref_group_hits[t][k].hit;
+      if (events_s8.group_hit[k] !== want) begin
+        fail($sformatf(
+             "cycle %0d group matcher %0d: hits %h, expected %h",
+             cycle,
+             k,
+             events_s8.group_hit[k],
+             want
+             ));
+      end
+    end
+    begin
+      dict_hits_t want;
+      want = group_lost(t, ref_dict_group[t]) ? '0 : ref_dict[t];
+      if (events_s8.dict_hit !== want) begin
+        fail($sformatf("cycle %0d: dictionary hits %h, expected %h", cycle, events_s8.dict_hit, want
+             ));
+      end
+    end
     xtrig = model_xtrig(t);
     if (events_s8.xtrig !== xtrig) begin
       fail($sformatf("cycle %0d: xtrig %b, expected %b", cycle, events_s8.xtrig, xtrig));
@@ -370,6 +439,28 @@ module tb_merge #(
              m,
              hit_count[m],
              model_hit_count[m]
+             ));
+      end
+    end
+    for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
+      if (group_hit_count[k] !== model_group_hit_count[k][COUNTER_W-1:0]) begin
+        fail($sformatf(
+             "cycle %0d: group matcher counter %0d is %0d, expected %0d",
+             cycle,
+             k,
+             group_hit_count[k],
+             model_group_hit_count[k]
+             ));
+      end
+    end
+    for (int p = 0; p < NUM_DICT_PORTS; p++) begin
+      if (dict_hit_count[p] !== model_dict_hit_count[p][COUNTER_W-1:0]) begin
+        fail($sformatf(
+             "cycle %0d: dictionary port counter %0d is %0d, expected %0d",
+             cycle,
+             p,
+             dict_hit_count[p],
+             model_dict_hit_count[p]
              ));
       end
     end
@@ -415,6 +506,24 @@ module tb_merge #(
       if (addend != 0) any_hits = 1'b1;
       model_hit_count[m] = saturate((clear_hits ? 0 : model_hit_count[m]) + addend);
     end
+    for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
+      int unsigned addend;
+      addend = 0;
+      if (t >= 0 && !group_lost(t, ref_group_hits[t][k].group)) begin
+        addend = ref_group_hits[t][k].byte_hits;
+      end
+      if (addend != 0) any_hits = 1'b1;
+      counted_byte_hits += addend;
+      model_group_hit_count[k] = saturate((clear_hits ? 0 : model_group_hit_count[k]) + addend);
+    end
+    for (int p = 0; p < NUM_DICT_PORTS; p++) begin
+      int unsigned addend;
+      addend = 0;
+      if (t >= 0 && !group_lost(t, ref_dict_group[t])) addend = ref_dict[t][p].hit;
+      if (addend != 0) any_hits = 1'b1;
+      counted_dict_hits += addend;
+      model_dict_hit_count[p] = saturate((clear_hits ? 0 : model_dict_hit_count[p]) + addend);
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       int unsigned addend;
       addend = 0;
@@ -423,6 +532,20 @@ module tb_merge #(
           if (member[g][l] && ref_align[t][g].state != ALIGN_DISABLED) begin
             for (int k = 0; k < MATCHERS_PER_LANE; k++)
             addend += popcount(ref_hits[t][l*MATCHERS_PER_LANE+k]);
+          end
+        end
+      end
+      if (t >= 0 && ref_align[t][g].lost) begin
+        for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
+          if (ref_group_hits[t][k].group == GROUP_IDX_W'(g)) begin
+            addend += popcount(ref_group_hits[t][k].hit);
+            suppressed_group_bits += popcount(ref_group_hits[t][k].hit);
+          end
+        end
+        if (ref_dict_group[t] == GROUP_IDX_W'(g)) begin
+          for (int p = 0; p < NUM_DICT_PORTS; p++) begin
+            addend += ref_dict[t][p].hit;
+            suppressed_dict_hits += ref_dict[t][p].hit;
           end
         end
       end
@@ -435,7 +558,7 @@ module tb_merge #(
     if (clear_suppressed && any_suppressed) clear_with_suppressed++;
     for (int i = 0; i < SAT_COUNTERS; i++) begin
       longint unsigned limit;
-      limit = (64'd1 << (i == 0 ? SAT_SHORT_COUNT_W : SAT_COUNT_W)) - 1;
+      limit = (64'd1 << sat_width(i)) - 1;
       if (sat_clear[i] && sat_addend[i] != 0) sat_clear_with_addend[i]++;
       model_sat_count[i] = (sat_clear[i] ? 0 : model_sat_count[i]) + sat_addend[i];
       if (model_sat_count[i] > limit) begin
@@ -513,6 +636,10 @@ module tb_merge #(
     checks = 0;
     errors = 0;
     suppressed_hits = 0;
+    suppressed_group_bits = 0;
+    suppressed_dict_hits = 0;
+    counted_byte_hits = 0;
+    counted_dict_hits = 0;
     clear_with_hits = 0;
     clear_with_suppressed = 0;
     anchors = 0;
@@ -537,6 +664,10 @@ module tb_merge #(
       end
       for (int m = 0; m < NUM_LANE_MATCHERS; m++) model_hit_count[m] = 0;
       for (int g = 0; g < NUM_GROUPS; g++) model_suppressed_count[g] = 0;
+      for (int k = 0; k < NUM_GROUP_MATCHERS; k++) model_group_hit_count[k] = 0;
+      for (int p = 0; p < NUM_DICT_PORTS; p++) model_dict_hit_count[p] = 0;
+      for (int k = 0; k < NUM_GROUP_MATCHERS; k++) bound[k] = GROUP_IDX_W'($urandom());
+      dict_group      = GROUP_IDX_W'($urandom());
       model_sat_count = '{default: 0};
       model_trig_cfg  = '0;
       model_xtrig_cfg = '0;
@@ -545,6 +676,7 @@ module tb_merge #(
       ref_hits.delete();
       ref_group_hits.delete();
       ref_dict.delete();
+      ref_dict_group.delete();
       ref_reports.delete();
       ref_xtrig_raw.delete();
       ref_anchor.delete();
@@ -562,6 +694,7 @@ module tb_merge #(
       hit_s7           = '0;
       group_hit_s6     = '0;
       dict_hit_s7      = '0;
+      dict_group_s7    = '0;
       report_s16       = '0;
       sat_clear        = '0;
       sat_addend       = '0;
@@ -569,20 +702,24 @@ module tb_merge #(
 
       // inputs toggle during reset and must be ignored
       for (int i = 0; i < 4; i++) begin
-        xtrig_in   = NUM_XTRIG'($urandom());
-        report_s16 = '1;
-        hit_s7     = '1;
+        xtrig_in     = NUM_XTRIG'($urandom());
+        report_s16   = '1;
+        hit_s7       = '1;
+        group_hit_s6 = '1;
+        dict_hit_s7  = '1;
         @(negedge clk);
         if (out_valid !== '0 || out_interrupt !== '0) fail("trigger output during reset");
         if (events_s8 !== '0 || hit_count !== '0 || suppressed_count !== '0 ||
-            xtrig_s0 !== '0) begin
+            group_hit_count !== '0 || dict_hit_count !== '0 || xtrig_s0 !== '0) begin
           fail("events or counters not cleared by reset");
         end
       end
-      report_s16  = '0;
-      hit_s7      = '0;
-      rst_n       = 1'b1;
-      last_commit = -100;
+      report_s16   = '0;
+      hit_s7       = '0;
+      group_hit_s6 = '0;
+      dict_hit_s7  = '0;
+      rst_n        = 1'b1;
+      last_commit  = -100;
 
       // iteration c drives the inputs of cycle c, and xtrig_in is sampled at the edge that ends it
       for (int cycle = 0; cycle < cycles / PHASES; cycle++) begin
@@ -642,8 +779,11 @@ module tb_merge #(
         sat_clear[0] = cycle % 2000 == 1999 ||
             (model_sat_count[0] == (64'd1 << SAT_SHORT_COUNT_W) - 1 && $urandom_range(199) == 0);
         sat_clear[1] = $urandom_range(199) == 0;
+        sat_clear[2] = cycle % 1500 == 1499 ||
+            (model_sat_count[2] == (64'd1 << SAT_PORT_COUNT_W) - 1 && $urandom_range(99) == 0);
         sat_addend[0] = random_sat_addend(SAT_SHORT_ADDEND_W);
         sat_addend[1] = random_sat_addend(SAT_ADDEND_W);
+        sat_addend[2] = random_sat_addend(1) & SAT_ADDEND_W'(1);
         update_counters(cycle);
 
         // reference cycles behind each stage
@@ -653,11 +793,12 @@ module tb_merge #(
         ref_xtrig_raw[cycle+1] = xtrig_in;
         if (!ref_xtrig_raw.exists(cycle)) ref_xtrig_raw[cycle] = '0;
 
-        align_s3     = cycle >= STAGE_ALIGNED ? ref_align[cycle-STAGE_ALIGNED] : '0;
-        hit_s7       = cycle >= STAGE_LANE_HIT ? ref_hits[cycle-STAGE_LANE_HIT] : '0;
-        group_hit_s6 = cycle >= STAGE_GROUP_HIT ? ref_group_hits[cycle-STAGE_GROUP_HIT] : '0;
-        dict_hit_s7  = cycle >= STAGE_DICT_HIT ? ref_dict[cycle-STAGE_DICT_HIT] : '0;
-        report_s16   = cycle >= STAGE_LEVEL_REPORT ? ref_reports[cycle-STAGE_LEVEL_REPORT] : '0;
+        align_s3      = cycle >= STAGE_ALIGNED ? ref_align[cycle-STAGE_ALIGNED] : '0;
+        hit_s7        = cycle >= STAGE_LANE_HIT ? ref_hits[cycle-STAGE_LANE_HIT] : '0;
+        group_hit_s6  = cycle >= STAGE_GROUP_HIT ? ref_group_hits[cycle-STAGE_GROUP_HIT] : '0;
+        dict_hit_s7   = cycle >= STAGE_DICT_HIT ? ref_dict[cycle-STAGE_DICT_HIT] : '0;
+        dict_group_s7 = cycle >= STAGE_DICT_HIT ? ref_dict_group[cycle-STAGE_DICT_HIT] : '0;
+        report_s16    = cycle >= STAGE_LEVEL_REPORT ? ref_reports[cycle-STAGE_LEVEL_REPORT] : '0;
 
         @(negedge clk);
       end
@@ -672,7 +813,13 @@ module tb_merge #(
     $display("saturated cycles %0d/%0d, saturating clears with addend %0d/%0d, ui wraps %0d",
              sat_reached[0], sat_reached[1], sat_clear_with_addend[0], sat_clear_with_addend[1],
              ui_wraps);
+    $display("suppressed group matcher bits %0d, dictionary hits %0d; counted bytes %0d, ports %0d",
+             suppressed_group_bits, suppressed_dict_hits, counted_byte_hits, counted_dict_hits);
     if (suppressed_hits == 0) fail("no hit was suppressed");
+    if (suppressed_group_bits == 0 || suppressed_dict_hits == 0)
+      fail("no group matcher or dictionary hit was suppressed");
+    if (counted_byte_hits == 0 || counted_dict_hits == 0)
+      fail("no group matcher or dictionary hit was counted");
     if (clear_with_hits == 0 || clear_with_suppressed == 0) fail("no clear met a hit");
     if (anchors < 2 || rearms_ignored == 0) fail("too few arm anchors");
     if (xtrig_edge_events == 0 || xtrig_inverted_events == 0 ||

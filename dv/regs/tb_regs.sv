@@ -12,6 +12,10 @@ module tb_regs
   localparam int unsigned ACCESS_CYCLES = 3;
   localparam logic [31:0] ID_VALUE = 32'h5048_4F54;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned PRETRIGGER_LIMIT = 2032;
+  localparam logic [31:0] POSITION_RESET = 32'h0302_0100;
+  localparam logic [15:0] IRQ_MASK = {CAPTURE_EN, CAPTURE_EN, DICT_EN, 13'h1FFF};
+  localparam int unsigned VIEW_DEPTH = 64;
 
   localparam logic [15:0] A_ID = 16'h0000;
   localparam logic [15:0] A_BUILD = 16'h0004;
@@ -20,6 +24,21 @@ module tb_regs
   localparam logic [15:0] A_IRQ_STATUS = 16'h0010;
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0014;
   localparam logic [15:0] A_SEQ_CONFIG = 16'h0018;
+  localparam logic [15:0] A_DICT_COMMAND = 16'h5000;
+  localparam logic [15:0] A_DICT_TABLE = 16'h5004;
+  localparam logic [15:0] A_DICT_PATTERN_LO = 16'h5008;
+  localparam logic [15:0] A_DICT_PATTERN_HI = 16'h500C;
+  localparam logic [15:0] A_DICT_ID = 16'h5010;
+  localparam logic [15:0] A_DICT_STATUS = 16'h5014;
+  localparam logic [15:0] A_DICT_SEARCH = 16'h5018;
+  localparam logic [15:0] A_DICT_POSITION = 16'h501C;
+  localparam logic [15:0] A_DICT_HIT_COUNT0 = 16'h5020;
+  localparam logic [15:0] A_CAPTURE_CONFIG = 16'h6000;
+  localparam logic [15:0] A_PRETRIGGER_DEPTH = 16'h6004;
+  localparam logic [15:0] A_DMA_BASE_LO = 16'h6008;
+  localparam logic [15:0] A_DMA_BASE_HI = 16'h600C;
+  localparam logic [15:0] A_CAPTURE_STATUS = 16'h6010;
+  localparam logic [15:0] A_DMA_ERROR_COUNT = 16'h6014;
 
   localparam logic [31:0] C_ARM = 32'h01;
   localparam logic [31:0] C_DISARM = 32'h02;
@@ -72,6 +91,10 @@ module tb_regs
   pho_group_cfg_t [NUM_GROUPS-1:0]             regs_deskew_group_cfg;
   logic [NUM_GROUPS-1:0]                       regs_deskew_realign;
   pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]      regs_match_shadow_cfg;
+  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg;
+  pho_dict_cfg_t                               regs_dict_shadow_cfg;
+  pho_dict_cmd_t                               regs_dict_cmd;
+  pho_capture_cfg_t                            regs_capture_cfg;
   pho_level_cfg_t [NUM_LEVELS-1:0]             regs_seq_shadow_level_cfg;
   pho_seq_cfg_t                                regs_seq_shadow_cfg;
   pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]        regs_io_shadow_trig_cfg;
@@ -87,6 +110,10 @@ module tb_regs
   logic [NUM_LANES-1:0][SKEW_W-1:0]            deskew_regs_skew = '0;
   logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count = '0;
   logic [NUM_GROUPS-1:0][COUNTER_W-1:0]        merge_regs_suppressed_count = '0;
+  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count = '0;
+  logic [NUM_DICT_PORTS-1:0][COUNTER_W-1:0]    merge_regs_dict_hit_count = '0;
+  pho_dict_status_t                            dict_regs_status;
+  pho_capture_status_t                         capture_regs_status;
   logic [LEVEL_IDX_W-1:0]                      seq_regs_level = '0;
   logic                                        seq_regs_stopped = 1'b0;
   logic [NUM_TRIG_OUT-1:0]                     io_regs_trigger;
@@ -102,6 +129,31 @@ module tb_regs
   logic [NUM_GROUPS-1:0][3:0]                  inject_group = '0;
   logic [NUM_TRIG_OUT-1:0]                     inject_trigger = '0;
 
+  // unit pulses for the interrupt bits 13 to 15: dict_done, drain_done, drain_error
+  logic [2:0]                                  unit_pulse = '0;
+  logic [2:0]                                  inject_unit = '0;
+
+  // capture state, set by the tests
+  pho_capture_state_e                          capture_state = CAPTURE_IDLE;
+  logic [CAPTURE_COUNT_W-1:0]                  capture_count = '0;
+  logic [COUNTER_W-1:0]                        capture_errors = '0;
+
+  // dictionary engine: busy through its clear after reset and for engine_cycles after each
+  // command pulse, then one done pulse with the chosen result in the first idle cycle
+  int unsigned                                 engine_clear_cycles = 40;
+  int unsigned                                 engine_cycles = 6;
+  pho_dict_result_e                            engine_result = DICT_RESULT_DONE;
+  logic [DICT_MOVES_W-1:0]                     engine_moves = '0;
+  int unsigned                                 engine_delay = 0;
+  int unsigned                                 engine_start = 0;
+  int unsigned                                 engine_end = 0;
+  bit                                          engine_busy = 1'b1;
+  bit                                          engine_done = 1'b0;
+  bit                                          engine_command = 1'b0;
+  bit                                          command_seen = 1'b0;
+  pho_dict_cmd_t                               command_log[$];
+  int unsigned                                 command_cycle_log[$];
+
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
       deskew_regs_status[group].state           = group_state[group];
@@ -113,6 +165,50 @@ module tb_regs
       deskew_regs_status[group].overlap_refused = group_pulse[group][3];
     end
     io_regs_trigger = trigger_pulse;
+
+    dict_regs_status        = '0;
+    dict_regs_status.busy   = engine_busy;
+    dict_regs_status.done   = engine_done || unit_pulse[0];
+    dict_regs_status.result = engine_result;
+    dict_regs_status.moves  = engine_moves;
+
+    capture_regs_status             = '0;
+    capture_regs_status.state       = capture_state;
+    capture_regs_status.count       = capture_count;
+    capture_regs_status.error_count = capture_errors;
+    capture_regs_status.drain_done  = unit_pulse[1];
+    capture_regs_status.drain_error = unit_pulse[2];
+  end
+
+  // commands as the engine takes them, one cycle after the pulse
+  always @(negedge clk) begin
+    command_seen = rst_n && regs_dict_cmd.valid;
+    if (command_seen) begin
+      command_log.push_back(regs_dict_cmd);
+      command_cycle_log.push_back(cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    engine_done = 1'b0;
+    if (!rst_n) begin
+      engine_busy    = 1'b1;
+      engine_command = 1'b0;
+      engine_start   = 0;
+      engine_end     = cycle + engine_clear_cycles;
+    end else begin
+      if (command_seen) begin
+        engine_command = 1'b1;
+        engine_start   = cycle + engine_delay;
+        engine_end     = engine_start + engine_cycles;
+      end
+      if (engine_busy && cycle >= engine_end) begin
+        engine_done    = engine_command;
+        engine_command = 1'b0;
+      end
+      engine_busy = cycle >= engine_start && cycle < engine_end;
+    end
   end
 
   always @(posedge clk) begin
@@ -120,9 +216,11 @@ module tb_regs
     if (cycle == inject_cycle && inject_cycle != 0) begin
       group_pulse   = inject_group;
       trigger_pulse = inject_trigger;
+      unit_pulse    = inject_unit;
     end else begin
       group_pulse   = '0;
       trigger_pulse = '0;
+      unit_pulse    = '0;
     end
   end
 
@@ -147,10 +245,14 @@ module tb_regs
     .regs_deskew_group_cfg      (regs_deskew_group_cfg),
     .regs_deskew_realign        (regs_deskew_realign),
     .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+    .regs_group_shadow_cfg      (regs_group_shadow_cfg),
+    .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
     .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
     .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
     .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
     .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_dict_cmd              (regs_dict_cmd),
+    .regs_capture_cfg           (regs_capture_cfg),
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
@@ -159,6 +261,10 @@ module tb_regs
     .deskew_regs_skew           (deskew_regs_skew),
     .merge_regs_hit_count       (merge_regs_hit_count),
     .merge_regs_suppressed_count(merge_regs_suppressed_count),
+    .merge_regs_group_hit_count (merge_regs_group_hit_count),
+    .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
+    .dict_regs_status           (dict_regs_status),
+    .capture_regs_status        (capture_regs_status),
     .seq_regs_level             (seq_regs_level),
     .seq_regs_stopped           (seq_regs_stopped),
     .io_regs_trigger            (io_regs_trigger),
@@ -300,7 +406,7 @@ module tb_regs
   // register map model
   logic [31:0] model_value[int];
   bit          model_armed;
-  logic [12:0] model_irq_status;
+  logic [15:0] model_irq_status;
   logic [NUM_GROUPS-1:0][3:0] model_group_events;
 
   function automatic reg_info_t info(input logic [15:0] addr);
@@ -314,8 +420,10 @@ module tb_regs
         16'h0004: result.access = ACC_RO;
         16'h0008: result = '{access: ACC_WO, mask: 32'h3F, shadowed: 1'b0, group_setup: 1'b0};
         16'h000C: result.access = ACC_RO;
-        16'h0010: result = '{access: ACC_W1C, mask: 32'h1FFF, shadowed: 1'b0, group_setup: 1'b0};
-        16'h0014: result = '{access: ACC_RW, mask: 32'h1FFF, shadowed: 1'b0, group_setup: 1'b0};
+        16'h0010: result = '{access: ACC_W1C, mask: 32'(IRQ_MASK), shadowed: 1'b0,
+                             group_setup: 1'b0};
+        16'h0014: result = '{access: ACC_RW, mask: 32'(IRQ_MASK), shadowed: 1'b0,
+                             group_setup: 1'b0};
         16'h0018: result = '{access: ACC_RW, mask: 32'h107, shadowed: 1'b1, group_setup: 1'b0};
         default: result.access = ACC_NONE;
       endcase
@@ -361,13 +469,48 @@ module tb_regs
       result.shadowed = 1'b1;
       result.access   = ACC_RW;
       result.mask     = (addr < 16'h3010) ? 32'h0000_0701 : 32'h0000_0007;
+    end else if (addr >= 16'h4000 && addr < 16'h4100) begin
+      offset = int'(addr[4:0]);
+      if (offset <= 'h0C) result = '{access: ACC_RW, mask: '1, shadowed: 1'b1, group_setup: 1'b0};
+      if (offset == 'h10) result = '{access: ACC_RW, mask: 32'h0003_017F, shadowed: 1'b1,
+                                     group_setup: 1'b0};
+      if (offset == 'h14) result.access = ACC_RO;
+    end else if (DICT_EN && addr >= 16'h5000 && addr < 16'h5030) begin
+      unique case (addr)
+        A_DICT_COMMAND: result = '{access: ACC_WO, mask: 32'h3, shadowed: 1'b0, group_setup: 1'b0};
+        A_DICT_TABLE: result = '{access: ACC_RW, mask: 32'h3, shadowed: 1'b0, group_setup: 1'b0};
+        A_DICT_PATTERN_LO, A_DICT_PATTERN_HI: result = '{access: ACC_RW, mask: '1, shadowed: 1'b0,
+                                                         group_setup: 1'b0};
+        A_DICT_ID: result = '{access: ACC_RW, mask: 32'h7FF, shadowed: 1'b0, group_setup: 1'b0};
+        A_DICT_SEARCH: result = '{access: ACC_RW, mask: 32'h3, shadowed: 1'b1, group_setup: 1'b0};
+        A_DICT_POSITION: result = '{access: ACC_RW, mask: 32'h3F3F_3F3F, shadowed: 1'b1,
+                                    group_setup: 1'b0};
+        default: result.access = ACC_RO;
+      endcase
+    end else if (CAPTURE_EN && addr >= 16'h6000 && addr < 16'h6018) begin
+      unique case (addr)
+        A_CAPTURE_CONFIG: result = '{access: ACC_RW, mask: 32'h1, shadowed: 1'b0,
+                                     group_setup: 1'b0};
+        A_PRETRIGGER_DEPTH: result = '{access: ACC_RW, mask: 32'h7FF, shadowed: 1'b0,
+                                       group_setup: 1'b0};
+        A_DMA_BASE_LO, A_DMA_BASE_HI: result = '{access: ACC_RW, mask: '1, shadowed: 1'b0,
+                                                 group_setup: 1'b0};
+        default: result.access = ACC_RO;
+      endcase
     end
     return result;
   endfunction
 
+  // the last wait cycle of the transfer decides the refusals that depend on a unit state
   function automatic bit refused(input logic [15:0] addr, input logic [31:0] data);
     int unsigned index;
-    if (addr == A_CONTROL) return data[1] && (data[0] || data[2]);
+    if (addr == A_CONTROL) begin
+      if (data[1] && (data[0] || data[2])) return 1'b1;
+      return CAPTURE_EN && (data[0] || data[2]) && capture_state == CAPTURE_DRAINING;
+    end
+    if (addr == A_PRETRIGGER_DEPTH) return data > PRETRIGGER_LIMIT;
+    if (addr == A_DMA_BASE_LO) return data[7:0] != '0;
+    if (addr == A_DICT_COMMAND) return data[1:0] != 2'd0 && dict_busy_view();
     if (addr >= 16'h2000 && addr < 16'h2200 && addr[5:0] <= 6'h0C) begin
       index = int'(data[7:2]);
       if (data[1:0] == 2'd0) return index >= NUM_MATCHERS;
@@ -389,7 +532,37 @@ module tb_regs
   endfunction
 
   function automatic logic [31:0] stored(input logic [15:0] addr);
-    return model_value.exists(int'(addr)) ? model_value[int'(addr)] : '0;
+    if (model_value.exists(int'(addr))) return model_value[int'(addr)];
+    if (addr == A_DICT_POSITION && DICT_EN) return POSITION_RESET;
+    return '0;
+  endfunction
+
+  // DICT_STATUS as the register file shows it in each cycle, kept for the last cycles
+  logic [31:0] dict_view[VIEW_DEPTH];
+  bit          engine_view[VIEW_DEPTH];
+  bit          command_valid_before = 1'b0;
+  pho_dict_result_e model_result;
+  logic [DICT_MOVES_W-1:0] model_moves;
+
+  always @(negedge clk) begin
+    logic busy;
+    busy = engine_busy || regs_dict_cmd.valid || command_valid_before;
+    if (!rst_n) begin
+      model_result = DICT_RESULT_DONE;
+      model_moves  = '0;
+      busy         = 1'b0;
+    end
+    dict_view[cycle % VIEW_DEPTH] = {9'd0, model_moves, 6'd0, model_result, 7'd0, busy};
+    engine_view[cycle % VIEW_DEPTH] = engine_busy;
+    command_valid_before = rst_n && regs_dict_cmd.valid;
+    if (rst_n && dict_regs_status.done) begin
+      model_result = dict_regs_status.result;
+      model_moves  = dict_regs_status.moves;
+    end
+  end
+
+  function automatic bit dict_busy_view();
+    return engine_busy || regs_dict_cmd.valid || command_valid_before;
   endfunction
 
   function automatic logic [31:0] model_read(input logic [15:0] addr);
@@ -415,6 +588,15 @@ module tb_regs
     if (addr >= 16'h1000 && addr < 16'h1800 && addr[4:0] == 5'h14) begin
       return merge_regs_hit_count[int'(addr[10:5])];
     end
+    if (addr >= 16'h4000 && addr < 16'h4100 && addr[4:0] == 5'h14) begin
+      return merge_regs_group_hit_count[int'(addr[7:5])];
+    end
+    if (addr == A_DICT_STATUS) return dict_view[(last_setup_cycle + 1) % VIEW_DEPTH];
+    if (addr >= A_DICT_HIT_COUNT0 && addr < 16'h5030) begin
+      return merge_regs_dict_hit_count[int'(addr[3:2])];
+    end
+    if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 14'd0, capture_state};
+    if (addr == A_DMA_ERROR_COUNT) return capture_errors;
     if (reg_info.access == ACC_WO) return '0;
     return stored(addr);
   endfunction
@@ -524,6 +706,40 @@ module tb_regs
             && regs_io_shadow_xtrig_cfg[index].edge_detect == word[2],
             $sformatf("%s: cross-trigger %0d setup", what, index));
     end
+    for (int matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin
+      pho_group_match_cfg_t group_match;
+      base = 16'(16'h4000 + 32 * matcher);
+      group_match.match.pattern   = {stored(base + 4), stored(base)};
+      group_match.match.mask      = {stored(base + 12), stored(base + 8)};
+      word                        = stored(base + 16);
+      group_match.match.length    = word[6:0];
+      group_match.match.not_equal = word[8];
+      group_match.group           = word[17:16];
+      check(regs_group_shadow_cfg[matcher] == group_match,
+            $sformatf("%s: group matcher %0d setup", what, matcher));
+    end
+    if (DICT_EN) begin
+      word = stored(A_DICT_POSITION);
+      check(regs_dict_shadow_cfg.group == stored(A_DICT_SEARCH) && regs_dict_shadow_cfg.position
+            == {word[29:24], word[21:16], word[13:8], word[5:0]},
+            $sformatf("%s: dictionary search setup", what));
+      check(regs_dict_cmd.table_index == stored(A_DICT_TABLE)
+            && regs_dict_cmd.pattern == {stored(A_DICT_PATTERN_HI), stored(A_DICT_PATTERN_LO)}
+            && regs_dict_cmd.id == stored(A_DICT_ID),
+            $sformatf("%s: dictionary command operands", what));
+    end else begin
+      check(regs_dict_shadow_cfg == '0 && regs_dict_cmd == '0,
+            $sformatf("%s: dictionary outputs of the trigger-only build", what));
+    end
+    if (CAPTURE_EN) begin
+      check(regs_capture_cfg.enable == stored(A_CAPTURE_CONFIG)
+            && regs_capture_cfg.pretrigger_depth == stored(A_PRETRIGGER_DEPTH)
+            && regs_capture_cfg.dma_base == {stored(A_DMA_BASE_HI), stored(A_DMA_BASE_LO)},
+            $sformatf("%s: capture setup", what));
+    end else begin
+      check(regs_capture_cfg == '0, $sformatf("%s: capture outputs of the trigger-only build",
+                                              what));
+    end
     check(regs_all_ctrl_s0.armed == model_armed, $sformatf("%s: armed level", what));
     outputs_check_busy = 1'b0;
   end
@@ -531,7 +747,7 @@ module tb_regs
   // every mapped address, in order
   function automatic void mapped_addresses(ref logic [15:0] list[$]);
     list.delete();
-    for (int addr = 0; addr < 16'h4000; addr += 4) begin
+    for (int addr = 0; addr < 16'h7000; addr += 4) begin
       if (info(16'(addr)).access != ACC_NONE) list.push_back(16'(addr));
     end
   endfunction
@@ -544,6 +760,15 @@ module tb_regs
     for (int matcher = 0; matcher < NUM_LANE_MATCHERS; matcher++) begin
       merge_regs_hit_count[matcher] = $urandom;
     end
+    for (int matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin
+      merge_regs_group_hit_count[matcher] = $urandom;
+    end
+    for (int port = 0; port < NUM_DICT_PORTS; port++) begin
+      merge_regs_dict_hit_count[port] = $urandom;
+    end
+    capture_state  = pho_capture_state_e'(2'($urandom));
+    capture_count  = CAPTURE_COUNT_W'($urandom);
+    capture_errors = $urandom;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       merge_regs_suppressed_count[group] = $urandom;
       group_state[group]    = pho_align_state_e'(2'($urandom));
@@ -569,6 +794,26 @@ module tb_regs
     reset_model();
   endtask
 
+  // a value that the register takes, close to the one given
+  function automatic logic [31:0] acceptable(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] value;
+    value = data;
+    if (addr == A_PRETRIGGER_DEPTH) value = data % (PRETRIGGER_LIMIT + 1);
+    if (addr == A_DMA_BASE_LO) value[7:0] = '0;
+    if (refused(addr, value)) value[1:0] = 2'd2;
+    return value;
+  endfunction
+
+  // a read whose expected value is taken from the model once the transfer is over
+  task automatic check_read(input logic [15:0] addr, input string what);
+    logic [31:0] data;
+    bit err;
+    read_reg(addr, data, err);
+    check(!err, $sformatf("%s: read %h got pslverr", what, addr));
+    check(data == model_read(addr), $sformatf("%s: read %h gave %h, expected %h", what, addr,
+                                              data, model_read(addr)));
+  endtask
+
   // reset values, access types and error responses over the whole map
   task automatic test_map();
     logic [15:0] list[$];
@@ -581,7 +826,7 @@ module tb_regs
     check_outputs("reset");
     mapped_addresses(list);
     foreach (list[position]) begin
-      expect_read(list[position], model_read(list[position]), "reset value");
+      check_read(list[position], "reset value");
       check(last_complete_cycle - last_setup_cycle == ACCESS_CYCLES, "read wait states");
     end
 
@@ -589,13 +834,12 @@ module tb_regs
     foreach (list[position]) begin
       reg_info = info(list[position]);
       if (reg_info.access != ACC_RW) continue;
-      pattern = $urandom;
-      if (refused(list[position], pattern)) pattern[1:0] = 2'd2;
+      pattern = acceptable(list[position], $urandom);
       write_reg(list[position], pattern, err);
       check(!err, $sformatf("write %h got pslverr", list[position]));
       check(last_complete_cycle - last_setup_cycle == ACCESS_CYCLES, "write wait states");
       model_write(list[position], pattern);
-      expect_read(list[position], model_read(list[position]), "read back");
+      check_read(list[position], "read back");
     end
     check_outputs("after writes");
 
@@ -605,7 +849,7 @@ module tb_regs
       if (reg_info.access != ACC_RO) continue;
       write_reg(list[position], $urandom, err);
       check(err, $sformatf("write to read-only %h accepted", list[position]));
-      expect_read(list[position], model_read(list[position]), "read-only after write");
+      check_read(list[position], "read-only after write");
     end
 
     // every word address of the space, read
@@ -620,7 +864,7 @@ module tb_regs
     // writes to unmapped and reserved words change nothing
     for (int addr = 0; addr < 32'h1_0000; addr += 4) begin
       if (info(16'(addr)).access != ACC_NONE) continue;
-      if (addr >= 32'h4000 && (addr % 32'h40) != 0) continue;
+      if (addr >= 32'h7000 && (addr % 32'h40) != 0) continue;
       write_reg(16'(addr), $urandom, err);
       check(err, $sformatf("write to unmapped %h accepted", addr));
     end
@@ -633,8 +877,15 @@ module tb_regs
     logic [31:0] data;
     bit err;
     logic [15:0] rw_addr[$];
+    logic [15:0] unit_holes[$];
 
-    rw_addr = '{16'h0014, 16'h0100, 16'h0204, 16'h1000, 16'h2014, 16'h3000};
+    unit_holes = '{16'h4018, 16'h401C, 16'h40F8, 16'h4100, 16'h4FFC, 16'h7000};
+    if (DICT_EN) unit_holes = {unit_holes, 16'h5030, 16'h503C, 16'h5100, 16'h5FFC};
+    if (CAPTURE_EN) unit_holes = {unit_holes, 16'h6018, 16'h601C, 16'h6100, 16'h6FFC};
+
+    rw_addr = '{16'h0014, 16'h0100, 16'h0204, 16'h1000, 16'h2014, 16'h3000, 16'h4010};
+    if (DICT_EN) rw_addr.push_back(A_DICT_POSITION);
+    if (CAPTURE_EN) rw_addr.push_back(A_DMA_BASE_LO);
 
     // misaligned addresses
     foreach (rw_addr[position]) begin
@@ -653,17 +904,26 @@ module tb_regs
         apb(1'b1, rw_addr[position], $urandom, 4'(strb), unused, err);
         check(err, $sformatf("write %h with strobe %h accepted", rw_addr[position], strb));
       end
-      expect_read(rw_addr[position], model_read(rw_addr[position]), "after partial strobe");
+      check_read(rw_addr[position], "after partial strobe");
     end
     check_outputs("after refused strobes");
 
-    // reserved windows
-    for (int window = 4; window < 7; window++) begin
-      read_reg(16'(window * 32'h1000), data, err);
-      check(err, $sformatf("reserved window %0d read accepted", window));
-      write_reg(16'(window * 32'h1000 + 32'h10), 32'h1, err);
-      check(err, $sformatf("reserved window %0d write accepted", window));
+    // unmapped words of the unit windows, and every word of a window whose unit is not built
+    foreach (unit_holes[position]) begin
+      read_reg(unit_holes[position], data, err);
+      check(err && data == '0, $sformatf("unmapped %h read accepted", unit_holes[position]));
+      write_reg(unit_holes[position], 32'h1, err);
+      check(err, $sformatf("unmapped %h write accepted", unit_holes[position]));
     end
+    for (int addr = 32'h5000; addr < 32'h7000; addr += 4) begin
+      if ((addr < 32'h6000 && DICT_EN) || (addr >= 32'h6000 && CAPTURE_EN)) continue;
+      if ((addr % 32'h100) >= 32'h30) continue;
+      read_reg(16'(addr), data, err);
+      check(err && data == '0, $sformatf("window of a unit not built: read %h accepted", addr));
+      write_reg(16'(addr), 32'h0000_0101, err);
+      check(err, $sformatf("window of a unit not built: write %h accepted", addr));
+    end
+    check_outputs("after unit window errors");
 
     // refused selector indexes, with the highest accepted ones
     write_reg(16'h2000, {24'd0, 6'd8, 2'd1}, err);
@@ -686,7 +946,7 @@ module tb_regs
     write_reg(16'h2048, {2'd0, 11'h7FF, 11'h7FF, 6'h3F, 2'd2}, err);
     check(!err, "dictionary selector refused");
     model_write(16'h2048, {2'd0, 11'h7FF, 11'h7FF, 6'h3F, 2'd2});
-    expect_read(16'h2000, model_read(16'h2000), "refused selector kept");
+    check_read(16'h2000, "refused selector kept");
     step(FLIGHT);
     check_outputs("after selector writes");
 
@@ -810,7 +1070,7 @@ module tb_regs
     step(2);
     model_irq_status[12] = 1'b1;
     expect_read(A_IRQ_STATUS, 32'(model_irq_status), "irq status set by stop");
-    expect_read(A_STATUS, model_read(A_STATUS), "status stopped");
+    check_read(A_STATUS, "status stopped");
 
     // writing zeros clears nothing
     clear_with_event(A_IRQ_STATUS, '0, 0, '0, '0);
@@ -848,7 +1108,7 @@ module tb_regs
     end
 
     // interrupt follows status and enable
-    clear_with_event(A_IRQ_STATUS, 32'h1FFF, -5, '0, '0);
+    clear_with_event(A_IRQ_STATUS, 32'hFFFF, -5, '0, '0);
     model_irq_status = '0;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       clear_with_event(16'(16'h021C + 64 * group), 32'hF, -5, '0, '0);
@@ -915,7 +1175,7 @@ module tb_regs
     step(2);
     expect_pulse(P_ARM, complete + 1, "arm");
     check(regs_all_ctrl_s0.armed, "armed after arm");
-    expect_read(A_STATUS, model_read(A_STATUS), "status armed");
+    check_read(A_STATUS, "status armed");
 
     write_ok(A_CONTROL, C_REARM);
     expect_pulse(P_REARM, last_complete_cycle + 1, "rearm while armed");
@@ -1059,6 +1319,329 @@ module tb_regs
     clear_logs();
   endtask
 
+  // group matcher, dictionary and capture setup waits for the token like the other shadows
+  task automatic test_unit_commit();
+    logic [15:0] held[$];
+    logic [15:0] passing[$];
+    logic [31:0] data;
+    int unsigned token;
+    int unsigned start;
+
+    for (int word = 0; word < 5; word++) begin
+      held.push_back(16'(16'h4000 + 32 * ($urandom % NUM_GROUP_MATCHERS) + 4 * word));
+    end
+    if (DICT_EN) held = {held, A_DICT_SEARCH, A_DICT_POSITION};
+    passing = '{};
+    if (DICT_EN) passing = {passing, A_DICT_TABLE, A_DICT_PATTERN_LO, A_DICT_ID};
+    if (CAPTURE_EN) passing = {passing, A_CAPTURE_CONFIG, A_PRETRIGGER_DEPTH, A_DMA_BASE_HI};
+
+    foreach (held[position]) begin
+      write_ok(A_CONTROL, C_COMMIT);
+      token = last_complete_cycle + 1;
+      step(3);
+      data = acceptable(held[position], $urandom);
+      write_ok(held[position], data);
+      model_write(held[position], data);
+      check(last_complete_cycle == token + FLIGHT,
+            $sformatf("shadow write %h completed at Tc+%0d", held[position],
+                      last_complete_cycle - token));
+      check_outputs("unit shadow write after token");
+    end
+
+    foreach (passing[position]) begin
+      write_ok(A_CONTROL, C_COMMIT);
+      token = last_complete_cycle + 1;
+      step(3);
+      start = cycle;
+      data = acceptable(passing[position], $urandom);
+      write_ok(passing[position], data);
+      model_write(passing[position], data);
+      check(last_complete_cycle == start + ACCESS_CYCLES,
+            $sformatf("unshadowed write %h held by the token", passing[position]));
+      check_read(16'(16'h4014 + 32 * ($urandom % NUM_GROUP_MATCHERS)), "group hit count in flight");
+      check(last_complete_cycle < token + FLIGHT, "hit count read held by the token");
+      step(FLIGHT);
+    end
+    check_outputs("after unit commit tests");
+    clear_logs();
+  endtask
+
+  // dictionary commands against the engine state
+  task automatic expect_command(input pho_dict_op_e op, input int unsigned pulse_cycle,
+                                input string what);
+    step(2);
+    check(command_log.size() == 1, $sformatf("%s: %0d commands", what, command_log.size()));
+    if (command_log.size() == 1) begin
+      check(command_cycle_log[0] == pulse_cycle,
+            $sformatf("%s: command in %0d, expected %0d", what, command_cycle_log[0],
+                      pulse_cycle));
+      check(command_log[0].op == op
+            && command_log[0].table_index == stored(A_DICT_TABLE)
+            && command_log[0].pattern == {stored(A_DICT_PATTERN_HI), stored(A_DICT_PATTERN_LO)}
+            && command_log[0].id == stored(A_DICT_ID),
+            $sformatf("%s: command fields", what));
+    end
+    command_log.delete();
+    command_cycle_log.delete();
+  endtask
+
+  task automatic wait_engine_idle();
+    while (engine_busy || regs_dict_cmd.valid || command_valid_before) step();
+    step(2);
+  endtask
+
+  task automatic test_dict();
+    bit err;
+    int unsigned fall;
+    int unsigned setup;
+    bit expected;
+
+    // the clear after reset refuses every command but a write of no operation
+    apply_reset(3);
+    engine_result = DICT_RESULT_DONE;
+    engine_moves  = '0;
+    engine_delay  = 0;
+    command_log.delete();
+    command_cycle_log.delete();
+    for (int op = 0; op < 4; op++) begin
+      write_reg(A_DICT_COMMAND, 32'(op), err);
+      check(err == (op != 0), $sformatf("command %0d during the clear: pslverr %0d", op, err));
+    end
+    check_read(A_DICT_STATUS, "busy during the clear");
+    check(dict_view[(last_setup_cycle + 1) % VIEW_DEPTH][0], "clear not shown as busy");
+    check_read(A_DICT_POSITION, "position reset value");
+    wait_engine_idle();
+    check(command_log.size() == 0, "command issued during the clear");
+    check_read(A_DICT_STATUS, "idle after the clear");
+    check_read(A_IRQ_STATUS, "clear sets no interrupt");
+
+    // each operation, with its operands and outcome
+    for (int op = 1; op < 4; op++) begin
+      write_ok(A_DICT_TABLE, 32'(op));
+      model_write(A_DICT_TABLE, 32'(op));
+      write_ok(A_DICT_PATTERN_LO, $urandom);
+      model_write(A_DICT_PATTERN_LO, regs_dict_cmd.pattern[31:0]);
+      write_ok(A_DICT_PATTERN_HI, $urandom);
+      model_write(A_DICT_PATTERN_HI, regs_dict_cmd.pattern[63:32]);
+      write_ok(A_DICT_ID, $urandom);
+      model_write(A_DICT_ID, 32'(regs_dict_cmd.id));
+      engine_result = pho_dict_result_e'(2'(op));
+      engine_moves  = DICT_MOVES_W'(17 * op);
+      engine_cycles = 6 + 4 * op;
+      write_ok(A_DICT_COMMAND, 32'(op) | 32'hFFFF_FFF0);
+      expect_command(pho_dict_op_e'(op), last_complete_cycle + 1, $sformatf("operation %0d", op));
+      check_read(A_DICT_STATUS, "busy after a command");
+      write_reg(A_DICT_COMMAND, 32'd2, err);
+      check(err, "command accepted while busy");
+      write_ok(A_DICT_COMMAND, 32'd0);
+      write_ok(A_DICT_ID, 32'h0000_0555);
+      model_write(A_DICT_ID, 32'h0000_0555);
+      step(2);
+      check(command_log.size() == 0, "refused command or no operation reached the engine");
+      wait_engine_idle();
+      model_irq_status[13] = 1'b1;
+      check_read(A_DICT_STATUS, "outcome");
+      check_read(A_IRQ_STATUS, "dict_done after a command");
+      check_outputs("after a command");
+    end
+
+    // the register file shows busy before a slow engine does
+    engine_delay  = 1;
+    engine_cycles = 4;
+    write_ok(A_DICT_COMMAND, 32'd1);
+    fall = last_complete_cycle + 1;
+    check_read(A_DICT_STATUS, "busy before the engine takes the command");
+    check(dict_view[(last_setup_cycle + 1) % VIEW_DEPTH][0], "pending command not busy");
+    check(!engine_view[(last_setup_cycle + 1) % VIEW_DEPTH], "slow engine already busy");
+    expect_command(DICT_OP_INSERT, fall, "slow engine");
+    wait_engine_idle();
+    engine_delay = 0;
+
+    // the last wait cycle decides: a command meets the end of busy at every offset
+    for (int offset = -3; offset <= 2; offset++) begin
+      engine_cycles = 12;
+      write_ok(A_DICT_COMMAND, 32'd2);
+      fall = last_complete_cycle + 1 + 1 + engine_cycles;
+      setup = fall + offset - 2;
+      step(2);
+      command_log.delete();
+      command_cycle_log.delete();
+      check(cycle < setup, "offset sweep started late");
+      while (cycle < setup) step();
+      write_reg(A_DICT_COMMAND, 32'd3, err);
+      expected = offset < 0;
+      check(err == expected, $sformatf("command with busy falling at offset %0d: pslverr %0d",
+                                       offset, err));
+      if (!err) begin
+        expect_command(DICT_OP_CLEAR, last_complete_cycle + 1,
+                       $sformatf("command at offset %0d", offset));
+      end else begin
+        step(2);
+        check(command_log.size() == 0, "refused command reached the engine");
+      end
+      wait_engine_idle();
+    end
+    engine_cycles = 6;
+    clear_with_event(A_IRQ_STATUS, 32'hFFFF, -5, '0, '0);
+    model_irq_status = '0;
+    check_read(A_IRQ_STATUS, "after the dictionary tests");
+    clear_logs();
+  endtask
+
+  // capture settings, status and the arm refused while a drain runs
+  task automatic test_capture();
+    bit err;
+    logic [31:0] depths[$];
+    logic [31:0] bases[$];
+    int unsigned setup;
+
+    depths = '{32'd2033, 32'h7FF, 32'h800, 32'hFFFF_FFFF, 32'h8000_0000};
+    foreach (depths[position]) begin
+      write_reg(A_PRETRIGGER_DEPTH, depths[position], err);
+      check(err, $sformatf("depth %h accepted", depths[position]));
+    end
+    write_ok(A_PRETRIGGER_DEPTH, 32'd2032);
+    model_write(A_PRETRIGGER_DEPTH, 32'd2032);
+    foreach (depths[position]) begin
+      write_reg(A_PRETRIGGER_DEPTH, depths[position], err);
+      check(err, $sformatf("depth %h accepted", depths[position]));
+    end
+    check_read(A_PRETRIGGER_DEPTH, "depth kept");
+
+    bases = '{32'h0000_0001, 32'h0000_0080, 32'h1234_56FF, 32'hFFFF_FF10};
+    write_ok(A_DMA_BASE_LO, 32'hFFFF_FF00);
+    model_write(A_DMA_BASE_LO, 32'hFFFF_FF00);
+    foreach (bases[position]) begin
+      write_reg(A_DMA_BASE_LO, bases[position], err);
+      check(err, $sformatf("base %h accepted", bases[position]));
+    end
+    check_read(A_DMA_BASE_LO, "base kept");
+    write_ok(A_DMA_BASE_HI, 32'hFFFF_FFFF);
+    model_write(A_DMA_BASE_HI, 32'hFFFF_FFFF);
+    write_ok(A_CAPTURE_CONFIG, 32'hFFFF_FFFF);
+    model_write(A_CAPTURE_CONFIG, 32'hFFFF_FFFF);
+    check_outputs("capture settings");
+
+    // status as the unit reports it
+    for (int state = 0; state < 4; state++) begin
+      capture_state  = pho_capture_state_e'(state);
+      capture_count  = CAPTURE_COUNT_W'($urandom);
+      capture_errors = $urandom;
+      check_read(A_CAPTURE_STATUS, "capture status");
+      check_read(A_DMA_ERROR_COUNT, "error count");
+    end
+
+    // nothing in an arm or rearm write takes effect while draining
+    clear_logs();
+    capture_state = CAPTURE_DRAINING;
+    write_reg(A_CONTROL, C_ARM, err);
+    check(err, "arm accepted while draining");
+    write_reg(A_CONTROL, C_REARM, err);
+    check(err, "rearm accepted while draining");
+    write_reg(A_CONTROL, C_ARM | C_COMMIT | C_CLEAR_HITS, err);
+    check(err, "arm with commit accepted while draining");
+    step(2);
+    check(pulse_log[P_ARM].size() == 0 && pulse_log[P_REARM].size() == 0
+          && pulse_log[P_COMMIT].size() == 0 && pulse_log[P_CLEAR_HITS].size() == 0,
+          "refused arm pulsed");
+    check_read(A_STATUS, "no commit token after a refused arm");
+    write_ok(A_CONTROL, C_COMMIT | C_CLEAR_HITS);
+    expect_pulse(P_COMMIT, last_complete_cycle + 1, "commit while draining");
+    expect_pulse(P_CLEAR_HITS, last_complete_cycle + 1, "clear while draining");
+    step(FLIGHT);
+    capture_state = CAPTURE_DONE;
+    write_ok(A_CONTROL, C_ARM);
+    model_armed = 1'b1;
+    expect_pulse(P_ARM, last_complete_cycle + 1, "arm after the drain");
+    capture_state = CAPTURE_DRAINING;
+    write_ok(A_CONTROL, C_DISARM);
+    model_armed = 1'b0;
+    expect_pulse(P_DISARM, last_complete_cycle + 1, "disarm while draining");
+
+    // a drain that starts or ends near the transfer: the last wait cycle decides
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int ending = 0; ending < 2; ending++) begin
+        capture_state = ending ? CAPTURE_DRAINING : CAPTURE_RUNNING;
+        clear_logs();
+        setup = cycle;
+        fork
+          write_reg(A_CONTROL, C_ARM, err);
+          begin
+            while (cycle < setup + 32'(2 + offset)) step();
+            capture_state = ending ? CAPTURE_DONE : CAPTURE_DRAINING;
+          end
+        join
+        check(err == ((offset <= 0) != ending),
+              $sformatf("arm with the drain %s at offset %0d: pslverr %0d",
+                        ending ? "ending" : "starting", offset, err));
+        if (!err) begin
+          model_armed = 1'b1;
+          expect_pulse(P_ARM, last_complete_cycle + 1, "arm near a drain");
+        end else begin
+          step(2);
+          check(pulse_log[P_ARM].size() == 0, "refused arm near a drain pulsed");
+        end
+      end
+    end
+    capture_state = CAPTURE_IDLE;
+    write_ok(A_CONTROL, C_DISARM);
+    model_armed = 1'b0;
+    step(2);
+    check_outputs("after capture tests");
+    clear_logs();
+  endtask
+
+  // interrupt bits of the dictionary and capture, and their absence in the trigger-only build
+  task automatic test_unit_irq();
+    logic [15:0] bit_mask;
+    clear_with_event(A_IRQ_STATUS, 32'hFFFF, -5, '0, '0);
+    model_irq_status = '0;
+    for (int index = 0; index < 3; index++) begin
+      bit_mask = 16'(1) << (13 + index);
+      inject_unit = 3'(1 << index);
+      pulse_events('0, '0);
+      model_irq_status |= bit_mask & IRQ_MASK;
+      check_read(A_IRQ_STATUS, $sformatf("unit interrupt %0d set", 13 + index));
+      for (int offset = -1; offset <= 1; offset++) begin
+        clear_with_event(A_IRQ_STATUS, 32'(bit_mask), offset, '0, '0);
+        if (offset < 0) model_irq_status &= ~bit_mask;
+        check_read(A_IRQ_STATUS, $sformatf("unit interrupt %0d, event at clear offset %0d",
+                                           13 + index, offset));
+        model_irq_status |= bit_mask & IRQ_MASK;
+        pulse_events('0, '0);
+      end
+      inject_unit = '0;
+    end
+
+    // the interrupt line follows the enabled unit bits only where the unit is built
+    write_ok(A_IRQ_ENABLE, 32'hFFFF_E000);
+    model_write(A_IRQ_ENABLE, 32'hFFFF_E000);
+    check_read(A_IRQ_ENABLE, "unit interrupt enables");
+    step(2);
+    check(irq == (DICT_EN || CAPTURE_EN), "irq from the unit bits");
+    clear_with_event(A_IRQ_STATUS, 32'hFFFF, -5, '0, '0);
+    model_irq_status = '0;
+    step(2);
+    check(!irq, "irq after clearing the unit bits");
+    write_ok(A_IRQ_ENABLE, 32'h0);
+    model_write(A_IRQ_ENABLE, 32'h0);
+
+    // without a capture unit a drain state refuses nothing
+    if (!CAPTURE_EN) begin
+      clear_logs();
+      capture_state = CAPTURE_DRAINING;
+      write_ok(A_CONTROL, C_ARM);
+      model_armed = 1'b1;
+      expect_pulse(P_ARM, last_complete_cycle + 1, "arm in the trigger-only build");
+      write_ok(A_CONTROL, C_DISARM);
+      model_armed = 1'b0;
+      expect_pulse(P_DISARM, last_complete_cycle + 1, "disarm in the trigger-only build");
+      capture_state = CAPTURE_IDLE;
+    end
+    check_outputs("after unit interrupts");
+    clear_logs();
+  endtask
+
   // reset in mid-transfer, and a transfer in the first cycle out of reset
   task automatic test_reset();
     logic [31:0] data;
@@ -1117,7 +1700,7 @@ module tb_regs
     write_ok(16'h1004, 32'h0000_FFFF);
     model_write(16'h1004, 32'h0000_FFFF);
     check(last_complete_cycle == release_cycle + ACCESS_CYCLES, "token survived reset");
-    expect_read(A_STATUS, model_read(A_STATUS), "status after reset");
+    check_read(A_STATUS, "status after reset");
     check_outputs("after reset in flight");
 
     // a master left in its access phase through reset is served after release
@@ -1215,6 +1798,10 @@ module tb_regs
       test_w1c();
       test_commands();
       test_commit();
+      test_unit_commit();
+      test_unit_irq();
+      if (CAPTURE_EN) test_capture();
+      if (DICT_EN) test_dict();
       test_reset();
     end else begin
       test_random(operations);

@@ -16,11 +16,14 @@ module pho_merge_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic             [NUM_GROUP_MATCHERS-1:0][   WORD_W-1:0] group_merge_hit_s6,
+    input pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]                group_merge_hit_s6,
     input pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
+    input logic             [       GROUP_IDX_W-1:0]                dict_merge_group_s7,
     input logic             [         NUM_XTRIG-1:0]                io_merge_xtrig_s0,
     input pho_events_t                                              merge_seq_events_s8,
     input logic             [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
+    input logic             [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count,
+    input logic             [    NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count,
     input logic             [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count,
     input logic             [        NUM_GROUPS-1:0][MAX_LANES-1:0] lane_member_s4
 );
@@ -30,12 +33,29 @@ module pho_merge_checker
 
   localparam int unsigned WARM_CYCLES = STAGE_EVENTS + 1;
   localparam int unsigned WARM_W = 4;
+  localparam int unsigned LOST_DEPTH = STAGE_EVENTS - STAGE_ALIGNED;
+  localparam int unsigned GROUP_HIT_DEPTH = STAGE_EVENTS - STAGE_GROUP_HIT;
 
-  logic [    WARM_W-1:0]                 warm_count;
-  logic                                  warm;
-  logic [ MAX_LANES-1:0]                 lane_lost_s3;
-  logic [NUM_GROUPS-1:0]                 word_valid_s3;
-  logic [ MAX_LANES-1:0][NUM_GROUPS-1:0] lane_groups;
+  logic           [         WARM_W-1:0]                         warm_count;
+  logic                                                         warm;
+  logic           [      MAX_LANES-1:0]                         lane_lost_s3;
+  logic           [     NUM_GROUPS-1:0]                         word_valid_s3;
+  logic           [      MAX_LANES-1:0][        NUM_GROUPS-1:0] lane_groups;
+  logic           [     NUM_GROUPS-1:0]                         lost_s3;
+
+  // group state, group matcher hits and the dictionary group, each of the cycle that reaches
+  // the events register now
+  logic           [     LOST_DEPTH-1:0][        NUM_GROUPS-1:0] lost_delay;
+  pho_group_hit_t [GROUP_HIT_DEPTH-1:0][NUM_GROUP_MATCHERS-1:0] group_hit_delay;
+  pho_dict_hit_t  [ NUM_DICT_PORTS-1:0]                         dict_hit_s8;
+  logic           [    GROUP_IDX_W-1:0]                         dict_group_s8;
+
+  always_ff @(posedge clk) begin
+    lost_delay      <= {lost_delay[LOST_DEPTH-2:0], lost_s3};
+    group_hit_delay <= {group_hit_delay[GROUP_HIT_DEPTH-2:0], group_merge_hit_s6};
+    dict_hit_s8     <= dict_merge_hit_s7;
+    dict_group_s8   <= dict_merge_group_s7;
+  end
 
   // $past is only meaningful once the delay line has filled after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,6 +83,7 @@ module pho_merge_checker
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       word_valid_s3[g] = deskew_merge_align_s3[g].word_valid;
+      lost_s3[g]       = deskew_merge_align_s3[g].lost;
     end
   end
 
@@ -110,17 +131,44 @@ module pho_merge_checker
       io_merge_xtrig_s0, STAGE_EVENTS - STAGE_INGRESS
   ));
 
-  a_group_hit_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) warm |->
-      merge_seq_events_s8.group_hit == $past(
-      group_merge_hit_s6, STAGE_EVENTS - STAGE_GROUP_HIT
-  ));
+  // group matcher hits are removed while their bound group is lost
+  for (genvar m = 0; m < NUM_GROUP_MATCHERS; m++) begin : g_group_matcher
+    /* verilator lint_off UNUSEDSIGNAL */
+    // byte hits go to the counters, which the bench checks
+    pho_group_hit_t delayed;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign delayed = group_hit_delay[GROUP_HIT_DEPTH-1][m];
 
-  a_dict_hit_depth :
+    a_group_hit :
+    assert property (@(posedge clk) disable iff (!rst_n) warm |->
+        merge_seq_events_s8.group_hit[m] ==
+        (lost_delay[LOST_DEPTH-1][delayed.group] ? '0 : delayed.hit));
+
+    a_group_hit_count_monotone :
+    assert property (@(posedge clk) disable iff (!rst_n) !regs_merge_clear_hits |=>
+        merge_regs_group_hit_count[m] >= $past(
+        merge_regs_group_hit_count[m]
+    ));
+  end
+
+  // dictionary hits are removed while the searched group is lost
+  a_dict_hit :
   assert property (@(posedge clk) disable iff (!rst_n) warm |->
-      merge_seq_events_s8.dict_hit == $past(
-      dict_merge_hit_s7, STAGE_EVENTS - STAGE_DICT_HIT
-  ));
+      merge_seq_events_s8.dict_hit == (lost_delay[LOST_DEPTH-1][dict_group_s8] ? '0 : dict_hit_s8));
+
+  for (genvar p = 0; p < NUM_DICT_PORTS; p++) begin : g_dict_port
+    a_dict_hit_count_monotone :
+    assert property (@(posedge clk) disable iff (!rst_n) !regs_merge_clear_hits |=>
+        merge_regs_dict_hit_count[p] >= $past(
+        merge_regs_dict_hit_count[p]
+    ));
+
+    a_dict_hit_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !regs_merge_clear_hits |=>
+        {1'b0, merge_regs_dict_hit_count[p]} <= {1'b0, $past(
+        merge_regs_dict_hit_count[p]
+    )} + (COUNTER_W + 1)'(1));
+  end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_position
     a_word_valid_depth :
@@ -145,9 +193,12 @@ bind pho_event_merge pho_merge_checker #(
     .match_merge_hit_s7         (match_merge_hit_s7),
     .group_merge_hit_s6         (group_merge_hit_s6),
     .dict_merge_hit_s7          (dict_merge_hit_s7),
+    .dict_merge_group_s7        (dict_merge_group_s7),
     .io_merge_xtrig_s0          (io_merge_xtrig_s0),
     .merge_seq_events_s8        (merge_seq_events_s8),
     .merge_regs_hit_count       (merge_regs_hit_count),
+    .merge_regs_group_hit_count (merge_regs_group_hit_count),
+    .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
     .merge_regs_suppressed_count(merge_regs_suppressed_count),
     .lane_member_s4             (lane_member_s4)
 );

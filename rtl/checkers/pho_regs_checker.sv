@@ -1,7 +1,10 @@
 module pho_regs_checker
   import pho_pkg::*;
   import pho_regs_pkg::*;
-(
+#(
+  parameter bit DICT_EN = 1'b1,
+  parameter bit CAPTURE_EN = 1'b1
+) (
   input logic                                   clk,
   input logic                                   rst_n,
   input logic                                   psel,
@@ -15,6 +18,15 @@ module pho_regs_checker
   input logic                                   pready,
   input logic                                   pslverr,
   input pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] regs_match_shadow_cfg,
+  input pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
+  input pho_dict_cfg_t                          regs_dict_shadow_cfg,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the fields that the refusal rules name are checked
+  input pho_dict_cmd_t                          regs_dict_cmd,
+  input pho_capture_cfg_t                       regs_capture_cfg,
+  input pho_dict_status_t                       dict_regs_status,
+  input pho_capture_status_t                    capture_regs_status,
+  /* verilator lint_on UNUSEDSIGNAL */
   input pho_level_cfg_t [NUM_LEVELS-1:0]        regs_seq_shadow_level_cfg,
   input pho_seq_cfg_t                           regs_seq_shadow_cfg,
   input pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]   regs_io_shadow_trig_cfg,
@@ -33,12 +45,30 @@ module pho_regs_checker
   logic                  shadow_address;
   logic [AGE_W-1:0]      commit_age_q;
   logic                  token_in_flight;
+  logic                  group_match_shadow_address;
+  logic                  dict_shadow_address;
+  logic                  dict_command_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the trigger-only build has no drain to check against
+  logic                  control_arm_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign access     = psel && penable;
   assign completion = access && pready;
 
   // global sequencer setup and the matcher, level and trigger output windows
-  assign shadow_address = (paddr == 16'h0018) || (paddr[15:12] inside {4'h1, 4'h2, 4'h3});
+  // and the group matcher setup and the dictionary search setup
+  assign group_match_shadow_address = (paddr[15:12] == 4'h4) && (paddr[4:2] != 3'h5);
+  assign dict_shadow_address        = (paddr == 16'h5018) || (paddr == 16'h501C);
+  assign shadow_address             = (paddr == 16'h0018)
+                                    || (paddr[15:12] inside {4'h1, 4'h2, 4'h3})
+                                    || group_match_shadow_address
+                                    || dict_shadow_address;
+
+  // commands that a unit state refuses
+  assign dict_command_write = completion && pwrite && (paddr == 16'h5000) && (pwdata[1:0] != '0);
+  assign control_arm_write  = completion && pwrite && (paddr == 16'h0008)
+                            && (pwdata[0] || pwdata[2]);
 
   // cycles since the last commit pulse, saturating once the token has landed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,7 +142,8 @@ module pho_regs_checker
   a_shadow_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_age_q <= AGE_W'(COMMIT_FLIGHT_CYCLES)
-    |-> $stable({regs_match_shadow_cfg, regs_seq_shadow_level_cfg, regs_seq_shadow_cfg,
+    |-> $stable({regs_match_shadow_cfg, regs_group_shadow_cfg, regs_dict_shadow_cfg,
+                 regs_seq_shadow_level_cfg, regs_seq_shadow_cfg,
                  regs_io_shadow_trig_cfg, regs_io_shadow_xtrig_cfg}))
   else $error("shadow changed while a token is in flight");
 
@@ -132,6 +163,58 @@ module pho_regs_checker
     regs_all_ctrl_s0.rearm |-> regs_all_ctrl_s0.armed)
   else $error("rearm pulse while disarmed");
 
+  // dictionary commands
+  a_dict_command_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_dict_cmd.valid |-> regs_dict_cmd.op != DICT_OP_NONE)
+  else $error("dictionary command without an operation");
+
+  a_dict_command_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_dict_cmd.valid |-> !dict_regs_status.busy)
+  else $error("dictionary command issued while the engine is busy");
+
+  a_dict_command_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_dict_cmd.valid |=> !regs_dict_cmd.valid ##1 !regs_dict_cmd.valid)
+  else $error("dictionary commands closer than the engine takes them up");
+
+  a_dict_command_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dict_command_write && (!DICT_EN || $past(dict_regs_status.busy)) |-> pslverr)
+  else $error("dictionary command accepted while the engine was busy");
+
+  a_dict_command_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dict_command_write && !pslverr |=> regs_dict_cmd.valid
+                                       && regs_dict_cmd.op == pho_dict_op_e'($past(pwdata[1:0])))
+  else $error("accepted dictionary command gave no pulse");
+
+  // arm and a running drain
+  if (CAPTURE_EN) begin : g_capture
+    a_arm_refused_while_draining :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      control_arm_write && $past(capture_regs_status.state == CAPTURE_DRAINING) |-> pslverr)
+    else $error("arm accepted while a drain ran");
+
+    a_no_arm_into_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_all_ctrl_s0.arm || regs_all_ctrl_s0.rearm
+      |-> $past(capture_regs_status.state != CAPTURE_DRAINING, 2))
+    else $error("arm pulse from a transfer that met a running drain");
+  end
+
+  // capture settings hold their rules
+  a_pretrigger_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(regs_capture_cfg.pretrigger_depth) <= PRETRIGGER_MAX)
+  else $error("pre-trigger depth above its limit");
+
+  a_dma_base_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_capture_cfg.dma_base[DMA_BASE_ALIGN_W-1:0] == '0)
+  else $error("DMA base not aligned");
+
   a_single_cycle_pulses :
   assert property (@(posedge clk) disable iff (!rst_n)
     |{regs_all_ctrl_s0.arm, regs_all_ctrl_s0.disarm, regs_all_ctrl_s0.rearm,
@@ -142,7 +225,10 @@ module pho_regs_checker
 
 endmodule
 
-bind pho_regs pho_regs_checker u_regs_checker (
+bind pho_regs pho_regs_checker #(
+  .DICT_EN   (DICT_EN),
+  .CAPTURE_EN(CAPTURE_EN)
+) u_regs_checker (
   .clk                        (clk),
   .rst_n                      (rst_n),
   .psel                       (psel),
@@ -156,6 +242,12 @@ bind pho_regs pho_regs_checker u_regs_checker (
   .pready                     (pready),
   .pslverr                    (pslverr),
   .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+  .regs_group_shadow_cfg      (regs_group_shadow_cfg),
+  .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
+  .regs_dict_cmd              (regs_dict_cmd),
+  .regs_capture_cfg           (regs_capture_cfg),
+  .dict_regs_status           (dict_regs_status),
+  .capture_regs_status        (capture_regs_status),
   .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
   .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
   .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),

@@ -1,0 +1,123 @@
+module pho_regs_group_match
+  import pho_pkg::*;
+  import pho_regs_pkg::*;
+(
+  input  logic                                         clk,
+  input  logic                                         rst_n,
+
+  // register access
+  input  logic [BANK_INDEX_W-1:0]                      apb_bank_read_index_p1,
+  input  logic [BANK_WORD_W-1:0]                       apb_bank_read_offset_p1,
+  input  logic                                         apb_bank_read_enable_p1,
+  output logic [APB_DATA_W-1:0]                        group_match_apb_read_word_p2,
+  input  pho_regs_write_t                              apb_bank_write,
+
+  // matcher setup and counters
+  output pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
+  input  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0]  merge_regs_group_hit_count
+);
+
+  localparam int unsigned HALF_W = PATTERN_W / 2;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved bits of a written layout are dropped
+  pho_regs_group_match_config_t                                    config_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_GROUP_MATCHERS-1:0][MATCH_WORDS-1:0][APB_DATA_W-1:0] match_words;
+  logic [APB_DATA_W-1:0]                                           read_word;
+
+  assign config_write = pho_regs_group_match_config_t'(apb_bank_write.data);
+
+  for (genvar matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin : g_matcher
+    logic                         write_valid;
+    logic [BANK_WORD_W-1:0]       write_word;
+    pho_group_match_cfg_t         cfg;
+    pho_regs_group_match_config_t config_word;
+
+    assign write_valid = apb_bank_write.valid
+                       && (apb_bank_write.select.bank == BANK_GROUP_MATCH)
+                       && (apb_bank_write.select.index == BANK_INDEX_W'(matcher));
+    assign write_word  = apb_bank_write.select.offset;
+    assign cfg         = regs_group_shadow_cfg[matcher];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_group_shadow_cfg[matcher].match.pattern[HALF_W-1:0] <= '0;
+      end else if (write_valid && (write_word == MATCH_PATTERN_LO)) begin
+        regs_group_shadow_cfg[matcher].match.pattern[HALF_W-1:0] <= apb_bank_write.data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_group_shadow_cfg[matcher].match.pattern[PATTERN_W-1:HALF_W] <= '0;
+      end else if (write_valid && (write_word == MATCH_PATTERN_HI)) begin
+        regs_group_shadow_cfg[matcher].match.pattern[PATTERN_W-1:HALF_W] <= apb_bank_write.data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_group_shadow_cfg[matcher].match.mask[HALF_W-1:0] <= '0;
+      end else if (write_valid && (write_word == MATCH_MASK_LO)) begin
+        regs_group_shadow_cfg[matcher].match.mask[HALF_W-1:0] <= apb_bank_write.data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_group_shadow_cfg[matcher].match.mask[PATTERN_W-1:HALF_W] <= '0;
+      end else if (write_valid && (write_word == MATCH_MASK_HI)) begin
+        regs_group_shadow_cfg[matcher].match.mask[PATTERN_W-1:HALF_W] <= apb_bank_write.data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_group_shadow_cfg[matcher].match.length    <= '0;
+        regs_group_shadow_cfg[matcher].match.not_equal <= 1'b0;
+        regs_group_shadow_cfg[matcher].group           <= '0;
+      end else if (write_valid && (write_word == MATCH_CONFIG)) begin
+        regs_group_shadow_cfg[matcher].match.length    <= config_write.length;
+        regs_group_shadow_cfg[matcher].match.not_equal <= config_write.not_equal;
+        regs_group_shadow_cfg[matcher].group           <= config_write.group;
+      end
+    end
+
+    always_comb begin
+      config_word           = '0;
+      config_word.length    = cfg.match.length;
+      config_word.not_equal = cfg.match.not_equal;
+      config_word.group     = cfg.group;
+    end
+
+    assign match_words[matcher][MATCH_PATTERN_LO] = cfg.match.pattern[HALF_W-1:0];
+    assign match_words[matcher][MATCH_PATTERN_HI] = cfg.match.pattern[PATTERN_W-1:HALF_W];
+    assign match_words[matcher][MATCH_MASK_LO]    = cfg.match.mask[HALF_W-1:0];
+    assign match_words[matcher][MATCH_MASK_HI]    = cfg.match.mask[PATTERN_W-1:HALF_W];
+    assign match_words[matcher][MATCH_CONFIG]     = config_word;
+    assign match_words[matcher][MATCH_HIT_COUNT]  = merge_regs_group_hit_count[matcher];
+  end
+
+  // read mux
+  always_comb begin
+    read_word = '0;
+    for (int matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin
+      for (int word = 0; word < MATCH_WORDS; word++) begin
+        if ((apb_bank_read_index_p1 == BANK_INDEX_W'(matcher))
+            && (apb_bank_read_offset_p1 == BANK_WORD_W'(word))) begin
+          read_word = read_word | match_words[matcher][word];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_match_apb_read_word_p2 <= '0;
+    end else if (apb_bank_read_enable_p1) begin
+      group_match_apb_read_word_p2 <= read_word;
+    end
+  end
+
+endmodule
