@@ -8,8 +8,8 @@ TOP := pho_trig_top
 BUILDS := default trig_only 4lane
 
 FILELIST_default := rtl/pho_trig.f
-FILELIST_trig_only := rtl/pho_trig_only.f
-FILELIST_4lane := rtl/pho_trig_4lane.f
+FILELIST_trig_only := rtl/pho_trig.f
+FILELIST_4lane := rtl/pho_trig.f
 
 PARAMS_default :=
 PARAMS_trig_only := DICT_EN=0 CAPTURE_EN=0
