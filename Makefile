@@ -29,7 +29,8 @@ include syn/pho_seq.mk
 include syn/units.mk
 include tools/flow.mk
 
-.PHONY: all lint elab test synth-seq synth synth-trig-only synth-4lane mutants mutants-ci clean \
+.PHONY: all lint elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
+  mutants-ci clean \
   $(addprefix synth-,$(UNITS_ALONE))
 
 all: lint elab test
@@ -54,6 +55,13 @@ synth-4lane: synth-4lane-run
 
 # one unit alone, before integration
 $(addprefix synth-,$(UNITS_ALONE)): synth-%: synth-unit-%
+
+# dictionary placement at 40% occupancy and the capture drain rate, each a test of the suite
+dict-placement:
+	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/dict-placement --only top_dict_placement --show '[Pp]lace'
+
+drain-rate:
+	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/drain-rate --only top_capture_rate --show '[Dd]rain|[Rr]ate'
 
 mutants:
 	$(PYTHON) dv/mutate.py run $(MUTANT_ARGS)

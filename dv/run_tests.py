@@ -143,6 +143,15 @@ def key_dir(out_dir, simulator, test):
     return os.path.join(out_dir, simulator, label)
 
 
+def show_lines(log_path, pattern):
+    if not pattern or not os.path.exists(log_path):
+        return
+    with open(log_path, errors="replace") as handle:
+        for line in handle:
+            if re.search(pattern, line):
+                print("       %s" % line.rstrip())
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lists", nargs="+", default=["dv/*/tests.list"])
@@ -156,6 +165,7 @@ def main():
     parser.add_argument("--rtl-root", help="folder whose rtl/ replaces the project's rtl/")
     parser.add_argument("--known-issues", default=os.path.join(ROOT, "dv", "known_issues.list"))
     parser.add_argument("--results", help="write the results as JSON to this file")
+    parser.add_argument("--show", help="print the log lines of each test that match this pattern")
     args = parser.parse_args()
 
     problems = []
@@ -253,6 +263,7 @@ def main():
             if state == "pass":
                 passed += 1
                 print("PASS   %s %6.1f s" % (label, seconds))
+                show_lines(log_path, args.show)
                 if listed is not None:
                     known_passed.append(label)
             elif listed is not None:
@@ -262,6 +273,7 @@ def main():
                 word = {"fail": "FAIL", "timeout": "FAIL", "build error": "FAIL"}[state]
                 print("%s   %s %s: %s" % (word, label, state, message))
                 print("       log: %s" % os.path.relpath(log_path, ROOT))
+                show_lines(log_path, args.show)
             sys.stdout.flush()
 
     for where, message in problems:
