@@ -109,8 +109,10 @@ module pho_regs_dict
   assign regs_dict_cmd.pattern     = pattern_q;
   assign regs_dict_cmd.id          = id_q;
 
-  // busy covers the two cycles in which the engine takes the command up
-  assign dict_apb_busy = dict_regs_status.busy || regs_dict_cmd.valid || command_pending_q;
+  // busy covers the two cycles in which the engine takes the command up, and the done cycle in
+  // which the result and moves registers below are loaded, so that idle never shows old values
+  assign dict_apb_busy = dict_regs_status.busy || dict_regs_status.done || regs_dict_cmd.valid ||
+      command_pending_q;
 
   // outcome of the last command
   always_ff @(posedge clk or negedge rst_n) begin

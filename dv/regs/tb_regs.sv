@@ -546,7 +546,7 @@ module tb_regs
 
   always @(negedge clk) begin
     logic busy;
-    busy = engine_busy || regs_dict_cmd.valid || command_valid_before;
+    busy = engine_busy || dict_regs_status.done || regs_dict_cmd.valid || command_valid_before;
     if (!rst_n) begin
       model_result = DICT_RESULT_DONE;
       model_moves  = '0;
@@ -562,7 +562,7 @@ module tb_regs
   end
 
   function automatic bit dict_busy_view();
-    return engine_busy || regs_dict_cmd.valid || command_valid_before;
+    return engine_busy || dict_regs_status.done || regs_dict_cmd.valid || command_valid_before;
   endfunction
 
   function automatic logic [31:0] model_read(input logic [15:0] addr);
@@ -1469,7 +1469,7 @@ module tb_regs
       check(cycle < setup, "offset sweep started late");
       while (cycle < setup) step();
       write_reg(A_DICT_COMMAND, 32'd3, err);
-      expected = offset < 0;
+      expected = offset < 1;
       check(err == expected, $sformatf("command with busy falling at offset %0d: pslverr %0d",
                                        offset, err));
       if (!err) begin
