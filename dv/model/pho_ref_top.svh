@@ -74,7 +74,11 @@ class pho_ref_top;
   pho_ref_align align;
   pho_ref_match match;
   pho_ref_seq   seq;
+  pho_ref_dict  dict;
+  pho_ref_group group;
+  pho_ref_capture capture;
   int unsigned  num_lanes;
+  bit           dict_en;
 
   // register images
   pho_pkg::pho_lane_cfg_t    lane_cfg[LANES];
@@ -131,7 +135,27 @@ class pho_ref_top;
     this.align     = new(phy, num_lanes);
     this.match     = new();
     this.seq       = new();
+    this.dict      = new(this.seq);
+    this.group     = new();
+    this.capture   = new(num_lanes);
+    this.dict_en   = 1'b1;
     reset(0);
+  endfunction
+
+  // the build's units; a unit that is not built answers its window with an error
+  function void set_build(bit dict_built, bit capture_built);
+    dict_en       = dict_built;
+    capture.built = capture_built;
+  endfunction
+
+  // a completion of the final level in the last step, the trigger of a capture
+  function bit final_completion();
+    foreach (seq.completions[i]) begin
+      if (seq.completions[i].level == seq.active_seq.final_level || seq.completions[i].level == LEVELS - 1) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // reset of the block; the first reference cycle after it is first
@@ -141,6 +165,9 @@ class pho_ref_top;
     for (int l = 0; l < LANES; l++) align.down_limit[l] = 0;
     match.reset();
     seq.reset();
+    dict.reset(first);
+    group.reset(first);
+    capture.reset();
     for (int l = 0; l < LANES; l++) lane_cfg[l] = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_cfg[g]        = '0;
@@ -238,6 +265,12 @@ class pho_ref_top;
       return ACCESS_NONE;
     end
     if (addr >= REG_TRIG_BASE && addr < REG_XTRIG_BASE + 4 * XTRIGS) return ACCESS_RW;
+    if (pho_ref_group::mapped(addr)) return pho_ref_group::read_only(addr) ? ACCESS_RO : ACCESS_RW;
+    // the dictionary's codes follow the order of access_e
+    if (addr >= pho_ref_dict::REG_BASE && addr < pho_ref_dict::REG_END) begin
+      return dict_en ? access_e'(dict.access_code(addr)) : ACCESS_NONE;
+    end
+    if (addr >= pho_ref_capture::REG_BASE && addr < pho_ref_capture::REG_END) return access_e'(capture.access_code(addr));
     return ACCESS_NONE;
   endfunction
 
@@ -245,6 +278,8 @@ class pho_ref_top;
   function bit shadowed(logic [15:0] addr, logic [31:0] data);
     access_e kind = access(addr);
     if (kind != ACCESS_RW) return addr == REG_CONTROL && data[CTRL_COMMIT];
+    if (pho_ref_dict::is_shadowed(addr)) return 1'b1;
+    if (pho_ref_group::is_shadowed(addr)) return 1'b1;
     if (addr == REG_SEQ_CONFIG) return 1'b1;
     if (addr >= REG_MATCH_BASE && addr < REG_LEVEL_BASE) return 1'b1;
     if (addr >= REG_LEVEL_BASE && addr < REG_TRIG_BASE) return 1'b1;
@@ -317,9 +352,16 @@ class pho_ref_top;
     int unsigned index;
     if (kind == ACCESS_NONE || kind == ACCESS_RO) return 1'b1;
     if (strb != 4'hF) return 1'b1;
+    if (addr >= pho_ref_dict::REG_BASE && addr < pho_ref_dict::REG_END) return dict.write(addr, data);
+    if (addr >= pho_ref_capture::REG_BASE && addr < pho_ref_capture::REG_END) return capture.write(addr, data);
+    if (pho_ref_group::mapped(addr)) begin
+      group.write(addr, data);
+      return 1'b0;
+    end
 
     if (addr == REG_CONTROL) begin
       if (data[CTRL_DISARM] && (data[CTRL_ARM] || data[CTRL_REARM])) return 1'b1;
+      if ((data[CTRL_ARM] || data[CTRL_REARM]) && capture.arm_refused()) return 1'b1;
       cmd_arm              |= data[CTRL_ARM];
       cmd_disarm           |= data[CTRL_DISARM];
       cmd_rearm            |= data[CTRL_REARM];
@@ -545,11 +587,15 @@ class pho_ref_top;
     // commit reaches every unit at the same reference cycle
     if (cmd_commit) begin
       match.commit();
+      dict.commit();
+      group.commit();
       for (int k = 0; k < OUTPUTS; k++) trig_active[k] = trig_shadow[k];
       for (int i = 0; i < XTRIGS; i++) xtrig_active[i] = xtrig_shadow[i];
       commit_log.push_back(t);
     end
     match.step(align.word);
+    dict.step(t, align);
+    group.step(t, align, cmd_clear_hits);
 
     // suppression of lost groups
     for (int m = 0; m < MATCHERS; m++) lane_hit[m] = match.hit[m];
@@ -569,6 +615,8 @@ class pho_ref_top;
       end
       suppressed_recent[slot(t)][g] = removed;
     end
+    suppressed_recent[slot(t)][dict.active_group()] += dict.suppressed_hits;
+    for (int g = 0; g < GROUPS; g++) suppressed_recent[slot(t)][g] += group.removed[g];
 
     // counters
     if (cmd_clear_hits || cmd_clear_suppressed) clear_counters(cmd_clear_hits, cmd_clear_suppressed, t);
@@ -609,9 +657,10 @@ class pho_ref_top;
       match_shadow[m] = match.shadow[m];
     end
     seq.set_shadow(level_shadow, seq_shadow, match_shadow);
-    seq.step(packed_hits, '0, '0, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
+    seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
              cmd_rearm, cmd_commit);
     level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
+    capture.step(t, align, acquire, cmd_disarm, final_completion());
 
     // trigger outputs
     foreach (seq.completions[i]) begin

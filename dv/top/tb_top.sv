@@ -2,16 +2,23 @@
 `include "pho_ref_align.svh"
 `include "pho_ref_seq.svh"
 `include "pho_ref_match.svh"
+`include "pho_ref_group.svh"
+`include "pho_ref_dict.svh"
+`include "pho_ref_capture.svh"
 `include "pho_ref_top.svh"
+`include "pho_axi_mem.svh"
 `include "pho_top_phy.svh"
 
-module tb_top;
+module tb_top #(
+  parameter int unsigned NUM_LANES = 16,
+  parameter bit DICT_EN = 1'b1,
+  parameter bit CAPTURE_EN = 1'b1
+);
   timeunit 1ns;
   timeprecision 100ps;
 
   import pho_pkg::*;
 
-  localparam int unsigned NUM_LANES = 16;
   localparam int unsigned APB_WAIT_LIMIT = 64;
   localparam int unsigned NEVER = 63;
   localparam logic [63:0] MARKER = 64'hB29C_4D17_E85A_36F1;
@@ -43,6 +50,7 @@ module tb_top;
   logic                                     pready;
   logic                                     pslverr;
   logic                                     m_axi_awvalid;
+  logic                                     m_axi_awready;
   logic [3:0]                               m_axi_awid;
   logic [39:0]                              m_axi_awaddr;
   logic [7:0]                               m_axi_awlen;
@@ -52,14 +60,20 @@ module tb_top;
   logic [3:0]                               m_axi_awcache;
   logic [2:0]                               m_axi_awprot;
   logic                                     m_axi_wvalid;
+  logic                                     m_axi_wready;
   logic [127:0]                             m_axi_wdata;
   logic [15:0]                              m_axi_wstrb;
   logic                                     m_axi_wlast;
+  logic                                     m_axi_bvalid;
   logic                                     m_axi_bready;
+  logic [3:0]                               m_axi_bid;
+  logic [1:0]                               m_axi_bresp;
   logic                                     irq;
 
   pho_trig_top #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES (NUM_LANES),
+    .DICT_EN   (DICT_EN),
+    .CAPTURE_EN(CAPTURE_EN)
   ) u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -81,7 +95,7 @@ module tb_top;
     .pready        (pready),
     .pslverr       (pslverr),
     .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (1'b1),
+    .m_axi_awready (m_axi_awready),
     .m_axi_awid    (m_axi_awid),
     .m_axi_awaddr  (m_axi_awaddr),
     .m_axi_awlen   (m_axi_awlen),
@@ -91,14 +105,14 @@ module tb_top;
     .m_axi_awcache (m_axi_awcache),
     .m_axi_awprot  (m_axi_awprot),
     .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (1'b1),
+    .m_axi_wready  (m_axi_wready),
     .m_axi_wdata   (m_axi_wdata),
     .m_axi_wstrb   (m_axi_wstrb),
     .m_axi_wlast   (m_axi_wlast),
-    .m_axi_bvalid  (1'b0),
+    .m_axi_bvalid  (m_axi_bvalid),
     .m_axi_bready  (m_axi_bready),
-    .m_axi_bid     (4'd0),
-    .m_axi_bresp   (2'd0),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_bresp   (m_axi_bresp),
     .irq           (irq)
   );
 
@@ -150,6 +164,28 @@ module tb_top;
 
   // register images kept by the tests
   logic [31:0]     group_word[NUM_GROUPS];
+  bit              group_counters;
+
+  // patterns placed in a group's byte stream, checked against the model when their word arrives
+  typedef struct {
+    int unsigned group;
+    int unsigned matcher;
+    longint      last_ui;
+    int unsigned last_byte;
+    int unsigned bytes;
+    logic [63:0] bits;
+    int unsigned offset;
+    int unsigned words;
+    bit          done;
+    longint      cycle;
+    bit          over_gap;
+  } injection_t;
+
+  injection_t      injections[$];
+  int unsigned     injections_checked;
+  int unsigned     injections_over_gap;
+  int unsigned     commits_on_group_hits;
+  longint          word_cycles[NUM_GROUPS][$];
 
   function automatic void fail(string message);
     errors++;
@@ -243,8 +279,8 @@ module tb_top;
 
   // edge processing: monitors, then the model, then the inputs of the next edge
   always @(posedge clk) begin
-    logic [NUM_LANES-1:0][WORD_W-1:0] data;
-    logic [NUM_LANES-1:0]             valid;
+    logic [MAX_LANES-1:0][WORD_W-1:0] data;
+    logic [MAX_LANES-1:0]             valid;
     logic [NUM_XTRIG-1:0]             xtrig_next;
     bit                               completed;
 
@@ -279,7 +315,9 @@ module tb_top;
         pulse.group     = trig_group[k];
         seen.push_back(pulse);
       end
-      if (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0) fail("AXI write without a capture");
+      if (!model.capture.drain_started && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0)) begin
+        fail("AXI write without a capture");
+      end
     end
 
     // APB completion at this edge
@@ -346,11 +384,13 @@ module tb_top;
       model.reset(edge_count + 1);
     end else if (high_run >= 3) begin
       model.step(edge_count, xtrig_in);
+      check_injections(edge_count);
+      count_commit_hits(edge_count);
     end
 
     phy.drive_forced(edge_count + 1, high_run >= 2, data, valid);
-    phy_rx_data  <= data;
-    phy_rx_valid <= valid;
+    phy_rx_data  <= data[NUM_LANES-1:0];
+    phy_rx_valid <= valid[NUM_LANES-1:0];
     for (int i = 0; i < NUM_XTRIG; i++) xtrig_next[i] = ($urandom_range(99) < xtrig_density[i]);
     xtrig_in <= xtrig_next;
 
@@ -584,6 +624,143 @@ module tb_top;
     return last_ui;
   endfunction
 
+  // group matchers and their selectors
+  task automatic set_group_matcher(input int unsigned m, input logic [63:0] pattern,
+                                   input logic [63:0] mask, input int unsigned length,
+                                   input bit not_equal, input int unsigned g);
+    logic [15:0] base = 16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * m);
+    write_reg(base, pattern[31:0]);
+    write_reg(base + 16'h04, pattern[63:32]);
+    write_reg(base + 16'h08, mask[31:0]);
+    write_reg(base + 16'h0C, mask[63:32]);
+    write_reg(base + 16'h10, pho_ref_group::pack_config(length, not_equal, g));
+  endtask
+
+  function automatic logic [31:0] select_group(input int unsigned m);
+    pho_selector_cfg_t selector = '0;
+    selector.kind  = SEL_GROUP_MATCH;
+    selector.index = 6'(m);
+    return pho_ref_top::pack_selector(selector);
+  endfunction
+
+  // tx UI of the last bit of byte s of a group's stream, counting from byte 0 of
+  // the word whose byte 0 ends at tx UI zero_ui
+  function automatic longint stream_byte_ui(input int unsigned g, input int s, input longint zero_ui,
+                                            output int unsigned lane);
+    int unsigned count = model.align.cfg[g].lane_count;
+    int word = (s >= 0) ? s / int'(4 * count) : -((-s + int'(4 * count) - 1) / int'(4 * count));
+    int index = s - word * int'(4 * count);
+    lane = model.align.cfg[g].first_lane + index % count;
+    return zero_ui + 32 * longint'(word) + 8 * longint'(index / int'(count));
+  endfunction
+
+  // places `bytes` bytes of `bits` (earliest in bit 0) in the stream of group g so
+  // that the last one is byte `last_byte` of a future word, and returns the tx UI
+  // of byte 0 of that word; with matcher below 8 the model must show its hit there
+  function automatic longint inject_stream(input int unsigned g, input logic [63:0] bits,
+                                           input int unsigned bytes, input int unsigned last_byte,
+                                           input int matcher = -1, input int unsigned ahead = 160);
+    int unsigned count = model.align.cfg[g].lane_count;
+    int unsigned phase = model.align.byte_phase[g];
+    int unsigned first = model.align.cfg[g].first_lane;
+    longint zero_ui;
+    longint last_ui = 0;
+    bit taken = 1'b1;
+
+    // the next word whose bytes are free of earlier injections
+    for (int unsigned tries = 0; taken && tries < 64; tries++) begin
+      zero_ui = phy.future_ui(first, count, phase, (phase + 7) % 8, ahead + 32 * tries, 96, 40);
+      taken = 1'b0;
+      for (int unsigned b = 0; b < bytes; b++) begin
+        int unsigned lane;
+        longint end_ui = stream_byte_ui(g, int'(last_byte) - int'(bytes) + 1 + int'(b), zero_ui, lane);
+        for (int k = 0; k < 8; k++) if (phy.forced_lanes[lane].is_forced(end_ui - k)) taken = 1'b1;
+      end
+    end
+    for (int unsigned b = 0; b < bytes; b++) begin
+      int unsigned lane;
+      longint end_ui = stream_byte_ui(g, int'(last_byte) - int'(bytes) + 1 + int'(b), zero_ui, lane);
+      phy.forced_lanes[lane].force_bits(end_ui - 7, 64'(bits[8 * b +: 8]), 8);
+      last_ui = end_ui;
+    end
+    if (matcher >= 0) begin
+      injection_t record;
+      record.group    = g;
+      record.matcher  = matcher;
+      record.last_ui   = last_ui;
+      record.last_byte = last_byte;
+      record.bytes     = bytes;
+      record.bits      = bits;
+      record.offset   = (phase + 7) % 8 + 8 * (last_byte / count);
+      record.words    = (bytes + (4 * count - 1 - last_byte) + 4 * count - 1) / (4 * count);
+      record.done     = 1'b0;
+      record.cycle    = -1;
+      record.over_gap = 1'b0;
+      injections.push_back(record);
+    end
+    return zero_ui;
+  endfunction
+
+  // an injected pattern hits in the model at the offset of its last byte, in the
+  // word that carries that UI on the reference lane
+  function automatic void check_injections(longint t);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!model.align.align[g].word_valid) continue;
+      if (model.align.align[g].first_word) word_cycles[g].delete();
+      word_cycles[g].push_back(t);
+      if (word_cycles[g].size() > 8) void'(word_cycles[g].pop_front());
+    end
+    foreach (injections[i]) begin
+      int unsigned g = injections[i].group;
+      int unsigned m = injections[i].matcher;
+      longint n;
+      longint base;
+      if (injections[i].done || !model.align.align[g].word_valid) continue;
+      n = model.align.word_index[g];
+      base = phy.lanes[model.align.ref_lane[g]].word_tx_first[n];
+      if (injections[i].last_ui < base || injections[i].last_ui > base + 31) continue;
+      injections[i].done  = 1'b1;
+      injections[i].cycle = t;
+      injections_checked++;
+      if (word_cycles[g].size() >= injections[i].words &&
+          t - word_cycles[g][word_cycles[g].size() - injections[i].words] >= injections[i].words) begin
+        injections[i].over_gap = 1'b1;
+        injections_over_gap++;
+      end
+      checks++;
+      if (injections[i].last_ui - base != injections[i].offset) begin
+        fail($sformatf("model: group %0d byte end at UI %0d lies at offset %0d, the stream places it at %0d",
+                       g, injections[i].last_ui, injections[i].last_ui - base, injections[i].offset));
+      end else if (!model.group.hit_raw[m][injections[i].offset]) begin
+        bit valid;
+        logic [63:0] seen = model.group.window(g, injections[i].last_byte, injections[i].bytes, valid);
+        fail($sformatf({"model: group matcher %0d has no hit at offset %0d of cycle %0d, the window of ",
+                        "byte %0d reads %016h (valid %0b) for %016h"}, m, injections[i].offset, t,
+                       injections[i].last_byte, seen, valid, injections[i].bits & pho_ref_group::length_mask(8 * injections[i].bytes)));
+      end
+    end
+  endfunction
+
+  // commits whose cycle has a group matcher hit under the new setup
+  function automatic void count_commit_hits(longint t);
+    bit any = 1'b0;
+    if (model.commit_log.size() == 0 || model.commit_log[$] != t) return;
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) if (model.group.hit[m] != '0) any = 1'b1;
+    if (any) commits_on_group_hits++;
+  endfunction
+
+  task automatic check_injections_done(input int unsigned min_checked);
+    int unsigned open = 0;
+    foreach (injections[i]) if (!injections[i].done) open++;
+    checks++;
+    if (injections_checked < min_checked) begin
+      fail($sformatf("only %0d of %0d injected patterns reached the model (%0d wanted)",
+                     injections_checked, injections.size(), min_checked));
+    end
+    $display("%0d injected patterns checked, %0d spanning a group gap, %0d not delivered",
+             injections_checked, injections_over_gap, open);
+  endtask
+
   // hit and suppressed counters against the model, within the read window
   task automatic check_counters(input string when);
     logic [31:0] data;
@@ -599,6 +776,19 @@ module tb_top;
       checks++;
       if (data < low || data > high) begin
         fail($sformatf("%s: hit counter %0d reads %0d, model %0d to %0d", when, m, data, low, high));
+      end
+    end
+    for (int m = 0; m < NUM_GROUP_MATCHERS && group_counters; m++) begin
+      longint unsigned low;
+      longint unsigned high;
+      read_reg(16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * m + pho_ref_group::REG_HIT_COUNT),
+               data, setup_edge, done_edge);
+      low  = model.group.hit_count_at(m, setup_edge - 12);
+      high = model.group.hit_count_at(m, done_edge - 12);
+      checks++;
+      if (data < low || data > high) begin
+        fail($sformatf("%s: group matcher hit counter %0d reads %0d, model %0d to %0d", when, m, data,
+                       low, high));
       end
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -707,6 +897,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_dict.svh"
+  `include "tb_top_capture.svh"
   `include "tb_top_tests.svh"
 
   initial begin
@@ -739,20 +931,26 @@ module tb_top;
     xtrig_in      = '0;
     for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = 0;
     for (int g = 0; g < NUM_GROUPS; g++) group_word[g] = '0;
+    group_counters      = 1'b0;
+    injections_checked  = 0;
+    injections_over_gap = 0;
+    commits_on_group_hits = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = 40000;
     apb_trace = $test$plusargs("apb_trace");
     phy   = new();
     model = new(phy, NUM_LANES);
+    model.set_build(DICT_EN, CAPTURE_EN);
+    model.align.verbose = $test$plusargs("align_trace");
 
     // reset falls just after time 0, so that random start values meet a falling edge
     // A flop whose reset net starts low sees no falling edge and takes its reset
     // only at the first clock edge, so the checkers wait for that edge.
     powered = 1'b0;
-    $assertoff(0, tb_top.u_dut);
+    $assertoff(0, u_dut);
     #0.5 rst_n = 1'b0;
     @(negedge clk);
-    $asserton(0, tb_top.u_dut);
+    $asserton(0, u_dut);
     run_test(test_name);
 
     if (errors == 0 && checks != 0) $display("TEST PASSED");
@@ -760,4 +958,25 @@ module tb_top;
     $finish;
   end
 
+endmodule
+
+// the 4-lane build under the same testbench
+module tb_top_lanes4;
+  timeunit 1ns;
+  timeprecision 100ps;
+
+  tb_top #(
+    .NUM_LANES(4)
+  ) u_bench ();
+endmodule
+
+// the trigger-only build under the same testbench
+module tb_top_trig_only;
+  timeunit 1ns;
+  timeprecision 100ps;
+
+  tb_top #(
+    .DICT_EN   (1'b0),
+    .CAPTURE_EN(1'b0)
+  ) u_bench ();
 endmodule

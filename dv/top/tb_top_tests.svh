@@ -696,7 +696,663 @@
     final_checks(200);
   endtask
 
+  // group matcher tests: groups whose last lane is the latest by a wide margin,
+  // so that it is the reference lane and the byte phase can be chosen
+  typedef struct {
+    int unsigned first;
+    int unsigned count;
+  } lane_range_t;
+
+  lane_range_t group_ranges[$];
+  int unsigned never_lane_matcher;
+
+  function automatic void group_ranges_of(input int unsigned sizes[$]);
+    int unsigned next = 0;
+    group_ranges.delete();
+    foreach (sizes[g]) begin
+      lane_range_t range;
+      range.first = next;
+      range.count = sizes[g];
+      group_ranges.push_back(range);
+      next += sizes[g];
+    end
+  endfunction
+
+  // skews and gaps before the clock starts, the reference lane `late` UI behind the others
+  function automatic void group_phy(input int unsigned g, input int unsigned rate,
+                                    input int unsigned jitter, input int unsigned late);
+    int unsigned skews[];
+    skews = new[group_ranges[g].count];
+    foreach (skews[i]) skews[i] = $urandom_range(40);
+    skews[group_ranges[g].count - 1] = late + $urandom_range(20);
+    phy_group(group_ranges[g].first, group_ranges[g].count, skews, rate, jitter, 1600 + 40 * g, 20);
+  endfunction
+
+  // relock group g at byte phase `phase`
+  task automatic lock_at_phase(input int unsigned g, input int unsigned phase, input bit auto_realign);
+    int unsigned first = group_ranges[g].first;
+    int unsigned count = group_ranges[g].count;
+    pho_phy_lane reference = phy.lanes[first + count - 1];
+    longint late;
+    longint start;
+    set_group(g, first, count, 64, 20, auto_realign);
+    late  = -reference.word_tx_first[reference.words() - 1];
+    start = phy.tx_front(first, count) + 200;
+    start += ((longint'(phase) - (start + late)) % 32 + 32) % 32;
+    phy.set_marker(first, count, MARKER, 64, 20, start);
+    enable_group(g, 1'b1);
+  endtask
+
+  task automatic check_phase(input int unsigned g, input int unsigned phase);
+    checks++;
+    if (model.align.state[g] != ALIGN_LOCKED || model.align.byte_phase[g] != phase ||
+        model.align.ref_lane[g] != group_ranges[g].first + group_ranges[g].count - 1) begin
+      fail($sformatf("group %0d: state %0s phase %0d reference lane %0d, wanted phase %0d lane %0d", g,
+                     model.align.state[g].name(), model.align.byte_phase[g], model.align.ref_lane[g],
+                     phase, group_ranges[g].first + group_ranges[g].count - 1));
+    end
+  endtask
+
+  task automatic set_never_matcher();
+    set_matcher(never_lane_matcher, '0, '0, 8, 1'b1);
+  endtask
+
+  // levels 0 and 1 over the group matchers: level 0 on the even (injected) ones,
+  // level 1 on the odd (dense) ones, or level 0 alone on the dense ones
+  task automatic group_levels(input bit dense_only, input int unsigned distance_group);
+    logic [31:0] select[4];
+    for (int s = 0; s < 4; s++) select[s] = select_group(dense_only ? 2 * s + 1 : 2 * s);
+    set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, distance_group);
+    for (int s = 0; s < 4; s++) select[s] = select_group(2 * s + 1);
+    set_level(1, select, 16'hFFFE, 1, 0, 0, 0, 0, distance_group);
+    set_seq(dense_only ? 0 : 1, 1'b1);
+  endtask
+
+  // every byte phase on groups of the given sizes, with injected and dense matchers
+  task automatic test_group_phases(input int unsigned sizes[$], input int unsigned rounds);
+    int unsigned groups;
+    logic [31:0] patterns[NUM_GROUP_MATCHERS];
+    bit covered[NUM_GROUPS][32];
+    group_ranges_of(sizes);
+    groups = group_ranges.size();
+    for (int g = 0; g < int'(groups); g++) group_phy(g, 80 + 5 * g, 10, 150);
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) set_lane(l, l[0], l[1], 0);
+    set_never_matcher();
+
+    // matcher m works on group (m / 2) mod groups, even ones a 32-bit pattern
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+      int unsigned g = (m / 2) % groups;
+      patterns[m] = $urandom();
+      if (m % 2 == 0) begin
+        set_group_matcher(m, 64'(patterns[m]), 64'hFFFF_FFFF, 32, 1'b0, g);
+      end else begin
+        logic [63:0] mask = '0;
+        for (int i = 0; i < 3 + m % 3; i++) mask[$urandom_range(7)] = 1'b1;
+        set_group_matcher(m, {$urandom(), $urandom()}, mask, 8, m % 4 == 3, g);
+      end
+    end
+    set_trig(0, 1'b1, 0);
+    set_trig(1, 1'b1, 1);
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      int unsigned phases[NUM_GROUPS];
+      for (int g = 0; g < int'(groups); g++) enable_group(g, 1'b0);
+      for (int g = 0; g < int'(groups); g++) begin
+        phases[g] = (round + 8 * g + 3 * (g / 4)) % 32;
+        lock_at_phase(g, phases[g], 1'b1);
+      end
+      group_levels(round % 3 == 2, round % groups);
+      if (round == 0) command(CMD_COMMIT | CMD_ARM);
+      else command(CMD_COMMIT);
+      for (int g = 0; g < int'(groups); g++) wait_locked(g, 800);
+      for (int g = 0; g < int'(groups); g++) begin
+        check_phase(g, phases[g]);
+        covered[g][model.align.byte_phase[g]] = 1'b1;
+      end
+
+      // a pattern ending at a random byte of each group, twice
+      for (int shot = 0; shot < 2; shot++) begin
+        wait_cycles(8);
+        for (int m = 0; m < NUM_GROUP_MATCHERS; m += 2) begin
+          int unsigned g = (m / 2) % groups;
+          void'(inject_stream(g, 64'(patterns[m]), 4, $urandom_range(4 * group_ranges[g].count - 1), m,
+                              160 + 96 * (m / 2)));
+        end
+        wait_cycles(30);
+      end
+      if (round % 8 == 7) check_counters($sformatf("round %0d", round));
+    end
+
+    for (int g = 0; g < int'(groups); g++) begin
+      int unsigned missing = 0;
+      for (int p = 0; p < 32; p++) if (!covered[g][p]) missing++;
+      checks++;
+      if (rounds >= 32 && missing != 0) fail($sformatf("group %0d of %0d lanes missed %0d byte phases", g,
+                                                       group_ranges[g].count, missing));
+    end
+    check_injections_done(8 * rounds - 4);
+    final_checks(rounds * 2);
+  endtask
+
+  // window lengths over three group words of a one-lane group, valid gaps, invalid
+  // first bytes and not-equal mode
+  task automatic test_group_windows();
+    logic [63:0] pattern[NUM_GROUP_MATCHERS];
+    int unsigned lengths[NUM_GROUP_MATCHERS] = '{64, 63, 13, 100, 64, 40, 24, 3};
+    int unsigned bytes_of[NUM_GROUP_MATCHERS] = '{8, 7, 1, 8, 0, 5, 0, 0};
+    int unsigned phases[6] = '{3, 0, 13, 22, 31, 8};
+    logic [15:0] unmapped[6] = '{16'h4018, 16'h401C, 16'h40F8, 16'h4100, 16'h4FFC, 16'h4012};
+    logic [31:0] data;
+    logic [31:0] select[4];
+    longint setup_edge;
+    longint done_edge;
+    int unsigned sizes[$] = '{1, 2};
+    group_ranges_of(sizes);
+    group_phy(0, 55, 0, 0);
+    group_phy(1, 70, 15, 150);
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < 3; l++) set_lane(l, l == 1, l == 2, 0);
+    set_never_matcher();
+
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) pattern[m] = {$urandom(), $urandom()};
+    set_group_matcher(0, pattern[0], '1, lengths[0], 1'b0, 0);
+    set_group_matcher(1, pattern[1], '1, lengths[1], 1'b0, 0);
+    set_group_matcher(2, pattern[2], 64'hFFFF_0000_0000_00FF, lengths[2], 1'b0, 0);
+    set_group_matcher(3, pattern[3], 64'hF7DE_BA99_6EFF_3CB7, lengths[3], 1'b0, 0);
+    set_group_matcher(4, '0, '1, lengths[4], 1'b1, 0);
+    set_group_matcher(5, pattern[5], 64'hFF_FFFF_FFFF, lengths[5], 1'b0, 1);
+    set_group_matcher(6, pattern[6], 64'h01_0101, lengths[6], 1'b1, 1);
+    set_group_matcher(7, pattern[7], 64'hFF, lengths[7], 1'b0, 1);
+
+    // setup read back, the unmapped part of the window, and the read-only counter
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+      for (int r = 0; r < 5; r++) begin
+        logic [15:0] addr = 16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * m + 4 * r);
+        read_reg(addr, data, setup_edge, done_edge);
+        checks++;
+        if (data !== model.group.read_setup(addr)) begin
+          fail($sformatf("group matcher register %04h reads %08h, expected %08h", addr, data,
+                         model.group.read_setup(addr)));
+        end
+      end
+    end
+    foreach (unmapped[i]) begin
+      logic err;
+      apb_transfer(1'b0, unmapped[i], '0, 4'h0, data, err, setup_edge, done_edge);
+      checks++;
+      if (err !== 1'b1 || data !== '0) fail($sformatf("read of %04h: pslverr %0b data %08h", unmapped[i], err, data));
+    end
+    write_reg(16'(pho_ref_group::REG_BASE + pho_ref_group::REG_HIT_COUNT), 32'h55);
+    write_reg(16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * 7 + pho_ref_group::REG_HIT_COUNT), 32'h1);
+
+    select[0] = select_group(4);
+    select[1] = select_group(2);
+    select[2] = select_group(6);
+    select[3] = select_group(7);
+    set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, 0);
+    select[0] = select_group(0);
+    select[1] = select_group(1);
+    select[2] = select_group(3);
+    select[3] = select_group(5);
+    set_level(1, select, 16'hFFFE, 1, 0, 0, 0, 0, 0);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 0);
+    set_trig(1, 1'b1, 1);
+    command(CMD_COMMIT);
+    lock_at_phase(1, 5, 1'b1);
+
+    foreach (phases[round]) begin
+      enable_group(0, 1'b0);
+      lock_at_phase(0, phases[round], 1'b1);
+      if (round == 0) command(CMD_ARM);
+      wait_locked(0, 800);
+      wait_locked(1, 800);
+      check_phase(0, phases[round]);
+      for (int shot = 0; shot < 6; shot++) begin
+        for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+          int unsigned g = (m < 5) ? 0 : 1;
+          if (bytes_of[m] == 0) continue;
+          void'(inject_stream(g, pattern[m], bytes_of[m], (shot == 0) ? 0 : $urandom_range(4 * group_ranges[g].count - 1), m));
+          wait_cycles(12 + $urandom_range(10));
+        end
+      end
+      wait_cycles(20);
+    end
+    checks++;
+    if (injections_over_gap < 10) fail($sformatf("only %0d patterns spanned a group gap", injections_over_gap));
+    check_injections_done(170);
+    final_checks(100);
+  endtask
+
+  // several byte hits at one offset, a group lost with its matchers bound to it, not-equal mode
+  localparam logic [7:0] BYTE_PATTERN = 8'hBC;
+
+  task automatic test_group_bytes();
+    int unsigned sizes[$] = '{4, 4};
+    logic [31:0] select[4];
+    logic [63:0] long_pattern = {$urandom(), $urandom()};
+    int unsigned rows = 0;
+    group_ranges_of(sizes);
+    group_phy(0, 90, 10, 150);
+    group_phy(1, 85, 10, 150);
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < 8; l++) set_lane(l, l[1], l[2], 0);
+    set_never_matcher();
+    set_group_matcher(0, 64'(BYTE_PATTERN), 64'hFF, 8, 1'b0, 0);
+    set_group_matcher(1, 64'h00, 64'h81, 8, 1'b1, 0);
+    set_group_matcher(2, 64'(BYTE_PATTERN), 64'hFF, 8, 1'b0, 1);
+    set_group_matcher(3, 64'h0, 64'h0100, 16, 1'b1, 1);
+    set_group_matcher(4, long_pattern, '1, 64, 1'b0, 1);
+    set_group_matcher(5, '0, '0, 64, 1'b1, 2);
+
+    // level 0 counts 2 within one word, so 8 byte hits at 2 offsets complete it at the second
+    select[0] = select_group(0);
+    select[1] = select_group(5);
+    select[2] = select_group(5);
+    select[3] = select_group(5);
+    set_level(0, select, 16'hAAAA, 2, 0, 0, 1, 0, 0);
+    select[0] = select_group(3);
+    select[1] = select_group(4);
+    select[2] = select_group(1);
+    set_level(1, select, 16'hFFFE, 1, 0, 0, 40, 0, 1);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 0);
+    set_trig(1, 1'b1, 1);
+    command(CMD_COMMIT);
+    lock_at_phase(0, 11, 1'b1);
+    lock_at_phase(1, 2, 1'b0);
+    wait_locked(0, 800);
+    wait_locked(1, 800);
+    check_phase(0, 11);
+    check_phase(1, 2);
+    command(CMD_ARM);
+
+    for (int round = 0; round < 12; round++) begin
+      // 0xBC in bytes 0 to 7 of group 0, and a long pattern in group 1 while it is aligned
+      void'(inject_stream(0, {8{BYTE_PATTERN}}, 8, 7, 0));
+      if (round < 4 || round >= 9) void'(inject_stream(1, long_pattern, 8, $urandom_range(15), 4, 320));
+      else begin
+        // while lost: 0xBC in every byte of a word, one vector bit per offset to suppress
+        void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 15));
+        void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 7));
+        void'(inject_stream(1, long_pattern, 8, $urandom_range(15), -1, 320));
+      end
+      wait_cycles(40 + $urandom_range(20));
+      if (round == 4) begin
+        phy.lanes[5].slip(1'b0);
+        wait_cycles(60);
+      end
+      if (round == 6) check_counters("lost");
+      if (round == 8) begin
+        checks++;
+        if (!model.align.lost[1]) fail("group 1 did not lose alignment");
+        realign_group(1);
+        wait_locked(1, 800);
+      end
+    end
+    wait_cycles(40);
+
+    // the model's own view of the two-offset case
+    foreach (injections[i]) begin
+      if (injections[i].matcher != 0 || !injections[i].done) continue;
+      foreach (model.completion_log[j]) begin
+        if (model.completion_log[j].cycle == injections[i].cycle && model.completion_log[j].level == 0 &&
+            model.completion_log[j].offset == injections[i].offset) rows++;
+      end
+    end
+    checks++;
+    if (rows < 8) fail($sformatf("only %0d of 12 words with 8 byte hits completed level 0 at their second offset", rows));
+    if (model.group.shared_offsets[0] < 6 * 10) fail("too few byte hits shared an offset");
+    if (model.group.total_suppressed[2] < 8 || model.group.total_suppressed[3] == 0) fail("too few suppressed group hits");
+    $display("%0d two-offset completions, %0d shared byte hits, suppressed %0d %0d %0d", rows,
+             model.group.shared_offsets[0], model.group.total_suppressed[2], model.group.total_suppressed[3],
+             model.group.total_suppressed[4]);
+    check_injections_done(18);
+    final_checks(20);
+  endtask
+
+  // commits that change the group matchers in cycles with group hits
+  task automatic test_group_commit();
+    int unsigned sizes[$] = '{4, 2};
+    logic [31:0] select[4];
+    int unsigned landed = 0;
+    group_ranges_of(sizes);
+    group_phy(0, 90, 10, 150);
+    group_phy(1, 85, 10, 150);
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < 6; l++) set_lane(l, 1'b0, l[0], 0);
+    set_never_matcher();
+    set_group_matcher(0, 64'h5, 64'h7, 8, 1'b0, 0);
+    set_group_matcher(1, 64'h30, 64'h31, 8, 1'b0, 1);
+    select[0] = select_group(0);
+    select[1] = select_group(1);
+    select[2] = select_group(2);
+    select[3] = select_group(2);
+    set_level(0, select, 16'h0002, 1, 0, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    set_trig(1, 1'b1, 0);
+    command(CMD_COMMIT);
+    lock_at_phase(0, 6, 1'b1);
+    lock_at_phase(1, 17, 1'b1);
+    wait_locked(0, 800);
+    wait_locked(1, 800);
+    command(CMD_ARM);
+
+    for (int round = 0; round < 16; round++) begin
+      logic [63:0] mask = '0;
+      int unsigned bound = $urandom_range(1);
+      wait_cycles(15 + $urandom_range(30));
+      mask[$urandom_range(5)] = 1'b1;
+      mask[$urandom_range(5)] = 1'b1;
+      mask[$urandom_range(15)] = 1'b1;
+      set_group_matcher(0, {$urandom(), $urandom()}, mask, 8 + 8 * $urandom_range(1), $urandom_range(3) == 0, bound);
+      select[0] = select_group(round % 3 == 1 ? 1 : 0);
+      select[1] = select_group(round % 3 == 2 ? 0 : 1);
+      set_level(0, select, (round % 2) ? 16'h0002 : 16'h000E, 1, 0, 0, 0, 0, bound);
+      set_trig(1, round[1], 0);
+      command(CMD_COMMIT);
+      if (round % 4 == 3) command(CMD_COMMIT | CMD_CLEAR_HITS);
+    end
+    wait_cycles(50);
+
+    foreach (model.commit_log[i]) begin
+      foreach (model.completion_log[j]) begin
+        if (model.completion_log[j].cycle == model.commit_log[i]) landed++;
+      end
+    end
+    checks++;
+    if (commits_on_group_hits < 12 || landed < 8) begin
+      fail($sformatf("only %0d commits landed in a cycle with a group hit, %0d with a completion",
+                     commits_on_group_hits, landed));
+    end
+    $display("%0d of %0d commits landed in a cycle with a group hit, %0d with a completion",
+             commits_on_group_hits, model.commit_log.size(), landed);
+    final_checks(200);
+  endtask
+
+  // lane, group and cross-trigger events with four advances in one word
+  task automatic test_group_mixed();
+    int unsigned sizes[$] = '{2, 3};
+    logic [31:0] select[4];
+    logic [31:0] group_pattern = $urandom();
+    logic [7:0] lane_a = 8'h6D;
+    logic [7:0] lane_b = 8'hB3;
+    logic [7:0] lane_c = 8'h1E;
+    logic [7:0] blocker = 8'h9A;
+    int unsigned four = 0;
+    int unsigned blocked = 0;
+    int unsigned rounds = 12;
+    longint zero[$];
+    group_ranges_of(sizes);
+    group_phy(0, 90, 10, 150);
+    group_phy(1, 100, 0, 150);
+    for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = (i == 0) ? 90 : 20;
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < 5; l++) set_lane(l, l[0], 1'b0, 0);
+    set_never_matcher();
+    set_group_matcher(0, 64'(group_pattern), 64'hFFFF_FFFF, 32, 1'b0, 0);
+    set_group_matcher(1, {48'd0, lane_b, blocker}, 64'hFFFF, 16, 1'b0, 0);
+    set_group_matcher(2, 64'h3, 64'h3, 8, 1'b1, 1);
+    set_matcher(0, 64'(lane_a), 64'hFF, 8, 1'b0);
+    set_matcher(4, 64'(lane_b), 64'hFF, 8, 1'b0);
+    set_matcher(5, 64'(lane_c), 64'hFF, 8, 1'b0);
+    set_matcher(8, 64'h1, 64'h1, 8, 1'b0);
+    for (int i = 0; i < NUM_XTRIG; i++) set_xtrig(i, 1'b1, 1'b0, 1'b0);
+
+    // level 0 a group matcher, 1 a lane matcher with an input, 2 a lane matcher
+    // unless a group matcher hits, 3 a lane matcher or an input
+    select[0] = select_group(0);
+    select[1] = select_group(2);
+    select[2] = select_lane(never_lane_matcher);
+    select[3] = select_lane(never_lane_matcher);
+    set_level(0, select, 16'h000A, 1, 0, 0, 0, 0, 0);
+    select[0] = select_lane(0);
+    select[1] = select_xtrig(0);
+    set_level(1, select, 16'h0008, 1, 0, 0, 20, 0, 0);
+    select[0] = select_lane(4);
+    select[1] = select_group(1);
+    set_level(2, select, 16'h0002, 1, 0, 0, 20, 0, 0);
+    select[0] = select_lane(5);
+    select[1] = select_xtrig(1);
+    select[2] = select_lane(8);
+    set_level(3, select, 16'h00EE, 1, 0, 0, 300, 0, 1);
+    set_seq(3, 1'b1);
+    for (int k = 0; k < NUM_TRIG_OUT; k++) set_trig(k, 1'b1, 3 - k);
+    command(CMD_COMMIT);
+    lock_at_phase(0, 21, 1'b1);
+    lock_at_phase(1, 9, 1'b1);
+    wait_locked(0, 800);
+    wait_locked(1, 800);
+    command(CMD_ARM);
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      longint zero_ui;
+      wait_cycles(30 + $urandom_range(20));
+      // the group pattern ends at byte 0 (lane 0, offset e0), lane hits 8, 16 and 24 UI later
+      zero_ui = inject_stream(0, 64'(group_pattern), 4, 0, 0);
+      phy.force_range(0, 1, zero_ui + 1, 64'(lane_a), 8);
+      phy.force_range(1, 1, zero_ui + 9, 64'(lane_b), 8);
+      phy.force_range(0, 1, zero_ui + 9, 64'(round[0] ? blocker : ~blocker), 8);
+      phy.force_range(1, 1, zero_ui + 17, 64'(lane_c), 8);
+      zero.push_back(zero_ui);
+    end
+    wait_cycles(60);
+
+    foreach (injections[i]) begin
+      int unsigned offsets[4];
+      bit done[4];
+      int unsigned e0 = injections[i].offset;
+      if (!injections[i].done) continue;
+      for (int l = 0; l < 4; l++) done[l] = 1'b0;
+      foreach (model.completion_log[j]) begin
+        if (model.completion_log[j].cycle != injections[i].cycle) continue;
+        done[model.completion_log[j].level]    = 1'b1;
+        offsets[model.completion_log[j].level] = model.completion_log[j].offset;
+      end
+      if (i % 2 == 0 && done[0] && done[1] && done[2] && done[3] && offsets[0] == e0 &&
+          offsets[1] == e0 + 8 && offsets[2] == e0 + 16 && offsets[3] == e0 + 24) four++;
+      if (i % 2 == 1 && done[0] && done[1] && offsets[1] == e0 + 8 && !(done[2] && offsets[2] == e0 + 16)) blocked++;
+    end
+    checks++;
+    if (four < 3) fail($sformatf("only %0d words with four advances at e0, e0+8, e0+16 and e0+24", four));
+    if (blocked < 3) fail($sformatf("only %0d words where the group matcher held level 2", blocked));
+    $display("%0d words with four advances, %0d held at level 2", four, blocked);
+    check_injections_done(rounds - 1);
+    final_checks(4 * 3);
+  endtask
+
+  // the 4-lane build: groups of 2, 1 and 1 lanes, then one of 4
+  task automatic test_group_lanes4();
+    int unsigned sizes[$] = '{2, 1, 1};
+    int unsigned wide[$] = '{4};
+    int unsigned skews_pair[] = '{10, 140};
+    int unsigned skews_one[] = '{60};
+    int unsigned skews_last[] = '{250};
+    logic [31:0] select[4];
+    logic [31:0] patterns[4];
+    logic [31:0] data;
+    logic err;
+    longint setup_edge;
+    longint done_edge;
+    phy_group(0, 2, skews_pair, 85, 10, 1600, 20);
+    phy_group(2, 1, skews_one, 80, 0, 1640, 20);
+    phy_group(3, 1, skews_last, 90, 0, 1680, 20);
+    phy.set_domain(0, 4, 0, 85, 10);
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < 4; l++) set_lane(l, l[0], l[1], 0);
+    set_never_matcher();
+
+    // the highest lane matcher and group matcher indexes exist, the next ones are refused
+    apb_transfer(1'b1, 16'(pho_ref_top::REG_LEVEL_BASE + 4), select_lane(4 * NUM_LANES), 4'hF, data, err,
+                 setup_edge, done_edge);
+    apb_transfer(1'b1, 16'(pho_ref_top::REG_LEVEL_BASE + 8), select_group(NUM_GROUP_MATCHERS), 4'hF, data, err,
+                 setup_edge, done_edge);
+    apb_transfer(1'b0, 16'(pho_ref_top::REG_MATCH_BASE + pho_ref_top::MATCH_STRIDE * 4 * NUM_LANES), '0, 4'h0,
+                 data, err, setup_edge, done_edge);
+
+    for (int m = 0; m < 4; m++) patterns[m] = $urandom();
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+      int unsigned g = m % 3;
+      if (m < 3) set_group_matcher(m, 64'(patterns[m]), 64'hFFFF_FFFF, 32, 1'b0, g);
+      else set_group_matcher(m, {$urandom(), $urandom()}, 64'h0301 << (m % 4), 16, m == 5, g);
+    end
+    set_matcher(12, 64'h15, 64'h1F, 8, 1'b0);
+    select[0] = select_group(0);
+    select[1] = select_group(1);
+    select[2] = select_group(2);
+    select[3] = select_lane(12);
+    set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, 0);
+    for (int s = 0; s < 4; s++) select[s] = select_group(3 + s);
+    set_level(1, select, 16'hFFFE, 2, 0, 0, 0, 0, 1);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 0);
+    set_trig(1, 1'b1, 1);
+    command(CMD_COMMIT);
+
+    for (int round = 0; round < 8; round++) begin
+      for (int g = 0; g < 3; g++) enable_group(g, 1'b0);
+      group_ranges_of(sizes);
+      for (int g = 0; g < 3; g++) lock_at_phase(g, (5 * round + 11 * g) % 32, 1'b1);
+      if (round == 0) command(CMD_ARM);
+      for (int g = 0; g < 3; g++) wait_locked(g, 800);
+      for (int g = 0; g < 3; g++) check_phase(g, (5 * round + 11 * g) % 32);
+      for (int shot = 0; shot < 3; shot++) begin
+        for (int m = 0; m < 3; m++) begin
+          void'(inject_stream(m, 64'(patterns[m]), 4, $urandom_range(4 * group_ranges[m].count - 1), m));
+        end
+        wait_cycles(30);
+      end
+    end
+    check_counters("three groups");
+
+    // one group of all four lanes
+    for (int g = 0; g < 3; g++) enable_group(g, 1'b0);
+    group_ranges_of(wide);
+    for (int round = 0; round < 4; round++) begin
+      enable_group(0, 1'b0);
+      lock_at_phase(0, 7 * round + 2, 1'b1);
+      wait_locked(0, 800);
+      check_phase(0, 7 * round + 2);
+      for (int shot = 0; shot < 3; shot++) begin
+        void'(inject_stream(0, 64'(patterns[0]), 4, $urandom_range(15), 0));
+        wait_cycles(30);
+      end
+    end
+    check_injections_done(8 * 9 + 12 - 4);
+    final_checks(40);
+  endtask
+
+  // restart_level above final_level: the levels above advance, and level 7 acts as final
+  localparam logic [15:0] RESTART_P0 = 16'hA51C;
+  localparam logic [15:0] RESTART_P1 = 16'h3E94;
+  localparam logic [15:0] RESTART_P5 = 16'hC2D7;
+  localparam logic [15:0] RESTART_P6 = 16'h5B08;
+
+  task automatic restart_inject(input logic [15:0] bits, input int unsigned lane);
+    void'(inject(0, lane, 1, 64'(bits), 16, $urandom_range(31)));
+    wait_cycles(24);
+  endtask
+
+  // levels of the completions from cycle `from` on, in order
+  function automatic string levels_since(input longint from);
+    string text = "";
+    foreach (model.completion_log[i]) begin
+      if (model.completion_log[i].cycle >= from) text = {text, $sformatf("%0d", model.completion_log[i].level)};
+    end
+    return text;
+  endfunction
+
+  task automatic test_restart_above_final();
+    int unsigned sizes[$] = '{2};
+    logic [31:0] select[4];
+    logic [31:0] group_pattern = $urandom();
+    longint start;
+    string seen_levels;
+    group_ranges_of(sizes);
+    group_phy(0, 90, 10, 150);
+    apply_reset(4);
+    group_counters = 1'b1;
+    for (int l = 0; l < 2; l++) set_lane(l, 1'b0, l[0], 0);
+    set_never_matcher();
+    set_matcher(0, 64'(RESTART_P0), 64'hFFFF, 16, 1'b0);
+    set_matcher(1, 64'(RESTART_P1), 64'hFFFF, 16, 1'b0);
+    set_matcher(4, 64'(RESTART_P5), 64'hFFFF, 16, 1'b0);
+    set_matcher(5, 64'(RESTART_P6), 64'hFFFF, 16, 1'b0);
+    set_group_matcher(0, 64'(group_pattern), 64'hFFFF_FFFF, 32, 1'b0, 0);
+    for (int s = 0; s < 4; s++) select[s] = select_lane(never_lane_matcher);
+    select[0] = select_lane(0);
+    set_level(0, select, 16'h0002, 1, 0, 0, 0, 0, 0);
+    select[0] = select_lane(1);
+    set_level(1, select, 16'h0002, 1, 0, 20, 0, 5, 0);
+    select[0] = select_lane(4);
+    set_level(5, select, 16'h0002, 1, 0, 0, 0, 0, 0);
+    select[0] = select_lane(5);
+    set_level(6, select, 16'h0002, 1, 0, 0, 0, 0, 0);
+    select[0] = select_group(0);
+    set_level(7, select, 16'h0002, 1, 0, 0, 0, 0, 0);
+    set_seq(1, 1'b0);
+    set_trig(0, 1'b1, 7);
+    set_trig(1, 1'b1, 5);
+    set_trig(2, 1'b1, 1);
+    set_trig(3, 1'b1, 6);
+    command(CMD_COMMIT);
+    lock_at_phase(0, 19, 1'b1);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+
+    // single-shot: level 1 passes its maximum and restarts at level 5, above the final level
+    start = edge_count;
+    restart_inject(RESTART_P0, 0);
+    restart_inject(RESTART_P5, 1);
+    restart_inject(RESTART_P6, 1);
+    void'(inject_stream(0, 64'(group_pattern), 4, $urandom_range(7), 0));
+    wait_cycles(30);
+    restart_inject(RESTART_P0, 0);
+    seen_levels = levels_since(start);
+    checks++;
+    if (seen_levels != "0567" || !model.seq.stopped) begin
+      fail($sformatf("model: single-shot levels %s stopped %0b, expected 0567 and stopped", seen_levels,
+                     model.seq.stopped));
+    end
+    check_counters("single-shot");
+
+    // continuous: the final level restarts at 5 and level 7 restarts at 0
+    set_seq(1, 1'b1);
+    select[0] = select_lane(1);
+    set_level(1, select, 16'h0002, 1, 0, 0, 0, 5, 0);
+    command(CMD_COMMIT | CMD_REARM);
+    start = edge_count;
+    for (int round = 0; round < 3; round++) begin
+      restart_inject(RESTART_P0, 0);
+      restart_inject(RESTART_P1, 0);
+      restart_inject(RESTART_P5, 1);
+      restart_inject(RESTART_P6, 1);
+      void'(inject_stream(0, 64'(group_pattern), 4, $urandom_range(7), 0));
+      wait_cycles(30);
+    end
+    seen_levels = levels_since(start);
+    checks++;
+    if (seen_levels != "015670156701567" || model.seq.stopped) begin
+      fail($sformatf("model: continuous levels %s stopped %0b, expected 015670156701567", seen_levels,
+                     model.seq.stopped));
+    end
+    check_injections_done(4);
+    final_checks(12);
+  endtask
+
   task automatic run_test(input string name);
+    int unsigned sizes_small[$] = '{1, 2, 3, 5};
+    int unsigned sizes_wide[$] = '{8, 5, 2, 1};
+    int unsigned sizes_whole[$] = '{16};
+    never_lane_matcher = 4 * NUM_LANES - 1;
     case (name)
       "smoke": test_smoke();
       "skew_limit": test_skew_limit();
@@ -710,6 +1366,20 @@
       "first_window": test_first_window();
       "arm_timestamp": test_arm_timestamp();
       "random": test_random();
-      default: $fatal(1, "unknown test %s", name);
+      "group_phases_small": test_group_phases(sizes_small, 32);
+      "group_phases_wide": test_group_phases(sizes_wide, 32);
+      "group_phases_whole": test_group_phases(sizes_whole, 32);
+      "group_windows": test_group_windows();
+      "group_bytes": test_group_bytes();
+      "group_commit": test_group_commit();
+      "group_mixed": test_group_mixed();
+      "group_lanes4": test_group_lanes4();
+      "restart_above_final": test_restart_above_final();
+      default: begin
+        bit found;
+        run_dict_test(name, found);
+        if (!found) run_capture_test(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
   endtask

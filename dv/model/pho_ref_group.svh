@@ -1,0 +1,337 @@
+`ifndef PHO_REF_GROUP_SVH
+`define PHO_REF_GROUP_SVH
+
+// De-striped byte stream of every group and the group matchers over it, one
+// byte at a time. step(T) runs after the alignment step of T, and a commit of T
+// must reach commit() before it.
+class pho_ref_group;
+
+  localparam int unsigned LANES = pho_pkg::MAX_LANES;
+  localparam int unsigned GROUPS = pho_pkg::NUM_GROUPS;
+  localparam int unsigned MATCHERS = pho_pkg::NUM_GROUP_MATCHERS;
+  localparam int unsigned HISTORY_BYTES = pho_pkg::STREAM_HISTORY_BYTES;
+  localparam int unsigned WINDOW_BYTES = pho_pkg::STREAM_WINDOW_BYTES;
+  localparam int unsigned HISTORY = 64;
+  localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
+
+  // register window
+  localparam logic [15:0] REG_BASE = 16'h4000;
+  localparam int unsigned STRIDE = 'h20;
+  localparam int unsigned REG_PATTERN_LO = 'h00;
+  localparam int unsigned REG_PATTERN_HI = 'h04;
+  localparam int unsigned REG_MASK_LO = 'h08;
+  localparam int unsigned REG_MASK_HI = 'h0C;
+  localparam int unsigned REG_MATCH_CONFIG = 'h10;
+  localparam int unsigned REG_HIT_COUNT = 'h14;
+
+  pho_pkg::pho_group_match_cfg_t shadow[MATCHERS];
+  pho_pkg::pho_group_match_cfg_t active[MATCHERS];
+
+  // byte stream of each group: element k below HISTORY_BYTES is history, the
+  // last one being the byte before byte 0, and HISTORY_BYTES + j is byte j
+  bit [7:0]    stream_data[GROUPS][WINDOW_BYTES];
+  bit          stream_valid[GROUPS][WINDOW_BYTES];
+  int unsigned word_bytes[GROUPS];
+  int unsigned lanes_of[GROUPS];
+  int unsigned end_base[GROUPS];
+
+  // results of the last reference cycle, after suppression and, for the raw ones, before it
+  pho_ref_seq::group_hit_t hit;
+  int unsigned             byte_hits[MATCHERS];
+  int unsigned             removed[GROUPS];
+  bit [31:0]               hit_raw[MATCHERS];
+  int unsigned             byte_hits_raw[MATCHERS];
+
+  // counters
+  longint unsigned           hit_count[MATCHERS];
+  protected int unsigned     hit_recent[HISTORY][MATCHERS];
+  protected longint unsigned hit_snapshot[HISTORY][MATCHERS];
+  longint                    first_cycle;
+  longint                    cycle;
+
+  // totals for the tests
+  longint unsigned total_byte_hits[MATCHERS];
+  longint unsigned total_offsets[MATCHERS];
+  longint unsigned shared_offsets[MATCHERS];
+  longint unsigned total_suppressed[MATCHERS];
+
+  // last aligned word of each lane, for bytes that began in it, and the last
+  // bytes of each group's stream
+  protected bit [31:0] lane_last[LANES];
+  protected bit        lane_last_valid[LANES];
+  protected bit [7:0]  history_data[GROUPS][HISTORY_BYTES];
+  protected bit        history_valid[GROUPS][HISTORY_BYTES];
+
+  function new();
+    reset(0);
+  endfunction
+
+  function void reset(longint first);
+    for (int m = 0; m < MATCHERS; m++) begin
+      shadow[m]           = '0;
+      active[m]           = '0;
+      hit[m]              = '0;
+      hit_raw[m]          = '0;
+      byte_hits[m]        = 0;
+      byte_hits_raw[m]    = 0;
+      hit_count[m]        = 0;
+      total_byte_hits[m]  = 0;
+      total_offsets[m]    = 0;
+      shared_offsets[m]   = 0;
+      total_suppressed[m] = 0;
+      for (int h = 0; h < HISTORY; h++) begin
+        hit_recent[h][m]   = 0;
+        hit_snapshot[h][m] = 0;
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      word_bytes[g] = 0;
+      lanes_of[g]   = 0;
+      end_base[g]   = 0;
+      removed[g]    = 0;
+      for (int k = 0; k < WINDOW_BYTES; k++) begin
+        stream_data[g][k]  = '0;
+        stream_valid[g][k] = 1'b0;
+      end
+      for (int k = 0; k < HISTORY_BYTES; k++) begin
+        history_data[g][k]  = '0;
+        history_valid[g][k] = 1'b0;
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      lane_last[l]       = '0;
+      lane_last_valid[l] = 1'b0;
+    end
+    first_cycle = first;
+    cycle       = first - 1;
+  endfunction
+
+  function void commit();
+    for (int m = 0; m < MATCHERS; m++) active[m] = shadow[m];
+  endfunction
+
+  // length in whole bytes, after the clamp to 8 to 64 bits
+  static function int unsigned length_bytes(int unsigned length);
+    if (length < pho_pkg::PATTERN_MIN_LEN) return 1;
+    if (length > pho_pkg::PATTERN_W) return 8;
+    return length / 8;
+  endfunction
+
+  static function bit [63:0] length_mask(int unsigned bits);
+    return (bits >= 64) ? {64{1'b1}} : ((64'd1 << bits) - 1);
+  endfunction
+
+  static function int unsigned popcount(bit [31:0] value);
+    int unsigned count = 0;
+    for (int o = 0; o < 32; o++) count += value[o];
+    return count;
+  endfunction
+
+  static function longint unsigned saturate(longint unsigned value);
+    return (value > COUNT_MAX) ? COUNT_MAX : value;
+  endfunction
+
+  // byte stream access for other models: bytes of group g's word of the last
+  // reference cycle, numbered j = 0 to byte_count(g) - 1
+  function int unsigned byte_count(int unsigned g);
+    return word_bytes[g];
+  endfunction
+
+  function int unsigned byte_end(int unsigned g, int unsigned j);
+    return end_base[g] + 8 * (j / lanes_of[g]);
+  endfunction
+
+  function bit [7:0] byte_value(int unsigned g, int j);
+    return stream_data[g][HISTORY_BYTES + j];
+  endfunction
+
+  function bit byte_valid(int unsigned g, int j);
+    return stream_valid[g][HISTORY_BYTES + j];
+  endfunction
+
+  // `count` bytes ending with byte j, bit 0 the earliest; valid when every byte is
+  function bit [63:0] window(int unsigned g, int unsigned j, int unsigned count, output bit valid);
+    bit [63:0] bits = '0;
+    int unsigned start = HISTORY_BYTES + j + 1 - count;
+    valid = 1'b1;
+    for (int unsigned b = 0; b < count; b++) begin
+      bits[8 * b +: 8] = stream_data[g][start + b];
+      if (!stream_valid[g][start + b]) valid = 1'b0;
+    end
+    return bits;
+  endfunction
+
+  // one group word into the stream
+  protected function void destripe(int unsigned g, pho_ref_align align);
+    int unsigned first = align.cfg[g].first_lane;
+    int unsigned lanes = align.cfg[g].lane_count;
+    int unsigned bytes = 4 * lanes;
+    int unsigned last_end = (align.byte_phase[g] + 7) % 8;
+
+    if (align.align[g].first_word) begin
+      for (int k = 0; k < HISTORY_BYTES; k++) history_valid[g][k] = 1'b0;
+      for (int unsigned l = first; l < first + lanes; l++) lane_last_valid[l] = 1'b0;
+    end
+    lanes_of[g]   = lanes;
+    end_base[g]   = last_end;
+    word_bytes[g] = bytes;
+    for (int k = 0; k < WINDOW_BYTES; k++) begin
+      stream_data[g][k]  = '0;
+      stream_valid[g][k] = 1'b0;
+    end
+    for (int k = 0; k < HISTORY_BYTES; k++) begin
+      stream_data[g][k]  = history_data[g][k];
+      stream_valid[g][k] = history_valid[g][k];
+    end
+
+    // byte j is byte j div N of lane first + j mod N
+    for (int unsigned j = 0; j < bytes; j++) begin
+      int unsigned l = first + j % lanes;
+      int unsigned last = last_end + 8 * (j / lanes);
+      bit [7:0] value;
+      for (int k = 0; k < 8; k++) begin
+        int position = int'(last) - 7 + k;
+        value[k] = (position >= 0) ? align.word[l].data[position] : lane_last[l][32 + position];
+      end
+      stream_data[g][HISTORY_BYTES + j]  = value;
+      stream_valid[g][HISTORY_BYTES + j] = (last >= 7) || lane_last_valid[l];
+    end
+
+    for (int unsigned l = first; l < first + lanes; l++) begin
+      lane_last[l]       = align.word[l].data;
+      lane_last_valid[l] = 1'b1;
+    end
+    for (int k = 0; k < HISTORY_BYTES; k++) begin
+      history_data[g][k]  = stream_data[g][bytes + k];
+      history_valid[g][k] = stream_valid[g][bytes + k];
+    end
+  endfunction
+
+  // masked compare of one window, as for a lane matcher
+  function bit compare(int unsigned m, bit [63:0] bits);
+    int unsigned length = 8 * length_bytes(active[m].match.length);
+    bit [63:0] difference;
+    if ((active[m].match.mask & length_mask(length)) == '0) return 1'b0;
+    difference = (bits ^ active[m].match.pattern) & active[m].match.mask & length_mask(length);
+    return active[m].match.not_equal ? (difference != 0) : (difference == 0);
+  endfunction
+
+  // reference cycle t, after the alignment step and any commit of t; a clear of
+  // the hit counters in t keeps the hits of t-10 and later
+  function void step(longint t, pho_ref_align align, bit clear_hits);
+    if (t != cycle + 1) $fatal(1, "group model: reference cycle %0d after %0d", t, cycle);
+    cycle = t;
+
+    for (int g = 0; g < GROUPS; g++) begin
+      word_bytes[g] = 0;
+      removed[g]    = 0;
+      if (align.align[g].word_valid) destripe(g, align);
+    end
+
+    for (int m = 0; m < MATCHERS; m++) begin
+      int unsigned g = active[m].group;
+      int unsigned count = length_bytes(active[m].match.length);
+      bit suppressed = align.align[g].state == pho_pkg::ALIGN_LOCKED && align.align[g].lost;
+      hit_raw[m]       = '0;
+      byte_hits_raw[m] = 0;
+      for (int unsigned j = 0; j < word_bytes[g]; j++) begin
+        bit valid;
+        bit [63:0] bits = window(g, j, count, valid);
+        if (!valid || !compare(m, bits)) continue;
+        if (hit_raw[m][byte_end(g, j)]) shared_offsets[m]++;
+        hit_raw[m][byte_end(g, j)] = 1'b1;
+        byte_hits_raw[m]++;
+      end
+      if (suppressed) begin
+        removed[g] += popcount(hit_raw[m]);
+        total_suppressed[m] += popcount(hit_raw[m]);
+        hit[m]       = '0;
+        byte_hits[m] = 0;
+      end else begin
+        hit[m]       = hit_raw[m];
+        byte_hits[m] = byte_hits_raw[m];
+      end
+      total_byte_hits[m] += byte_hits[m];
+      total_offsets[m]   += popcount(hit[m]);
+    end
+
+    if (clear_hits) begin
+      for (int m = 0; m < MATCHERS; m++) begin
+        longint unsigned total = 0;
+        for (longint c = t - 10; c < t; c++) begin
+          if (c < first_cycle) continue;
+          total = saturate(total + hit_recent[slot(c)][m]);
+          hit_snapshot[slot(c)][m] = total;
+        end
+        hit_count[m] = total;
+      end
+    end
+    for (int m = 0; m < MATCHERS; m++) begin
+      hit_recent[slot(t)][m]   = byte_hits[m];
+      hit_count[m]             = saturate(hit_count[m] + byte_hits[m]);
+      hit_snapshot[slot(t)][m] = hit_count[m];
+    end
+  endfunction
+
+  static function int unsigned slot(longint c);
+    return int'(c & (HISTORY - 1));
+  endfunction
+
+  function longint unsigned hit_count_at(int unsigned m, longint c);
+    if (c < first_cycle) return 0;
+    if (c > cycle || c <= cycle - HISTORY) $fatal(1, "group model: hit count of cycle %0d not kept", c);
+    return hit_snapshot[slot(c)][m];
+  endfunction
+
+  // register window
+  static function bit mapped(logic [15:0] addr);
+    return addr >= REG_BASE && addr < REG_BASE + STRIDE * MATCHERS && addr[1:0] == 2'b00 &&
+           (addr - REG_BASE) % STRIDE <= REG_HIT_COUNT;
+  endfunction
+
+  static function bit read_only(logic [15:0] addr);
+    return mapped(addr) && (addr - REG_BASE) % STRIDE == REG_HIT_COUNT;
+  endfunction
+
+  static function bit is_shadowed(logic [15:0] addr);
+    return mapped(addr) && !read_only(addr);
+  endfunction
+
+  static function logic [31:0] pack_config(int unsigned length, bit not_equal, int unsigned group);
+    return {14'd0, 2'(group), 7'd0, not_equal, 1'b0, 7'(length)};
+  endfunction
+
+  // a write to a mapped read-write register at its completion edge
+  function void write(logic [15:0] addr, logic [31:0] data);
+    int unsigned m = (addr - REG_BASE) / STRIDE;
+    case ((addr - REG_BASE) % STRIDE)
+      REG_PATTERN_LO: shadow[m].match.pattern[31:0] = data;
+      REG_PATTERN_HI: shadow[m].match.pattern[63:32] = data;
+      REG_MASK_LO: shadow[m].match.mask[31:0] = data;
+      REG_MASK_HI: shadow[m].match.mask[63:32] = data;
+      REG_MATCH_CONFIG: begin
+        shadow[m].match.length    = data[6:0];
+        shadow[m].match.not_equal = data[8];
+        shadow[m].group           = data[17:16];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // read value of a setup register, which is its shadow
+  function logic [31:0] read_setup(logic [15:0] addr);
+    int unsigned m = (addr - REG_BASE) / STRIDE;
+    case ((addr - REG_BASE) % STRIDE)
+      REG_PATTERN_LO: return shadow[m].match.pattern[31:0];
+      REG_PATTERN_HI: return shadow[m].match.pattern[63:32];
+      REG_MASK_LO: return shadow[m].match.mask[31:0];
+      REG_MASK_HI: return shadow[m].match.mask[63:32];
+      REG_MATCH_CONFIG: return pack_config(shadow[m].match.length, shadow[m].match.not_equal,
+                                           shadow[m].group);
+      default: return '0;
+    endcase
+  endfunction
+
+endclass
+
+`endif
