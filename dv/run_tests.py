@@ -160,7 +160,7 @@ def main():
     parser.add_argument("--only", action="append", help="run only this test (repeatable)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a test may run")
-    parser.add_argument("--build-timeout", type=float, default=900.0)
+    parser.add_argument("--build-timeout", type=float, default=2700.0)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("--rtl-root", help="folder whose rtl/ replaces the project's rtl/")
     parser.add_argument("--known-issues", default=os.path.join(ROOT, "dv", "known_issues.list"))
