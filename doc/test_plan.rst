@@ -10,23 +10,49 @@ Where a model and the specification disagree, the specification decides.
 Approach
 ========
 
-The two hardest units have testbenches with their own reference models. The
-deskew bench drives the lane ingress and the deskew with the PHY lane model
+Three units have testbenches with their own reference models. The deskew
+bench drives the lane ingress and the deskew with the PHY lane model
 (``pho_phy_lane.svh``) and compares every ingress word, down flag, aligned
 word, group flag, status value, skew report and event pulse with the alignment
 model (``pho_ref_align.svh``). The alignment model is checked on its own
 against the transmitted bit positions by ``deskew_model``. The sequencer
 bench feeds events at stage 8 and compares the level reports at stage 16 with
 the bit-serial sequencer model (``pho_ref_seq.svh``), and its directed tests
-also compare the model with hand-worked results.
+also compare the model with hand-worked results. The insert engine bench sends
+dictionary commands to ``pho_dict_insert`` and, after each command, compares
+the result, the move count, the number of writes and every table slot with the
+insert model (``pho_ref_dict_insert.svh``). At every edge of a command it also
+checks that each entry present before and after the command is in one of its
+two candidate slots. Its directed tests build cuckoo paths of a known shape and
+check the results and moves worked out by hand.
 
-The lane matchers, the event merge with the trigger outputs, the register
-file and the RAM wrappers have unit tests with small models inside the bench.
+The lane matchers, the group matchers, the dictionary lookup, the event merge
+with the trigger outputs, the capture buffer with the DMA, the register file
+and the RAM wrappers have unit tests with small models inside the bench. The
+group bench drives the aligned words of groups that lock, realign and are
+disabled, and compares the group matcher hits and the stream sent to the
+dictionary with a byte-serial model. The dictionary bench streams library
+patterns through ``pho_dict_top``, with a behavioural insert engine or with the
+RTL one, and accepts either a hit or a miss only for a pattern whose command,
+or a clear, has not yet settled. The capture bench drives aligned words and
+triggers into ``pho_capture_top``, answers the AXI4 master with random
+backpressure, error responses and responses that match no burst, and compares
+every record in host memory, the counts and the drain rate with a model of the
+capture.
+
 The top-level testbench drives the ports of ``pho_trig_top`` through the PHY
-lane models and an APB host, and predicts every trigger output, transfer
-timing, PSLVERR, counter, status and skew value with the transaction-level
-reference model (``pho_ref_top.svh``). That model combines the alignment,
-matcher and sequencer models and shares no code with the RTL.
+lane models, an APB host and an AXI4 memory model (``pho_axi_mem.svh``). It
+predicts every trigger output, transfer timing, PSLVERR, counter, status and
+skew value, every dictionary result and the captured image in host memory with
+the transaction-level reference model (``pho_ref_top.svh``). That model
+combines the alignment, matcher and sequencer models with the de-striping and
+group matcher model (``pho_ref_group.svh``), the dictionary model with its own
+insert engine and bit-serial lookup (``pho_ref_dict.svh``) and the capture and
+drain model (``pho_ref_capture.svh``), and shares no code with the RTL. The
+memory model accepts bursts with random ready, gives each write response 288
+cycles (about 500 ns) after the last beat of its burst, and can return SLVERR,
+DECERR and responses that match no burst. It records every beat and counts
+every protocol violation, including more than 32 bursts outstanding.
 
 Bound checker modules (``dv/checkers.f``) carry the assertions of each unit
 and are bound in every simulation that contains the unit. Mutants drawn into
@@ -75,6 +101,32 @@ Testbenches
        ``seq_four_advances``, ``seq_counts``, ``seq_expiry``, ``seq_modes``,
        ``seq_xtrig``, ``seq_group_bytes``, ``seq_restart_min``,
        ``seq_overlap``, ``seq_gap_positions``, ``seq_reset``
+   * - ``tb_group``, ``tb_group_lanes4``
+     - ``pho_destripe``, ``pho_group_match_top``
+     - byte-serial model in the bench
+     - ``group_random_1``, ``group_random_2``, ``group_random_3``,
+       ``group_lanes4_1``, ``group_random_init_5``
+   * - ``tb_dict``
+     - ``pho_dict_top`` with a behavioural insert engine (``dict.f``) or with
+       ``pho_dict_insert`` (``dict_engine.f``)
+     - lookup rules in the bench
+     - ``dict_random_1``, ``dict_fill_2``, ``dict_lanes1_3``,
+       ``dict_lanes16_4``, ``dict_random_init_5``,
+       ``dict_engine_random_6``, ``dict_engine_fill_7``
+   * - ``tb_dict_insert``
+     - ``pho_dict_insert``
+     - ``pho_ref_dict_insert``, hand-worked results
+     - ``dict_insert_results``, ``dict_insert_cycle``,
+       ``dict_insert_moves32``, ``dict_insert_moves33``,
+       ``dict_insert_delete_clear``, ``dict_insert_busy``,
+       ``dict_insert_reset``, ``dict_insert_random``,
+       ``dict_insert_random_2``, ``dict_insert_random_3``
+   * - ``tb_capture``, ``tb_capture_lanes4``
+     - ``pho_capture_top``, ``pho_capture_buffer``, ``pho_axi_dma``
+     - capture model and AXI4 memory in the bench
+     - ``capture_basic``, ``capture_short``, ``capture_disarm``,
+       ``capture_errors``, ``capture_rate``, ``capture_reset``,
+       ``capture_random``, ``capture_lanes4``, ``capture_long``
    * - ``tb_regs``
      - ``pho_regs``
      - register map model in the bench
@@ -86,15 +138,22 @@ Testbenches
      - ``ram_random``, ``ram_random_init``
    * - ``tb_top``
      - ``pho_trig_top``, 16 lanes
-     - ``pho_ref_top``
+     - ``pho_ref_top``, ``pho_axi_mem``
      - ``top_smoke``, ``top_skew_limit``, ``top_four_advances``,
        ``top_commit_trigger``, ``top_bit_slip``, ``top_stopped_lane``,
        ``top_marker_phases``, ``top_timebase_slip``, ``top_reset_traffic``,
-       ``top_random``, ``top_random_init``
-
-The top-level testbench holds ``m_axi_awready`` and ``m_axi_wready`` high,
-gives no write responses and fails on any AXI write, because the capture
-buffer and the DMA are not built yet.
+       ``top_first_window``, ``top_arm_timestamp``, ``top_random``,
+       ``top_random_init``, ``top_restart_above_final``,
+       every ``top_group_`` test but ``top_group_lanes4``, every
+       ``top_dict_`` test, every ``top_capture_`` test
+   * - ``tb_top_lanes4``
+     - ``pho_trig_top``, 4 lanes
+     - ``pho_ref_top``, ``pho_axi_mem``
+     - ``top_group_lanes4``
+   * - ``tb_top_trig_only``
+     - ``pho_trig_top`` without dictionary and capture
+     - ``pho_ref_top``
+     - ``top_trig_only``
 
 .. list-table:: Bound checkers
    :header-rows: 1
@@ -114,12 +173,21 @@ buffer and the DMA are not built yet.
      - ``pho_trig_io``
    * - ``pho_regs_checker``
      - ``pho_regs``
+   * - ``pho_group_match_checker``
+     - ``pho_group_match_top``
+   * - ``pho_dict_checker``
+     - ``pho_dict_lookup_port``
+   * - ``pho_dict_insert_checker``
+     - ``pho_dict_insert``
+   * - ``pho_capture_checker``
+     - ``pho_capture_top``
+   * - ``pho_axi_checker``
+     - ``pho_axi_dma``
 
 Coverage of the specification
 =============================
 
-The tables name the tests whose code checks each rule. A unit marked "not
-built yet" has no RTL, and its tests will be added with it. A rule marked "not
+The tables name the tests whose code checks each rule. A rule marked "not
 covered" has RTL that no test checks yet.
 
 Lane ingress
@@ -263,15 +331,17 @@ Group matchers
    * - Rule
      - Tests
    * - Bytes framed on p, end offsets e_i and de-striped order
-     - not built yet (group matchers)
+     - every ``group_`` test, ``top_group_phases_small``,
+       ``top_group_phases_wide``, ``top_group_phases_whole``,
+       ``top_group_lanes4``
    * - Length in whole bytes, window over two group words, invalid bytes
-     - not built yet (group matchers)
+     - every ``group_`` test, ``top_group_windows``
    * - Several byte hits at one offset give one occurrence, and the hit
        counter adds every byte hit
-     - not built yet (group matchers), sequencer side in
+     - every ``group_`` test, ``top_group_bytes``, sequencer side in
        ``seq_group_bytes``
    * - Hits of a suppressed group forced to zero and counted
-     - not built yet (group matchers)
+     - ``top_group_bytes``
 
 Dictionary
 ----------
@@ -284,32 +354,43 @@ Dictionary
      - Tests
    * - Lookup of the 2, 4, 6 and 8-byte windows at four byte positions,
        longest hit reported with its ID
-     - not built yet (dictionary)
+     - every test of ``tb_dict``, ``top_dict_lengths``, ``top_dict_ports``
    * - Invalid bytes and positions of 4N or more give no hit
-     - not built yet (dictionary)
+     - ``top_dict_invalid``, ``top_dict_range``, and every test of
+       ``tb_dict``, where only ``dict_lanes16_4`` has no position of 4N or
+       more
    * - ``h0`` and ``h1`` of the worked example (0x1234 gives 0x26 and 0x36)
-     - not built yet (dictionary)
+     - every test of ``tb_dict`` on the RTL hash, ``dict_insert_results``
+       and ``top_dict_lengths`` on the models
    * - ``h1`` reaches all 256 indexes of half 1
-     - not built yet (dictionary)
+     - ``dict_insert_results``, odd indexes in ``top_dict_present``
    * - Insert results done, present and failed, delete results done and not
        found, clear
-     - not built yet (dictionary)
+     - ``dict_insert_results``, ``dict_insert_cycle``,
+       ``dict_insert_moves33``, ``dict_insert_delete_clear``,
+       ``top_dict_present``, ``top_dict_failed``
    * - A cuckoo path that revisits a slot is rejected and the other
        candidate's path is tried
-     - not built yet (dictionary)
+     - ``dict_insert_cycle``, ``dict_insert_moves32``, ``top_dict_failed``
    * - A path whose S_32 is taken is rejected, ``dict_moves`` from 0 to 64
-     - not built yet (dictionary)
+     - ``dict_insert_moves32``, ``dict_insert_moves33``,
+       ``top_dict_failed``
    * - Lookups during an insert or delete never miss an entry present before
        and after
-     - not built yet (dictionary)
+     - ``dict_engine_random_6``, ``dict_engine_fill_7``,
+       ``top_dict_relocation``, and every ``dict_insert_`` test on the
+       candidate slots
    * - Clear after reset with busy set, command while busy refused
-     - not built yet (dictionary)
+     - ``dict_insert_busy``, ``dict_insert_reset``, ``top_dict_reset``,
+       ``top_dict_relocation``
    * - At least 99% of random patterns placed at 40% occupancy of each table
-     - not built yet (dictionary)
+     - ``dict_insert_random``, ``dict_insert_random_2``,
+       ``dict_insert_random_3``, ``top_dict_placement``
    * - Hits of the dictionary group suppressed and counted
-     - not built yet (dictionary)
+     - ``top_dict_lost``
    * - Dictionary selector with ``dict_id`` and ``dict_id_mask``
-     - ``seq_group_bytes``, ``seq_random``
+     - ``seq_group_bytes``, ``seq_random``, ``top_dict_lengths``,
+       ``top_dict_ports``, ``top_dict_present``, ``top_dict_invalid``
 
 Merge, positions and counters
 -----------------------------
@@ -394,7 +475,7 @@ Sequencer
    * - No minimum after a boundary entry
      - ``seq_restart_min``, ``seq_modes``
    * - Passed maximum, restart at the next boundary to ``restart_level``
-     - ``seq_expiry``
+     - ``seq_expiry``, ``top_restart_above_final``
    * - Timeout, with a completion in the last cycle winning
      - ``seq_expiry``
    * - Passed maximum and timeout in one cycle
@@ -449,30 +530,38 @@ Capture and DMA
    * - Rule
      - Tests
    * - One entry per cycle with a delivered word, trigger entry and marker
-     - not built yet (capture)
+     - every ``capture_`` test, ``top_capture_basic``,
+       ``top_capture_wrap``, ``top_capture_commit``, ``top_capture_slip``
    * - 2,048 - D entries from the trigger entry on, ``capture_count``
-     - not built yet (capture)
+     - every ``capture_`` test, ``top_capture_depth``
    * - Trigger at buffer wrap with fewer entries than the pre-trigger depth
-     - not built yet (capture)
+     - ``top_capture_wrap``, and ``capture_short`` and
+       ``top_capture_basic`` for fewer entries away from the wrap
    * - Largest pre-trigger depth of 2,032, a larger value refused
-     - not built yet (capture)
+     - ``capture_basic``, ``capture_short``, ``capture_errors``,
+       ``top_capture_depth``, ``top_capture_registers``
    * - Disarm before the end abandons the capture
-     - not built yet (capture)
+     - ``capture_disarm``, ``top_capture_basic``
    * - Record layout and metadata beat
-     - not built yet (DMA)
+     - every ``capture_`` test, every ``top_capture_`` test but
+       ``top_capture_registers``
    * - Burst addresses and fields, ``dma_base`` alignment refused
-     - not built yet (DMA)
+     - every ``capture_`` test for the addresses, every ``top_capture_``
+       test but ``top_capture_registers`` for the addresses and fields,
+       ``top_capture_registers`` for the alignment
    * - At most 32 outstanding bursts, unmatched responses ignored
-     - not built yet (DMA)
+     - asserted by ``pho_axi_checker`` in every simulation with the DMA
+       and checked by ``pho_axi_mem``, unmatched responses in
+       ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Drain keeps ``m_axi_wvalid`` high in at least 90% of ready cycles
        against 500 ns write responses and random backpressure
-     - not built yet (DMA)
+     - ``capture_rate``, ``capture_random``, ``top_capture_rate``
    * - SLVERR and DECERR counted, ``drain_error`` and ``drain_done``
-     - not built yet (DMA)
+     - ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Arm or rearm while a drain runs refused
-     - not built yet (DMA)
+     - ``top_capture_basic``
    * - Reset during a drain
-     - not built yet (DMA)
+     - ``capture_reset``, ``top_capture_reset_drain``
 
 Registers, commit, arm and interrupts
 -------------------------------------
@@ -518,13 +607,13 @@ Registers, commit, arm and interrupts
    * - ``irq`` from enabled status bits, one cycle after the status
      - ``regs_directed``
    * - ``irq`` at the top-level port outside reset
-     - not covered
+     - ``top_capture_basic``, ``top_capture_bresp``, ``top_trig_only``
    * - ``BUILD`` fields and the map at ``NUM_LANES`` = 4 without dictionary
        and capture
      - ``regs_trig_only``, ``regs_trig_only_random``
    * - Trigger-only build at the top level, AXI outputs idle with
        ``m_axi_bready`` low
-     - not covered
+     - ``top_trig_only``
 
 Reset
 -----
@@ -537,22 +626,26 @@ Reset
      - Tests
    * - Trigger outputs, ``pready``, ``irq`` and the AXI valids low while the
        internal reset holds
-     - every ``top_`` test, ``regs_directed``, ``merge_random_1``
+     - every ``top_`` test, ``regs_directed``, ``merge_random_1``,
+       ``capture_reset``
    * - First lane words and cross-trigger samples taken at edge R+1
      - every ``top_`` test
    * - Transfer set up in the cycle after edge R
-     - ``top_reset_traffic``, ``regs_directed``
+     - ``top_reset_traffic``, ``regs_directed``, ``top_dict_reset``,
+       ``top_capture_reset_drain``
    * - Transfer waiting through reset served after it as a new transfer
      - ``top_reset_traffic``, ``regs_directed``
    * - Reset in mid-traffic discards the pipeline
      - ``top_reset_traffic``, ``deskew_reset``, ``seq_reset``,
-       ``merge_random_1``
+       ``merge_random_1``, every test of ``tb_dict``, ``dict_insert_reset``,
+       ``top_dict_reset``, ``capture_reset``, ``top_capture_reset_drain``
    * - Reset while searching and settling
      - ``deskew_reset``
    * - Start from random flop values
      - every ``regs_`` test, every ``deskew_`` test but ``deskew_model``,
-       ``match_random_init_4``,
-       ``merge_random_init_5``, ``ram_random_init``, ``top_random_init``
+       ``match_random_init_4``, ``merge_random_init_5``,
+       ``group_random_init_5``, ``dict_random_init_5``,
+       ``ram_random_init``, ``top_random_init``
 
 RAM wrappers
 ------------
@@ -587,13 +680,14 @@ cases.
    * - Deskew FIFOs neither lose nor duplicate words
      - every ``deskew_`` test
    * - A dictionary entry is never absent during relocation
-     - not built yet (dictionary)
+     - ``top_dict_relocation``, ``dict_engine_random_6``,
+       ``dict_engine_fill_7``, every ``dict_insert_`` test
    * - Skew at the limit
      - ``deskew_limits``, ``top_skew_limit``, ``deskew_overflow``
    * - Four level advances in one word, a distance bound met to the UI
      - ``seq_four_advances``, ``top_four_advances``
    * - Trigger at buffer wrap with less data than the pre-trigger depth
-     - not built yet (capture)
+     - ``top_capture_wrap``
    * - Commit in the cycle of a trigger
      - ``top_commit_trigger``
    * - Bit slip on one lane of an armed group
