@@ -26,3 +26,5 @@ report_checks -group_count 500 -path_delay max -slack_max 0 -format end
 puts "==== area"
 report_design_area
 report_results
+puts "==== cells by module"
+report_cell_usage
