@@ -15,6 +15,9 @@ VERILATOR_OPTIONS = [
     "unique",
     "--x-initial",
     "unique",
+    # the reference model's classes take the C++ compiler an hour at -Os and minutes at -O0
+    "-MAKEFLAGS",
+    "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 
 
