@@ -58,10 +58,10 @@ $(addprefix synth-,$(UNITS_ALONE)): synth-%: synth-unit-%
 
 # dictionary placement at 40% occupancy and the capture drain rate, each a test of the suite
 dict-placement:
-	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/dict-placement --only top_dict_placement --show '[Pp]lace'
+	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/dict-placement --only top_dict_placement --show '^(placement|miss):'
 
 drain-rate:
-	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/drain-rate --only top_capture_rate --show '[Dd]rain|[Rr]ate'
+	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/drain-rate --only top_capture_rate --show '^drain rate:'
 
 mutants:
 	$(PYTHON) dv/mutate.py run $(MUTANT_ARGS)

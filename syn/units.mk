@@ -11,7 +11,7 @@ UNIT_TOP_dict = pho_dict_top
 UNIT_SOURCES_dict = rtl/pho_pkg.sv rtl/pho_ram_1r1w.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_dict_*.sv))
 
 UNIT_TOP_dict-insert = pho_dict_insert
-UNIT_SOURCES_dict-insert = rtl/pho_pkg.sv rtl/pho_ram_1r1w.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_dict_insert*.sv))
+UNIT_SOURCES_dict-insert = rtl/pho_pkg.sv rtl/pho_ram_1p.sv rtl/pho_dict_hash.sv $(sort $(wildcard rtl/pho_dict_insert*.sv))
 
 UNIT_TOP_capture = pho_capture_top
 UNIT_SOURCES_capture = rtl/pho_pkg.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_capture*.sv)) $(sort $(wildcard rtl/pho_axi_dma*.sv))
