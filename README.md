@@ -105,6 +105,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Capture state after disarm | `CAPTURE_STATUS` reads running for about 5 cycles after a disarm, because the disarm is applied per reference cycle at the write stage. |
 | Drain rate of short drains | The 90% target is met on full 2,048-entry drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the worst table places 204 of 205 patterns (99.5%) in `top_dict_placement` and 215 of 217 in `dict_insert_random`, close to the 99% target. |
+| Test weaknesses | The drain reaches 32 bursts outstanding in `top_capture_rate`, but no check requires it. The AXI burst fields are checked only at the top level. A ready rising one cycle early after the dictionary's reset clear is not caught by the dictionary bench. The points that no test covers are marked in `doc/test_plan.rst`. |
 | Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a given bit on the latest lane can be one cycle earlier than that reference cycle. |
 | Deskew FIFO | An overflow is flagged at the 15th unread word, one word before a strict reading of 16 words. |
 | Random start state in simulation | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is already low at time zero only take their reset value at that edge. |
