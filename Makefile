@@ -29,13 +29,28 @@ include syn/pho_seq.mk
 include syn/units.mk
 include tools/flow.mk
 
-.PHONY: all lint elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
+.PHONY: all lint format-check format elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
   mutants-ci clean \
   $(addprefix synth-,$(UNITS_ALONE))
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+# every RTL file and checker in the layout that .verible_format gives
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/checkers/*.sv rtl/macros/*.sv)
+VERIBLE_FORMAT ?= verible-verilog-format
+
+lint: format-check $(addprefix lint-,$(BUILDS))
+
+format-check:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "format: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
+	@status=0; for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible_format --verify $$file > /dev/null 2>&1 || \
+	    { echo "format: $$file differs from its formatted layout (make format)"; status=1; }; \
+	done; exit $$status
+	@echo "format: $(words $(FORMAT_FILES)) files clean"
+
+format:
+	$(VERIBLE_FORMAT) --flagfile=.verible_format --inplace $(FORMAT_FILES)
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -1,10 +1,10 @@
 module pho_axi_dma
   import pho_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = MAX_LANES,
+    parameter int unsigned NUM_LANES      = MAX_LANES,
     parameter int unsigned AXI_ADDR_WIDTH = 40,
-    parameter int unsigned AXI_ID_WIDTH = 4,
-    parameter int unsigned ENTRY_W = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
+    parameter int unsigned AXI_ID_WIDTH   = 4,
+    parameter int unsigned ENTRY_W        = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,

@@ -101,7 +101,7 @@ module pho_axi_dma_prefetch
     end
   end
 
-  assign head = slot_q[pop_slot_q];
+  assign head    = slot_q[pop_slot_q];
   assign pop_now = dma_prefetch_take && (beat_q == BEAT_IDX_W'(RECORD_BEATS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin

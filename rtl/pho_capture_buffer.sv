@@ -2,8 +2,8 @@ module pho_capture_buffer
   import pho_pkg::*;
 #(
     parameter int unsigned NUM_LANES = MAX_LANES,
-    parameter int unsigned ADDR_W = 40,
-    parameter int unsigned ENTRY_W = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
+    parameter int unsigned ADDR_W    = 40,
+    parameter int unsigned ENTRY_W   = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

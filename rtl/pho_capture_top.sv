@@ -1,9 +1,9 @@
 module pho_capture_top
   import pho_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = MAX_LANES,
+    parameter int unsigned NUM_LANES      = MAX_LANES,
     parameter int unsigned AXI_ADDR_WIDTH = 40,
-    parameter int unsigned AXI_ID_WIDTH = 4
+    parameter int unsigned AXI_ID_WIDTH   = 4
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

@@ -108,13 +108,13 @@ module pho_deskew_cfg
       logic [PATTERN_W-1:0] mask_reversed;
       logic [PATTERN_W-1:0] marker_shifted;
       logic [PATTERN_W-1:0] mask_shifted;
-      short_len = regs_deskew_group_cfg[group].marker_len < PATTERN_LEN_W'(PATTERN_MIN_LEN);
-      long_len = regs_deskew_group_cfg[group].marker_len >= PATTERN_LEN_W'(PATTERN_W);
-      amount = regs_deskew_group_cfg[group].marker_len[SHIFT_W-1:0];
+      short_len       = regs_deskew_group_cfg[group].marker_len < PATTERN_LEN_W'(PATTERN_MIN_LEN);
+      long_len        = regs_deskew_group_cfg[group].marker_len >= PATTERN_LEN_W'(PATTERN_W);
+      amount          = regs_deskew_group_cfg[group].marker_len[SHIFT_W-1:0];
       marker_reversed = reverse_bits(regs_deskew_group_cfg[group].marker);
-      mask_reversed = reverse_bits(regs_deskew_group_cfg[group].marker_mask);
-      marker_shifted = PATTERN_W'(({{PATTERN_W{1'b0}}, marker_reversed} << amount) >> PATTERN_W);
-      mask_shifted = PATTERN_W'(({{PATTERN_W{1'b0}}, mask_reversed} << amount) >> PATTERN_W);
+      mask_reversed   = reverse_bits(regs_deskew_group_cfg[group].marker_mask);
+      marker_shifted  = PATTERN_W'(({{PATTERN_W{1'b0}}, marker_reversed} << amount) >> PATTERN_W);
+      mask_shifted    = PATTERN_W'(({{PATTERN_W{1'b0}}, mask_reversed} << amount) >> PATTERN_W);
       if (short_len) begin
         length_port[group]  = PATTERN_LEN_W'(PATTERN_MIN_LEN);
         pattern_port[group] = marker_reversed >> (PATTERN_W - PATTERN_MIN_LEN);

@@ -45,7 +45,7 @@ module pho_deskew_fifo
 
   // next level and read pointer for every pop count, so that the late pop count only selects
   always_comb begin
-    logic [LEVEL_W:0] level_base;
+    logic [    LEVEL_W:0] level_base;
     logic [POINTER_W-1:0] read_base;
     level_base = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(group_fifo_rewind_s2) +
         (LEVEL_W + 1)'(ingress_fifo_word_s1.valid);
@@ -100,9 +100,9 @@ module pho_deskew_fifo
     end
   end
 
-  assign fifo_group_level_s2 = level_q;
+  assign fifo_group_level_s2    = level_q;
   assign fifo_group_overflow_s2 = level_q > LEVEL_W'(LEVEL_LIMIT);
-  assign fifo_shift_head_s2 = storage_q[head_index];
+  assign fifo_shift_head_s2     = storage_q[head_index];
   assign fifo_shift_previous_s2 = storage_q[previous_index];
 
 endmodule

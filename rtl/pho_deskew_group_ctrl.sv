@@ -3,8 +3,8 @@ module pho_deskew_group_ctrl
 #(
     parameter int unsigned NUM_LANES = 16,
     parameter int unsigned CONSUME_W = 3,
-    parameter int unsigned LEAD_W = SKEW_W + 1,
-    parameter int unsigned COUNT_W = TIMESTAMP_W - OFFSET_W
+    parameter int unsigned LEAD_W    = SKEW_W + 1,
+    parameter int unsigned COUNT_W   = TIMESTAMP_W - OFFSET_W
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -256,10 +256,10 @@ module pho_deskew_group_ctrl
         end
       end
       ALIGN_LOCKED: begin
-        first_next = (first_q || checking) && !pop;
+        first_next   = (first_q || checking) && !pop;
         pending_next = !check_pop && (pending_q || mismatch_any);
         monitor_next = check_pop ? cfg_group_period - 1'b1 : monitor_stepped;
-        lost_next = lost_q || loss;
+        lost_next    = lost_q || loss;
         if ((lost_q || loss) && cfg_group_auto_realign) begin
           state_next = ALIGN_SEARCH;
           clear      = 1'b1;

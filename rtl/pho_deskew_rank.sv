@@ -2,8 +2,8 @@ module pho_deskew_rank
   import pho_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 16,
-    parameter int unsigned LEVEL_W = 5,
-    parameter int unsigned LEAD_W = SKEW_W + 1
+    parameter int unsigned LEVEL_W   = 5,
+    parameter int unsigned LEAD_W    = SKEW_W + 1
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -84,9 +84,9 @@ module pho_deskew_rank
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      settle[lane] = cfg_rank_member_s2[lane] && group_rank_settle_s2[cfg_rank_group_s2[lane]];
+      settle[lane]  = cfg_rank_member_s2[lane] && group_rank_settle_s2[cfg_rank_group_s2[lane]];
       restart[lane] = group_rank_first_s2[cfg_rank_group_s2[lane]];
-      last[lane] = settle[lane] && group_rank_last_s2[cfg_rank_group_s2[lane]];
+      last[lane]    = settle[lane] && group_rank_last_s2[cfg_rank_group_s2[lane]];
     end
   end
 
@@ -117,7 +117,7 @@ module pho_deskew_rank
   // pairwise leads, so that the winner needs no subtraction
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lowest[lane] = 1'b1;
+      lowest[lane]       = 1'b1;
       lowest_level[lane] = 1'b1;
       for (int other = 0; other < NUM_LANES; other++) begin
         if (same[lane][other] && !not_later[lane][other]) lowest[lane] = 1'b0;
@@ -128,7 +128,7 @@ module pho_deskew_rank
       for (int other = 0; other < NUM_LANES; other++) begin
         logic signed [DIFF_W-1:0] lead;
         logic                     tie_wins;
-        lead = score_lead_q[lane][other];
+        lead     = score_lead_q[lane][other];
         tie_wins = lane < other;
         // final score lead + lowest(lane) - lowest(other) must be positive, or zero for the lower lane
         unique case ({
@@ -141,8 +141,8 @@ module pho_deskew_rank
       end
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      winner[lane] = cfg_rank_member_s2[lane];
-      far_if_ref[lane] = 1'b0;
+      winner[lane]        = cfg_rank_member_s2[lane];
+      far_if_ref[lane]    = 1'b0;
       rewind_if_ref[lane] = 1'b0;
       for (int other = 0; other < NUM_LANES; other++) begin
         if (same[lane][other] && !beats[lane][other]) winner[lane] = 1'b0;

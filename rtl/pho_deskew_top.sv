@@ -220,15 +220,15 @@ module pho_deskew_top
 
     // group signals of this lane
     always_comb begin
-      marker_len_s2 = '0;
-      period_s2 = '0;
-      search_s2 = '0;
-      fresh_s2 = '0;
-      keep_s2 = '0;
-      clear_s2 = '0;
-      consume_s2 = '0;
-      rewind_s2 = '0;
-      locked_s2 = '0;
+      marker_len_s2  = '0;
+      period_s2      = '0;
+      search_s2      = '0;
+      fresh_s2       = '0;
+      keep_s2        = '0;
+      clear_s2       = '0;
+      consume_s2     = '0;
+      rewind_s2      = '0;
+      locked_s2      = '0;
       shift_valid_s2 = '0;
       shift_first_s2 = '0;
       skew_update_s2 = '0;
@@ -380,7 +380,7 @@ module pho_deskew_top
   // group slices
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     logic [LANE_IDX_W-1:0] first_index_s1;
-    logic [COUNT_W-1:0]    first_count_s1;
+    logic [   COUNT_W-1:0] first_count_s1;
 
     // first lane word count of this reference cycle, one stage ahead
     always_comb begin
@@ -405,9 +405,9 @@ module pho_deskew_top
     end
 
     always_comb begin
-      group_member_s2[group] = cfg_group_member_s2[group];
+      group_member_s2[group]      = cfg_group_member_s2[group];
       group_first_start_s2[group] = 1'b0;
-      group_first_back_s2[group] = '0;
+      group_first_back_s2[group]  = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (group_first_index_s2[group] == LANE_IDX_W'(lane)) begin
           group_first_start_s2[group] = lane_fifo_start_s2[lane] && group_member_s2[group][lane];

@@ -181,7 +181,7 @@ module pho_dict_insert
     read_index = '0;
     unique case (state_q)
       STATE_LOOKUP: begin
-        read_half = '1;
+        read_half     = '1;
         read_index[0] = command_hash0;
         read_index[1] = command_hash1;
       end
@@ -200,7 +200,7 @@ module pho_dict_insert
   end
 
   always_comb begin
-    read_enable = '0;
+    read_enable          = '0;
     read_enable[table_q] = read_half;
   end
 
@@ -242,21 +242,21 @@ module pho_dict_insert
             outcome_next = DICT_RESULT_PRESENT;
           end else if (candidate_free[0]) begin
             write_next.enable[table_q][0] = 1'b1;
-            write_next.index = hash0_q;
-            write_next.entry = new_entry;
+            write_next.index              = hash0_q;
+            write_next.entry              = new_entry;
           end else if (candidate_free[1]) begin
             write_next.enable[table_q][1] = 1'b1;
-            write_next.index = hash1_q;
-            write_next.entry = new_entry;
+            write_next.index              = hash1_q;
+            write_next.entry              = new_entry;
           end else begin
             state_next = STATE_START;
           end
         end else if (candidate_holds[0]) begin
           write_next.enable[table_q][0] = 1'b1;
-          write_next.index = hash0_q;
+          write_next.index              = hash0_q;
         end else if (candidate_holds[1]) begin
           write_next.enable[table_q][1] = 1'b1;
-          write_next.index = hash1_q;
+          write_next.index              = hash1_q;
         end else begin
           outcome_next = DICT_RESULT_NOT_FOUND;
         end

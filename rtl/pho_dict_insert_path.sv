@@ -44,9 +44,9 @@ module pho_dict_insert_path
 
   // current slot and step count
   assign current_enable = insert_path_start || insert_path_walk;
-  assign current_next = insert_path_start ? insert_path_start_slot : insert_path_next_slot;
+  assign current_next   = insert_path_start ? insert_path_start_slot : insert_path_next_slot;
 
-  assign step_enable = insert_path_start || insert_path_push || insert_path_pop;
+  assign step_enable    = insert_path_start || insert_path_push || insert_path_pop;
   always_comb begin
     step_next = step_q;
     if (insert_path_start) begin

@@ -44,8 +44,8 @@ module pho_dict_insert_tables
           .rdata(read_data)
       );
 
-      assign read_entry[table_index][half].valid = read_data[WIDTH-1];
-      assign read_entry[table_index][half].id = read_data[LENGTH+:DICT_ID_W];
+      assign read_entry[table_index][half].valid   = read_data[WIDTH-1];
+      assign read_entry[table_index][half].id      = read_data[LENGTH+:DICT_ID_W];
       assign read_entry[table_index][half].pattern = PATTERN_W'(read_data[LENGTH-1:0]);
     end
   end

@@ -156,10 +156,10 @@ module pho_event_merge
       for (int part = 0; part < UI_PARTS; part++) begin
         if (borrow) begin
           base_ui_s5[g][part*UI_PART_W+:UI_PART_W] = base_part_borrowed_s5[g][part][UI_PART_W-1:0];
-          borrow = base_part_borrowed_s5[g][part][UI_PART_W];
+          borrow                                   = base_part_borrowed_s5[g][part][UI_PART_W];
         end else begin
           base_ui_s5[g][part*UI_PART_W+:UI_PART_W] = base_part_s5[g][part][UI_PART_W-1:0];
-          borrow = base_part_s5[g][part][UI_PART_W];
+          borrow                                   = base_part_s5[g][part][UI_PART_W];
         end
       end
     end

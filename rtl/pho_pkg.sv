@@ -162,7 +162,7 @@ package pho_pkg;
   } pho_level_cfg_t;
 
   typedef struct packed {
-    logic                   continuous;
+    logic continuous;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_seq_cfg_t;
 
@@ -198,12 +198,12 @@ package pho_pkg;
   // de-striped word of one group: element k below STREAM_HISTORY_BYTES is history, the last
   // history byte being the one just before byte 0, and element STREAM_HISTORY_BYTES + j is byte j
   typedef struct packed {
-    logic                                           word_valid;
-    logic [GROUP_IDX_W-1:0]                         group;
-    logic [LANE_COUNT_W-1:0]                        lane_count;
-    logic [OFFSET_W-1:0]                            byte_phase;
-    logic [STREAM_WINDOW_BYTES-1:0]                 byte_valid;
-    logic [STREAM_WINDOW_BYTES-1:0][BYTE_W-1:0]     data;
+    logic                                       word_valid;
+    logic [GROUP_IDX_W-1:0]                     group;
+    logic [LANE_COUNT_W-1:0]                    lane_count;
+    logic [OFFSET_W-1:0]                        byte_phase;
+    logic [STREAM_WINDOW_BYTES-1:0]             byte_valid;
+    logic [STREAM_WINDOW_BYTES-1:0][BYTE_W-1:0] data;
   } pho_group_stream_t;
 
   // group matcher result of one reference cycle, before suppression

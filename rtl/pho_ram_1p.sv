@@ -16,7 +16,7 @@ module pho_ram_1p #(
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] mem_q   [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     // every enabled cycle reads, and a write cycle returns the old word

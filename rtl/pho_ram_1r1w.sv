@@ -18,7 +18,7 @@ module pho_ram_1r1w #(
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] mem_q     [DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
     always_ff @(posedge clk) begin

@@ -2,203 +2,203 @@ module pho_regs
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 16,
-  parameter bit DICT_EN = 1'b1,
-  parameter bit CAPTURE_EN = 1'b1
+    parameter int unsigned NUM_LANES  = 16,
+    parameter bit          DICT_EN    = 1'b1,
+    parameter bit          CAPTURE_EN = 1'b1
 ) (
-  input  logic                                        clk,
-  /* verilator lint_off SYNCASYNCNET */
-  // the bound checker samples the reset in its assertions
-  input  logic                                        rst_n,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // the bound checker samples the reset in its assertions
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // APB4 slave
-  input  logic                                        psel,
-  input  logic                                        penable,
-  input  logic                                        pwrite,
-  input  logic [APB_ADDR_W-1:0]                       paddr,
-  input  logic [APB_DATA_W-1:0]                       pwdata,
-  input  logic [APB_STRB_W-1:0]                       pstrb,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // every access is served alike, whatever its protection level
-  input  logic [2:0]                                  pprot,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic [APB_DATA_W-1:0]                       prdata,
-  output logic                                        pready,
-  output logic                                        pslverr,
+    // APB4 slave
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every access is served alike, whatever its protection level
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
 
-  // lane and group setup, not shadowed
-  output pho_lane_cfg_t [NUM_LANES-1:0]               regs_ingress_lane_cfg,
-  output pho_group_cfg_t [NUM_GROUPS-1:0]             regs_deskew_group_cfg,
-  output logic [NUM_GROUPS-1:0]                       regs_deskew_realign,
+    // lane and group setup, not shadowed
+    output pho_lane_cfg_t  [ NUM_LANES-1:0] regs_ingress_lane_cfg,
+    output pho_group_cfg_t [NUM_GROUPS-1:0] regs_deskew_group_cfg,
+    output logic           [NUM_GROUPS-1:0] regs_deskew_realign,
 
-  // trigger setup, shadowed
-  output pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]      regs_match_shadow_cfg,
-  output pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
-  output pho_dict_cfg_t                               regs_dict_shadow_cfg,
-  output pho_level_cfg_t [NUM_LEVELS-1:0]             regs_seq_shadow_level_cfg,
-  output pho_seq_cfg_t                                regs_seq_shadow_cfg,
-  output pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]        regs_io_shadow_trig_cfg,
-  output pho_xtrig_cfg_t [NUM_XTRIG-1:0]              regs_io_shadow_xtrig_cfg,
+    // trigger setup, shadowed
+    output pho_match_cfg_t       [ NUM_LANE_MATCHERS-1:0] regs_match_shadow_cfg,
+    output pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
+    output pho_dict_cfg_t                                 regs_dict_shadow_cfg,
+    output pho_level_cfg_t       [        NUM_LEVELS-1:0] regs_seq_shadow_level_cfg,
+    output pho_seq_cfg_t                                  regs_seq_shadow_cfg,
+    output pho_trig_out_cfg_t    [      NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
+    output pho_xtrig_cfg_t       [         NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg,
 
-  // dictionary commands and capture settings
-  output pho_dict_cmd_t                               regs_dict_cmd,
-  output pho_capture_cfg_t                            regs_capture_cfg,
+    // dictionary commands and capture settings
+    output pho_dict_cmd_t    regs_dict_cmd,
+    output pho_capture_cfg_t regs_capture_cfg,
 
-  // commands
-  output pho_ctrl_t                                   regs_all_ctrl_s0,
-  output logic                                        regs_merge_clear_hits,
-  output logic                                        regs_merge_clear_suppressed,
+    // commands
+    output pho_ctrl_t regs_all_ctrl_s0,
+    output logic      regs_merge_clear_hits,
+    output logic      regs_merge_clear_suppressed,
 
-  // status
-  input  logic [NUM_LANES-1:0]                        ingress_regs_down,
-  input  pho_group_status_t [NUM_GROUPS-1:0]          deskew_regs_status,
-  input  logic [NUM_LANES-1:0][SKEW_W-1:0]            deskew_regs_skew,
-  input  logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
-  input  logic [NUM_GROUPS-1:0][COUNTER_W-1:0]        merge_regs_suppressed_count,
-  input  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the trigger-only build reads neither the dictionary nor the capture
-  input  logic [NUM_DICT_PORTS-1:0][COUNTER_W-1:0]    merge_regs_dict_hit_count,
-  input  pho_dict_status_t                            dict_regs_status,
-  input  pho_capture_status_t                         capture_regs_status,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [LEVEL_IDX_W-1:0]                      seq_regs_level,
-  input  logic                                        seq_regs_stopped,
-  input  logic [NUM_TRIG_OUT-1:0]                     io_regs_trigger,
-  output logic                                        irq
+    // status
+    input  logic                [         NUM_LANES-1:0]                ingress_regs_down,
+    input  pho_group_status_t   [        NUM_GROUPS-1:0]                deskew_regs_status,
+    input  logic                [         NUM_LANES-1:0][   SKEW_W-1:0] deskew_regs_skew,
+    input  logic                [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count,
+    input  logic                [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count,
+    input  logic                [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the trigger-only build reads neither the dictionary nor the capture
+    input  logic                [    NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count,
+    input  pho_dict_status_t                                            dict_regs_status,
+    input  pho_capture_status_t                                         capture_regs_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                [       LEVEL_IDX_W-1:0]                seq_regs_level,
+    input  logic                                                        seq_regs_stopped,
+    input  logic                [      NUM_TRIG_OUT-1:0]                io_regs_trigger,
+    output logic                                                        irq
 );
 
-  logic [BANK_INDEX_W-1:0]                         apb_bank_read_index_p1;
-  logic [BANK_WORD_W-1:0]                          apb_bank_read_offset_p1;
-  logic                                            apb_bank_read_enable_p1;
-  logic [NUM_READ_BANKS-1:0][APB_DATA_W-1:0]       bank_apb_read_word_p2;
-  pho_regs_write_t                                 apb_bank_write;
-  logic                                            global_apb_commit_hold;
-  logic                                            dict_apb_busy;
-  logic                                            capture_apb_draining;
+  logic            [  BANK_INDEX_W-1:0]                 apb_bank_read_index_p1;
+  logic            [   BANK_WORD_W-1:0]                 apb_bank_read_offset_p1;
+  logic                                                 apb_bank_read_enable_p1;
+  logic            [NUM_READ_BANKS-1:0][APB_DATA_W-1:0] bank_apb_read_word_p2;
+  pho_regs_write_t                                      apb_bank_write;
+  logic                                                 global_apb_commit_hold;
+  logic                                                 dict_apb_busy;
+  logic                                                 capture_apb_draining;
 
   // bus interface
   pho_regs_apb #(
-    .NUM_LANES (NUM_LANES),
-    .DICT_EN   (DICT_EN),
-    .CAPTURE_EN(CAPTURE_EN)
+      .NUM_LANES (NUM_LANES),
+      .DICT_EN   (DICT_EN),
+      .CAPTURE_EN(CAPTURE_EN)
   ) u_apb (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .psel                   (psel),
-    .penable                (penable),
-    .pwrite                 (pwrite),
-    .paddr                  (paddr),
-    .pwdata                 (pwdata),
-    .pstrb                  (pstrb),
-    .prdata                 (prdata),
-    .pready                 (pready),
-    .pslverr                (pslverr),
-    .apb_bank_read_index_p1 (apb_bank_read_index_p1),
-    .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
-    .bank_apb_read_word_p2  (bank_apb_read_word_p2),
-    .apb_bank_write         (apb_bank_write),
-    .global_apb_commit_hold (global_apb_commit_hold),
-    .dict_apb_busy          (dict_apb_busy),
-    .capture_apb_draining   (capture_apb_draining)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .prdata                 (prdata),
+      .pready                 (pready),
+      .pslverr                (pslverr),
+      .apb_bank_read_index_p1 (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .bank_apb_read_word_p2  (bank_apb_read_word_p2),
+      .apb_bank_write         (apb_bank_write),
+      .global_apb_commit_hold (global_apb_commit_hold),
+      .dict_apb_busy          (dict_apb_busy),
+      .capture_apb_draining   (capture_apb_draining)
   );
 
   // bank codes without registers read as 0
-  assign bank_apb_read_word_p2[BANK_NONE] = '0;
+  assign bank_apb_read_word_p2[BANK_NONE]                        = '0;
   assign bank_apb_read_word_p2[NUM_READ_BANKS-1:FIRST_FREE_BANK] = '0;
 
   // control, status and interrupts
   pho_regs_global #(
-    .NUM_LANES (NUM_LANES),
-    .DICT_EN   (DICT_EN),
-    .CAPTURE_EN(CAPTURE_EN)
+      .NUM_LANES (NUM_LANES),
+      .DICT_EN   (DICT_EN),
+      .CAPTURE_EN(CAPTURE_EN)
   ) u_global (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .apb_bank_read_offset_p1    (apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1    (apb_bank_read_enable_p1),
-    .global_apb_read_word_p2    (bank_apb_read_word_p2[BANK_GLOBAL]),
-    .apb_bank_write             (apb_bank_write),
-    .global_apb_commit_hold     (global_apb_commit_hold),
-    .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
-    .regs_all_ctrl_s0           (regs_all_ctrl_s0),
-    .regs_merge_clear_hits      (regs_merge_clear_hits),
-    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
-    .deskew_regs_status         (deskew_regs_status),
-    .seq_regs_level             (seq_regs_level),
-    .seq_regs_stopped           (seq_regs_stopped),
-    .io_regs_trigger            (io_regs_trigger),
-    .dict_regs_done             (dict_regs_status.done),
-    .capture_regs_drain_done    (capture_regs_status.drain_done),
-    .capture_regs_drain_error   (capture_regs_status.drain_error),
-    .irq                        (irq)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .apb_bank_read_offset_p1    (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1    (apb_bank_read_enable_p1),
+      .global_apb_read_word_p2    (bank_apb_read_word_p2[BANK_GLOBAL]),
+      .apb_bank_write             (apb_bank_write),
+      .global_apb_commit_hold     (global_apb_commit_hold),
+      .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
+      .regs_all_ctrl_s0           (regs_all_ctrl_s0),
+      .regs_merge_clear_hits      (regs_merge_clear_hits),
+      .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+      .deskew_regs_status         (deskew_regs_status),
+      .seq_regs_level             (seq_regs_level),
+      .seq_regs_stopped           (seq_regs_stopped),
+      .io_regs_trigger            (io_regs_trigger),
+      .dict_regs_done             (dict_regs_status.done),
+      .capture_regs_drain_done    (capture_regs_status.drain_done),
+      .capture_regs_drain_error   (capture_regs_status.drain_error),
+      .irq                        (irq)
   );
 
   // lanes and groups
   pho_regs_config #(
-    .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES)
   ) u_config (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .apb_bank_read_index_p1     (apb_bank_read_index_p1),
-    .apb_bank_read_offset_p1    (apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1    (apb_bank_read_enable_p1),
-    .lane_apb_read_word_p2      (bank_apb_read_word_p2[BANK_LANE]),
-    .group_apb_read_word_p2     (bank_apb_read_word_p2[BANK_GROUP]),
-    .apb_bank_write             (apb_bank_write),
-    .regs_ingress_lane_cfg      (regs_ingress_lane_cfg),
-    .regs_deskew_group_cfg      (regs_deskew_group_cfg),
-    .regs_deskew_realign        (regs_deskew_realign),
-    .ingress_regs_down          (ingress_regs_down),
-    .deskew_regs_status         (deskew_regs_status),
-    .deskew_regs_skew           (deskew_regs_skew),
-    .merge_regs_suppressed_count(merge_regs_suppressed_count)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .apb_bank_read_index_p1     (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1    (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1    (apb_bank_read_enable_p1),
+      .lane_apb_read_word_p2      (bank_apb_read_word_p2[BANK_LANE]),
+      .group_apb_read_word_p2     (bank_apb_read_word_p2[BANK_GROUP]),
+      .apb_bank_write             (apb_bank_write),
+      .regs_ingress_lane_cfg      (regs_ingress_lane_cfg),
+      .regs_deskew_group_cfg      (regs_deskew_group_cfg),
+      .regs_deskew_realign        (regs_deskew_realign),
+      .ingress_regs_down          (ingress_regs_down),
+      .deskew_regs_status         (deskew_regs_status),
+      .deskew_regs_skew           (deskew_regs_skew),
+      .merge_regs_suppressed_count(merge_regs_suppressed_count)
   );
 
   // lane matchers
   pho_regs_match #(
-    .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES)
   ) u_match (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .apb_bank_read_index_p1 (apb_bank_read_index_p1),
-    .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
-    .match_apb_read_word_p2 (bank_apb_read_word_p2[BANK_MATCH]),
-    .apb_bank_write         (apb_bank_write),
-    .regs_match_shadow_cfg  (regs_match_shadow_cfg),
-    .merge_regs_hit_count   (merge_regs_hit_count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_bank_read_index_p1 (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .match_apb_read_word_p2 (bank_apb_read_word_p2[BANK_MATCH]),
+      .apb_bank_write         (apb_bank_write),
+      .regs_match_shadow_cfg  (regs_match_shadow_cfg),
+      .merge_regs_hit_count   (merge_regs_hit_count)
   );
 
   // group matchers
   pho_regs_group_match u_group_match (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .apb_bank_read_index_p1      (apb_bank_read_index_p1),
-    .apb_bank_read_offset_p1     (apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1     (apb_bank_read_enable_p1),
-    .group_match_apb_read_word_p2(bank_apb_read_word_p2[BANK_GROUP_MATCH]),
-    .apb_bank_write              (apb_bank_write),
-    .regs_group_shadow_cfg       (regs_group_shadow_cfg),
-    .merge_regs_group_hit_count  (merge_regs_group_hit_count)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .apb_bank_read_index_p1      (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1     (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1     (apb_bank_read_enable_p1),
+      .group_match_apb_read_word_p2(bank_apb_read_word_p2[BANK_GROUP_MATCH]),
+      .apb_bank_write              (apb_bank_write),
+      .regs_group_shadow_cfg       (regs_group_shadow_cfg),
+      .merge_regs_group_hit_count  (merge_regs_group_hit_count)
   );
 
   // dictionary
   if (DICT_EN) begin : g_dict
     pho_regs_dict u_dict (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .apb_bank_read_offset_p1  (apb_bank_read_offset_p1),
-      .apb_bank_read_enable_p1  (apb_bank_read_enable_p1),
-      .dict_apb_read_word_p2    (bank_apb_read_word_p2[BANK_DICT]),
-      .apb_bank_write           (apb_bank_write),
-      .dict_apb_busy            (dict_apb_busy),
-      .regs_dict_shadow_cfg     (regs_dict_shadow_cfg),
-      .regs_dict_cmd            (regs_dict_cmd),
-      .dict_regs_status         (dict_regs_status),
-      .merge_regs_dict_hit_count(merge_regs_dict_hit_count)
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .apb_bank_read_offset_p1  (apb_bank_read_offset_p1),
+        .apb_bank_read_enable_p1  (apb_bank_read_enable_p1),
+        .dict_apb_read_word_p2    (bank_apb_read_word_p2[BANK_DICT]),
+        .apb_bank_write           (apb_bank_write),
+        .dict_apb_busy            (dict_apb_busy),
+        .regs_dict_shadow_cfg     (regs_dict_shadow_cfg),
+        .regs_dict_cmd            (regs_dict_cmd),
+        .dict_regs_status         (dict_regs_status),
+        .merge_regs_dict_hit_count(merge_regs_dict_hit_count)
     );
   end else begin : g_no_dict
     assign bank_apb_read_word_p2[BANK_DICT] = '0;
@@ -210,14 +210,14 @@ module pho_regs
   // capture and DMA
   if (CAPTURE_EN) begin : g_capture
     pho_regs_capture u_capture (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .apb_bank_read_offset_p1 (apb_bank_read_offset_p1),
-      .apb_bank_read_enable_p1 (apb_bank_read_enable_p1),
-      .capture_apb_read_word_p2(bank_apb_read_word_p2[BANK_CAPTURE]),
-      .apb_bank_write          (apb_bank_write),
-      .regs_capture_cfg        (regs_capture_cfg),
-      .capture_regs_status     (capture_regs_status)
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .apb_bank_read_offset_p1 (apb_bank_read_offset_p1),
+        .apb_bank_read_enable_p1 (apb_bank_read_enable_p1),
+        .capture_apb_read_word_p2(bank_apb_read_word_p2[BANK_CAPTURE]),
+        .apb_bank_write          (apb_bank_write),
+        .regs_capture_cfg        (regs_capture_cfg),
+        .capture_regs_status     (capture_regs_status)
     );
 
     assign capture_apb_draining = (capture_regs_status.state == CAPTURE_DRAINING);
@@ -229,26 +229,26 @@ module pho_regs
 
   // sequencer levels
   pho_regs_level u_level (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .apb_bank_read_index_p1   (apb_bank_read_index_p1),
-    .apb_bank_read_offset_p1  (apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1  (apb_bank_read_enable_p1),
-    .level_apb_read_word_p2   (bank_apb_read_word_p2[BANK_LEVEL]),
-    .apb_bank_write           (apb_bank_write),
-    .regs_seq_shadow_level_cfg(regs_seq_shadow_level_cfg)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apb_bank_read_index_p1   (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1  (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1  (apb_bank_read_enable_p1),
+      .level_apb_read_word_p2   (bank_apb_read_word_p2[BANK_LEVEL]),
+      .apb_bank_write           (apb_bank_write),
+      .regs_seq_shadow_level_cfg(regs_seq_shadow_level_cfg)
   );
 
   // trigger outputs and cross-trigger inputs
   pho_regs_io u_io (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .apb_bank_read_offset_p1 (apb_bank_read_offset_p1),
-    .apb_bank_read_enable_p1 (apb_bank_read_enable_p1),
-    .io_apb_read_word_p2     (bank_apb_read_word_p2[BANK_IO]),
-    .apb_bank_write          (apb_bank_write),
-    .regs_io_shadow_trig_cfg (regs_io_shadow_trig_cfg),
-    .regs_io_shadow_xtrig_cfg(regs_io_shadow_xtrig_cfg)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_bank_read_offset_p1 (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1 (apb_bank_read_enable_p1),
+      .io_apb_read_word_p2     (bank_apb_read_word_p2[BANK_IO]),
+      .apb_bank_write          (apb_bank_write),
+      .regs_io_shadow_trig_cfg (regs_io_shadow_trig_cfg),
+      .regs_io_shadow_xtrig_cfg(regs_io_shadow_xtrig_cfg)
   );
 
 endmodule

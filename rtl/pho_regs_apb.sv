@@ -2,35 +2,35 @@ module pho_regs_apb
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 16,
-  parameter bit DICT_EN = 1'b1,
-  parameter bit CAPTURE_EN = 1'b1
+    parameter int unsigned NUM_LANES  = 16,
+    parameter bit          DICT_EN    = 1'b1,
+    parameter bit          CAPTURE_EN = 1'b1
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB4 slave
-  input  logic                                        psel,
-  input  logic                                        penable,
-  input  logic                                        pwrite,
-  input  logic [APB_ADDR_W-1:0]                       paddr,
-  input  logic [APB_DATA_W-1:0]                       pwdata,
-  input  logic [APB_STRB_W-1:0]                       pstrb,
-  output logic [APB_DATA_W-1:0]                       prdata,
-  output logic                                        pready,
-  output logic                                        pslverr,
+    // APB4 slave
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
 
-  // register banks
-  output logic [BANK_INDEX_W-1:0]                     apb_bank_read_index_p1,
-  output logic [BANK_WORD_W-1:0]                      apb_bank_read_offset_p1,
-  output logic                                        apb_bank_read_enable_p1,
-  input  logic [NUM_READ_BANKS-1:0][APB_DATA_W-1:0]   bank_apb_read_word_p2,
-  output pho_regs_write_t                             apb_bank_write,
+    // register banks
+    output logic            [  BANK_INDEX_W-1:0]                 apb_bank_read_index_p1,
+    output logic            [   BANK_WORD_W-1:0]                 apb_bank_read_offset_p1,
+    output logic                                                 apb_bank_read_enable_p1,
+    input  logic            [NUM_READ_BANKS-1:0][APB_DATA_W-1:0] bank_apb_read_word_p2,
+    output pho_regs_write_t                                      apb_bank_write,
 
-  // commit token, and unit states that refuse a command
-  input  logic                                        global_apb_commit_hold,
-  input  logic                                        dict_apb_busy,
-  input  logic                                        capture_apb_draining
+    // commit token, and unit states that refuse a command
+    input logic global_apb_commit_hold,
+    input logic dict_apb_busy,
+    input logic capture_apb_draining
 );
 
   typedef enum logic [1:0] {
@@ -42,45 +42,45 @@ module pho_regs_apb
 
   localparam int unsigned NUM_MAPPED_MATCHERS = NUM_LANES * MATCHERS_PER_LANE;
 
-  pho_regs_apb_state_e apb_state_q;
-  pho_regs_apb_state_e apb_state_next;
+  pho_regs_apb_state_e                     apb_state_q;
+  pho_regs_apb_state_e                     apb_state_next;
 
-  logic                  request_write_p1;
-  logic [APB_ADDR_W-1:0] request_addr_p1;
-  logic [APB_DATA_W-1:0] request_data_p1;
-  logic [APB_STRB_W-1:0] request_strb_p1;
+  logic                                    request_write_p1;
+  logic                   [APB_ADDR_W-1:0] request_addr_p1;
+  logic                   [APB_DATA_W-1:0] request_data_p1;
+  logic                   [APB_STRB_W-1:0] request_strb_p1;
 
-  pho_regs_select_t      decode_select_p1;
-  logic                  decode_mapped_p1;
-  logic                  decode_writable_p1;
-  logic                  decode_shadowed_p1;
-  logic                  decode_refused_p1;
-  logic                  decode_error_p1;
-  logic                  decode_holds_p1;
+  pho_regs_select_t                        decode_select_p1;
+  logic                                    decode_mapped_p1;
+  logic                                    decode_writable_p1;
+  logic                                    decode_shadowed_p1;
+  logic                                    decode_refused_p1;
+  logic                                    decode_error_p1;
+  logic                                    decode_holds_p1;
 
-  pho_regs_select_t      decode_select_p2;
-  logic                  decode_write_p2;
-  logic                  decode_error_p2;
-  logic                  decode_holds_p2;
-  logic                  command_refused_p2;
+  pho_regs_select_t                        decode_select_p2;
+  logic                                    decode_write_p2;
+  logic                                    decode_error_p2;
+  logic                                    decode_holds_p2;
+  logic                                    command_refused_p2;
 
-  logic                  request_start;
-  logic                  decode_done;
-  logic                  select_done;
-  logic                  respond_done;
+  logic                                    request_start;
+  logic                                    decode_done;
+  logic                                    select_done;
+  logic                                    respond_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_control_t     request_control_p1;
-  pho_regs_select_word_t request_selector_p1;
-  pho_regs_dict_command_t request_dict_command_p1;
+  pho_regs_control_t                       request_control_p1;
+  pho_regs_select_word_t                   request_selector_p1;
+  pho_regs_dict_command_t                  request_dict_command_p1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // state
   assign request_start = (apb_state_q == APB_IDLE) && psel;
-  assign decode_done   = (apb_state_q == APB_DECODE);
-  assign select_done   = (apb_state_q == APB_SELECT) && !(decode_holds_p2 && global_apb_commit_hold);
-  assign respond_done  = (apb_state_q == APB_RESPOND);
+  assign decode_done = (apb_state_q == APB_DECODE);
+  assign select_done = (apb_state_q == APB_SELECT) && !(decode_holds_p2 && global_apb_commit_hold);
+  assign respond_done = (apb_state_q == APB_RESPOND);
 
   always_comb begin
     apb_state_next = apb_state_q;
@@ -145,21 +145,21 @@ module pho_regs_apb
                                   || (request_addr_p1[5:2] == GLOBAL_IRQ_STATUS)
                                   || (request_addr_p1[5:2] == GLOBAL_IRQ_ENABLE)
                                   || (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
-            decode_shadowed_p1    = (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
+            decode_shadowed_p1 = (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
           end
           4'h1: begin
-            decode_select_p1.bank  = BANK_LANE;
+            decode_select_p1.bank = BANK_LANE;
             decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:4]);
-            decode_select_p1.offset  = BANK_WORD_W'(request_addr_p1[3:2]);
+            decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[3:2]);
             decode_mapped_p1       = (32'(request_addr_p1[7:4]) < NUM_LANES)
                                    && (32'(request_addr_p1[3:2]) < LANE_WORDS);
-            decode_writable_p1     = (BANK_WORD_W'(request_addr_p1[3:2]) == LANE_CONFIG);
+            decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[3:2]) == LANE_CONFIG);
           end
           4'h2: begin
-            decode_select_p1.bank  = BANK_GROUP;
+            decode_select_p1.bank = BANK_GROUP;
             decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:6]);
-            decode_select_p1.offset  = request_addr_p1[5:2];
-            decode_mapped_p1       = (32'(request_addr_p1[5:2]) < GROUP_WORDS);
+            decode_select_p1.offset = request_addr_p1[5:2];
+            decode_mapped_p1 = (32'(request_addr_p1[5:2]) < GROUP_WORDS);
             decode_writable_p1     = (request_addr_p1[5:2] != GROUP_STATUS)
                                    && (request_addr_p1[5:2] != GROUP_SUPPRESSED_COUNT);
           end
@@ -169,42 +169,42 @@ module pho_regs_apb
         endcase
       end
       4'h1: begin
-        decode_select_p1.bank  = BANK_MATCH;
+        decode_select_p1.bank = BANK_MATCH;
         decode_select_p1.index = request_addr_p1[10:5];
-        decode_select_p1.offset  = BANK_WORD_W'(request_addr_p1[4:2]);
+        decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
         decode_mapped_p1       = !request_addr_p1[11]
                                && (32'(request_addr_p1[10:5]) < NUM_MAPPED_MATCHERS)
                                && (32'(request_addr_p1[4:2]) < MATCH_WORDS);
-        decode_writable_p1     = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
-        decode_shadowed_p1     = 1'b1;
+        decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
+        decode_shadowed_p1 = 1'b1;
       end
       4'h2: begin
-        decode_select_p1.bank  = BANK_LEVEL;
+        decode_select_p1.bank = BANK_LEVEL;
         decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[8:6]);
-        decode_select_p1.offset  = request_addr_p1[5:2];
+        decode_select_p1.offset = request_addr_p1[5:2];
         decode_mapped_p1       = (request_addr_p1[11:9] == '0)
                                && (32'(request_addr_p1[5:2]) < LEVEL_WORDS);
-        decode_writable_p1     = 1'b1;
-        decode_shadowed_p1     = 1'b1;
+        decode_writable_p1 = 1'b1;
+        decode_shadowed_p1 = 1'b1;
       end
       4'h3: begin
-        decode_select_p1.bank = BANK_IO;
+        decode_select_p1.bank   = BANK_IO;
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
-        decode_mapped_p1      = (request_addr_p1[11:5] == '0);
-        decode_writable_p1    = 1'b1;
-        decode_shadowed_p1    = 1'b1;
+        decode_mapped_p1        = (request_addr_p1[11:5] == '0);
+        decode_writable_p1      = 1'b1;
+        decode_shadowed_p1      = 1'b1;
       end
       4'h4: begin
-        decode_select_p1.bank   = BANK_GROUP_MATCH;
-        decode_select_p1.index  = BANK_INDEX_W'(request_addr_p1[7:5]);
+        decode_select_p1.bank = BANK_GROUP_MATCH;
+        decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:5]);
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
         decode_mapped_p1        = (request_addr_p1[11:8] == '0)
                                 && (32'(request_addr_p1[4:2]) < MATCH_WORDS);
-        decode_writable_p1      = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
-        decode_shadowed_p1      = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
+        decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
+        decode_shadowed_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
       end
       4'h5: begin
-        decode_select_p1.bank   = BANK_DICT;
+        decode_select_p1.bank = BANK_DICT;
         decode_select_p1.offset = request_addr_p1[5:2];
         decode_mapped_p1        = DICT_EN
                                 && (request_addr_p1[11:6] == '0)
@@ -216,12 +216,12 @@ module pho_regs_apb
                                 || (request_addr_p1[5:2] == DICT_POSITION);
       end
       4'h6: begin
-        decode_select_p1.bank   = BANK_CAPTURE;
+        decode_select_p1.bank = BANK_CAPTURE;
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
         decode_mapped_p1        = CAPTURE_EN
                                 && (request_addr_p1[11:5] == '0)
                                 && (32'(request_addr_p1[4:2]) < CAPTURE_WORDS);
-        decode_writable_p1      = (BANK_WORD_W'(request_addr_p1[4:2]) < CAPTURE_STATUS);
+        decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) < CAPTURE_STATUS);
       end
       default: begin
         decode_mapped_p1 = 1'b0;
@@ -325,7 +325,7 @@ module pho_regs_apb
       pslverr <= 1'b0;
       prdata  <= '0;
     end else if (select_done || respond_done) begin
-      pready  <= select_done;
+      pready <= select_done;
       pslverr <= select_done && (decode_error_p2 || command_refused_p2);
       prdata  <= (select_done && !decode_write_p2 && !decode_error_p2)
                ? bank_apb_read_word_p2[decode_select_p2.bank] : '0;
@@ -333,8 +333,7 @@ module pho_regs_apb
   end
 
   // bank write, unless pslverr refused it
-  assign apb_bank_write.valid  = respond_done && psel && penable
-                               && decode_write_p2 && !pslverr;
+  assign apb_bank_write.valid  = respond_done && psel && penable && decode_write_p2 && !pslverr;
   assign apb_bank_write.select = decode_select_p2;
   assign apb_bank_write.data   = request_data_p1;
 

@@ -2,32 +2,32 @@ module pho_regs_capture
   import pho_pkg::*;
   import pho_regs_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_WORD_W-1:0] apb_bank_read_offset_p1,
-  input  logic                   apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]  capture_apb_read_word_p2,
-  input  pho_regs_write_t        apb_bank_write,
+    // register access
+    input  logic            [BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                              apb_bank_read_enable_p1,
+    output logic            [ APB_DATA_W-1:0] capture_apb_read_word_p2,
+    input  pho_regs_write_t                   apb_bank_write,
 
-  // capture and DMA settings, read at arm
-  output pho_capture_cfg_t       regs_capture_cfg,
+    // capture and DMA settings, read at arm
+    output pho_capture_cfg_t regs_capture_cfg,
 
-  // capture state
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the drain pulses go to the interrupt status
-  input  pho_capture_status_t    capture_regs_status
-  /* verilator lint_on UNUSEDSIGNAL */
+    // capture state
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the drain pulses go to the interrupt status
+    input pho_capture_status_t capture_regs_status
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned HALF_W = HOST_ADDR_W / 2;
 
-  logic                                     bank_write_valid;
-  logic [BANK_WORD_W-1:0]                   write_word;
-  pho_regs_capture_status_t                 status_word;
-  logic [CAPTURE_WORDS-1:0][APB_DATA_W-1:0] capture_words;
-  logic [APB_DATA_W-1:0]                    read_word;
+  logic                                                         bank_write_valid;
+  logic                     [  BANK_WORD_W-1:0]                 write_word;
+  pho_regs_capture_status_t                                     status_word;
+  logic                     [CAPTURE_WORDS-1:0][APB_DATA_W-1:0] capture_words;
+  logic                     [   APB_DATA_W-1:0]                 read_word;
 
   assign bank_write_valid = apb_bank_write.valid && (apb_bank_write.select.bank == BANK_CAPTURE);
   assign write_word       = apb_bank_write.select.offset;
@@ -67,9 +67,9 @@ module pho_regs_capture
 
   // read words
   always_comb begin
-    status_word       = '0;
-    status_word.state = capture_regs_status.state;
-    status_word.count = capture_regs_status.count;
+    status_word                             = '0;
+    status_word.state                       = capture_regs_status.state;
+    status_word.count                       = capture_regs_status.count;
 
     capture_words                           = '0;
     capture_words[CAPTURE_CONFIG]           = APB_DATA_W'(regs_capture_cfg.enable);

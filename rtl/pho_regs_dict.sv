@@ -2,47 +2,47 @@ module pho_regs_dict
   import pho_pkg::*;
   import pho_regs_pkg::*;
 (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_WORD_W-1:0]                   apb_bank_read_offset_p1,
-  input  logic                                     apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]                    dict_apb_read_word_p2,
-  input  pho_regs_write_t                          apb_bank_write,
-  output logic                                     dict_apb_busy,
+    // register access
+    input  logic            [BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                              apb_bank_read_enable_p1,
+    output logic            [ APB_DATA_W-1:0] dict_apb_read_word_p2,
+    input  pho_regs_write_t                   apb_bank_write,
+    output logic                              dict_apb_busy,
 
-  // search setup and commands
-  output pho_dict_cfg_t                            regs_dict_shadow_cfg,
-  output pho_dict_cmd_t                            regs_dict_cmd,
+    // search setup and commands
+    output pho_dict_cfg_t regs_dict_shadow_cfg,
+    output pho_dict_cmd_t regs_dict_cmd,
 
-  // engine state and port counters
-  input  pho_dict_status_t                         dict_regs_status,
-  input  logic [NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count
+    // engine state and port counters
+    input pho_dict_status_t                                     dict_regs_status,
+    input logic             [NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count
 );
 
   localparam int unsigned HALF_W = PATTERN_W / 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_dict_command_t                          command_write;
-  pho_regs_dict_positions_t                        position_write;
+  pho_regs_dict_command_t                                          command_write;
+  pho_regs_dict_positions_t                                        position_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            bank_write_valid;
-  logic [BANK_WORD_W-1:0]                          write_word;
-  logic                                            command_issue;
+  logic                                                            bank_write_valid;
+  logic                     [     BANK_WORD_W-1:0]                 write_word;
+  logic                                                            command_issue;
 
-  logic                                            command_pending_q;
-  pho_dict_result_e                                result_q;
-  logic [DICT_MOVES_W-1:0]                         moves_q;
-  logic [DICT_TABLE_IDX_W-1:0]                     table_q;
-  logic [PATTERN_W-1:0]                            pattern_q;
-  logic [DICT_ID_W-1:0]                            id_q;
+  logic                                                            command_pending_q;
+  pho_dict_result_e                                                result_q;
+  logic                     [    DICT_MOVES_W-1:0]                 moves_q;
+  logic                     [DICT_TABLE_IDX_W-1:0]                 table_q;
+  logic                     [       PATTERN_W-1:0]                 pattern_q;
+  logic                     [       DICT_ID_W-1:0]                 id_q;
 
-  pho_regs_dict_status_t                           status_word;
-  pho_regs_dict_positions_t                        position_word;
-  logic [DICT_WORDS-1:0][APB_DATA_W-1:0]           dict_words;
-  logic [APB_DATA_W-1:0]                           read_word;
+  pho_regs_dict_status_t                                           status_word;
+  pho_regs_dict_positions_t                                        position_word;
+  logic                     [      DICT_WORDS-1:0][APB_DATA_W-1:0] dict_words;
+  logic                     [      APB_DATA_W-1:0]                 read_word;
 
   assign command_write    = pho_regs_dict_command_t'(apb_bank_write.data);
   assign position_write   = pho_regs_dict_positions_t'(apb_bank_write.data);
@@ -106,8 +106,8 @@ module pho_regs_dict
   end
 
   assign regs_dict_cmd.table_index = table_q;
-  assign regs_dict_cmd.pattern     = pattern_q;
-  assign regs_dict_cmd.id          = id_q;
+  assign regs_dict_cmd.pattern = pattern_q;
+  assign regs_dict_cmd.id = id_q;
 
   // busy covers the two cycles in which the engine takes the command up, and the done cycle in
   // which the result and moves registers below are loaded, so that idle never shows old values
@@ -151,10 +151,10 @@ module pho_regs_dict
 
   // read words
   always_comb begin
-    status_word        = '0;
-    status_word.busy   = dict_apb_busy;
-    status_word.result = result_q;
-    status_word.moves  = moves_q;
+    status_word                 = '0;
+    status_word.busy            = dict_apb_busy;
+    status_word.result          = result_q;
+    status_word.moves           = moves_q;
 
     dict_words                  = '0;
     dict_words[DICT_TABLE]      = APB_DATA_W'(table_q);

@@ -2,62 +2,62 @@ module pho_regs_global
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 16,
-  parameter bit DICT_EN = 1'b1,
-  parameter bit CAPTURE_EN = 1'b1
+    parameter int unsigned NUM_LANES  = 16,
+    parameter bit          DICT_EN    = 1'b1,
+    parameter bit          CAPTURE_EN = 1'b1
 ) (
-  input  logic                               clk,
-  input  logic                               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_WORD_W-1:0]             apb_bank_read_offset_p1,
-  input  logic                               apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]              global_apb_read_word_p2,
-  input  pho_regs_write_t                    apb_bank_write,
-  output logic                               global_apb_commit_hold,
+    // register access
+    input  logic            [BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                              apb_bank_read_enable_p1,
+    output logic            [ APB_DATA_W-1:0] global_apb_read_word_p2,
+    input  pho_regs_write_t                   apb_bank_write,
+    output logic                              global_apb_commit_hold,
 
-  // sequencer setup and control
-  output pho_seq_cfg_t                       regs_seq_shadow_cfg,
-  output pho_ctrl_t                          regs_all_ctrl_s0,
-  output logic                               regs_merge_clear_hits,
-  output logic                               regs_merge_clear_suppressed,
+    // sequencer setup and control
+    output pho_seq_cfg_t regs_seq_shadow_cfg,
+    output pho_ctrl_t    regs_all_ctrl_s0,
+    output logic         regs_merge_clear_hits,
+    output logic         regs_merge_clear_suppressed,
 
-  // status and interrupt sources
-  input  pho_group_status_t [NUM_GROUPS-1:0] deskew_regs_status,
-  input  logic [LEVEL_IDX_W-1:0]             seq_regs_level,
-  input  logic                               seq_regs_stopped,
-  input  logic [NUM_TRIG_OUT-1:0]            io_regs_trigger,
-  input  logic                               dict_regs_done,
-  input  logic                               capture_regs_drain_done,
-  input  logic                               capture_regs_drain_error,
-  output logic                               irq
+    // status and interrupt sources
+    input  pho_group_status_t [  NUM_GROUPS-1:0] deskew_regs_status,
+    input  logic              [ LEVEL_IDX_W-1:0] seq_regs_level,
+    input  logic                                 seq_regs_stopped,
+    input  logic              [NUM_TRIG_OUT-1:0] io_regs_trigger,
+    input  logic                                 dict_regs_done,
+    input  logic                                 capture_regs_drain_done,
+    input  logic                                 capture_regs_drain_error,
+    output logic                                 irq
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_control_t         control_write;
-  pho_regs_seq_config_t      seq_config_write;
+  pho_regs_control_t                         control_write;
+  pho_regs_seq_config_t                      seq_config_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      control_write_valid;
-  logic                      irq_status_write_valid;
-  logic                      irq_enable_write_valid;
-  logic                      seq_config_write_valid;
+  logic                                      control_write_valid;
+  logic                                      irq_status_write_valid;
+  logic                                      irq_enable_write_valid;
+  logic                                      seq_config_write_valid;
 
-  logic                      armed_q;
-  logic [COMMIT_COUNT_W-1:0] commit_count_q;
-  logic                      commit_busy;
+  logic                                      armed_q;
+  logic                 [COMMIT_COUNT_W-1:0] commit_count_q;
+  logic                                      commit_busy;
 
-  pho_regs_irq_t             irq_built;
-  pho_regs_irq_t             irq_status_q;
-  pho_regs_irq_t             irq_enable_q;
-  pho_regs_irq_t             irq_event;
-  pho_regs_irq_t             irq_clear;
-  logic                      seq_stopped_q;
+  pho_regs_irq_t                             irq_built;
+  pho_regs_irq_t                             irq_status_q;
+  pho_regs_irq_t                             irq_enable_q;
+  pho_regs_irq_t                             irq_event;
+  pho_regs_irq_t                             irq_clear;
+  logic                                      seq_stopped_q;
 
-  pho_regs_build_t           build_word;
-  pho_regs_status_t          status_word;
-  pho_regs_seq_config_t      seq_config_word;
-  logic [APB_DATA_W-1:0]     read_word;
+  pho_regs_build_t                           build_word;
+  pho_regs_status_t                          status_word;
+  pho_regs_seq_config_t                      seq_config_word;
+  logic                 [    APB_DATA_W-1:0] read_word;
 
   // write decode
   assign control_write = pho_regs_control_t'(apb_bank_write.data);
@@ -85,11 +85,11 @@ module pho_regs_global
       regs_merge_clear_hits       <= 1'b0;
       regs_merge_clear_suppressed <= 1'b0;
     end else begin
-      regs_all_ctrl_s0.arm        <= control_write_valid && control_write.arm;
-      regs_all_ctrl_s0.disarm     <= control_write_valid && control_write.disarm;
-      regs_all_ctrl_s0.rearm      <= control_write_valid && control_write.rearm && armed_q;
-      regs_all_ctrl_s0.commit     <= control_write_valid && control_write.commit;
-      regs_merge_clear_hits       <= control_write_valid && control_write.clear_hit_counters;
+      regs_all_ctrl_s0.arm <= control_write_valid && control_write.arm;
+      regs_all_ctrl_s0.disarm <= control_write_valid && control_write.disarm;
+      regs_all_ctrl_s0.rearm <= control_write_valid && control_write.rearm && armed_q;
+      regs_all_ctrl_s0.commit <= control_write_valid && control_write.commit;
+      regs_merge_clear_hits <= control_write_valid && control_write.clear_hit_counters;
       regs_merge_clear_suppressed <= control_write_valid && control_write.clear_suppressed_counters;
     end
   end
@@ -116,11 +116,11 @@ module pho_regs_global
     end
   end
 
-  assign commit_busy = (commit_count_q != '0);
+  assign commit_busy            = (commit_count_q != '0);
   assign global_apb_commit_hold = (commit_count_q > COMMIT_COUNT_W'(1));
 
   // sequencer setup
-  assign seq_config_write = pho_regs_seq_config_t'(apb_bank_write.data);
+  assign seq_config_write       = pho_regs_seq_config_t'(apb_bank_write.data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,7 +156,7 @@ module pho_regs_global
     irq_event.drain_done  = capture_regs_drain_done;
     irq_event.drain_error = capture_regs_drain_error;
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      irq_event.group_loss[group]  = deskew_regs_status[group].loss_event;
+      irq_event.group_loss[group] = deskew_regs_status[group].loss_event;
       irq_event.group_error[group] = deskew_regs_status[group].error_event
                                    || deskew_regs_status[group].period_refused
                                    || deskew_regs_status[group].overlap_refused;
@@ -164,8 +164,7 @@ module pho_regs_global
   end
 
   // an event in the cycle of its clear keeps the bit set
-  assign irq_clear = irq_status_write_valid
-                   ? apb_bank_write.data[$bits(pho_regs_irq_t)-1:0] : '0;
+  assign irq_clear = irq_status_write_valid ? apb_bank_write.data[$bits(pho_regs_irq_t)-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,16 +192,16 @@ module pho_regs_global
 
   // read
   always_comb begin
-    build_word            = '0;
-    build_word.num_lanes  = 5'(NUM_LANES);
-    build_word.dict_en    = DICT_EN;
-    build_word.capture_en = CAPTURE_EN;
+    build_word                  = '0;
+    build_word.num_lanes        = 5'(NUM_LANES);
+    build_word.dict_en          = DICT_EN;
+    build_word.capture_en       = CAPTURE_EN;
 
-    status_word             = '0;
-    status_word.armed       = armed_q;
-    status_word.stopped     = seq_regs_stopped;
-    status_word.commit_busy = commit_busy;
-    status_word.level       = seq_regs_level;
+    status_word                 = '0;
+    status_word.armed           = armed_q;
+    status_word.stopped         = seq_regs_stopped;
+    status_word.commit_busy     = commit_busy;
+    status_word.level           = seq_regs_level;
 
     seq_config_word             = '0;
     seq_config_word.continuous  = regs_seq_shadow_cfg.continuous;

@@ -2,43 +2,43 @@ module pho_regs_group_match
   import pho_pkg::*;
   import pho_regs_pkg::*;
 (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_INDEX_W-1:0]                      apb_bank_read_index_p1,
-  input  logic [BANK_WORD_W-1:0]                       apb_bank_read_offset_p1,
-  input  logic                                         apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]                        group_match_apb_read_word_p2,
-  input  pho_regs_write_t                              apb_bank_write,
+    // register access
+    input  logic            [BANK_INDEX_W-1:0] apb_bank_read_index_p1,
+    input  logic            [ BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                               apb_bank_read_enable_p1,
+    output logic            [  APB_DATA_W-1:0] group_match_apb_read_word_p2,
+    input  pho_regs_write_t                    apb_bank_write,
 
-  // matcher setup and counters
-  output pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
-  input  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0]  merge_regs_group_hit_count
+    // matcher setup and counters
+    output pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0]                regs_group_shadow_cfg,
+    input  logic                 [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count
 );
 
   localparam int unsigned HALF_W = PATTERN_W / 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_group_match_config_t                                    config_write;
+  pho_regs_group_match_config_t config_write;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_GROUP_MATCHERS-1:0][MATCH_WORDS-1:0][APB_DATA_W-1:0] match_words;
-  logic [APB_DATA_W-1:0]                                           read_word;
+  logic [APB_DATA_W-1:0] read_word;
 
   assign config_write = pho_regs_group_match_config_t'(apb_bank_write.data);
 
   for (genvar matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin : g_matcher
-    logic                         write_valid;
-    logic [BANK_WORD_W-1:0]       write_word;
-    pho_group_match_cfg_t         cfg;
-    pho_regs_group_match_config_t config_word;
+    logic                                           write_valid;
+    logic                         [BANK_WORD_W-1:0] write_word;
+    pho_group_match_cfg_t                           cfg;
+    pho_regs_group_match_config_t                   config_word;
 
     assign write_valid = apb_bank_write.valid
                        && (apb_bank_write.select.bank == BANK_GROUP_MATCH)
                        && (apb_bank_write.select.index == BANK_INDEX_W'(matcher));
-    assign write_word  = apb_bank_write.select.offset;
-    assign cfg         = regs_group_shadow_cfg[matcher];
+    assign write_word = apb_bank_write.select.offset;
+    assign cfg = regs_group_shadow_cfg[matcher];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -2,28 +2,28 @@ module pho_regs_io
   import pho_pkg::*;
   import pho_regs_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_WORD_W-1:0]               apb_bank_read_offset_p1,
-  input  logic                                 apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]                io_apb_read_word_p2,
-  input  pho_regs_write_t                      apb_bank_write,
+    // register access
+    input  logic            [BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                              apb_bank_read_enable_p1,
+    output logic            [ APB_DATA_W-1:0] io_apb_read_word_p2,
+    input  pho_regs_write_t                   apb_bank_write,
 
-  // trigger output and cross-trigger setup
-  output pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
-  output pho_xtrig_cfg_t [NUM_XTRIG-1:0]       regs_io_shadow_xtrig_cfg
+    // trigger output and cross-trigger setup
+    output pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
+    output pho_xtrig_cfg_t    [   NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_trig_out_config_t             trig_write;
-  pho_regs_xtrig_config_t                xtrig_write;
+  pho_regs_trig_out_config_t                                  trig_write;
+  pho_regs_xtrig_config_t                                     xtrig_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [IO_WORDS-1:0][APB_DATA_W-1:0]   io_words;
-  logic [APB_DATA_W-1:0]                 read_word;
-  logic                                  bank_write_valid;
+  logic                      [  IO_WORDS-1:0][APB_DATA_W-1:0] io_words;
+  logic                      [APB_DATA_W-1:0]                 read_word;
+  logic                                                       bank_write_valid;
 
   assign trig_write       = pho_regs_trig_out_config_t'(apb_bank_write.data);
   assign xtrig_write      = pho_regs_xtrig_config_t'(apb_bank_write.data);

@@ -2,44 +2,44 @@ module pho_regs_level
   import pho_pkg::*;
   import pho_regs_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_INDEX_W-1:0]           apb_bank_read_index_p1,
-  input  logic [BANK_WORD_W-1:0]            apb_bank_read_offset_p1,
-  input  logic                              apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]             level_apb_read_word_p2,
-  input  pho_regs_write_t                   apb_bank_write,
+    // register access
+    input  logic            [BANK_INDEX_W-1:0] apb_bank_read_index_p1,
+    input  logic            [ BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                               apb_bank_read_enable_p1,
+    output logic            [  APB_DATA_W-1:0] level_apb_read_word_p2,
+    input  pho_regs_write_t                    apb_bank_write,
 
-  // sequencer level setup
-  output pho_level_cfg_t [NUM_LEVELS-1:0]   regs_seq_shadow_level_cfg
+    // sequencer level setup
+    output pho_level_cfg_t [NUM_LEVELS-1:0] regs_seq_shadow_level_cfg
 );
 
   localparam int unsigned TRUTH_TABLE_W = 1 << NUM_SELECTORS;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_select_word_t                                  selector_write;
-  pho_regs_level_config_t                                 level_config_write;
+  pho_regs_select_word_t                                                    selector_write;
+  pho_regs_level_config_t                                                   level_config_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_LEVELS-1:0][LEVEL_WORDS-1:0][APB_DATA_W-1:0] level_words;
-  logic [APB_DATA_W-1:0]                                  read_word;
+  logic                   [NUM_LEVELS-1:0][LEVEL_WORDS-1:0][APB_DATA_W-1:0] level_words;
+  logic                   [APB_DATA_W-1:0]                                  read_word;
 
   assign selector_write     = pho_regs_select_word_t'(apb_bank_write.data);
   assign level_config_write = pho_regs_level_config_t'(apb_bank_write.data);
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
-    logic                   write_valid;
-    logic [BANK_WORD_W-1:0] write_word;
-    pho_level_cfg_t         cfg;
-    pho_regs_level_config_t config_word;
+    logic                                     write_valid;
+    logic                   [BANK_WORD_W-1:0] write_word;
+    pho_level_cfg_t                           cfg;
+    pho_regs_level_config_t                   config_word;
 
     assign write_valid = apb_bank_write.valid
                        && (apb_bank_write.select.bank == BANK_LEVEL)
                        && (apb_bank_write.select.index == BANK_INDEX_W'(level));
-    assign write_word  = apb_bank_write.select.offset;
-    assign cfg         = regs_seq_shadow_level_cfg[level];
+    assign write_word = apb_bank_write.select.offset;
+    assign cfg = regs_seq_shadow_level_cfg[level];
 
     // selectors
     for (genvar selector = 0; selector < NUM_SELECTORS; selector++) begin : g_selector

@@ -2,24 +2,24 @@ module pho_regs_match
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 16
+    parameter int unsigned NUM_LANES = 16
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // register access
-  input  logic [BANK_INDEX_W-1:0]                     apb_bank_read_index_p1,
-  input  logic [BANK_WORD_W-1:0]                      apb_bank_read_offset_p1,
-  input  logic                                        apb_bank_read_enable_p1,
-  output logic [APB_DATA_W-1:0]                       match_apb_read_word_p2,
-  input  pho_regs_write_t                             apb_bank_write,
+    // register access
+    input  logic            [BANK_INDEX_W-1:0] apb_bank_read_index_p1,
+    input  logic            [ BANK_WORD_W-1:0] apb_bank_read_offset_p1,
+    input  logic                               apb_bank_read_enable_p1,
+    output logic            [  APB_DATA_W-1:0] match_apb_read_word_p2,
+    input  pho_regs_write_t                    apb_bank_write,
 
-  // matcher setup and counters
-  output pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]      regs_match_shadow_cfg,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // counters of lanes that a smaller build leaves out are never read
-  input  logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count
-  /* verilator lint_on UNUSEDSIGNAL */
+    // matcher setup and counters
+    output pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]                regs_match_shadow_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // counters of lanes that a smaller build leaves out are never read
+    input  logic           [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned NUM_MAPPED = NUM_LANES * MATCHERS_PER_LANE;
@@ -27,25 +27,25 @@ module pho_regs_match
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits of a written layout are dropped
-  pho_regs_match_config_t                                  config_write;
+  pho_regs_match_config_t                                                   config_write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_MAPPED-1:0][MATCH_WORDS-1:0][APB_DATA_W-1:0] match_words;
-  logic [APB_DATA_W-1:0]                                   read_word;
+  logic                   [NUM_MAPPED-1:0][MATCH_WORDS-1:0][APB_DATA_W-1:0] match_words;
+  logic                   [APB_DATA_W-1:0]                                  read_word;
 
   assign config_write = pho_regs_match_config_t'(apb_bank_write.data);
 
   // mapped matchers
   for (genvar matcher = 0; matcher < NUM_MAPPED; matcher++) begin : g_matcher
-    logic                   write_valid;
-    logic [BANK_WORD_W-1:0] write_word;
-    pho_match_cfg_t         cfg;
-    pho_regs_match_config_t config_word;
+    logic                                     write_valid;
+    logic                   [BANK_WORD_W-1:0] write_word;
+    pho_match_cfg_t                           cfg;
+    pho_regs_match_config_t                   config_word;
 
     assign write_valid = apb_bank_write.valid
                        && (apb_bank_write.select.bank == BANK_MATCH)
                        && (apb_bank_write.select.index == BANK_INDEX_W'(matcher));
-    assign write_word  = apb_bank_write.select.offset;
-    assign cfg         = regs_match_shadow_cfg[matcher];
+    assign write_word = apb_bank_write.select.offset;
+    assign cfg = regs_match_shadow_cfg[matcher];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -109,9 +109,9 @@ package pho_regs_pkg;
 
   // one register access, decoded
   typedef struct packed {
-    pho_regs_bank_e           bank;
-    logic [BANK_INDEX_W-1:0]  index;
-    logic [BANK_WORD_W-1:0]   offset;
+    pho_regs_bank_e          bank;
+    logic [BANK_INDEX_W-1:0] index;
+    logic [BANK_WORD_W-1:0]  offset;
   } pho_regs_select_t;
 
   // register write, valid in the completion cycle of the transfer
@@ -123,11 +123,11 @@ package pho_regs_pkg;
 
   // register layouts
   typedef struct packed {
-    logic [21:0]       reserved;
-    logic              capture_en;
-    logic              dict_en;
-    logic [2:0]        reserved_lanes;
-    logic [4:0]        num_lanes;
+    logic [21:0] reserved;
+    logic        capture_en;
+    logic        dict_en;
+    logic [2:0]  reserved_lanes;
+    logic [4:0]  num_lanes;
   } pho_regs_build_t;
 
   typedef struct packed {
@@ -161,7 +161,7 @@ package pho_regs_pkg;
 
   typedef struct packed {
     logic [22:0]            reserved_high;
-    logic                   continuous;
+    logic continuous;
     logic [4:0]             reserved_low;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_regs_seq_config_t;
@@ -182,14 +182,14 @@ package pho_regs_pkg;
   } pho_regs_lane_status_t;
 
   typedef struct packed {
-    logic [8:0]                 reserved_len;
-    logic [PATTERN_LEN_W-1:0]   marker_len;
-    logic [2:0]                 reserved_count;
-    logic [LANE_COUNT_W-1:0]    lane_count;
-    logic [LANE_IDX_W-1:0]      first_lane;
-    logic [1:0]                 reserved_low;
-    logic                       auto_realign;
-    logic                       enable;
+    logic [8:0]               reserved_len;
+    logic [PATTERN_LEN_W-1:0] marker_len;
+    logic [2:0]               reserved_count;
+    logic [LANE_COUNT_W-1:0]  lane_count;
+    logic [LANE_IDX_W-1:0]    first_lane;
+    logic [1:0]               reserved_low;
+    logic                     auto_realign;
+    logic                     enable;
   } pho_regs_group_config_t;
 
   typedef struct packed {

@@ -1,45 +1,45 @@
 module pho_seq_cfg
   import pho_pkg::*;
 (
-  input  logic                                                    clk,
-  input  logic                                                    rst_n,
-  input  pho_level_cfg_t [NUM_LEVELS-1:0]                         regs_seq_level_cfg,
-  input  pho_seq_cfg_t                                            regs_seq_cfg,
-  input  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]                  regs_seq_match_cfg,
-  input  logic                                                    top_cfg_load_cond,
-  input  logic                                                    top_cfg_load_next,
-  input  logic                                                    top_cfg_load_reduce,
-  input  logic                                                    top_cfg_load_loop,
-  output pho_selector_cfg_t [NUM_LEVELS-1:0][NUM_SELECTORS-1:0]   cfg_cond_selector,
-  output logic [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0]           cfg_cond_truth_table,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                       cfg_cond_span,
-  output logic [NUM_LEVELS-1:0]                                   cfg_cond_max_enable,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                       cfg_cond_max,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                       cfg_cond_count,
-  output logic [NUM_LEVELS-1:0]                                   cfg_cond_timeout_one,
-  output logic [NUM_LEVELS-1:0]                                   cfg_cond_final,
-  output logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                  cfg_cond_group,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_next_span_over,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_span_under,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_next_max_over,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_max_under,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_next_max,
-  output logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                    cfg_next_count,
-  output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                    cfg_next_timeout,
-  output logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                   cfg_next_group_hot,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_reduce_span_over,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_reduce_span_under,
-  output logic [NUM_LEVELS-1:0][7:0]                              cfg_reduce_span_low,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W:0]                     cfg_reduce_max_over,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_reduce_max_under,
-  output logic [NUM_LEVELS-1:0][7:0]                              cfg_reduce_max_low,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_loop_span,
-  output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                   cfg_loop_max,
-  output logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                    cfg_loop_count,
-  output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                    cfg_loop_timeout,
-  output logic [NUM_LEVELS-1:0][LEVEL_IDX_W-1:0]                  cfg_loop_restart,
-  output logic [NUM_LEVELS-1:0]                                   cfg_loop_final,
-  output logic                                                    cfg_loop_continuous
+    input  logic                                                              clk,
+    input  logic                                                              rst_n,
+    input  pho_level_cfg_t    [       NUM_LEVELS-1:0]                         regs_seq_level_cfg,
+    input  pho_seq_cfg_t                                                      regs_seq_cfg,
+    input  pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0]                         regs_seq_match_cfg,
+    input  logic                                                              top_cfg_load_cond,
+    input  logic                                                              top_cfg_load_next,
+    input  logic                                                              top_cfg_load_reduce,
+    input  logic                                                              top_cfg_load_loop,
+    output pho_selector_cfg_t [       NUM_LEVELS-1:0][     NUM_SELECTORS-1:0] cfg_cond_selector,
+    output logic              [       NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0] cfg_cond_truth_table,
+    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_span,
+    output logic              [       NUM_LEVELS-1:0]                         cfg_cond_max_enable,
+    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_max,
+    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_count,
+    output logic              [       NUM_LEVELS-1:0]                         cfg_cond_timeout_one,
+    output logic              [       NUM_LEVELS-1:0]                         cfg_cond_final,
+    output logic              [       NUM_LEVELS-1:0][       GROUP_IDX_W-1:0] cfg_cond_group,
+    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_next_span_over,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_span_under,
+    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_next_max_over,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_max_under,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_max,
+    output logic              [       NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_next_count,
+    output logic              [       NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_next_timeout,
+    output logic              [       NUM_LEVELS-1:0][        NUM_GROUPS-1:0] cfg_next_group_hot,
+    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_span_over,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_span_under,
+    output logic              [       NUM_LEVELS-1:0][                   7:0] cfg_reduce_span_low,
+    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under,
+    output logic              [       NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_span,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_max,
+    output logic              [       NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count,
+    output logic              [       NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout,
+    output logic              [       NUM_LEVELS-1:0][       LEVEL_IDX_W-1:0] cfg_loop_restart,
+    output logic              [       NUM_LEVELS-1:0]                         cfg_loop_final,
+    output logic                                                              cfg_loop_continuous
 );
 
   localparam int unsigned TABLE_ROWS = 1 << NUM_SELECTORS;
@@ -50,18 +50,18 @@ module pho_seq_cfg
   localparam int unsigned LEFT_HIGH = 63;
 
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] shadow_span;
-  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]  shadow_count;
+  logic [NUM_LEVELS-1:0][ COUNTER_W-1:0] shadow_count;
   logic [NUM_LEVELS-1:0]                 shadow_final;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] span_q;
-  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]  count_q;
+  logic [NUM_LEVELS-1:0][ COUNTER_W-1:0] count_q;
   logic [NUM_LEVELS-1:0]                 final_q;
 
   // effective minimum distance of the shadow setup, with the matcher lengths picked a cycle ahead
   localparam int unsigned SEL_SPAN_W = PATTERN_LEN_W;
 
-  logic [NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
-  logic [NUM_LEVELS-1:0][SEL_SPAN_W-1:0]                    widest_q;
-  logic [NUM_LANE_MATCHERS-1:0][PATTERN_LEN_W-1:0]          match_length;
+  logic [       NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
+  logic [       NUM_LEVELS-1:0][   SEL_SPAN_W-1:0]                 widest_q;
+  logic [NUM_LANE_MATCHERS-1:0][PATTERN_LEN_W-1:0]                 match_length;
 
   always_comb begin
     for (int matcher = 0; matcher < NUM_LANE_MATCHERS; matcher++) begin
@@ -79,7 +79,8 @@ module pho_seq_cfg
           logic [PATTERN_LEN_W-1:0] length;
           appears = 1'b0;
           for (int row = 1; row < TABLE_ROWS; row++) begin
-            if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1) appears = 1'b1;
+            if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1)
+              appears = 1'b1;
           end
           length = match_length[regs_seq_level_cfg[level].selector[sel].index];
           if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
@@ -141,20 +142,22 @@ module pho_seq_cfg
   // Thresholds on a distance at which a setting minus that distance leaves a narrow range. The
   // next-word copy uses -32..33, the reduction copy -64..63.
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_q;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   span_over_q;
+  logic [NUM_LEVELS-1:0][  DISTANCE_W:0] span_over_q;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] span_under_q;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   max_over_q;
+  logic [NUM_LEVELS-1:0][  DISTANCE_W:0] max_over_q;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_under_q;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   span_wide_over_q;
+  logic [NUM_LEVELS-1:0][  DISTANCE_W:0] span_wide_over_q;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] span_wide_under_q;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]   max_wide_over_q;
+  logic [NUM_LEVELS-1:0][  DISTANCE_W:0] max_wide_over_q;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_wide_under_q;
 
-  function automatic logic [DISTANCE_W:0] over_of(logic [DISTANCE_W-1:0] setting, int unsigned bound);
+  function automatic logic [DISTANCE_W:0] over_of(logic [DISTANCE_W-1:0] setting,
+                                                  int unsigned bound);
     return (DISTANCE_W + 1)'(setting) + (DISTANCE_W + 1)'(bound);
   endfunction
 
-  function automatic logic [DISTANCE_W-1:0] under_of(logic [DISTANCE_W-1:0] setting, int unsigned bound);
+  function automatic logic [DISTANCE_W-1:0] under_of(logic [DISTANCE_W-1:0] setting,
+                                                     int unsigned bound);
     return (setting > DISTANCE_W'(bound)) ? setting - DISTANCE_W'(bound) : '0;
   endfunction
 
@@ -200,18 +203,18 @@ module pho_seq_cfg
       end
     end else if (top_cfg_load_cond) begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        cfg_cond_selector[level]    <= regs_seq_level_cfg[level].selector;
+        cfg_cond_selector[level] <= regs_seq_level_cfg[level].selector;
         cfg_cond_truth_table[level] <= regs_seq_level_cfg[level].truth_table;
         cfg_cond_span[level]        <= (span_q[level] > DISTANCE_W'(NARROW_LIMIT)) ?
                                        NARROW_LIMIT : span_q[level][OFFSET_W:0];
-        cfg_cond_max_enable[level]  <= regs_seq_level_cfg[level].max_distance != '0;
+        cfg_cond_max_enable[level] <= regs_seq_level_cfg[level].max_distance != '0;
         cfg_cond_max[level]         <= (regs_seq_level_cfg[level].max_distance > DISTANCE_W'(NARROW_LIMIT)) ?
                                        NARROW_LIMIT : regs_seq_level_cfg[level].max_distance[OFFSET_W:0];
         cfg_cond_count[level]       <= (count_q[level] > COUNTER_W'(NARROW_LIMIT)) ?
                                        NARROW_LIMIT : count_q[level][OFFSET_W:0];
         cfg_cond_timeout_one[level] <= regs_seq_level_cfg[level].timeout == TIMEOUT_W'(1);
-        cfg_cond_final[level]       <= final_q[level];
-        cfg_cond_group[level]       <= regs_seq_level_cfg[level].distance_group;
+        cfg_cond_final[level] <= final_q[level];
+        cfg_cond_group[level] <= regs_seq_level_cfg[level].distance_group;
       end
     end
   end

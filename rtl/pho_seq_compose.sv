@@ -1,16 +1,16 @@
 module pho_seq_compose
   import pho_pkg::*;
 (
-  input  logic                                                       clk,
-  input  logic                                                       rst_n,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                          entry_compose_done_s12,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]            entry_compose_offset_s12,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                          entry_compose_restart_s12,
-  input  logic [NUM_LEVELS-1:0]                                      top_compose_final_s12,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0]                     compose_loop_count_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][2:0][OFFSET_W-1:0]       compose_loop_offset_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0]                     compose_loop_end_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]            compose_loop_position_s14
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_done_s12,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               entry_compose_offset_s12,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_restart_s12,
+    input  logic [NUM_LEVELS-1:0]                                         top_compose_final_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14
 );
 
   // how a chain of fresh entries leaves the word
@@ -20,10 +20,10 @@ module pho_seq_compose
   localparam logic [1:0] END_CONTINUE = 2'd3;
 
   typedef struct packed {
-    logic [1:0]                     count;
-    logic [2:0][OFFSET_W-1:0]       offset;
-    logic [1:0]                     finish;
-    logic [OFFSET_W-1:0]            position;
+    logic [1:0]               count;
+    logic [2:0][OFFSET_W-1:0] offset;
+    logic [1:0]               finish;
+    logic [OFFSET_W-1:0]      position;
   } chain_t;
 
   // one level
@@ -56,7 +56,7 @@ module pho_seq_compose
       for (int offset = 0; offset < WORD_W; offset++) begin
         chain_t first;
         chain_t second;
-        first = single[level][offset];
+        first  = single[level][offset];
         second = '0;
         if (level < NUM_LEVELS - 1) begin
           for (int later = offset + MIN_DISTANCE_UI; later < WORD_W; later++) begin
@@ -65,10 +65,10 @@ module pho_seq_compose
         end
         pair[level][offset] = first;
         if (first.finish == END_CONTINUE) begin
-          pair[level][offset].count = first.count + second.count;
+          pair[level][offset].count     = first.count + second.count;
           pair[level][offset].offset[1] = second.offset[0];
-          pair[level][offset].finish = second.finish;
-          pair[level][offset].position = second.position;
+          pair[level][offset].finish    = second.finish;
+          pair[level][offset].position  = second.position;
         end
       end
     end
@@ -90,7 +90,7 @@ module pho_seq_compose
       for (int offset = 0; offset < WORD_W; offset++) begin
         chain_t first;
         chain_t second;
-        first = pair_s13[level][offset];
+        first  = pair_s13[level][offset];
         second = '0;
         if (level < NUM_LEVELS - 2) begin
           for (int later = offset + 2 * MIN_DISTANCE_UI; later < WORD_W; later++) begin
@@ -99,10 +99,10 @@ module pho_seq_compose
         end
         chain[level][offset] = first;
         if (first.finish == END_CONTINUE) begin
-          chain[level][offset].count = first.count + second.count;
+          chain[level][offset].count     = first.count + second.count;
           chain[level][offset].offset[2] = second.offset[0];
-          chain[level][offset].finish = second.finish;
-          chain[level][offset].position = second.position;
+          chain[level][offset].finish    = second.finish;
+          chain[level][offset].position  = second.position;
         end
       end
     end

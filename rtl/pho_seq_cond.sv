@@ -1,15 +1,15 @@
 module pho_seq_cond
   import pho_pkg::*;
 (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
-  input  pho_selector_cfg_t [NUM_LEVELS-1:0][NUM_SELECTORS-1:0] cfg_cond_selector,
-  input  logic [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0]         cfg_cond_truth_table,
-  // the group positions travel beside the conditions in the top
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  pho_events_t                                           merge_seq_events_s8,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     cond_entry_cond_s9
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  pho_selector_cfg_t [NUM_LEVELS-1:0][     NUM_SELECTORS-1:0] cfg_cond_selector,
+    input  logic              [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0] cfg_cond_truth_table,
+    // the group positions travel beside the conditions in the top
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pho_events_t                                                merge_seq_events_s8,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              [NUM_LEVELS-1:0][            WORD_W-1:0] cond_entry_cond_s9
 );
 
   logic [NUM_LEVELS-1:0][WORD_W-1:0] cond_vector;
@@ -17,13 +17,13 @@ module pho_seq_cond
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [NUM_SELECTORS-1:0][WORD_W-1:0] sel_value;
-      logic [WORD_W-1:0]                    exact;
+      logic [       WORD_W-1:0]             exact;
 
       // selector vectors
       exact = '0;
       for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
         pho_selector_cfg_t selector;
-        selector = cfg_cond_selector[level][sel];
+        selector       = cfg_cond_selector[level][sel];
         sel_value[sel] = '0;
         unique case (selector.kind)
           SEL_LANE_MATCH: begin

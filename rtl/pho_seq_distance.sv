@@ -1,50 +1,50 @@
 module pho_seq_distance
   import pho_pkg::*;
 (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]           cfg_reduce_span_over,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_reduce_span_under,
-  input  logic [NUM_LEVELS-1:0][7:0]                    cfg_reduce_span_low,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]           cfg_reduce_max_over,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_reduce_max_under,
-  input  logic [NUM_LEVELS-1:0][7:0]                    cfg_reduce_max_low,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s8,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s9,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s10,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s11,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s12,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s14,
-  input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0]        top_distance_base_s15,
-  input  logic [NUM_GROUPS-1:0]                         top_distance_valid_s15,
-  input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]        top_distance_group_s12,
-  input  logic [2:0]                                    loop_distance_mode_hot,
-  input  logic [OFFSET_W-1:0]                           loop_distance_entry_offset,
-  input  logic                                          loop_distance_boundary,
-  input  logic [NUM_LEVELS-1:0]                         loop_distance_level_hot_wide,
-  input  logic [NUM_LEVELS-1:0]                         loop_distance_level_hot_setup,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_max_left_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_span_left_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_max_left_s14,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_low_s14,
-  output logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_near_zero_s14,
-  output logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_near_wrap_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_later_max_left_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_later_span_left_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_later_max_left_s14,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_later_low_s14,
-  output logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_later_near_zero_s14,
-  output logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_later_near_wrap_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_latest_max_left_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_latest_span_left_s14,
-  output logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_latest_max_left_s14,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_latest_low_s14,
-  output logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_latest_near_zero_s14,
-  output logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_latest_near_wrap_s14,
-  output logic [7:0]                                    distance_reduce_stay_span_left,
-  output logic [7:0]                                    distance_reduce_stay_max_left,
-  output logic [OFFSET_W:0]                             distance_reduce_stay_wrap_at,
-  output logic                                          distance_reduce_stay_wrap
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
+    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
+    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_span_low,
+    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
+    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
+    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_max_low,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
+    input  logic [NUM_GROUPS-1:0]                  top_distance_valid_s15,
+    input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
+    input  logic [           2:0]                  loop_distance_mode_hot,
+    input  logic [  OFFSET_W-1:0]                  loop_distance_entry_offset,
+    input  logic                                   loop_distance_boundary,
+    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
+    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_setup,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_max_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_span_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_max_left_s14,
+    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_low_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_zero_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_wrap_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_later_max_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_span_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_max_left_s14,
+    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_later_low_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_zero_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_wrap_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_latest_max_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_span_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_max_left_s14,
+    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_zero_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_wrap_s14,
+    output logic [           7:0]                  distance_reduce_stay_span_left,
+    output logic [           7:0]                  distance_reduce_stay_max_left,
+    output logic [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
+    output logic                                   distance_reduce_stay_wrap
 );
 
   localparam logic [1:0] MODE_FRESH = 2'd1;
@@ -68,11 +68,11 @@ module pho_seq_distance
   localparam int unsigned BOUND_LATEST = 4;
   localparam int unsigned FRESH_LATEST = 5;
 
-  logic [KINDS-1:0][NUM_GROUPS-1:0][PART_W:0]   low_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][PART_W:0]   middle_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][PART_W-1:0] high_s12;
+  logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] low_s12;
+  logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] middle_s12;
+  logic [KINDS-1:0][NUM_GROUPS-1:0][     PART_W-1:0] high_s12;
   logic [KINDS-1:0][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] difference_s13;
-  logic [KINDS-1:0][NUM_LEVELS-1:0][NUM_GROUPS-1:0]  group_hot_s13;
+  logic [KINDS-1:0][NUM_LEVELS-1:0][ NUM_GROUPS-1:0] group_hot_s13;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,17 +83,17 @@ module pho_seq_distance
       for (int g = 0; g < NUM_GROUPS; g++) begin
         logic [KINDS-1:0][TIMESTAMP_W-1:0] minuend;
         logic [KINDS-1:0][TIMESTAMP_W-1:0] subtrahend;
-        minuend[BOUND_AHEAD] = top_distance_base_s10[g];
-        subtrahend[BOUND_AHEAD] = top_distance_base_s11[g];
-        minuend[FRESH_AHEAD] = top_distance_base_s10[g];
-        subtrahend[FRESH_AHEAD] = top_distance_base_s12[g];
-        minuend[BOUND_LATER] = top_distance_base_s9[g];
-        subtrahend[BOUND_LATER] = top_distance_base_s11[g];
-        minuend[FRESH_LATER] = top_distance_base_s9[g];
-        subtrahend[FRESH_LATER] = top_distance_base_s12[g];
-        minuend[BOUND_LATEST] = top_distance_base_s8[g];
+        minuend[BOUND_AHEAD]     = top_distance_base_s10[g];
+        subtrahend[BOUND_AHEAD]  = top_distance_base_s11[g];
+        minuend[FRESH_AHEAD]     = top_distance_base_s10[g];
+        subtrahend[FRESH_AHEAD]  = top_distance_base_s12[g];
+        minuend[BOUND_LATER]     = top_distance_base_s9[g];
+        subtrahend[BOUND_LATER]  = top_distance_base_s11[g];
+        minuend[FRESH_LATER]     = top_distance_base_s9[g];
+        subtrahend[FRESH_LATER]  = top_distance_base_s12[g];
+        minuend[BOUND_LATEST]    = top_distance_base_s8[g];
         subtrahend[BOUND_LATEST] = top_distance_base_s11[g];
-        minuend[FRESH_LATEST] = top_distance_base_s8[g];
+        minuend[FRESH_LATEST]    = top_distance_base_s8[g];
         subtrahend[FRESH_LATEST] = top_distance_base_s12[g];
         for (int kind = 0; kind < KINDS; kind++) begin
           low_s12[kind][g]    <= {1'b0, minuend[kind][PART_W-1:0]} - {1'b0, subtrahend[kind][PART_W-1:0]};
@@ -114,8 +114,11 @@ module pho_seq_distance
         for (int g = 0; g < NUM_GROUPS; g++) begin
           logic [PART_W:0] middle;
           middle = middle_s12[kind][g] - (PART_W + 1)'(low_s12[kind][g][PART_W]);
-          difference_s13[kind][g] <= {high_s12[kind][g] - PART_W'(middle[PART_W]),
-                                      middle[PART_W-1:0], low_s12[kind][g][PART_W-1:0]};
+          difference_s13[kind][g] <= {
+            high_s12[kind][g] - PART_W'(middle[PART_W]),
+            middle[PART_W-1:0],
+            low_s12[kind][g][PART_W-1:0]
+          };
         end
         for (int level = 0; level < NUM_LEVELS; level++) begin
           group_hot_s13[kind][level] <= NUM_GROUPS'(1) << top_distance_group_s12[level];
@@ -135,89 +138,128 @@ module pho_seq_distance
 
   // A setting minus a distance, saturated to -64..63. That range still decides every window once
   // an entry offset of up to 31 is added.
-  function automatic logic signed [LEFT_W-1:0] near_left_of(logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under,
-                                                            logic [7:0] low, logic [TIMESTAMP_W-1:0] distance);
-    if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over)) return -LEFT_W'(signed'(64));
+  function automatic logic signed [LEFT_W-1:0] near_left_of(
+      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [7:0] low,
+      logic [TIMESTAMP_W-1:0] distance);
+    if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over))
+      return -LEFT_W'(signed'(64));
     if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under))) return LEFT_W'(signed'(63));
     return low - distance[7:0];
   endfunction
 
   // narrow distances of every level for the three words after a fresh or boundary entry
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        bound_max_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_span_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]        fresh_low_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        bound_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_later_span_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]        fresh_later_low_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_later_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_later_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        bound_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_latest_span_left_s14;
-  logic [NUM_LEVELS-1:0][LEFT_W-1:0]        fresh_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]        fresh_latest_low_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_latest_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                    fresh_latest_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]    group_hot_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_max_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_span_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_max_left_s14;
+  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_low_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_span_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_later_low_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_later_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_later_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_span_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_latest_low_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_latest_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_latest_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_max_left_s14        <= '0;
-      fresh_span_left_s14       <= '0;
-      fresh_max_left_s14        <= '0;
-      fresh_low_s14             <= '0;
-      fresh_near_zero_s14       <= '0;
-      fresh_near_wrap_s14       <= '0;
-      bound_later_max_left_s14  <= '0;
-      fresh_later_span_left_s14 <= '0;
-      fresh_later_max_left_s14  <= '0;
-      fresh_later_low_s14       <= '0;
-      fresh_later_near_zero_s14 <= '0;
-      fresh_later_near_wrap_s14 <= '0;
+      bound_max_left_s14         <= '0;
+      fresh_span_left_s14        <= '0;
+      fresh_max_left_s14         <= '0;
+      fresh_low_s14              <= '0;
+      fresh_near_zero_s14        <= '0;
+      fresh_near_wrap_s14        <= '0;
+      bound_later_max_left_s14   <= '0;
+      fresh_later_span_left_s14  <= '0;
+      fresh_later_max_left_s14   <= '0;
+      fresh_later_low_s14        <= '0;
+      fresh_later_near_zero_s14  <= '0;
+      fresh_later_near_wrap_s14  <= '0;
       bound_latest_max_left_s14  <= '0;
       fresh_latest_span_left_s14 <= '0;
       fresh_latest_max_left_s14  <= '0;
       fresh_latest_low_s14       <= '0;
       fresh_latest_near_zero_s14 <= '0;
       fresh_latest_near_wrap_s14 <= '0;
-      group_hot_s14             <= '0;
+      group_hot_s14              <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
         distance = '0;
         for (int kind = 0; kind < KINDS; kind++) begin
           for (int g = 0; g < NUM_GROUPS; g++) begin
-            if (group_hot_s13[kind][level][g]) distance[kind] = distance[kind] | difference_s13[kind][g];
+            if (group_hot_s13[kind][level][g])
+              distance[kind] = distance[kind] | difference_s13[kind][g];
           end
         end
-        bound_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                   cfg_reduce_max_low[level], distance[BOUND_AHEAD]);
-        fresh_span_left_s14[level] <= near_left_of(cfg_reduce_span_over[level], cfg_reduce_span_under[level],
-                                                   cfg_reduce_span_low[level], distance[FRESH_AHEAD]);
-        fresh_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                   cfg_reduce_max_low[level], distance[FRESH_AHEAD]);
-        fresh_low_s14[level]       <= distance[FRESH_AHEAD][OFFSET_W:0];
+        bound_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[BOUND_AHEAD]
+        );
+        fresh_span_left_s14[level] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            distance[FRESH_AHEAD]
+        );
+        fresh_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[FRESH_AHEAD]
+        );
+        fresh_low_s14[level] <= distance[FRESH_AHEAD][OFFSET_W:0];
         fresh_near_zero_s14[level] <= distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1] == '0;
         fresh_near_wrap_s14[level] <= &distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1];
-        bound_later_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                         cfg_reduce_max_low[level], distance[BOUND_LATER]);
-        fresh_later_span_left_s14[level] <= near_left_of(cfg_reduce_span_over[level], cfg_reduce_span_under[level],
-                                                         cfg_reduce_span_low[level], distance[FRESH_LATER]);
-        fresh_later_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                         cfg_reduce_max_low[level], distance[FRESH_LATER]);
-        fresh_later_low_s14[level]       <= distance[FRESH_LATER][OFFSET_W:0];
+        bound_later_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[BOUND_LATER]
+        );
+        fresh_later_span_left_s14[level] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            distance[FRESH_LATER]
+        );
+        fresh_later_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[FRESH_LATER]
+        );
+        fresh_later_low_s14[level] <= distance[FRESH_LATER][OFFSET_W:0];
         fresh_later_near_zero_s14[level] <= distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1] == '0;
         fresh_later_near_wrap_s14[level] <= &distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1];
-        bound_latest_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                          cfg_reduce_max_low[level], distance[BOUND_LATEST]);
-        fresh_latest_span_left_s14[level] <= near_left_of(cfg_reduce_span_over[level], cfg_reduce_span_under[level],
-                                                          cfg_reduce_span_low[level], distance[FRESH_LATEST]);
-        fresh_latest_max_left_s14[level]  <= near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                                          cfg_reduce_max_low[level], distance[FRESH_LATEST]);
-        fresh_latest_low_s14[level]       <= distance[FRESH_LATEST][OFFSET_W:0];
+        bound_latest_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[BOUND_LATEST]
+        );
+        fresh_latest_span_left_s14[level] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            distance[FRESH_LATEST]
+        );
+        fresh_latest_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[FRESH_LATEST]
+        );
+        fresh_latest_low_s14[level] <= distance[FRESH_LATEST][OFFSET_W:0];
         fresh_latest_near_zero_s14[level] <= distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1] == '0;
         fresh_latest_near_wrap_s14[level] <= &distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1];
       end
@@ -226,31 +268,32 @@ module pho_seq_distance
   end
 
   // group and thresholds of the current level
-  logic [NUM_GROUPS-1:0]    current_group_hot;
-  logic [NEAR_W-1:0]        current_span_over;
-  logic [DISTANCE_W-1:0]    current_span_under;
-  logic [7:0]               current_span_low;
-  logic [NEAR_W-1:0]        current_max_over;
-  logic [DISTANCE_W-1:0]    current_max_under;
-  logic [7:0]               current_max_low;
+  logic [NUM_GROUPS-1:0] current_group_hot;
+  logic [    NEAR_W-1:0] current_span_over;
+  logic [DISTANCE_W-1:0] current_span_under;
+  logic [           7:0] current_span_low;
+  logic [    NEAR_W-1:0] current_max_over;
+  logic [DISTANCE_W-1:0] current_max_under;
+  logic [           7:0] current_max_low;
 
   always_comb begin
-    current_group_hot = '0;
-    current_span_over = '0;
+    current_group_hot  = '0;
+    current_span_over  = '0;
     current_span_under = '0;
-    current_span_low = '0;
-    current_max_over = '0;
-    current_max_under = '0;
-    current_max_low = '0;
+    current_span_low   = '0;
+    current_max_over   = '0;
+    current_max_under  = '0;
+    current_max_low    = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      if (loop_distance_level_hot_wide[level]) current_group_hot = current_group_hot | group_hot_s14[level];
+      if (loop_distance_level_hot_wide[level])
+        current_group_hot = current_group_hot | group_hot_s14[level];
       if (loop_distance_level_hot_setup[level]) begin
-        current_span_over = current_span_over | cfg_reduce_span_over[level];
+        current_span_over  = current_span_over | cfg_reduce_span_over[level];
         current_span_under = current_span_under | cfg_reduce_span_under[level];
-        current_span_low = current_span_low | cfg_reduce_span_low[level];
-        current_max_over = current_max_over | cfg_reduce_max_over[level];
-        current_max_under = current_max_under | cfg_reduce_max_under[level];
-        current_max_low = current_max_low | cfg_reduce_max_low[level];
+        current_span_low   = current_span_low | cfg_reduce_span_low[level];
+        current_max_over   = current_max_over | cfg_reduce_max_over[level];
+        current_max_under  = current_max_under | cfg_reduce_max_under[level];
+        current_max_low    = current_max_low | cfg_reduce_max_low[level];
       end
     end
   end
@@ -264,14 +307,14 @@ module pho_seq_distance
 
   always_comb begin
     entry_position_now = entry_position;
-    entry_valid_now = entry_valid;
+    entry_valid_now    = entry_valid;
     if (loop_distance_mode_hot[MODE_FRESH]) begin
       entry_position_now = top_distance_base_s15;
-      entry_valid_now = top_distance_valid_s15;
+      entry_valid_now    = top_distance_valid_s15;
     end
     if (loop_distance_mode_hot[MODE_BOUNDARY]) begin
       entry_position_now = top_distance_base_s14;
-      entry_valid_now = '0;
+      entry_valid_now    = '0;
     end
   end
 
@@ -289,14 +332,14 @@ module pho_seq_distance
   // still to subtract. The subtraction selects the upper half by the borrow of the lower one, and the
   // compares take the next stage. The first word of a stay reads the precomputed form instead.
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] stay_distance;
-  logic [OFFSET_W-1:0]      stay_offset;
-  logic [NUM_GROUPS-1:0]    stay_group_hot;
-  logic [NEAR_W-1:0]        stay_span_over;
-  logic [DISTANCE_W-1:0]    stay_span_under;
-  logic [7:0]               stay_span_low;
-  logic [NEAR_W-1:0]        stay_max_over;
-  logic [DISTANCE_W-1:0]    stay_max_under;
-  logic [7:0]               stay_max_low;
+  logic [  OFFSET_W-1:0]                  stay_offset;
+  logic [NUM_GROUPS-1:0]                  stay_group_hot;
+  logic [    NEAR_W-1:0]                  stay_span_over;
+  logic [DISTANCE_W-1:0]                  stay_span_under;
+  logic [           7:0]                  stay_span_low;
+  logic [    NEAR_W-1:0]                  stay_max_over;
+  logic [DISTANCE_W-1:0]                  stay_max_under;
+  logic [           7:0]                  stay_max_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,7 +354,7 @@ module pho_seq_distance
       stay_max_low    <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [SPLIT_W:0]   low;
+        logic [  SPLIT_W:0] low;
         logic [SPLIT_W-1:0] high;
         logic [SPLIT_W-1:0] high_less;
         low = {1'b0, top_distance_base_s10[g][SPLIT_W-1:0]} - {1'b0, entry_position_now[g][SPLIT_W-1:0]};
@@ -321,21 +364,21 @@ module pho_seq_distance
       end
       stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
                          loop_distance_entry_offset : '0;
-      stay_group_hot  <= current_group_hot;
-      stay_span_over  <= current_span_over;
+      stay_group_hot <= current_group_hot;
+      stay_span_over <= current_span_over;
       stay_span_under <= current_span_under;
-      stay_span_low   <= current_span_low;
-      stay_max_over   <= current_max_over;
-      stay_max_under  <= current_max_under;
-      stay_max_low    <= current_max_low;
+      stay_span_low <= current_span_low;
+      stay_max_over <= current_max_over;
+      stay_max_under <= current_max_under;
+      stay_max_low <= current_max_low;
     end
   end
 
   // distance of a level that stays, against the thresholds of its level
-  logic signed [LEFT_W-1:0] stay_span_left;
-  logic signed [LEFT_W-1:0] stay_max_left;
-  logic                     stay_wrap;
-  logic [COUNT_W-1:0]       stay_wrap_at;
+  logic signed [ LEFT_W-1:0] stay_span_left;
+  logic signed [ LEFT_W-1:0] stay_max_left;
+  logic                      stay_wrap;
+  logic        [COUNT_W-1:0] stay_wrap_at;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,47 +387,47 @@ module pho_seq_distance
       stay_wrap      <= 1'b0;
       stay_wrap_at   <= '0;
     end else begin
-      logic [TIMESTAMP_W-1:0]   distance;
-      logic signed [LEFT_W-1:0] difference;
-      logic                     under;
+      logic        [TIMESTAMP_W-1:0] distance;
+      logic signed [     LEFT_W-1:0] difference;
+      logic                          under;
       distance = '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (stay_group_hot[g]) distance = distance | stay_distance[g];
       end
       difference = $signed(LEFT_W'(distance[OFFSET_W:0])) - $signed(LEFT_W'(stay_offset));
-      under = distance[TIMESTAMP_W-1:OFFSET_W+1] == '0 && difference < 0;
-      stay_span_left <= under ? -LEFT_W'(signed'(64)) :
-                                near_left_of(stay_span_over, stay_span_under, stay_span_low, distance) +
-                                LEFT_W'(stay_offset);
-      stay_max_left  <= under ? -LEFT_W'(signed'(64)) :
-                                near_left_of(stay_max_over, stay_max_under, stay_max_low, distance) +
-                                LEFT_W'(stay_offset);
+      under      = distance[TIMESTAMP_W-1:OFFSET_W+1] == '0 && difference < 0;
+      stay_span_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
+          stay_span_over, stay_span_under, stay_span_low, distance
+      ) + LEFT_W'(stay_offset);
+      stay_max_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
+          stay_max_over, stay_max_under, stay_max_low, distance
+      ) + LEFT_W'(stay_offset);
       stay_wrap      <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > LEFT_W'(signed'(WORD_W)));
-      stay_wrap_at   <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
+      stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
     end
   end
 
-  assign distance_reduce_bound_max_left_s14 = bound_max_left_s14;
-  assign distance_reduce_fresh_span_left_s14 = fresh_span_left_s14;
-  assign distance_reduce_fresh_max_left_s14 = fresh_max_left_s14;
-  assign distance_reduce_fresh_low_s14 = fresh_low_s14;
-  assign distance_reduce_fresh_near_zero_s14 = fresh_near_zero_s14;
-  assign distance_reduce_fresh_near_wrap_s14 = fresh_near_wrap_s14;
-  assign distance_reduce_bound_later_max_left_s14 = bound_later_max_left_s14;
-  assign distance_reduce_fresh_later_span_left_s14 = fresh_later_span_left_s14;
-  assign distance_reduce_fresh_later_max_left_s14 = fresh_later_max_left_s14;
-  assign distance_reduce_fresh_later_low_s14 = fresh_later_low_s14;
-  assign distance_reduce_fresh_later_near_zero_s14 = fresh_later_near_zero_s14;
-  assign distance_reduce_fresh_later_near_wrap_s14 = fresh_later_near_wrap_s14;
-  assign distance_reduce_bound_latest_max_left_s14 = bound_latest_max_left_s14;
+  assign distance_reduce_bound_max_left_s14         = bound_max_left_s14;
+  assign distance_reduce_fresh_span_left_s14        = fresh_span_left_s14;
+  assign distance_reduce_fresh_max_left_s14         = fresh_max_left_s14;
+  assign distance_reduce_fresh_low_s14              = fresh_low_s14;
+  assign distance_reduce_fresh_near_zero_s14        = fresh_near_zero_s14;
+  assign distance_reduce_fresh_near_wrap_s14        = fresh_near_wrap_s14;
+  assign distance_reduce_bound_later_max_left_s14   = bound_later_max_left_s14;
+  assign distance_reduce_fresh_later_span_left_s14  = fresh_later_span_left_s14;
+  assign distance_reduce_fresh_later_max_left_s14   = fresh_later_max_left_s14;
+  assign distance_reduce_fresh_later_low_s14        = fresh_later_low_s14;
+  assign distance_reduce_fresh_later_near_zero_s14  = fresh_later_near_zero_s14;
+  assign distance_reduce_fresh_later_near_wrap_s14  = fresh_later_near_wrap_s14;
+  assign distance_reduce_bound_latest_max_left_s14  = bound_latest_max_left_s14;
   assign distance_reduce_fresh_latest_span_left_s14 = fresh_latest_span_left_s14;
-  assign distance_reduce_fresh_latest_max_left_s14 = fresh_latest_max_left_s14;
-  assign distance_reduce_fresh_latest_low_s14 = fresh_latest_low_s14;
+  assign distance_reduce_fresh_latest_max_left_s14  = fresh_latest_max_left_s14;
+  assign distance_reduce_fresh_latest_low_s14       = fresh_latest_low_s14;
   assign distance_reduce_fresh_latest_near_zero_s14 = fresh_latest_near_zero_s14;
   assign distance_reduce_fresh_latest_near_wrap_s14 = fresh_latest_near_wrap_s14;
-  assign distance_reduce_stay_span_left = stay_span_left;
-  assign distance_reduce_stay_max_left = stay_max_left;
-  assign distance_reduce_stay_wrap_at = stay_wrap_at;
-  assign distance_reduce_stay_wrap = stay_wrap;
+  assign distance_reduce_stay_span_left             = stay_span_left;
+  assign distance_reduce_stay_max_left              = stay_max_left;
+  assign distance_reduce_stay_wrap_at               = stay_wrap_at;
+  assign distance_reduce_stay_wrap                  = stay_wrap;
 
 endmodule

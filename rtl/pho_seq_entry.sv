@@ -1,21 +1,21 @@
 module pho_seq_entry
   import pho_pkg::*;
 (
-  input  logic                                                  clk,
-  input  logic                                                  rst_n,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                     cond_entry_cond_s9,
-  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     top_entry_span_s9,
-  input  logic [NUM_LEVELS-1:0]                                 top_entry_max_enable_s9,
-  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     top_entry_max_s9,
-  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     top_entry_count_s9,
-  input  logic [NUM_LEVELS-1:0]                                 top_entry_timeout_one_s9,
-  input  logic [NUM_LEVELS-1:0]                                 top_entry_word_valid_s9,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     entry_top_cond_s12,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]         entry_top_prefix_s12,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]         entry_top_fresh_count_s12,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     entry_compose_done_s12,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]       entry_compose_offset_s12,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                     entry_compose_restart_s12
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]               cond_entry_cond_s9,
+    input  logic [NUM_LEVELS-1:0][OFFSET_W:0]               top_entry_span_s9,
+    input  logic [NUM_LEVELS-1:0]                           top_entry_max_enable_s9,
+    input  logic [NUM_LEVELS-1:0][OFFSET_W:0]               top_entry_max_s9,
+    input  logic [NUM_LEVELS-1:0][OFFSET_W:0]               top_entry_count_s9,
+    input  logic [NUM_LEVELS-1:0]                           top_entry_timeout_one_s9,
+    input  logic [NUM_LEVELS-1:0]                           top_entry_word_valid_s9,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_top_cond_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] entry_top_prefix_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] entry_top_fresh_count_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_compose_done_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_compose_restart_s12
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
@@ -50,19 +50,19 @@ module pho_seq_entry
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cond_s10        <= '0;
-      prefix_s10      <= '0;
-      span_s10        <= '0;
-      max_enable_s10  <= '0;
+      cond_s10         <= '0;
+      prefix_s10       <= '0;
+      span_s10         <= '0;
+      max_enable_s10   <= '0;
       limit_amount_s10 <= '0;
-      count_s10       <= '0;
-      timeout_one_s10 <= '0;
-      word_valid_s10  <= '0;
+      count_s10        <= '0;
+      timeout_one_s10  <= '0;
+      word_valid_s10   <= '0;
     end else begin
-      cond_s10        <= cond_entry_cond_s9;
-      prefix_s10      <= prefix;
-      span_s10        <= top_entry_span_s9;
-      max_enable_s10  <= top_entry_max_enable_s9;
+      cond_s10       <= cond_entry_cond_s9;
+      prefix_s10     <= prefix;
+      span_s10       <= top_entry_span_s9;
+      max_enable_s10 <= top_entry_max_enable_s9;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         limit_amount_s10[level] <= top_entry_max_enable_s9[level] ?
                                    top_entry_max_s9[level] + (OFFSET_W + 1)'(1) : (OFFSET_W + 1)'(WORD_W + 1);
@@ -74,29 +74,31 @@ module pho_seq_entry
   end
 
   // stage 11: count target and window of a fresh entry at every offset
-  logic [NUM_LEVELS-1:0][WORD_W:0][COUNT_W-1:0]    prior;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_low;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_limit;
+  logic [NUM_LEVELS-1:0][  WORD_W:0][ COUNT_W-1:0] prior;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] prior_low;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] prior_limit;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] target;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   limit;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] limit;
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               expire;
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_window
     always_comb begin
       prior[level][0] = '0;
-      for (int offset = 1; offset <= WORD_W; offset++) prior[level][offset] = prefix_s10[level][offset-1];
+      for (int offset = 1; offset <= WORD_W; offset++) begin
+        prior[level][offset] = prefix_s10[level][offset-1];
+      end
     end
 
     pho_seq_shift u_shift_low (
-      .shift_table (prior[level]),
-      .shift_amount(span_s10[level]),
-      .shift_result(prior_low[level])
+        .shift_table (prior[level]),
+        .shift_amount(span_s10[level]),
+        .shift_result(prior_low[level])
     );
 
     pho_seq_shift u_shift_limit (
-      .shift_table (prior[level]),
-      .shift_amount(limit_amount_s10[level]),
-      .shift_result(prior_limit[level])
+        .shift_table (prior[level]),
+        .shift_amount(limit_amount_s10[level]),
+        .shift_result(prior_limit[level])
     );
 
     always_comb begin
@@ -112,11 +114,11 @@ module pho_seq_entry
   end
 
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               cond_s11;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prefix_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] prefix_s11;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] target_s11;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   limit_s11;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_low_s11;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0]  prior_limit_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] limit_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] prior_low_s11;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] prior_limit_s11;
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               expire_s11;
   logic [NUM_LEVELS-1:0]                           timeout_one_s11;
   logic [NUM_LEVELS-1:0]                           word_valid_s11;
@@ -153,7 +155,7 @@ module pho_seq_entry
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
-        done[level][offset] = 1'b0;
+        done[level][offset]        = 1'b0;
         done_offset[level][offset] = '0;
         for (int later = offset + MIN_DISTANCE_UI; later < WORD_W; later++) begin
           logic hit;
@@ -177,8 +179,8 @@ module pho_seq_entry
       entry_compose_offset_s12  <= '0;
       entry_compose_restart_s12 <= '0;
     end else begin
-      entry_top_cond_s12        <= cond_s11;
-      entry_top_prefix_s12      <= prefix_s11;
+      entry_top_cond_s12   <= cond_s11;
+      entry_top_prefix_s12 <= prefix_s11;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         for (int offset = 0; offset < WORD_W; offset++) begin
           entry_top_fresh_count_s12[level][offset] <=

@@ -1,36 +1,36 @@
 module pho_seq_next
   import pho_pkg::*;
 (
-  input  logic                                              clk,
-  input  logic                                              rst_n,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]               cfg_next_span_over,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_span_under,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W:0]               cfg_next_max_over,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_max_under,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]             cfg_next_max,
-  input  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]              cfg_next_count,
-  input  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]              cfg_next_timeout,
-  input  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]             cfg_next_group_hot,
-  input  pho_group_position_t [NUM_GROUPS-1:0]              top_next_position_s11,
-  input  pho_group_position_t [NUM_GROUPS-1:0]              top_next_position_s12,
-  input  logic [NUM_GROUPS-1:0][DISTANCE_W+1:0]             top_next_delta_s11,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     top_next_prefix_s12,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     top_next_fresh_count_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                 next_loop_fresh_ok_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0]           next_loop_fresh_target_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0]                 next_loop_fresh_exact_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     next_loop_fresh_limit_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     next_loop_fresh_step_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0]           next_loop_fresh_carried_s14,
-  output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]     next_loop_fresh_count_s14,
-  output logic [NUM_LEVELS-1:0]                             next_loop_fresh_last_s14,
-  output logic [NUM_LEVELS-1:0]                             next_loop_bound_ok_s14,
-  output logic [NUM_LEVELS-1:0][10:0]                       next_loop_bound_target_s14,
-  output logic [NUM_LEVELS-1:0]                             next_loop_bound_exact_s14,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                 next_loop_bound_limit_s14,
-  output logic [NUM_LEVELS-1:0][OFFSET_W:0]                 next_loop_bound_step_s14,
-  output logic [NUM_LEVELS-1:0][10:0]                       next_loop_bound_carried_s14,
-  output logic [NUM_LEVELS-1:0]                             next_loop_bound_last_s14
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_next_span_over,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_span_under,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_next_max_over,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_max_under,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_max,
+    input logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_next_count,
+    input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_next_timeout,
+    input logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] cfg_next_group_hot,
+    input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s11,
+    input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s12,
+    input logic [NUM_GROUPS-1:0][DISTANCE_W+1:0] top_next_delta_s11,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_prefix_s12,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_fresh_count_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_target_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_exact_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_carried_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14,
+    output logic [NUM_LEVELS-1:0] next_loop_fresh_last_s14,
+    output logic [NUM_LEVELS-1:0] next_loop_bound_ok_s14,
+    output logic [NUM_LEVELS-1:0][10:0] next_loop_bound_target_s14,
+    output logic [NUM_LEVELS-1:0] next_loop_bound_exact_s14,
+    output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_limit_s14,
+    output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_step_s14,
+    output logic [NUM_LEVELS-1:0][10:0] next_loop_bound_carried_s14,
+    output logic [NUM_LEVELS-1:0] next_loop_bound_last_s14
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
@@ -41,14 +41,14 @@ module pho_seq_next
   localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (TARGET_W - 1));
 
   // stage 12: the setup of this word reduced against the step from the previous word
-  logic [NUM_LEVELS-1:0][6:0]          span_amount;
+  logic [NUM_LEVELS-1:0][         6:0] span_amount;
   logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left;
-  logic [NUM_LEVELS-1:0][6:0]          span_amount_s12;
+  logic [NUM_LEVELS-1:0][         6:0] span_amount_s12;
   logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left_s12;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]   delta_s12;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]   back_amount_s12;
+  logic [NUM_LEVELS-1:0][  OFFSET_W:0] delta_s12;
+  logic [NUM_LEVELS-1:0][  OFFSET_W:0] back_amount_s12;
   logic [NUM_LEVELS-1:0]               max_enable_s12;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]   bound_limit_s12;
+  logic [NUM_LEVELS-1:0][  OFFSET_W:0] bound_limit_s12;
   logic [NUM_LEVELS-1:0]               exact_s12;
   logic [NUM_LEVELS-1:0][TARGET_W-1:0] count_s12;
   logic [NUM_LEVELS-1:0]               last_fresh_s12;
@@ -56,7 +56,7 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0]               word_valid_s12;
   logic [NUM_LEVELS-1:0]               word_valid_prior_s12;
 
-  logic [NUM_LEVELS-1:0][DELTA_W-1:0] level_delta;
+  logic [NUM_LEVELS-1:0][ DELTA_W-1:0] level_delta;
   logic [NUM_LEVELS-1:0]               here_valid;
   logic [NUM_LEVELS-1:0]               prior_valid;
 
@@ -64,12 +64,12 @@ module pho_seq_next
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       level_delta[level] = '0;
-      here_valid[level] = 1'b0;
+      here_valid[level]  = 1'b0;
       prior_valid[level] = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (cfg_next_group_hot[level][g]) begin
           level_delta[level] = level_delta[level] | top_next_delta_s11[g];
-          here_valid[level] = here_valid[level] | top_next_position_s11[g].word_valid;
+          here_valid[level]  = here_valid[level] | top_next_position_s11[g].word_valid;
           prior_valid[level] = prior_valid[level] | top_next_position_s12[g].word_valid;
         end
       end
@@ -121,9 +121,9 @@ module pho_seq_next
       for (int level = 0; level < NUM_LEVELS; level++) begin
         logic [DELTA_W-1:0] delta;
         delta = level_delta[level];
-        delta_s12[level] <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
+        delta_s12[level]       <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
         back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
-        max_enable_s12[level] <= cfg_next_max[level] != '0;
+        max_enable_s12[level]  <= cfg_next_max[level] != '0;
         if (cfg_next_max[level] == '0 || !here_valid[level] || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1)) begin
           bound_limit_s12[level] <= FULL;
         end else begin
@@ -140,39 +140,41 @@ module pho_seq_next
   end
 
   // stage 13: occurrences before the minimum window opens, and the maximum, at every entry offset
-  logic [NUM_LEVELS-1:0][WORD_W:0][COUNT_W-1:0]   prior;
+  logic [NUM_LEVELS-1:0][  WORD_W:0][COUNT_W-1:0] prior;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prior_span;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] skipped;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prior_back;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] counted_first;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]  limit;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ OFFSET_W:0] limit;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       prior[level][0] = '0;
-      for (int offset = 1; offset <= WORD_W; offset++) prior[level][offset] = top_next_prefix_s12[level][offset-1];
+      for (int offset = 1; offset <= WORD_W; offset++) begin
+        prior[level][offset] = top_next_prefix_s12[level][offset-1];
+      end
     end
   end
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_fresh
     pho_seq_shift #(
-      .AMOUNT_W(7),
-      .BIAS    (32)
+        .AMOUNT_W(7),
+        .BIAS    (32)
     ) u_shift_span (
-      .shift_table (prior[level]),
-      .shift_amount(span_amount_s12[level]),
-      .shift_result(prior_span[level])
+        .shift_table (prior[level]),
+        .shift_amount(span_amount_s12[level]),
+        .shift_result(prior_span[level])
     );
 
     // occurrences before the point where a stepped-back distance wraps to zero
 
     pho_seq_shift #(
-      .AMOUNT_W(OFFSET_W + 1),
-      .BIAS    (32)
+        .AMOUNT_W(OFFSET_W + 1),
+        .BIAS    (32)
     ) u_shift_back (
-      .shift_table (prior[level]),
-      .shift_amount(back_amount_s12[level]),
-      .shift_result(prior_back[level])
+        .shift_table (prior[level]),
+        .shift_amount(back_amount_s12[level]),
+        .shift_result(prior_back[level])
     );
 
     always_comb begin
@@ -183,10 +185,10 @@ module pho_seq_next
 
         // seen from offset 0 of this word, for an entry at this offset of the previous word
         open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(32));
-        max_at = $signed(max_left_s12[level]);
+        max_at  = $signed(max_left_s12[level]);
         if (word_valid_prior_s12[level]) begin
           open_at = open_at + NARROW_W'(offset);
-          max_at = max_at + NARROW_W'(offset);
+          max_at  = max_at + NARROW_W'(offset);
         end
 
         // an entry beyond the start of this word is a step back, a huge distance modulo 2^48
@@ -197,7 +199,7 @@ module pho_seq_next
         counted_first[level][offset] = '0;
         if (step_back && word_valid_s12[level] && !max_enable_s12[level]) begin
           counted_first[level][offset] = prior_back[level][offset];
-          skipped[level][offset] = prior_span[level][offset] - prior_back[level][offset];
+          skipped[level][offset]       = prior_span[level][offset] - prior_back[level][offset];
         end else if (step_back) begin
           skipped[level][offset] = '0;
         end else if (!word_valid_s12[level]) begin
@@ -219,31 +221,31 @@ module pho_seq_next
     end
   end
 
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] skipped_s13;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]  limit_s13;
-  logic [NUM_LEVELS-1:0][COUNT_W-1:0]             total_s13;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]              bound_limit_s13;
-  logic [NUM_LEVELS-1:0]                          exact_s13;
-  logic [NUM_LEVELS-1:0][TARGET_W-1:0]            count_s13;
-  logic [NUM_LEVELS-1:0]                          last_fresh_s13;
-  logic [NUM_LEVELS-1:0]                          last_bound_s13;
+  logic [NUM_LEVELS-1:0][  WORD_W-1:0][COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][  WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][  WORD_W-1:0][ OFFSET_W:0] limit_s13;
+  logic [NUM_LEVELS-1:0][ COUNT_W-1:0]              total_s13;
+  logic [NUM_LEVELS-1:0][  OFFSET_W:0]              bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                            exact_s13;
+  logic [NUM_LEVELS-1:0][TARGET_W-1:0]              count_s13;
+  logic [NUM_LEVELS-1:0]                            last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                            last_bound_s13;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skipped_s13     <= '0;
+      skipped_s13       <= '0;
       counted_first_s13 <= '0;
-      limit_s13       <= '0;
-      total_s13       <= '0;
-      bound_limit_s13 <= '0;
-      exact_s13       <= '0;
-      count_s13       <= '0;
-      last_fresh_s13  <= '0;
-      last_bound_s13  <= '0;
+      limit_s13         <= '0;
+      total_s13         <= '0;
+      bound_limit_s13   <= '0;
+      exact_s13         <= '0;
+      count_s13         <= '0;
+      last_fresh_s13    <= '0;
+      last_bound_s13    <= '0;
     end else begin
-      skipped_s13 <= skipped;
+      skipped_s13       <= skipped;
       counted_first_s13 <= counted_first;
-      limit_s13   <= limit;
+      limit_s13         <= limit;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         total_s13[level] <= prior[level][WORD_W];
       end
@@ -258,7 +260,7 @@ module pho_seq_next
   // stage 14: count targets, which need the occurrences of the entry word itself
   logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] fresh_target;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] fresh_carried;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   fresh_step;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] fresh_step;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -278,21 +280,21 @@ module pho_seq_next
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_loop_fresh_ok_s14     <= '0;
-      next_loop_fresh_target_s14 <= '0;
-      next_loop_fresh_exact_s14  <= '0;
-      next_loop_fresh_limit_s14  <= '0;
-      next_loop_fresh_step_s14   <= '0;
+      next_loop_fresh_ok_s14      <= '0;
+      next_loop_fresh_target_s14  <= '0;
+      next_loop_fresh_exact_s14   <= '0;
+      next_loop_fresh_limit_s14   <= '0;
+      next_loop_fresh_step_s14    <= '0;
       next_loop_fresh_carried_s14 <= '0;
       next_loop_bound_carried_s14 <= '0;
-      next_loop_fresh_count_s14  <= '0;
-      next_loop_fresh_last_s14   <= '0;
-      next_loop_bound_ok_s14     <= '0;
-      next_loop_bound_target_s14 <= '0;
-      next_loop_bound_exact_s14  <= '0;
-      next_loop_bound_limit_s14  <= '0;
-      next_loop_bound_step_s14   <= '0;
-      next_loop_bound_last_s14   <= '0;
+      next_loop_fresh_count_s14   <= '0;
+      next_loop_fresh_last_s14    <= '0;
+      next_loop_bound_ok_s14      <= '0;
+      next_loop_bound_target_s14  <= '0;
+      next_loop_bound_exact_s14   <= '0;
+      next_loop_bound_limit_s14   <= '0;
+      next_loop_bound_step_s14    <= '0;
+      next_loop_bound_last_s14    <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         for (int offset = 0; offset < WORD_W; offset++) begin
@@ -300,20 +302,20 @@ module pho_seq_next
                                                    fresh_target[level][offset] < TARGET_W'(1 << COUNT_W);
           next_loop_fresh_exact_s14[level][offset] <= exact_s13[level];
         end
-        next_loop_bound_exact_s14[level]  <= exact_s13[level];
+        next_loop_bound_exact_s14[level] <= exact_s13[level];
         next_loop_bound_target_s14[level] <= count_s13[level];
         next_loop_bound_ok_s14[level]     <= exact_s13[level] && count_s13[level] < TARGET_W'(1 << COUNT_W);
-        next_loop_bound_limit_s14[level]  <= bound_limit_s13[level];
-        next_loop_bound_step_s14[level]   <= total_s13[level];
+        next_loop_bound_limit_s14[level] <= bound_limit_s13[level];
+        next_loop_bound_step_s14[level] <= total_s13[level];
         next_loop_bound_carried_s14[level] <= count_s13[level] - TARGET_W'(total_s13[level]);
       end
-      next_loop_fresh_target_s14 <= fresh_target;
-      next_loop_fresh_limit_s14  <= limit_s13;
-      next_loop_fresh_step_s14   <= fresh_step;
+      next_loop_fresh_target_s14  <= fresh_target;
+      next_loop_fresh_limit_s14   <= limit_s13;
+      next_loop_fresh_step_s14    <= fresh_step;
       next_loop_fresh_carried_s14 <= fresh_carried;
-      next_loop_fresh_count_s14  <= top_next_fresh_count_s14;
-      next_loop_fresh_last_s14   <= last_fresh_s13;
-      next_loop_bound_last_s14   <= last_bound_s13;
+      next_loop_fresh_count_s14   <= top_next_fresh_count_s14;
+      next_loop_fresh_last_s14    <= last_fresh_s13;
+      next_loop_bound_last_s14    <= last_bound_s13;
     end
   end
 

@@ -1,55 +1,55 @@
 module pho_seq_reduce
   import pho_pkg::*;
 (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_loop_span,
-  input  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]         cfg_loop_max,
-  input  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]          cfg_loop_count,
-  input  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]          cfg_loop_timeout,
-  input  logic [NUM_LEVELS-1:0]                         top_reduce_ahead_valid_s13,
-  input  logic [NUM_LEVELS-1:0]                         top_reduce_back_valid_s15,
-  input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_max_left_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_span_left_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_max_left_s14,
-  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_low_s14,
-  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_near_zero_s14,
-  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_near_wrap_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_later_max_left_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_later_span_left_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_later_max_left_s14,
-  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_later_low_s14,
-  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_later_near_zero_s14,
-  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_later_near_wrap_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_bound_latest_max_left_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_latest_span_left_s14,
-  input  logic [NUM_LEVELS-1:0][7:0]                    distance_reduce_fresh_latest_max_left_s14,
-  input  logic [NUM_LEVELS-1:0][OFFSET_W:0]             distance_reduce_fresh_latest_low_s14,
-  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_latest_near_zero_s14,
-  input  logic [NUM_LEVELS-1:0]                         distance_reduce_fresh_latest_near_wrap_s14,
-  input  logic [7:0]                                    distance_reduce_stay_span_left,
-  input  logic [7:0]                                    distance_reduce_stay_max_left,
-  input  logic [OFFSET_W:0]                             distance_reduce_stay_wrap_at,
-  input  logic                                          distance_reduce_stay_wrap,
-  input  logic [2:0]                                    loop_reduce_mode_hot,
-  input  logic [OFFSET_W-1:0]                           loop_reduce_entry_offset,
-  input  logic                                          loop_reduce_boundary,
-  input  logic                                          loop_reduce_exact,
-  input  logic [OFFSET_W:0]                             loop_reduce_step,
-  input  logic [10:0]                                   loop_reduce_carried,
-  input  logic [OFFSET_W:0]                             loop_reduce_fresh_count,
-  input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot,
-  input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_prior,
-  input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_wide,
-  input  logic [NUM_LEVELS-1:0]                         loop_reduce_level_hot_count,
-  output logic                                          reduce_loop_ok,
-  output logic [10:0]                                   reduce_loop_target,
-  output logic                                          reduce_loop_exact,
-  output logic [OFFSET_W:0]                             reduce_loop_limit,
-  output logic [OFFSET_W:0]                             reduce_loop_step,
-  output logic [10:0]                                   reduce_loop_carried,
-  output logic                                          reduce_loop_last
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_span,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_max,
+    input logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_loop_count,
+    input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
+    input logic [NUM_LEVELS-1:0] top_reduce_ahead_valid_s13,
+    input logic [NUM_LEVELS-1:0] top_reduce_back_valid_s15,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_max_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_span_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_max_left_s14,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_low_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_near_zero_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_near_wrap_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_later_max_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_later_span_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_later_max_left_s14,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_later_low_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_later_near_zero_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_later_near_wrap_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_latest_max_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_latest_span_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_latest_max_left_s14,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_latest_near_zero_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_latest_near_wrap_s14,
+    input logic [7:0] distance_reduce_stay_span_left,
+    input logic [7:0] distance_reduce_stay_max_left,
+    input logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
+    input logic distance_reduce_stay_wrap,
+    input logic [2:0] loop_reduce_mode_hot,
+    input logic [OFFSET_W-1:0] loop_reduce_entry_offset,
+    input logic loop_reduce_boundary,
+    input logic loop_reduce_exact,
+    input logic [OFFSET_W:0] loop_reduce_step,
+    input logic [10:0] loop_reduce_carried,
+    input logic [OFFSET_W:0] loop_reduce_fresh_count,
+    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
+    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
+    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
+    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
+    output logic reduce_loop_ok,
+    output logic [10:0] reduce_loop_target,
+    output logic reduce_loop_exact,
+    output logic [OFFSET_W:0] reduce_loop_limit,
+    output logic [OFFSET_W:0] reduce_loop_step,
+    output logic [10:0] reduce_loop_carried,
+    output logic reduce_loop_last
 );
 
   localparam logic [1:0] MODE_PERSIST = 2'd0;
@@ -67,15 +67,15 @@ module pho_seq_reduce
 
   // An 11-bit count plus or less a value below 64. Only the low six bits are added, and their carry
   // selects an upper part incremented or decremented beside them.
-  function automatic logic [TARGET_W-1:0] more_of(logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_more,
-                                                  logic [COUNT_W-1:0] amount);
+  function automatic logic [TARGET_W-1:0] more_of(
+      logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_more, logic [COUNT_W-1:0] amount);
     logic [COUNT_W:0] low;
     low = {1'b0, value[COUNT_W-1:0]} + {1'b0, amount};
     return {low[COUNT_W] ? upper_more : value[TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
   endfunction
 
-  function automatic logic [TARGET_W-1:0] less_of(logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_less,
-                                                  logic [COUNT_W-1:0] amount);
+  function automatic logic [TARGET_W-1:0] less_of(
+      logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_less, logic [COUNT_W-1:0] amount);
     logic [COUNT_W:0] low;
     low = {1'b0, value[COUNT_W-1:0]} - {1'b0, amount};
     return {low[COUNT_W] ? upper_less : value[TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
@@ -104,106 +104,106 @@ module pho_seq_reduce
   // level stayed: the distance of the next word against the setup, the remaining count and the
   // cycles left. The borrow of a counter's low part selects an upper part decremented a cycle
   // ahead, or the one loaded with the entry in the first word of a stay.
-  logic                          reduce_stayed;
-  logic signed [LEFT_W-1:0]      reduce_first_span_left;
-  logic signed [LEFT_W-1:0]      reduce_first_max_left;
-  logic                          reduce_first_wrap;
-  logic [COUNT_W-1:0]            reduce_first_wrap_at;
-  logic [REMAINING_HIGH_W-1:0]   remaining_high_less_ahead;
-  logic                          remaining_high_zero_ahead;
-  logic [CYCLES_HIGH_W-1:0]      cycles_high_less_ahead;
-  logic                          cycles_high_zero_ahead;
-  logic signed [LEFT_W-1:0]      reduce_span_left;
-  logic signed [LEFT_W-1:0]      reduce_max_left;
-  logic                          reduce_wrap;
-  logic [COUNT_W-1:0]            reduce_wrap_at;
-  logic [TARGET_W-1:0]           reduce_remaining_low;
-  logic [REMAINING_HIGH_W-1:0]   reduce_remaining_high;
-  logic [REMAINING_HIGH_W-1:0]   reduce_remaining_high_less;
-  logic                          reduce_remaining_high_zero;
-  logic [CYCLES_LOW_W-1:0]       reduce_cycles_low;
-  logic [CYCLES_HIGH_W-1:0]      reduce_cycles_high;
-  logic [CYCLES_HIGH_W-1:0]      reduce_cycles_high_less;
-  logic                          reduce_cycles_high_zero;
+  logic                                             reduce_stayed;
+  logic signed [          LEFT_W-1:0]               reduce_first_span_left;
+  logic signed [          LEFT_W-1:0]               reduce_first_max_left;
+  logic                                             reduce_first_wrap;
+  logic        [         COUNT_W-1:0]               reduce_first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less_ahead;
+  logic                                             remaining_high_zero_ahead;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less_ahead;
+  logic                                             cycles_high_zero_ahead;
+  logic signed [          LEFT_W-1:0]               reduce_span_left;
+  logic signed [          LEFT_W-1:0]               reduce_max_left;
+  logic                                             reduce_wrap;
+  logic        [         COUNT_W-1:0]               reduce_wrap_at;
+  logic        [        TARGET_W-1:0]               reduce_remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]               reduce_remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]               reduce_remaining_high_less;
+  logic                                             reduce_remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]               reduce_cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]               reduce_cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]               reduce_cycles_high_less;
+  logic                                             reduce_cycles_high_zero;
 
-  logic signed [LEFT_W-1:0]      span_left;
-  logic signed [LEFT_W-1:0]      max_left;
-  logic                          wrap_next;
-  logic [COUNT_W-1:0]            wrap_at_next;
-  logic signed [LEFT_W-1:0]      first_span_left;
-  logic signed [LEFT_W-1:0]      first_max_left;
-  logic                          first_wrap;
-  logic [COUNT_W-1:0]            first_wrap_at;
-  logic [REMAINING_HIGH_W-1:0]   remaining_high_less_now;
-  logic                          remaining_high_zero_now;
-  logic [CYCLES_HIGH_W-1:0]      cycles_high_less_now;
-  logic                          cycles_high_zero_now;
-  logic [TARGET_W-1:0]           remaining_low;
-  logic [REMAINING_HIGH_W-1:0]   remaining_high;
-  logic [REMAINING_HIGH_W-1:0]   remaining_high_less;
-  logic                          remaining_high_zero;
-  logic [CYCLES_LOW_W-1:0]       cycles_low;
-  logic [CYCLES_HIGH_W-1:0]      cycles_high;
-  logic [CYCLES_HIGH_W-1:0]      cycles_high_less;
-  logic                          cycles_high_zero;
+  logic signed [          LEFT_W-1:0]               span_left;
+  logic signed [          LEFT_W-1:0]               max_left;
+  logic                                             wrap_next;
+  logic        [         COUNT_W-1:0]               wrap_at_next;
+  logic signed [          LEFT_W-1:0]               first_span_left;
+  logic signed [          LEFT_W-1:0]               first_max_left;
+  logic                                             first_wrap;
+  logic        [         COUNT_W-1:0]               first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less_now;
+  logic                                             remaining_high_zero_now;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less_now;
+  logic                                             cycles_high_zero_now;
+  logic        [        TARGET_W-1:0]               remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less;
+  logic                                             remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]               cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less;
+  logic                                             cycles_high_zero;
 
-  logic                     span_wide;
-  logic [OFFSET_W:0]        span_low;
-  logic                     timeout_two;
-  logic                     timeout_three;
-  logic                     max_zero;
-  logic                     ahead_valid;
-  logic                     back_valid;
-  logic signed [LEFT_W-1:0] bound_max_left;
-  logic signed [LEFT_W-1:0] fresh_span_left;
-  logic signed [LEFT_W-1:0] fresh_max_left;
-  logic [OFFSET_W:0]        fresh_low;
-  logic                     fresh_near_zero;
-  logic                     fresh_near_wrap;
-  logic signed [LEFT_W-1:0] bound_later_max_left;
-  logic signed [LEFT_W-1:0] fresh_later_span_left;
-  logic signed [LEFT_W-1:0] fresh_later_max_left;
-  logic [OFFSET_W:0]        fresh_later_low;
-  logic                     fresh_later_near_zero;
-  logic                     fresh_later_near_wrap;
-  logic [WORD_W-1:0][OFFSET_W:0] prior_next;
-  logic [TARGET_W-1:0]      carried;
-  logic [WORD_W:0][TARGET_W-1:0] candidate;
-  logic [WORD_W:0]          candidate_small;
-  logic [WORD_W:0][TARGET_W-1:0] candidate_carried;
-  logic [WORD_W:0][COUNT_W-1:0]  open_step;
-  logic [COUNT_W-1:0]       open_offset;
-  logic [WORD_W:0][COUNT_W-1:0] prior;
-  logic                     reload;
+  logic                                             span_wide;
+  logic        [          OFFSET_W:0]               span_low;
+  logic                                             timeout_two;
+  logic                                             timeout_three;
+  logic                                             max_zero;
+  logic                                             ahead_valid;
+  logic                                             back_valid;
+  logic signed [          LEFT_W-1:0]               bound_max_left;
+  logic signed [          LEFT_W-1:0]               fresh_span_left;
+  logic signed [          LEFT_W-1:0]               fresh_max_left;
+  logic        [          OFFSET_W:0]               fresh_low;
+  logic                                             fresh_near_zero;
+  logic                                             fresh_near_wrap;
+  logic signed [          LEFT_W-1:0]               bound_later_max_left;
+  logic signed [          LEFT_W-1:0]               fresh_later_span_left;
+  logic signed [          LEFT_W-1:0]               fresh_later_max_left;
+  logic        [          OFFSET_W:0]               fresh_later_low;
+  logic                                             fresh_later_near_zero;
+  logic                                             fresh_later_near_wrap;
+  logic        [          WORD_W-1:0][  OFFSET_W:0] prior_next;
+  logic        [        TARGET_W-1:0]               carried;
+  logic        [            WORD_W:0][TARGET_W-1:0] candidate;
+  logic        [            WORD_W:0]               candidate_small;
+  logic        [            WORD_W:0][TARGET_W-1:0] candidate_carried;
+  logic        [            WORD_W:0][ COUNT_W-1:0] open_step;
+  logic        [         COUNT_W-1:0]               open_offset;
+  logic        [            WORD_W:0][ COUNT_W-1:0] prior;
+  logic                                             reload;
 
   // setup and narrow distances of the current level, each group of loads on its own copy of the level
   always_comb begin
-    span_wide = 1'b0;
-    span_low = '0;
-    timeout_two = 1'b0;
-    timeout_three = 1'b0;
-    max_zero = 1'b0;
-    ahead_valid = 1'b0;
-    back_valid = 1'b0;
-    bound_max_left = '0;
+    span_wide       = 1'b0;
+    span_low        = '0;
+    timeout_two     = 1'b0;
+    timeout_three   = 1'b0;
+    max_zero        = 1'b0;
+    ahead_valid     = 1'b0;
+    back_valid      = 1'b0;
+    bound_max_left  = '0;
     fresh_span_left = '0;
-    fresh_max_left = '0;
-    fresh_low = '0;
+    fresh_max_left  = '0;
+    fresh_low       = '0;
     fresh_near_zero = 1'b0;
     fresh_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot[level]) begin
-        span_wide = span_wide | (cfg_loop_span[level] >= DISTANCE_W'(WORD_W));
-        span_low = span_low | cfg_loop_span[level][OFFSET_W:0];
-        timeout_two = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
-        timeout_three = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
-        max_zero = max_zero | (cfg_loop_max[level] == '0);
-        ahead_valid = ahead_valid | top_reduce_ahead_valid_s13[level];
-        back_valid = back_valid | top_reduce_back_valid_s15[level];
-        bound_max_left = bound_max_left | distance_reduce_bound_max_left_s14[level];
+        span_wide       = span_wide | (cfg_loop_span[level] >= DISTANCE_W'(WORD_W));
+        span_low        = span_low | cfg_loop_span[level][OFFSET_W:0];
+        timeout_two     = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
+        timeout_three   = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
+        max_zero        = max_zero | (cfg_loop_max[level] == '0);
+        ahead_valid     = ahead_valid | top_reduce_ahead_valid_s13[level];
+        back_valid      = back_valid | top_reduce_back_valid_s15[level];
+        bound_max_left  = bound_max_left | distance_reduce_bound_max_left_s14[level];
         fresh_span_left = fresh_span_left | distance_reduce_fresh_span_left_s14[level];
-        fresh_max_left = fresh_max_left | distance_reduce_fresh_max_left_s14[level];
-        fresh_low = fresh_low | distance_reduce_fresh_low_s14[level];
+        fresh_max_left  = fresh_max_left | distance_reduce_fresh_max_left_s14[level];
+        fresh_low       = fresh_low | distance_reduce_fresh_low_s14[level];
         fresh_near_zero = fresh_near_zero | distance_reduce_fresh_near_zero_s14[level];
         fresh_near_wrap = fresh_near_wrap | distance_reduce_fresh_near_wrap_s14[level];
       end
@@ -213,22 +213,23 @@ module pho_seq_reduce
   always_comb begin
     prior_next = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      if (loop_reduce_level_hot_prior[level]) prior_next = prior_next | top_reduce_prefix_s13[level];
+      if (loop_reduce_level_hot_prior[level])
+        prior_next = prior_next | top_reduce_prefix_s13[level];
     end
   end
 
   logic signed [LEFT_W-1:0] bound_latest_max_left;
   logic signed [LEFT_W-1:0] fresh_latest_span_left;
   logic signed [LEFT_W-1:0] fresh_latest_max_left;
-  logic [OFFSET_W:0]        fresh_latest_low;
+  logic        [OFFSET_W:0] fresh_latest_low;
   logic                     fresh_latest_near_zero;
   logic                     fresh_latest_near_wrap;
 
   always_comb begin
-    bound_latest_max_left = '0;
+    bound_latest_max_left  = '0;
     fresh_latest_span_left = '0;
-    fresh_latest_max_left = '0;
-    fresh_latest_low = '0;
+    fresh_latest_max_left  = '0;
+    fresh_latest_low       = '0;
     fresh_latest_near_zero = 1'b0;
     fresh_latest_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -244,10 +245,10 @@ module pho_seq_reduce
   end
 
   always_comb begin
-    bound_later_max_left = '0;
+    bound_later_max_left  = '0;
     fresh_later_span_left = '0;
-    fresh_later_max_left = '0;
-    fresh_later_low = '0;
+    fresh_later_max_left  = '0;
+    fresh_later_low       = '0;
     fresh_later_near_zero = 1'b0;
     fresh_later_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -263,42 +264,42 @@ module pho_seq_reduce
   end
 
   // count and timeout of a fresh or boundary entry, split where the loop selects them
-  logic [TARGET_W-1:0]         count_low;
-  logic [MIDDLE_W-1:0]         count_middle_less;
+  logic [        TARGET_W-1:0] count_low;
+  logic [        MIDDLE_W-1:0] count_middle_less;
   logic                        count_middle_zero;
   logic [REMAINING_HIGH_W-1:0] count_high;
   logic [REMAINING_HIGH_W-1:0] count_high_less;
   logic [REMAINING_HIGH_W-1:0] count_high_least;
   logic                        count_high_zero;
   logic                        count_high_one;
-  logic [TIMEOUT_W-1:0]        fresh_cycles;
-  logic [CYCLES_HIGH_W-1:0]    fresh_cycles_less;
+  logic [       TIMEOUT_W-1:0] fresh_cycles;
+  logic [   CYCLES_HIGH_W-1:0] fresh_cycles_less;
   logic                        fresh_cycles_zero;
-  logic [TIMEOUT_W-1:0]        bound_cycles;
-  logic [CYCLES_HIGH_W-1:0]    bound_cycles_less;
+  logic [       TIMEOUT_W-1:0] bound_cycles;
+  logic [   CYCLES_HIGH_W-1:0] bound_cycles_less;
   logic                        bound_cycles_zero;
 
   always_comb begin
-    count_low = '0;
+    count_low         = '0;
     count_middle_less = '0;
     count_middle_zero = 1'b0;
-    count_high = '0;
-    count_high_less = '0;
-    count_high_least = '0;
-    count_high_zero = 1'b0;
-    count_high_one = 1'b0;
-    fresh_cycles = '0;
+    count_high        = '0;
+    count_high_less   = '0;
+    count_high_least  = '0;
+    count_high_zero   = 1'b0;
+    count_high_one    = 1'b0;
+    fresh_cycles      = '0;
     fresh_cycles_less = '0;
     fresh_cycles_zero = 1'b0;
-    bound_cycles = '0;
+    bound_cycles      = '0;
     bound_cycles_less = '0;
     bound_cycles_zero = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [REMAINING_HIGH_W-1:0] high;
-      logic [CYCLES_HIGH_W-1:0]    upper;
-      logic [CYCLES_HIGH_W-1:0]    upper_less;
-      logic [CYCLES_HIGH_W-1:0]    upper_least;
-      logic [CYCLES_LOW_W-1:0]     lower;
+      logic [   CYCLES_HIGH_W-1:0] upper;
+      logic [   CYCLES_HIGH_W-1:0] upper_less;
+      logic [   CYCLES_HIGH_W-1:0] upper_least;
+      logic [    CYCLES_LOW_W-1:0] lower;
       logic                        upper_zero;
       logic                        upper_one;
       logic                        fresh_borrow;
@@ -307,17 +308,17 @@ module pho_seq_reduce
       logic                        bound_none;
 
       // timeout less two for a fresh entry and less one at a boundary, none left for 0 and 1
-      high = cfg_loop_count[level][COUNTER_W-1:TARGET_W];
-      upper = cfg_loop_timeout[level][TIMEOUT_W-1:CYCLES_LOW_W];
-      lower = cfg_loop_timeout[level][CYCLES_LOW_W-1:0];
-      upper_less = upper - CYCLES_HIGH_W'(1);
-      upper_least = upper - CYCLES_HIGH_W'(2);
-      upper_zero = upper == '0;
-      upper_one = upper == CYCLES_HIGH_W'(1);
+      high         = cfg_loop_count[level][COUNTER_W-1:TARGET_W];
+      upper        = cfg_loop_timeout[level][TIMEOUT_W-1:CYCLES_LOW_W];
+      lower        = cfg_loop_timeout[level][CYCLES_LOW_W-1:0];
+      upper_less   = upper - CYCLES_HIGH_W'(1);
+      upper_least  = upper - CYCLES_HIGH_W'(2);
+      upper_zero   = upper == '0;
+      upper_one    = upper == CYCLES_HIGH_W'(1);
       fresh_borrow = lower < CYCLES_LOW_W'(2);
       bound_borrow = lower == '0;
-      fresh_none = upper_zero && fresh_borrow;
-      bound_none = upper_zero && bound_borrow;
+      fresh_none   = upper_zero && fresh_borrow;
+      bound_none   = upper_zero && bound_borrow;
       if (loop_reduce_level_hot_count[level]) begin
         count_low = count_low | cfg_loop_count[level][TARGET_W-1:0];
         count_middle_less = count_middle_less | (cfg_loop_count[level][TARGET_W-1:COUNT_W] - MIDDLE_W'(1));
@@ -343,54 +344,54 @@ module pho_seq_reduce
 
   // the window of the next word for each way of entry, chosen by the mode only at the end
   always_comb begin
-    logic [OFFSET_W-1:0]         offset;
-    logic signed [LEFT_W-1:0]    low_difference;
-    logic signed [LEFT_W-1:0]    later_difference;
-    logic signed [LEFT_W-1:0]    latest_difference;
-    logic                        under;
-    logic                        later_under;
-    logic                        latest_under;
-    logic [2:0][COUNT_W-1:0]     mode_open;
-    logic [2:0][COUNT_W-1:0]     mode_limit;
-    logic [2:0]                  mode_wrap;
-    logic [2:0][COUNT_W-1:0]     mode_wrap_at;
-    logic                        boundary_kind;
-    logic                        wrap;
-    logic [COUNT_W-1:0]          wrap_at;
-    logic [COUNT_W-1:0]          wrap_open;
-    logic [COUNT_W-1:0]          first_count;
-    logic [COUNT_W-1:0]          gap_count;
-    logic [TARGET_W-1:0]         wrap_target;
-    logic [COUNT_W:0]            remaining_step_low;
-    logic [MIDDLE_W-1:0]         remaining_middle_less;
-    logic [TARGET_W-1:0]         remaining_step;
-    logic                        remaining_borrow;
-    logic signed [COUNT_W+1:0]   entry_step_low;
-    logic [TARGET_W-1:0]         entry_step;
-    logic                        entry_borrow;
-    logic [MIDDLE_W-1:0]         carried_more;
-    logic [MIDDLE_W-1:0]         carried_less;
-    logic                        carried_within;
-    logic [CYCLES_LOW_W-1:0]     stay_cycles_low;
-    logic [CYCLES_HIGH_W-1:0]    stay_cycles_high;
+    logic        [     OFFSET_W-1:0]              offset;
+    logic signed [       LEFT_W-1:0]              low_difference;
+    logic signed [       LEFT_W-1:0]              later_difference;
+    logic signed [       LEFT_W-1:0]              latest_difference;
+    logic                                         under;
+    logic                                         later_under;
+    logic                                         latest_under;
+    logic        [              2:0][COUNT_W-1:0] mode_open;
+    logic        [              2:0][COUNT_W-1:0] mode_limit;
+    logic        [              2:0]              mode_wrap;
+    logic        [              2:0][COUNT_W-1:0] mode_wrap_at;
+    logic                                         boundary_kind;
+    logic                                         wrap;
+    logic        [      COUNT_W-1:0]              wrap_at;
+    logic        [      COUNT_W-1:0]              wrap_open;
+    logic        [      COUNT_W-1:0]              first_count;
+    logic        [      COUNT_W-1:0]              gap_count;
+    logic        [     TARGET_W-1:0]              wrap_target;
+    logic        [        COUNT_W:0]              remaining_step_low;
+    logic        [     MIDDLE_W-1:0]              remaining_middle_less;
+    logic        [     TARGET_W-1:0]              remaining_step;
+    logic                                         remaining_borrow;
+    logic signed [      COUNT_W+1:0]              entry_step_low;
+    logic        [     TARGET_W-1:0]              entry_step;
+    logic                                         entry_borrow;
+    logic        [     MIDDLE_W-1:0]              carried_more;
+    logic        [     MIDDLE_W-1:0]              carried_less;
+    logic                                         carried_within;
+    logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
+    logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
 
-    offset = back_valid ? loop_reduce_entry_offset : '0;
+    offset                     = back_valid ? loop_reduce_entry_offset : '0;
 
     // level that stays: distance prepared in the previous cycle
-    mode_open[MODE_PERSIST] = open_of(reduce_span_left, ahead_valid);
-    mode_limit[MODE_PERSIST] = limit_of(reduce_max_left, ahead_valid);
-    mode_wrap[MODE_PERSIST] = reduce_wrap && ahead_valid;
+    mode_open[MODE_PERSIST]    = open_of(reduce_span_left, ahead_valid);
+    mode_limit[MODE_PERSIST]   = limit_of(reduce_max_left, ahead_valid);
+    mode_wrap[MODE_PERSIST]    = reduce_wrap && ahead_valid;
     mode_wrap_at[MODE_PERSIST] = reduce_wrap_at;
 
     // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
     // a distance below 32 steps back, a huge distance modulo 2^48.
-    low_difference = $signed(LEFT_W'(fresh_low)) - $signed(LEFT_W'(offset));
-    under = fresh_near_zero && low_difference < 0;
+    low_difference             = $signed(LEFT_W'(fresh_low)) - $signed(LEFT_W'(offset));
+    under                      = fresh_near_zero && low_difference < 0;
     if (under) begin
-      mode_open[MODE_FRESH] = '0;
+      mode_open[MODE_FRESH]  = '0;
       mode_limit[MODE_FRESH] = '0;
     end else begin
-      mode_open[MODE_FRESH] = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
+      mode_open[MODE_FRESH]  = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
       mode_limit[MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(offset), ahead_valid);
     end
     mode_wrap[MODE_FRESH] = (under || (fresh_near_wrap && low_difference > LEFT_W'(signed'(WORD_W)))) &&
@@ -405,7 +406,8 @@ module pho_seq_reduce
 
     open_offset = '0;
     reduce_loop_limit = '0;
-    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary) open_offset = mode_open[MODE_PERSIST];
+    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary)
+      open_offset = mode_open[MODE_PERSIST];
     if (loop_reduce_mode_hot[MODE_FRESH]) open_offset = mode_open[MODE_FRESH];
     for (int mode = 0; mode < 3; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
@@ -415,15 +417,15 @@ module pho_seq_reduce
     // Narrow distance of the word after next. A boundary entry has no minimum and no wrap, so only
     // its maximum is kept.
     later_difference = $signed(LEFT_W'(fresh_later_low)) - $signed(LEFT_W'(offset));
-    later_under = fresh_later_near_zero && later_difference < 0;
-    span_left = '0;
-    max_left = '0;
-    wrap_next = 1'b0;
-    wrap_at_next = '0;
+    later_under      = fresh_later_near_zero && later_difference < 0;
+    span_left        = '0;
+    max_left         = '0;
+    wrap_next        = 1'b0;
+    wrap_at_next     = '0;
     if (loop_reduce_mode_hot[MODE_PERSIST]) begin
-      span_left = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
-      max_left = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
-      wrap_next = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
+      span_left    = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
+      max_left     = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
+      wrap_next    = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
       wrap_at_next = reduce_stayed ? distance_reduce_stay_wrap_at : reduce_first_wrap_at;
     end
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
@@ -438,11 +440,11 @@ module pho_seq_reduce
 
     // the same two words later, for the first word in which the level stays
     latest_difference = $signed(LEFT_W'(fresh_latest_low)) - $signed(LEFT_W'(offset));
-    latest_under = fresh_latest_near_zero && latest_difference < 0;
-    first_span_left = '0;
-    first_max_left = bound_latest_max_left;
-    first_wrap = 1'b0;
-    first_wrap_at = '0;
+    latest_under      = fresh_latest_near_zero && latest_difference < 0;
+    first_span_left   = '0;
+    first_max_left    = bound_latest_max_left;
+    first_wrap        = 1'b0;
+    first_wrap_at     = '0;
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
       first_span_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_span_left + LEFT_W'(offset);
       first_max_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_max_left + LEFT_W'(offset);
@@ -453,40 +455,44 @@ module pho_seq_reduce
     // remaining count of the next word, with the borrow of its low part selecting the upper part
     remaining_step_low = {1'b0, reduce_remaining_low[COUNT_W-1:0]} - {1'b0, loop_reduce_step};
     remaining_middle_less = reduce_remaining_low[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
-    remaining_step = {remaining_step_low[COUNT_W] ? remaining_middle_less :
+    remaining_step = {
+      remaining_step_low[COUNT_W] ? remaining_middle_less :
                                                     reduce_remaining_low[TARGET_W-1:COUNT_W],
-                      remaining_step_low[COUNT_W-1:0]};
+      remaining_step_low[COUNT_W-1:0]
+    };
     remaining_borrow = remaining_step_low[COUNT_W] && reduce_remaining_low[TARGET_W-1:COUNT_W] == '0;
     entry_step_low = $signed({2'b0, count_low[COUNT_W-1:0]}) - $signed({2'b0, loop_reduce_step}) -
-                     (loop_reduce_mode_hot[MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
-    entry_step = {entry_step_low < 0 ? count_middle_less : count_low[TARGET_W-1:COUNT_W],
-                  entry_step_low[COUNT_W-1:0]};
+        (loop_reduce_mode_hot[MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
+    entry_step = {
+      entry_step_low < 0 ? count_middle_less : count_low[TARGET_W-1:COUNT_W],
+      entry_step_low[COUNT_W-1:0]
+    };
     entry_borrow = entry_step_low < 0 && count_middle_zero;
     remaining_high_less_now = reduce_stayed ? remaining_high_less_ahead : reduce_remaining_high_less;
     remaining_high_zero_now = reduce_stayed ? remaining_high_zero_ahead : reduce_remaining_high_zero;
     remaining_high_less = entry_borrow ? count_high_least : count_high_less;
     remaining_high_zero = entry_borrow ? count_high_one : count_high_zero;
     if (loop_reduce_mode_hot[MODE_PERSIST]) begin
-      remaining_low = remaining_step;
+      remaining_low  = remaining_step;
       remaining_high = remaining_borrow ? remaining_high_less_now : reduce_remaining_high;
     end else begin
-      remaining_low = entry_step;
+      remaining_low  = entry_step;
       remaining_high = entry_borrow ? count_high_less : count_high;
     end
 
     // cycles left, which stop at zero
     cycles_high_less_now = reduce_stayed ? cycles_high_less_ahead : reduce_cycles_high_less;
     cycles_high_zero_now = reduce_stayed ? cycles_high_zero_ahead : reduce_cycles_high_zero;
-    stay_cycles_low = reduce_cycles_low;
-    stay_cycles_high = reduce_cycles_high;
+    stay_cycles_low      = reduce_cycles_low;
+    stay_cycles_high     = reduce_cycles_high;
     if (reduce_cycles_low != '0) begin
       stay_cycles_low = reduce_cycles_low - CYCLES_LOW_W'(1);
     end else if (!cycles_high_zero_now) begin
-      stay_cycles_low = '1;
+      stay_cycles_low  = '1;
       stay_cycles_high = cycles_high_less_now;
     end
-    cycles_low = '0;
-    cycles_high = '0;
+    cycles_low       = '0;
+    cycles_high      = '0;
     cycles_high_less = bound_cycles_less;
     cycles_high_zero = bound_cycles_zero;
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
@@ -494,15 +500,15 @@ module pho_seq_reduce
       cycles_high_zero = fresh_cycles_zero;
     end
     if (loop_reduce_mode_hot[MODE_PERSIST]) begin
-      cycles_low = stay_cycles_low;
+      cycles_low  = stay_cycles_low;
       cycles_high = stay_cycles_high;
     end
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
-      cycles_low = fresh_cycles[CYCLES_LOW_W-1:0];
+      cycles_low  = fresh_cycles[CYCLES_LOW_W-1:0];
       cycles_high = fresh_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
     if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
-      cycles_low = bound_cycles[CYCLES_LOW_W-1:0];
+      cycles_low  = bound_cycles[CYCLES_LOW_W-1:0];
       cycles_high = bound_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
 
@@ -526,8 +532,8 @@ module pho_seq_reduce
       open_step[open] = prior[WORD_W] - prior[open];
     end
     for (int open = 0; open <= WORD_W; open++) begin
-      candidate[open] = more_of(carried, carried_more, prior[open]);
-      candidate_small[open] = small_of(carried, prior[open]);
+      candidate[open]         = more_of(carried, carried_more, prior[open]);
+      candidate_small[open]   = small_of(carried, prior[open]);
       candidate_carried[open] = less_of(carried, carried_less, open_step[open]);
     end
     reduce_loop_exact = loop_reduce_exact || reload;
@@ -540,7 +546,7 @@ module pho_seq_reduce
     wrap_at = '0;
     for (int mode = 0; mode < 3; mode++) begin
       if (loop_reduce_mode_hot[mode]) begin
-        wrap = wrap | mode_wrap[mode];
+        wrap    = wrap | mode_wrap[mode];
         wrap_at = wrap_at | mode_wrap_at[mode];
       end
     end
@@ -556,9 +562,9 @@ module pho_seq_reduce
     wrap_target = carried_within ? carried : more_of(carried, carried_more, gap_count);
 
     if (wrap) begin
-      reduce_loop_target = wrap_target;
-      reduce_loop_ok = reduce_loop_exact && (carried_within || small_of(carried, gap_count));
-      reduce_loop_step = prior[WORD_W] - gap_count;
+      reduce_loop_target  = wrap_target;
+      reduce_loop_ok      = reduce_loop_exact && (carried_within || small_of(carried, gap_count));
+      reduce_loop_step    = prior[WORD_W] - gap_count;
       reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - gap_count);
     end else begin
       reduce_loop_target = open_offset[OFFSET_W] ? candidate[WORD_W] : candidate[open_offset[OFFSET_W-1:0]];

@@ -1,13 +1,13 @@
 module pho_seq_shift
   import pho_pkg::*;
 #(
-  parameter int unsigned ENTRY_W = OFFSET_W + 1,
-  parameter int unsigned AMOUNT_W = OFFSET_W + 1,
-  parameter int unsigned BIAS = 0
+    parameter int unsigned ENTRY_W  = OFFSET_W + 1,
+    parameter int unsigned AMOUNT_W = OFFSET_W + 1,
+    parameter int unsigned BIAS     = 0
 ) (
-  input  logic [WORD_W:0][ENTRY_W-1:0]   shift_table,
-  input  logic [AMOUNT_W-1:0]            shift_amount,
-  output logic [WORD_W-1:0][ENTRY_W-1:0] shift_result
+    input  logic [    WORD_W:0][ENTRY_W-1:0] shift_table,
+    input  logic [AMOUNT_W-1:0]              shift_amount,
+    output logic [  WORD_W-1:0][ENTRY_W-1:0] shift_result
 );
 
   // result[o] = table[clamp(o + amount - BIAS, 0, WORD_W)], as a logarithmic shifter

@@ -1,17 +1,17 @@
 module pho_seq_top
   import pho_pkg::*;
 (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  pho_level_cfg_t [NUM_LEVELS-1:0]        regs_seq_level_cfg,
-  input  pho_seq_cfg_t                           regs_seq_cfg,
-  input  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] regs_seq_match_cfg,
-  input  pho_ctrl_t                              regs_seq_ctrl_s0,
-  input  pho_events_t                            merge_seq_events_s8,
-  output pho_level_report_t [NUM_LEVELS-1:0]     seq_io_report_s16,
-  output logic                                   seq_capture_trigger_s16,
-  output logic [LEVEL_IDX_W-1:0]                 seq_regs_level,
-  output logic                                   seq_regs_stopped
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  pho_level_cfg_t    [       NUM_LEVELS-1:0] regs_seq_level_cfg,
+    input  pho_seq_cfg_t                              regs_seq_cfg,
+    input  pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0] regs_seq_match_cfg,
+    input  pho_ctrl_t                                 regs_seq_ctrl_s0,
+    input  pho_events_t                               merge_seq_events_s8,
+    output pho_level_report_t [       NUM_LEVELS-1:0] seq_io_report_s16,
+    output logic                                      seq_capture_trigger_s16,
+    output logic              [      LEVEL_IDX_W-1:0] seq_regs_level,
+    output logic                                      seq_regs_stopped
 );
 
   localparam int unsigned CTRL_STAGES = STAGE_LEVEL_REPORT - 3;
@@ -38,7 +38,9 @@ module pho_seq_top
       position <= '0;
     end else begin
       position[POSITION_FIRST] <= merge_seq_events_s8.position;
-      for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) position[stage] <= position[stage-1];
+      for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) begin
+        position[stage] <= position[stage-1];
+      end
     end
   end
 
@@ -47,10 +49,10 @@ module pho_seq_top
 
   localparam int unsigned PART_W = 17;
 
-  logic [NUM_GROUPS-1:0][PART_W:0]                  delta_low_s10;
-  logic [NUM_GROUPS-1:0][PART_W:0]                  delta_mid_s10;
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-2*PART_W-1:0]  delta_high_s10;
-  logic [NUM_GROUPS-1:0][DELTA_W-1:0]               delta_s11;
+  logic [NUM_GROUPS-1:0][                PART_W:0] delta_low_s10;
+  logic [NUM_GROUPS-1:0][                PART_W:0] delta_mid_s10;
+  logic [NUM_GROUPS-1:0][TIMESTAMP_W-2*PART_W-1:0] delta_high_s10;
+  logic [NUM_GROUPS-1:0][             DELTA_W-1:0] delta_s11;
 
   // the 48-bit difference is taken in three parts, and the borrows are joined a stage later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,16 +63,16 @@ module pho_seq_top
       delta_s11      <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [TIMESTAMP_W-1:0]            here;
-        logic [TIMESTAMP_W-1:0]            back;
-        logic [PART_W:0]                   mid;
-        logic [TIMESTAMP_W-2*PART_W-1:0]   high;
+        logic [         TIMESTAMP_W-1:0] here;
+        logic [         TIMESTAMP_W-1:0] back;
+        logic [                PART_W:0] mid;
+        logic [TIMESTAMP_W-2*PART_W-1:0] high;
         here = position[STAGE_EVENTS+1][g].base_ui;
         back = position[STAGE_EVENTS+2][g].base_ui;
         delta_low_s10[g]  <= {1'b0, here[PART_W-1:0]} - {1'b0, back[PART_W-1:0]};
         delta_mid_s10[g]  <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
         delta_high_s10[g] <= here[TIMESTAMP_W-1:2*PART_W] - back[TIMESTAMP_W-1:2*PART_W];
-        mid = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
+        mid  = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
         high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
         delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
                                                       {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
@@ -79,104 +81,104 @@ module pho_seq_top
   end
 
   // active setup
-  pho_selector_cfg_t [NUM_LEVELS-1:0][NUM_SELECTORS-1:0] cfg_cond_selector;
-  logic [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0]         cfg_cond_truth_table;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     cfg_cond_span;
-  logic [NUM_LEVELS-1:0]                                 cfg_cond_max_enable;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     cfg_cond_max;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]                     cfg_cond_count;
-  logic [NUM_LEVELS-1:0]                                 cfg_cond_timeout_one;
-  logic [NUM_LEVELS-1:0]                                 cfg_cond_final;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0]                cfg_cond_group;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_next_span_over;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_span_under;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_next_max_over;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_max_under;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_next_max;
-  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                  cfg_next_count;
-  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                  cfg_next_timeout;
-  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                 cfg_next_group_hot;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_reduce_span_over;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_reduce_span_under;
-  logic [NUM_LEVELS-1:0][7:0]                            cfg_reduce_span_low;
-  logic [NUM_LEVELS-1:0][DISTANCE_W:0]                   cfg_reduce_max_over;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_reduce_max_under;
-  logic [NUM_LEVELS-1:0][7:0]                            cfg_reduce_max_low;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_loop_span;
-  logic [NUM_LEVELS-1:0][DISTANCE_W-1:0]                 cfg_loop_max;
-  logic [NUM_LEVELS-1:0][COUNTER_W-1:0]                  cfg_loop_count;
-  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0]                  cfg_loop_timeout;
-  logic [NUM_LEVELS-1:0][LEVEL_IDX_W-1:0]                cfg_loop_restart;
-  logic [NUM_LEVELS-1:0]                                 cfg_loop_final;
-  logic                                                  cfg_loop_continuous;
+  pho_selector_cfg_t [NUM_LEVELS-1:0][     NUM_SELECTORS-1:0] cfg_cond_selector;
+  logic              [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0] cfg_cond_truth_table;
+  logic              [NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_span;
+  logic              [NUM_LEVELS-1:0]                         cfg_cond_max_enable;
+  logic              [NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_max;
+  logic              [NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_count;
+  logic              [NUM_LEVELS-1:0]                         cfg_cond_timeout_one;
+  logic              [NUM_LEVELS-1:0]                         cfg_cond_final;
+  logic              [NUM_LEVELS-1:0][       GROUP_IDX_W-1:0] cfg_cond_group;
+  logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_next_span_over;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_span_under;
+  logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_next_max_over;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_max_under;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_max;
+  logic              [NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_next_count;
+  logic              [NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_next_timeout;
+  logic              [NUM_LEVELS-1:0][        NUM_GROUPS-1:0] cfg_next_group_hot;
+  logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_span_over;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_span_under;
+  logic              [NUM_LEVELS-1:0][                   7:0] cfg_reduce_span_low;
+  logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under;
+  logic              [NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_span;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_max;
+  logic              [NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count;
+  logic              [NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout;
+  logic              [NUM_LEVELS-1:0][       LEVEL_IDX_W-1:0] cfg_loop_restart;
+  logic              [NUM_LEVELS-1:0]                         cfg_loop_final;
+  logic                                                       cfg_loop_continuous;
 
   // each copy is loaded by the commit one stage before the logic it feeds
   pho_seq_cfg u_cfg (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .regs_seq_level_cfg  (regs_seq_level_cfg),
-    .regs_seq_cfg        (regs_seq_cfg),
-    .regs_seq_match_cfg  (regs_seq_match_cfg),
-    .top_cfg_load_cond   (ctrl_delay[STAGE_EVENTS-1].commit),
-    .top_cfg_load_next   (ctrl_delay[CTRL_STAGES-3].commit),
-    .top_cfg_load_reduce (ctrl_delay[CTRL_STAGES-1].commit),
-    .top_cfg_load_loop   (ctrl_delay[CTRL_STAGES].commit),
-    .cfg_cond_selector   (cfg_cond_selector),
-    .cfg_cond_truth_table(cfg_cond_truth_table),
-    .cfg_cond_span       (cfg_cond_span),
-    .cfg_cond_max_enable (cfg_cond_max_enable),
-    .cfg_cond_max        (cfg_cond_max),
-    .cfg_cond_count      (cfg_cond_count),
-    .cfg_cond_timeout_one(cfg_cond_timeout_one),
-    .cfg_cond_final      (cfg_cond_final),
-    .cfg_cond_group      (cfg_cond_group),
-    .cfg_next_span_over  (cfg_next_span_over),
-    .cfg_next_span_under (cfg_next_span_under),
-    .cfg_next_max_over   (cfg_next_max_over),
-    .cfg_next_max_under  (cfg_next_max_under),
-    .cfg_next_max        (cfg_next_max),
-    .cfg_next_count      (cfg_next_count),
-    .cfg_next_timeout    (cfg_next_timeout),
-    .cfg_next_group_hot  (cfg_next_group_hot),
-    .cfg_reduce_span_over (cfg_reduce_span_over),
-    .cfg_reduce_span_under(cfg_reduce_span_under),
-    .cfg_reduce_span_low (cfg_reduce_span_low),
-    .cfg_reduce_max_over (cfg_reduce_max_over),
-    .cfg_reduce_max_under(cfg_reduce_max_under),
-    .cfg_reduce_max_low  (cfg_reduce_max_low),
-    .cfg_loop_span       (cfg_loop_span),
-    .cfg_loop_max        (cfg_loop_max),
-    .cfg_loop_count      (cfg_loop_count),
-    .cfg_loop_timeout    (cfg_loop_timeout),
-    .cfg_loop_restart    (cfg_loop_restart),
-    .cfg_loop_final      (cfg_loop_final),
-    .cfg_loop_continuous (cfg_loop_continuous)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_seq_level_cfg   (regs_seq_level_cfg),
+      .regs_seq_cfg         (regs_seq_cfg),
+      .regs_seq_match_cfg   (regs_seq_match_cfg),
+      .top_cfg_load_cond    (ctrl_delay[STAGE_EVENTS-1].commit),
+      .top_cfg_load_next    (ctrl_delay[CTRL_STAGES-3].commit),
+      .top_cfg_load_reduce  (ctrl_delay[CTRL_STAGES-1].commit),
+      .top_cfg_load_loop    (ctrl_delay[CTRL_STAGES].commit),
+      .cfg_cond_selector    (cfg_cond_selector),
+      .cfg_cond_truth_table (cfg_cond_truth_table),
+      .cfg_cond_span        (cfg_cond_span),
+      .cfg_cond_max_enable  (cfg_cond_max_enable),
+      .cfg_cond_max         (cfg_cond_max),
+      .cfg_cond_count       (cfg_cond_count),
+      .cfg_cond_timeout_one (cfg_cond_timeout_one),
+      .cfg_cond_final       (cfg_cond_final),
+      .cfg_cond_group       (cfg_cond_group),
+      .cfg_next_span_over   (cfg_next_span_over),
+      .cfg_next_span_under  (cfg_next_span_under),
+      .cfg_next_max_over    (cfg_next_max_over),
+      .cfg_next_max_under   (cfg_next_max_under),
+      .cfg_next_max         (cfg_next_max),
+      .cfg_next_count       (cfg_next_count),
+      .cfg_next_timeout     (cfg_next_timeout),
+      .cfg_next_group_hot   (cfg_next_group_hot),
+      .cfg_reduce_span_over (cfg_reduce_span_over),
+      .cfg_reduce_span_under(cfg_reduce_span_under),
+      .cfg_reduce_span_low  (cfg_reduce_span_low),
+      .cfg_reduce_max_over  (cfg_reduce_max_over),
+      .cfg_reduce_max_under (cfg_reduce_max_under),
+      .cfg_reduce_max_low   (cfg_reduce_max_low),
+      .cfg_loop_span        (cfg_loop_span),
+      .cfg_loop_max         (cfg_loop_max),
+      .cfg_loop_count       (cfg_loop_count),
+      .cfg_loop_timeout     (cfg_loop_timeout),
+      .cfg_loop_restart     (cfg_loop_restart),
+      .cfg_loop_final       (cfg_loop_final),
+      .cfg_loop_continuous  (cfg_loop_continuous)
   );
 
   // stage 9: condition vectors, with the narrow level setup of the same word
-  logic [NUM_LEVELS-1:0][WORD_W-1:0] cond_entry_cond_s9;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0] top_entry_span_s9;
-  logic [NUM_LEVELS-1:0]             top_entry_max_enable_s9;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0] top_entry_max_s9;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0] top_entry_count_s9;
-  logic [NUM_LEVELS-1:0]             top_entry_timeout_one_s9;
-  logic [NUM_LEVELS-1:0]             top_entry_word_valid_s9;
-  logic [NUM_LEVELS-1:0]             final_s9;
-  logic [NUM_LEVELS-1:0]             final_s10;
-  logic [NUM_LEVELS-1:0]             final_s11;
-  logic [NUM_LEVELS-1:0]             top_compose_final_s12;
+  logic [NUM_LEVELS-1:0][     WORD_W-1:0] cond_entry_cond_s9;
+  logic [NUM_LEVELS-1:0][     OFFSET_W:0] top_entry_span_s9;
+  logic [NUM_LEVELS-1:0]                  top_entry_max_enable_s9;
+  logic [NUM_LEVELS-1:0][     OFFSET_W:0] top_entry_max_s9;
+  logic [NUM_LEVELS-1:0][     OFFSET_W:0] top_entry_count_s9;
+  logic [NUM_LEVELS-1:0]                  top_entry_timeout_one_s9;
+  logic [NUM_LEVELS-1:0]                  top_entry_word_valid_s9;
+  logic [NUM_LEVELS-1:0]                  final_s9;
+  logic [NUM_LEVELS-1:0]                  final_s10;
+  logic [NUM_LEVELS-1:0]                  final_s11;
+  logic [NUM_LEVELS-1:0]                  top_compose_final_s12;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s9;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s10;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s11;
   logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s12;
 
   pho_seq_cond u_cond (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cfg_cond_selector   (cfg_cond_selector),
-    .cfg_cond_truth_table(cfg_cond_truth_table),
-    .merge_seq_events_s8 (merge_seq_events_s8),
-    .cond_entry_cond_s9  (cond_entry_cond_s9)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_cond_selector   (cfg_cond_selector),
+      .cfg_cond_truth_table(cfg_cond_truth_table),
+      .merge_seq_events_s8 (merge_seq_events_s8),
+      .cond_entry_cond_s9  (cond_entry_cond_s9)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,60 +206,60 @@ module pho_seq_top
       for (int level = 0; level < NUM_LEVELS; level++) begin
         top_entry_word_valid_s9[level] <= merge_seq_events_s8.position[cfg_cond_group[level]].word_valid;
       end
-      final_s9                 <= cfg_cond_final;
-      final_s10                <= final_s9;
-      final_s11                <= final_s10;
-      top_compose_final_s12    <= final_s11;
-      group_s9                 <= cfg_cond_group;
-      group_s10                <= group_s9;
-      group_s11                <= group_s10;
-      group_s12                <= group_s11;
+      final_s9              <= cfg_cond_final;
+      final_s10             <= final_s9;
+      final_s11             <= final_s10;
+      top_compose_final_s12 <= final_s11;
+      group_s9              <= cfg_cond_group;
+      group_s10             <= group_s9;
+      group_s11             <= group_s10;
+      group_s12             <= group_s11;
     end
   end
 
   // stages 10 to 12: prefix counts and fresh entries
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_top_cond_s12;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   entry_top_prefix_s12;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0]   entry_top_fresh_count_s12;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] entry_top_prefix_s12;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] entry_top_fresh_count_s12;
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_compose_done_s12;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12;
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_compose_restart_s12;
 
   pho_seq_entry u_entry (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .cond_entry_cond_s9       (cond_entry_cond_s9),
-    .top_entry_span_s9        (top_entry_span_s9),
-    .top_entry_max_enable_s9  (top_entry_max_enable_s9),
-    .top_entry_max_s9         (top_entry_max_s9),
-    .top_entry_count_s9       (top_entry_count_s9),
-    .top_entry_timeout_one_s9 (top_entry_timeout_one_s9),
-    .top_entry_word_valid_s9  (top_entry_word_valid_s9),
-    .entry_top_cond_s12       (entry_top_cond_s12),
-    .entry_top_prefix_s12     (entry_top_prefix_s12),
-    .entry_top_fresh_count_s12(entry_top_fresh_count_s12),
-    .entry_compose_done_s12   (entry_compose_done_s12),
-    .entry_compose_offset_s12 (entry_compose_offset_s12),
-    .entry_compose_restart_s12(entry_compose_restart_s12)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cond_entry_cond_s9       (cond_entry_cond_s9),
+      .top_entry_span_s9        (top_entry_span_s9),
+      .top_entry_max_enable_s9  (top_entry_max_enable_s9),
+      .top_entry_max_s9         (top_entry_max_s9),
+      .top_entry_count_s9       (top_entry_count_s9),
+      .top_entry_timeout_one_s9 (top_entry_timeout_one_s9),
+      .top_entry_word_valid_s9  (top_entry_word_valid_s9),
+      .entry_top_cond_s12       (entry_top_cond_s12),
+      .entry_top_prefix_s12     (entry_top_prefix_s12),
+      .entry_top_fresh_count_s12(entry_top_fresh_count_s12),
+      .entry_compose_done_s12   (entry_compose_done_s12),
+      .entry_compose_offset_s12 (entry_compose_offset_s12),
+      .entry_compose_restart_s12(entry_compose_restart_s12)
   );
 
   // stages 13 and 14: composition of up to three further advances
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0]               compose_loop_count_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][2:0][OFFSET_W-1:0] compose_loop_offset_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0]               compose_loop_end_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]      compose_loop_position_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14;
 
   pho_seq_compose u_compose (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .entry_compose_done_s12   (entry_compose_done_s12),
-    .entry_compose_offset_s12 (entry_compose_offset_s12),
-    .entry_compose_restart_s12(entry_compose_restart_s12),
-    .top_compose_final_s12    (top_compose_final_s12),
-    .compose_loop_count_s14   (compose_loop_count_s14),
-    .compose_loop_offset_s14  (compose_loop_offset_s14),
-    .compose_loop_end_s14     (compose_loop_end_s14),
-    .compose_loop_position_s14(compose_loop_position_s14)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .entry_compose_done_s12   (entry_compose_done_s12),
+      .entry_compose_offset_s12 (entry_compose_offset_s12),
+      .entry_compose_restart_s12(entry_compose_restart_s12),
+      .top_compose_final_s12    (top_compose_final_s12),
+      .compose_loop_count_s14   (compose_loop_count_s14),
+      .compose_loop_offset_s14  (compose_loop_offset_s14),
+      .compose_loop_end_s14     (compose_loop_end_s14),
+      .compose_loop_position_s14(compose_loop_position_s14)
   );
 
   // condition vectors and counts follow the tables
@@ -288,78 +290,78 @@ module pho_seq_top
 
   // stages 12 to 14: descriptors of fresh entries of the previous word and of boundary entries
   logic [NUM_LEVELS-1:0][WORD_W-1:0]             next_loop_fresh_ok_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0]       next_loop_fresh_target_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][      10:0] next_loop_fresh_target_s14;
   logic [NUM_LEVELS-1:0][WORD_W-1:0]             next_loop_fresh_exact_s14;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0]       next_loop_fresh_carried_s14;
-  logic [NUM_LEVELS-1:0][10:0]                   next_loop_bound_carried_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][      10:0] next_loop_fresh_carried_s14;
+  logic [NUM_LEVELS-1:0][      10:0]             next_loop_bound_carried_s14;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14;
   logic [NUM_LEVELS-1:0]                         next_loop_fresh_last_s14;
   logic [NUM_LEVELS-1:0]                         next_loop_bound_ok_s14;
-  logic [NUM_LEVELS-1:0][10:0]                   next_loop_bound_target_s14;
+  logic [NUM_LEVELS-1:0][      10:0]             next_loop_bound_target_s14;
   logic [NUM_LEVELS-1:0]                         next_loop_bound_exact_s14;
   logic [NUM_LEVELS-1:0][OFFSET_W:0]             next_loop_bound_limit_s14;
   logic [NUM_LEVELS-1:0][OFFSET_W:0]             next_loop_bound_step_s14;
   logic [NUM_LEVELS-1:0]                         next_loop_bound_last_s14;
 
   pho_seq_next u_next (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .cfg_next_span_over        (cfg_next_span_over),
-    .cfg_next_span_under       (cfg_next_span_under),
-    .cfg_next_max_over         (cfg_next_max_over),
-    .cfg_next_max_under        (cfg_next_max_under),
-    .cfg_next_max              (cfg_next_max),
-    .cfg_next_count            (cfg_next_count),
-    .cfg_next_timeout          (cfg_next_timeout),
-    .cfg_next_group_hot        (cfg_next_group_hot),
-    .top_next_position_s11     (position[STAGE_LEVEL_REPORT-5]),
-    .top_next_position_s12     (position[STAGE_LEVEL_REPORT-4]),
-    .top_next_delta_s11        (delta_s11),
-    .top_next_prefix_s12       (entry_top_prefix_s12),
-    .top_next_fresh_count_s14  (fresh_count_s14),
-    .next_loop_fresh_ok_s14    (next_loop_fresh_ok_s14),
-    .next_loop_fresh_target_s14(next_loop_fresh_target_s14),
-    .next_loop_fresh_exact_s14 (next_loop_fresh_exact_s14),
-    .next_loop_fresh_limit_s14 (next_loop_fresh_limit_s14),
-    .next_loop_fresh_step_s14  (next_loop_fresh_step_s14),
-    .next_loop_fresh_carried_s14(next_loop_fresh_carried_s14),
-    .next_loop_fresh_count_s14 (next_loop_fresh_count_s14),
-    .next_loop_fresh_last_s14  (next_loop_fresh_last_s14),
-    .next_loop_bound_ok_s14    (next_loop_bound_ok_s14),
-    .next_loop_bound_target_s14(next_loop_bound_target_s14),
-    .next_loop_bound_exact_s14 (next_loop_bound_exact_s14),
-    .next_loop_bound_limit_s14 (next_loop_bound_limit_s14),
-    .next_loop_bound_step_s14  (next_loop_bound_step_s14),
-    .next_loop_bound_carried_s14(next_loop_bound_carried_s14),
-    .next_loop_bound_last_s14  (next_loop_bound_last_s14)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg_next_span_over         (cfg_next_span_over),
+      .cfg_next_span_under        (cfg_next_span_under),
+      .cfg_next_max_over          (cfg_next_max_over),
+      .cfg_next_max_under         (cfg_next_max_under),
+      .cfg_next_max               (cfg_next_max),
+      .cfg_next_count             (cfg_next_count),
+      .cfg_next_timeout           (cfg_next_timeout),
+      .cfg_next_group_hot         (cfg_next_group_hot),
+      .top_next_position_s11      (position[STAGE_LEVEL_REPORT-5]),
+      .top_next_position_s12      (position[STAGE_LEVEL_REPORT-4]),
+      .top_next_delta_s11         (delta_s11),
+      .top_next_prefix_s12        (entry_top_prefix_s12),
+      .top_next_fresh_count_s14   (fresh_count_s14),
+      .next_loop_fresh_ok_s14     (next_loop_fresh_ok_s14),
+      .next_loop_fresh_target_s14 (next_loop_fresh_target_s14),
+      .next_loop_fresh_exact_s14  (next_loop_fresh_exact_s14),
+      .next_loop_fresh_limit_s14  (next_loop_fresh_limit_s14),
+      .next_loop_fresh_step_s14   (next_loop_fresh_step_s14),
+      .next_loop_fresh_carried_s14(next_loop_fresh_carried_s14),
+      .next_loop_fresh_count_s14  (next_loop_fresh_count_s14),
+      .next_loop_fresh_last_s14   (next_loop_fresh_last_s14),
+      .next_loop_bound_ok_s14     (next_loop_bound_ok_s14),
+      .next_loop_bound_target_s14 (next_loop_bound_target_s14),
+      .next_loop_bound_exact_s14  (next_loop_bound_exact_s14),
+      .next_loop_bound_limit_s14  (next_loop_bound_limit_s14),
+      .next_loop_bound_step_s14   (next_loop_bound_step_s14),
+      .next_loop_bound_carried_s14(next_loop_bound_carried_s14),
+      .next_loop_bound_last_s14   (next_loop_bound_last_s14)
   );
 
   // position of each level's distance group, for the loop and the reports
   localparam int unsigned UPPER_SPLIT = 28;
 
-  pho_group_position_t [NUM_LEVELS-1:0]  level_position_s13;
-  pho_group_position_t [NUM_LEVELS-1:0]  level_position_s14;
-  pho_group_position_t [NUM_LEVELS-1:0]  level_position_s15;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s13;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s14;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s15;
-  logic [NUM_LEVELS-1:0][UPPER_SPLIT:OFFSET_W]           upper_low_next_s14;
-  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:UPPER_SPLIT]      upper_high_next_s14;
-  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:OFFSET_W]         upper_next_s15;
+  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s13;
+  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s14;
+  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s15;
+  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s13;
+  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s14;
+  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s15;
+  logic                [NUM_LEVELS-1:0][     UPPER_SPLIT:OFFSET_W] upper_low_next_s14;
+  logic                [NUM_LEVELS-1:0][TIMESTAMP_W-1:UPPER_SPLIT] upper_high_next_s14;
+  logic                [NUM_LEVELS-1:0][   TIMESTAMP_W-1:OFFSET_W] upper_next_s15;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_position_s13 <= '0;
-      level_position_s14 <= '0;
-      level_position_s15 <= '0;
-      group_s13          <= '0;
-      group_s14          <= '0;
-      group_s15          <= '0;
+      level_position_s13  <= '0;
+      level_position_s14  <= '0;
+      level_position_s15  <= '0;
+      group_s13           <= '0;
+      group_s14           <= '0;
+      group_s15           <= '0;
       upper_low_next_s14  <= '0;
       upper_high_next_s14 <= '0;
-      upper_next_s15     <= '0;
+      upper_next_s15      <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         level_position_s13[level] <= position[STAGE_LEVEL_REPORT-4][group_s12[level]];
@@ -370,240 +372,248 @@ module pho_seq_top
       for (int level = 0; level < NUM_LEVELS; level++) begin
         upper_low_next_s14[level]  <= {1'b0, level_position_s13[level].base_ui[UPPER_SPLIT-1:OFFSET_W]} + 1'b1;
         upper_high_next_s14[level] <= level_position_s13[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT] + 1'b1;
-        upper_next_s15[level] <= {upper_low_next_s14[level][UPPER_SPLIT] ? upper_high_next_s14[level] :
+        upper_next_s15[level] <= {
+          upper_low_next_s14[level][UPPER_SPLIT] ? upper_high_next_s14[level] :
                                       level_position_s14[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT],
-                                  upper_low_next_s14[level][UPPER_SPLIT-1:OFFSET_W]};
+          upper_low_next_s14[level][UPPER_SPLIT-1:OFFSET_W]
+        };
       end
-      group_s13          <= group_s12;
-      group_s14          <= group_s13;
-      group_s15          <= group_s14;
+      group_s13 <= group_s12;
+      group_s14 <= group_s13;
+      group_s15 <= group_s14;
     end
   end
 
   // stage 15: state loop, with the wide state reduced beside it
-  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot;
-  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_prior;
-  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_wide;
-  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_setup;
-  logic [NUM_LEVELS-1:0]    loop_reduce_level_hot_count;
-  logic [2:0]               loop_reduce_mode_hot;
-  logic [OFFSET_W-1:0]      loop_reduce_entry_offset;
-  logic                     loop_reduce_boundary;
-  logic                     loop_reduce_exact;
-  logic [OFFSET_W:0]        loop_reduce_step;
-  logic [10:0]              loop_reduce_carried;
-  logic [OFFSET_W:0]        loop_reduce_fresh_count;
-  logic                     reduce_loop_ok;
-  logic [10:0]              reduce_loop_target;
-  logic                     reduce_loop_exact;
-  logic [OFFSET_W:0]        reduce_loop_limit;
-  logic [OFFSET_W:0]        reduce_loop_step;
-  logic [10:0]              reduce_loop_carried;
-  logic                     reduce_loop_last;
-  logic                     loop_top_valid_s15;
-  logic [LEVEL_IDX_W-1:0]   loop_top_level_s15;
-  logic                     loop_top_first_s15;
-  logic [OFFSET_W-1:0]      loop_top_first_offset_s15;
-  logic [1:0]               loop_top_chain_count_s15;
-  logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15;
-  logic                     loop_top_trigger_s15;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_prior;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_wide;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_setup;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_count;
+  logic [                       2:0]                                  loop_reduce_mode_hot;
+  logic [              OFFSET_W-1:0]                                  loop_reduce_entry_offset;
+  logic                                                               loop_reduce_boundary;
+  logic                                                               loop_reduce_exact;
+  logic [                OFFSET_W:0]                                  loop_reduce_step;
+  logic [                      10:0]                                  loop_reduce_carried;
+  logic [                OFFSET_W:0]                                  loop_reduce_fresh_count;
+  logic                                                               reduce_loop_ok;
+  logic [                      10:0]                                  reduce_loop_target;
+  logic                                                               reduce_loop_exact;
+  logic [                OFFSET_W:0]                                  reduce_loop_limit;
+  logic [                OFFSET_W:0]                                  reduce_loop_step;
+  logic [                      10:0]                                  reduce_loop_carried;
+  logic                                                               reduce_loop_last;
+  logic                                                               loop_top_valid_s15;
+  logic [           LEVEL_IDX_W-1:0]                                  loop_top_level_s15;
+  logic                                                               loop_top_first_s15;
+  logic [              OFFSET_W-1:0]                                  loop_top_first_offset_s15;
+  logic [                       1:0]                                  loop_top_chain_count_s15;
+  logic [                       2:0][  OFFSET_W-1:0]                  loop_top_chain_offset_s15;
+  logic                                                               loop_top_trigger_s15;
 
   logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
-  logic [NUM_LEVELS-1:0]                                              ahead_valid_s13;
-  logic [NUM_LEVELS-1:0]                                              back_valid_s15;
-  logic [NUM_GROUPS-1:0]                                              valid_s15;
+  logic [            NUM_LEVELS-1:0]                                  ahead_valid_s13;
+  logic [            NUM_LEVELS-1:0]                                  back_valid_s15;
+  logic [            NUM_GROUPS-1:0]                                  valid_s15;
 
   always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) position_base[STAGE_EVENTS][g] = merge_seq_events_s8.position[g].base_ui;
-    for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) position_base[stage][g] = position[stage][g].base_ui;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      position_base[STAGE_EVENTS][g] = merge_seq_events_s8.position[g].base_ui;
     end
-    for (int g = 0; g < NUM_GROUPS; g++) valid_s15[g] = position[STAGE_LEVEL_REPORT-1][g].word_valid;
+    for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        position_base[stage][g] = position[stage][g].base_ui;
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      valid_s15[g] = position[STAGE_LEVEL_REPORT-1][g].word_valid;
+    end
     for (int level = 0; level < NUM_LEVELS; level++) begin
       ahead_valid_s13[level] = level_position_s13[level].word_valid;
-      back_valid_s15[level] = level_position_s15[level].word_valid;
+      back_valid_s15[level]  = level_position_s15[level].word_valid;
     end
   end
 
   // narrow distances of every level, and of a level that stays
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_bound_max_left_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_span_left_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]         distance_reduce_fresh_low_s14;
-  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_bound_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_later_span_left_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]         distance_reduce_fresh_later_low_s14;
-  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_later_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_later_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_bound_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_latest_span_left_s14;
-  logic [NUM_LEVELS-1:0][7:0]                distance_reduce_fresh_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]         distance_reduce_fresh_latest_low_s14;
-  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_latest_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                     distance_reduce_fresh_latest_near_wrap_s14;
-  logic [7:0]                                distance_reduce_stay_span_left;
-  logic [7:0]                                distance_reduce_stay_max_left;
-  logic                                      distance_reduce_stay_wrap;
-  logic [OFFSET_W:0]                         distance_reduce_stay_wrap_at;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_max_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_span_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_low_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_near_zero_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_later_span_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_later_low_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_later_near_zero_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_later_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_latest_span_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_latest_low_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_latest_near_zero_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_latest_near_wrap_s14;
+  logic [           7:0]             distance_reduce_stay_span_left;
+  logic [           7:0]             distance_reduce_stay_max_left;
+  logic                              distance_reduce_stay_wrap;
+  logic [    OFFSET_W:0]             distance_reduce_stay_wrap_at;
 
   pho_seq_distance u_distance (
-    .clk                                        (clk),
-    .rst_n                                      (rst_n),
-    .cfg_reduce_span_over                       (cfg_reduce_span_over),
-    .cfg_reduce_span_under                      (cfg_reduce_span_under),
-    .cfg_reduce_span_low                        (cfg_reduce_span_low),
-    .cfg_reduce_max_over                        (cfg_reduce_max_over),
-    .cfg_reduce_max_under                       (cfg_reduce_max_under),
-    .cfg_reduce_max_low                         (cfg_reduce_max_low),
-    .top_distance_base_s8                       (position_base[STAGE_EVENTS]),
-    .top_distance_base_s9                       (position_base[STAGE_LEVEL_REPORT-7]),
-    .top_distance_base_s10                      (position_base[STAGE_LEVEL_REPORT-6]),
-    .top_distance_base_s11                      (position_base[STAGE_LEVEL_REPORT-5]),
-    .top_distance_base_s12                      (position_base[STAGE_LEVEL_REPORT-4]),
-    .top_distance_base_s14                      (position_base[STAGE_LEVEL_REPORT-2]),
-    .top_distance_base_s15                      (position_base[STAGE_LEVEL_REPORT-1]),
-    .top_distance_valid_s15                     (valid_s15),
-    .top_distance_group_s12                     (group_s12),
-    .loop_distance_mode_hot                     (loop_reduce_mode_hot),
-    .loop_distance_entry_offset                 (loop_reduce_entry_offset),
-    .loop_distance_boundary                     (loop_reduce_boundary),
-    .loop_distance_level_hot_wide               (loop_reduce_level_hot_wide),
-    .loop_distance_level_hot_setup              (loop_reduce_level_hot_setup),
-    .distance_reduce_bound_max_left_s14         (distance_reduce_bound_max_left_s14),
-    .distance_reduce_fresh_span_left_s14        (distance_reduce_fresh_span_left_s14),
-    .distance_reduce_fresh_max_left_s14         (distance_reduce_fresh_max_left_s14),
-    .distance_reduce_fresh_low_s14              (distance_reduce_fresh_low_s14),
-    .distance_reduce_fresh_near_zero_s14        (distance_reduce_fresh_near_zero_s14),
-    .distance_reduce_fresh_near_wrap_s14        (distance_reduce_fresh_near_wrap_s14),
-    .distance_reduce_bound_later_max_left_s14   (distance_reduce_bound_later_max_left_s14),
-    .distance_reduce_fresh_later_span_left_s14  (distance_reduce_fresh_later_span_left_s14),
-    .distance_reduce_fresh_later_max_left_s14   (distance_reduce_fresh_later_max_left_s14),
-    .distance_reduce_fresh_later_low_s14        (distance_reduce_fresh_later_low_s14),
-    .distance_reduce_fresh_later_near_zero_s14  (distance_reduce_fresh_later_near_zero_s14),
-    .distance_reduce_fresh_later_near_wrap_s14  (distance_reduce_fresh_later_near_wrap_s14),
-    .distance_reduce_bound_latest_max_left_s14  (distance_reduce_bound_latest_max_left_s14),
-    .distance_reduce_fresh_latest_span_left_s14 (distance_reduce_fresh_latest_span_left_s14),
-    .distance_reduce_fresh_latest_max_left_s14  (distance_reduce_fresh_latest_max_left_s14),
-    .distance_reduce_fresh_latest_low_s14       (distance_reduce_fresh_latest_low_s14),
-    .distance_reduce_fresh_latest_near_zero_s14 (distance_reduce_fresh_latest_near_zero_s14),
-    .distance_reduce_fresh_latest_near_wrap_s14 (distance_reduce_fresh_latest_near_wrap_s14),
-    .distance_reduce_stay_span_left             (distance_reduce_stay_span_left),
-    .distance_reduce_stay_max_left              (distance_reduce_stay_max_left),
-    .distance_reduce_stay_wrap                  (distance_reduce_stay_wrap),
-    .distance_reduce_stay_wrap_at               (distance_reduce_stay_wrap_at)
+      .clk                                       (clk),
+      .rst_n                                     (rst_n),
+      .cfg_reduce_span_over                      (cfg_reduce_span_over),
+      .cfg_reduce_span_under                     (cfg_reduce_span_under),
+      .cfg_reduce_span_low                       (cfg_reduce_span_low),
+      .cfg_reduce_max_over                       (cfg_reduce_max_over),
+      .cfg_reduce_max_under                      (cfg_reduce_max_under),
+      .cfg_reduce_max_low                        (cfg_reduce_max_low),
+      .top_distance_base_s8                      (position_base[STAGE_EVENTS]),
+      .top_distance_base_s9                      (position_base[STAGE_LEVEL_REPORT-7]),
+      .top_distance_base_s10                     (position_base[STAGE_LEVEL_REPORT-6]),
+      .top_distance_base_s11                     (position_base[STAGE_LEVEL_REPORT-5]),
+      .top_distance_base_s12                     (position_base[STAGE_LEVEL_REPORT-4]),
+      .top_distance_base_s14                     (position_base[STAGE_LEVEL_REPORT-2]),
+      .top_distance_base_s15                     (position_base[STAGE_LEVEL_REPORT-1]),
+      .top_distance_valid_s15                    (valid_s15),
+      .top_distance_group_s12                    (group_s12),
+      .loop_distance_mode_hot                    (loop_reduce_mode_hot),
+      .loop_distance_entry_offset                (loop_reduce_entry_offset),
+      .loop_distance_boundary                    (loop_reduce_boundary),
+      .loop_distance_level_hot_wide              (loop_reduce_level_hot_wide),
+      .loop_distance_level_hot_setup             (loop_reduce_level_hot_setup),
+      .distance_reduce_bound_max_left_s14        (distance_reduce_bound_max_left_s14),
+      .distance_reduce_fresh_span_left_s14       (distance_reduce_fresh_span_left_s14),
+      .distance_reduce_fresh_max_left_s14        (distance_reduce_fresh_max_left_s14),
+      .distance_reduce_fresh_low_s14             (distance_reduce_fresh_low_s14),
+      .distance_reduce_fresh_near_zero_s14       (distance_reduce_fresh_near_zero_s14),
+      .distance_reduce_fresh_near_wrap_s14       (distance_reduce_fresh_near_wrap_s14),
+      .distance_reduce_bound_later_max_left_s14  (distance_reduce_bound_later_max_left_s14),
+      .distance_reduce_fresh_later_span_left_s14 (distance_reduce_fresh_later_span_left_s14),
+      .distance_reduce_fresh_later_max_left_s14  (distance_reduce_fresh_later_max_left_s14),
+      .distance_reduce_fresh_later_low_s14       (distance_reduce_fresh_later_low_s14),
+      .distance_reduce_fresh_later_near_zero_s14 (distance_reduce_fresh_later_near_zero_s14),
+      .distance_reduce_fresh_later_near_wrap_s14 (distance_reduce_fresh_later_near_wrap_s14),
+      .distance_reduce_bound_latest_max_left_s14 (distance_reduce_bound_latest_max_left_s14),
+      .distance_reduce_fresh_latest_span_left_s14(distance_reduce_fresh_latest_span_left_s14),
+      .distance_reduce_fresh_latest_max_left_s14 (distance_reduce_fresh_latest_max_left_s14),
+      .distance_reduce_fresh_latest_low_s14      (distance_reduce_fresh_latest_low_s14),
+      .distance_reduce_fresh_latest_near_zero_s14(distance_reduce_fresh_latest_near_zero_s14),
+      .distance_reduce_fresh_latest_near_wrap_s14(distance_reduce_fresh_latest_near_wrap_s14),
+      .distance_reduce_stay_span_left            (distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left             (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap                 (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at              (distance_reduce_stay_wrap_at)
   );
 
   pho_seq_reduce u_reduce (
-    .clk                                        (clk),
-    .rst_n                                      (rst_n),
-    .cfg_loop_span                              (cfg_loop_span),
-    .cfg_loop_max                               (cfg_loop_max),
-    .cfg_loop_count                             (cfg_loop_count),
-    .cfg_loop_timeout                           (cfg_loop_timeout),
-    .distance_reduce_bound_max_left_s14         (distance_reduce_bound_max_left_s14),
-    .distance_reduce_fresh_span_left_s14        (distance_reduce_fresh_span_left_s14),
-    .distance_reduce_fresh_max_left_s14         (distance_reduce_fresh_max_left_s14),
-    .distance_reduce_fresh_low_s14              (distance_reduce_fresh_low_s14),
-    .distance_reduce_fresh_near_zero_s14        (distance_reduce_fresh_near_zero_s14),
-    .distance_reduce_fresh_near_wrap_s14        (distance_reduce_fresh_near_wrap_s14),
-    .distance_reduce_bound_later_max_left_s14   (distance_reduce_bound_later_max_left_s14),
-    .distance_reduce_fresh_later_span_left_s14  (distance_reduce_fresh_later_span_left_s14),
-    .distance_reduce_fresh_later_max_left_s14   (distance_reduce_fresh_later_max_left_s14),
-    .distance_reduce_fresh_later_low_s14        (distance_reduce_fresh_later_low_s14),
-    .distance_reduce_fresh_later_near_zero_s14  (distance_reduce_fresh_later_near_zero_s14),
-    .distance_reduce_fresh_later_near_wrap_s14  (distance_reduce_fresh_later_near_wrap_s14),
-    .distance_reduce_bound_latest_max_left_s14  (distance_reduce_bound_latest_max_left_s14),
-    .distance_reduce_fresh_latest_span_left_s14 (distance_reduce_fresh_latest_span_left_s14),
-    .distance_reduce_fresh_latest_max_left_s14  (distance_reduce_fresh_latest_max_left_s14),
-    .distance_reduce_fresh_latest_low_s14       (distance_reduce_fresh_latest_low_s14),
-    .distance_reduce_fresh_latest_near_zero_s14 (distance_reduce_fresh_latest_near_zero_s14),
-    .distance_reduce_fresh_latest_near_wrap_s14 (distance_reduce_fresh_latest_near_wrap_s14),
-    .distance_reduce_stay_span_left             (distance_reduce_stay_span_left),
-    .distance_reduce_stay_max_left              (distance_reduce_stay_max_left),
-    .distance_reduce_stay_wrap                  (distance_reduce_stay_wrap),
-    .distance_reduce_stay_wrap_at               (distance_reduce_stay_wrap_at),
-    .top_reduce_ahead_valid_s13                 (ahead_valid_s13),
-    .top_reduce_back_valid_s15                  (back_valid_s15),
-    .top_reduce_prefix_s13                      (prefix_s13),
-    .loop_reduce_level_hot                      (loop_reduce_level_hot),
-    .loop_reduce_level_hot_prior                (loop_reduce_level_hot_prior),
-    .loop_reduce_level_hot_wide                 (loop_reduce_level_hot_wide),
-    .loop_reduce_level_hot_count                (loop_reduce_level_hot_count),
-    .loop_reduce_mode_hot                       (loop_reduce_mode_hot),
-    .loop_reduce_entry_offset                   (loop_reduce_entry_offset),
-    .loop_reduce_boundary                       (loop_reduce_boundary),
-    .loop_reduce_exact                          (loop_reduce_exact),
-    .loop_reduce_step                           (loop_reduce_step),
-    .loop_reduce_carried                        (loop_reduce_carried),
-    .loop_reduce_fresh_count                    (loop_reduce_fresh_count),
-    .reduce_loop_ok                             (reduce_loop_ok),
-    .reduce_loop_target                         (reduce_loop_target),
-    .reduce_loop_exact                          (reduce_loop_exact),
-    .reduce_loop_limit                          (reduce_loop_limit),
-    .reduce_loop_step                           (reduce_loop_step),
-    .reduce_loop_carried                        (reduce_loop_carried),
-    .reduce_loop_last                           (reduce_loop_last)
+      .clk                                       (clk),
+      .rst_n                                     (rst_n),
+      .cfg_loop_span                             (cfg_loop_span),
+      .cfg_loop_max                              (cfg_loop_max),
+      .cfg_loop_count                            (cfg_loop_count),
+      .cfg_loop_timeout                          (cfg_loop_timeout),
+      .distance_reduce_bound_max_left_s14        (distance_reduce_bound_max_left_s14),
+      .distance_reduce_fresh_span_left_s14       (distance_reduce_fresh_span_left_s14),
+      .distance_reduce_fresh_max_left_s14        (distance_reduce_fresh_max_left_s14),
+      .distance_reduce_fresh_low_s14             (distance_reduce_fresh_low_s14),
+      .distance_reduce_fresh_near_zero_s14       (distance_reduce_fresh_near_zero_s14),
+      .distance_reduce_fresh_near_wrap_s14       (distance_reduce_fresh_near_wrap_s14),
+      .distance_reduce_bound_later_max_left_s14  (distance_reduce_bound_later_max_left_s14),
+      .distance_reduce_fresh_later_span_left_s14 (distance_reduce_fresh_later_span_left_s14),
+      .distance_reduce_fresh_later_max_left_s14  (distance_reduce_fresh_later_max_left_s14),
+      .distance_reduce_fresh_later_low_s14       (distance_reduce_fresh_later_low_s14),
+      .distance_reduce_fresh_later_near_zero_s14 (distance_reduce_fresh_later_near_zero_s14),
+      .distance_reduce_fresh_later_near_wrap_s14 (distance_reduce_fresh_later_near_wrap_s14),
+      .distance_reduce_bound_latest_max_left_s14 (distance_reduce_bound_latest_max_left_s14),
+      .distance_reduce_fresh_latest_span_left_s14(distance_reduce_fresh_latest_span_left_s14),
+      .distance_reduce_fresh_latest_max_left_s14 (distance_reduce_fresh_latest_max_left_s14),
+      .distance_reduce_fresh_latest_low_s14      (distance_reduce_fresh_latest_low_s14),
+      .distance_reduce_fresh_latest_near_zero_s14(distance_reduce_fresh_latest_near_zero_s14),
+      .distance_reduce_fresh_latest_near_wrap_s14(distance_reduce_fresh_latest_near_wrap_s14),
+      .distance_reduce_stay_span_left            (distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left             (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap                 (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at              (distance_reduce_stay_wrap_at),
+      .top_reduce_ahead_valid_s13                (ahead_valid_s13),
+      .top_reduce_back_valid_s15                 (back_valid_s15),
+      .top_reduce_prefix_s13                     (prefix_s13),
+      .loop_reduce_level_hot                     (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior               (loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide                (loop_reduce_level_hot_wide),
+      .loop_reduce_level_hot_count               (loop_reduce_level_hot_count),
+      .loop_reduce_mode_hot                      (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset                  (loop_reduce_entry_offset),
+      .loop_reduce_boundary                      (loop_reduce_boundary),
+      .loop_reduce_exact                         (loop_reduce_exact),
+      .loop_reduce_step                          (loop_reduce_step),
+      .loop_reduce_carried                       (loop_reduce_carried),
+      .loop_reduce_fresh_count                   (loop_reduce_fresh_count),
+      .reduce_loop_ok                            (reduce_loop_ok),
+      .reduce_loop_target                        (reduce_loop_target),
+      .reduce_loop_exact                         (reduce_loop_exact),
+      .reduce_loop_limit                         (reduce_loop_limit),
+      .reduce_loop_step                          (reduce_loop_step),
+      .reduce_loop_carried                       (reduce_loop_carried),
+      .reduce_loop_last                          (reduce_loop_last)
   );
 
   pho_seq_loop u_loop (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .cfg_loop_restart          (cfg_loop_restart),
-    .cfg_loop_final            (cfg_loop_final),
-    .cfg_loop_continuous       (cfg_loop_continuous),
-    .top_loop_ctrl_s13         (ctrl_delay[CTRL_STAGES]),
-    .top_loop_cond_s14         (cond_s14),
-    .top_loop_prefix_s14       (prefix_s14),
-    .compose_loop_count_s14    (compose_loop_count_s14),
-    .compose_loop_offset_s14   (compose_loop_offset_s14),
-    .compose_loop_end_s14      (compose_loop_end_s14),
-    .compose_loop_position_s14 (compose_loop_position_s14),
-    .next_loop_fresh_ok_s14    (next_loop_fresh_ok_s14),
-    .next_loop_fresh_target_s14(next_loop_fresh_target_s14),
-    .next_loop_fresh_exact_s14 (next_loop_fresh_exact_s14),
-    .next_loop_fresh_limit_s14 (next_loop_fresh_limit_s14),
-    .next_loop_fresh_step_s14  (next_loop_fresh_step_s14),
-    .next_loop_fresh_carried_s14(next_loop_fresh_carried_s14),
-    .next_loop_fresh_count_s14 (next_loop_fresh_count_s14),
-    .next_loop_fresh_last_s14  (next_loop_fresh_last_s14),
-    .next_loop_bound_ok_s14    (next_loop_bound_ok_s14),
-    .next_loop_bound_target_s14(next_loop_bound_target_s14),
-    .next_loop_bound_exact_s14 (next_loop_bound_exact_s14),
-    .next_loop_bound_limit_s14 (next_loop_bound_limit_s14),
-    .next_loop_bound_step_s14  (next_loop_bound_step_s14),
-    .next_loop_bound_carried_s14(next_loop_bound_carried_s14),
-    .next_loop_bound_last_s14  (next_loop_bound_last_s14),
-    .reduce_loop_ok            (reduce_loop_ok),
-    .reduce_loop_target        (reduce_loop_target),
-    .reduce_loop_exact         (reduce_loop_exact),
-    .reduce_loop_limit         (reduce_loop_limit),
-    .reduce_loop_step          (reduce_loop_step),
-    .reduce_loop_carried       (reduce_loop_carried),
-    .reduce_loop_last          (reduce_loop_last),
-    .loop_reduce_level_hot     (loop_reduce_level_hot),
-    .loop_reduce_level_hot_prior(loop_reduce_level_hot_prior),
-    .loop_reduce_level_hot_wide(loop_reduce_level_hot_wide),
-    .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
-    .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
-    .loop_reduce_mode_hot      (loop_reduce_mode_hot),
-    .loop_reduce_entry_offset  (loop_reduce_entry_offset),
-    .loop_reduce_boundary      (loop_reduce_boundary),
-    .loop_reduce_exact         (loop_reduce_exact),
-    .loop_reduce_step          (loop_reduce_step),
-    .loop_reduce_carried       (loop_reduce_carried),
-    .loop_reduce_fresh_count   (loop_reduce_fresh_count),
-    .loop_top_valid_s15        (loop_top_valid_s15),
-    .loop_top_level_s15        (loop_top_level_s15),
-    .loop_top_first_s15        (loop_top_first_s15),
-    .loop_top_first_offset_s15 (loop_top_first_offset_s15),
-    .loop_top_chain_count_s15  (loop_top_chain_count_s15),
-    .loop_top_chain_offset_s15 (loop_top_chain_offset_s15),
-    .loop_top_trigger_s15      (loop_top_trigger_s15),
-    .loop_top_level            (seq_regs_level),
-    .loop_top_stopped          (seq_regs_stopped)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg_loop_restart           (cfg_loop_restart),
+      .cfg_loop_final             (cfg_loop_final),
+      .cfg_loop_continuous        (cfg_loop_continuous),
+      .top_loop_ctrl_s13          (ctrl_delay[CTRL_STAGES]),
+      .top_loop_cond_s14          (cond_s14),
+      .top_loop_prefix_s14        (prefix_s14),
+      .compose_loop_count_s14     (compose_loop_count_s14),
+      .compose_loop_offset_s14    (compose_loop_offset_s14),
+      .compose_loop_end_s14       (compose_loop_end_s14),
+      .compose_loop_position_s14  (compose_loop_position_s14),
+      .next_loop_fresh_ok_s14     (next_loop_fresh_ok_s14),
+      .next_loop_fresh_target_s14 (next_loop_fresh_target_s14),
+      .next_loop_fresh_exact_s14  (next_loop_fresh_exact_s14),
+      .next_loop_fresh_limit_s14  (next_loop_fresh_limit_s14),
+      .next_loop_fresh_step_s14   (next_loop_fresh_step_s14),
+      .next_loop_fresh_carried_s14(next_loop_fresh_carried_s14),
+      .next_loop_fresh_count_s14  (next_loop_fresh_count_s14),
+      .next_loop_fresh_last_s14   (next_loop_fresh_last_s14),
+      .next_loop_bound_ok_s14     (next_loop_bound_ok_s14),
+      .next_loop_bound_target_s14 (next_loop_bound_target_s14),
+      .next_loop_bound_exact_s14  (next_loop_bound_exact_s14),
+      .next_loop_bound_limit_s14  (next_loop_bound_limit_s14),
+      .next_loop_bound_step_s14   (next_loop_bound_step_s14),
+      .next_loop_bound_carried_s14(next_loop_bound_carried_s14),
+      .next_loop_bound_last_s14   (next_loop_bound_last_s14),
+      .reduce_loop_ok             (reduce_loop_ok),
+      .reduce_loop_target         (reduce_loop_target),
+      .reduce_loop_exact          (reduce_loop_exact),
+      .reduce_loop_limit          (reduce_loop_limit),
+      .reduce_loop_step           (reduce_loop_step),
+      .reduce_loop_carried        (reduce_loop_carried),
+      .reduce_loop_last           (reduce_loop_last),
+      .loop_reduce_level_hot      (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior(loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide (loop_reduce_level_hot_wide),
+      .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
+      .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
+      .loop_reduce_mode_hot       (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset   (loop_reduce_entry_offset),
+      .loop_reduce_boundary       (loop_reduce_boundary),
+      .loop_reduce_exact          (loop_reduce_exact),
+      .loop_reduce_step           (loop_reduce_step),
+      .loop_reduce_carried        (loop_reduce_carried),
+      .loop_reduce_fresh_count    (loop_reduce_fresh_count),
+      .loop_top_valid_s15         (loop_top_valid_s15),
+      .loop_top_level_s15         (loop_top_level_s15),
+      .loop_top_first_s15         (loop_top_first_s15),
+      .loop_top_first_offset_s15  (loop_top_first_offset_s15),
+      .loop_top_chain_count_s15   (loop_top_chain_count_s15),
+      .loop_top_chain_offset_s15  (loop_top_chain_offset_s15),
+      .loop_top_trigger_s15       (loop_top_trigger_s15),
+      .loop_top_level             (seq_regs_level),
+      .loop_top_stopped           (seq_regs_stopped)
   );
 
   // stage 16: one report per completed level, with its timestamp, and the trigger for capture
@@ -614,11 +624,11 @@ module pho_seq_top
     end else begin
       seq_capture_trigger_s16 <= loop_top_trigger_s15;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [LEVEL_IDX_W-1:0] rank;
-        logic                   complete;
-        logic [OFFSET_W-1:0]    offset;
-        pho_group_position_t    where;
-        logic [OFFSET_W:0]      lower;
+        logic                [LEVEL_IDX_W-1:0] rank;
+        logic                                  complete;
+        logic                [   OFFSET_W-1:0] offset;
+        pho_group_position_t                   where;
+        logic                [     OFFSET_W:0] lower;
 
         rank = LEVEL_IDX_W'(level) - loop_top_level_s15;
         complete = loop_top_valid_s15 && loop_top_first_s15 &&
@@ -632,8 +642,8 @@ module pho_seq_top
         endcase
         where = level_position_s15[level];
         seq_io_report_s16[level].complete <= complete;
-        seq_io_report_s16[level].offset <= complete ? offset : '0;
-        seq_io_report_s16[level].group <= complete ? group_s15[level] : '0;
+        seq_io_report_s16[level].offset   <= complete ? offset : '0;
+        seq_io_report_s16[level].group    <= complete ? group_s15[level] : '0;
         // the timestamp adds the offset to the low bits and takes the upper bits ready incremented
         lower = {1'b0, where.base_ui[OFFSET_W-1:0]} + (where.word_valid ? {1'b0, offset} : '0);
         seq_io_report_s16[level].timestamp <= !complete ? '0 :

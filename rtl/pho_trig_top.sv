@@ -1,193 +1,193 @@
 module pho_trig_top
   import pho_pkg::*;
 #(
-  parameter int unsigned NUM_LANES = 16,
-  parameter bit DICT_EN = 1'b1,
-  parameter bit CAPTURE_EN = 1'b1,
-  parameter int unsigned AXI_ADDR_WIDTH = 40,
-  parameter int unsigned AXI_ID_WIDTH = 4
+    parameter int unsigned NUM_LANES      = 16,
+    parameter bit          DICT_EN        = 1'b1,
+    parameter bit          CAPTURE_EN     = 1'b1,
+    parameter int unsigned AXI_ADDR_WIDTH = 40,
+    parameter int unsigned AXI_ID_WIDTH   = 4
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // receive PHY
-  input  logic [NUM_LANES-1:0][WORD_W-1:0]       phy_rx_data,
-  input  logic [NUM_LANES-1:0]                   phy_rx_valid,
+    // receive PHY
+    input logic [NUM_LANES-1:0][WORD_W-1:0] phy_rx_data,
+    input logic [NUM_LANES-1:0]             phy_rx_valid,
 
-  // cross-trigger inputs
-  input  logic [NUM_XTRIG-1:0]                   xtrig_in,
+    // cross-trigger inputs
+    input logic [NUM_XTRIG-1:0] xtrig_in,
 
-  // trigger outputs
-  output logic [NUM_TRIG_OUT-1:0]                trig_valid,
-  output logic [NUM_TRIG_OUT-1:0][OFFSET_W-1:0]  trig_offset,
-  output logic [NUM_TRIG_OUT-1:0][TIMESTAMP_W-1:0] trig_timestamp,
-  output logic [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] trig_group,
+    // trigger outputs
+    output logic [NUM_TRIG_OUT-1:0]                  trig_valid,
+    output logic [NUM_TRIG_OUT-1:0][   OFFSET_W-1:0] trig_offset,
+    output logic [NUM_TRIG_OUT-1:0][TIMESTAMP_W-1:0] trig_timestamp,
+    output logic [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] trig_group,
 
-  // APB4 slave
-  input  logic                                   psel,
-  input  logic                                   penable,
-  input  logic                                   pwrite,
-  input  logic [15:0]                            paddr,
-  input  logic [31:0]                            pwdata,
-  input  logic [3:0]                             pstrb,
-  input  logic [2:0]                             pprot,
-  output logic [31:0]                            prdata,
-  output logic                                   pready,
-  output logic                                   pslverr,
+    // APB4 slave
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [15:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
 
-  // AXI4 write master
-  // the trigger-only build has no reader of the ready and response inputs
-  /* verilator lint_off UNUSEDSIGNAL */
-  output logic                                   m_axi_awvalid,
-  input  logic                                   m_axi_awready,
-  output logic [AXI_ID_WIDTH-1:0]                m_axi_awid,
-  output logic [AXI_ADDR_WIDTH-1:0]              m_axi_awaddr,
-  output logic [7:0]                             m_axi_awlen,
-  output logic [2:0]                             m_axi_awsize,
-  output logic [1:0]                             m_axi_awburst,
-  output logic                                   m_axi_awlock,
-  output logic [3:0]                             m_axi_awcache,
-  output logic [2:0]                             m_axi_awprot,
-  output logic                                   m_axi_wvalid,
-  input  logic                                   m_axi_wready,
-  output logic [127:0]                           m_axi_wdata,
-  output logic [15:0]                            m_axi_wstrb,
-  output logic                                   m_axi_wlast,
-  input  logic                                   m_axi_bvalid,
-  output logic                                   m_axi_bready,
-  input  logic [AXI_ID_WIDTH-1:0]                m_axi_bid,
-  input  logic [1:0]                             m_axi_bresp,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // AXI4 write master
+    // the trigger-only build has no reader of the ready and response inputs
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic                      m_axi_awvalid,
+    input  logic                      m_axi_awready,
+    output logic [  AXI_ID_WIDTH-1:0] m_axi_awid,
+    output logic [AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
+    output logic [               7:0] m_axi_awlen,
+    output logic [               2:0] m_axi_awsize,
+    output logic [               1:0] m_axi_awburst,
+    output logic                      m_axi_awlock,
+    output logic [               3:0] m_axi_awcache,
+    output logic [               2:0] m_axi_awprot,
+    output logic                      m_axi_wvalid,
+    input  logic                      m_axi_wready,
+    output logic [             127:0] m_axi_wdata,
+    output logic [              15:0] m_axi_wstrb,
+    output logic                      m_axi_wlast,
+    input  logic                      m_axi_bvalid,
+    output logic                      m_axi_bready,
+    input  logic [  AXI_ID_WIDTH-1:0] m_axi_bid,
+    input  logic [               1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // interrupt
-  output logic                                   irq
+    // interrupt
+    output logic irq
 );
 
-  logic rst_sync_n;
+  logic                                                         rst_sync_n;
 
   // register file outputs
-  pho_lane_cfg_t [NUM_LANES-1:0]                    regs_ingress_lane_cfg;
-  pho_group_cfg_t [NUM_GROUPS-1:0]                  regs_deskew_group_cfg;
-  logic [NUM_GROUPS-1:0]                            regs_deskew_realign;
-  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]           regs_match_shadow_cfg;
-  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0]    regs_group_shadow_cfg;
-  pho_level_cfg_t [NUM_LEVELS-1:0]                  regs_seq_shadow_level_cfg;
-  pho_seq_cfg_t                                     regs_seq_shadow_cfg;
-  pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]             regs_io_shadow_trig_cfg;
-  pho_xtrig_cfg_t [NUM_XTRIG-1:0]                   regs_io_shadow_xtrig_cfg;
-  pho_ctrl_t                                        regs_all_ctrl_s0;
-  logic                                             regs_merge_clear_hits;
-  logic                                             regs_merge_clear_suppressed;
+  pho_lane_cfg_t        [         NUM_LANES-1:0]                regs_ingress_lane_cfg;
+  pho_group_cfg_t       [        NUM_GROUPS-1:0]                regs_deskew_group_cfg;
+  logic                 [        NUM_GROUPS-1:0]                regs_deskew_realign;
+  pho_match_cfg_t       [ NUM_LANE_MATCHERS-1:0]                regs_match_shadow_cfg;
+  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0]                regs_group_shadow_cfg;
+  pho_level_cfg_t       [        NUM_LEVELS-1:0]                regs_seq_shadow_level_cfg;
+  pho_seq_cfg_t                                                 regs_seq_shadow_cfg;
+  pho_trig_out_cfg_t    [      NUM_TRIG_OUT-1:0]                regs_io_shadow_trig_cfg;
+  pho_xtrig_cfg_t       [         NUM_XTRIG-1:0]                regs_io_shadow_xtrig_cfg;
+  pho_ctrl_t                                                    regs_all_ctrl_s0;
+  logic                                                         regs_merge_clear_hits;
+  logic                                                         regs_merge_clear_suppressed;
 
   // read only by the dictionary and capture, which the trigger-only build leaves out
   /* verilator lint_off UNUSEDSIGNAL */
-  pho_dict_cfg_t                                    regs_dict_shadow_cfg;
-  pho_dict_cmd_t                                    regs_dict_cmd;
-  pho_capture_cfg_t                                 regs_capture_cfg;
-  pho_group_stream_t                                group_dict_stream_s4;
-  logic                                             seq_capture_trigger_s16;
+  pho_dict_cfg_t                                                regs_dict_shadow_cfg;
+  pho_dict_cmd_t                                                regs_dict_cmd;
+  pho_capture_cfg_t                                             regs_capture_cfg;
+  pho_group_stream_t                                            group_dict_stream_s4;
+  logic                                                         seq_capture_trigger_s16;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // datapath
-  pho_word_t [NUM_LANES-1:0]                        ingress_deskew_word_s0;
-  logic [NUM_LANES-1:0]                             ingress_deskew_down_s0;
-  pho_aligned_word_t [NUM_LANES-1:0]                deskew_match_word_s3;
-  pho_group_align_t [NUM_GROUPS-1:0]                deskew_merge_align_s3;
-  pho_group_status_t [NUM_GROUPS-1:0]               deskew_regs_status;
-  logic [NUM_LANES-1:0][SKEW_W-1:0]                 deskew_regs_skew;
-  logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]         match_merge_hit_s7;
-  pho_group_hit_t [NUM_GROUP_MATCHERS-1:0]          group_merge_hit_s6;
-  pho_dict_hit_t [NUM_DICT_PORTS-1:0]               dict_merge_hit_s7;
-  logic [GROUP_IDX_W-1:0]                           dict_merge_group_s7;
-  pho_dict_status_t                                 dict_regs_status;
-  pho_capture_status_t                              capture_regs_status;
-  logic [NUM_XTRIG-1:0]                             io_merge_xtrig_s0;
-  pho_events_t                                      merge_seq_events_s8;
-  logic [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0]      merge_regs_hit_count;
-  logic [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0]     merge_regs_group_hit_count;
-  logic [NUM_DICT_PORTS-1:0][COUNTER_W-1:0]         merge_regs_dict_hit_count;
-  logic [NUM_GROUPS-1:0][COUNTER_W-1:0]             merge_regs_suppressed_count;
-  pho_level_report_t [NUM_LEVELS-1:0]               seq_io_report_s16;
-  logic [LEVEL_IDX_W-1:0]                           seq_regs_level;
-  logic                                             seq_regs_stopped;
-  logic [NUM_TRIG_OUT-1:0]                          io_regs_trigger;
+  pho_word_t            [         NUM_LANES-1:0]                ingress_deskew_word_s0;
+  logic                 [         NUM_LANES-1:0]                ingress_deskew_down_s0;
+  pho_aligned_word_t    [         NUM_LANES-1:0]                deskew_match_word_s3;
+  pho_group_align_t     [        NUM_GROUPS-1:0]                deskew_merge_align_s3;
+  pho_group_status_t    [        NUM_GROUPS-1:0]                deskew_regs_status;
+  logic                 [         NUM_LANES-1:0][   SKEW_W-1:0] deskew_regs_skew;
+  logic                 [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7;
+  pho_group_hit_t       [NUM_GROUP_MATCHERS-1:0]                group_merge_hit_s6;
+  pho_dict_hit_t        [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7;
+  logic                 [       GROUP_IDX_W-1:0]                dict_merge_group_s7;
+  pho_dict_status_t                                             dict_regs_status;
+  pho_capture_status_t                                          capture_regs_status;
+  logic                 [         NUM_XTRIG-1:0]                io_merge_xtrig_s0;
+  pho_events_t                                                  merge_seq_events_s8;
+  logic                 [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count;
+  logic                 [NUM_GROUP_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_group_hit_count;
+  logic                 [    NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count;
+  logic                 [        NUM_GROUPS-1:0][COUNTER_W-1:0] merge_regs_suppressed_count;
+  pho_level_report_t    [        NUM_LEVELS-1:0]                seq_io_report_s16;
+  logic                 [       LEVEL_IDX_W-1:0]                seq_regs_level;
+  logic                                                         seq_regs_stopped;
+  logic                 [      NUM_TRIG_OUT-1:0]                io_regs_trigger;
 
   // reset
   pho_sync_reset u_sync_reset (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   // lane ingress
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ingress
     pho_lane_ingress u_lane_ingress (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .regs_ingress_cfg      (regs_ingress_lane_cfg[lane]),
-      .phy_ingress_data      (phy_rx_data[lane]),
-      .phy_ingress_valid     (phy_rx_valid[lane]),
-      .ingress_deskew_word_s0(ingress_deskew_word_s0[lane]),
-      .ingress_deskew_down_s0(ingress_deskew_down_s0[lane])
+        .clk                   (clk),
+        .rst_n                 (rst_sync_n),
+        .regs_ingress_cfg      (regs_ingress_lane_cfg[lane]),
+        .phy_ingress_data      (phy_rx_data[lane]),
+        .phy_ingress_valid     (phy_rx_valid[lane]),
+        .ingress_deskew_word_s0(ingress_deskew_word_s0[lane]),
+        .ingress_deskew_down_s0(ingress_deskew_down_s0[lane])
     );
   end
 
   // deskew
   pho_deskew_top #(
-    .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES)
   ) u_deskew (
-    .clk                   (clk),
-    .rst_n                 (rst_sync_n),
-    .regs_deskew_group_cfg (regs_deskew_group_cfg),
-    .regs_deskew_realign   (regs_deskew_realign),
-    .ingress_deskew_word_s0(ingress_deskew_word_s0),
-    .ingress_deskew_down_s0(ingress_deskew_down_s0),
-    .deskew_match_word_s3  (deskew_match_word_s3),
-    .deskew_merge_align_s3 (deskew_merge_align_s3),
-    .deskew_regs_status    (deskew_regs_status),
-    .deskew_regs_skew      (deskew_regs_skew)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_deskew_group_cfg (regs_deskew_group_cfg),
+      .regs_deskew_realign   (regs_deskew_realign),
+      .ingress_deskew_word_s0(ingress_deskew_word_s0),
+      .ingress_deskew_down_s0(ingress_deskew_down_s0),
+      .deskew_match_word_s3  (deskew_match_word_s3),
+      .deskew_merge_align_s3 (deskew_merge_align_s3),
+      .deskew_regs_status    (deskew_regs_status),
+      .deskew_regs_skew      (deskew_regs_skew)
   );
 
   // lane matchers
   pho_lane_match_array #(
-    .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES)
   ) u_lane_match (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .regs_match_cfg      (regs_match_shadow_cfg),
-    .regs_match_commit_s0(regs_all_ctrl_s0.commit),
-    .deskew_match_word_s3(deskew_match_word_s3),
-    .match_merge_hit_s7  (match_merge_hit_s7)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .regs_match_cfg      (regs_match_shadow_cfg),
+      .regs_match_commit_s0(regs_all_ctrl_s0.commit),
+      .deskew_match_word_s3(deskew_match_word_s3),
+      .match_merge_hit_s7  (match_merge_hit_s7)
   );
 
   // group de-striper and group matchers
   pho_group_match_top #(
-    .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES)
   ) u_group_match (
-    .clk                  (clk),
-    .rst_n                (rst_sync_n),
-    .regs_group_cfg       (regs_group_shadow_cfg),
-    .regs_group_dict_group(regs_dict_shadow_cfg.group),
-    .regs_group_commit_s0 (regs_all_ctrl_s0.commit),
-    .regs_group_lane_cfg  (regs_deskew_group_cfg),
-    .deskew_group_word_s3 (deskew_match_word_s3),
-    .deskew_group_align_s3(deskew_merge_align_s3),
-    .group_dict_stream_s4 (group_dict_stream_s4),
-    .group_merge_hit_s6   (group_merge_hit_s6)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .regs_group_cfg       (regs_group_shadow_cfg),
+      .regs_group_dict_group(regs_dict_shadow_cfg.group),
+      .regs_group_commit_s0 (regs_all_ctrl_s0.commit),
+      .regs_group_lane_cfg  (regs_deskew_group_cfg),
+      .deskew_group_word_s3 (deskew_match_word_s3),
+      .deskew_group_align_s3(deskew_merge_align_s3),
+      .group_dict_stream_s4 (group_dict_stream_s4),
+      .group_merge_hit_s6   (group_merge_hit_s6)
   );
 
   // dictionary
   if (DICT_EN) begin : g_dict
     pho_dict_top u_dict (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .regs_dict_cfg       (regs_dict_shadow_cfg),
-      .regs_dict_commit_s0 (regs_all_ctrl_s0.commit),
-      .regs_dict_cmd       (regs_dict_cmd),
-      .group_dict_stream_s4(group_dict_stream_s4),
-      .dict_merge_hit_s7   (dict_merge_hit_s7),
-      .dict_merge_group_s7 (dict_merge_group_s7),
-      .dict_regs_status    (dict_regs_status)
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .regs_dict_cfg       (regs_dict_shadow_cfg),
+        .regs_dict_commit_s0 (regs_all_ctrl_s0.commit),
+        .regs_dict_cmd       (regs_dict_cmd),
+        .group_dict_stream_s4(group_dict_stream_s4),
+        .dict_merge_hit_s7   (dict_merge_hit_s7),
+        .dict_merge_group_s7 (dict_merge_group_s7),
+        .dict_regs_status    (dict_regs_status)
     );
   end else begin : g_no_dict
     assign dict_merge_hit_s7   = '0;
@@ -197,141 +197,141 @@ module pho_trig_top
 
   // event merge
   pho_event_merge #(
-    .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES)
   ) u_event_merge (
-    .clk                        (clk),
-    .rst_n                      (rst_sync_n),
-    .regs_merge_group_cfg       (regs_deskew_group_cfg),
-    .regs_merge_ctrl_s0         (regs_all_ctrl_s0),
-    .regs_merge_clear_hits      (regs_merge_clear_hits),
-    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
-    .deskew_merge_align_s3      (deskew_merge_align_s3),
-    .match_merge_hit_s7         (match_merge_hit_s7),
-    .group_merge_hit_s6         (group_merge_hit_s6),
-    .dict_merge_hit_s7          (dict_merge_hit_s7),
-    .dict_merge_group_s7        (dict_merge_group_s7),
-    .io_merge_xtrig_s0          (io_merge_xtrig_s0),
-    .merge_seq_events_s8        (merge_seq_events_s8),
-    .merge_regs_hit_count       (merge_regs_hit_count),
-    .merge_regs_group_hit_count (merge_regs_group_hit_count),
-    .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
-    .merge_regs_suppressed_count(merge_regs_suppressed_count)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .regs_merge_group_cfg       (regs_deskew_group_cfg),
+      .regs_merge_ctrl_s0         (regs_all_ctrl_s0),
+      .regs_merge_clear_hits      (regs_merge_clear_hits),
+      .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+      .deskew_merge_align_s3      (deskew_merge_align_s3),
+      .match_merge_hit_s7         (match_merge_hit_s7),
+      .group_merge_hit_s6         (group_merge_hit_s6),
+      .dict_merge_hit_s7          (dict_merge_hit_s7),
+      .dict_merge_group_s7        (dict_merge_group_s7),
+      .io_merge_xtrig_s0          (io_merge_xtrig_s0),
+      .merge_seq_events_s8        (merge_seq_events_s8),
+      .merge_regs_hit_count       (merge_regs_hit_count),
+      .merge_regs_group_hit_count (merge_regs_group_hit_count),
+      .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
+      .merge_regs_suppressed_count(merge_regs_suppressed_count)
   );
 
   // sequencer
   pho_seq_top u_seq (
-    .clk                    (clk),
-    .rst_n                  (rst_sync_n),
-    .regs_seq_level_cfg     (regs_seq_shadow_level_cfg),
-    .regs_seq_cfg           (regs_seq_shadow_cfg),
-    .regs_seq_match_cfg     (regs_match_shadow_cfg),
-    .regs_seq_ctrl_s0       (regs_all_ctrl_s0),
-    .merge_seq_events_s8    (merge_seq_events_s8),
-    .seq_io_report_s16      (seq_io_report_s16),
-    .seq_regs_level         (seq_regs_level),
-    .seq_regs_stopped       (seq_regs_stopped),
-    .seq_capture_trigger_s16(seq_capture_trigger_s16)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .regs_seq_level_cfg     (regs_seq_shadow_level_cfg),
+      .regs_seq_cfg           (regs_seq_shadow_cfg),
+      .regs_seq_match_cfg     (regs_match_shadow_cfg),
+      .regs_seq_ctrl_s0       (regs_all_ctrl_s0),
+      .merge_seq_events_s8    (merge_seq_events_s8),
+      .seq_io_report_s16      (seq_io_report_s16),
+      .seq_regs_level         (seq_regs_level),
+      .seq_regs_stopped       (seq_regs_stopped),
+      .seq_capture_trigger_s16(seq_capture_trigger_s16)
   );
 
   // trigger outputs and cross-trigger inputs
   pho_trig_io u_trig_io (
-    .clk                (clk),
-    .rst_n              (rst_sync_n),
-    .regs_io_trig_cfg   (regs_io_shadow_trig_cfg),
-    .regs_io_xtrig_cfg  (regs_io_shadow_xtrig_cfg),
-    .regs_io_commit_s0  (regs_all_ctrl_s0.commit),
-    .xtrig_io_in        (xtrig_in),
-    .io_merge_xtrig_s0  (io_merge_xtrig_s0),
-    .seq_io_report_s16  (seq_io_report_s16),
-    .io_out_valid       (trig_valid),
-    .io_out_offset      (trig_offset),
-    .io_out_timestamp   (trig_timestamp),
-    .io_out_group       (trig_group),
-    .io_regs_trigger    (io_regs_trigger)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .regs_io_trig_cfg (regs_io_shadow_trig_cfg),
+      .regs_io_xtrig_cfg(regs_io_shadow_xtrig_cfg),
+      .regs_io_commit_s0(regs_all_ctrl_s0.commit),
+      .xtrig_io_in      (xtrig_in),
+      .io_merge_xtrig_s0(io_merge_xtrig_s0),
+      .seq_io_report_s16(seq_io_report_s16),
+      .io_out_valid     (trig_valid),
+      .io_out_offset    (trig_offset),
+      .io_out_timestamp (trig_timestamp),
+      .io_out_group     (trig_group),
+      .io_regs_trigger  (io_regs_trigger)
   );
 
   // register file
   pho_regs #(
-    .NUM_LANES (NUM_LANES),
-    .DICT_EN   (DICT_EN),
-    .CAPTURE_EN(CAPTURE_EN)
+      .NUM_LANES (NUM_LANES),
+      .DICT_EN   (DICT_EN),
+      .CAPTURE_EN(CAPTURE_EN)
   ) u_regs (
-    .clk                        (clk),
-    .rst_n                      (rst_sync_n),
-    .psel                       (psel),
-    .penable                    (penable),
-    .pwrite                     (pwrite),
-    .paddr                      (paddr),
-    .pwdata                     (pwdata),
-    .pstrb                      (pstrb),
-    .pprot                      (pprot),
-    .prdata                     (prdata),
-    .pready                     (pready),
-    .pslverr                    (pslverr),
-    .regs_ingress_lane_cfg      (regs_ingress_lane_cfg),
-    .regs_deskew_group_cfg      (regs_deskew_group_cfg),
-    .regs_deskew_realign        (regs_deskew_realign),
-    .regs_match_shadow_cfg      (regs_match_shadow_cfg),
-    .regs_group_shadow_cfg      (regs_group_shadow_cfg),
-    .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
-    .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
-    .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
-    .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
-    .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
-    .regs_dict_cmd              (regs_dict_cmd),
-    .regs_capture_cfg           (regs_capture_cfg),
-    .regs_all_ctrl_s0           (regs_all_ctrl_s0),
-    .regs_merge_clear_hits      (regs_merge_clear_hits),
-    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
-    .ingress_regs_down          (ingress_deskew_down_s0),
-    .deskew_regs_status         (deskew_regs_status),
-    .deskew_regs_skew           (deskew_regs_skew),
-    .merge_regs_hit_count       (merge_regs_hit_count),
-    .merge_regs_suppressed_count(merge_regs_suppressed_count),
-    .merge_regs_group_hit_count (merge_regs_group_hit_count),
-    .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
-    .dict_regs_status           (dict_regs_status),
-    .capture_regs_status        (capture_regs_status),
-    .seq_regs_level             (seq_regs_level),
-    .seq_regs_stopped           (seq_regs_stopped),
-    .io_regs_trigger            (io_regs_trigger),
-    .irq                        (irq)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .psel                       (psel),
+      .penable                    (penable),
+      .pwrite                     (pwrite),
+      .paddr                      (paddr),
+      .pwdata                     (pwdata),
+      .pstrb                      (pstrb),
+      .pprot                      (pprot),
+      .prdata                     (prdata),
+      .pready                     (pready),
+      .pslverr                    (pslverr),
+      .regs_ingress_lane_cfg      (regs_ingress_lane_cfg),
+      .regs_deskew_group_cfg      (regs_deskew_group_cfg),
+      .regs_deskew_realign        (regs_deskew_realign),
+      .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+      .regs_group_shadow_cfg      (regs_group_shadow_cfg),
+      .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
+      .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
+      .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
+      .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
+      .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+      .regs_dict_cmd              (regs_dict_cmd),
+      .regs_capture_cfg           (regs_capture_cfg),
+      .regs_all_ctrl_s0           (regs_all_ctrl_s0),
+      .regs_merge_clear_hits      (regs_merge_clear_hits),
+      .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+      .ingress_regs_down          (ingress_deskew_down_s0),
+      .deskew_regs_status         (deskew_regs_status),
+      .deskew_regs_skew           (deskew_regs_skew),
+      .merge_regs_hit_count       (merge_regs_hit_count),
+      .merge_regs_suppressed_count(merge_regs_suppressed_count),
+      .merge_regs_group_hit_count (merge_regs_group_hit_count),
+      .merge_regs_dict_hit_count  (merge_regs_dict_hit_count),
+      .dict_regs_status           (dict_regs_status),
+      .capture_regs_status        (capture_regs_status),
+      .seq_regs_level             (seq_regs_level),
+      .seq_regs_stopped           (seq_regs_stopped),
+      .io_regs_trigger            (io_regs_trigger),
+      .irq                        (irq)
   );
 
   // capture and DMA
   if (CAPTURE_EN) begin : g_capture
     pho_capture_top #(
-      .NUM_LANES     (NUM_LANES),
-      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH),
-      .AXI_ID_WIDTH  (AXI_ID_WIDTH)
+        .NUM_LANES     (NUM_LANES),
+        .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH),
+        .AXI_ID_WIDTH  (AXI_ID_WIDTH)
     ) u_capture (
-      .clk                    (clk),
-      .rst_n                  (rst_sync_n),
-      .regs_capture_cfg       (regs_capture_cfg),
-      .regs_capture_ctrl_s0   (regs_all_ctrl_s0),
-      .deskew_capture_word_s3 (deskew_match_word_s3),
-      .deskew_capture_align_s3(deskew_merge_align_s3),
-      .seq_capture_trigger_s16(seq_capture_trigger_s16),
-      .capture_regs_status    (capture_regs_status),
-      .m_axi_awvalid          (m_axi_awvalid),
-      .m_axi_awready          (m_axi_awready),
-      .m_axi_awid             (m_axi_awid),
-      .m_axi_awaddr           (m_axi_awaddr),
-      .m_axi_awlen            (m_axi_awlen),
-      .m_axi_awsize           (m_axi_awsize),
-      .m_axi_awburst          (m_axi_awburst),
-      .m_axi_awlock           (m_axi_awlock),
-      .m_axi_awcache          (m_axi_awcache),
-      .m_axi_awprot           (m_axi_awprot),
-      .m_axi_wvalid           (m_axi_wvalid),
-      .m_axi_wready           (m_axi_wready),
-      .m_axi_wdata            (m_axi_wdata),
-      .m_axi_wstrb            (m_axi_wstrb),
-      .m_axi_wlast            (m_axi_wlast),
-      .m_axi_bvalid           (m_axi_bvalid),
-      .m_axi_bready           (m_axi_bready),
-      .m_axi_bid              (m_axi_bid),
-      .m_axi_bresp            (m_axi_bresp)
+        .clk                    (clk),
+        .rst_n                  (rst_sync_n),
+        .regs_capture_cfg       (regs_capture_cfg),
+        .regs_capture_ctrl_s0   (regs_all_ctrl_s0),
+        .deskew_capture_word_s3 (deskew_match_word_s3),
+        .deskew_capture_align_s3(deskew_merge_align_s3),
+        .seq_capture_trigger_s16(seq_capture_trigger_s16),
+        .capture_regs_status    (capture_regs_status),
+        .m_axi_awvalid          (m_axi_awvalid),
+        .m_axi_awready          (m_axi_awready),
+        .m_axi_awid             (m_axi_awid),
+        .m_axi_awaddr           (m_axi_awaddr),
+        .m_axi_awlen            (m_axi_awlen),
+        .m_axi_awsize           (m_axi_awsize),
+        .m_axi_awburst          (m_axi_awburst),
+        .m_axi_awlock           (m_axi_awlock),
+        .m_axi_awcache          (m_axi_awcache),
+        .m_axi_awprot           (m_axi_awprot),
+        .m_axi_wvalid           (m_axi_wvalid),
+        .m_axi_wready           (m_axi_wready),
+        .m_axi_wdata            (m_axi_wdata),
+        .m_axi_wstrb            (m_axi_wstrb),
+        .m_axi_wlast            (m_axi_wlast),
+        .m_axi_bvalid           (m_axi_bvalid),
+        .m_axi_bready           (m_axi_bready),
+        .m_axi_bid              (m_axi_bid),
+        .m_axi_bresp            (m_axi_bresp)
     );
   end else begin : g_no_capture
     assign capture_regs_status = '0;

@@ -72,7 +72,7 @@ module pho_axi_checker
       if (w_handshake && m_axi_wlast) begin
         pop_q <= pop_q + 1'b1;
       end
-      open_q <= open_q + COUNT_W'(aw_handshake) - COUNT_W'(w_handshake && m_axi_wlast);
+      open_q        <= open_q + COUNT_W'(aw_handshake) - COUNT_W'(w_handshake && m_axi_wlast);
       outstanding_q <= outstanding_q + COUNT_W'(aw_handshake) - COUNT_W'(b_match);
     end
   end

@@ -41,7 +41,7 @@ module pho_capture_checker
   logic                                   any_group_s3;
   logic               [CAPTURE_IDX_W-1:0] held_before;
 
-  assign state = capture_regs_status.state;
+  assign state       = capture_regs_status.state;
   assign held_before = buffer_trigger_index - buffer_oldest;
 
   always_comb begin

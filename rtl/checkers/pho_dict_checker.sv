@@ -38,9 +38,9 @@ module pho_dict_checker
     int unsigned position;
     int unsigned lanes;
     int unsigned byte_end;
-    position = int'(active_position);
-    lanes = int'(group_dict_stream_s4.lane_count);
-    byte_end = (int'(group_dict_stream_s4.byte_phase) + 7) % 8;
+    position  = int'(active_position);
+    lanes     = int'(group_dict_stream_s4.lane_count);
+    byte_end  = (int'(group_dict_stream_s4.byte_phase) + 7) % 8;
     offset_s4 = '0;
     if (lanes != 0) begin
       offset_s4 = OFFSET_W'(byte_end + 8 * (position / lanes));

@@ -78,7 +78,7 @@ module pho_dict_insert_checker
   end
 
   for (genvar half = 0; half < DICT_HALVES; half++) begin : g_read
-    assign read_known[half] = known[read_table][half][read_index_q[half]];
+    assign read_known[half]    = known[read_table][half][read_index_q[half]];
     assign read_expected[half] = shadow[read_table][half][read_index_q[half]];
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,7 +205,7 @@ module pho_dict_insert_checker
       tracked_count_q <= '0;
     end else if (displace && tracked_count_q < COUNT_W'(TRACK_DEPTH)) begin
       tracked_q[TRACK_W'(tracked_count_q)] <= displaced;
-      tracked_count_q <= tracked_count_q + COUNT_W'(1);
+      tracked_count_q                      <= tracked_count_q + COUNT_W'(1);
     end
   end
 

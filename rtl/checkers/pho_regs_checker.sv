@@ -2,64 +2,64 @@ module pho_regs_checker
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-  parameter bit DICT_EN = 1'b1,
-  parameter bit CAPTURE_EN = 1'b1
+    parameter bit DICT_EN    = 1'b1,
+    parameter bit CAPTURE_EN = 1'b1
 ) (
-  input logic                                   clk,
-  input logic                                   rst_n,
-  input logic                                   psel,
-  input logic                                   penable,
-  input logic                                   pwrite,
-  input logic [APB_ADDR_W-1:0]                  paddr,
-  input logic [APB_DATA_W-1:0]                  pwdata,
-  input logic [APB_STRB_W-1:0]                  pstrb,
-  input logic [2:0]                             pprot,
-  input logic [APB_DATA_W-1:0]                  prdata,
-  input logic                                   pready,
-  input logic                                   pslverr,
-  input pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] regs_match_shadow_cfg,
-  input pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
-  input pho_dict_cfg_t                          regs_dict_shadow_cfg,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the fields that the refusal rules name are checked
-  input pho_dict_cmd_t                          regs_dict_cmd,
-  input pho_capture_cfg_t                       regs_capture_cfg,
-  input pho_dict_status_t                       dict_regs_status,
-  input pho_capture_status_t                    capture_regs_status,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input pho_level_cfg_t [NUM_LEVELS-1:0]        regs_seq_shadow_level_cfg,
-  input pho_seq_cfg_t                           regs_seq_shadow_cfg,
-  input pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]   regs_io_shadow_trig_cfg,
-  input pho_xtrig_cfg_t [NUM_XTRIG-1:0]         regs_io_shadow_xtrig_cfg,
-  input pho_ctrl_t                              regs_all_ctrl_s0,
-  input logic                                   regs_merge_clear_hits,
-  input logic                                   regs_merge_clear_suppressed,
-  input logic                                   irq
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          psel,
+    input logic                                          penable,
+    input logic                                          pwrite,
+    input logic                 [        APB_ADDR_W-1:0] paddr,
+    input logic                 [        APB_DATA_W-1:0] pwdata,
+    input logic                 [        APB_STRB_W-1:0] pstrb,
+    input logic                 [                   2:0] pprot,
+    input logic                 [        APB_DATA_W-1:0] prdata,
+    input logic                                          pready,
+    input logic                                          pslverr,
+    input pho_match_cfg_t       [ NUM_LANE_MATCHERS-1:0] regs_match_shadow_cfg,
+    input pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_shadow_cfg,
+    input pho_dict_cfg_t                                 regs_dict_shadow_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the fields that the refusal rules name are checked
+    input pho_dict_cmd_t                                 regs_dict_cmd,
+    input pho_capture_cfg_t                              regs_capture_cfg,
+    input pho_dict_status_t                              dict_regs_status,
+    input pho_capture_status_t                           capture_regs_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input pho_level_cfg_t       [        NUM_LEVELS-1:0] regs_seq_shadow_level_cfg,
+    input pho_seq_cfg_t                                  regs_seq_shadow_cfg,
+    input pho_trig_out_cfg_t    [      NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
+    input pho_xtrig_cfg_t       [         NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg,
+    input pho_ctrl_t                                     regs_all_ctrl_s0,
+    input logic                                          regs_merge_clear_hits,
+    input logic                                          regs_merge_clear_suppressed,
+    input logic                                          irq
 );
 
   localparam int unsigned AGE_W = $clog2(COMMIT_FLIGHT_CYCLES + 2);
   localparam logic [AGE_W-1:0] AGE_IDLE = AGE_W'(COMMIT_FLIGHT_CYCLES + 1);
 
-  logic                  access;
-  logic                  completion;
-  logic                  shadow_address;
-  logic [AGE_W-1:0]      commit_age_q;
-  logic                  token_in_flight;
-  logic                  group_match_shadow_address;
-  logic                  dict_shadow_address;
-  logic                  dict_command_write;
+  logic             access;
+  logic             completion;
+  logic             shadow_address;
+  logic [AGE_W-1:0] commit_age_q;
+  logic             token_in_flight;
+  logic             group_match_shadow_address;
+  logic             dict_shadow_address;
+  logic             dict_command_write;
   /* verilator lint_off UNUSEDSIGNAL */
   // the trigger-only build has no drain to check against
-  logic                  control_arm_write;
+  logic             control_arm_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign access     = psel && penable;
+  assign access = psel && penable;
   assign completion = access && pready;
 
   // global sequencer setup and the matcher, level and trigger output windows
   // and the group matcher setup and the dictionary search setup
   assign group_match_shadow_address = (paddr[15:12] == 4'h4) && (paddr[4:2] != 3'h5);
-  assign dict_shadow_address        = (paddr == 16'h5018) || (paddr == 16'h501C);
+  assign dict_shadow_address = (paddr == 16'h5018) || (paddr == 16'h501C);
   assign shadow_address             = (paddr == 16'h0018)
                                     || (paddr[15:12] inside {4'h1, 4'h2, 4'h3})
                                     || group_match_shadow_address
@@ -81,8 +81,7 @@ module pho_regs_checker
     end
   end
 
-  assign token_in_flight = regs_all_ctrl_s0.commit
-                         || (commit_age_q < AGE_W'(COMMIT_FLIGHT_CYCLES));
+  assign token_in_flight = regs_all_ctrl_s0.commit || (commit_age_q < AGE_W'(COMMIT_FLIGHT_CYCLES));
 
   // APB sequencing
   a_penable_with_psel :
@@ -98,8 +97,9 @@ module pho_regs_checker
   else $error("access phase dropped before pready");
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    psel && !completion |=> $stable({pwrite, paddr, pwdata, pstrb, pprot}))
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !completion |=> $stable(
+      {pwrite, paddr, pwdata, pstrb, pprot}
+  ))
   else $error("request changed during a transfer");
 
   a_no_access_after_completion :
@@ -119,7 +119,9 @@ module pho_regs_checker
   else $error("response unknown");
 
   a_prdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) completion && !pwrite |-> !$isunknown(prdata))
+  assert property (@(posedge clk) disable iff (!rst_n) completion && !pwrite |-> !$isunknown(
+      prdata
+  ))
   else $error("read data unknown");
 
   // checked through reset from its second edge, because a flop whose reset is already low at
@@ -142,9 +144,17 @@ module pho_regs_checker
   a_shadow_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_age_q <= AGE_W'(COMMIT_FLIGHT_CYCLES)
-    |-> $stable({regs_match_shadow_cfg, regs_group_shadow_cfg, regs_dict_shadow_cfg,
-                 regs_seq_shadow_level_cfg, regs_seq_shadow_cfg,
-                 regs_io_shadow_trig_cfg, regs_io_shadow_xtrig_cfg}))
+    |-> $stable(
+      {
+        regs_match_shadow_cfg,
+        regs_group_shadow_cfg,
+        regs_dict_shadow_cfg,
+        regs_seq_shadow_level_cfg,
+        regs_seq_shadow_cfg,
+        regs_io_shadow_trig_cfg,
+        regs_io_shadow_xtrig_cfg
+      }
+  ))
   else $error("shadow changed while a token is in flight");
 
   // command pulses
@@ -180,27 +190,33 @@ module pho_regs_checker
   else $error("dictionary commands closer than the engine takes them up");
 
   a_dict_command_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dict_command_write && (!DICT_EN || $past(dict_regs_status.busy)) |-> pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) dict_command_write && (!DICT_EN || $past(
+      dict_regs_status.busy
+  )) |-> pslverr)
   else $error("dictionary command accepted while the engine was busy");
 
   a_dict_command_accepted :
   assert property (@(posedge clk) disable iff (!rst_n)
     dict_command_write && !pslverr |=> regs_dict_cmd.valid
-                                       && regs_dict_cmd.op == pho_dict_op_e'($past(pwdata[1:0])))
+                                       && regs_dict_cmd.op == pho_dict_op_e'($past(
+      pwdata[1:0]
+  )))
   else $error("accepted dictionary command gave no pulse");
 
   // arm and a running drain
   if (CAPTURE_EN) begin : g_capture
     a_arm_refused_while_draining :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      control_arm_write && $past(capture_regs_status.state == CAPTURE_DRAINING) |-> pslverr)
+    assert property (@(posedge clk) disable iff (!rst_n) control_arm_write && $past(
+        capture_regs_status.state == CAPTURE_DRAINING
+    ) |-> pslverr)
     else $error("arm accepted while a drain ran");
 
     a_no_arm_into_drain :
     assert property (@(posedge clk) disable iff (!rst_n)
       regs_all_ctrl_s0.arm || regs_all_ctrl_s0.rearm
-      |-> $past(capture_regs_status.state != CAPTURE_DRAINING, 2))
+      |-> $past(
+        capture_regs_status.state != CAPTURE_DRAINING, 2
+    ))
     else $error("arm pulse from a transfer that met a running drain");
   end
 
@@ -226,34 +242,34 @@ module pho_regs_checker
 endmodule
 
 bind pho_regs pho_regs_checker #(
-  .DICT_EN   (DICT_EN),
-  .CAPTURE_EN(CAPTURE_EN)
+    .DICT_EN   (DICT_EN),
+    .CAPTURE_EN(CAPTURE_EN)
 ) u_regs_checker (
-  .clk                        (clk),
-  .rst_n                      (rst_n),
-  .psel                       (psel),
-  .penable                    (penable),
-  .pwrite                     (pwrite),
-  .paddr                      (paddr),
-  .pwdata                     (pwdata),
-  .pstrb                      (pstrb),
-  .pprot                      (pprot),
-  .prdata                     (prdata),
-  .pready                     (pready),
-  .pslverr                    (pslverr),
-  .regs_match_shadow_cfg      (regs_match_shadow_cfg),
-  .regs_group_shadow_cfg      (regs_group_shadow_cfg),
-  .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
-  .regs_dict_cmd              (regs_dict_cmd),
-  .regs_capture_cfg           (regs_capture_cfg),
-  .dict_regs_status           (dict_regs_status),
-  .capture_regs_status        (capture_regs_status),
-  .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
-  .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
-  .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
-  .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
-  .regs_all_ctrl_s0           (regs_all_ctrl_s0),
-  .regs_merge_clear_hits      (regs_merge_clear_hits),
-  .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
-  .irq                        (irq)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .psel                       (psel),
+    .penable                    (penable),
+    .pwrite                     (pwrite),
+    .paddr                      (paddr),
+    .pwdata                     (pwdata),
+    .pstrb                      (pstrb),
+    .pprot                      (pprot),
+    .prdata                     (prdata),
+    .pready                     (pready),
+    .pslverr                    (pslverr),
+    .regs_match_shadow_cfg      (regs_match_shadow_cfg),
+    .regs_group_shadow_cfg      (regs_group_shadow_cfg),
+    .regs_dict_shadow_cfg       (regs_dict_shadow_cfg),
+    .regs_dict_cmd              (regs_dict_cmd),
+    .regs_capture_cfg           (regs_capture_cfg),
+    .dict_regs_status           (dict_regs_status),
+    .capture_regs_status        (capture_regs_status),
+    .regs_seq_shadow_level_cfg  (regs_seq_shadow_level_cfg),
+    .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
+    .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
+    .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_all_ctrl_s0           (regs_all_ctrl_s0),
+    .regs_merge_clear_hits      (regs_merge_clear_hits),
+    .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+    .irq                        (irq)
 );

@@ -1,24 +1,24 @@
 module pho_seq_checker
   import pho_pkg::*;
 (
-  input logic                               clk,
-  input logic                               rst_n,
-  input logic                               loop_top_valid_s15,
-  input logic [LEVEL_IDX_W-1:0]             loop_top_level_s15,
-  input logic                               loop_top_first_s15,
-  input logic [OFFSET_W-1:0]                loop_top_first_offset_s15,
-  input logic [1:0]                         loop_top_chain_count_s15,
-  input logic [2:0][OFFSET_W-1:0]           loop_top_chain_offset_s15,
-  input logic [NUM_LEVELS-1:0]              cfg_loop_final,
-  input pho_level_report_t [NUM_LEVELS-1:0] seq_io_report_s16,
-  input logic                               seq_capture_trigger_s16
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              loop_top_valid_s15,
+    input logic              [LEVEL_IDX_W-1:0]               loop_top_level_s15,
+    input logic                                              loop_top_first_s15,
+    input logic              [   OFFSET_W-1:0]               loop_top_first_offset_s15,
+    input logic              [            1:0]               loop_top_chain_count_s15,
+    input logic              [            2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
+    input logic              [ NUM_LEVELS-1:0]               cfg_loop_final,
+    input pho_level_report_t [ NUM_LEVELS-1:0]               seq_io_report_s16,
+    input logic                                              seq_capture_trigger_s16
 );
 
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
   logic [NUM_LEVELS-1:0] complete_s16;
-  logic [3:0]            completions_s16;
+  logic [           3:0] completions_s16;
   logic                  spaced_s16;
   logic                  contiguous_s16;
   logic                  spaced_s15;
@@ -37,16 +37,16 @@ module pho_seq_checker
   end
 
   always_comb begin
-    int first;
-    int previous;
+    int   first;
+    int   previous;
     logic ended;
 
     completions_s16 = '0;
-    spaced_s16 = 1'b1;
-    contiguous_s16 = 1'b1;
-    first = -1;
-    previous = -1;
-    ended = 1'b0;
+    spaced_s16      = 1'b1;
+    contiguous_s16  = 1'b1;
+    first           = -1;
+    previous        = -1;
+    ended           = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       complete_s16[level] = seq_io_report_s16[level].complete;
       if (complete_s16[level]) begin
@@ -64,10 +64,11 @@ module pho_seq_checker
 
     // the chain from the loop, in the same terms
     spaced_s15 = 1'b1;
-    previous = int'(loop_top_first_offset_s15);
+    previous   = int'(loop_top_first_offset_s15);
     for (int step = 0; step < 3; step++) begin
       if (step < int'(loop_top_chain_count_s15)) begin
-        if (int'(loop_top_chain_offset_s15[step]) < previous + int'(MIN_DISTANCE_UI)) spaced_s15 = 1'b0;
+        if (int'(loop_top_chain_offset_s15[step]) < previous + int'(MIN_DISTANCE_UI))
+          spaced_s15 = 1'b0;
         previous = int'(loop_top_chain_offset_s15[step]);
       end
     end
@@ -105,23 +106,24 @@ module pho_seq_checker
 
   // reports only from a running sequencer
   a_report_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (complete_s16 != '0) |-> $past(loop_top_valid_s15 && loop_top_first_s15));
+  assert property (@(posedge clk) disable iff (!rst_n) (complete_s16 != '0) |-> $past(
+      loop_top_valid_s15 && loop_top_first_s15
+  ));
 
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind pho_seq_top pho_seq_checker u_seq_checker (
-  .clk                      (clk),
-  .rst_n                    (rst_n),
-  .loop_top_valid_s15       (loop_top_valid_s15),
-  .loop_top_level_s15       (loop_top_level_s15),
-  .loop_top_first_s15       (loop_top_first_s15),
-  .loop_top_first_offset_s15(loop_top_first_offset_s15),
-  .loop_top_chain_count_s15 (loop_top_chain_count_s15),
-  .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
-  .cfg_loop_final           (cfg_loop_final),
-  .seq_io_report_s16        (seq_io_report_s16),
-  .seq_capture_trigger_s16  (seq_capture_trigger_s16)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .loop_top_valid_s15       (loop_top_valid_s15),
+    .loop_top_level_s15       (loop_top_level_s15),
+    .loop_top_first_s15       (loop_top_first_s15),
+    .loop_top_first_offset_s15(loop_top_first_offset_s15),
+    .loop_top_chain_count_s15 (loop_top_chain_count_s15),
+    .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
+    .cfg_loop_final           (cfg_loop_final),
+    .seq_io_report_s16        (seq_io_report_s16),
+    .seq_capture_trigger_s16  (seq_capture_trigger_s16)
 );

@@ -70,7 +70,8 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator and slang lint of every build |
+| `make lint` | the Verible format check of `rtl/` (settings in `.verible_format`), then Verilator and slang lint of every build |
+| `make format` | formats `rtl/` and the bound checkers in place |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every test in `dv/*/tests.list` under both simulators, ending with `N passed, N failed` |
 | `make dict-placement` | the dictionary placement test alone, printing the share placed per table and every miss |
