@@ -1223,8 +1223,81 @@ written, and the margin of 16 keeps the entries written in that time from
 overwriting the oldest pre-trigger entries. A write of a larger value completes
 with ``pslverr`` and leaves the register unchanged.
 
-A disarm before the capture ends abandons it without a drain. A capture that
-has no trigger runs until disarm.
+Capture state
+-------------
+
+``CAPTURE_STATUS`` shows the capture state. It is IDLE after reset and after a
+capture is abandoned, RUNNING while a capture runs, DRAINING from the end of a
+capture until the last write response of its drain, and DONE from then until
+the next arm.
+
+A capture ends with its last entry, the entry that completes the 2,048 - D
+entries. Tl denotes the reference cycle of that entry. Arm, rearm and disarm
+act on the capture at reference cycle W of their completion edge, like every
+other command. An entry of a cycle before W therefore still belongs to the
+capture that was running, and the capture has ended before the command when Tl
+is earlier than W. Such a capture is always drained. A capture whose last
+entry has not been written yet, for example one without a trigger, counts as
+ending after every command.
+
+The capture state changes at fixed edges, given in the following table.
+
+.. list-table:: Edges at which ``CAPTURE_STATUS`` changes
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cause
+     - Edge and new value
+   * - End of a capture whose last entry is of cycle Tl
+     - Tl + 5. DRAINING, with ``capture_count`` of the drain.
+   * - Arm or rearm of cycle W
+     - W + 5. RUNNING if ``capture_enable`` is set, IDLE if not, with
+       ``capture_count`` 0. No change when a capture has ended before W.
+   * - Disarm of cycle W while a capture runs
+     - W + 5. IDLE, unless the capture has ended before W.
+   * - Last write response of a drain
+     - DONE, see `AXI bursts`_.
+
+Before edge W + 5 the status still shows the previous state, so a capture
+that ends before W can change it to DRAINING in that time. A read of
+``CAPTURE_STATUS`` that completes at edge R returns the status of cycle R - 3,
+the first cycle of its access phase. The register file refuses an arm or rearm
+when the state is DRAINING in the last wait state of the write, which is cycle
+W - 2 (see the register map).
+
+.. list-table:: Commands that meet a capture whose last entry is of cycle Tl
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Command
+     - Cycle W
+     - Outcome
+   * - arm or rearm
+     - W <= Tl
+     - The running capture is abandoned without a drain. A new capture starts
+       with the first entry of cycle W or later if ``capture_enable`` is set.
+       ``capture_skipped`` reads 0 from edge W + 5.
+   * - arm or rearm
+     - Tl < W <= Tl + 6
+     - The write completes without error and acts on the sequencer as usual.
+       The capture drains, the arm starts no capture, and
+       ``capture_skipped`` reads 1 from edge W + 5.
+   * - arm or rearm
+     - W >= Tl + 7, until the drain ends
+     - Refused with ``pslverr``, because the state reads DRAINING in cycle
+       W - 2. Nothing in that write takes effect.
+   * - disarm
+     - W <= Tl
+     - The running capture is abandoned without a drain. The state reads
+       RUNNING up to edge W + 5 and IDLE from it.
+   * - disarm
+     - W > Tl
+     - The capture drains. The disarm does not change the capture state.
+
+An arm or rearm while the state is IDLE or DONE starts a capture with the
+first entry of cycle W or later if ``capture_enable`` is set, and sets
+``capture_skipped`` to 0 from edge W + 5. A capture that has no trigger runs
+until a disarm or the next arm.
 
 Host records
 ------------
@@ -1397,8 +1470,9 @@ Arm states
      - Outcome
    * - arm
      - any
-     - RUNNING from cycle W, new anchors, level 0. Capture starts if enabled.
-       Refused while a drain runs.
+     - RUNNING from cycle W, new anchors, level 0. Capture starts if enabled
+       and no capture has ended before W (see `Capture state`_). Refused
+       while the capture state reads DRAINING.
    * - rearm
      - RUNNING, STOPPED
      - Same as arm.
@@ -1407,8 +1481,8 @@ Arm states
      - Ignored.
    * - disarm
      - any
-     - DISARMED from cycle W. A running capture is abandoned. A drain
-       continues.
+     - DISARMED from cycle W. A running capture is abandoned unless its last
+       entry is of a cycle before W. A drain continues.
    * - commit
      - DISARMED
      - Loads the setup.
@@ -1480,8 +1554,11 @@ Concurrent requests
        completes, and its Tc is its own completion edge.
    * - Shadow write while a commit is in flight
      - Held with ``pready`` low until the commit completes.
-   * - Arm or rearm while a drain runs
+   * - Arm or rearm while the capture state reads DRAINING
      - Refused with ``pslverr``. Nothing in that write takes effect.
+   * - Arm or rearm in the six cycles after the last entry of a capture
+     - The capture drains and the arm starts no capture. The write completes
+       without error and sets ``capture_skipped`` (see `Capture state`_).
    * - Dictionary command while the engine is busy (during an insert, or
        during the clear after reset)
      - Refused with ``pslverr``. The running command is not affected.
@@ -1538,7 +1615,7 @@ Concurrent requests
        alignment.
    * - Capture or DMA setting written while armed or draining
      - Takes effect at the next arm.
-   * - Disarm during a drain
+   * - Disarm during a drain, or after the last entry of a capture
      - The drain continues to its end.
    * - Disarm in the cycle of a completion
      - Completions of reference cycles before W reach the outputs, later ones

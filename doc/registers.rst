@@ -45,9 +45,10 @@ The following writes are refused with ``pslverr`` and have no effect:
 
 The capture state and the dictionary busy flag come from other units and can
 change while a transfer waits. Both refusals take the state of the last wait
-state, the cycle before ``pready`` is asserted. A drain that begins in the
-completion cycle or in the cycle after it therefore meets an arm pulse, and the
-capture unit then lets the drain run on and starts no capture for that arm.
+state, the cycle before ``pready`` is asserted, which is cycle W - 2 for a
+transfer that completes at edge W. A capture can end in the cycles before the
+state reads DRAINING, and an arm that is not refused for that reason is
+described in `Capture state`_.
 
 A write to the setup of an enabled group is not refused. It completes without
 error and changes only the ``enable`` bit of ``GROUP_CONFIG``, so the other
@@ -303,10 +304,15 @@ Offset  Register                 Field                 Bits   Reset  Access  Sha
 0x08    ``DMA_BASE_LO``          ``dma_base``          31:0   0      RW      no
 0x0C    ``DMA_BASE_HI``          ``dma_base``          63:32  0      RW      no
 0x10    ``CAPTURE_STATUS``       ``state``             1:0    0      RO      no
+\       \                        ``capture_skipped``   2      0      RO      no
 \       \                        ``capture_count``     27:16  0      RO      no
 0x14    ``DMA_ERROR_COUNT``      ``dma_error_count``   31:0   0      RO      no
 ======  =======================  ====================  =====  =====  ======  ========
 
-``state`` encodes IDLE as 0, RUNNING as 1, DRAINING as 2 and DONE as 3. The
-settings are read at arm, so a write at other times affects the next arm, and
-a refused depth or base leaves the register unchanged.
+``state`` encodes IDLE as 0, RUNNING as 1, DRAINING as 2 and DONE as 3.
+``capture_skipped`` is 1 when the last arm or rearm that completed without
+error came after the last entry of the running capture, so that the capture
+drained and the arm started none. The edges at which both fields change are
+given in `Capture state`_. The settings are read at arm, so a write at other
+times affects the next arm, and a refused depth or base leaves the register
+unchanged.

@@ -210,6 +210,7 @@
 #define PHO_CAPTURE_STATUS                      0x6010u
 #define PHO_CAPTURE_STATUS_STATE_SHIFT          0
 #define PHO_CAPTURE_STATUS_STATE_MASK           0x00000003u
+#define PHO_CAPTURE_STATUS_SKIPPED              0x00000004u
 #define PHO_CAPTURE_STATUS_COUNT_SHIFT          16
 #define PHO_CAPTURE_STATUS_COUNT_MASK           0x0FFF0000u
 #define PHO_CAPTURE_STATE_IDLE                  0u
