@@ -9,6 +9,7 @@ module pho_capture_buffer
     input  logic                                     rst_n,
     input  pho_capture_cfg_t                         regs_capture_cfg,
     /* verilator lint_off UNUSEDSIGNAL */
+    // the armed level and the commit are not needed here
     input  pho_ctrl_t                                regs_capture_ctrl_s0,
     /* verilator lint_on UNUSEDSIGNAL */
     input  pho_aligned_word_t  [      NUM_LANES-1:0] deskew_capture_word_s3,
@@ -24,7 +25,8 @@ module pho_capture_buffer
     output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_trigger_index,
     output logic               [         ADDR_W-1:0] buffer_dma_base,
     output pho_capture_state_e                       buffer_regs_state,
-    output logic               [CAPTURE_COUNT_W-1:0] buffer_regs_count
+    output logic               [CAPTURE_COUNT_W-1:0] buffer_regs_count,
+    output logic                                     buffer_regs_skipped
 );
 
   localparam int unsigned WRITE_STAGE = STAGE_ALIGNED + 1;
@@ -40,86 +42,129 @@ module pho_capture_buffer
     logic [WRITES_W-1:0] writes;
   } write_mark_t;
 
-  // arm and disarm, delayed to the write and trigger stages
-  logic                                                       start_s0;
-  logic               [    TRIGGER_STAGE:1]                   start_q;
-  logic               [      WRITE_STAGE:1]                   disarm_q;
-  logic                                                       disarm_s4;
+  typedef struct packed {
+    logic                     enable;
+    logic [CAPTURE_IDX_W-1:0] depth;
+    logic [ADDR_W-1:0]        base;
+  } arm_setup_t;
 
-  // settings taken at arm
-  logic               [  CAPTURE_IDX_W-1:0]                   depth_q;
-  logic               [         ADDR_W-1:0]                   base_q;
+  // commands, delayed to the write stage
+  logic                                                               arm_s0;
+  logic                                                               disarm_s0;
+  logic               [              WRITE_STAGE:1]                   arm_q;
+  logic               [              WRITE_STAGE:1]                   disarm_q;
+  arm_setup_t                                                         arm_setup_q;
+  logic                                                               arm_s4;
+  logic                                                               disarm_s4;
+  logic                                                               ended_s4;
+  logic                                                               switch_s4;
+  logic                                                               start_s4;
+  logic                                                               stop_s4;
+  logic               [TRIGGER_STAGE:WRITE_STAGE+1]                   start_q;
+
+  // settings of the running capture
+  logic               [          CAPTURE_IDX_W-1:0]                   depth_q;
+  logic               [                 ADDR_W-1:0]                   base_q;
 
   // state
-  pho_capture_state_e                                         state_q;
-  logic                                                       live_q;
-  logic                                                       waiting_q;
-  logic               [CAPTURE_COUNT_W-1:0]                   count_status_q;
+  pho_capture_state_e                                                 state_q;
+  logic                                                               waiting_q;
+  logic                                                               skipped_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   count_status_q;
 
   // entry at the write stage
-  logic                                                       entry_valid_s4;
-  logic               [      NUM_LANES-1:0]                   lane_valid_s4;
-  logic               [      NUM_LANES-1:0][      WORD_W-1:0] lane_data_s4;
-  logic               [     NUM_GROUPS-1:0]                   group_valid_s4;
-  logic               [     NUM_GROUPS-1:0]                   group_first_s4;
-  logic               [     NUM_GROUPS-1:0]                   group_lost_s4;
-  logic               [    CYCLE_PARTS-1:0][CYCLE_PART_W-1:0] cycle_q;
-  logic                                                       cycle_wrap_q;
-  logic                                                       cycle_count;
-  pho_capture_meta_t                                          meta_s4;
+  logic                                                               entry_load_s3;
+  logic                                                               entry_valid_s4;
+  logic               [              NUM_LANES-1:0]                   lane_valid_s4;
+  logic               [              NUM_LANES-1:0][      WORD_W-1:0] lane_data_s4;
+  logic               [             NUM_GROUPS-1:0]                   group_valid_s4;
+  logic               [             NUM_GROUPS-1:0]                   group_first_s4;
+  logic               [             NUM_GROUPS-1:0]                   group_lost_s4;
+  logic               [            CYCLE_PARTS-1:0][CYCLE_PART_W-1:0] cycle_q;
+  logic                                                               cycle_wrap_q;
+  logic                                                               cycle_count;
+  pho_capture_meta_t                                                  meta_s4;
 
   // write position
-  logic                                                       write_s4;
-  logic               [       WRITES_W-1:0]                   writes_q;
-  logic                                                       full_q;
-  write_mark_t        [      TRIGGER_LAG:1]                   mark_q;
+  logic                                                               write_s4;
+  logic               [               WRITES_W-1:0]                   writes_q;
+  logic                                                               full_q;
+  write_mark_t        [              TRIGGER_LAG:1]                   mark_q;
 
   // trigger, end of capture and drain setup
-  logic                                                       accept_s16;
-  logic                                                       trigger_s17;
-  write_mark_t                                                trigger_mark_s17;
-  logic               [CAPTURE_COUNT_W-1:0]                   depth_wide;
-  logic               [CAPTURE_COUNT_W-1:0]                   before_available;
-  logic               [CAPTURE_COUNT_W-1:0]                   before_held;
-  logic                                                       end_valid_q;
-  logic               [       WRITES_W-1:0]                   last_writes_q;
-  logic               [  CAPTURE_IDX_W-1:0]                   oldest_q;
-  logic               [CAPTURE_COUNT_W-1:0]                   count_q;
-  logic               [  CAPTURE_IDX_W-1:0]                   trigger_index_q;
-  logic                                                       ending_s4;
-  logic                                                       start_dma_q;
+  logic                                                               accept_s16;
+  logic                                                               trigger_s17;
+  write_mark_t                                                        trigger_mark_s17;
+  logic               [        CAPTURE_COUNT_W-1:0]                   depth_wide;
+  logic               [        CAPTURE_COUNT_W-1:0]                   before_available;
+  logic               [        CAPTURE_COUNT_W-1:0]                   before_held;
+  logic                                                               end_valid_q;
+  logic               [               WRITES_W-1:0]                   last_writes_q;
+  logic               [          CAPTURE_IDX_W-1:0]                   oldest_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   count_q;
+  logic               [          CAPTURE_IDX_W-1:0]                   trigger_index_q;
+  logic                                                               capture_open_s4;
+  logic                                                               ending_s4;
+  logic                                                               start_dma_q;
 
   // commands
-  // a new arm drops the start and disarm pulses still on their way from an earlier command
-  assign start_s0 = (regs_capture_ctrl_s0.arm || regs_capture_ctrl_s0.rearm) &&
-      (state_q != CAPTURE_DRAINING);
+  // an arm, rearm or disarm of reference cycle W reaches the capture at the write stage of W, so
+  // the entries of earlier cycles can still end the running capture, which is then drained
+  assign arm_s0    = regs_capture_ctrl_s0.arm || regs_capture_ctrl_s0.rearm;
+  assign disarm_s0 = regs_capture_ctrl_s0.disarm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q  <= '0;
-      disarm_q <= '0;
-    end else if (start_s0) begin
-      start_q  <= TRIGGER_STAGE'(regs_capture_cfg.enable);
+      arm_q    <= '0;
       disarm_q <= '0;
     end else begin
-      start_q  <= {start_q[TRIGGER_STAGE-1:1], 1'b0};
-      disarm_q <= {disarm_q[WRITE_STAGE-1:1], regs_capture_ctrl_s0.disarm};
+      arm_q    <= {arm_q[WRITE_STAGE-1:1], arm_s0};
+      disarm_q <= {disarm_q[WRITE_STAGE-1:1], disarm_s0};
     end
   end
 
+  // commands reach here at least four cycles apart, so one copy of the settings serves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_setup_q <= '0;
+    end else if (arm_s0) begin
+      arm_setup_q.enable <= regs_capture_cfg.enable;
+      arm_setup_q.depth  <= regs_capture_cfg.pretrigger_depth;
+      arm_setup_q.base   <= {regs_capture_cfg.dma_base[ADDR_W-1:BURST_ALIGN_W], BURST_ALIGN_W'(0)};
+    end
+  end
+
+  assign arm_s4    = arm_q[WRITE_STAGE];
   assign disarm_s4 = disarm_q[WRITE_STAGE];
+  assign ended_s4  = (state_q == CAPTURE_DRAINING);
+  assign switch_s4 = arm_s4 && !ended_s4;
+  assign start_s4  = switch_s4 && arm_setup_q.enable;
+  assign stop_s4   = disarm_s4 && (state_q == CAPTURE_RUNNING);
+
+  // start of a capture, carried on to the trigger stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+    end else if (arm_s0 || disarm_s0) begin
+      start_q <= '0;
+    end else begin
+      start_q <= {start_q[TRIGGER_STAGE-1:WRITE_STAGE+1], start_s4};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       depth_q <= '0;
       base_q  <= '0;
-    end else if (start_s0) begin
-      depth_q <= regs_capture_cfg.pretrigger_depth;
-      base_q  <= {regs_capture_cfg.dma_base[ADDR_W-1:BURST_ALIGN_W], BURST_ALIGN_W'(0)};
+    end else if (start_s4) begin
+      depth_q <= arm_setup_q.depth;
+      base_q  <= arm_setup_q.base;
     end
   end
 
   // entry register
+  assign entry_load_s3 = (state_q == CAPTURE_RUNNING) || arm_q[WRITE_STAGE-1] || start_s4;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_s4 <= 1'b0;
@@ -134,7 +179,7 @@ module pho_capture_buffer
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == CAPTURE_RUNNING) begin
+    if (entry_load_s3) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         lane_valid_s4[lane] <= deskew_capture_word_s3[lane].valid;
         lane_data_s4[lane]  <= deskew_capture_word_s3[lane].valid ?
@@ -149,13 +194,13 @@ module pho_capture_buffer
   end
 
   // reference cycle since arm, in three parts whose carries come from registers
-  assign cycle_count = (state_q == CAPTURE_RUNNING);
+  assign cycle_count = (state_q == CAPTURE_RUNNING) || start_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q      <= '0;
       cycle_wrap_q <= 1'b0;
-    end else if (start_q[WRITE_STAGE-1]) begin
+    end else if (arm_q[WRITE_STAGE-1]) begin
       cycle_q      <= '0;
       cycle_wrap_q <= 1'b0;
     end else if (cycle_count) begin
@@ -178,16 +223,16 @@ module pho_capture_buffer
     meta_s4.valid = group_valid_s4;
   end
 
-  // write; a write that meets a new arm belongs to the abandoned capture, so it may go to the RAM,
-  // and the arm overrides its end of capture
-  assign write_s4  = entry_valid_s4 && (live_q || start_q[WRITE_STAGE]) && !disarm_s4;
-  assign ending_s4 = write_s4 && end_valid_q && (writes_q == last_writes_q);
+  // write; the entry of the command's own cycle already belongs to the new acquisition
+  assign capture_open_s4 = start_s4 || ((state_q == CAPTURE_RUNNING) && !arm_s4 && !disarm_s4);
+  assign write_s4        = entry_valid_s4 && capture_open_s4;
+  assign ending_s4       = write_s4 && end_valid_q && (writes_q == last_writes_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_q <= '0;
       full_q   <= 1'b0;
-    end else if (start_q[WRITE_STAGE-1]) begin
+    end else if (arm_q[WRITE_STAGE-1]) begin
       writes_q <= '0;
       full_q   <= 1'b0;
     end else if (write_s4) begin
@@ -215,14 +260,15 @@ module pho_capture_buffer
     end
   end
 
-  // first trigger of reference cycle Ta or later
+  // first trigger of reference cycle Ta or later; a trigger of a cycle before W-15 can still
+  // end the capture before a command of cycle W, so it is taken up to the command's own cycle
   assign accept_s16 = seq_capture_trigger_s16 && (waiting_q || start_q[TRIGGER_STAGE]) &&
-      (state_q == CAPTURE_RUNNING) && !start_s0;
+      (state_q == CAPTURE_RUNNING);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= 1'b0;
-    end else if (start_s0 || accept_s16 || (state_q != CAPTURE_RUNNING)) begin
+    end else if (arm_s0 || disarm_s0 || accept_s16 || (state_q != CAPTURE_RUNNING)) begin
       waiting_q <= 1'b0;
     end else if (start_q[TRIGGER_STAGE]) begin
       waiting_q <= 1'b1;
@@ -254,7 +300,7 @@ module pho_capture_buffer
       oldest_q        <= '0;
       count_q         <= '0;
       trigger_index_q <= '0;
-    end else if (start_s0) begin
+    end else if (arm_q[WRITE_STAGE-1]) begin
       end_valid_q <= 1'b0;
     end else if (trigger_s17) begin
       end_valid_q <= 1'b1;
@@ -269,37 +315,40 @@ module pho_capture_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CAPTURE_IDLE;
-      live_q  <= 1'b0;
-    end else if (start_s0) begin
-      state_q <= regs_capture_cfg.enable ? CAPTURE_RUNNING : CAPTURE_IDLE;
-      live_q  <= 1'b0;
-    end else begin
-      if (start_q[WRITE_STAGE] && !disarm_s4) begin
-        live_q <= 1'b1;
-      end else if (disarm_s4 || ending_s4) begin
-        live_q <= 1'b0;
-      end
-      if (state_q == CAPTURE_RUNNING && disarm_s4) begin
-        state_q <= CAPTURE_IDLE;
-      end else if (ending_s4) begin
-        state_q <= CAPTURE_DRAINING;
-      end else if (state_q == CAPTURE_DRAINING && dma_buffer_done) begin
-        state_q <= CAPTURE_DONE;
-      end
+    end else if (switch_s4) begin
+      state_q <= arm_setup_q.enable ? CAPTURE_RUNNING : CAPTURE_IDLE;
+    end else if (stop_s4) begin
+      state_q <= CAPTURE_IDLE;
+    end else if (ending_s4) begin
+      state_q <= CAPTURE_DRAINING;
+    end else if ((state_q == CAPTURE_DRAINING) && dma_buffer_done) begin
+      state_q <= CAPTURE_DONE;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_dma_q    <= 1'b0;
-      count_status_q <= '0;
+      skipped_q <= 1'b0;
+    end else if (arm_s4) begin
+      skipped_q <= ended_s4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_dma_q <= 1'b0;
     end else begin
-      start_dma_q <= ending_s4 && !start_s0;
-      if (start_s0) begin
-        count_status_q <= '0;
-      end else if (ending_s4) begin
-        count_status_q <= count_q;
-      end
+      start_dma_q <= ending_s4;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_status_q <= '0;
+    end else if (switch_s4) begin
+      count_status_q <= '0;
+    end else if (ending_s4) begin
+      count_status_q <= count_q;
     end
   end
 
@@ -310,5 +359,6 @@ module pho_capture_buffer
   assign buffer_dma_base          = base_q;
   assign buffer_regs_state        = state_q;
   assign buffer_regs_count        = count_status_q;
+  assign buffer_regs_skipped      = skipped_q;
 
 endmodule

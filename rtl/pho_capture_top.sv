@@ -46,6 +46,7 @@ module pho_capture_top
   logic               [ AXI_ADDR_WIDTH-1:0] buffer_dma_base;
   pho_capture_state_e                       buffer_regs_state;
   logic               [CAPTURE_COUNT_W-1:0] buffer_regs_count;
+  logic                                     buffer_regs_skipped;
   logic                                     dma_ram_read;
   logic               [  CAPTURE_IDX_W-1:0] dma_ram_index;
   logic               [        ENTRY_W-1:0] ram_dma_entry;
@@ -77,7 +78,8 @@ module pho_capture_top
       .buffer_dma_trigger_index(buffer_dma_trigger_index),
       .buffer_dma_base         (buffer_dma_base),
       .buffer_regs_state       (buffer_regs_state),
-      .buffer_regs_count       (buffer_regs_count)
+      .buffer_regs_count       (buffer_regs_count),
+      .buffer_regs_skipped     (buffer_regs_skipped)
   );
 
   // one port, written while capturing and read while draining
@@ -140,6 +142,7 @@ module pho_capture_top
   always_comb begin
     capture_regs_status             = '0;
     capture_regs_status.state       = buffer_regs_state;
+    capture_regs_status.skipped     = buffer_regs_skipped;
     capture_regs_status.count       = buffer_regs_count;
     capture_regs_status.error_count = dma_regs_error_count;
     capture_regs_status.drain_done  = dma_buffer_done;

@@ -303,6 +303,7 @@ package pho_pkg;
   // capture status; drain_done and drain_error are one-cycle pulses
   typedef struct packed {
     pho_capture_state_e         state;
+    logic                       skipped;
     logic [CAPTURE_COUNT_W-1:0] count;
     logic [COUNTER_W-1:0]       error_count;
     logic                       drain_done;

@@ -69,6 +69,7 @@ module pho_regs_capture
   always_comb begin
     status_word                             = '0;
     status_word.state                       = capture_regs_status.state;
+    status_word.skipped                     = capture_regs_status.skipped;
     status_word.count                       = capture_regs_status.count;
 
     capture_words                           = '0;

@@ -249,7 +249,8 @@ package pho_regs_pkg;
   typedef struct packed {
     logic [3:0]                 reserved_high;
     logic [CAPTURE_COUNT_W-1:0] count;
-    logic [13:0]                reserved_low;
+    logic [12:0]                reserved_low;
+    logic                       skipped;
     pho_capture_state_e         state;
   } pho_regs_capture_status_t;
 

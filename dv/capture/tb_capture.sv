@@ -15,6 +15,7 @@ module tb_capture #(
   localparam int unsigned RESPONSE_LATENCY = 288;
   localparam int unsigned RESPONSE_SPREAD = 24;
   localparam int unsigned SETTLE_CYCLES = 8;
+  localparam int unsigned STATUS_LAG = 5;
   localparam int unsigned DRAIN_LIMIT = 400000;
   localparam longint unsigned WATCHDOG_CYCLES = 3000000;
   localparam logic [1:0] RESP_OKAY = 2'd0;
@@ -140,10 +141,14 @@ module tb_capture #(
   entry_t                                   ring_entry        [      RING];
   logic               [NUM_LANES-1:0][31:0] ring_noise        [      RING];
   bit                                       ring_trigger      [      RING];
+  pho_capture_state_e                       ring_state        [      RING];
+  bit                                       ring_skipped      [      RING];
 
   // reference model of the capture
   pho_capture_state_e                       model_state;
   longint                                   model_state_since;
+  bit                                       model_skipped;
+  int unsigned                              arms_skipped;
   longint                                   model_ta;
   int unsigned                              model_depth;
   longint                                   model_base;
@@ -321,7 +326,12 @@ module tb_capture #(
 
   // the capture at reference-cycle level
   function automatic void model_cycle(longint cycle, entry_t entry, bit trigger);
-    if (arm_now || rearm_now) begin
+    // a capture that ended before the arm drains, and the arm starts none
+    if ((arm_now || rearm_now) && model_state == CAPTURE_DRAINING) begin
+      model_skipped = 1'b1;
+      arms_skipped++;
+    end else if (arm_now || rearm_now) begin
+      model_skipped = 1'b0;
       model_ta = cycle;
       model_depth = int'(cfg.pretrigger_depth);
       model_base = longint'(cfg.dma_base[ADDR_W-1:0]);
@@ -470,6 +480,8 @@ module tb_capture #(
     for (int lane = 0; lane < NUM_LANES; lane++) ring_noise[slot][lane] = $urandom;
     ring_trigger[slot] = trigger_now;
     model_cycle(cycle, entry, trigger_now);
+    ring_state[slot]   = model_state;
+    ring_skipped[slot] = model_skipped;
 
     ctrl_s0 = '0;
     ctrl_s0.arm = arm_now;
@@ -503,7 +515,25 @@ module tb_capture #(
       check(status.state == model_state, $sformatf(
             "state %0d, model %0d", int'(status.state), int'(model_state)));
     end
+    check_status_edge(cycle);
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
+  endfunction
+
+  // the status shows the model state of reference cycle T from edge T+5 on; only the end of a
+  // drain comes from the memory side and may show earlier
+  function automatic void check_status_edge(longint cycle);
+    pho_capture_state_e expected;
+    bit expected_skipped;
+    if (cycle < STATUS_LAG) return;
+    expected = ring_state[(cycle-STATUS_LAG)%RING];
+    expected_skipped = ring_skipped[(cycle-STATUS_LAG)%RING];
+    check(status.state == expected ||
+          (expected == CAPTURE_DRAINING && status.state == CAPTURE_DONE), $sformatf(
+          "state %0d at edge %0d, model %0d from reference cycle %0d", int'(status.state), cycle,
+          int'(expected), cycle - STATUS_LAG));
+    check(status.skipped == expected_skipped, $sformatf(
+          "capture_skipped %0b at edge %0d, model %0b from reference cycle %0d", status.skipped,
+          cycle, expected_skipped, cycle - STATUS_LAG));
   endfunction
 
   function automatic void drive_aligned(entry_t entry, logic [NUM_LANES-1:0][31:0] noise);
@@ -578,9 +608,12 @@ module tb_capture #(
     model_list.delete();
     model_triggered = 1'b0;
     set_model_state(CAPTURE_IDLE);
+    model_skipped = 1'b0;
     for (int slot = 0; slot < RING; slot++) begin
       ring_entry[slot]   = '0;
       ring_trigger[slot] = 1'b0;
+      ring_state[slot]   = CAPTURE_IDLE;
+      ring_skipped[slot] = 1'b0;
     end
     repeat (cycles) begin
       @(negedge clk);
@@ -662,6 +695,60 @@ module tb_capture #(
     trigger_now = 1'b1;
     run(3000);
     check(model_state == CAPTURE_IDLE && !drain_seen, "capture ran although disabled");
+  endtask
+
+  // runs dense entries up to reference cycle Tl + offset of the next last entry; the trigger
+  // must have been taken and every cycle must carry an entry
+  task automatic run_to_end(int offset);
+    int unsigned left;
+    left = CAPTURE_ENTRIES - model_depth - (model_list.size() - model_trigger_pos);
+    run(left - 1 + offset);
+  endtask
+
+  // arm and disarm in each cycle around the last entry of a capture
+  task automatic test_end_commands();
+    int unsigned skipped_before;
+    for (int offset = -3; offset <= 8; offset++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        deliver_percent = 100;
+        arm_capture(1'b1, 2000 - 4 * (offset + 3), 64'h3000);
+        run_entries(40);
+        trigger_now = 1'b1;
+        step();
+        check(model_triggered, "test: no trigger before the end");
+        run_to_end(offset);
+        skipped_before = arms_skipped;
+        if (kind == 0) begin
+          cfg = '0;
+          cfg.enable = 1'b1;
+          cfg.pretrigger_depth = CAPTURE_IDX_W'(100);
+          cfg.dma_base = HOST_ADDR_W'(64'h7_0000);
+          if ($urandom_range(1)) rearm_now = 1'b1;
+          else arm_now = 1'b1;
+        end else begin
+          disarm_now = 1'b1;
+        end
+        step();
+        deliver_percent = 70;
+        run(STATUS_LAG + 2);
+        if (offset <= 0) begin
+          check(model_state == (kind == 0 ? CAPTURE_RUNNING : CAPTURE_IDLE) && !drain_seen,
+                $sformatf("command %0d at Tl%+0d: the capture was not abandoned", kind, offset));
+        end else begin
+          check(model_state == CAPTURE_DRAINING && drain_seen, $sformatf(
+                "command %0d at Tl%+0d: the ended capture did not drain", kind, offset));
+          check(status.skipped == (kind == 0) && arms_skipped == skipped_before + (kind == 0),
+                $sformatf("command %0d at Tl%+0d: capture_skipped %0b", kind, offset,
+                          status.skipped));
+        end
+        if (model_state == CAPTURE_RUNNING) begin
+          run_entries(200);
+          trigger_now = 1'b1;
+        end
+        wait_drain();
+      end
+    end
+    check(arms_skipped == 8, $sformatf("%0d arms skipped, 8 expected", arms_skipped));
   endtask
 
   task automatic test_errors();
@@ -764,6 +851,8 @@ module tb_capture #(
     armed = 1'b0;
     model_state = CAPTURE_IDLE;
     model_state_since = 0;
+    model_skipped = 1'b0;
+    arms_skipped = 0;
     model_entries = 0;
     expect_valid = 1'b0;
     drain_seen = 1'b0;
@@ -786,6 +875,8 @@ module tb_capture #(
       ring_entry[slot]   = '0;
       ring_noise[slot]   = '0;
       ring_trigger[slot] = 1'b0;
+      ring_state[slot]   = CAPTURE_IDLE;
+      ring_skipped[slot] = 1'b0;
     end
 
     // four groups over the lanes, the last one empty when lanes are few
@@ -817,6 +908,7 @@ module tb_capture #(
       "basic":  test_basic();
       "short":  test_short();
       "disarm": test_disarm();
+      "end_commands": test_end_commands();
       "errors": test_errors();
       "rate":   test_rate();
       "reset":  test_reset();

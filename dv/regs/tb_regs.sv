@@ -136,6 +136,7 @@ module tb_regs
   // capture state, set by the tests
   pho_capture_state_e                          capture_state = CAPTURE_IDLE;
   logic [CAPTURE_COUNT_W-1:0]                  capture_count = '0;
+  logic                                        capture_skipped = 1'b0;
   logic [COUNTER_W-1:0]                        capture_errors = '0;
 
   // dictionary engine: busy through its clear after reset and for engine_cycles after each
@@ -175,6 +176,7 @@ module tb_regs
     capture_regs_status             = '0;
     capture_regs_status.state       = capture_state;
     capture_regs_status.count       = capture_count;
+    capture_regs_status.skipped     = capture_skipped;
     capture_regs_status.error_count = capture_errors;
     capture_regs_status.drain_done  = unit_pulse[1];
     capture_regs_status.drain_error = unit_pulse[2];
@@ -595,7 +597,7 @@ module tb_regs
     if (addr >= A_DICT_HIT_COUNT0 && addr < 16'h5030) begin
       return merge_regs_dict_hit_count[int'(addr[3:2])];
     end
-    if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 14'd0, capture_state};
+    if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 13'd0, capture_skipped, capture_state};
     if (addr == A_DMA_ERROR_COUNT) return capture_errors;
     if (reg_info.access == ACC_WO) return '0;
     return stored(addr);
@@ -768,6 +770,7 @@ module tb_regs
     end
     capture_state  = pho_capture_state_e'(2'($urandom));
     capture_count  = CAPTURE_COUNT_W'($urandom);
+    capture_skipped = 1'($urandom);
     capture_errors = $urandom;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       merge_regs_suppressed_count[group] = $urandom;
@@ -1523,13 +1526,33 @@ module tb_regs
     check_outputs("capture settings");
 
     // status as the unit reports it
-    for (int state = 0; state < 4; state++) begin
-      capture_state  = pho_capture_state_e'(state);
-      capture_count  = CAPTURE_COUNT_W'($urandom);
-      capture_errors = $urandom;
+    for (int state = 0; state < 8; state++) begin
+      capture_state   = pho_capture_state_e'(state % 4);
+      capture_skipped = 1'(state / 4);
+      capture_count   = CAPTURE_COUNT_W'($urandom);
+      capture_errors  = $urandom;
       check_read(A_CAPTURE_STATUS, "capture status");
       check_read(A_DMA_ERROR_COUNT, "error count");
     end
+
+    // a status read returns the first cycle of its access phase
+    for (int offset = 0; offset <= 3; offset++) begin
+      logic [31:0] data;
+      capture_state   = CAPTURE_RUNNING;
+      capture_skipped = 1'b0;
+      setup = cycle;
+      fork
+        read_reg(A_CAPTURE_STATUS, data, err);
+        begin
+          while (cycle < setup + 32'(offset)) step();
+          capture_state   = CAPTURE_DRAINING;
+          capture_skipped = 1'b1;
+        end
+      join
+      check(!err && data[2:0] == ((offset <= 1) ? 3'b110 : 3'b001), $sformatf(
+            "status changed in cycle %0d of the read reads %03b", offset, data[2:0]));
+    end
+    capture_skipped = 1'b0;
 
     // nothing in an arm or rearm write takes effect while draining
     clear_logs();

@@ -13,6 +13,9 @@ module pho_capture_checker
     input pho_capture_status_t                       capture_regs_status,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                      buffer_ram_write_s4,
+    input logic                                      buffer_start,
+    input logic                                      buffer_arm_s4,
+    input logic                                      buffer_disarm_s4,
     input logic                                      dma_ram_read,
     input logic                                      buffer_dma_start,
     input logic                                      dma_buffer_done,
@@ -40,6 +43,7 @@ module pho_capture_checker
   logic                                   any_lane_s3;
   logic                                   any_group_s3;
   logic               [CAPTURE_IDX_W-1:0] held_before;
+  logic                                   command_s0;
 
   assign state       = capture_regs_status.state;
   assign held_before = buffer_trigger_index - buffer_oldest;
@@ -58,7 +62,7 @@ module pho_capture_checker
   // the port is written while capturing and read while draining, never both
   a_write_while_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_ram_write_s4 |-> (state == CAPTURE_RUNNING));
+    buffer_ram_write_s4 |-> ((state == CAPTURE_RUNNING) || buffer_start));
 
   a_read_while_draining :
   assert property (@(posedge clk) disable iff (!rst_n) dma_ram_read |-> (state == CAPTURE_DRAINING));
@@ -69,6 +73,23 @@ module pho_capture_checker
   // an entry has a lane word exactly when some group delivers
   a_entry_has_group :
   assert property (@(posedge clk) disable iff (!rst_n) any_lane_s3 == any_group_s3);
+
+  // the arm settings are held in one copy, so commands come at least four cycles apart
+  assign command_s0 = regs_capture_ctrl_s0.arm || regs_capture_ctrl_s0.rearm ||
+      regs_capture_ctrl_s0.disarm;
+
+  a_command_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) command_s0 |=> !command_s0 [* 3]);
+
+  // a capture that ends before a command of its cycle drains, and the arm starts none
+  a_skipped_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_arm_s4 && (state == CAPTURE_DRAINING) |=>
+      (state != CAPTURE_RUNNING) && capture_regs_status.skipped);
+
+  a_disarm_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_disarm_s4 && !buffer_arm_s4 && (state == CAPTURE_RUNNING) |=> (state == CAPTURE_IDLE));
 
   // pointer and count bounds
   a_depth_limit :
@@ -130,6 +151,9 @@ module pho_capture_checker
   assert property (@(posedge clk) disable iff (!rst_n) dma_data_owed <= dma_presented);
 
   // an arm that meets a drain is dropped
+  c_arm_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) buffer_arm_s4 && (state == CAPTURE_DRAINING));
+
   c_arm_while_draining :
   cover property (@(posedge clk) disable iff (!rst_n)
     regs_capture_ctrl_s0.arm && (state == CAPTURE_DRAINING));
@@ -148,6 +172,9 @@ bind pho_capture_top pho_capture_checker #(
     .deskew_capture_align_s3(deskew_capture_align_s3),
     .capture_regs_status    (capture_regs_status),
     .buffer_ram_write_s4    (buffer_ram_write_s4),
+    .buffer_start           (u_buffer.start_s4),
+    .buffer_arm_s4          (u_buffer.arm_s4),
+    .buffer_disarm_s4       (u_buffer.disarm_s4),
     .dma_ram_read           (dma_ram_read),
     .buffer_dma_start       (buffer_dma_start),
     .dma_buffer_done        (dma_buffer_done),
