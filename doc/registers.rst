@@ -282,10 +282,11 @@ completes without error even while the dictionary is busy and has no effect.
 in a read that starts in the cycle after the completion of an accepted
 command, and the insert engine must raise its own busy flag within two cycles
 of the command pulse to keep it so. ``result`` (0 done, 1 present, 2 failed,
-3 not found) and ``moves`` are those of the last completed command. ``busy``
-stays 1 in the cycle in which the engine reports completion, so a read that
+3 not found) and ``moves`` are those of the last completed command. The
+engine loads them at the edge at which its busy flag falls, so a read that
 shows ``busy`` at 0 always shows the result and moves of the command that
-ended.
+ended. A command whose last wait state is the first cycle after that edge is
+accepted.
 
 ``DICT_HIT_COUNTk`` adds the hits of port k that remain after suppression.
 The dictionary hit counters are cleared by ``clear_hit_counters`` together with

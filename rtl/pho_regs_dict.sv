@@ -17,7 +17,10 @@ module pho_regs_dict
     output pho_dict_cmd_t regs_dict_cmd,
 
     // engine state and port counters
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the done pulse goes to the interrupt status
     input pho_dict_status_t                                     dict_regs_status,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic             [NUM_DICT_PORTS-1:0][COUNTER_W-1:0] merge_regs_dict_hit_count
 );
 
@@ -33,8 +36,6 @@ module pho_regs_dict
   logic                                                            command_issue;
 
   logic                                                            command_pending_q;
-  pho_dict_result_e                                                result_q;
-  logic                     [    DICT_MOVES_W-1:0]                 moves_q;
   logic                     [DICT_TABLE_IDX_W-1:0]                 table_q;
   logic                     [       PATTERN_W-1:0]                 pattern_q;
   logic                     [       DICT_ID_W-1:0]                 id_q;
@@ -109,21 +110,9 @@ module pho_regs_dict
   assign regs_dict_cmd.pattern = pattern_q;
   assign regs_dict_cmd.id = id_q;
 
-  // busy covers the two cycles in which the engine takes the command up, and the done cycle in
-  // which the result and moves registers below are loaded, so that idle never shows old values
-  assign dict_apb_busy = dict_regs_status.busy || dict_regs_status.done || regs_dict_cmd.valid ||
-      command_pending_q;
-
-  // outcome of the last command
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_q <= DICT_RESULT_DONE;
-      moves_q  <= '0;
-    end else if (dict_regs_status.done) begin
-      result_q <= dict_regs_status.result;
-      moves_q  <= dict_regs_status.moves;
-    end
-  end
+  // busy covers the two cycles in which the engine takes the command up; the engine loads the
+  // result and moves at the edge at which its own busy falls
+  assign dict_apb_busy = dict_regs_status.busy || regs_dict_cmd.valid || command_pending_q;
 
   // search setup, shadowed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,8 +142,8 @@ module pho_regs_dict
   always_comb begin
     status_word                 = '0;
     status_word.busy            = dict_apb_busy;
-    status_word.result          = result_q;
-    status_word.moves           = moves_q;
+    status_word.result          = dict_regs_status.result;
+    status_word.moves           = dict_regs_status.moves;
 
     dict_words                  = '0;
     dict_words[DICT_TABLE]      = APB_DATA_W'(table_q);

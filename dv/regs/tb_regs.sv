@@ -145,6 +145,8 @@ module tb_regs
   int unsigned                                 engine_cycles = 6;
   pho_dict_result_e                            engine_result = DICT_RESULT_DONE;
   logic [DICT_MOVES_W-1:0]                     engine_moves = '0;
+  pho_dict_result_e                            engine_status_result = DICT_RESULT_DONE;
+  logic [DICT_MOVES_W-1:0]                     engine_status_moves = '0;
   int unsigned                                 engine_delay = 0;
   int unsigned                                 engine_start = 0;
   int unsigned                                 engine_end = 0;
@@ -170,8 +172,8 @@ module tb_regs
     dict_regs_status        = '0;
     dict_regs_status.busy   = engine_busy;
     dict_regs_status.done   = engine_done || unit_pulse[0];
-    dict_regs_status.result = engine_result;
-    dict_regs_status.moves  = engine_moves;
+    dict_regs_status.result = engine_status_result;
+    dict_regs_status.moves  = engine_status_moves;
 
     capture_regs_status             = '0;
     capture_regs_status.state       = capture_state;
@@ -197,6 +199,8 @@ module tb_regs
     if (!rst_n) begin
       engine_busy    = 1'b1;
       engine_command = 1'b0;
+      engine_status_result = DICT_RESULT_DONE;
+      engine_status_moves  = '0;
       engine_start   = 0;
       engine_end     = cycle + engine_clear_cycles;
     end else begin
@@ -205,9 +209,14 @@ module tb_regs
         engine_start   = cycle + engine_delay;
         engine_end     = engine_start + engine_cycles;
       end
+      // like the engine, the outcome is loaded at the edge at which busy falls
       if (engine_busy && cycle >= engine_end) begin
         engine_done    = engine_command;
         engine_command = 1'b0;
+        if (engine_done) begin
+          engine_status_result = engine_result;
+          engine_status_moves  = engine_moves;
+        end
       end
       engine_busy = cycle >= engine_start && cycle < engine_end;
     end
@@ -548,7 +557,11 @@ module tb_regs
 
   always @(negedge clk) begin
     logic busy;
-    busy = engine_busy || dict_regs_status.done || regs_dict_cmd.valid || command_valid_before;
+    busy = engine_busy || regs_dict_cmd.valid || command_valid_before;
+    if (rst_n && engine_done) begin
+      model_result = engine_result;
+      model_moves  = engine_moves;
+    end
     if (!rst_n) begin
       model_result = DICT_RESULT_DONE;
       model_moves  = '0;
@@ -557,14 +570,10 @@ module tb_regs
     dict_view[cycle % VIEW_DEPTH] = {9'd0, model_moves, 6'd0, model_result, 7'd0, busy};
     engine_view[cycle % VIEW_DEPTH] = engine_busy;
     command_valid_before = rst_n && regs_dict_cmd.valid;
-    if (rst_n && dict_regs_status.done) begin
-      model_result = dict_regs_status.result;
-      model_moves  = dict_regs_status.moves;
-    end
   end
 
   function automatic bit dict_busy_view();
-    return engine_busy || dict_regs_status.done || regs_dict_cmd.valid || command_valid_before;
+    return engine_busy || regs_dict_cmd.valid || command_valid_before;
   endfunction
 
   function automatic logic [31:0] model_read(input logic [15:0] addr);
@@ -1472,7 +1481,7 @@ module tb_regs
       check(cycle < setup, "offset sweep started late");
       while (cycle < setup) step();
       write_reg(A_DICT_COMMAND, 32'd3, err);
-      expected = offset < 1;
+      expected = offset < 0;
       check(err == expected, $sformatf("command with busy falling at offset %0d: pslverr %0d",
                                        offset, err));
       if (!err) begin
