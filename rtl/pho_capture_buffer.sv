@@ -64,10 +64,12 @@ module pho_capture_buffer
 
   // settings of the running capture
   logic               [          CAPTURE_IDX_W-1:0]                   depth_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   room_q;
   logic               [                 ADDR_W-1:0]                   base_q;
 
   // state
   pho_capture_state_e                                                 state_q;
+  pho_capture_state_e                                                 state_next;
   logic                                                               waiting_q;
   logic                                                               skipped_q;
   logic               [        CAPTURE_COUNT_W-1:0]                   count_status_q;
@@ -97,12 +99,16 @@ module pho_capture_buffer
   write_mark_t                                                        trigger_mark_s17;
   logic               [        CAPTURE_COUNT_W-1:0]                   depth_wide;
   logic               [        CAPTURE_COUNT_W-1:0]                   before_available;
-  logic               [        CAPTURE_COUNT_W-1:0]                   before_held;
+  logic                                                               depth_held;
+  logic               [          CAPTURE_IDX_W-1:0]                   oldest_deep;
+  logic               [          CAPTURE_IDX_W-1:0]                   oldest_short;
+  logic               [        CAPTURE_COUNT_W-1:0]                   count_short;
   logic                                                               end_valid_q;
   logic               [               WRITES_W-1:0]                   last_writes_q;
   logic               [          CAPTURE_IDX_W-1:0]                   oldest_q;
   logic               [        CAPTURE_COUNT_W-1:0]                   count_q;
   logic               [          CAPTURE_IDX_W-1:0]                   trigger_index_q;
+  logic                                                               capture_open_s3;
   logic                                                               capture_open_s4;
   logic                                                               ending_s4;
   logic                                                               start_dma_q;
@@ -155,15 +161,17 @@ module pho_capture_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       depth_q <= '0;
+      room_q  <= '0;
       base_q  <= '0;
     end else if (start_s4) begin
       depth_q <= arm_setup_q.depth;
+      room_q  <= CAPTURE_COUNT_W'(CAPTURE_ENTRIES) - CAPTURE_COUNT_W'(arm_setup_q.depth);
       base_q  <= arm_setup_q.base;
     end
   end
 
   // entry register
-  assign entry_load_s3 = (state_q == CAPTURE_RUNNING) || arm_q[WRITE_STAGE-1] || start_s4;
+  assign entry_load_s3 = (state_q == CAPTURE_RUNNING) || arm_q[WRITE_STAGE-1] || arm_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +202,7 @@ module pho_capture_buffer
   end
 
   // reference cycle since arm, in three parts whose carries come from registers
-  assign cycle_count = (state_q == CAPTURE_RUNNING) || start_s4;
+  assign cycle_count = capture_open_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,10 +231,26 @@ module pho_capture_buffer
     meta_s4.valid = group_valid_s4;
   end
 
-  // write; the entry of the command's own cycle already belongs to the new acquisition
-  assign capture_open_s4 = start_s4 || ((state_q == CAPTURE_RUNNING) && !arm_s4 && !disarm_s4);
-  assign write_s4        = entry_valid_s4 && capture_open_s4;
-  assign ending_s4       = write_s4 && end_valid_q && (writes_q == last_writes_q);
+  // write; the entry of the command's own cycle already belongs to the new acquisition. The
+  // capture is open in a cycle if it runs and meets no command there, or if a command starts it;
+  // this is registered from the next state to keep the state decode off the RAM enable.
+  always_comb begin
+    capture_open_s3 = (state_next == CAPTURE_RUNNING) && !disarm_q[WRITE_STAGE-1];
+    if (arm_q[WRITE_STAGE-1]) begin
+      capture_open_s3 = arm_setup_q.enable && (state_next != CAPTURE_DRAINING);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_open_s4 <= 1'b0;
+    end else begin
+      capture_open_s4 <= capture_open_s3;
+    end
+  end
+
+  assign write_s4  = entry_valid_s4 && capture_open_s4;
+  assign ending_s4 = write_s4 && end_valid_q && (writes_q == last_writes_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,11 +311,15 @@ module pho_capture_buffer
     end
   end
 
-  // entries kept before the trigger entry, and the last write after it
+  // entries kept before the trigger entry, and the last write after it; the depth and the
+  // entries written are compared beside the sums, so the result is a select of the two
   assign depth_wide = CAPTURE_COUNT_W'(depth_q);
   assign before_available = trigger_mark_s17.full ? CAPTURE_COUNT_W'(CAPTURE_ENTRIES) :
       trigger_mark_s17.writes;
-  assign before_held = (depth_wide < before_available) ? depth_wide : before_available;
+  assign depth_held = (depth_wide < before_available);
+  assign oldest_deep = trigger_mark_s17.writes[CAPTURE_IDX_W-1:0] - depth_q;
+  assign oldest_short = trigger_mark_s17.full ? trigger_mark_s17.writes[CAPTURE_IDX_W-1:0] : '0;
+  assign count_short = before_available + room_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,26 +331,33 @@ module pho_capture_buffer
     end else if (arm_q[WRITE_STAGE-1]) begin
       end_valid_q <= 1'b0;
     end else if (trigger_s17) begin
-      end_valid_q <= 1'b1;
-      last_writes_q <= trigger_mark_s17.writes + WRITES_W'(CAPTURE_ENTRIES - 1) - depth_wide;
-      oldest_q <= trigger_mark_s17.writes[CAPTURE_IDX_W-1:0] - before_held[CAPTURE_IDX_W-1:0];
-      count_q <= before_held + CAPTURE_COUNT_W'(CAPTURE_ENTRIES) - depth_wide;
+      end_valid_q     <= 1'b1;
+      last_writes_q   <= trigger_mark_s17.writes + room_q - 1'b1;
+      oldest_q        <= depth_held ? oldest_deep : oldest_short;
+      count_q         <= depth_held ? CAPTURE_COUNT_W'(CAPTURE_ENTRIES) : count_short;
       trigger_index_q <= trigger_mark_s17.writes[CAPTURE_IDX_W-1:0];
     end
   end
 
   // capture state
+  always_comb begin
+    state_next = state_q;
+    if (switch_s4) begin
+      state_next = arm_setup_q.enable ? CAPTURE_RUNNING : CAPTURE_IDLE;
+    end else if (stop_s4) begin
+      state_next = CAPTURE_IDLE;
+    end else if (ending_s4) begin
+      state_next = CAPTURE_DRAINING;
+    end else if ((state_q == CAPTURE_DRAINING) && dma_buffer_done) begin
+      state_next = CAPTURE_DONE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CAPTURE_IDLE;
-    end else if (switch_s4) begin
-      state_q <= arm_setup_q.enable ? CAPTURE_RUNNING : CAPTURE_IDLE;
-    end else if (stop_s4) begin
-      state_q <= CAPTURE_IDLE;
-    end else if (ending_s4) begin
-      state_q <= CAPTURE_DRAINING;
-    end else if ((state_q == CAPTURE_DRAINING) && dma_buffer_done) begin
-      state_q <= CAPTURE_DONE;
+    end else begin
+      state_q <= state_next;
     end
   end
 
