@@ -69,14 +69,20 @@ module pho_regs
     output logic                                                        irq
 );
 
-  logic            [  BANK_INDEX_W-1:0]                 apb_bank_read_index_p1;
-  logic            [   BANK_WORD_W-1:0]                 apb_bank_read_offset_p1;
-  logic                                                 apb_bank_read_enable_p1;
-  logic            [NUM_READ_BANKS-1:0][APB_DATA_W-1:0] bank_apb_read_word_p2;
-  pho_regs_write_t                                      apb_bank_write;
-  logic                                                 global_apb_commit_hold;
-  logic                                                 dict_apb_busy;
-  logic                                                 capture_apb_draining;
+  logic            [      BANK_INDEX_W-1:0]                  apb_bank_read_index_p1;
+  logic            [       BANK_WORD_W-1:0]                  apb_bank_read_offset_p1;
+  logic                                                      apb_bank_read_enable_p1;
+  logic            [    NUM_READ_BANKS-1:0][ APB_DATA_W-1:0] bank_apb_read_word_p2;
+  pho_regs_write_t                                           apb_bank_write;
+  logic                                                      global_apb_commit_hold;
+  logic                                                      dict_apb_busy;
+  logic                                                      capture_apb_draining;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the lane matcher bank has no group field
+  logic            [ NUM_LANE_MATCHERS-1:0][GROUP_IDX_W-1:0] match_shadow_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pho_match_cfg_t  [NUM_GROUP_MATCHERS-1:0]                  group_match_shadow_cfg;
+  logic            [NUM_GROUP_MATCHERS-1:0][GROUP_IDX_W-1:0] group_match_shadow_group;
 
   // bus interface
   pho_regs_apb #(
@@ -159,7 +165,10 @@ module pho_regs
 
   // lane matchers
   pho_regs_match #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_MATCHERS(NUM_LANE_MATCHERS),
+      .NUM_MAPPED  (NUM_LANES * MATCHERS_PER_LANE),
+      .BANK        (BANK_MATCH),
+      .GROUP_FIELD (1'b0)
   ) u_match (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -169,21 +178,33 @@ module pho_regs
       .match_apb_read_word_p2 (bank_apb_read_word_p2[BANK_MATCH]),
       .apb_bank_write         (apb_bank_write),
       .regs_match_shadow_cfg  (regs_match_shadow_cfg),
+      .regs_match_shadow_group(match_shadow_group),
       .merge_regs_hit_count   (merge_regs_hit_count)
   );
 
   // group matchers
-  pho_regs_group_match u_group_match (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .apb_bank_read_index_p1      (apb_bank_read_index_p1),
-      .apb_bank_read_offset_p1     (apb_bank_read_offset_p1),
-      .apb_bank_read_enable_p1     (apb_bank_read_enable_p1),
-      .group_match_apb_read_word_p2(bank_apb_read_word_p2[BANK_GROUP_MATCH]),
-      .apb_bank_write              (apb_bank_write),
-      .regs_group_shadow_cfg       (regs_group_shadow_cfg),
-      .merge_regs_group_hit_count  (merge_regs_group_hit_count)
+  pho_regs_match #(
+      .NUM_MATCHERS(NUM_GROUP_MATCHERS),
+      .NUM_MAPPED  (NUM_GROUP_MATCHERS),
+      .BANK        (BANK_GROUP_MATCH),
+      .GROUP_FIELD (1'b1)
+  ) u_group_match (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_bank_read_index_p1 (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .match_apb_read_word_p2 (bank_apb_read_word_p2[BANK_GROUP_MATCH]),
+      .apb_bank_write         (apb_bank_write),
+      .regs_match_shadow_cfg  (group_match_shadow_cfg),
+      .regs_match_shadow_group(group_match_shadow_group),
+      .merge_regs_hit_count   (merge_regs_group_hit_count)
   );
+
+  for (genvar matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin : g_group_match
+    assign regs_group_shadow_cfg[matcher].match = group_match_shadow_cfg[matcher];
+    assign regs_group_shadow_cfg[matcher].group = group_match_shadow_group[matcher];
+  end
 
   // dictionary
   if (DICT_EN) begin : g_dict

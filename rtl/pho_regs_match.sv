@@ -2,7 +2,10 @@ module pho_regs_match
   import pho_pkg::*;
   import pho_regs_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = 16
+    parameter int unsigned    NUM_MATCHERS = NUM_LANE_MATCHERS,
+    parameter int unsigned    NUM_MAPPED   = NUM_MATCHERS,
+    parameter pho_regs_bank_e BANK         = BANK_MATCH,
+    parameter bit             GROUP_FIELD  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,14 +18,14 @@ module pho_regs_match
     input  pho_regs_write_t                    apb_bank_write,
 
     // matcher setup and counters
-    output pho_match_cfg_t [NUM_LANE_MATCHERS-1:0]                regs_match_shadow_cfg,
+    output pho_match_cfg_t [NUM_MATCHERS-1:0]                  regs_match_shadow_cfg,
+    output logic           [NUM_MATCHERS-1:0][GROUP_IDX_W-1:0] regs_match_shadow_group,
     /* verilator lint_off UNUSEDSIGNAL */
-    // counters of lanes that a smaller build leaves out are never read
-    input  logic           [NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count
+    // counters of matchers that a smaller build leaves out are never read
+    input  logic           [NUM_MATCHERS-1:0][  COUNTER_W-1:0] merge_regs_hit_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned NUM_MAPPED = NUM_LANES * MATCHERS_PER_LANE;
   localparam int unsigned HALF_W = PATTERN_W / 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,7 +45,7 @@ module pho_regs_match
     pho_regs_match_config_t                   config_word;
 
     assign write_valid = apb_bank_write.valid
-                       && (apb_bank_write.select.bank == BANK_MATCH)
+                       && (apb_bank_write.select.bank == BANK)
                        && (apb_bank_write.select.index == BANK_INDEX_W'(matcher));
     assign write_word = apb_bank_write.select.offset;
     assign cfg = regs_match_shadow_cfg[matcher];
@@ -89,10 +92,24 @@ module pho_regs_match
       end
     end
 
+    // the group field exists in the group matcher bank only
+    if (GROUP_FIELD) begin : g_group
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_match_shadow_group[matcher] <= '0;
+        end else if (write_valid && (write_word == MATCH_CONFIG)) begin
+          regs_match_shadow_group[matcher] <= config_write.group;
+        end
+      end
+    end else begin : g_no_group
+      assign regs_match_shadow_group[matcher] = '0;
+    end
+
     always_comb begin
       config_word           = '0;
       config_word.length    = cfg.length;
       config_word.not_equal = cfg.not_equal;
+      config_word.group     = regs_match_shadow_group[matcher];
     end
 
     assign match_words[matcher][MATCH_PATTERN_LO] = cfg.pattern[HALF_W-1:0];
@@ -103,9 +120,10 @@ module pho_regs_match
     assign match_words[matcher][MATCH_HIT_COUNT]  = merge_regs_hit_count[matcher];
   end
 
-  // matchers of lanes this build leaves out
-  for (genvar matcher = NUM_MAPPED; matcher < NUM_LANE_MATCHERS; matcher++) begin : g_absent
-    assign regs_match_shadow_cfg[matcher] = '0;
+  // matchers this build leaves out
+  for (genvar matcher = NUM_MAPPED; matcher < NUM_MATCHERS; matcher++) begin : g_absent
+    assign regs_match_shadow_cfg[matcher]   = '0;
+    assign regs_match_shadow_group[matcher] = '0;
   end
 
   // read mux

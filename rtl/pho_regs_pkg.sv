@@ -209,13 +209,7 @@ package pho_regs_pkg;
     logic        loss;
   } pho_regs_group_events_t;
 
-  typedef struct packed {
-    logic [22:0]              reserved_high;
-    logic                     not_equal;
-    logic                     reserved_low;
-    logic [PATTERN_LEN_W-1:0] length;
-  } pho_regs_match_config_t;
-
+  // the group field is reserved in the lane matcher bank
   typedef struct packed {
     logic [13:0]              reserved_high;
     logic [GROUP_IDX_W-1:0]   group;
@@ -223,7 +217,7 @@ package pho_regs_pkg;
     logic                     not_equal;
     logic                     reserved_low;
     logic [PATTERN_LEN_W-1:0] length;
-  } pho_regs_group_match_config_t;
+  } pho_regs_match_config_t;
 
   typedef struct packed {
     logic [29:0]  reserved;

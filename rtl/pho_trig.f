@@ -45,7 +45,6 @@ rtl/pho_regs_global.sv
 rtl/pho_regs_io.sv
 rtl/pho_regs_level.sv
 rtl/pho_regs_match.sv
-rtl/pho_regs_group_match.sv
 rtl/pho_regs_dict.sv
 rtl/pho_regs_capture.sv
 rtl/pho_capture_buffer.sv

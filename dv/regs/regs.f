@@ -4,7 +4,6 @@ rtl/pho_regs_apb.sv
 rtl/pho_regs_global.sv
 rtl/pho_regs_config.sv
 rtl/pho_regs_match.sv
-rtl/pho_regs_group_match.sv
 rtl/pho_regs_dict.sv
 rtl/pho_regs_capture.sv
 rtl/pho_regs_level.sv
