@@ -26,22 +26,22 @@ module pho_axi_dma
     input  logic                       m_axi_awready,
     output logic [   AXI_ID_WIDTH-1:0] m_axi_awid,
     output logic [ AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
-    output logic [                7:0] m_axi_awlen,
-    output logic [                2:0] m_axi_awsize,
-    output logic [                1:0] m_axi_awburst,
+    output logic [      AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [     AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [    AXI_BURST_W-1:0] m_axi_awburst,
     output logic                       m_axi_awlock,
-    output logic [                3:0] m_axi_awcache,
-    output logic [                2:0] m_axi_awprot,
+    output logic [    AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [     AXI_PROT_W-1:0] m_axi_awprot,
     output logic                       m_axi_wvalid,
     input  logic                       m_axi_wready,
     output logic [     AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [   AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output logic [     AXI_STRB_W-1:0] m_axi_wstrb,
     output logic                       m_axi_wlast,
     input  logic                       m_axi_bvalid,
     output logic                       m_axi_bready,
     input  logic [   AXI_ID_WIDTH-1:0] m_axi_bid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [                1:0] m_axi_bresp
+    input  logic [     AXI_RESP_W-1:0] m_axi_bresp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -54,9 +54,10 @@ module pho_axi_dma
   localparam int unsigned PAGE_W = AXI_ADDR_WIDTH - BURST_ALIGN_W;
   localparam int unsigned BURST_BEAT_W = $clog2(AXI_BURST_BEATS);
   localparam int unsigned WINDOW_W = $clog2(AXI_MAX_OUTSTANDING + 1);
-  localparam logic [2:0] AXI_SIZE_16_BYTES = 3'd4;
-  localparam logic [1:0] AXI_BURST_INCR = 2'd1;
-  localparam logic [3:0] AXI_CACHE_BUFFERABLE = 4'b0011;
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_16_BYTES = 3'd4;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'd1;
+  localparam logic [AXI_CACHE_W-1:0] AXI_CACHE_BUFFERABLE = 4'b0011;
+  localparam int unsigned AXI_RESP_ERROR_BIT = 1;
 
   // drain
   logic                    active_q;
@@ -257,7 +258,7 @@ module pho_axi_dma
       b_error_q <= 1'b0;
     end else begin
       b_ready_q <= 1'b1;
-      b_error_q <= b_match && m_axi_bresp[1];
+      b_error_q <= b_match && m_axi_bresp[AXI_RESP_ERROR_BIT];
     end
   end
 
@@ -272,8 +273,8 @@ module pho_axi_dma
   end
 
   // end of drain: every burst sent and answered
-  assign finished = active_q && (aw_bursts_q == '0) && !next_valid_q && !aw_valid_q && (w_bursts_q == '0) && !w_valid_q &&
-      (outstanding_q == '0);
+  assign finished = active_q && (aw_bursts_q == '0) && !next_valid_q && !aw_valid_q &&
+      (w_bursts_q == '0) && !w_valid_q && (outstanding_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +298,7 @@ module pho_axi_dma
   assign m_axi_awvalid        = aw_valid_q;
   assign m_axi_awid           = '0;
   assign m_axi_awaddr         = {aw_addr_page_q, BURST_ALIGN_W'(0)};
-  assign m_axi_awlen          = 8'(aw_len_q);
+  assign m_axi_awlen          = AXI_LEN_W'(aw_len_q);
   assign m_axi_awsize         = aw_valid_q ? AXI_SIZE_16_BYTES : '0;
   assign m_axi_awburst        = aw_valid_q ? AXI_BURST_INCR : '0;
   assign m_axi_awlock         = 1'b0;
@@ -305,7 +306,7 @@ module pho_axi_dma
   assign m_axi_awprot         = '0;
   assign m_axi_wvalid         = w_valid_q;
   assign m_axi_wdata          = w_data_q;
-  assign m_axi_wstrb          = {(AXI_DATA_W / 8) {w_valid_q}};
+  assign m_axi_wstrb          = {AXI_STRB_W{w_valid_q}};
   assign m_axi_wlast          = w_last_q;
   assign m_axi_bready         = b_ready_q;
 

@@ -27,11 +27,6 @@ module pho_axi_dma_prefetch
   localparam int unsigned DEPTH = 2;
   localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
-  localparam int unsigned LOST_LSB = 24;
-  localparam int unsigned FIRST_LSB = 20;
-  localparam int unsigned VALID_LSB = 16;
-  localparam int unsigned MARKER_BIT = 31;
-  localparam int unsigned CYCLE_LSB = 32;
 
   typedef struct packed {
     logic               marker;
@@ -39,27 +34,28 @@ module pho_axi_dma_prefetch
   } slot_t;
 
   // reads
-  logic              [  CAPTURE_COUNT_W-1:0]                 read_left_q;
-  logic              [    CAPTURE_IDX_W-1:0]                 read_index_q;
-  logic              [    CAPTURE_IDX_W-1:0]                 trigger_index_q;
-  logic                                                      read_pending_q;
-  logic                                                      marker_pending_q;
-  logic                                                      read_now;
+  logic                   [  CAPTURE_COUNT_W-1:0]                 read_left_q;
+  logic                   [    CAPTURE_IDX_W-1:0]                 read_index_q;
+  logic                   [    CAPTURE_IDX_W-1:0]                 trigger_index_q;
+  logic                                                           read_pending_q;
+  logic                                                           marker_pending_q;
+  logic                                                           read_now;
 
   // entry queue
-  slot_t                                                     slot_q           [DEPTH];
-  logic              [           SLOT_W-1:0]                 push_slot_q;
-  logic              [           SLOT_W-1:0]                 pop_slot_q;
-  logic              [          LEVEL_W-1:0]                 level_q;
-  logic                                                      pop_now;
-  logic              [       BEAT_IDX_W-1:0]                 beat_q;
-  slot_t                                                     head;
+  slot_t                                                          slot_q           [DEPTH];
+  logic                   [           SLOT_W-1:0]                 push_slot_q;
+  logic                   [           SLOT_W-1:0]                 pop_slot_q;
+  logic                   [          LEVEL_W-1:0]                 level_q;
+  logic                                                           pop_now;
+  logic                   [       BEAT_IDX_W-1:0]                 beat_q;
+  slot_t                                                          head;
 
   // beats of the head record, the index range padded with zero beats
-  logic              [(1 << BEAT_IDX_W)-1:0][AXI_DATA_W-1:0] beats;
-  logic              [      LANE_DATA_W-1:0]                 head_lanes;
-  logic              [        NUM_LANES-1:0]                 head_lane_valid;
-  pho_capture_meta_t                                         head_meta;
+  logic                   [(1 << BEAT_IDX_W)-1:0][AXI_DATA_W-1:0] beats;
+  logic                   [      LANE_DATA_W-1:0]                 head_lanes;
+  logic                   [        NUM_LANES-1:0]                 head_lane_valid;
+  pho_capture_meta_t                                              head_meta;
+  pho_capture_meta_beat_t                                         meta_beat;
 
   // read requests, one entry ahead of a free slot
   assign read_now = (read_left_q != '0) &&
@@ -135,12 +131,14 @@ module pho_axi_dma_prefetch
       beats[lane/LANES_PER_BEAT][(lane%LANES_PER_BEAT)*WORD_W+:WORD_W] =
           head_lanes[lane*WORD_W+:WORD_W];
     end
-    beats[LANE_BEATS][NUM_LANES-1:0]          = head_lane_valid;
-    beats[LANE_BEATS][VALID_LSB+:NUM_GROUPS]  = head_meta.valid;
-    beats[LANE_BEATS][FIRST_LSB+:NUM_GROUPS]  = head_meta.first;
-    beats[LANE_BEATS][LOST_LSB+:NUM_GROUPS]   = head_meta.lost;
-    beats[LANE_BEATS][MARKER_BIT]             = head.marker;
-    beats[LANE_BEATS][CYCLE_LSB+:TIMESTAMP_W] = head_meta.cycle;
+    meta_beat            = '0;
+    meta_beat.lane_valid = MAX_LANES'(head_lane_valid);
+    meta_beat.valid      = head_meta.valid;
+    meta_beat.first      = head_meta.first;
+    meta_beat.lost       = head_meta.lost;
+    meta_beat.marker     = head.marker;
+    meta_beat.cycle      = head_meta.cycle;
+    beats[LANE_BEATS]    = meta_beat;
   end
 
   assign prefetch_dma_valid = (level_q != '0);

@@ -17,21 +17,21 @@ module pho_capture_top
     input  logic                                     m_axi_awready,
     output logic                [  AXI_ID_WIDTH-1:0] m_axi_awid,
     output logic                [AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
-    output logic                [               7:0] m_axi_awlen,
-    output logic                [               2:0] m_axi_awsize,
-    output logic                [               1:0] m_axi_awburst,
+    output logic                [     AXI_LEN_W-1:0] m_axi_awlen,
+    output logic                [    AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic                [   AXI_BURST_W-1:0] m_axi_awburst,
     output logic                                     m_axi_awlock,
-    output logic                [               3:0] m_axi_awcache,
-    output logic                [               2:0] m_axi_awprot,
+    output logic                [   AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic                [    AXI_PROT_W-1:0] m_axi_awprot,
     output logic                                     m_axi_wvalid,
     input  logic                                     m_axi_wready,
-    output logic                [             127:0] m_axi_wdata,
-    output logic                [              15:0] m_axi_wstrb,
+    output logic                [    AXI_DATA_W-1:0] m_axi_wdata,
+    output logic                [    AXI_STRB_W-1:0] m_axi_wstrb,
     output logic                                     m_axi_wlast,
     input  logic                                     m_axi_bvalid,
     output logic                                     m_axi_bready,
     input  logic                [  AXI_ID_WIDTH-1:0] m_axi_bid,
-    input  logic                [               1:0] m_axi_bresp
+    input  logic                [    AXI_RESP_W-1:0] m_axi_bresp
 );
 
   localparam int unsigned ENTRY_W = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1);

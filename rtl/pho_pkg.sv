@@ -282,6 +282,13 @@ package pho_pkg;
   localparam int unsigned PRETRIGGER_MAX = CAPTURE_ENTRIES - PRETRIGGER_MARGIN;
   localparam int unsigned HOST_ADDR_W = 64;
   localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_RESP_W = 2;
   localparam int unsigned AXI_BURST_BEATS = 16;
   localparam int unsigned AXI_MAX_OUTSTANDING = 32;
   /* verilator lint_on UNUSEDPARAM */
@@ -317,6 +324,21 @@ package pho_pkg;
     logic [NUM_GROUPS-1:0]  first;
     logic [NUM_GROUPS-1:0]  valid;
   } pho_capture_meta_t;
+
+  // metadata beat of a host record
+  localparam int unsigned META_FLAGS_W = MAX_LANES + 3 * NUM_GROUPS + 1;
+  localparam int unsigned META_WORD_W = 32;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-META_WORD_W-TIMESTAMP_W-1:0] reserved_high;
+    logic [TIMESTAMP_W-1:0]                        cycle;
+    logic                                          marker;
+    logic [META_WORD_W-META_FLAGS_W-1:0]           reserved_low;
+    logic [NUM_GROUPS-1:0]                         lost;
+    logic [NUM_GROUPS-1:0]                         first;
+    logic [NUM_GROUPS-1:0]                         valid;
+    logic [MAX_LANES-1:0]                          lane_valid;
+  } pho_capture_meta_beat_t;
 
   // per-group position for distances and timestamps
   typedef struct packed {

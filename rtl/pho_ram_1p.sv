@@ -13,6 +13,11 @@ module pho_ram_1p #(
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam int unsigned SMALL_MACRO_DEPTH = 256;
+  localparam int unsigned SMALL_MACRO_WIDTH = 32;
+  localparam int unsigned SMALL_MACRO_ADDR_W = 8;
+  localparam int unsigned LARGE_MACRO_DEPTH = 2048;
+  localparam int unsigned LARGE_MACRO_WIDTH = 39;
+  localparam int unsigned LARGE_MACRO_ADDR_W = 11;
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
@@ -34,9 +39,9 @@ module pho_ram_1p #(
   end else begin : g_macros
 
     localparam bit SMALL = DEPTH <= SMALL_MACRO_DEPTH;
-    localparam int unsigned MACRO_DEPTH = SMALL ? 256 : 2048;
-    localparam int unsigned MACRO_WIDTH = SMALL ? 32 : 39;
-    localparam int unsigned MACRO_ADDR_W = SMALL ? 8 : 11;
+    localparam int unsigned MACRO_DEPTH = SMALL ? SMALL_MACRO_DEPTH : LARGE_MACRO_DEPTH;
+    localparam int unsigned MACRO_WIDTH = SMALL ? SMALL_MACRO_WIDTH : LARGE_MACRO_WIDTH;
+    localparam int unsigned MACRO_ADDR_W = SMALL ? SMALL_MACRO_ADDR_W : LARGE_MACRO_ADDR_W;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;

@@ -21,7 +21,7 @@ module pho_regs
     input  logic [APB_STRB_W-1:0] pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // every access is served alike, whatever its protection level
-    input  logic [           2:0] pprot,
+    input  logic [APB_PROT_W-1:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,

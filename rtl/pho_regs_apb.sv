@@ -133,10 +133,10 @@ module pho_regs_apb
     decode_writable_p1 = 1'b0;
     decode_shadowed_p1 = 1'b0;
 
-    unique case (request_addr_p1[15:12])
-      4'h0: begin
-        unique case (request_addr_p1[11:8])
-          4'h0: begin
+    unique case (request_addr_p1[WINDOW_LSB+:WINDOW_W])
+      WINDOW_BASE: begin
+        unique case (request_addr_p1[BLOCK_LSB+:WINDOW_W])
+          BLOCK_GLOBAL: begin
             decode_select_p1.bank = BANK_GLOBAL;
             decode_select_p1.offset = request_addr_p1[5:2];
             decode_mapped_p1      = (request_addr_p1[7:6] == '0)
@@ -147,7 +147,7 @@ module pho_regs_apb
                                   || (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
             decode_shadowed_p1 = (request_addr_p1[5:2] == GLOBAL_SEQ_CONFIG);
           end
-          4'h1: begin
+          BLOCK_LANE: begin
             decode_select_p1.bank = BANK_LANE;
             decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:4]);
             decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[3:2]);
@@ -155,7 +155,7 @@ module pho_regs_apb
                                    && (32'(request_addr_p1[3:2]) < LANE_WORDS);
             decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[3:2]) == LANE_CONFIG);
           end
-          4'h2: begin
+          BLOCK_GROUP: begin
             decode_select_p1.bank = BANK_GROUP;
             decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:6]);
             decode_select_p1.offset = request_addr_p1[5:2];
@@ -168,7 +168,7 @@ module pho_regs_apb
           end
         endcase
       end
-      4'h1: begin
+      WINDOW_MATCH: begin
         decode_select_p1.bank = BANK_MATCH;
         decode_select_p1.index = request_addr_p1[10:5];
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
@@ -178,7 +178,7 @@ module pho_regs_apb
         decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
         decode_shadowed_p1 = 1'b1;
       end
-      4'h2: begin
+      WINDOW_LEVEL: begin
         decode_select_p1.bank = BANK_LEVEL;
         decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[8:6]);
         decode_select_p1.offset = request_addr_p1[5:2];
@@ -187,14 +187,14 @@ module pho_regs_apb
         decode_writable_p1 = 1'b1;
         decode_shadowed_p1 = 1'b1;
       end
-      4'h3: begin
+      WINDOW_IO: begin
         decode_select_p1.bank   = BANK_IO;
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
         decode_mapped_p1        = (request_addr_p1[11:5] == '0);
         decode_writable_p1      = 1'b1;
         decode_shadowed_p1      = 1'b1;
       end
-      4'h4: begin
+      WINDOW_GROUP_MATCH: begin
         decode_select_p1.bank = BANK_GROUP_MATCH;
         decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[7:5]);
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
@@ -203,7 +203,7 @@ module pho_regs_apb
         decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
         decode_shadowed_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) != MATCH_HIT_COUNT);
       end
-      4'h5: begin
+      WINDOW_DICT: begin
         decode_select_p1.bank = BANK_DICT;
         decode_select_p1.offset = request_addr_p1[5:2];
         decode_mapped_p1        = DICT_EN
@@ -215,7 +215,7 @@ module pho_regs_apb
         decode_shadowed_p1      = (request_addr_p1[5:2] == DICT_SEARCH)
                                 || (request_addr_p1[5:2] == DICT_POSITION);
       end
-      4'h6: begin
+      WINDOW_CAPTURE: begin
         decode_select_p1.bank = BANK_CAPTURE;
         decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
         decode_mapped_p1        = CAPTURE_EN

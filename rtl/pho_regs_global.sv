@@ -193,7 +193,7 @@ module pho_regs_global
   // read
   always_comb begin
     build_word                  = '0;
-    build_word.num_lanes        = 5'(NUM_LANES);
+    build_word.num_lanes        = LANE_COUNT_W'(NUM_LANES);
     build_word.dict_en          = DICT_EN;
     build_word.capture_en       = CAPTURE_EN;
 

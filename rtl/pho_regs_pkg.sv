@@ -6,6 +6,7 @@ package pho_regs_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
   localparam logic [APB_DATA_W-1:0] REGS_ID = 32'h5048_4F54;
 
   // commit token lifetime, and so the latest edge a unit may load its active copy
@@ -25,6 +26,27 @@ package pho_regs_pkg;
     BANK_DICT        = 4'd8,
     BANK_CAPTURE     = 4'd9
   } pho_regs_bank_e;
+
+  // address windows in bits 15:12, and the blocks of the first window in bits 11:8
+  localparam int unsigned WINDOW_W = 4;
+  localparam int unsigned WINDOW_LSB = 12;
+  localparam int unsigned BLOCK_LSB = 8;
+
+  typedef enum logic [WINDOW_W-1:0] {
+    WINDOW_BASE        = 4'h0,
+    WINDOW_MATCH       = 4'h1,
+    WINDOW_LEVEL       = 4'h2,
+    WINDOW_IO          = 4'h3,
+    WINDOW_GROUP_MATCH = 4'h4,
+    WINDOW_DICT        = 4'h5,
+    WINDOW_CAPTURE     = 4'h6
+  } pho_regs_window_e;
+
+  typedef enum logic [WINDOW_W-1:0] {
+    BLOCK_GLOBAL = 4'h0,
+    BLOCK_LANE   = 4'h1,
+    BLOCK_GROUP  = 4'h2
+  } pho_regs_block_e;
 
   localparam int unsigned NUM_READ_BANKS = 1 << $bits(pho_regs_bank_e);
   localparam int unsigned FIRST_FREE_BANK = 32'(BANK_CAPTURE) + 1;
@@ -123,11 +145,11 @@ package pho_regs_pkg;
 
   // register layouts
   typedef struct packed {
-    logic [21:0] reserved;
-    logic        capture_en;
-    logic        dict_en;
-    logic [2:0]  reserved_lanes;
-    logic [4:0]  num_lanes;
+    logic [21:0]             reserved;
+    logic                    capture_en;
+    logic                    dict_en;
+    logic [2:0]              reserved_lanes;
+    logic [LANE_COUNT_W-1:0] num_lanes;
   } pho_regs_build_t;
 
   typedef struct packed {

@@ -1,5 +1,6 @@
 module pho_trig_top
   import pho_pkg::*;
+  import pho_regs_pkg::*;
 #(
     parameter int unsigned NUM_LANES      = 16,
     parameter bit          DICT_EN        = 1'b1,
@@ -24,16 +25,16 @@ module pho_trig_top
     output logic [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] trig_group,
 
     // APB4 slave
-    input  logic        psel,
-    input  logic        penable,
-    input  logic        pwrite,
-    input  logic [15:0] paddr,
-    input  logic [31:0] pwdata,
-    input  logic [ 3:0] pstrb,
-    input  logic [ 2:0] pprot,
-    output logic [31:0] prdata,
-    output logic        pready,
-    output logic        pslverr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [APB_STRB_W-1:0] pstrb,
+    input  logic [APB_PROT_W-1:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
 
     // AXI4 write master
     // the trigger-only build has no reader of the ready and response inputs
@@ -42,21 +43,21 @@ module pho_trig_top
     input  logic                      m_axi_awready,
     output logic [  AXI_ID_WIDTH-1:0] m_axi_awid,
     output logic [AXI_ADDR_WIDTH-1:0] m_axi_awaddr,
-    output logic [               7:0] m_axi_awlen,
-    output logic [               2:0] m_axi_awsize,
-    output logic [               1:0] m_axi_awburst,
+    output logic [     AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [    AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [   AXI_BURST_W-1:0] m_axi_awburst,
     output logic                      m_axi_awlock,
-    output logic [               3:0] m_axi_awcache,
-    output logic [               2:0] m_axi_awprot,
+    output logic [   AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [    AXI_PROT_W-1:0] m_axi_awprot,
     output logic                      m_axi_wvalid,
     input  logic                      m_axi_wready,
-    output logic [             127:0] m_axi_wdata,
-    output logic [              15:0] m_axi_wstrb,
+    output logic [    AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [    AXI_STRB_W-1:0] m_axi_wstrb,
     output logic                      m_axi_wlast,
     input  logic                      m_axi_bvalid,
     output logic                      m_axi_bready,
     input  logic [  AXI_ID_WIDTH-1:0] m_axi_bid,
-    input  logic [               1:0] m_axi_bresp,
+    input  logic [    AXI_RESP_W-1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // interrupt
