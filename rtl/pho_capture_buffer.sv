@@ -232,8 +232,8 @@ module pho_capture_buffer
   end
 
   // write; the entry of the command's own cycle already belongs to the new acquisition. The
-  // capture is open in a cycle if it runs and meets no command there, or if a command starts it;
-  // this is registered from the next state to keep the state decode off the RAM enable.
+  // capture is open in a cycle if it runs and meets no command there, or if a command starts it,
+  // and the flag is registered from the next state to keep the state decode off the RAM enable
   always_comb begin
     capture_open_s3 = (state_next == CAPTURE_RUNNING) && !disarm_q[WRITE_STAGE-1];
     if (arm_q[WRITE_STAGE-1]) begin

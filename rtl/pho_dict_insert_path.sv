@@ -86,9 +86,9 @@ module pho_dict_insert_path
     end
   end
 
-  // Both stacks shift in every walk cycle whatever the slot holds, so that their enables do not
-  // wait for the RAM. The free slot that ends a path is pushed with its empty occupant on top,
-  // and each move takes the occupant below it.
+  // both stacks shift in every walk cycle whatever the slot holds, so that their enables do not
+  // wait for the RAM; the free slot that ends a path is pushed with its empty occupant on top,
+  // and each move takes the occupant below it
   assign stack_enable = insert_path_walk || insert_path_pop;
   assign slot_next = insert_path_pop ? {slot_q[0], slot_q[SLOTS-1:1]} :
       {slot_q[SLOTS-2:0], current_q};

@@ -19,8 +19,8 @@ module pho_dict_lookup_port
   localparam int unsigned LOOKUP_BYTES = PATTERN_W / BYTE_W;
   localparam int unsigned TABLE_BYTES_STEP = 2;
   localparam int unsigned RANGE_W = DICT_POSITION_W + 1;
-  localparam int unsigned LANE_BYTE_W = OFFSET_W - 3;
-  localparam int unsigned BYTE_END_W = 3;
+  localparam int unsigned BYTE_END_W = $clog2(BYTE_W);
+  localparam int unsigned LANE_BYTE_W = OFFSET_W - BYTE_END_W;
 
   typedef logic [NUM_DICT_TABLES-1:0][DICT_HALVES-1:0][DICT_INDEX_W-1:0] table_index_t;
 
@@ -68,7 +68,7 @@ module pho_dict_lookup_port
   // window of eight bytes ending with the position's byte
   // a shift rather than a part-select, so that no index can pass the end of the stream
   assign window_start_s4 = RANGE_W'(active_position);
-  assign stream_shifted_s4 = group_dict_stream_s4.data >> {window_start_s4, 3'b000};
+  assign stream_shifted_s4 = group_dict_stream_s4.data >> {window_start_s4, BYTE_END_W'(0)};
   assign valid_shifted_s4 = group_dict_stream_s4.byte_valid >> window_start_s4;
   assign window_s4 = stream_shifted_s4[PATTERN_W-1:0];
   assign byte_valid_s4 = valid_shifted_s4[LOOKUP_BYTES-1:0];

@@ -128,9 +128,9 @@ module pho_event_merge
     end
   end
 
-  // position base as a carry-select subtraction in parts, both borrow-in results registered
-  // before the select, because synthesis merges the parts into one long chain otherwise
-  // the anchor register holds the anchor of every word at stage 4, the arm word included
+  // position base as a carry-select subtraction in parts, with both borrow-in results registered
+  // before the select, because synthesis merges the parts into one long chain otherwise; the
+  // anchor register already holds the anchor of the arm word when that word is at stage 4
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_part_s5          <= '0;

@@ -61,16 +61,32 @@ module pho_group_match
     return result;
   endfunction
 
+  // balanced adder trees; each level adds neighbouring sums in place, so the counts are powers of two
   function automatic logic [PART_COUNT_W-1:0] count_part(logic [PART_BYTES-1:0] bits);
-    logic [1:0] pair[4];
-    logic [2:0] quad[2];
-    for (int k = 0; k < 4; k++) begin
-      pair[k] = {1'b0, bits[2*k]} + {1'b0, bits[2*k+1]};
+    logic [PART_BYTES-1:0][PART_COUNT_W-1:0] sum;
+    for (int k = 0; k < PART_BYTES; k++) begin
+      sum[k] = PART_COUNT_W'(bits[k]);
     end
-    for (int k = 0; k < 2; k++) begin
-      quad[k] = {1'b0, pair[2*k]} + {1'b0, pair[2*k+1]};
+    for (int width = PART_BYTES; width > 1; width = width / 2) begin
+      for (int k = 0; k < width / 2; k++) begin
+        sum[k] = sum[2*k] + sum[2*k+1];
+      end
     end
-    return {1'b0, quad[0]} + {1'b0, quad[1]};
+    return sum[0];
+  endfunction
+
+  function automatic logic [BYTE_HITS_W-1:0] count_parts(
+      logic [PARTS-1:0][PART_COUNT_W-1:0] counts);
+    logic [PARTS-1:0][BYTE_HITS_W-1:0] sum;
+    for (int k = 0; k < PARTS; k++) begin
+      sum[k] = BYTE_HITS_W'(counts[k]);
+    end
+    for (int width = PARTS; width > 1; width = width / 2) begin
+      for (int k = 0; k < width / 2; k++) begin
+        sum[k] = sum[2*k] + sum[2*k+1];
+      end
+    end
+    return sum[0];
   endfunction
 
   decoded_cfg_t                                           decoded_cfg;
@@ -169,10 +185,7 @@ module pho_group_match
     for (int p = 0; p < PARTS; p++) begin
       part_count_s5[p] = count_part(byte_hit_s5[PART_BYTES*p+:PART_BYTES]);
     end
-    byte_hits_s5 = ((BYTE_HITS_W'(part_count_s5[0]) + BYTE_HITS_W'(part_count_s5[1])) +
-                    (BYTE_HITS_W'(part_count_s5[2]) + BYTE_HITS_W'(part_count_s5[3]))) +
-                   ((BYTE_HITS_W'(part_count_s5[4]) + BYTE_HITS_W'(part_count_s5[5])) +
-                    (BYTE_HITS_W'(part_count_s5[6]) + BYTE_HITS_W'(part_count_s5[7])));
+    byte_hits_s5 = count_parts(part_count_s5);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
