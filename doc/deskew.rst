@@ -107,27 +107,24 @@ The settle drain uses adjust 0 because the reference lane is not known yet.
 When a lane with adjust 1 is among the lanes at the lowest level, the drain
 of t_end has taken one word that is not yet complete with adjust applied. The
 group then rewinds every read pointer by one word in the cycle after t_end.
-The word is still held as the previous word, and the level limit below keeps
-one spare entry for it.
+The word is still held in the FIFO.
 
 The first aligned word delivered is therefore the first word that completes
 in cycle t_lock+17 or later, and it carries ``first``.
 
-.. list-table:: FIFO capacity
-   :header-rows: 1
-   :widths: 40 60
+The FIFO has 16 entries, one for each unread word as the interface
+specification counts them (Deskew FIFO). In LOCKED the unread words of a lane
+are exactly the entries from the previous word of the shift to the newest word
+when take is nonzero, and from the head word when take is 0, because the
+previous word is then not used. The word given back by the rewind after settle
+is unread again, so it needs no spare entry. Before LOCKED the entry before
+the read pointer holds the previous word of the first shift and counts as
+unread. The overflow flag is derived in stage 2 from the level, adjust, take
+and the rewind, so the lane keeps no separate count.
 
-   * - Entry
-     - Use
-   * - 14
-     - Unread words. A 15th unread word is an overflow.
-   * - 1
-     - Previous word of the next shift.
-   * - 1
-     - Spare for the rewind after settle.
-
-The largest level in normal operation is 14, reached during a search with a
-lead of 320 UI when the marker's first bit lies two words before the hit word.
+In SEARCH the first lane to hit holds at most 4 unread words at its hit (k = 2)
+and gains at most one word per cycle until the last lane hits, 10 cycles later
+at most, so it holds at most 14.
 
 Marker monitor
 --------------

@@ -93,7 +93,7 @@ The following numbers are fixed in all builds.
    * - Dictionary pattern ID width
      - 11
      - bits
-   * - Deskew FIFO depth per lane
+   * - Deskew FIFO limit per lane (unread words)
      - 16
      - words
    * - Skew limit
@@ -556,12 +556,27 @@ cycle in which the group delivers no word is a gap of the group.
 Deskew FIFO
 -----------
 
-Each lane buffers up to 16 ingress words. With the PHY inside the limits below,
-the FIFO neither overflows nor underflows. A valid word that arrives at a full
-FIFO is lost. In LOCKED this is a loss of alignment, and in SEARCH or SETTLE it
-ends the attempt as an alignment error (``error_event``, new search in the next
-cycle). The pop rule does not read an empty FIFO, but an underflow would be
-treated as a loss of alignment too.
+Each lane holds at most 16 unread words. A lane overflows in reference cycle T
+when it holds 17 or more unread words in T, counting its words sampled up to
+and including edge T. Its word of T is lost. In LOCKED the overflow is a loss
+of alignment, and in SEARCH or SETTLE it ends the attempt as an alignment error
+(``error_event``, new search in the next cycle). With the PHY inside the limits
+below, the FIFO neither overflows nor underflows. The pop rule does not read an
+empty FIFO, but an underflow would be treated as a loss of alignment too.
+
+While the group is LOCKED, the unread words of a lane are its valid words that
+hold a bit of aligned word n or of a later aligned word, where n is the first
+aligned word that the group has not delivered before reference cycle T. The
+words of aligned word n therefore still count in T when word n is delivered in
+T.
+
+Before LOCKED, a lane holds no unread word until its marker hit. From the hit
+on, its unread words are the words from the one before the word holding the
+first bit of its marker instance, because that word serves as the previous
+word of the first shift. In each SETTLE cycle the group discards the same
+number of words from every lane, the smaller of 7 and one less than the
+fewest unread words of any of its lanes in that cycle, and the discarded words
+stop counting from the next cycle.
 
 What the PHY must guarantee
 ---------------------------

@@ -272,7 +272,9 @@ Groups and alignment
    * - Loss by a down lane
      - ``deskew_slip``, ``top_stopped_lane``
    * - FIFO overflow while LOCKED is a loss
-     - ``deskew_overflow``
+     - ``deskew_overflow``, ``deskew_fifo_17``
+   * - FIFO limit: 16 unread words hold without a flag, 17 are an overflow
+     - ``deskew_fifo_16``, ``deskew_fifo_17``
    * - FIFO overflow in SEARCH or SETTLE is an alignment error
      - not covered
    * - FIFO underflow
@@ -713,7 +715,7 @@ each of the following.
    * - Alignment
      - Each byte phase 0 to 31 locked. Each state transition, including a
        search window that expires, a skew over the limit and each cause of
-       loss. A FIFO holding 14 unread words. A realign in the cycle of a lock
+       loss. A FIFO holding 16 unread words. A realign in the cycle of a lock
        and of a loss.
    * - Lane matchers
      - Each clamp of ``length``. A not-equal hit. A window over three aligned
