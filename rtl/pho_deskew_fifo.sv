@@ -13,6 +13,7 @@ module pho_deskew_fifo
     input  logic      [CONSUME_W-1:0] group_fifo_consume_s2,
     input  logic                      group_fifo_rewind_s2,
     input  logic                      rank_fifo_adjust,
+    input  logic                      rank_fifo_split,
     output logic      [  LEVEL_W-1:0] fifo_group_level_s2,
     output logic                      fifo_group_overflow_s2,
     output logic      [   WORD_W-1:0] fifo_shift_head_s2,
@@ -20,8 +21,9 @@ module pho_deskew_fifo
 );
 
   localparam int unsigned POINTER_W = $clog2(FIFO_DEPTH);
-  // the previously popped word and one rewind word must survive the next write
-  localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned UNREAD_LIMIT = FIFO_DEPTH;
+  // any level above the largest legal one reads as an overflow
+  localparam int unsigned LEVEL_CAP = UNREAD_LIMIT + 1;
   localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
 
   logic [   WORD_W-1:0] storage_q      [   FIFO_DEPTH];
@@ -52,8 +54,8 @@ module pho_deskew_fifo
     read_base = read_q - POINTER_W'(group_fifo_rewind_s2);
     for (int count = 0; count < CONSUME_COUNT; count++) begin
       level_sum[count] = level_base - (LEVEL_W + 1)'(count);
-      level_pop[count] = (level_sum[count] > (LEVEL_W + 1)'(LEVEL_LIMIT)) ?
-          LEVEL_W'(LEVEL_LIMIT + 1) : LEVEL_W'(level_sum[count]);
+      level_pop[count] = (level_sum[count] > (LEVEL_W + 1)'(LEVEL_CAP)) ?
+          LEVEL_W'(LEVEL_CAP) : LEVEL_W'(level_sum[count]);
       read_pop[count] = read_base + POINTER_W'(count);
     end
   end
@@ -100,8 +102,17 @@ module pho_deskew_fifo
     end
   end
 
+  // unread words: the level, the word given back by a rewind, and the word before the head
+  // while it still holds bits of the next aligned word, less the word skipped by adjust
+  always_comb begin
+    logic [LEVEL_W:0] unread;
+    unread = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(rank_fifo_split) -
+        (LEVEL_W + 1)'(rank_fifo_adjust);
+    fifo_group_overflow_s2 = group_fifo_rewind_s2 ? (unread >= (LEVEL_W + 1)'(UNREAD_LIMIT)) :
+        (unread > (LEVEL_W + 1)'(UNREAD_LIMIT));
+  end
+
   assign fifo_group_level_s2    = level_q;
-  assign fifo_group_overflow_s2 = level_q > LEVEL_W'(LEVEL_LIMIT);
   assign fifo_shift_head_s2     = storage_q[head_index];
   assign fifo_shift_previous_s2 = storage_q[previous_index];
 

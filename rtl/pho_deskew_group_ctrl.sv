@@ -2,6 +2,7 @@ module pho_deskew_group_ctrl
   import pho_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 16,
+    parameter int unsigned LEVEL_W   = 5,
     parameter int unsigned CONSUME_W = 3,
     parameter int unsigned LEAD_W    = SKEW_W + 1,
     parameter int unsigned COUNT_W   = TIMESTAMP_W - OFFSET_W
@@ -21,8 +22,7 @@ module pho_deskew_group_ctrl
     input  logic              [      NUM_LANES-1:0]                     ingress_group_down_s2,
     input  logic              [      NUM_LANES-1:0]                     fifo_group_overflow_s2,
     input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_ready_s2,
-    input  logic                                                        lane_group_first_start_s2,
-    input  logic              [                1:0]                     lane_group_first_back_s2,
+    input  logic              [        LEVEL_W-1:0]                     fifo_group_first_level_s2,
     input  logic              [        COUNT_W-1:0]                     lane_group_first_count_s2,
     input  logic                                                        rank_group_limit_fail,
     input  logic                                                        rank_group_rewind,
@@ -55,8 +55,7 @@ module pho_deskew_group_ctrl
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
   localparam int unsigned CONSUMED_W = 6;
   localparam int unsigned ADJUST_W = CONSUMED_W + 2;
-  localparam int unsigned STEP_W = CONSUME_W + 1;
-  localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 2;
+  localparam int unsigned CORRECTION_W = LEVEL_W + OFFSET_W + 2;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
 
   pho_align_state_e                       state_q;
@@ -72,8 +71,6 @@ module pho_deskew_group_ctrl
   logic                                   measured_q;
   logic             [MARKER_PERIOD_W-1:0] monitor_q;
   logic             [     CONSUMED_W-1:0] consumed_q;
-  logic             [        COUNT_W-1:0] base_q;
-  logic             [         STEP_W-1:0] step_q;
   logic             [       OFFSET_W-1:0] phase_q;
   logic             [     LANE_IDX_W-1:0] ref_lane_q;
 
@@ -306,24 +303,13 @@ module pho_deskew_group_ctrl
     end
   end
 
-  // words of the first lane before its FIFO head, base_q plus the step of the last cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_q <= '0;
-      step_q <= '0;
-    end else if (lane_group_first_start_s2) begin
-      base_q <= lane_group_first_count_s2 - COUNT_W'(lane_group_first_back_s2) - 1'b1;
-      step_q <= '0;
-    end else begin
-      base_q <= base_q + COUNT_W'(signed'(step_q));
-      step_q <= (settling || locked_now) ? STEP_W'(consume) - STEP_W'(rewind) : '0;
-    end
-  end
-
   // first lane UI count
-  assign correction = CORRECTION_W'(signed'(step_q)) * CORRECTION_W'(WORD_W) +
-      CORRECTION_W'(signed'(rank_group_delta)) - CORRECTION_W'(rewind) * CORRECTION_W'(WORD_W);
-  assign ui_locked = add_small({base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction)));
+  // the first lane's words before its read pointer are its word count less its FIFO level
+  assign correction = CORRECTION_W'(signed'(rank_group_delta)) -
+      ((CORRECTION_W'(fifo_group_first_level_s2) + CORRECTION_W'(rewind)) << OFFSET_W);
+  assign ui_locked = add_small(
+      {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction))
+  );
   assign ui_open = add_small(
       {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, -SMALL_W'(signed'(rank_group_lead))
   );

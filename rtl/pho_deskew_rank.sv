@@ -11,6 +11,7 @@ module pho_deskew_rank
     input  logic [ NUM_LANES-1:0][GROUP_IDX_W-1:0] cfg_rank_group_s2,
     input  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] cfg_rank_first_lane,
     input  logic [ NUM_LANES-1:0][    LEVEL_W-1:0] fifo_rank_level_s2,
+    input  logic [ NUM_LANES-1:0]                  ingress_rank_valid_s1,
     input  logic [ NUM_LANES-1:0][   OFFSET_W-1:0] lane_rank_phase,
     input  logic [ NUM_LANES-1:0][            1:0] lane_rank_back,
     input  logic [NUM_GROUPS-1:0]                  group_rank_settle_s2,
@@ -31,31 +32,51 @@ module pho_deskew_rank
   localparam int unsigned SCORE_W = $clog2(SETTLE_CYCLES) + 1;
   localparam int unsigned DIFF_W = SCORE_W + 2;
   localparam int unsigned SPAN_W = LEAD_W + 1;
+  localparam int unsigned AHEAD_W = LEVEL_W + 1;
+  localparam int unsigned TOTAL_OFFSETS = 6;
   localparam int LIMIT_UI = SKEW_LIMIT_UI + WANDER_UI;
+  localparam int LIMIT_WORDS = LIMIT_UI / WORD_W;
   localparam int SKEW_HIGH = (1 << (SKEW_W - 1)) - 1;
   localparam int SKEW_LOW = -(1 << (SKEW_W - 1));
 
+  if (LIMIT_UI % WORD_W != 0) begin : g_limit_check
+    $error("the skew limit plus the wander allowance must be a whole number of words");
+  end
+
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             same;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             not_later;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             level_not_above;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             phase_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             far;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             beats;
   logic [ NUM_LANES-1:0]                             settle;
   logic [ NUM_LANES-1:0]                             restart;
+  logic [ NUM_LANES-1:0]                             restart_q;
   logic [ NUM_LANES-1:0]                             last;
   logic [ NUM_LANES-1:0]                             lowest;
-  logic [ NUM_LANES-1:0]                             lowest_level;
+  logic [ NUM_LANES-1:0]                             lowest_q;
   logic [ NUM_LANES-1:0]                             winner;
-  logic [ NUM_LANES-1:0]                             far_if_ref;
-  logic [ NUM_LANES-1:0]                             rewind_if_ref;
   logic [ NUM_LANES-1:0]                             adjust_next;
   logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_next;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_next;
   logic [ NUM_LANES-1:0]                             ref_q;
   logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             snapshot_q;
   logic [ NUM_LANES-1:0]                             adjust_q;
   logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_q;
+
+  logic [ NUM_LANES-1:0][   AHEAD_W-1:0]             ahead_level;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_not_later;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_level_not_above;
+  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_far;
+  logic [ NUM_LANES-1:0]                             ahead_lowest;
+  logic [ NUM_LANES-1:0]                             ahead_lowest_level;
+  logic [ NUM_LANES-1:0]                             ahead_far_if_ref;
+  logic [ NUM_LANES-1:0]                             ahead_rewind_if_ref;
+  logic [ NUM_LANES-1:0][    LEAD_W-1:0]             ahead_lead_if_ref;
+  logic [ NUM_LANES-1:0]                             lowest_ahead_q;
+  logic [ NUM_LANES-1:0]                             far_if_ref_q;
+  logic [ NUM_LANES-1:0]                             rewind_if_ref_q;
+  logic [ NUM_LANES-1:0][    LEAD_W-1:0]             lead_if_ref_q;
+
   logic [NUM_GROUPS-1:0]                             limit_fail_next;
   logic [NUM_GROUPS-1:0]                             rewind_next;
   logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_next;
@@ -73,8 +94,8 @@ module pho_deskew_rank
 
   // distance in UI between two lanes, from FIFO levels and marker phases
   function automatic logic signed [SPAN_W-1:0] span(
-      input logic [LEVEL_W-1:0] level_a, input logic [OFFSET_W-1:0] phase_a,
-      input logic [LEVEL_W-1:0] level_b, input logic [OFFSET_W-1:0] phase_b);
+      input logic [AHEAD_W-1:0] level_a, input logic [OFFSET_W-1:0] phase_a,
+      input logic [AHEAD_W-1:0] level_b, input logic [OFFSET_W-1:0] phase_b);
     logic signed [SPAN_W-1:0] words;
     logic signed [SPAN_W-1:0] bits;
     words = SPAN_W'(level_a) - SPAN_W'(level_b);
@@ -90,66 +111,120 @@ module pho_deskew_rank
     end
   end
 
-  // pairwise order of the lanes
+  // pairwise order of the lanes in this cycle, for the scores
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int other = 0; other < NUM_LANES; other++) begin
-        logic signed [SPAN_W-1:0] distance;
         same[lane][other] = cfg_rank_member_s2[lane] && cfg_rank_member_s2[other] &&
             (cfg_rank_group_s2[lane] == cfg_rank_group_s2[other]) && (lane != other);
         not_later[lane][other] = (fifo_rank_level_s2[lane] < fifo_rank_level_s2[other]) ||
             ((fifo_rank_level_s2[lane] == fifo_rank_level_s2[other]) &&
              (lane_rank_phase[lane] >= lane_rank_phase[other]));
-        level_not_above[lane][other] = fifo_rank_level_s2[lane] <= fifo_rank_level_s2[other];
         phase_above[lane][other] = lane_rank_phase[lane] > lane_rank_phase[other];
-        distance = span(
-          fifo_rank_level_s2[lane],
-          lane_rank_phase[lane],
-          fifo_rank_level_s2[other],
-          lane_rank_phase[other]
-        );
-        far[lane][other] = (distance > SPAN_W'(LIMIT_UI)) || (distance < -SPAN_W'(LIMIT_UI));
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lowest[lane] = 1'b1;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (same[lane][other] && !not_later[lane][other]) lowest[lane] = 1'b0;
       end
     end
   end
 
-  // this cycle's latest lanes and the winner of the final score; the scores are kept as
-  // pairwise leads, so that the winner needs no subtraction
+  // next score leads, each point added one cycle after its settle cycle
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lowest[lane]       = 1'b1;
-      lowest_level[lane] = 1'b1;
       for (int other = 0; other < NUM_LANES; other++) begin
-        if (same[lane][other] && !not_later[lane][other]) lowest[lane] = 1'b0;
-        if (same[lane][other] && !level_not_above[lane][other]) lowest_level[lane] = 1'b0;
-      end
-    end
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int other = 0; other < NUM_LANES; other++) begin
-        logic signed [DIFF_W-1:0] lead;
-        logic                     tie_wins;
-        lead     = score_lead_q[lane][other];
-        tie_wins = lane < other;
-        // final score lead + lowest(lane) - lowest(other) must be positive, or zero for the lower lane
+        logic [DIFF_W-1:0] base;
+        logic [DIFF_W-1:0] base_up;
+        logic [DIFF_W-1:0] base_down;
+        base      = restart_q[lane] ? '0 : score_lead_q[lane][other];
+        base_up   = base + DIFF_W'(1);
+        base_down = base - DIFF_W'(1);
         unique case ({
-          lowest[lane], lowest[other]
+          lowest_q[lane], lowest_q[other]
         })
-          2'b10:   beats[lane][other] = tie_wins ? (lead >= -DIFF_W'(1)) : (lead >= DIFF_W'(0));
-          2'b01:   beats[lane][other] = tie_wins ? (lead >= DIFF_W'(1)) : (lead >= DIFF_W'(2));
-          default: beats[lane][other] = tie_wins ? (lead >= DIFF_W'(0)) : (lead >= DIFF_W'(1));
+          2'b10:   score_lead_next[lane][other] = base_up;
+          2'b01:   score_lead_next[lane][other] = base_down;
+          default: score_lead_next[lane][other] = base;
         endcase
       end
     end
+  end
+
+  // the same order one cycle ahead, registered for the final choice
+  // the group pops the same count from all its lanes, so the level differences of the next
+  // cycle are those of this level plus the next valid word, and need not wait for the pop
+  always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      winner[lane]        = cfg_rank_member_s2[lane];
-      far_if_ref[lane]    = 1'b0;
-      rewind_if_ref[lane] = 1'b0;
+      ahead_level[lane] = AHEAD_W'(fifo_rank_level_s2[lane]) + AHEAD_W'(ingress_rank_valid_s1[lane]);
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int other = 0; other < NUM_LANES; other++) begin
+        logic signed [AHEAD_W:0] words;
+        ahead_not_later[lane][other] = (ahead_level[lane] < ahead_level[other]) ||
+            ((ahead_level[lane] == ahead_level[other]) &&
+             (lane_rank_phase[lane] >= lane_rank_phase[other]));
+        ahead_level_not_above[lane][other] = ahead_level[lane] <= ahead_level[other];
+        // the limit is a whole number of words, so the phases decide only at exactly that many
+        words = (AHEAD_W + 1)'(ahead_level[lane]) - (AHEAD_W + 1)'(ahead_level[other]);
+        ahead_far[lane][other] = (words > (AHEAD_W + 1)'(LIMIT_WORDS)) ||
+            (words < -(AHEAD_W + 1)'(LIMIT_WORDS)) ||
+            ((words == (AHEAD_W + 1)'(LIMIT_WORDS)) && phase_above[other][lane]) ||
+            ((words == -(AHEAD_W + 1)'(LIMIT_WORDS)) && phase_above[lane][other]);
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ahead_lowest[lane]       = 1'b1;
+      ahead_lowest_level[lane] = 1'b1;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (same[lane][other] && !ahead_not_later[lane][other]) ahead_lowest[lane] = 1'b0;
+        if (same[lane][other] && !ahead_level_not_above[lane][other]) begin
+          ahead_lowest_level[lane] = 1'b0;
+        end
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int unsigned first;
+      first                     = int'(cfg_rank_first_lane[cfg_rank_group_s2[lane]]);
+      first                     = (first < NUM_LANES) ? first : 0;
+      ahead_far_if_ref[lane]    = 1'b0;
+      ahead_rewind_if_ref[lane] = 1'b0;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        if (same[lane][other] && ahead_far[other][lane]) ahead_far_if_ref[lane] = 1'b1;
+        if (same[lane][other] && phase_above[other][lane] && ahead_lowest_level[other]) begin
+          ahead_rewind_if_ref[lane] = 1'b1;
+        end
+      end
+      ahead_lead_if_ref[lane] = LEAD_W'(span(ahead_level[first], lane_rank_phase[first],
+                                             ahead_level[lane], lane_rank_phase[lane]));
+    end
+  end
+
+  // winner of the final score; the scores are kept as pairwise leads, so that the winner needs
+  // no subtraction
+  // at t_end the leads hold the cycles up to t_end-2, and the points of t_end-1 and t_end are
+  // still in lowest_q and lowest_ahead_q, so the final lead is compared by offset
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int other = 0; other < NUM_LANES; other++) begin
+        logic signed [       DIFF_W-1:0] lead;
+        logic        [TOTAL_OFFSETS-1:0] lead_at_least;
+        logic signed [              3:0] need;
+        lead = signed'(score_lead_q[lane][other]);
+        for (int index = 0; index < TOTAL_OFFSETS; index++) begin
+          lead_at_least[index] = lead >= DIFF_W'(index - 2);
+        end
+        // the lower lane wins a tie, so the higher one needs a lead of one
+        need = 4'(lane > other) - 4'(lowest_q[lane]) + 4'(lowest_q[other]) -
+            4'(lowest_ahead_q[lane]) + 4'(lowest_ahead_q[other]);
+        beats[lane][other] = lead_at_least[need+2];
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      winner[lane] = cfg_rank_member_s2[lane];
       for (int other = 0; other < NUM_LANES; other++) begin
         if (same[lane][other] && !beats[lane][other]) winner[lane] = 1'b0;
-        if (same[lane][other] && far[other][lane]) far_if_ref[lane] = 1'b1;
-        if (same[lane][other] && phase_above[other][lane] && lowest_level[other]) begin
-          rewind_if_ref[lane] = 1'b1;
-        end
       end
     end
   end
@@ -179,19 +254,36 @@ module pho_deskew_rank
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         logic pick;
         pick = winner[lane] && (cfg_rank_group_s2[lane] == GROUP_IDX_W'(group));
-        limit_fail_next[group] |= pick && far_if_ref[lane];
-        rewind_next[group] |= pick && rewind_if_ref[lane];
+        limit_fail_next[group] |= pick && far_if_ref_q[lane];
+        rewind_next[group] |= pick && rewind_if_ref_q[lane];
         ref_lane_next[group] |= {LANE_IDX_W{pick}} & LANE_IDX_W'(lane);
         phase_next[group] |= {OFFSET_W{pick}} & lane_rank_phase[lane];
         back_next[group] |= {2{pick}} & lane_rank_back[lane];
         delta_next[group] |= {(OFFSET_W + 1){pick}} &
             ((OFFSET_W + 1)'(lane_rank_phase[first]) - (OFFSET_W + 1)'(lane_rank_phase[lane]));
-        lead_next[group] |= {LEAD_W{pick}} & LEAD_W'(span(
-            fifo_rank_level_s2[first],
-            lane_rank_phase[first],
-            fifo_rank_level_s2[lane],
-            lane_rank_phase[lane]
-        ));
+        lead_next[group] |= {LEAD_W{pick}} & lead_if_ref_q[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lowest_q        <= '0;
+      restart_q       <= '0;
+      lowest_ahead_q  <= '0;
+      far_if_ref_q    <= '0;
+      rewind_if_ref_q <= '0;
+      lead_if_ref_q   <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (settle[lane]) begin
+          lowest_q[lane]        <= lowest[lane];
+          restart_q[lane]       <= restart[lane];
+          lowest_ahead_q[lane]  <= ahead_lowest[lane];
+          far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
+          rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
+          lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
+        end
       end
     end
   end
@@ -206,9 +298,8 @@ module pho_deskew_rank
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         for (int other = 0; other < NUM_LANES; other++) begin
-          if (settle[lane]) begin
-            score_lead_q[lane][other] <= (restart[lane] ? '0 : score_lead_q[lane][other]) +
-                DIFF_W'(lowest[lane]) - DIFF_W'(lowest[other]);
+          if (settle[lane] && !restart[lane]) begin
+            score_lead_q[lane][other] <= score_lead_next[lane][other];
           end
         end
         if (last[lane]) begin
@@ -252,8 +343,12 @@ module pho_deskew_rank
       skew = '0;
       for (int other = 0; other < NUM_LANES; other++) begin
         if (ref_q[other] && same[lane][other]) begin
-          skew = span(snapshot_q[lane], lane_rank_phase[lane], snapshot_q[other],
-                      lane_rank_phase[other]);
+          skew = span(
+            AHEAD_W'(snapshot_q[lane]),
+            lane_rank_phase[lane],
+            AHEAD_W'(snapshot_q[other]),
+            lane_rank_phase[other]
+          );
         end
       end
       if (skew > SPAN_W'(SKEW_HIGH)) begin

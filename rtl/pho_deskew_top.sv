@@ -70,6 +70,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0][      CONSUME_W-1:0] lane_consume_s2;
   logic      [ NUM_LANES-1:0]                      lane_rewind_s2;
   logic      [ NUM_LANES-1:0]                      lane_adjust_s2;
+  logic      [ NUM_LANES-1:0]                      lane_split_s2;
   logic      [ NUM_LANES-1:0][         SKEW_W-1:0] skew_q;
 
   // reference lane choice
@@ -105,8 +106,7 @@ module pho_deskew_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_GROUPS-1:0][      NUM_LANES-1:0] group_member_s2;
   logic      [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] group_first_index_s2;
-  logic      [NUM_GROUPS-1:0]                      group_first_start_s2;
-  logic      [NUM_GROUPS-1:0][                1:0] group_first_back_s2;
+  logic      [NUM_GROUPS-1:0][        LEVEL_W-1:0] group_first_level_s2;
   logic      [NUM_GROUPS-1:0][        COUNT_W-1:0] group_first_count_s2;
 
   pho_deskew_cfg #(
@@ -291,6 +291,8 @@ module pho_deskew_top
     assign lane_consume_s2[lane] = member_s2 ? consume_s2 : '0;
     assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
     assign lane_adjust_s2[lane]  = member_s2 && locked_s2 && rank_lane_adjust[lane];
+    // before lock the word before the read pointer is kept for the first shift
+    assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || (rank_lane_take[lane] != '0);
 
     pho_deskew_fifo #(
         .LEVEL_W  (LEVEL_W),
@@ -305,6 +307,7 @@ module pho_deskew_top
         .group_fifo_consume_s2 (lane_consume_s2[lane]),
         .group_fifo_rewind_s2  (lane_rewind_s2[lane]),
         .rank_fifo_adjust      (lane_adjust_s2[lane]),
+        .rank_fifo_split       (lane_split_s2[lane]),
         .fifo_group_level_s2   (fifo_group_level_s2[lane]),
         .fifo_group_overflow_s2(fifo_group_overflow_s2[lane]),
         .fifo_shift_head_s2    (fifo_shift_head_s2[lane]),
@@ -360,6 +363,7 @@ module pho_deskew_top
       .cfg_rank_group_s2    (cfg_lane_group_s2),
       .cfg_rank_first_lane  (cfg_group_first_lane),
       .fifo_rank_level_s2   (fifo_group_level_s2),
+      .ingress_rank_valid_s1(ingress_valid_s1),
       .lane_rank_phase      (lane_rank_phase),
       .lane_rank_back       (lane_rank_back),
       .group_rank_settle_s2 (group_rank_settle_s2),
@@ -406,18 +410,17 @@ module pho_deskew_top
 
     always_comb begin
       group_member_s2[group]      = cfg_group_member_s2[group];
-      group_first_start_s2[group] = 1'b0;
-      group_first_back_s2[group]  = '0;
+      group_first_level_s2[group] = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (group_first_index_s2[group] == LANE_IDX_W'(lane)) begin
-          group_first_start_s2[group] = lane_fifo_start_s2[lane] && group_member_s2[group][lane];
-          group_first_back_s2[group]  = lane_fifo_back_s2[lane];
+          group_first_level_s2[group] = fifo_group_level_s2[lane];
         end
       end
     end
 
     pho_deskew_group_ctrl #(
         .NUM_LANES(NUM_LANES),
+        .LEVEL_W  (LEVEL_W),
         .CONSUME_W(CONSUME_W),
         .LEAD_W   (LEAD_W),
         .COUNT_W  (COUNT_W)
@@ -437,8 +440,7 @@ module pho_deskew_top
         .ingress_group_down_s2    (ingress_down_s2),
         .fifo_group_overflow_s2   (fifo_group_overflow_s2),
         .fifo_group_ready_s2      (fifo_group_ready_s2),
-        .lane_group_first_start_s2(group_first_start_s2[group]),
-        .lane_group_first_back_s2 (group_first_back_s2[group]),
+        .fifo_group_first_level_s2(group_first_level_s2[group]),
         .lane_group_first_count_s2(group_first_count_s2[group]),
         .rank_group_limit_fail    (rank_group_limit_fail[group]),
         .rank_group_rewind        (rank_group_rewind[group]),

@@ -1,4 +1,5 @@
-# units synthesized alone at the slow corner before integration, each with the top's constraints
+# units synthesized alone at the slow corner before integration, with the top's constraints
+# unless a unit names its own
 UNITS_ALONE := deskew group dict dict-insert capture
 
 UNIT_TOP_deskew = pho_deskew_top
@@ -15,3 +16,7 @@ UNIT_SOURCES_dict-insert = rtl/pho_pkg.sv rtl/pho_ram_1p.sv rtl/pho_dict_hash.sv
 
 UNIT_TOP_capture = pho_capture_top
 UNIT_SOURCES_capture = rtl/pho_pkg.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_capture*.sv)) $(sort $(wildcard rtl/pho_axi_dma*.sv))
+
+# the deskew unit alone takes its inputs from flops, as in the top (see its constraints)
+UNIT_SDC_deskew = syn/pho_deskew.sdc
+synth-unit-deskew: TRIG_SDC = $(UNIT_SDC_deskew)

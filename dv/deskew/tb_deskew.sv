@@ -79,6 +79,7 @@ module tb_deskew;
 
   // a group whose loss time the rules leave open is checked by bounds only
   bit          loose[GROUPS];
+  longint      loose_start[GROUPS];
   longint      loose_end[GROUPS];
   longint      loose_skew_end[GROUPS];
   longint      loose_loss_seen[GROUPS];
@@ -104,7 +105,24 @@ module tb_deskew;
   endfunction
 
   function automatic bit group_loose(int unsigned g, longint t);
-    return loose[g] || t < loose_end[g];
+    return (loose[g] && t >= loose_start[g]) || t < loose_end[g];
+  endfunction
+
+  // unread words of the group's fullest lane in a LOCKED cycle, by the rule of the specification:
+  // words holding a bit of the first aligned word not delivered before the cycle, or of a later one
+  int          unread_max[GROUPS];
+
+  function automatic int group_unread(int unsigned g);
+    longint n;
+    int     most = 0;
+    n = (model.word_index[g] >= 0) ? model.word_index[g] : model.next_word[g];
+    for (int l = 0; l < LANES; l++) begin
+      longint unread;
+      if (!model.in_group(g, l)) continue;
+      unread = longint'(model.lane_words[l]) - pho_ref_align::floor_div(32 * n + model.lane_delta[l], 32);
+      if (unread > most) most = int'(unread);
+    end
+    return most;
   endfunction
 
   function automatic bit lane_loose(int unsigned l, longint t);
@@ -214,7 +232,7 @@ module tb_deskew;
           fail($sformatf("group %0d %s of ref cycle %0d never seen", g, names[k], event_due[k][g][0]));
           void'(event_due[k][g].pop_front());
         end
-        if (group_loose(g, now - STATUS_SLACK)) begin
+        if (group_loose(g, now - STATUS_SLACK) || group_loose(g, now)) begin
           event_due[k][g].delete();
           if (k == 0 && pulse[k] && loose_loss_seen[g] < 0) loose_loss_seen[g] = now;
           continue;
@@ -266,8 +284,9 @@ module tb_deskew;
         if (model.error_event[g]) event_due[1][g].push_back(cycle);
         if (model.period_refused[g]) event_due[2][g].push_back(cycle);
         if (model.overlap_refused[g]) event_due[3][g].push_back(cycle);
-        if (model.fifo_near_full[g] && !model.lost[g] && !group_loose(g, cycle)) begin
-          $fatal(1, "%s: group %0d fills a FIFO in cycle %0d, where the rules leave the loss cycle open",
+        unread_max[g] = (model.align[g].state == ALIGN_LOCKED) ? group_unread(g) : 0;
+        if (unread_max[g] > FIFO_DEPTH && !model.lost[g] && !group_loose(g, cycle)) begin
+          $fatal(1, "%s: group %0d overflows a FIFO in cycle %0d, which the model does not cover",
                  test_name, g, cycle);
         end
         if (model.skew_measured[g]) slipped[g] = 1'b0;
@@ -453,6 +472,94 @@ module tb_deskew;
                loose_lost_seen[g]);
       check(loose_lost_seen[g] >= stop || g == 0,
             $sformatf("group %0d lost flag never set after the overflow", g));
+      run_until_locked(g, 600);
+      run(100);
+    end
+  endtask
+
+  // a lane stopped without down detection, resumed so that the fullest lane of its group holds
+  // exactly `target` unread words in the cycle of its first word back; the group keeps that many
+  // from then on, because both lanes deliver a word in every cycle
+  task automatic fifo_fill(int unsigned g, int unsigned target, output longint resume_cycle);
+    int unsigned stopped_lane = model.ref_lane[g];
+    int          peak = 0;
+    phy.lanes[stopped_lane].stopped = 1'b1;
+    slipped[g] = 1'b1;
+    run(2);
+    // after a step the model holds the cycle before; that cycle and the current one add a word
+    // each to the fullest lane, and the resumed word arrives in the next one
+    while (!(model.word_index[g] < 0 && unread_max[g] + 2 >= int'(target))) begin
+      step();
+      if (cycle > record_from + 4000) $fatal(1, "%s: group %0d never filled", test_name, g);
+    end
+    if (unread_max[g] + 2 != int'(target)) begin
+      $fatal(1, "%s: group %0d holds %0d unread words, past the target %0d", test_name, g,
+             unread_max[g] + 2, target);
+    end
+    phy.lanes[stopped_lane].stopped = 1'b0;
+    resume_cycle = cycle + 1;
+    if (target > FIFO_DEPTH) begin
+      loose[g]           = 1'b1;
+      loose_start[g]     = resume_cycle;
+      loose_loss_seen[g] = -1;
+      loose_lost_seen[g] = -1;
+    end
+    step();
+    step();
+    peak = unread_max[g];
+    check(peak == int'(target) || target > FIFO_DEPTH,
+          $sformatf("stimulus: group %0d peak of %0d unread words, expected %0d", g, peak, target));
+    $display("%s: group %0d lane %0d stopped, resumed at %0d with %0d unread words", test_name, g,
+             stopped_lane, resume_cycle, target);
+  endtask
+
+  // the limit of 16 unread words: 16 hold without a flag, and 17 are an overflow in the cycle of
+  // the 17th word, which sets lost in the aligned word of that cycle
+  task automatic test_fifo_limit(int unsigned target);
+    bit [63:0] marker[GROUPS];
+    longint resume;
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < 8; l++) phy.lanes[l].skew_ui = $urandom_range(256);
+    for (int l = 0; l < 8; l++) begin
+      phy.lanes[l].invert   = $urandom_range(1);
+      lane_cfg[l].invert    = phy.lanes[l].invert;
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].msb_first = phy.lanes[l].msb_first;
+    end
+    // the monitor is off, because the stopped lane loses words and its markers move
+    phy_group(0, 4, marker[0], 64, 20, 100, 0);
+    phy_group(4, 3, marker[1], 48, 20, 100, 0);
+    apply_reset(4);
+    run(3);
+    enable_group(0, make_group(0, 4, marker[0], 64, 0, 1'b0));
+    enable_group(1, make_group(4, 3, marker[1], 48, 0, 1'b0));
+    run_until_locked(0, 600);
+    run_until_locked(1, 600);
+    run(50);
+
+    for (int g = 0; g < 2; g++) begin
+      fifo_fill(g, target, resume);
+      run(200);
+      if (target <= FIFO_DEPTH) begin
+        check(model.loss_count[g] == 0 && unread_max[g] == int'(target),
+              $sformatf("stimulus: group %0d %0d losses, %0d unread words at the end", g,
+                        model.loss_count[g], unread_max[g]));
+      end else begin
+        check(loose_lost_seen[g] == resume,
+              $sformatf("group %0d: lost first set in the aligned word of cycle %0d, expected %0d", g,
+                        loose_lost_seen[g], resume));
+        check(loose_loss_seen[g] >= resume && loose_loss_seen[g] <= resume + STATUS_SLACK,
+              $sformatf("group %0d: loss_event seen at %0d, overflow in cycle %0d", g,
+                        loose_loss_seen[g], resume));
+        $display("%s: group %0d overflow in cycle %0d, lost from %0d, loss_event at %0d", test_name, g,
+                 resume, loose_lost_seen[g], loose_loss_seen[g]);
+      end
+      realign[g] = 1'b1;
+      if (target > FIFO_DEPTH) begin
+        loose[g] = 1'b0;
+        loose_end[g] = cycle;
+        loose_skew_end[g] = -1;
+      end
       run_until_locked(g, 600);
       run(100);
     end
@@ -896,7 +1003,9 @@ module tb_deskew;
       slipped[g]  = 1'b0;
       spurious[g] = 1'b0;
       loose[g]    = 1'b0;
+      loose_start[g]     = 0;
       loose_end[g]       = 0;
+      unread_max[g]      = 0;
       loose_skew_end[g]  = 0;
       loose_loss_seen[g] = -1;
       loose_lost_seen[g] = -1;
@@ -927,6 +1036,8 @@ module tb_deskew;
       "deskew_reset":   test_reset();
       "deskew_markers": test_markers();
       "deskew_overflow": test_overflow();
+      "deskew_fifo_16": test_fifo_limit(FIFO_DEPTH);
+      "deskew_fifo_17": test_fifo_limit(FIFO_DEPTH + 1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -30,7 +30,7 @@ module pho_deskew_checker
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned LEVEL_CAP = FIFO_DEPTH + 1;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     logic [LEVEL_W:0] held;
@@ -69,7 +69,7 @@ module pho_deskew_checker
         !lane_member[lane] |-> lane_consume[lane] == '0 && !lane_keep[lane])
     else $error("lane %0d: FIFO used outside a group", lane);
 
-    assert property (@(posedge clk) disable iff (!rst_n) lane_level[lane] <= LEVEL_W'(LEVEL_LIMIT + 1))
+    assert property (@(posedge clk) disable iff (!rst_n) lane_level[lane] <= LEVEL_W'(LEVEL_CAP))
     else $error("lane %0d: FIFO level out of range", lane);
   end
 
