@@ -136,6 +136,7 @@ module tb_regs
   // capture state, set by the tests
   pho_capture_state_e                          capture_state = CAPTURE_IDLE;
   logic [CAPTURE_COUNT_W-1:0]                  capture_count = '0;
+  logic                                        capture_skipped = 1'b0;
   logic [COUNTER_W-1:0]                        capture_errors = '0;
 
   // dictionary engine: busy through its clear after reset and for engine_cycles after each
@@ -144,6 +145,8 @@ module tb_regs
   int unsigned                                 engine_cycles = 6;
   pho_dict_result_e                            engine_result = DICT_RESULT_DONE;
   logic [DICT_MOVES_W-1:0]                     engine_moves = '0;
+  pho_dict_result_e                            engine_status_result = DICT_RESULT_DONE;
+  logic [DICT_MOVES_W-1:0]                     engine_status_moves = '0;
   int unsigned                                 engine_delay = 0;
   int unsigned                                 engine_start = 0;
   int unsigned                                 engine_end = 0;
@@ -169,12 +172,13 @@ module tb_regs
     dict_regs_status        = '0;
     dict_regs_status.busy   = engine_busy;
     dict_regs_status.done   = engine_done || unit_pulse[0];
-    dict_regs_status.result = engine_result;
-    dict_regs_status.moves  = engine_moves;
+    dict_regs_status.result = engine_status_result;
+    dict_regs_status.moves  = engine_status_moves;
 
     capture_regs_status             = '0;
     capture_regs_status.state       = capture_state;
     capture_regs_status.count       = capture_count;
+    capture_regs_status.skipped     = capture_skipped;
     capture_regs_status.error_count = capture_errors;
     capture_regs_status.drain_done  = unit_pulse[1];
     capture_regs_status.drain_error = unit_pulse[2];
@@ -195,6 +199,8 @@ module tb_regs
     if (!rst_n) begin
       engine_busy    = 1'b1;
       engine_command = 1'b0;
+      engine_status_result = DICT_RESULT_DONE;
+      engine_status_moves  = '0;
       engine_start   = 0;
       engine_end     = cycle + engine_clear_cycles;
     end else begin
@@ -203,9 +209,14 @@ module tb_regs
         engine_start   = cycle + engine_delay;
         engine_end     = engine_start + engine_cycles;
       end
+      // like the engine, the outcome is loaded at the edge at which busy falls
       if (engine_busy && cycle >= engine_end) begin
         engine_done    = engine_command;
         engine_command = 1'b0;
+        if (engine_done) begin
+          engine_status_result = engine_result;
+          engine_status_moves  = engine_moves;
+        end
       end
       engine_busy = cycle >= engine_start && cycle < engine_end;
     end
@@ -546,7 +557,11 @@ module tb_regs
 
   always @(negedge clk) begin
     logic busy;
-    busy = engine_busy || dict_regs_status.done || regs_dict_cmd.valid || command_valid_before;
+    busy = engine_busy || regs_dict_cmd.valid || command_valid_before;
+    if (rst_n && engine_done) begin
+      model_result = engine_result;
+      model_moves  = engine_moves;
+    end
     if (!rst_n) begin
       model_result = DICT_RESULT_DONE;
       model_moves  = '0;
@@ -555,14 +570,10 @@ module tb_regs
     dict_view[cycle % VIEW_DEPTH] = {9'd0, model_moves, 6'd0, model_result, 7'd0, busy};
     engine_view[cycle % VIEW_DEPTH] = engine_busy;
     command_valid_before = rst_n && regs_dict_cmd.valid;
-    if (rst_n && dict_regs_status.done) begin
-      model_result = dict_regs_status.result;
-      model_moves  = dict_regs_status.moves;
-    end
   end
 
   function automatic bit dict_busy_view();
-    return engine_busy || dict_regs_status.done || regs_dict_cmd.valid || command_valid_before;
+    return engine_busy || regs_dict_cmd.valid || command_valid_before;
   endfunction
 
   function automatic logic [31:0] model_read(input logic [15:0] addr);
@@ -595,7 +606,7 @@ module tb_regs
     if (addr >= A_DICT_HIT_COUNT0 && addr < 16'h5030) begin
       return merge_regs_dict_hit_count[int'(addr[3:2])];
     end
-    if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 14'd0, capture_state};
+    if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 13'd0, capture_skipped, capture_state};
     if (addr == A_DMA_ERROR_COUNT) return capture_errors;
     if (reg_info.access == ACC_WO) return '0;
     return stored(addr);
@@ -768,6 +779,7 @@ module tb_regs
     end
     capture_state  = pho_capture_state_e'(2'($urandom));
     capture_count  = CAPTURE_COUNT_W'($urandom);
+    capture_skipped = 1'($urandom);
     capture_errors = $urandom;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       merge_regs_suppressed_count[group] = $urandom;
@@ -1469,7 +1481,7 @@ module tb_regs
       check(cycle < setup, "offset sweep started late");
       while (cycle < setup) step();
       write_reg(A_DICT_COMMAND, 32'd3, err);
-      expected = offset < 1;
+      expected = offset < 0;
       check(err == expected, $sformatf("command with busy falling at offset %0d: pslverr %0d",
                                        offset, err));
       if (!err) begin
@@ -1523,13 +1535,33 @@ module tb_regs
     check_outputs("capture settings");
 
     // status as the unit reports it
-    for (int state = 0; state < 4; state++) begin
-      capture_state  = pho_capture_state_e'(state);
-      capture_count  = CAPTURE_COUNT_W'($urandom);
-      capture_errors = $urandom;
+    for (int state = 0; state < 8; state++) begin
+      capture_state   = pho_capture_state_e'(state % 4);
+      capture_skipped = 1'(state / 4);
+      capture_count   = CAPTURE_COUNT_W'($urandom);
+      capture_errors  = $urandom;
       check_read(A_CAPTURE_STATUS, "capture status");
       check_read(A_DMA_ERROR_COUNT, "error count");
     end
+
+    // a status read returns the first cycle of its access phase
+    for (int offset = 0; offset <= 3; offset++) begin
+      logic [31:0] data;
+      capture_state   = CAPTURE_RUNNING;
+      capture_skipped = 1'b0;
+      setup = cycle;
+      fork
+        read_reg(A_CAPTURE_STATUS, data, err);
+        begin
+          while (cycle < setup + 32'(offset)) step();
+          capture_state   = CAPTURE_DRAINING;
+          capture_skipped = 1'b1;
+        end
+      join
+      check(!err && data[2:0] == ((offset <= 1) ? 3'b110 : 3'b001), $sformatf(
+            "status changed in cycle %0d of the read reads %03b", offset, data[2:0]));
+    end
+    capture_skipped = 1'b0;
 
     // nothing in an arm or rearm write takes effect while draining
     clear_logs();
