@@ -562,6 +562,15 @@ Capture and DMA
      - ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Arm or rearm while a drain runs refused
      - ``top_capture_basic``
+   * - Arm, rearm and disarm in each cycle from Tl - 3 to Tl + 8 around the
+       last entry of a capture: the capture drains exactly when Tl < W, and
+       ``capture_skipped`` reports an arm that starts no capture
+     - ``capture_end_commands`` on the capture unit alone, where the register
+       file's refusal from Tl + 7 on is not modelled; not covered at the top
+       level yet
+   * - ``CAPTURE_STATUS`` state and ``capture_skipped`` follow reference cycle
+       T at edge T + 5 in every cycle
+     - every ``capture_`` test
    * - Reset during a drain
      - ``capture_reset``, ``top_capture_reset_drain``
 
@@ -607,6 +616,11 @@ Registers, commit, arm and interrupts
    * - ``seq_stopped`` set only by the rising edge of the stopped flag
      - ``regs_directed``
    * - ``irq`` from enabled status bits, one cycle after the status
+     - ``regs_directed``
+   * - ``CAPTURE_STATUS`` read returns the first cycle of the access phase
+     - ``regs_directed``
+   * - ``DICT_STATUS`` result and moves taken from the engine from the edge at
+       which its busy falls, a command accepted in the next cycle
      - ``regs_directed``
    * - ``irq`` at the top-level port outside reset
      - ``top_capture_basic``, ``top_capture_bresp``, ``top_trig_only``
