@@ -708,6 +708,7 @@ module tb_capture #(
   // arm and disarm in each cycle around the last entry of a capture
   task automatic test_end_commands();
     int unsigned skipped_before;
+    string       place;
     for (int offset = -3; offset <= 8; offset++) begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
         deliver_percent = 100;
@@ -731,14 +732,15 @@ module tb_capture #(
         step();
         deliver_percent = 70;
         run(STATUS_LAG + 2);
+        place = (offset < 0) ? $sformatf("Tl-%0d", -offset) : $sformatf("Tl+%0d", offset);
         if (offset <= 0) begin
           check(model_state == (kind == 0 ? CAPTURE_RUNNING : CAPTURE_IDLE) && !drain_seen,
-                $sformatf("command %0d at Tl%+0d: the capture was not abandoned", kind, offset));
+                $sformatf("command %0d at %s: the capture was not abandoned", kind, place));
         end else begin
           check(model_state == CAPTURE_DRAINING && drain_seen, $sformatf(
-                "command %0d at Tl%+0d: the ended capture did not drain", kind, offset));
+                "command %0d at %s: the ended capture did not drain", kind, place));
           check(status.skipped == (kind == 0) && arms_skipped == skipped_before + (kind == 0),
-                $sformatf("command %0d at Tl%+0d: capture_skipped %0b", kind, offset,
+                $sformatf("command %0d at %s: capture_skipped %0b", kind, place,
                           status.skipped));
         end
         if (model_state == CAPTURE_RUNNING) begin
