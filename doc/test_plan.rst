@@ -149,7 +149,9 @@ Testbenches
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
-     - ``top_group_lanes4``
+     - ``top_group_lanes4``, ``top_lanes4_smoke``, ``top_lanes4_random``,
+       ``top_lanes4_dict_ports``, ``top_lanes4_dict_relocation``,
+       ``top_lanes4_capture_bresp``, ``top_lanes4_capture_wrap``
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``
