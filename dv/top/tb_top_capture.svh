@@ -761,6 +761,14 @@
       fail($sformatf("drain rate window holds %0d of %0d beats", axi_mem.window_beats, model.capture.total_beats()));
     end
     if (rate < real'(DRAIN_RATE_PERCENT)) fail($sformatf("drain rate %0.2f%% below %0d%%", rate, DRAIN_RATE_PERCENT));
+
+    // the 500 ns responses leave room for the whole window of outstanding bursts
+    checks++;
+    if (axi_mem.peak_outstanding < pho_axi_mem::MAX_OUTSTANDING) begin
+      fail($sformatf("drain rate: peak of %0d bursts outstanding, the drain must reach %0d",
+                     axi_mem.peak_outstanding, pho_axi_mem::MAX_OUTSTANDING));
+    end
+    $display("drain rate: peak of %0d bursts outstanding", axi_mem.peak_outstanding);
     capture_end_checks(1, 1);
   endtask
 
