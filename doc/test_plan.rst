@@ -547,13 +547,15 @@ Capture and DMA
    * - Record layout and metadata beat
      - every ``capture_`` test, every ``top_capture_`` test but
        ``top_capture_registers``
-   * - Burst addresses and fields, ``dma_base`` alignment refused
-     - every ``capture_`` test for the addresses, every ``top_capture_``
-       test but ``top_capture_registers`` for the addresses and fields,
+   * - Burst addresses and fields, ``wlast`` on the last beat, no burst
+       across 4 KB, ``dma_base`` alignment refused
+     - every ``capture_`` test and every ``top_capture_`` test but
+       ``top_capture_registers`` for the addresses and fields,
        ``top_capture_registers`` for the alignment
    * - At most 32 outstanding bursts, unmatched responses ignored
      - asserted by ``pho_axi_checker`` in every simulation with the DMA
-       and checked by ``pho_axi_mem``, unmatched responses in
+       and checked by ``pho_axi_mem`` and the capture bench, exactly 32 at
+       the peak required by ``top_capture_rate``, unmatched responses in
        ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Drain keeps ``m_axi_wvalid`` high in at least 90% of ready cycles
        against 500 ns write responses and random backpressure

@@ -174,6 +174,10 @@ module tb_capture #(
   bit                                       done_pulse;
   int unsigned                              done_count_status;
   int unsigned                              done_error_status;
+  int unsigned                              aw_bursts;
+  bit                                       aw_waiting;
+  logic               [    ADDR_W-1:0]       aw_last_addr;
+  logic               [           7:0]       aw_last_len;
 
   // drain rate
   bit                                       measuring;
@@ -194,12 +198,46 @@ module tb_capture #(
 
   always @(posedge clk) edge_count <= edge_count + 1;
 
+  // burst fields against the drain of the model, at each address handshake
+  function automatic void check_burst();
+    int unsigned total_beats;
+    int unsigned left;
+    logic [ADDR_W-1:0] want_addr;
+    logic [7:0] want_len;
+    check(expect_valid, $sformatf("burst at 0x%0h without a finished capture in the model", awaddr));
+    total_beats = expect_count * RECORD_BEATS;
+    left = (total_beats > AXI_BURST_BEATS * aw_bursts) ? total_beats - AXI_BURST_BEATS * aw_bursts : 0;
+    want_addr = ADDR_W'(expect_base + longint'(aw_bursts) * AXI_BURST_BEATS * BEAT_BYTES);
+    want_len = 8'(((left < AXI_BURST_BEATS) ? left : AXI_BURST_BEATS) - 1);
+    check(left != 0, $sformatf("burst %0d beyond the %0d beats of the drain", aw_bursts, total_beats));
+    check(awaddr == want_addr && awlen == want_len, $sformatf(
+          "burst %0d at 0x%0h len %0d, expected 0x%0h len %0d", aw_bursts, awaddr, awlen, want_addr,
+          want_len));
+    check(awid == '0 && awsize == 3'd4 && awburst == 2'd1 && !awlock && awcache == 4'b0011 &&
+              awprot == 3'd0, $sformatf(
+          "burst %0d: id %0d size %0d burst %0d lock %0b cache %04b prot %03b", aw_bursts, awid,
+          awsize, awburst, awlock, awcache, awprot));
+    check(64'(awaddr) % 4096 + BEAT_BYTES * (64'(awlen) + 1) <= 4096, $sformatf(
+          "burst %0d at 0x%0h of %0d beats crosses a 4 KB boundary", aw_bursts, awaddr, awlen + 1));
+    aw_bursts++;
+  endfunction
+
   // AXI memory
   always @(posedge clk) begin
     if (rst_n) begin
+      if (aw_waiting) begin
+        check(awvalid && awaddr == aw_last_addr && awlen == aw_last_len,
+              "awvalid dropped or the address changed before its handshake");
+      end
+      aw_waiting   = awvalid && !awready;
+      aw_last_addr = awaddr;
+      aw_last_len  = awlen;
       if (awvalid && awready) begin
+        check_burst();
         aw_queue.push_back('{addr: 64'(awaddr), len: awlen});
         outstanding_model++;
+        check(outstanding_model <= AXI_MAX_OUTSTANDING, $sformatf(
+              "%0d bursts outstanding", outstanding_model));
         if (expect_valid && !measuring) begin
           measuring = 1'b1;
           ready_cycles = 0;
@@ -209,6 +247,11 @@ module tb_capture #(
       if (measuring) begin
         if (wready) ready_cycles++;
         if (wvalid && wready) accepted_beats++;
+      end
+      // a beat may come with its burst's address handshake, never before it
+      if (wvalid) begin
+        check(aw_queue.size() != 0, "write beat presented before its burst's address handshake");
+        check(wstrb == '1, $sformatf("write strobes %04h", wstrb));
       end
       if (wvalid && wready) begin
         if (aw_queue.size() == 0) begin
@@ -353,6 +396,7 @@ module tb_capture #(
       expect_base = model_base;
       expect_end_cycle = cycle;
       expect_valid = 1'b1;
+      aw_bursts = 0;
       drain_seen = 1'b0;
       measuring = 1'b0;
       errors_expected = 0;
@@ -394,6 +438,8 @@ module tb_capture #(
     check(done_count_status == expect_count, $sformatf(
           "capture_count %0d, expected %0d", done_count_status, expect_count));
     check(expect_records.size() == expect_count, "model record count");
+    check(aw_bursts == (expect_count * RECORD_BEATS + AXI_BURST_BEATS - 1) / AXI_BURST_BEATS,
+          $sformatf("%0d bursts for %0d beats", aw_bursts, expect_count * RECORD_BEATS));
     for (int unsigned k = 0; k < expect_records.size(); k++) begin
       for (int unsigned beat = 0; beat < RECORD_BEATS; beat++) begin
         longint address;
@@ -569,6 +615,8 @@ module tb_capture #(
     aw_queue.delete();
     b_queue.delete();
     w_beat = 0;
+    aw_bursts = 0;
+    aw_waiting = 1'b0;
     outstanding_model = 0;
     host_memory.delete();
     expect_valid = 1'b0;
@@ -769,6 +817,8 @@ module tb_capture #(
     drain_seen = 1'b0;
     measuring = 1'b0;
     w_beat = 0;
+    aw_bursts = 0;
+    aw_waiting = 1'b0;
     outstanding_model = 0;
     b_spurious = 1'b0;
     done_pulse = 1'b0;
