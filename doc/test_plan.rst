@@ -112,7 +112,8 @@ Testbenches
      - lookup rules in the bench
      - ``dict_random_1``, ``dict_fill_2``, ``dict_lanes1_3``,
        ``dict_lanes16_4``, ``dict_random_init_5``,
-       ``dict_engine_random_6``, ``dict_engine_fill_7``
+       ``dict_engine_random_6``, ``dict_engine_fill_7``,
+       ``dict_clear_edge_8``, ``dict_engine_clear_edge_9``
    * - ``tb_dict_insert``
      - ``pho_dict_insert``
      - ``pho_ref_dict_insert``, hand-worked results
@@ -385,6 +386,10 @@ Dictionary
    * - Clear after reset with busy set, command while busy refused
      - ``dict_insert_busy``, ``dict_insert_reset``, ``top_dict_reset``,
        ``top_dict_relocation``
+   * - No hit until the clear after reset has finished, a stale entry in the
+       slot cleared last looked up in every word through the fall of busy
+     - ``dict_clear_edge_8``, and ``dict_engine_clear_edge_9`` with the
+       engine's own clear order
    * - At least 99% of random patterns placed at 40% occupancy of each table
      - ``dict_insert_random``, ``dict_insert_random_2``,
        ``dict_insert_random_3``, ``top_dict_placement``

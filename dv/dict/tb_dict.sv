@@ -106,6 +106,11 @@ module tb_dict;
   command_t                          commands             [                   $];
   bit                                command_active;
 
+  // stream of one repeated pattern, for the reset clear test
+  bit                                fill_active;
+  logic            [  PATTERN_W-1:0] fill_pattern;
+  int unsigned                       fill_index;
+
   // coverage
   int unsigned                       hits_by_table        [     NUM_DICT_TABLES];
   int unsigned                       longest_over_shorter;
@@ -308,7 +313,12 @@ module tb_dict;
   function automatic void refill();
     while (upcoming.size() < 2 * STREAM_BYTES) begin
       stream_byte_t one;
-      if ($urandom_range(99) < 70) begin
+      if (fill_active) begin
+        one.valid = 1'b1;
+        one.data  = fill_pattern[8*fill_index+:8];
+        fill_index = (fill_index + 1) % LOOKUP_BYTES;
+        upcoming.push_back(one);
+      end else if ($urandom_range(99) < 70) begin
         int unsigned                 t;
         int unsigned                 entry;
         logic        [PATTERN_W-1:0] pattern;
@@ -453,6 +463,128 @@ module tb_dict;
     cycle = 0;
   endtask
 
+  // one reference cycle of the directed test: outputs, command results, then the next word
+  task automatic directed_cycle(input bit commit, input positions_t positions);
+    @(negedge clk);
+    check_outputs();
+    dict_cmd = '0;
+    dict_commit = 1'b0;
+    finish_command();
+    if (commit) begin
+      commit_t record;
+      record.at = cycle;
+      record.positions = positions;
+      commits.push_back(record);
+      dict_cfg.position = positions;
+      dict_commit = 1'b1;
+      commits_done++;
+    end
+    drive_word();
+  endtask
+
+  task automatic directed_insert(input int unsigned table_index, input logic [PATTERN_W-1:0] pattern,
+                                 input logic [DICT_ID_W-1:0] id, input positions_t positions);
+    command_t record;
+    while (dict_status.busy || command_active) directed_cycle(1'b0, positions);
+    @(negedge clk);
+    check_outputs();
+    dict_commit = 1'b0;
+    finish_command();
+    record.active      = 1'b1;
+    record.clear       = 1'b0;
+    record.table_index = table_index;
+    record.pattern     = pattern;
+    record.id          = id;
+    record.op          = DICT_OP_INSERT;
+    record.settled     = 0;
+    commands.push_back(record);
+    command_active          = 1'b1;
+    dict_cmd                = '0;
+    dict_cmd.valid          = 1'b1;
+    dict_cmd.op             = DICT_OP_INSERT;
+    dict_cmd.table_index    = DICT_TABLE_IDX_W'(table_index);
+    dict_cmd.pattern        = pattern;
+    dict_cmd.id             = id;
+    drive_word();
+    while (command_active) directed_cycle(1'b0, positions);
+    if (dict_status.result !== DICT_RESULT_DONE) begin
+      $error("insert of %016h in table %0d: result %0d", pattern, table_index, dict_status.result);
+      errors++;
+    end
+  endtask
+
+  // Entries at index 255 of half 0 in all four tables, which the bench's writer clears last after
+  // a reset, looked up at four ports in every word through the clear and past its end. Until busy
+  // has fallen no hit may come, and after it the tables are empty, so any hit is a stale entry that
+  // a lookup saw before the last clear write.
+  task automatic test_clear_edge();
+    logic        [PATTERN_W-1:0] pattern;
+    positions_t                  positions;
+    int unsigned                 hits_before     [NUM_DICT_TABLES];
+    longint unsigned             busy_fall;
+    longint unsigned             boundary_words;
+    bit                          busy_after_reset;
+
+    // byte pairs that cancel, so that every length folds to 0xFF in half 0
+    pattern = {$urandom, $urandom};
+    pattern[15:8] = ~pattern[7:0];
+    pattern[31:24] = pattern[23:16];
+    pattern[47:40] = pattern[39:32];
+    pattern[63:56] = pattern[55:48];
+    for (int unsigned port = 0; port < NUM_DICT_PORTS; port++) begin
+      positions[port] = DICT_POSITION_W'(2 * port + 1);
+    end
+    fixed_lanes = 2;
+    gap_percent = 0;
+    invalid_percent = 0;
+    relock();
+    fill_pattern = pattern;
+    fill_active = 1'b1;
+    fill_index = 0;
+    upcoming.delete();
+
+    directed_cycle(1'b1, positions);
+    for (int unsigned t = 0; t < NUM_DICT_TABLES; t++) begin
+      directed_insert(t, pattern & ((t == NUM_DICT_TABLES - 1) ? '1 :
+                                    (64'd1 << (16 * (t + 1))) - 1), DICT_ID_W'(11'h7F0 + t),
+                      positions);
+    end
+    foreach (hits_before[t]) hits_before[t] = hits_by_table[t];
+    repeat (40) directed_cycle(1'b0, positions);
+    foreach (hits_before[t]) begin
+      if (hits_by_table[t] == hits_before[t]) begin
+        $error("table %0d: the entry at index 255 was never found before the reset", t);
+        errors++;
+      end
+    end
+
+    apply_reset();
+    check_outputs();
+    busy_after_reset = dict_status.busy;
+    busy_fall = 0;
+    boundary_words = 0;
+    directed_cycle(1'b1, positions);
+    while (busy_fall == 0 || cycle < busy_fall + HIT_DEPTH + STAGE_GROUP_STREAM + 16) begin
+      directed_cycle(1'b0, positions);
+      if (busy_fall == 0 && !dict_status.busy) busy_fall = cycle;
+      if (busy_fall != 0 && cycle <= busy_fall + STAGE_GROUP_STREAM + 4) boundary_words++;
+      if (cycle > 4000) begin
+        $error("the clear after reset still busy at cycle %0d", cycle);
+        errors++;
+        break;
+      end
+    end
+    repeat (HIT_DEPTH + 1) directed_cycle(1'b0, positions);
+    if (!busy_after_reset || busy_fall == 0 || boundary_words < 8) begin
+      $error("clear after reset: busy %0b after reset, fell at cycle %0d, %0d words at its end",
+             busy_after_reset, busy_fall, boundary_words);
+      errors++;
+    end
+    $display("clear after reset: busy fell at cycle %0d, %0d stale windows looked up", busy_fall,
+             stale_blocked);
+    fill_active = 1'b0;
+  endtask
+
   initial begin
     longint unsigned cycles;
     longint unsigned next_commit;
@@ -505,6 +637,13 @@ module tb_dict;
     if (example_index0 !== 8'h26 || example_index1 !== 8'h36) begin
       $error("hash of 0x1234: h0 %h h1 %h, expected 26 and 36", example_index0, example_index1);
       errors++;
+    end
+
+    fill_active = 1'b0;
+    fill_index = 0;
+    if ($test$plusargs("clear_edge")) begin
+      test_clear_edge();
+      cycles = 0;
     end
 
     next_commit  = 40;
@@ -578,6 +717,12 @@ module tb_dict;
              results_seen[1], results_seen[2], results_seen[3]);
 
     // a run that never reached a case has not tested it
+    if ($test$plusargs("clear_edge")) begin
+      if (stale_blocked == 0) begin
+        $error("no stale entry was streamed after the reset");
+        errors++;
+      end
+    end else begin
     for (int unsigned t = 0; t < NUM_DICT_TABLES; t++) begin
       if (hits_by_table[t] == 0) begin
         $error("no hit in table %0d", t);
@@ -592,6 +737,7 @@ module tb_dict;
     if (resets_done != 0 && stale_blocked == 0) begin
       $error("no stale entry was streamed after the reset");
       errors++;
+    end
     end
 
     if (errors == 0) begin
