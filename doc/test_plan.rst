@@ -146,7 +146,8 @@ Testbenches
        ``top_first_window``, ``top_arm_timestamp``, ``top_random``,
        ``top_random_init``, ``top_restart_above_final``,
        every ``top_group_`` test but ``top_group_lanes4``, every
-       ``top_dict_`` test, every ``top_capture_`` test
+       ``top_dict_`` test, every ``top_capture_`` test, every ``top_plan_``
+       test
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
@@ -213,11 +214,12 @@ Lane ingress
      - ``deskew_random``, ``deskew_slip``, ``deskew_overflow``,
        ``top_stopped_lane``
    * - Low count starting at reset for a lane that never sends
-     - not covered
+     - ``top_plan_lane_down``
    * - ``down`` readable in ``LANE_STATUS``
-     - not covered
+     - ``top_plan_lane_down``
    * - Lane setting written while its group is enabled acts from W or W+1
-     - not covered
+     - ``top_plan_lane_setting``, with a valid gap of the lane at W, so
+       that the words from W+1 on must use the new setting
    * - PHY and cross-trigger inputs ignored during reset
      - ``deskew_reset``, ``merge_random_1``, ``top_reset_traffic``
 
@@ -448,10 +450,9 @@ Cross-trigger inputs
      - ``merge_random_1``, ``top_random``
    * - Sample before the first one after reset counts as 0
      - ``merge_random_1``
-   * - Edge detect across a commit that changes ``invert``, with x(n-1) under
-       the setting of cycle n-1
-     - not covered. The bench model of ``merge_random_1`` applies the new
-       setting to x(n-1).
+   * - Edge detect across a commit that changes ``invert``, with x(n-1)
+       complemented under the setting of cycle n
+     - ``top_plan_xtrig_invert``
 
 Sequencer
 ---------
@@ -473,7 +474,7 @@ Sequencer
    * - Counts above 32, exactly 32 in one word, count 0 acting as 1
      - ``seq_counts``
    * - Count of 1,024 or more
-     - not covered
+     - ``top_plan_count`` (1,024, 1,025, 4,099 and 65,537)
    * - Effective minimum from ``min_distance``, 8 and the span of appearing
        selectors
      - ``seq_four_advances``, ``seq_overlap``
@@ -499,7 +500,7 @@ Sequencer
    * - Commit while disarmed, running and stopped, and arm with commit
      - ``seq_modes``
    * - Disarm in the cycle of a completion
-     - not covered
+     - ``top_plan_disarm_completion``, one cycle before, in and after it
    * - Completion group and timestamp on the level's ``distance_group``
      - ``seq_gap_positions``, ``top_marker_phases``
    * - ``level`` and ``stopped`` status
@@ -588,7 +589,7 @@ Registers, commit, arm and interrupts
    * - Writes refused for a partial strobe or a read-only register
      - ``regs_directed``, ``regs_random``
    * - ``pprot`` ignored
-     - not covered
+     - ``top_plan_pprot``
    * - Two wait states on every transfer
      - ``regs_directed``, ``regs_random``, every ``top_`` test
    * - Selector index beyond its kind refused, highest legal index accepted

@@ -634,12 +634,13 @@ class pho_ref_top;
     end
     for (int l = 0; l < LANES; l++) skew_snapshot[slot(t)][l] = align.skew_reg[l];
 
-    // cross-trigger events
+    // cross-trigger events; the previous sample is complemented under this cycle's setting
     for (int i = 0; i < XTRIGS; i++) begin
       bit level = xtrig[i] ^ xtrig_active[i].invert;
+      bit previous = xtrig_last[i] ^ xtrig_active[i].invert;
       xtrig_event[i] = xtrig_active[i].enable &&
-                       (xtrig_active[i].edge_detect ? (level && !xtrig_last[i]) : level);
-      xtrig_last[i] = level;
+                       (xtrig_active[i].edge_detect ? (level && !previous) : level);
+      xtrig_last[i] = xtrig[i];
     end
 
     // positions, anchored at arm

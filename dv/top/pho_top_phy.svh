@@ -47,6 +47,9 @@ class pho_top_phy extends pho_phy;
 
   pho_top_phy_lane forced_lanes[LANES];
 
+  // a held lane sends a valid gap and keeps its word for the next cycle
+  bit hold[LANES];
+
   // valids of the last RATE_SPAN-1 cycles, newest in bit 0
   protected bit [RATE_SPAN-2:0] domain_recent[DOMAINS];
   protected bit [RATE_SPAN-2:0] lane_recent[LANES];
@@ -57,6 +60,7 @@ class pho_top_phy extends pho_phy;
       forced_lanes[l] = new(l);
       lanes[l]        = forced_lanes[l];
       lane_recent[l]  = '1;
+      hold[l]         = 1'b0;
     end
     for (int d = 0; d < DOMAINS; d++) domain_recent[d] = '1;
   endfunction
@@ -94,6 +98,10 @@ class pho_top_phy extends pho_phy;
       end
 
       data[l] = $urandom();
+      if (lane_valid && hold[l]) begin
+        lane_behind[l] = 1'b1;
+        lane_valid     = 1'b0;
+      end
       if (lane_valid && lanes[l].stopped) begin
         lanes[l].discard();
         lane_valid = 1'b0;

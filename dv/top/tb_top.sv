@@ -145,6 +145,7 @@ module tb_top #(
   longint          last_commit_edge;
   int unsigned     commit_holds;
   bit              apb_trace;
+  bit              apb_random_pprot;
 
   // APB host requests, driven from the edge process
   typedef enum int {
@@ -414,7 +415,7 @@ module tb_top #(
       paddr   <= request_addr;
       pwdata  <= request_data;
       pstrb   <= request_strb;
-      pprot   <= 3'd0;
+      pprot   <= apb_random_pprot ? 3'($urandom()) : 3'd0;
     end
 
     if (edge_count > cycle_limit) $fatal(1, "watchdog: test %s still running at edge %0d", test_name,
@@ -899,6 +900,7 @@ module tb_top #(
 
   `include "tb_top_dict.svh"
   `include "tb_top_capture.svh"
+  `include "tb_top_plan.svh"
   `include "tb_top_tests.svh"
 
   initial begin
@@ -938,6 +940,7 @@ module tb_top #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = 40000;
     apb_trace = $test$plusargs("apb_trace");
+    apb_random_pprot = 1'b0;
     phy   = new();
     model = new(phy, NUM_LANES);
     model.set_build(DICT_EN, CAPTURE_EN);
