@@ -250,7 +250,8 @@ Groups and alignment
      - ``deskew_markers``, ``deskew_random``
    * - Search window of t_first to t_first+10, a lane that misses it gives
        ``error_event``
-     - not covered
+     - ``top_plan_search_window``, a lane hitting at t_first+10 and at
+       t_first+11, and a lane without the marker
    * - Reference lane by settle score, lowest lane on a tie
      - ``deskew_random``, ``deskew_phases``, ``deskew_limits``, and
        ``deskew_model`` for the scoring and ties of the model itself
@@ -293,11 +294,14 @@ Groups and alignment
        cycle of a loss
      - ``deskew_random``, ``deskew_pairing``, ``deskew_slip``
    * - Realign in the cycle of a lock
-     - not covered
+     - ``top_plan_realign_lock``, at t_end - 1, t_end and t_end + 1
    * - Disable while settling
      - ``deskew_markers``
    * - Disable during a loss clears ``lost`` and keeps ``loss_event``
-     - not covered
+     - ``top_plan_disable_loss``, one cycle before the loss and 1, 6 and 30
+       cycles after it. A disable in the loss cycle itself is not tested,
+       because the specification does not say whether that loss sets
+       ``loss_event``.
    * - ``first_lane_ui`` in every state, through searches
      - every ``deskew_`` test, ``top_timebase_slip``
 
@@ -487,7 +491,7 @@ Sequencer
    * - Timeout, with a completion in the last cycle winning
      - ``seq_expiry``
    * - Passed maximum and timeout in one cycle
-     - not covered
+     - ``top_plan_max_timeout``
    * - Distance group without a word, next UI at every offset
      - ``seq_gap_positions``, ``seq_random``
    * - Negative distance and positions that step at a relock

@@ -310,6 +310,278 @@
     final_checks(16);
   endtask
 
+  // GROUP_STATUS against the model over the read window
+  task automatic plan_check_group_status(input int unsigned g, input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    bit found = 1'b0;
+    read_reg(16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g + 'h18), data, setup_edge,
+             done_edge);
+    for (longint c = setup_edge - 4; c <= done_edge; c++) begin
+      pho_align_state_e state;
+      int unsigned ref_lane;
+      int unsigned phase;
+      model.status_at(g, c, state, ref_lane, phase);
+      if (data[1:0] == state) found = 1'b1;
+    end
+    checks++;
+    if (!found) fail($sformatf("%s: group %0d state reads %0d, model %0s", what, g, data[1:0],
+                               model.align.state[g].name()));
+  endtask
+
+  // GROUP_EVENTS bits against what the test expects, then cleared
+  task automatic plan_check_events(input int unsigned g, input logic [3:0] expected, input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    logic [15:0] base = 16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g);
+    read_reg(base + 16'h1C, data, setup_edge, done_edge);
+    checks++;
+    if (data[3:0] !== expected) begin
+      fail($sformatf("%s: group %0d events read %04b, expected %04b", what, g, data[3:0], expected));
+    end
+    write_reg(base + 16'h1C, 32'hF);
+  endtask
+
+  // dense triggers on group 0, one a word, so that any word the design delivers and the model
+  // does not, or the other way round, shows at the outputs
+  task automatic plan_dense_setup(input int unsigned lanes, input bit auto_realign, input int unsigned down);
+    for (int l = 0; l < int'(lanes); l++) set_lane(l, 1'b0, l[0], down);
+    set_group(0, 0, lanes, 64, 24, auto_realign);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h5, 64'h7, 8, 1'b0);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+  endtask
+
+  // a realign whose completion edge is one before, at and one after the end of settle
+  task automatic test_plan_realign_lock();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    int deltas[6] = '{-1, 0, 1, 0, 1, -1};
+    phy_group(0, 4, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(4, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    foreach (deltas[round]) begin
+      longint lock_end;
+      longint target;
+      longint realign_edge;
+      pho_align_state_e state;
+      int unsigned ref_lane;
+      int unsigned phase;
+      wait_cycles(30 + $urandom_range(30));
+      realign_group(0);
+      while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      lock_end = model.align.lock_cycle[0] + SETTLE_CYCLES;
+      target = lock_end + deltas[round];
+
+      // a request placed after edge P completes at P+5
+      while (edge_count < target - 5) @(negedge clk);
+      write_timed(16'(pho_ref_top::REG_GROUP_BASE + 'h20), 32'h1, realign_edge);
+      checks++;
+      if (realign_edge != target) fail($sformatf("test: realign at edge %0d, wanted %0d", realign_edge, target));
+      model.status_at(0, realign_edge, state, ref_lane, phase);
+      if (state != ALIGN_SEARCH) fail($sformatf("model: state %0s after a realign at edge %0d", state.name(),
+                                                realign_edge));
+      plan_check_group_status(0, "after the realign");
+      wait_locked(0, 800);
+      plan_check_group_status(0, "locked again");
+      wait_cycles(40);
+    end
+    final_checks(100);
+  endtask
+
+  // a lane goes down on a group without auto_realign, and the group is disabled one cycle
+  // before the loss and while it is lost
+  task automatic test_plan_disable_loss();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    int deltas[4] = '{-1, 1, 6, 30};
+    phy_group(0, 4, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(4, 1'b0, 0);
+    set_lane(1, 1'b0, 1'b1, 8);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    plan_check_events(0, 4'b0000, "locked");
+    foreach (deltas[round]) begin
+      longint loss_cycle;
+      longint disable_edge;
+      int unsigned losses = model.align.loss_count[0];
+      wait_cycles(40 + $urandom_range(20));
+
+      // lane 1 sends no word from edge P+2, so it is down from edge P+10
+      @(negedge clk);
+      loss_cycle = edge_count + 2 + 8;
+      phy.lanes[1].stopped = 1'b1;
+      while (edge_count < loss_cycle + deltas[round] - 5) @(negedge clk);
+      group_word[0][0] = 1'b0;
+      write_timed(16'(pho_ref_top::REG_GROUP_BASE), group_word[0], disable_edge);
+      phy.lanes[1].stopped = 1'b0;
+      checks++;
+      if (disable_edge != loss_cycle + deltas[round]) begin
+        fail($sformatf("test: disable at edge %0d, loss at %0d, wanted %0d apart", disable_edge, loss_cycle,
+                       deltas[round]));
+      end
+      if (model.align.loss_count[0] != losses + (deltas[round] > 0)) begin
+        fail($sformatf("model: %0d losses for a disable %0d cycles after the loss", model.align.loss_count[0] - losses,
+                       deltas[round]));
+      end
+      wait_cycles(10);
+      plan_check_group_status(0, "disabled");
+      plan_check_events(0, {3'b000, deltas[round] > 0}, "disabled");
+
+      // enabled again, the lost flag is gone and nothing is suppressed
+      enable_group(0, 1'b1);
+      wait_locked(0, 800);
+      checks++;
+      if (model.align.lost[0]) fail("model: group 0 lost after it was enabled again");
+      wait_cycles(60);
+    end
+    final_checks(100);
+  endtask
+
+  // a lane that misses the search window, and one whose hit lands on the last cycle of the
+  // window or the cycle after it
+  task automatic plan_hold(input int unsigned lane, input int unsigned cycles);
+    if (cycles == 0) return;
+    phy.hold[lane] = 1'b1;
+    repeat (cycles) @(negedge clk);
+    phy.hold[lane] = 1'b0;
+  endtask
+
+  task automatic test_plan_search_window();
+    int unsigned skews[] = '{0, 256};
+    int unsigned natural = 0;
+    int unsigned on_last = 0;
+    int unsigned after_last = 0;
+    int unsigned errors_before;
+    phy_group(0, 2, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(2, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    plan_check_events(0, 4'b0000, "first lock");
+
+    // round 0 measures lane 1's hit after lane 0's, later rounds hold lane 1 so that it hits
+    // on the last cycle of the window or one cycle later
+    for (int round = 0; round < 14; round++) begin
+      longint first_hit;
+      int unsigned hold;
+      errors_before = model.align.error_count[0];
+      wait_cycles(20 + $urandom_range(40));
+      realign_group(0);
+      while (!model.align.window_open[0]) @(negedge clk);
+      first_hit = model.cycle;
+      if (!model.align.lane_hit[0] || model.align.lane_hit[1] || round == 0) begin
+        hold = 0;
+      end else begin
+        hold = SEARCH_WINDOW_CYCLES + round % 2 - natural;
+      end
+      plan_hold(1, hold);
+      while (model.align.state[0] == ALIGN_SEARCH && model.align.error_count[0] == errors_before &&
+             model.cycle < first_hit + 20) @(negedge clk);
+
+      // lane 0 is held as long, so the skew is 256 UI again at the end of settle
+      plan_hold(0, hold);
+      if (round == 0) begin
+        natural = int'(model.align.lock_cycle[0] - first_hit);
+        $display("lane 1 hits %0d cycles after lane 0", natural);
+        checks++;
+        if (model.align.state[0] != ALIGN_SETTLE || natural < 5 || natural > 9) begin
+          fail($sformatf("test: lane 1 hits %0d cycles after lane 0 in state %0s", natural,
+                         model.align.state[0].name()));
+          break;
+        end
+      end else if (hold == 0) begin
+        $display("lane 1 hit first");
+      end else if (model.align.error_count[0] != errors_before) begin
+        if (hold == SEARCH_WINDOW_CYCLES + 1 - natural) after_last++;
+        $display("hold %0d: window missed, first hit at %0d", hold, first_hit);
+      end else if (model.align.lock_cycle[0] == first_hit + SEARCH_WINDOW_CYCLES) begin
+        on_last++;
+        $display("hold %0d: lane 1 hits on the last cycle of the window, first hit at %0d", hold, first_hit);
+      end else begin
+        $display("hold %0d: lock cycle %0d for a first hit at %0d", hold, model.align.lock_cycle[0], first_hit);
+      end
+      wait_locked(0, 800);
+      wait_cycles(20);
+      plan_check_group_status(0, "after the search");
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, 1'b0}, "after the search");
+    end
+    checks++;
+    if (on_last < 2 || after_last < 2) begin
+      fail($sformatf("model: %0d locks on the last cycle of the window, %0d misses by one cycle", on_last,
+                     after_last));
+    end
+
+    // a lane without the marker never locks the group
+    phy.lanes[1].marker_start = longint'(1) << 50;
+    errors_before = model.align.error_count[0];
+    realign_group(0);
+    wait_cycles(300);
+    plan_check_group_status(0, "lane without the marker");
+    checks++;
+    if (model.align.error_count[0] < errors_before + 5) fail("model: too few window misses without the marker");
+    plan_check_events(0, 4'b0010, "lane without the marker");
+    final_checks(20);
+  endtask
+
+  // level 1 passes its maximum in the last cycle of its timeout, so both restart it at one
+  // boundary, and level 2 counts two events from that boundary on
+  task automatic test_plan_max_timeout();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    logic [31:0] select[4];
+    int unsigned two = 0;
+    phy_group(0, 4, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    for (int l = 0; l < 4; l++) set_lane(l, 1'b0, l[0], 0);
+    set_group(0, 0, 4, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    select[0] = select_xtrig(0);
+    for (int s = 1; s < 4; s++) select[s] = select_lane(NEVER);
+    set_level(0, select, 16'hAAAA, 1, 0, 0, 0, 0, 0);
+    select[0] = select_lane(NEVER);
+    set_level(1, select, 16'hAAAA, 1, 0, 32 * 8 + 5, 10, 2, 0);
+    select[0] = select_xtrig(0);
+    set_level(2, select, 16'hAAAA, 2, 0, 0, 0, 0, 0);
+    set_seq(2, 1'b0);
+    set_trig(0, 1'b1, 2);
+    set_trig(1, 1'b1, 0);
+    set_xtrig(0, 1'b1, 1'b0, 1'b0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+
+    for (int round = 0; round < 4; round++) begin
+      longint start;
+      command(round == 0 ? CMD_ARM : CMD_REARM);
+      wait_cycles(20);
+      start = edge_count;
+
+      // events sampled at T0, T0+10 and T0+11
+      @(negedge clk);
+      xtrig_density[0] = 100;
+      @(negedge clk);
+      xtrig_density[0] = 0;
+      repeat (9) @(negedge clk);
+      xtrig_density[0] = 100;
+      repeat (2) @(negedge clk);
+      xtrig_density[0] = 0;
+      wait_cycles(40);
+      foreach (model.completion_log[i]) begin
+        if (model.completion_log[i].cycle > start && model.completion_log[i].level == 2) two++;
+      end
+    end
+    checks++;
+    if (two != 4) fail($sformatf("model: level 2 completed %0d times in 4 rounds", two));
+    final_checks(8);
+  endtask
+
   task automatic run_plan_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -319,6 +591,10 @@
       "plan_disarm_completion": test_plan_disarm_completion();
       "plan_pprot": test_plan_pprot();
       "plan_lane_setting": test_plan_lane_setting();
+      "plan_realign_lock": test_plan_realign_lock();
+      "plan_disable_loss": test_plan_disable_loss();
+      "plan_search_window": test_plan_search_window();
+      "plan_max_timeout": test_plan_max_timeout();
       default: found = 1'b0;
     endcase
   endtask
