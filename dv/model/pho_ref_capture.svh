@@ -14,6 +14,14 @@ class pho_ref_capture;
   localparam int unsigned BURST_BYTES = BURST_BEATS * BEAT_BYTES;
   localparam longint unsigned CYCLE_MASK = (longint'(1) << pho_pkg::TIMESTAMP_W) - 1;
 
+  // CAPTURE_STATUS changes this many edges after the cycle of its cause, a read shows the
+  // status of the first cycle of its access phase, and the arm refusal the last wait state
+  localparam int unsigned STATUS_DELAY = 5;
+  localparam int unsigned READ_LAG = 3;
+  localparam int unsigned REFUSAL_LAG = 2;
+  // the edge of DONE after the last response is not given to the cycle
+  localparam int unsigned DONE_SLACK = 3;
+
   // register map
   localparam logic [15:0] REG_BASE = 16'h6000;
   localparam logic [15:0] REG_END = 16'h7000;
@@ -30,6 +38,15 @@ class pho_ref_capture;
   localparam int unsigned CODE_NONE = 0;
   localparam int unsigned CODE_RO = 1;
   localparam int unsigned CODE_RW = 2;
+
+  // one change of CAPTURE_STATUS, visible from cycle edge on
+  typedef struct {
+    longint                      since;
+    pho_pkg::pho_capture_state_e state;
+    int unsigned                 count;
+    bit                          skipped;
+    bit                          done;
+  } status_t;
 
   typedef struct {
     logic [LANES-1:0][31:0] data;
@@ -74,7 +91,11 @@ class pho_ref_capture;
   bit                   drain_started;
   int unsigned          captures_ended;
   int unsigned          captures_abandoned;
+  int unsigned          arms_skipped;
   int unsigned          error_count;
+
+  // register view of the state
+  status_t              status_log[$];
 
   // sticky interrupt status of the drain
   bit                   irq_done;
@@ -88,6 +109,7 @@ class pho_ref_capture;
     this.model_errors       = 0;
     this.captures_ended     = 0;
     this.captures_abandoned = 0;
+    this.arms_skipped       = 0;
     reset();
   endfunction
 
@@ -115,6 +137,53 @@ class pho_ref_capture;
     error_count    = 0;
     irq_done       = 1'b0;
     irq_error      = 1'b0;
+    status_log.delete();
+    status_log.push_back('{since: 0, state: pho_pkg::CAPTURE_IDLE, count: 0, skipped: 1'b0, done: 1'b0});
+  endfunction
+
+  // status from edge on; a change keeps the fields it does not name
+  protected function void status_change(longint since, bit set_state, pho_pkg::pho_capture_state_e state,
+                                        bit set_count, int unsigned count, bit set_skipped, bit skipped,
+                                        bit done = 1'b0);
+    status_t last = status_log[$];
+    status_t next = last;
+    next.since = since;
+    next.done = done;
+    if (set_state) next.state = state;
+    if (set_count) next.count = count;
+    if (set_skipped) next.skipped = skipped;
+    if (since < last.since) begin
+      $error("capture model: status change of edge %0d after one of edge %0d", since, last.since);
+      model_errors++;
+    end
+    status_log.push_back(next);
+    if (status_log.size() > 64) void'(status_log.pop_front());
+  endfunction
+
+  // CAPTURE_STATUS in cycle c; exact is 0 near a DONE edge, whose cycle is not given
+  function void status_at(longint c, output pho_pkg::pho_capture_state_e state, output int unsigned count,
+                          output bit skipped, output bit exact);
+    status_t found = status_log[0];
+    exact = 1'b1;
+    foreach (status_log[i]) begin
+      if (status_log[i].since <= c) found = status_log[i];
+      if (status_log[i].done && c >= status_log[i].since - DONE_SLACK && c <= status_log[i].since + DONE_SLACK) begin
+        exact = 1'b0;
+      end
+    end
+    if (c < status_log[0].since) exact = 1'b0;
+    state   = found.state;
+    count   = found.count;
+    skipped = found.skipped;
+  endfunction
+
+  // a read of CAPTURE_STATUS that completes at edge r
+  function logic [31:0] status_read(longint r, output bit exact);
+    pho_pkg::pho_capture_state_e state;
+    int unsigned count_now;
+    bit skipped;
+    status_at(r - READ_LAG, state, count_now, skipped, exact);
+    return {4'd0, 12'(count_now), 13'd0, skipped, state};
   endfunction
 
   // beats of one record
@@ -173,9 +242,19 @@ class pho_ref_capture;
     endcase
   endfunction
 
-  // arm and rearm are refused while a drain runs
-  function bit arm_refused();
-    return built && state == pho_pkg::CAPTURE_DRAINING;
+  // arm and rearm of edge w are refused while the status reads DRAINING in the last wait state
+  function bit arm_refused(longint w);
+    pho_pkg::pho_capture_state_e seen;
+    int unsigned count_now;
+    bit skipped;
+    bit exact;
+    if (!built) return 1'b0;
+    status_at(w - REFUSAL_LAG, seen, count_now, skipped, exact);
+    if (!exact) begin
+      $error("capture model: arm of edge %0d near the end of a drain, whose status edge is not given", w);
+      model_errors++;
+    end
+    return seen == pho_pkg::CAPTURE_DRAINING;
   endfunction
 
   protected function void start(longint t);
@@ -205,6 +284,7 @@ class pho_ref_capture;
     drain_started = 1'b1;
     error_count   = 0;
     captures_ended++;
+    status_change(t + STATUS_DELAY, 1'b1, pho_pkg::CAPTURE_DRAINING, 1'b1, count, 1'b0, 1'b0);
     build_image();
   endfunction
 
@@ -243,17 +323,24 @@ class pho_ref_capture;
     if (disarm && state == pho_pkg::CAPTURE_RUNNING) begin
       state = pho_pkg::CAPTURE_IDLE;
       captures_abandoned++;
+      status_change(t + STATUS_DELAY, 1'b1, pho_pkg::CAPTURE_IDLE, 1'b0, 0, 1'b0, 1'b0);
     end
     if (acquire) begin
       if (state == pho_pkg::CAPTURE_DRAINING) begin
-        $error("capture model: arm accepted in cycle %0d while draining", t);
-        model_errors++;
-      end else if (enable) begin
-        start(t);
-      end else if (state == pho_pkg::CAPTURE_RUNNING) begin
-        // a new acquisition without capture ends the running one
-        state = pho_pkg::CAPTURE_IDLE;
-        captures_abandoned++;
+        // the capture ended before the arm, so it drains and the arm starts none
+        arms_skipped++;
+        status_change(t + STATUS_DELAY, 1'b0, state, 1'b0, 0, 1'b1, 1'b1);
+      end else begin
+        if (enable) begin
+          if (state == pho_pkg::CAPTURE_RUNNING) captures_abandoned++;
+          start(t);
+        end else if (state == pho_pkg::CAPTURE_RUNNING) begin
+          // a new acquisition without capture ends the running one
+          state = pho_pkg::CAPTURE_IDLE;
+          captures_abandoned++;
+        end
+        status_change(t + STATUS_DELAY, 1'b1, enable ? pho_pkg::CAPTURE_RUNNING : pho_pkg::CAPTURE_IDLE,
+                      1'b1, 0, 1'b1, 1'b0);
       end
     end
     if (state != pho_pkg::CAPTURE_RUNNING) return;
@@ -306,6 +393,7 @@ class pho_ref_capture;
     state          = pho_pkg::CAPTURE_DONE;
     drain_end_edge = e;
     irq_done       = 1'b1;
+    status_change(e + 1, 1'b1, pho_pkg::CAPTURE_DONE, 1'b0, 0, 1'b0, 1'b0, 1'b1);
   endfunction
 
   function void error_response();

@@ -361,7 +361,7 @@ class pho_ref_top;
 
     if (addr == REG_CONTROL) begin
       if (data[CTRL_DISARM] && (data[CTRL_ARM] || data[CTRL_REARM])) return 1'b1;
-      if ((data[CTRL_ARM] || data[CTRL_REARM]) && capture.arm_refused()) return 1'b1;
+      if ((data[CTRL_ARM] || data[CTRL_REARM]) && capture.arm_refused(cycle + 1)) return 1'b1;
       cmd_arm              |= data[CTRL_ARM];
       cmd_disarm           |= data[CTRL_DISARM];
       cmd_rearm            |= data[CTRL_REARM];

@@ -203,13 +203,32 @@
   task automatic capture_expect_status(input pho_capture_state_e state, input bit with_count,
                                        input string what);
     logic [31:0] data;
-    capture_read(pho_ref_capture::REG_STATUS, data);
+    longint setup_edge;
+    longint done_edge;
+    read_reg(pho_ref_capture::REG_STATUS, data, setup_edge, done_edge);
     checks++;
     if (data[1:0] != state || (with_count && data[27:16] != model.capture.count)) begin
       fail($sformatf("%s: status reads state %0d count %0d, expected state %0d count %0d", what,
                      data[1:0], data[27:16], state, with_count ? model.capture.count : 0));
     end
+    capture_status_matches(data, done_edge, what);
   endtask
+
+  // a CAPTURE_STATUS read against the model's status of its first access cycle; the count of
+  // an abandoned capture is not given, so it is not compared in IDLE
+  function automatic bit capture_status_matches(input logic [31:0] data, input longint done_edge,
+                                                input string what);
+    bit exact;
+    logic [31:0] want = model.capture.status_read(done_edge, exact);
+    logic [31:0] compared = (want[1:0] == CAPTURE_IDLE) ? 32'h0000_0007 : 32'h0FFF_0007;
+    checks++;
+    if (exact && (data & compared) !== (want & compared)) begin
+      fail($sformatf("%s: status read at edge %0d gives state %0d skipped %0b count %0d, model state %0d skipped %0b count %0d",
+                     what, done_edge, data[1:0], data[2], data[27:16], want[1:0], want[2], want[27:16]));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // host memory byte for byte, the bursts, status, error count and interrupts
   task automatic capture_check(input string what, input int unsigned injected);

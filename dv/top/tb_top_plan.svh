@@ -582,6 +582,178 @@
     final_checks(8);
   endtask
 
+  // CAPTURE_STATUS read now, against the model
+  task automatic plan_capture_status(input string what, output logic [31:0] data, output longint done_edge);
+    longint setup_edge;
+    read_reg(pho_ref_capture::REG_STATUS, data, setup_edge, done_edge);
+    void'(capture_status_matches(data, done_edge, what));
+  endtask
+
+  // a one-cycle event of input 0 sampled at edge P+2, for the negedge after edge P
+  task automatic plan_event_at_next();
+    xtrig_density[0] = 100;
+    @(negedge clk);
+    xtrig_density[0] = 0;
+  endtask
+
+  // a capture of 16 entries from its trigger whose last entry is of cycle Tl, then a command
+  // completing at edge Tl + delta; returns the edge of the command and its pslverr
+  task automatic plan_command_at_end(input logic [31:0] bits, input int delta, output longint last_cycle,
+                                     output longint command_edge, output logic err);
+    logic [31:0] rdata;
+    longint setup_edge;
+    longint event_edge;
+    @(negedge clk);
+    event_edge = edge_count + 2;
+    plan_event_at_next();
+    last_cycle = event_edge + 15;
+
+    // a request placed after edge P completes at edge P+5
+    while (edge_count < last_cycle + delta - 5) @(negedge clk);
+    apb_transfer(1'b1, pho_ref_top::REG_CONTROL, bits, 4'hF, rdata, err, setup_edge, command_edge);
+    checks++;
+    if (command_edge != last_cycle + delta) begin
+      fail($sformatf("test: command at edge %0d, wanted Tl%+0d = %0d", command_edge, delta, last_cycle + delta));
+    end
+    if (delta > 0 && model.capture.end_cycle != last_cycle) begin
+      fail($sformatf("test: the capture ended in cycle %0d, wanted %0d", model.capture.end_cycle, last_cycle));
+    end
+  endtask
+
+  // the drain checked, or, when the design does not drain, a reset so that the next round
+  // starts clean
+  task automatic plan_drain_or_reset(input string what);
+    capture_wait_state(CAPTURE_DONE, what, 3000);
+    if (model.capture.state == CAPTURE_DONE) begin
+      capture_check(what, 0);
+      clear_irq_drain(what);
+    end else begin
+      apply_reset(4);
+      capture_dense_config(1);
+    end
+  endtask
+
+  // an arm or rearm completing from two cycles before a capture's last entry to eight after it
+  task automatic test_plan_capture_arm_end();
+    int deltas[$] = '{-2, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8};
+    int unsigned skipped = 0;
+    int unsigned refused = 0;
+    int unsigned abandoned = 0;
+    capture_dense_setup(100, 100, 16);
+    foreach (deltas[round]) begin
+      longint last_cycle;
+      longint arm_edge;
+      logic err;
+      logic [31:0] data;
+      longint done_edge;
+      int unsigned abandoned_before;
+      int unsigned skipped_before;
+      capture_settings(1'b1, PRETRIGGER_MAX, CAPTURE_BASE);
+      capture_arm(CMD_ARM);
+      wait_cycles(40 + $urandom_range(10));
+      abandoned_before = model.capture.captures_abandoned;
+      skipped_before   = model.capture.arms_skipped;
+      plan_command_at_end(round[0] ? CMD_REARM : CMD_ARM, deltas[round], last_cycle, arm_edge, err);
+      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("arm at Tl%+0d", deltas[round]), data, done_edge);
+
+      checks++;
+      if (deltas[round] <= 0) begin
+        abandoned++;
+        if (err !== 1'b0 || model.capture.captures_abandoned != abandoned_before + 1) begin
+          fail($sformatf("arm at Tl%+0d: pslverr %0b, the capture was not abandoned", deltas[round], err));
+        end
+        command(CMD_DISARM);
+        wait_cycles(10);
+        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm after the arm at Tl%+0d", deltas[round]));
+      end else begin
+        if (deltas[round] <= 6) begin
+          skipped++;
+          if (err !== 1'b0 || model.capture.arms_skipped != skipped_before + 1) begin
+            fail($sformatf("test: arm at Tl%+0d gave pslverr %0b, the model skipped %0d", deltas[round], err,
+                           model.capture.arms_skipped - skipped_before));
+          end
+        end else begin
+          refused++;
+          if (err !== 1'b1) fail($sformatf("arm at Tl%+0d: not refused", deltas[round]));
+        end
+        plan_drain_or_reset($sformatf("arm at Tl%+0d", deltas[round]));
+      end
+    end
+    checks++;
+    if (abandoned != 3 || skipped != 6 || refused != 2) fail("test: outcomes not reached");
+    capture_end_checks(8, 8);
+  endtask
+
+  // CAPTURE_STATUS in each cycle after an arm and a disarm, and a disarm at a capture's last entry
+  task automatic test_plan_capture_disarm_status();
+    int deltas[$] = '{-1, 0, 1, 2};
+    bit seen[2][16];
+    int unsigned missing = 0;
+    capture_dense_setup(100, 100, 16);
+    capture_settings(1'b1, 100, CAPTURE_BASE);
+    for (int i = 0; i < 16; i++) begin
+      seen[0][i] = 1'b0;
+      seen[1][i] = 1'b0;
+    end
+
+    // reads that show the status of edges W + 3 to W + 8 at least
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] data;
+      longint arm_edge;
+      longint disarm_edge;
+      longint done_edge;
+      axi_mem.clear();
+      write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+      wait_cycles(round);
+      plan_capture_status($sformatf("arm, round %0d", round), data, done_edge);
+      if (done_edge - 3 - arm_edge < 16) seen[0][done_edge - 3 - arm_edge] = 1'b1;
+      wait_cycles(40);
+      write_timed(pho_ref_top::REG_CONTROL, CMD_DISARM, disarm_edge);
+      wait_cycles(round);
+      plan_capture_status($sformatf("disarm, round %0d", round), data, done_edge);
+      if (done_edge - 3 - disarm_edge < 16) seen[1][done_edge - 3 - disarm_edge] = 1'b1;
+      wait_cycles(20);
+    end
+    for (int k = 3; k <= 8; k++) begin
+      if (!seen[0][k] || !seen[1][k]) begin
+        missing++;
+        $display("status of edge W+%0d not read after an arm (%0b) or a disarm (%0b)", k, seen[0][k], seen[1][k]);
+      end
+    end
+    checks++;
+    if (missing != 0) fail($sformatf("test: %0d status cycles after a command not read", missing));
+
+    // a disarm at Tl - 1 and Tl abandons the capture, at Tl + 1 and Tl + 2 it drains
+    foreach (deltas[round]) begin
+      longint last_cycle;
+      longint disarm_edge;
+      logic err;
+      logic [31:0] data;
+      longint done_edge;
+      int unsigned abandoned_before;
+      capture_settings(1'b1, PRETRIGGER_MAX, CAPTURE_BASE);
+      capture_arm(CMD_ARM);
+      wait_cycles(40);
+      abandoned_before = model.capture.captures_abandoned;
+      plan_command_at_end(CMD_DISARM, deltas[round], last_cycle, disarm_edge, err);
+      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("disarm at Tl%+0d", deltas[round]), data, done_edge);
+      checks++;
+      if (deltas[round] <= 0) begin
+        if (model.capture.captures_abandoned != abandoned_before + 1) begin
+          fail($sformatf("test: the disarm at Tl%+0d did not abandon the capture", deltas[round]));
+        end
+        wait_cycles(20);
+        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm at Tl%+0d", deltas[round]));
+      end else begin
+        if (model.capture.captures_abandoned != abandoned_before) begin
+          fail($sformatf("test: the disarm at Tl%+0d abandoned the capture", deltas[round]));
+        end
+        plan_drain_or_reset($sformatf("disarm at Tl%+0d", deltas[round]));
+      end
+    end
+    capture_end_checks(2, 2);
+  endtask
+
   task automatic run_plan_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -595,6 +767,8 @@
       "plan_disable_loss": test_plan_disable_loss();
       "plan_search_window": test_plan_search_window();
       "plan_max_timeout": test_plan_max_timeout();
+      "plan_capture_arm_end": test_plan_capture_arm_end();
+      "plan_capture_disarm_status": test_plan_capture_disarm_status();
       default: found = 1'b0;
     endcase
   endtask
