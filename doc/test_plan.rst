@@ -280,9 +280,12 @@ Groups and alignment
    * - FIFO overflow while LOCKED is a loss
      - ``deskew_overflow``, ``deskew_fifo_17``
    * - FIFO limit: 16 unread words hold without a flag, 17 are an overflow
-     - ``deskew_fifo_16``, ``deskew_fifo_17``
+     - ``deskew_fifo_16``, ``deskew_fifo_17``, ``top_plan_fifo_16``,
+       ``top_plan_fifo_17``
    * - FIFO overflow in SEARCH or SETTLE is an alignment error
-     - not covered
+     - ``top_plan_settle_overflow`` in SETTLE, with 16 and 17 unread words.
+       SEARCH is not covered, because a lane holds at most 14 unread words
+       before the search window closes.
    * - FIFO underflow
      - asserted impossible by ``pho_deskew_checker``
    * - ``auto_realign`` = 1 searches again from T_d+1

@@ -29,6 +29,9 @@ class pho_ref_align;
   longint      lane_delta[LANES];
   int          lane_skew[LANES];
   int          skew_reg[LANES];
+  longint      lane_discarded[LANES];
+  int unsigned lane_unread[LANES];
+  int unsigned lane_unread_peak[LANES];
 
   // group state
   pho_pkg::pho_group_cfg_t  cfg[GROUPS];
@@ -64,12 +67,16 @@ class pho_ref_align;
   int unsigned loss_count[GROUPS];
   int unsigned refused_count[GROUPS];
   int unsigned word_count[GROUPS];
+  int unsigned overflow_count[GROUPS];
   bit          verbose;
+  // the PHY record loses the word of an overflow, for benches that compare every later word
+  bit          drop_lost_words;
 
   function new(pho_phy phy, int unsigned num_lanes = LANES);
     this.phy       = phy;
     this.num_lanes = num_lanes;
     this.verbose   = 1'b0;
+    this.drop_lost_words = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       cfg_port[g]      = '0;
       lock_count[g]    = 0;
@@ -77,6 +84,7 @@ class pho_ref_align;
       loss_count[g]    = 0;
       refused_count[g] = 0;
       word_count[g]    = 0;
+      overflow_count[g] = 0;
     end
     for (int l = 0; l < LANES; l++) down_limit[l] = 0;
     reset();
@@ -96,6 +104,9 @@ class pho_ref_align;
       lane_skew[l]    = 0;
       skew_reg[l]     = 0;
       word[l]         = '0;
+      lane_discarded[l]   = 0;
+      lane_unread[l]      = 0;
+      lane_unread_peak[l] = 0;
     end
     for (int g = 0; g < GROUPS; g++) begin
       cfg[g]           = '0;
@@ -184,8 +195,43 @@ class pho_ref_align;
     window_open[g] = 1'b0;
     lost[g]        = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      if (in_group(g, l)) lane_hit[l] = 1'b0;
+      if (in_group(g, l)) begin
+        lane_hit[l]       = 1'b0;
+        lane_discarded[l] = 0;
+        lane_unread[l]    = 0;
+      end
     end
+  endfunction
+
+  // unread words before LOCKED: from the word before the one holding the marker's first bit,
+  // less the words discarded in settle
+  function int unsigned unread_before_lock(int unsigned l);
+    longint from;
+    longint count;
+    if (!lane_hit[l]) return 0;
+    from = floor_div(lane_marker[l], 32) - 1;
+    if (from < 0) from = 0;
+    count = longint'(lane_words[l]) - from - lane_discarded[l];
+    return (count < 0) ? 0 : int'(count);
+  endfunction
+
+  // a lane over the FIFO limit loses its word of this cycle
+  function bit overflow(int unsigned g, int unsigned l, int unsigned unread);
+    lane_unread[l] = unread;
+    if (unread > lane_unread_peak[l]) lane_unread_peak[l] = unread;
+    if (unread <= pho_pkg::FIFO_DEPTH) return 1'b0;
+    if (!lane_valid[l]) $fatal(1, "ref_align: lane %0d over the FIFO limit without a word", l);
+    if (drop_lost_words) begin
+      void'(phy.lanes[l].word_data.pop_back());
+      void'(phy.lanes[l].word_cycle.pop_back());
+      void'(phy.lanes[l].word_tx_first.pop_back());
+      if (phy.lanes[l].keep_tx_index) repeat (32) void'(phy.lanes[l].bit_tx.pop_back());
+      lane_words[l]--;
+      lane_unread[l] = unread - 1;
+    end
+    overflow_count[g]++;
+    if (verbose) $display("ref_align: group %0d lane %0d overflows with %0d unread words", g, l, unread);
+    return 1'b1;
   endfunction
 
   // enable, disable and realign of this reference cycle
@@ -254,6 +300,15 @@ class pho_ref_align;
       all_hit &= lane_hit[l];
     end
 
+    for (int l = 0; l < LANES; l++) begin
+      if (in_group(g, l) && overflow(g, l, unread_before_lock(l))) begin
+        error_event[g] = 1'b1;
+        error_count[g]++;
+        start_search(g);
+        return;
+      end
+    end
+
     if (!window_open[g]) return;
     if (all_hit) begin
       state[g]      = pho_pkg::ALIGN_SETTLE;
@@ -279,6 +334,26 @@ class pho_ref_align;
     bit first = 1'b1;
     int unsigned best;
     bit too_far = 1'b0;
+    int unsigned fewest = pho_pkg::FIFO_DEPTH;
+    bit overflowed = 1'b0;
+
+    // FIFO limit, then the discard of this cycle, which counts from the next one
+    for (int l = 0; l < LANES; l++) begin
+      int unsigned unread;
+      if (!in_group(g, l)) continue;
+      unread = unread_before_lock(l);
+      if (overflow(g, l, unread)) overflowed = 1'b1;
+      if (lane_unread[l] < fewest) fewest = lane_unread[l];
+    end
+    if (overflowed) begin
+      error_event[g] = 1'b1;
+      error_count[g]++;
+      start_search(g);
+      return;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (in_group(g, l)) lane_discarded[l] += (fewest == 0) ? 0 : ((fewest - 1 < 7) ? fewest - 1 : 7);
+    end
 
     for (int l = 0; l < LANES; l++) begin
       if (!in_group(g, l)) continue;
@@ -360,6 +435,12 @@ class pho_ref_align;
     bit pop = 1'b1;
     bit loss = 1'b0;
     longint n = next_word[g];
+
+    // unread words hold a bit of aligned word n or a later one
+    for (int l = 0; l < LANES; l++) begin
+      if (!in_group(g, l)) continue;
+      if (overflow(g, l, int'(longint'(lane_words[l]) - floor_div(32 * n + lane_delta[l], 32)))) loss = 1'b1;
+    end
 
     for (int l = 0; l < LANES; l++) begin
       if (!in_group(g, l)) continue;

@@ -754,6 +754,111 @@
     capture_end_checks(2, 2);
   endtask
 
+  // the reference lane of a locked two-lane group held until the other lane holds exactly
+  // `target` unread words, then the other lane held as long, which restores the skew
+  task automatic test_plan_fifo(input int unsigned target);
+    int unsigned skews[] = '{0, 100};
+    int unsigned steady;
+    int unsigned hold;
+    int unsigned losses;
+    int unsigned overflows;
+    phy_group(0, 2, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(2, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    wait_cycles(60);
+    plan_check_events(0, 4'b0000, "locked");
+    for (int round = 0; round < 3; round++) begin
+      steady = model.align.lane_unread[0];
+      checks++;
+      if (model.align.ref_lane[0] != 1 || steady < 2 || steady > 8) begin
+        fail($sformatf("test: reference lane %0d, lane 0 holds %0d unread words", model.align.ref_lane[0], steady));
+        break;
+      end
+      losses = model.align.loss_count[0];
+      overflows = model.align.overflow_count[0];
+      model.align.lane_unread_peak[0] = 0;
+
+      // one held cycle adds one unread word for good
+      hold = 0;
+      while (model.align.lane_unread[0] < target && model.align.loss_count[0] == losses && hold < 20) begin
+        plan_hold(1, 1);
+        hold++;
+        wait_cycles(3);
+        $display("%0d: lane 0 holds %0d unread words after %0d held cycles of lane 1", model.cycle,
+                 model.align.lane_unread[0], hold);
+      end
+      wait_cycles(40);
+      checks++;
+      if (model.align.lane_unread_peak[0] != target) begin
+        fail($sformatf("test: lane 0 held at most %0d unread words, wanted %0d", model.align.lane_unread_peak[0], target));
+      end
+      if (target > FIFO_DEPTH) begin
+        if (model.align.overflow_count[0] != overflows + 1 || model.align.loss_count[0] != losses + 1) begin
+          fail($sformatf("model: %0d overflows and %0d losses at %0d unread words",
+                         model.align.overflow_count[0] - overflows, model.align.loss_count[0] - losses, target));
+        end
+      end else if (model.align.overflow_count[0] != overflows || model.align.loss_count[0] != losses) begin
+        fail($sformatf("model: overflow or loss at %0d unread words", target));
+      end
+      plan_check_events(0, {3'b000, target > FIFO_DEPTH}, $sformatf("%0d unread words", target));
+      plan_hold(0, hold);
+      wait_locked(0, 800);
+      wait_cycles(60);
+      $display("round %0d: lane 0 held %0d unread words, %0d in steady state", round, target, steady);
+    end
+    final_checks(100);
+  endtask
+
+  // the reference lane held during settle and the other lane as long after it, so that the
+  // other lane's FIFO rises to its limit or over it before the end of settle
+  task automatic test_plan_settle_overflow();
+    int unsigned skews[] = '{0, 320};
+    int unsigned holds[10] = '{3, 5, 6, 7, 7, 6, 5, 6, 7, 6};
+    int unsigned overflowed = 0;
+    int unsigned at_limit = 0;
+    phy_group(0, 2, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(2, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    plan_check_events(0, 4'b0000, "first lock");
+    foreach (holds[round]) begin
+      int unsigned errors_before;
+      int unsigned overflows;
+      wait_cycles(30 + $urandom_range(30));
+      realign_group(0);
+      while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      errors_before = model.align.error_count[0];
+      overflows = model.align.overflow_count[0];
+      model.align.lane_unread_peak[0] = 0;
+      plan_hold(1, holds[round]);
+      plan_hold(0, holds[round]);
+      while (model.align.state[0] == ALIGN_SETTLE) @(negedge clk);
+      if (model.align.overflow_count[0] != overflows) begin
+        overflowed++;
+        checks++;
+        if (model.align.error_count[0] != errors_before + 1) fail("model: an overflow in settle gave no error");
+      end else if (model.align.lane_unread_peak[0] == FIFO_DEPTH) begin
+        at_limit++;
+      end
+      $display("%0d: hold %0d: lane 0 held up to %0d unread words in settle, %0d overflows, %0d errors, state %0s",
+               edge_count, holds[round], model.align.lane_unread_peak[0], model.align.overflow_count[0] - overflows,
+               model.align.error_count[0] - errors_before, model.align.state[0].name());
+      wait_locked(0, 800);
+      wait_cycles(20);
+      plan_check_group_status(0, "after settle");
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, 1'b0}, "after settle");
+    end
+    checks++;
+    if (overflowed < 2 || at_limit < 1) begin
+      fail($sformatf("test: %0d overflows in settle, %0d settles at exactly %0d unread words", overflowed, at_limit,
+                     FIFO_DEPTH));
+    end
+    final_checks(100);
+  endtask
+
   task automatic run_plan_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -768,6 +873,9 @@
       "plan_search_window": test_plan_search_window();
       "plan_max_timeout": test_plan_max_timeout();
       "plan_capture_arm_end": test_plan_capture_arm_end();
+      "plan_fifo_16": test_plan_fifo(FIFO_DEPTH);
+      "plan_fifo_17": test_plan_fifo(FIFO_DEPTH + 1);
+      "plan_settle_overflow": test_plan_settle_overflow();
       "plan_capture_disarm_status": test_plan_capture_disarm_status();
       default: found = 1'b0;
     endcase
