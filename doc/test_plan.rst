@@ -265,7 +265,11 @@ Groups and alignment
      - ``deskew_limits``, ``deskew_reset``, ``deskew_random``, every
        ``top_`` test
    * - Skew report saturated to -512 and 511
-     - not covered
+     - not covered. A measured skew of 512 UI or more needs a lane about 16
+       words ahead of the reference lane at the end of settle, at the FIFO
+       limit. A skew of -512 UI needs a lane 16 words behind the reference
+       lane, and a lane that falls behind for more than half of settle scores
+       most often and becomes the reference lane itself.
    * - Aligned words in order, without loss or duplication, each bit the same
        transmitted UI on all lanes
      - every ``deskew_`` test
@@ -441,7 +445,8 @@ Merge, positions and counters
      - ``merge_random_1``, ``merge_dense_2``
    * - Saturation at the largest count
      - ``merge_random_1`` on 16-bit and 20-bit copies of
-       ``pho_event_merge_counter``. The 32-bit counters are not covered.
+       ``pho_event_merge_counter``. The 32-bit counters are not covered,
+       because 2^32 hits take at least 2^27 cycles of simulation.
    * - Counter read within the transfer window, exact after 16 quiet cycles
      - every ``top_`` test
 
