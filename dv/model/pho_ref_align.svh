@@ -69,7 +69,9 @@ class pho_ref_align;
   int unsigned word_count[GROUPS];
   int unsigned overflow_count[GROUPS];
   bit          verbose;
-  // the PHY record loses the word of an overflow, for benches that compare every later word
+  // The PHY record loses the word of an overflow. It stays off in the benches, because bit
+  // counts and marker hits include the lost word, and only a lane whose group stays lost after
+  // the overflow then differs, in aligned words that are suppressed.
   bit          drop_lost_words;
 
   function new(pho_phy phy, int unsigned num_lanes = LANES);
@@ -220,7 +222,11 @@ class pho_ref_align;
     lane_unread[l] = unread;
     if (unread > lane_unread_peak[l]) lane_unread_peak[l] = unread;
     if (unread <= pho_pkg::FIFO_DEPTH) return 1'b0;
-    if (!lane_valid[l]) $fatal(1, "ref_align: lane %0d over the FIFO limit without a word", l);
+    // without dropping, the count of a lost group's lane stays over the limit
+    if (!lane_valid[l]) begin
+      if (drop_lost_words) $fatal(1, "ref_align: lane %0d over the FIFO limit without a word", l);
+      return 1'b0;
+    end
     if (drop_lost_words) begin
       void'(phy.lanes[l].word_data.pop_back());
       void'(phy.lanes[l].word_cycle.pop_back());

@@ -945,7 +945,6 @@ module tb_top #(
     model = new(phy, NUM_LANES);
     model.set_build(DICT_EN, CAPTURE_EN);
     model.align.verbose = $test$plusargs("align_trace");
-    model.align.drop_lost_words = 1'b1;
 
     // reset falls just after time 0, so that random start values meet a falling edge
     // A flop whose reset net starts low sees no falling edge and takes its reset

@@ -582,6 +582,10 @@
     final_checks(8);
   endtask
 
+  function automatic string plan_delta(input int delta);
+    return $sformatf("%s%0d", (delta < 0) ? "-" : "+", (delta < 0) ? -delta : delta);
+  endfunction
+
   // CAPTURE_STATUS read now, against the model
   task automatic plan_capture_status(input string what, output logic [31:0] data, output longint done_edge);
     longint setup_edge;
@@ -613,7 +617,7 @@
     apb_transfer(1'b1, pho_ref_top::REG_CONTROL, bits, 4'hF, rdata, err, setup_edge, command_edge);
     checks++;
     if (command_edge != last_cycle + delta) begin
-      fail($sformatf("test: command at edge %0d, wanted Tl%+0d = %0d", command_edge, delta, last_cycle + delta));
+      fail($sformatf("test: command at edge %0d, wanted Tl%s = %0d", command_edge, plan_delta(delta), last_cycle + delta));
     end
     if (delta > 0 && model.capture.end_cycle != last_cycle) begin
       fail($sformatf("test: the capture ended in cycle %0d, wanted %0d", model.capture.end_cycle, last_cycle));
@@ -654,29 +658,29 @@
       abandoned_before = model.capture.captures_abandoned;
       skipped_before   = model.capture.arms_skipped;
       plan_command_at_end(round[0] ? CMD_REARM : CMD_ARM, deltas[round], last_cycle, arm_edge, err);
-      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("arm at Tl%+0d", deltas[round]), data, done_edge);
+      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("arm at Tl%s", plan_delta(deltas[round])), data, done_edge);
 
       checks++;
       if (deltas[round] <= 0) begin
         abandoned++;
         if (err !== 1'b0 || model.capture.captures_abandoned != abandoned_before + 1) begin
-          fail($sformatf("arm at Tl%+0d: pslverr %0b, the capture was not abandoned", deltas[round], err));
+          fail($sformatf("arm at Tl%s: pslverr %0b, the capture was not abandoned", plan_delta(deltas[round]), err));
         end
         command(CMD_DISARM);
         wait_cycles(10);
-        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm after the arm at Tl%+0d", deltas[round]));
+        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm after the arm at Tl%s", plan_delta(deltas[round])));
       end else begin
         if (deltas[round] <= 6) begin
           skipped++;
           if (err !== 1'b0 || model.capture.arms_skipped != skipped_before + 1) begin
-            fail($sformatf("test: arm at Tl%+0d gave pslverr %0b, the model skipped %0d", deltas[round], err,
+            fail($sformatf("test: arm at Tl%s gave pslverr %0b, the model skipped %0d", plan_delta(deltas[round]), err,
                            model.capture.arms_skipped - skipped_before));
           end
         end else begin
           refused++;
-          if (err !== 1'b1) fail($sformatf("arm at Tl%+0d: not refused", deltas[round]));
+          if (err !== 1'b1) fail($sformatf("arm at Tl%s: not refused", plan_delta(deltas[round])));
         end
-        plan_drain_or_reset($sformatf("arm at Tl%+0d", deltas[round]));
+        plan_drain_or_reset($sformatf("arm at Tl%s", plan_delta(deltas[round])));
       end
     end
     checks++;
@@ -736,19 +740,19 @@
       wait_cycles(40);
       abandoned_before = model.capture.captures_abandoned;
       plan_command_at_end(CMD_DISARM, deltas[round], last_cycle, disarm_edge, err);
-      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("disarm at Tl%+0d", deltas[round]), data, done_edge);
+      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("disarm at Tl%s", plan_delta(deltas[round])), data, done_edge);
       checks++;
       if (deltas[round] <= 0) begin
         if (model.capture.captures_abandoned != abandoned_before + 1) begin
-          fail($sformatf("test: the disarm at Tl%+0d did not abandon the capture", deltas[round]));
+          fail($sformatf("test: the disarm at Tl%s did not abandon the capture", plan_delta(deltas[round])));
         end
         wait_cycles(20);
-        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm at Tl%+0d", deltas[round]));
+        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm at Tl%s", plan_delta(deltas[round])));
       end else begin
         if (model.capture.captures_abandoned != abandoned_before) begin
-          fail($sformatf("test: the disarm at Tl%+0d abandoned the capture", deltas[round]));
+          fail($sformatf("test: the disarm at Tl%s abandoned the capture", plan_delta(deltas[round])));
         end
-        plan_drain_or_reset($sformatf("disarm at Tl%+0d", deltas[round]));
+        plan_drain_or_reset($sformatf("disarm at Tl%s", plan_delta(deltas[round])));
       end
     end
     capture_end_checks(2, 2);
