@@ -69,16 +69,11 @@ class pho_ref_align;
   int unsigned word_count[GROUPS];
   int unsigned overflow_count[GROUPS];
   bit          verbose;
-  // The PHY record loses the word of an overflow. It stays off in the benches, because bit
-  // counts and marker hits include the lost word, and only a lane whose group stays lost after
-  // the overflow then differs, in aligned words that are suppressed.
-  bit          drop_lost_words;
 
   function new(pho_phy phy, int unsigned num_lanes = LANES);
     this.phy       = phy;
     this.num_lanes = num_lanes;
     this.verbose   = 1'b0;
-    this.drop_lost_words = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       cfg_port[g]      = '0;
       lock_count[g]    = 0;
@@ -217,24 +212,14 @@ class pho_ref_align;
     return (count < 0) ? 0 : int'(count);
   endfunction
 
-  // a lane over the FIFO limit loses its word of this cycle
+  // A lane over the FIFO limit loses its word of this cycle. The word stays in the PHY record,
+  // because bit counts and marker hits include it. Only the later aligned words of a lane
+  // whose group stays lost then differ from the design's. Their events are suppressed, but
+  // the suppressed count and the capture entries of such a group are not exact.
   function bit overflow(int unsigned g, int unsigned l, int unsigned unread);
     lane_unread[l] = unread;
     if (unread > lane_unread_peak[l]) lane_unread_peak[l] = unread;
-    if (unread <= pho_pkg::FIFO_DEPTH) return 1'b0;
-    // without dropping, the count of a lost group's lane stays over the limit
-    if (!lane_valid[l]) begin
-      if (drop_lost_words) $fatal(1, "ref_align: lane %0d over the FIFO limit without a word", l);
-      return 1'b0;
-    end
-    if (drop_lost_words) begin
-      void'(phy.lanes[l].word_data.pop_back());
-      void'(phy.lanes[l].word_cycle.pop_back());
-      void'(phy.lanes[l].word_tx_first.pop_back());
-      if (phy.lanes[l].keep_tx_index) repeat (32) void'(phy.lanes[l].bit_tx.pop_back());
-      lane_words[l]--;
-      lane_unread[l] = unread - 1;
-    end
+    if (unread <= pho_pkg::FIFO_DEPTH || !lane_valid[l]) return 1'b0;
     overflow_count[g]++;
     if (verbose) $display("ref_align: group %0d lane %0d overflows with %0d unread words", g, l, unread);
     return 1'b1;
