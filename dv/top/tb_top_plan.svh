@@ -559,12 +559,14 @@
 
     for (int round = 0; round < 4; round++) begin
       longint start;
+      longint first_event;
       command(round == 0 ? CMD_ARM : CMD_REARM);
       wait_cycles(20);
       start = edge_count;
 
       // events sampled at T0, T0+10 and T0+11
       @(negedge clk);
+      first_event = edge_count + 2;
       xtrig_density[0] = 100;
       @(negedge clk);
       xtrig_density[0] = 0;
@@ -575,6 +577,13 @@
       wait_cycles(40);
       foreach (model.completion_log[i]) begin
         if (model.completion_log[i].cycle > start && model.completion_log[i].level == 2) two++;
+      end
+
+      // the maximum passes in T0+9 and the timeout falls due at the boundary of T0+10
+      checks++;
+      if (model.level_at(first_event + 8) != 1 || model.level_at(first_event + 9) != 2) begin
+        fail($sformatf("test: level %0d after T0+8 and %0d after T0+9, wanted 1 and 2",
+                       model.level_at(first_event + 8), model.level_at(first_event + 9)));
       end
     end
     checks++;
