@@ -167,21 +167,27 @@
     final_checks(7);
   endtask
 
-  // counts of 1,024 and more with a matcher that hits about 16 times a word
+  // counts of 1,024 and more: one of two matchers on the same bit hits at every offset
   task automatic test_plan_count();
     int unsigned counts[4] = '{1024, 1025, 4099, 65537};
-    int unsigned waits[4] = '{400, 400, 700, 6000};
+    int unsigned waits[4] = '{200, 200, 300, 2800};
     int unsigned done[4];
+    logic [31:0] select[4];
     longint start;
     smoke_phy();
     apply_reset(4);
     smoke_setup();
     set_matcher(0, 64'h0, 64'h1, 8, 1'b0);
+    set_matcher(1, 64'h1, 64'h1, 8, 1'b0);
+    select[0] = select_lane(0);
+    select[1] = select_lane(1);
+    select[2] = select_lane(NEVER);
+    select[3] = select_lane(NEVER);
     command(CMD_COMMIT);
     wait_cycles(24);
     command(CMD_ARM);
     foreach (counts[round]) begin
-      set_simple_level(0, 0, counts[round], 0, 0, 0, 0);
+      set_level(0, select, 16'hEEEE, counts[round], 0, 0, 0, 0, 0);
       command(CMD_COMMIT);
       start = edge_count;
       wait_cycles(waits[round]);
@@ -190,7 +196,6 @@
       checks++;
       if (done[round] == 0) fail($sformatf("model: no completion with count %0d", counts[round]));
       $display("count %0d: %0d completions in %0d cycles", counts[round], done[round], waits[round]);
-      start = edge_count;
     end
     final_checks(5);
   endtask
