@@ -780,6 +780,7 @@
     int unsigned hold;
     int unsigned losses;
     int unsigned overflows;
+    int unsigned errors_before;
     phy_group(0, 2, skews, 100, 0, 1600, 24);
     apply_reset(4);
     plan_dense_setup(2, 1'b1, 0);
@@ -796,6 +797,7 @@
       end
       losses = model.align.loss_count[0];
       overflows = model.align.overflow_count[0];
+      errors_before = model.align.error_count[0];
       model.align.lane_unread_peak[0] = 0;
 
       // one held cycle adds one unread word for good
@@ -807,7 +809,7 @@
         $display("%0d: lane 0 holds %0d unread words after %0d held cycles of lane 1", model.cycle,
                  model.align.lane_unread[0], hold);
       end
-      wait_cycles(40);
+      if (target <= FIFO_DEPTH) wait_cycles(40);
       checks++;
       if (model.align.lane_unread_peak[0] != target) begin
         fail($sformatf("test: lane 0 held at most %0d unread words, wanted %0d", model.align.lane_unread_peak[0], target));
@@ -820,10 +822,15 @@
       end else if (model.align.overflow_count[0] != overflows || model.align.loss_count[0] != losses) begin
         fail($sformatf("model: overflow or loss at %0d unread words", target));
       end
-      plan_check_events(0, {3'b000, target > FIFO_DEPTH}, $sformatf("%0d unread words", target));
       plan_hold(0, hold);
       wait_locked(0, 800);
       wait_cycles(60);
+
+      check_counters($sformatf("after %0d unread words", target));
+
+      // the search after a loss can miss its window while lane 1 is still behind
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, target > FIFO_DEPTH},
+                        $sformatf("%0d unread words", target));
       $display("round %0d: lane 0 held %0d unread words, %0d in steady state", round, target, steady);
     end
     final_checks(100);
