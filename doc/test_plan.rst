@@ -583,7 +583,17 @@ Capture and DMA
    * - SLVERR and DECERR counted, ``drain_error`` and ``drain_done``
      - ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Arm or rearm while a drain runs refused
-     - ``top_capture_basic``
+     - ``top_capture_basic``, ``top_plan_capture_arm_end``
+   * - Arm or rearm from Tl - 2 to Tl + 8 around a capture's last entry:
+       abandoned up to Tl, drained with ``capture_skipped`` up to Tl + 6,
+       refused from Tl + 7
+     - ``top_plan_capture_arm_end``
+   * - ``CAPTURE_STATUS`` edges: W + 5 after an arm or disarm, Tl + 5 at the
+       end of a capture, a read showing the status of its first access cycle,
+       and a disarm at Tl - 1 and Tl (abandoned) and Tl + 1 and Tl + 2
+       (drained)
+     - ``top_plan_capture_disarm_status``, and every ``top_capture_`` test
+       for each status read
    * - Reset during a drain
      - ``capture_reset``, ``top_capture_reset_drain``
 
