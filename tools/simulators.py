@@ -1,5 +1,6 @@
 """Simulator command lines for dv/run_tests.py and dv/mutate.py."""
 
+import hashlib
 import os
 
 # the team simulator runs first, and alone for mutants
@@ -72,5 +73,25 @@ class Verilator:
         return command + ["+seed=%d" % seed] + list(plusargs)
 
 
-SIMULATORS = {simulator.name: simulator for simulator in (Poppy(), Verilator())}
+class VerilatorCoverage(Verilator):
+    """Verilator with line, branch and covergroup counters, one data file a test."""
+
+    name = "verilator-coverage"
+
+    def build(self, sources, include_dirs, defines, top, work_dir, jobs):
+        command = super().build(sources, include_dirs, defines, top, work_dir, jobs)
+        return command[:1] + ["--coverage-line", "--coverage-user"] + command[1:]
+
+    def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
+        # tests of one build differ by seed and plusargs, so those name the data file
+        key = hashlib.sha1(("%d %s" % (seed, " ".join(plusargs))).encode()).hexdigest()[:12]
+        data = os.path.join(work_dir, "coverage", "%s.dat" % key)
+        os.makedirs(os.path.dirname(data), exist_ok=True)
+        command = super().run(sources, include_dirs, defines, top, work_dir, seed, plusargs,
+                              random_init)
+        return command[:1] + ["+verilator+coverage+file+" + data] + command[1:]
+
+
+SIMULATORS = {simulator.name: simulator
+              for simulator in (Poppy(), Verilator(), VerilatorCoverage())}
 ORDER = [TEAM, "verilator"]
