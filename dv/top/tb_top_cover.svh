@@ -1,0 +1,265 @@
+  // functional coverage, sampled from the model and the AXI memory after each edge's update
+
+  localparam int unsigned COVER_ENTRIES = pho_ref_capture::ENTRIES;
+
+  // corner cases of the acceptance criteria
+  covergroup cg_skew_limit with function sample (int unsigned spread);
+    cp_spread: coverpoint spread {
+      bins at_limit = {SKEW_LIMIT_UI};
+      bins below_limit = {[0 : SKEW_LIMIT_UI - 1]};
+    }
+  endgroup
+
+  covergroup cg_advances with function sample (int unsigned advances, bit exact_minimum,
+                                               bit exact_maximum);
+    cp_advances: coverpoint advances {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
+    cp_four_exact_minimum: coverpoint exact_minimum iff (advances == 4) {bins met = {1};}
+    cp_exact_maximum: coverpoint exact_maximum {bins met = {1};}
+  endgroup
+
+  covergroup cg_capture_trigger with function sample (int unsigned position, bit short);
+    cp_short_at_wrap: coverpoint position iff (short) {
+      bins first_after_wrap = {0};
+      bins wrap_in_window = {[1 : COVER_ENTRIES - 1]};
+    }
+    cp_short: coverpoint short {
+      bins less_than_depth = {1};
+      bins whole_depth = {0};
+    }
+  endgroup
+
+  covergroup cg_commit_trigger with function sample (bit commit, bit trigger);
+    cp_commit_with_trigger: coverpoint commit iff (trigger) {bins same_cycle = {1};}
+  endgroup
+
+  covergroup cg_armed_loss with function sample (int unsigned group, bit lanes_up);
+    cp_lanes_up: coverpoint group iff (lanes_up) {bins loss = {[0 : NUM_GROUPS - 1]};}
+  endgroup
+
+  // reach of the matchers and the dictionary
+  covergroup cg_lane_offset with function sample (int unsigned offset);
+    cp_offset: coverpoint offset {bins offset[] = {[0 : WORD_W - 1]};}
+  endgroup
+
+  covergroup cg_group_offset with function sample (int unsigned offset, int unsigned byte_phase);
+    cp_offset: coverpoint offset {bins offset[] = {[0 : WORD_W - 1]};}
+    cp_position: coverpoint offset / 8 {bins position[] = {[0 : 3]};}
+    cp_phase: coverpoint byte_phase {bins phase[] = {[0 : 7]};}
+  endgroup
+
+  covergroup cg_dict_length with function sample (int unsigned length, bit over_shorter);
+    cp_length: coverpoint length {
+      bins length_16 = {16};
+      bins length_32 = {32};
+      bins length_48 = {48};
+      bins length_64 = {64};
+    }
+    cp_over_shorter: coverpoint length iff (over_shorter) {
+      bins length_32 = {32};
+      bins length_48 = {48};
+      bins length_64 = {64};
+    }
+  endgroup
+
+  covergroup cg_dict_insert with function sample (int unsigned moves, int unsigned result);
+    cp_moves: coverpoint moves iff (result == pho_ref_dict::RESULT_DONE) {
+      bins none = {0};
+      bins one = {1};
+      bins several = {[2 : 31]};
+      bins limit = {32};
+    }
+    cp_result: coverpoint result {
+      bins done = {pho_ref_dict::RESULT_DONE};
+      bins present = {pho_ref_dict::RESULT_PRESENT};
+      bins failed = {pho_ref_dict::RESULT_FAILED};
+    }
+  endgroup
+
+  covergroup cg_axi with function sample (int unsigned outstanding);
+    cp_outstanding: coverpoint outstanding {
+      bins limit = {pho_axi_mem::MAX_OUTSTANDING};
+      bins below = {[1 : pho_axi_mem::MAX_OUTSTANDING - 1]};
+    }
+  endgroup
+
+  covergroup cg_bresp with function sample (logic [1:0] resp);
+    cp_resp: coverpoint resp {
+      bins okay = {2'b00};
+      bins slverr = {2'b10};
+      bins decerr = {2'b11};
+    }
+  endgroup
+
+  covergroup cg_group_size with function sample (int unsigned lanes);
+    cp_lanes: coverpoint lanes {bins lanes[] = {[1 : MAX_LANES]};}
+  endgroup
+
+  cg_skew_limit      cover_skew_limit = new();
+  cg_advances        cover_advances = new();
+  cg_capture_trigger cover_capture_trigger = new();
+  cg_commit_trigger  cover_commit_trigger = new();
+  cg_armed_loss      cover_armed_loss = new();
+  cg_lane_offset     cover_lane_offset = new();
+  cg_group_offset    cover_group_offset = new();
+  cg_dict_length     cover_dict_length = new();
+  cg_dict_insert     cover_dict_insert = new();
+  cg_axi             cover_axi = new();
+  cg_bresp           cover_bresp = new();
+  cg_group_size      cover_group_size = new();
+
+  // monitor state between samples
+  pho_align_state_e cover_state_last[NUM_GROUPS];
+  int unsigned      cover_commands;
+  int unsigned      cover_lookups;
+  longint unsigned  cover_written;
+  int unsigned      cover_capture_entries;
+  int unsigned      cover_outstanding_last;
+
+  function automatic void cover_reset();
+    for (int g = 0; g < NUM_GROUPS; g++) cover_state_last[g] = ALIGN_DISABLED;
+    cover_commands = model.dict.commands;
+    cover_lookups = model.dict.lookup_log.size();
+    cover_written = 0;
+    cover_capture_entries = 0;
+    cover_outstanding_last = 0;
+  endfunction
+
+  // programmed skew spread of a group at its lock
+  function automatic void cover_locks();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      pho_align_state_e state = model.align.state[g];
+      if (state == ALIGN_LOCKED && cover_state_last[g] != ALIGN_LOCKED) begin
+        int unsigned first = model.align.cfg[g].first_lane;
+        int unsigned count = model.align.cfg[g].lane_count;
+        int unsigned low = '1;
+        int unsigned high = 0;
+        for (int unsigned l = first; l < first + count && l < NUM_LANES; l++) begin
+          if (phy.lanes[l].skew_ui < low) low = phy.lanes[l].skew_ui;
+          if (phy.lanes[l].skew_ui > high) high = phy.lanes[l].skew_ui;
+        end
+        cover_skew_limit.sample(high - low);
+        cover_group_size.sample(count);
+      end
+      cover_state_last[g] = state;
+    end
+  endfunction
+
+  // completions of one word, with the level's distance bound met exactly
+  function automatic void cover_completions();
+    int unsigned advances = model.seq.completions.size();
+    bit exact_minimum = 1'b0;
+    bit exact_maximum = 1'b0;
+    if (advances == 0) return;
+    for (int i = 1; i < int'(advances); i++) begin
+      pho_ref_seq::completion_t here = model.seq.completions[i];
+      pho_ref_seq::completion_t previous = model.seq.completions[i-1];
+      longint unsigned span = model.seq.active_span[here.level];
+      longint unsigned limit = model.seq.active_level[here.level].max_distance;
+      longint unsigned distance;
+      if (here.group != previous.group || here.level != previous.level + 1) continue;
+      distance = here.offset - previous.offset;
+      if (span != 0 && distance == span) exact_minimum = 1'b1;
+      if (limit != 0 && distance == limit) exact_maximum = 1'b1;
+    end
+    cover_advances.sample(advances, exact_minimum, exact_maximum);
+  endfunction
+
+  // entries written since reset place the trigger entry in the circular buffer
+  function automatic void cover_capture(longint t);
+    int unsigned entries = model.capture.entries_before + model.capture.post.size();
+    if (entries < cover_capture_entries) cover_written += entries;
+    else cover_written += entries - cover_capture_entries;
+    cover_capture_entries = entries;
+    if (model.capture.state == CAPTURE_RUNNING && model.capture.trigger_entry_cycle == t &&
+        cover_written != 0) begin
+      int unsigned position = int'((cover_written - 1) % COVER_ENTRIES);
+      bit short = model.capture.entries_before < model.capture.active_depth;
+      if (short && position >= model.capture.entries_before) position = COVER_ENTRIES;
+      cover_capture_trigger.sample(position, short);
+    end
+  endfunction
+
+  // a loss of a locked group while armed, with no lane of the group down
+  function automatic void cover_losses();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      bit lanes_up = 1'b1;
+      if (!model.align.loss_event[g] || !model.seq.armed) continue;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (model.align.in_group(g, l) && model.align.lane_down[l]) lanes_up = 1'b0;
+      end
+      cover_armed_loss.sample(g, lanes_up);
+    end
+  endfunction
+
+  // the longest table that holds the window wins a definite hit
+  function automatic void cover_dict_lookups();
+    if (model.dict.lookup_log.size() < cover_lookups) cover_lookups = 0;
+    for (int i = cover_lookups; i < model.dict.lookup_log.size(); i++) begin
+      pho_ref_dict::lookup_t entry = model.dict.lookup_log[i];
+      int winner = -1;
+      bit shorter = 1'b0;
+      if (!entry.definite || !entry.hit || entry.suppressed) continue;
+      for (int t = pho_ref_dict::TABLES - 1; t >= 0; t--) begin
+        int unsigned length = pho_ref_dict::table_length(t);
+        bit [63:0] window;
+        bit held = 1'b0;
+        if (entry.valid_bits < length) continue;
+        window = (entry.window >> (64 - length)) & pho_ref_dict::length_mask(length);
+        for (int h = 0; h < pho_ref_dict::HALVES; h++) begin
+          pho_ref_dict::entry_t slot = model.dict.tables[t][h][pho_ref_dict::hash(h, window, length)];
+          if (slot.valid && slot.pattern == window) held = 1'b1;
+        end
+        if (held && winner < 0) winner = t;
+        else if (held) shorter = 1'b1;
+      end
+      if (winner >= 0) cover_dict_length.sample(pho_ref_dict::table_length(winner), shorter);
+    end
+    cover_lookups = model.dict.lookup_log.size();
+  endfunction
+
+  // each accepted insert command, with its moves and result
+  function automatic void cover_dict_commands();
+    if (model.dict.commands == cover_commands) return;
+    cover_commands = model.dict.commands;
+    if (model.dict.running_op == pho_ref_dict::OP_INSERT) begin
+      cover_dict_insert.sample(model.dict.pending_moves, model.dict.pending_result);
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (high_run == 2) cover_reset();
+    if (high_run >= 3 && model.cycle == edge_count) begin
+      bit trigger = model.trigger_cycles.size() != 0 && model.trigger_cycles[$] == edge_count;
+      bit commit = model.commit_log.size() != 0 && model.commit_log[$] == edge_count;
+      cover_locks();
+      cover_completions();
+      cover_capture(edge_count);
+      cover_losses();
+      cover_commit_trigger.sample(commit, trigger);
+      for (int m = 0; m < 4 * NUM_LANES; m++) begin
+        for (int o = 0; o < WORD_W; o++) if (model.lane_hit[m][o]) cover_lane_offset.sample(o);
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+          if (model.group.active[m].group != g) continue;
+          for (int o = 0; o < WORD_W; o++) begin
+            if (model.group.hit[m][o]) cover_group_offset.sample(o, model.align.byte_phase[g]);
+          end
+        end
+      end
+      cover_dict_lookups();
+      cover_dict_commands();
+      if (axi_mem.outstanding != cover_outstanding_last) cover_axi.sample(axi_mem.outstanding);
+      cover_outstanding_last = axi_mem.outstanding;
+    end
+  end
+
+  // write responses at the port
+  always @(posedge clk) begin
+    if (rst_n && m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1) cover_bresp.sample(m_axi_bresp);
+  end
