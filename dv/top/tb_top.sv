@@ -901,6 +901,7 @@ module tb_top #(
   `include "tb_top_capture.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_cover.svh"
+  `include "tb_top_cover_tests.svh"
 
   initial begin
     errors        = 0;

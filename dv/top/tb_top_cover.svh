@@ -234,8 +234,10 @@
   always @(negedge clk) begin
     if (high_run == 2) cover_reset();
     if (high_run >= 3 && model.cycle == edge_count) begin
-      bit trigger = model.trigger_cycles.size() != 0 && model.trigger_cycles[$] == edge_count;
-      bit commit = model.commit_log.size() != 0 && model.commit_log[$] == edge_count;
+      bit trigger;
+      bit commit;
+      trigger = model.trigger_cycles.size() != 0 && model.trigger_cycles[$] == edge_count;
+      commit = model.commit_log.size() != 0 && model.commit_log[$] == edge_count;
       cover_locks();
       cover_completions();
       cover_capture(edge_count);
