@@ -747,3 +747,82 @@ each of the following.
    * - Capture and DMA
      - A trigger before the buffer has wrapped. D of 0 and of 2,032. 32
        outstanding bursts. An error response.
+
+Coverage
+========
+
+``make coverage`` builds every testbench once with Verilator's line, branch
+and covergroup counters, runs every test of ``dv/*/tests.list`` from that
+build and merges the data files with ``verilator_coverage``. A line or branch
+of a module counts as reached when any instance in any build reached it. The
+figures are given per unit, with the units and their files as in
+``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit (the
+package and ``pho_trig_top``) form the unit ``top``. Bound checkers and the
+macro models are not counted. Logic that a build parameter removes is not
+elaborated in that build and has no counters there. The target is 90% of the
+lines and 90% of the branches in every unit.
+
+The covergroups of the top-level testbench (``tb_top_cover.svh``) are sampled
+after the model's update of each cycle, from the model, the PHY lane models
+and the AXI memory model, and the write responses at the port. An empty bin
+fails the run unless it is listed below with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Covergroup
+     - Bins
+   * - ``cg_skew_limit``
+     - Spread of the programmed lane skews of a group when it locks, exactly
+       256 UI and below.
+   * - ``cg_advances``
+     - One to four level completions in one word, four of them with a
+       minimum distance met exactly (the offset difference of two
+       consecutive levels equals the later level's minimum), and any two
+       consecutive completions with a maximum distance met exactly.
+   * - ``cg_capture_trigger``
+     - Trigger entry with fewer entries before it than the pre-trigger depth,
+       written as the first entry after the circular buffer wraps, or with
+       the entries held before it spanning the wrap. The buffer position
+       counts every entry written since reset.
+   * - ``cg_commit_trigger``
+     - A commit in a reference cycle whose completion pulses an output.
+   * - ``cg_armed_loss``
+     - A loss of alignment of a locked group while armed, with no lane of the
+       group down. The bit slips of ``top_bit_slip`` cause these.
+   * - ``cg_lane_offset``
+     - Each offset 0 to 31 of a lane matcher hit that reaches the sequencer.
+   * - ``cg_group_offset``
+     - Each offset 0 to 31 and each byte position 0 to 3 of a group matcher
+       hit, and each byte phase 0 to 7 of the group at a hit.
+   * - ``cg_dict_length``
+     - The table length of a definite dictionary hit, the longest table that
+       holds the window, and each longer table winning over a shorter one
+       that also holds it.
+   * - ``cg_dict_insert``
+     - Insert commands placed with 0, 1, 2 to 31 and exactly 32 moves, and
+       the done, present and failed results.
+   * - ``cg_axi``
+     - 32 bursts outstanding at the memory model, and fewer.
+   * - ``cg_bresp``
+     - OKAY, SLVERR and DECERR write responses accepted at the port.
+   * - ``cg_group_size``
+     - Each group size 1 to 16 at a lock. ``top_group_sizes`` locks the
+       sizes 9 to 15 with their complements over one PHY domain and checks
+       the group status, the injected group matcher hits and the triggers.
+
+Coverage exclusions
+-------------------
+
+No line or branch is excluded.
+
+Coverage shortfalls
+-------------------
+
+No unit is below the target.
+
+Cover bins not reached
+----------------------
+
+Every bin is reached.

@@ -1,0 +1,12 @@
+# line, branch and covergroup coverage of every test under the coverage build
+COVERAGE_JOBS ?= 3
+COVERAGE_ARGS ?=
+
+.PHONY: coverage coverage-report
+
+coverage:
+	$(PYTHON) dv/coverage.py --out $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS) $(COVERAGE_ARGS)
+
+# figures of the last run, without running the tests again
+coverage-report:
+	$(PYTHON) dv/coverage.py --out $(BUILD_DIR)/coverage --report-only $(COVERAGE_ARGS)
