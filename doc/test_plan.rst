@@ -815,7 +815,17 @@ fails the run unless it is listed below with its reason.
 Coverage exclusions
 -------------------
 
-No line or branch is excluded.
+Each row excludes the lines of a file that contain its source text. A source
+text that begins with ``function`` excludes the whole function.
+
+==========================  ================================  ==========================================
+File                        Source text                       Reason
+==========================  ================================  ==========================================
+``rtl/pho_dict_hash.sv``    ``function automatic masks_t``    The mask functions only set the
+                                                              localparams of the XOR trees. They run at
+                                                              elaboration and have no counters at run
+                                                              time.
+==========================  ================================  ==========================================
 
 Coverage shortfalls
 -------------------

@@ -165,14 +165,27 @@ def main():
         excluded[literal(row[0])].append((literal(row[1]), row[2]))
     sources = {}
 
-    def is_excluded(path, line):
-        if path not in excluded:
-            return False
+    # a pattern that begins with "function " covers the function through its endfunction
+    def excluded_lines(path):
         if path not in sources:
             with open(os.path.join(ROOT, path)) as handle:
-                sources[path] = handle.read().splitlines()
-        text = sources[path][line - 1] if 0 < line <= len(sources[path]) else ""
-        return any(pattern in text for pattern, _ in excluded[path])
+                text = handle.read().splitlines()
+            covered = {}
+            for pattern, _ in excluded[path]:
+                for number, line in enumerate(text, 1):
+                    if pattern not in line:
+                        continue
+                    covered[number] = pattern
+                    if pattern.startswith("function "):
+                        end = number
+                        while end < len(text) and "endfunction" not in text[end - 1]:
+                            end += 1
+                            covered[end] = pattern
+            sources[path] = covered
+        return sources[path]
+
+    def is_excluded(path, line):
+        return path in excluded and line in excluded_lines(path)
 
     # line and branch points of rtl/, taken over every instance and build
     lines = collections.defaultdict(int)
@@ -237,9 +250,8 @@ def main():
     for unit in failed_units:
         problems.append("unit %s is below %.0f%% of lines or branches" % (unit, TARGET))
     for path in sorted(excluded):
-        for pattern, reason in excluded[path]:
-            if not any(p == path and pattern in (sources.get(p) or [""])[n - 1]
-                       for p, n in used_exclusions):
+        for pattern, _ in excluded[path]:
+            if not any(p == path and excluded_lines(p).get(n) == pattern for p, n in used_exclusions):
                 problems.append("exclusion %s %r matches no coverage point" % (path, pattern))
 
     if args.holes:

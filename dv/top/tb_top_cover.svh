@@ -22,12 +22,12 @@
     cp_exact_maximum: coverpoint exact_maximum {bins met = {1};}
   endgroup
 
-  covergroup cg_capture_trigger with function sample (int unsigned position, bit short);
-    cp_short_at_wrap: coverpoint position iff (short) {
+  covergroup cg_capture_trigger with function sample (int unsigned position, bit partial);
+    cp_short_at_wrap: coverpoint position iff (partial) {
       bins first_after_wrap = {0};
       bins wrap_in_window = {[1 : COVER_ENTRIES - 1]};
     }
-    cp_short: coverpoint short {
+    cp_short: coverpoint partial {
       bins less_than_depth = {1};
       bins whole_depth = {0};
     }
@@ -178,9 +178,9 @@
     if (model.capture.state == CAPTURE_RUNNING && model.capture.trigger_entry_cycle == t &&
         cover_written != 0) begin
       int unsigned position = int'((cover_written - 1) % COVER_ENTRIES);
-      bit short = model.capture.entries_before < model.capture.active_depth;
-      if (short && position >= model.capture.entries_before) position = COVER_ENTRIES;
-      cover_capture_trigger.sample(position, short);
+      bit partial = model.capture.entries_before < model.capture.active_depth;
+      if (partial && position >= model.capture.entries_before) position = COVER_ENTRIES;
+      cover_capture_trigger.sample(position, partial);
     end
   endfunction
 
