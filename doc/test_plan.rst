@@ -777,12 +777,14 @@ fails the run unless it is listed below with its reason.
      - Bins
    * - ``cg_skew_limit``
      - Spread of the programmed lane skews of a group when it locks, exactly
-       256 UI and below.
+       256 UI and below. Within the PHY limits a lane holds at most about 10
+       unread words at the top level, so the FIFO limit of 16 unread words is
+       left to the deskew bench.
    * - ``cg_advances``
      - One to four level completions in one word, four of them with a
        minimum distance met exactly (the offset difference of two
-       consecutive levels equals the later level's minimum), and any two
-       consecutive completions with a maximum distance met exactly.
+       consecutive levels equals the later level's effective minimum), and
+       any two consecutive completions with a maximum distance met exactly.
    * - ``cg_capture_trigger``
      - Trigger entry with fewer entries before it than the pre-trigger depth,
        written as the first entry after the circular buffer wraps, or with
@@ -804,7 +806,9 @@ fails the run unless it is listed below with its reason.
        that also holds it.
    * - ``cg_dict_insert``
      - Insert commands placed with 0, 1, 2 to 31 and exactly 32 moves, and
-       the done, present and failed results.
+       the done, present and failed results. ``top_dict_moves`` builds the
+       paths of exactly 1 and exactly 32 moves from chosen slots and checks
+       the result, the moves and that every moved entry is still present.
    * - ``cg_axi``
      - 32 bursts outstanding at the memory model, and fewer.
    * - ``cg_bresp``

@@ -83,10 +83,69 @@
     final_checks(2 * $size(larger));
   endtask
 
+  // inserts placed after exactly 1 and exactly 32 moves, each path worked out from its slots
+  task automatic test_dict_moves();
+    bit          used[256];
+    logic [7:0]  c0;
+    logic [7:0]  c1;
+    logic [7:0]  c2;
+    logic [63:0] first;
+    logic [63:0] second;
+    logic [63:0] fresh;
+    logic [7:0]  chain[$];
+    logic [63:0] entries[$];
+    dict_start(2, 90, 10, 0, dict_positions(3, 7, 5, 1), '0, '0);
+    for (int i = 0; i < 256; i++) used[i] = 1'b0;
+
+    // first takes (0, c0) with (1, c1) free, second finds (0, c0) taken and takes (1, c2),
+    // so the new entry on c0 and c2 moves first to (1, c1), one move (32-bit table)
+    c0 = dict_fresh_index(used);
+    c1 = dict_fresh_index(used);
+    c2 = dict_fresh_index(used);
+    first = dict_pattern_at(1, c0, c1);
+    second = dict_pattern_at(1, c0, c2);
+    do fresh = dict_pattern_at(1, c0, c2); while (fresh == second);
+    dict_run(pho_ref_dict::OP_INSERT, 1, first, 11'h101);
+    dict_expect_result("first entry", pho_ref_dict::RESULT_DONE, 0);
+    dict_run(pho_ref_dict::OP_INSERT, 1, second, 11'h102);
+    dict_expect_result("second entry", pho_ref_dict::RESULT_DONE, 0);
+    dict_run(pho_ref_dict::OP_INSERT, 1, fresh, 11'h103);
+    dict_expect_result("insert of one move", pho_ref_dict::RESULT_DONE, 1);
+    dict_run(pho_ref_dict::OP_INSERT, 1, first, 11'h7EE);
+    dict_expect_result("moved entry", pho_ref_dict::RESULT_PRESENT, 0);
+    dict_run(pho_ref_dict::OP_INSERT, 1, second, 11'h7EE);
+    dict_expect_result("second entry again", pho_ref_dict::RESULT_PRESENT, 0);
+    dict_run(pho_ref_dict::OP_DELETE, 1, fresh, 11'h0);
+    dict_expect_result("delete of the new entry", pho_ref_dict::RESULT_DONE, 0);
+
+    // 32 entries on S_0 to S_31 of a chain (48-bit table); the last one sits in half 1 only
+    // because a blocker held its half-0 slot S_32 while it was inserted, and the blocker
+    // is then deleted, so that S_32 is free
+    for (int i = 0; i < 256; i++) used[i] = 1'b0;
+    for (int k = 0; k < 33; k++) chain.push_back(dict_fresh_index(used));
+    first = dict_pattern_at(2, chain[32], dict_fresh_index(used));
+    dict_run(pho_ref_dict::OP_INSERT, 2, first, 11'h2FE);
+    dict_expect_result("blocker", pho_ref_dict::RESULT_DONE, 0);
+    dict_build_chain(2, 0, chain, 11'h200, entries);
+    dict_run(pho_ref_dict::OP_DELETE, 2, first, 11'h0);
+    dict_expect_result("delete of the blocker", pho_ref_dict::RESULT_DONE, 0);
+    do fresh = dict_pattern_at(2, chain[0], chain[1]); while (fresh == entries[0]);
+    dict_run(pho_ref_dict::OP_INSERT, 2, fresh, 11'h2FF);
+    dict_expect_result("insert of 32 moves", pho_ref_dict::RESULT_DONE, 32);
+    foreach (entries[i]) begin
+      dict_run(pho_ref_dict::OP_INSERT, 2, entries[i], 11'h7EE);
+      dict_expect_result("insert of a moved entry", pho_ref_dict::RESULT_PRESENT, 0);
+    end
+    dict_run(pho_ref_dict::OP_INSERT, 2, fresh, 11'h7EE);
+    dict_expect_result("insert of the placed entry", pho_ref_dict::RESULT_PRESENT, 0);
+    dict_end(0);
+  endtask
+
   task automatic run_cover_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "group_sizes": test_group_sizes();
+      "dict_moves": test_dict_moves();
       default: found = 1'b0;
     endcase
   endtask
