@@ -100,10 +100,12 @@ def unit_of(path):
     return OTHER_UNIT
 
 
-def run_tests(out_dir, jobs, only):
+def run_tests(out_dir, jobs, only, lists, timeout):
     command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--sim", SIMULATOR,
-               "--out", out_dir, "--jobs", str(jobs),
+               "--out", out_dir, "--jobs", str(jobs), "--timeout", str(timeout),
                "--results", os.path.join(out_dir, "results.json")]
+    if lists:
+        command += ["--lists"] + lists
     for name in only:
         command += ["--only", name]
     print("$ %s" % " ".join(command[1:]))
@@ -116,6 +118,9 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", action="append", default=[], help="run only this test")
+    parser.add_argument("--lists", nargs="+", help="test lists to run, default every one")
+    parser.add_argument("--timeout", type=float, default=3600.0,
+                        help="seconds a test may run under the coverage build")
     parser.add_argument("--report-only", action="store_true",
                         help="read the data files of an earlier run")
     parser.add_argument("--holes", help="print the unreached lines and branches of this unit")
@@ -130,7 +135,7 @@ def main():
 
     status = 0
     if not args.report_only:
-        status = run_tests(out_dir, args.jobs, args.only)
+        status = run_tests(out_dir, args.jobs, args.only, args.lists, args.timeout)
         if status != 0:
             problems.append("the coverage run of the tests failed (see above)")
 

@@ -1,3 +1,4 @@
+// verilator coverage_off
 `include "pho_phy_lane.svh"
 `include "pho_ref_align.svh"
 `include "pho_ref_seq.svh"
@@ -900,7 +901,9 @@ module tb_top #(
   `include "tb_top_dict.svh"
   `include "tb_top_capture.svh"
   `include "tb_top_tests.svh"
+  // verilator coverage_on
   `include "tb_top_cover.svh"
+  // verilator coverage_off
   `include "tb_top_cover_tests.svh"
 
   initial begin
