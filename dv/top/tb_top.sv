@@ -1,3 +1,4 @@
+// verilator coverage_off
 `include "pho_phy_lane.svh"
 `include "pho_ref_align.svh"
 `include "pho_ref_seq.svh"
@@ -902,6 +903,10 @@ module tb_top #(
   `include "tb_top_capture.svh"
   `include "tb_top_plan.svh"
   `include "tb_top_tests.svh"
+  // verilator coverage_on
+  `include "tb_top_cover.svh"
+  // verilator coverage_off
+  `include "tb_top_cover_tests.svh"
 
   initial begin
     errors        = 0;
