@@ -25,7 +25,8 @@ module pho_deskew_cfg
     output logic           [NUM_GROUPS-1:0]                      cfg_group_overlap_refused
 );
 
-  localparam int unsigned RANGE_W = LANE_COUNT_W + 1;
+  // a count of up to 31 lanes moved up by up to 15
+  localparam int unsigned SPAN_W = (1 << LANE_COUNT_W) + (1 << LANE_IDX_W);
   localparam int unsigned SHIFT_W = $clog2(PATTERN_W);
 
   logic [NUM_GROUPS-1:0]                    enable_last_q;
@@ -44,10 +45,7 @@ module pho_deskew_cfg
   logic [NUM_GROUPS-1:0][       WORD_W-1:0] reach_two_port;
   logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_new;
   logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_held_q;
-  logic [NUM_GROUPS-1:0][      RANGE_W-1:0] first_new;
-  logic [NUM_GROUPS-1:0][      RANGE_W-1:0] end_new;
-  logic [NUM_GROUPS-1:0][      RANGE_W-1:0] first_held;
-  logic [NUM_GROUPS-1:0][      RANGE_W-1:0] end_held_q;
+  logic [NUM_GROUPS-1:0]                    range_outside;
   logic [ NUM_LANES-1:0]                    member_next;
   logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] group_next;
 
@@ -57,40 +55,36 @@ module pho_deskew_cfg
     end
   endfunction
 
-  // lanes of the written range of every group
+  // lanes of the written range of every group, as lane_count ones moved up by first_lane
+  // the mask is formed without an add, and its ones past the last lane mark a range out of bounds
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      first_new[group] = RANGE_W'(regs_deskew_group_cfg[group].first_lane);
-      end_new[group]    = RANGE_W'(regs_deskew_group_cfg[group].first_lane) +
-          RANGE_W'(regs_deskew_group_cfg[group].lane_count);
-      first_held[group] = RANGE_W'(first_q[group]);
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        range_new[group][lane] = (RANGE_W'(lane) >= first_new[group]) &&
-            (RANGE_W'(lane) < end_new[group]);
+      logic [SPAN_W-1:0] count_ones;
+      logic [SPAN_W-1:0] placed;
+      for (int index = 0; index < SPAN_W; index++) begin
+        count_ones[index] = index < int'(regs_deskew_group_cfg[group].lane_count);
       end
+      placed               = count_ones << regs_deskew_group_cfg[group].first_lane;
+      range_new[group]     = placed[NUM_LANES-1:0];
+      range_outside[group] = |placed[SPAN_W-1:NUM_LANES];
     end
   end
 
   // refusal checks of an enable, lower groups first
-  // two ranges are compared by their ends, which needs no lane masks, and is exact once the range
-  // itself is in bounds
   always_comb begin
     logic [NUM_GROUPS-1:0] granted;
     granted = '0;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       enable_now[group] = regs_deskew_group_cfg[group].enable;
-      rising[group] = regs_deskew_group_cfg[group].enable && !enable_last_q[group];
-      overlap[group] = (regs_deskew_group_cfg[group].lane_count == '0) ||
-          (regs_deskew_group_cfg[group].lane_count > LANE_COUNT_W'(MAX_LANES)) ||
-          (end_new[group] > RANGE_W'(NUM_LANES));
+      rising[group]     = regs_deskew_group_cfg[group].enable && !enable_last_q[group];
+      overlap[group]    = (regs_deskew_group_cfg[group].lane_count == '0) || range_outside[group];
       for (int other = 0; other < NUM_GROUPS; other++) begin
         if (other != group) begin
           if (active_q[other] && regs_deskew_group_cfg[other].enable &&
-              (first_new[group] < end_held_q[other]) && (first_held[other] < end_new[group])) begin
+              (|(range_new[group] & range_held_q[other]))) begin
             overlap[group] = 1'b1;
           end
-          if (other < group && granted[other] && (first_new[group] < end_new[other]) &&
-              (first_new[other] < end_new[group])) begin
+          if (other < group && granted[other] && (|(range_new[group] & range_new[other]))) begin
             overlap[group] = 1'b1;
           end
         end
@@ -195,7 +189,6 @@ module pho_deskew_cfg
     if (!rst_n) begin
       first_q                <= '0;
       range_held_q           <= '0;
-      end_held_q             <= '0;
       cfg_group_auto_realign <= '0;
       cfg_group_period       <= '0;
       cfg_group_marker_len   <= '0;
@@ -205,13 +198,11 @@ module pho_deskew_cfg
       cfg_group_reach_two    <= '0;
     end else begin
       // loading every cycle while disabled keeps the refusal checks off this path, and the held
-      // range is kept decoded for the membership and by its end for the checks, so neither
-      // needs an add
+      // range is kept decoded so that the checks need no add
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (!active_q[group]) begin
           first_q[group]                <= regs_deskew_group_cfg[group].first_lane;
           range_held_q[group]           <= range_new[group];
-          end_held_q[group]             <= end_new[group];
           cfg_group_auto_realign[group] <= regs_deskew_group_cfg[group].auto_realign;
           cfg_group_period[group]       <= regs_deskew_group_cfg[group].marker_period;
           cfg_group_marker_len[group]   <= length_port[group];

@@ -24,6 +24,7 @@ module pho_deskew_fifo
   localparam int unsigned UNREAD_LIMIT = FIFO_DEPTH;
   // any level above the largest legal one reads as an overflow
   localparam int unsigned LEVEL_CAP = UNREAD_LIMIT + 1;
+  localparam int unsigned OVER_CHOICES = 4;
   localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
 
   logic [   WORD_W-1:0] storage_q      [   FIFO_DEPTH];
@@ -104,12 +105,15 @@ module pho_deskew_fifo
 
   // unread words: the level, the word given back by a rewind, and the word before the head
   // while it still holds bits of the next aligned word, less the word skipped by adjust
+  // the sum is never formed, the three flags only pick one of four level thresholds
   always_comb begin
-    logic [LEVEL_W:0] unread;
-    unread = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(rank_fifo_split) -
-        (LEVEL_W + 1)'(rank_fifo_adjust);
-    fifo_group_overflow_s2 = group_fifo_rewind_s2 ? (unread >= (LEVEL_W + 1)'(UNREAD_LIMIT)) :
-        (unread > (LEVEL_W + 1)'(UNREAD_LIMIT));
+    logic [OVER_CHOICES-1:0] level_over;
+    logic [             1:0] choice;
+    for (int index = 0; index < OVER_CHOICES; index++) begin
+      level_over[index] = level_q >= LEVEL_W'(UNREAD_LIMIT - 1 + index);
+    end
+    choice = 2'd2 + 2'(rank_fifo_adjust) - 2'(rank_fifo_split) - 2'(group_fifo_rewind_s2);
+    fifo_group_overflow_s2 = level_over[choice];
   end
 
   assign fifo_group_level_s2    = level_q;

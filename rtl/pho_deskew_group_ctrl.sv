@@ -69,6 +69,7 @@ module pho_deskew_group_ctrl
   logic                                   lost_q;
   logic                                   pending_q;
   logic                                   measured_q;
+  logic                                   skew_update_q;
   logic             [MARKER_PERIOD_W-1:0] monitor_q;
   logic             [     CONSUMED_W-1:0] consumed_q;
   logic             [       OFFSET_W-1:0] phase_q;
@@ -280,6 +281,7 @@ module pho_deskew_group_ctrl
       lost_q         <= 1'b0;
       pending_q      <= 1'b0;
       measured_q     <= 1'b0;
+      skew_update_q  <= 1'b0;
       monitor_q      <= '0;
       consumed_q     <= '0;
       phase_q        <= '0;
@@ -294,6 +296,7 @@ module pho_deskew_group_ctrl
       lost_q         <= lost_next;
       pending_q      <= pending_next;
       measured_q     <= group_rank_last_s2;
+      skew_update_q  <= measured_q;
       monitor_q      <= monitor_next;
       consumed_q     <= consumed_next;
       if (checking) begin
@@ -343,7 +346,7 @@ module pho_deskew_group_ctrl
   assign group_rank_settle_s2 = settling;
   assign group_rank_first_s2 = settle_count_q == '0;
   assign group_rank_last_s2 = settling && (settle_count_q == SETTLE_W'(SETTLE_CYCLES - 1));
-  assign group_skew_update_s2 = measured_q;
+  assign group_skew_update_s2 = skew_update_q;
   assign group_shift_valid_s2 = pop;
   assign group_shift_first_s2 = first_word;
   assign group_check_locked = locked_now;

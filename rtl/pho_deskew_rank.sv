@@ -12,12 +12,14 @@ module pho_deskew_rank
     input  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] cfg_rank_first_lane,
     input  logic [ NUM_LANES-1:0][    LEVEL_W-1:0] fifo_rank_level_s2,
     input  logic [ NUM_LANES-1:0]                  ingress_rank_valid_s1,
+    input  logic [ NUM_LANES-1:0]                  ingress_rank_valid_s0,
     input  logic [ NUM_LANES-1:0][   OFFSET_W-1:0] lane_rank_phase,
     input  logic [ NUM_LANES-1:0][            1:0] lane_rank_back,
     input  logic [NUM_GROUPS-1:0]                  group_rank_settle_s2,
     input  logic [NUM_GROUPS-1:0]                  group_rank_first_s2,
     input  logic [NUM_GROUPS-1:0]                  group_rank_last_s2,
     output logic [ NUM_LANES-1:0]                  rank_lane_adjust,
+    output logic [ NUM_LANES-1:0]                  rank_lane_split,
     output logic [ NUM_LANES-1:0][   OFFSET_W-1:0] rank_lane_take,
     output logic [ NUM_LANES-1:0][     SKEW_W-1:0] rank_lane_skew,
     output logic [NUM_GROUPS-1:0]                  rank_group_limit_fail,
@@ -55,15 +57,20 @@ module pho_deskew_rank
   logic [ NUM_LANES-1:0]                             lowest_q;
   logic [ NUM_LANES-1:0]                             winner;
   logic [ NUM_LANES-1:0]                             adjust_next;
+  logic [ NUM_LANES-1:0]                             split_next;
+  logic [ NUM_LANES-1:0]                             split_q;
   logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_next;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_next;
   logic [ NUM_LANES-1:0]                             ref_q;
   logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             snapshot_q;
+  logic [ NUM_LANES-1:0]                             measured_q;
+  logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             ref_level_q;
+  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             ref_phase_q;
   logic [ NUM_LANES-1:0]                             adjust_q;
   logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_q;
 
-  logic [ NUM_LANES-1:0][   AHEAD_W-1:0]             ahead_level;
+  logic [ NUM_LANES-1:0][   AHEAD_W-1:0]             ahead_level_q;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_not_later;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_level_not_above;
   logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_far;
@@ -152,22 +159,34 @@ module pho_deskew_rank
     end
   end
 
-  // the same order one cycle ahead, registered for the final choice
-  // the group pops the same count from all its lanes, so the level differences of the next
-  // cycle are those of this level plus the next valid word, and need not wait for the pop
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      ahead_level[lane] = AHEAD_W'(fifo_rank_level_s2[lane]) + AHEAD_W'(ingress_rank_valid_s1[lane]);
+  // levels two cycles ahead
+  // the group pops the same count from all its lanes, so the level differences two cycles on
+  // are those of this level plus the valid words of the next two cycles, and need not wait for
+  // the pops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_level_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (settle[lane]) begin
+          ahead_level_q[lane] <= AHEAD_W'(fifo_rank_level_s2[lane]) +
+              AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
+        end
+      end
     end
+  end
+
+  // the order of those levels, registered for the final choice in the cycle after
+  always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int other = 0; other < NUM_LANES; other++) begin
         logic signed [AHEAD_W:0] words;
-        ahead_not_later[lane][other] = (ahead_level[lane] < ahead_level[other]) ||
-            ((ahead_level[lane] == ahead_level[other]) &&
+        ahead_not_later[lane][other] = (ahead_level_q[lane] < ahead_level_q[other]) ||
+            ((ahead_level_q[lane] == ahead_level_q[other]) &&
              (lane_rank_phase[lane] >= lane_rank_phase[other]));
-        ahead_level_not_above[lane][other] = ahead_level[lane] <= ahead_level[other];
+        ahead_level_not_above[lane][other] = ahead_level_q[lane] <= ahead_level_q[other];
         // the limit is a whole number of words, so the phases decide only at exactly that many
-        words = (AHEAD_W + 1)'(ahead_level[lane]) - (AHEAD_W + 1)'(ahead_level[other]);
+        words = (AHEAD_W + 1)'(ahead_level_q[lane]) - (AHEAD_W + 1)'(ahead_level_q[other]);
         ahead_far[lane][other] = (words > (AHEAD_W + 1)'(LIMIT_WORDS)) ||
             (words < -(AHEAD_W + 1)'(LIMIT_WORDS)) ||
             ((words == (AHEAD_W + 1)'(LIMIT_WORDS)) && phase_above[other][lane]) ||
@@ -196,8 +215,8 @@ module pho_deskew_rank
           ahead_rewind_if_ref[lane] = 1'b1;
         end
       end
-      ahead_lead_if_ref[lane] = LEAD_W'(span(ahead_level[first], lane_rank_phase[first],
-                                             ahead_level[lane], lane_rank_phase[lane]));
+      ahead_lead_if_ref[lane] = LEAD_W'(span(ahead_level_q[first], lane_rank_phase[first],
+                                             ahead_level_q[lane], lane_rank_phase[lane]));
     end
   end
 
@@ -233,11 +252,13 @@ module pho_deskew_rank
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       adjust_next[lane] = 1'b0;
+      split_next[lane]  = 1'b0;
       take_next[lane]   = '0;
       for (int other = 0; other < NUM_LANES; other++) begin
         logic pick;
         pick = winner[other] && same[lane][other];
         adjust_next[lane] |= pick && phase_above[lane][other];
+        split_next[lane] |= pick && (phase_above[lane][other] || phase_above[other][lane]);
         take_next[lane] |= {OFFSET_W{pick}} & (lane_rank_phase[other] - lane_rank_phase[lane]);
       end
     end
@@ -294,6 +315,7 @@ module pho_deskew_rank
       ref_q        <= '0;
       snapshot_q   <= '0;
       adjust_q     <= '0;
+      split_q      <= '0;
       take_q       <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -306,6 +328,7 @@ module pho_deskew_rank
           ref_q[lane]      <= winner[lane];
           snapshot_q[lane] <= fifo_rank_level_s2[lane];
           adjust_q[lane]   <= adjust_next[lane];
+          split_q[lane]    <= split_next[lane];
           take_q[lane]     <= take_next[lane];
         end
       end
@@ -336,21 +359,42 @@ module pho_deskew_rank
     end
   end
 
-  // reference lane of each group and the skew report
+  // skew report, with the reference lane's level and phase picked in the cycle after t_end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured_q  <= '0;
+      ref_level_q <= '0;
+      ref_phase_q <= '0;
+    end else begin
+      measured_q <= last;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (measured_q[lane]) begin
+          logic [ LEVEL_W-1:0] level;
+          logic [OFFSET_W-1:0] phase;
+          level = '0;
+          phase = '0;
+          for (int other = 0; other < NUM_LANES; other++) begin
+            if (ref_q[other] && (same[lane][other] || (lane == other))) begin
+              level = snapshot_q[other];
+              phase = lane_rank_phase[other];
+            end
+          end
+          ref_level_q[lane] <= level;
+          ref_phase_q[lane] <= phase;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic signed [SPAN_W-1:0] skew;
-      skew = '0;
-      for (int other = 0; other < NUM_LANES; other++) begin
-        if (ref_q[other] && same[lane][other]) begin
-          skew = span(
-            AHEAD_W'(snapshot_q[lane]),
-            lane_rank_phase[lane],
-            AHEAD_W'(snapshot_q[other]),
-            lane_rank_phase[other]
-          );
-        end
-      end
+      skew = span(
+        AHEAD_W'(snapshot_q[lane]),
+        lane_rank_phase[lane],
+        AHEAD_W'(ref_level_q[lane]),
+        ref_phase_q[lane]
+      );
       if (skew > SPAN_W'(SKEW_HIGH)) begin
         rank_lane_skew[lane] = SKEW_W'(SKEW_HIGH);
       end else if (skew < SPAN_W'(SKEW_LOW)) begin
@@ -362,6 +406,8 @@ module pho_deskew_rank
   end
 
   assign rank_lane_adjust      = adjust_q;
+  // take is nonzero, so the aligned word starts in the word before the head
+  assign rank_lane_split       = split_q;
   assign rank_lane_take        = take_q;
   assign rank_group_limit_fail = limit_fail_q;
   assign rank_group_rewind     = rewind_q;

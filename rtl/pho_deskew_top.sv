@@ -48,6 +48,7 @@ module pho_deskew_top
 
   // lanes
   pho_word_t [ NUM_LANES-1:0]                      ingress_word_s1;
+  logic      [ NUM_LANES-1:0]                      ingress_valid_s0;
   logic      [ NUM_LANES-1:0]                      ingress_valid_s1;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] ingress_data_s1;
   logic      [ NUM_LANES-1:0]                      ingress_down_s1;
@@ -75,6 +76,7 @@ module pho_deskew_top
 
   // reference lane choice
   logic      [ NUM_LANES-1:0]                      rank_lane_adjust;
+  logic      [ NUM_LANES-1:0]                      rank_lane_split;
   logic      [ NUM_LANES-1:0][       OFFSET_W-1:0] rank_lane_take;
   logic      [ NUM_LANES-1:0][         SKEW_W-1:0] rank_lane_skew;
   logic      [NUM_GROUPS-1:0]                      rank_group_limit_fail;
@@ -184,6 +186,7 @@ module pho_deskew_top
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ingress_valid_s0[lane]      = ingress_deskew_word_s0[lane].valid;
       ingress_word_s1[lane].valid = ingress_valid_s1[lane];
       ingress_word_s1[lane].data  = ingress_data_s1[lane];
       ingress_count_next[lane]    = ingress_count_q[lane] + COUNT_W'(ingress_valid_s1[lane]);
@@ -292,7 +295,7 @@ module pho_deskew_top
     assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
     assign lane_adjust_s2[lane]  = member_s2 && locked_s2 && rank_lane_adjust[lane];
     // before lock the word before the read pointer is kept for the first shift
-    assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || (rank_lane_take[lane] != '0);
+    assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || rank_lane_split[lane];
 
     pho_deskew_fifo #(
         .LEVEL_W  (LEVEL_W),
@@ -364,12 +367,14 @@ module pho_deskew_top
       .cfg_rank_first_lane  (cfg_group_first_lane),
       .fifo_rank_level_s2   (fifo_group_level_s2),
       .ingress_rank_valid_s1(ingress_valid_s1),
+      .ingress_rank_valid_s0(ingress_valid_s0),
       .lane_rank_phase      (lane_rank_phase),
       .lane_rank_back       (lane_rank_back),
       .group_rank_settle_s2 (group_rank_settle_s2),
       .group_rank_first_s2  (group_rank_first_s2),
       .group_rank_last_s2   (group_rank_last_s2),
       .rank_lane_adjust     (rank_lane_adjust),
+      .rank_lane_split      (rank_lane_split),
       .rank_lane_take       (rank_lane_take),
       .rank_lane_skew       (rank_lane_skew),
       .rank_group_limit_fail(rank_group_limit_fail),
