@@ -2,7 +2,6 @@ module pho_deskew_group_ctrl
   import pho_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 16,
-    parameter int unsigned LEVEL_W   = 5,
     parameter int unsigned CONSUME_W = 3,
     parameter int unsigned LEAD_W    = SKEW_W + 1,
     parameter int unsigned COUNT_W   = TIMESTAMP_W - OFFSET_W
@@ -22,7 +21,8 @@ module pho_deskew_group_ctrl
     input  logic              [      NUM_LANES-1:0]                     ingress_group_down_s2,
     input  logic              [      NUM_LANES-1:0]                     fifo_group_overflow_s2,
     input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_ready_s2,
-    input  logic              [        LEVEL_W-1:0]                     fifo_group_first_level_s2,
+    input  logic                                                        lane_group_first_start_s2,
+    input  logic              [                1:0]                     lane_group_first_back_s2,
     input  logic              [        COUNT_W-1:0]                     lane_group_first_count_s2,
     input  logic                                                        rank_group_limit_fail,
     input  logic                                                        rank_group_rewind,
@@ -55,7 +55,8 @@ module pho_deskew_group_ctrl
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
   localparam int unsigned CONSUMED_W = 6;
   localparam int unsigned ADJUST_W = CONSUMED_W + 2;
-  localparam int unsigned CORRECTION_W = LEVEL_W + OFFSET_W + 2;
+  localparam int unsigned STEP_W = CONSUME_W + 2;
+  localparam int unsigned CORRECTION_W = OFFSET_W + 3;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
 
   pho_align_state_e                       state_q;
@@ -113,6 +114,8 @@ module pho_deskew_group_ctrl
   logic                                   clear;
   logic                                   first_word;
 
+  logic             [        COUNT_W-1:0] base_q;
+  logic             [         STEP_W-1:0] base_step;
   logic             [   CORRECTION_W-1:0] correction;
   logic             [    TIMESTAMP_W-1:0] ui_locked;
   logic             [    TIMESTAMP_W-1:0] ui_open;
@@ -135,6 +138,23 @@ module pho_deskew_group_ctrl
       default: high = wide[TIMESTAMP_W-1:SMALL_W];
     endcase
     return {high, low[SMALL_W-1:0]};
+  endfunction
+
+  // the same for a word count and a step of a few words
+  function automatic logic [COUNT_W-1:0] count_add_small(input logic [COUNT_W-1:0] wide,
+                                                         input logic [STEP_W-1:0] offset);
+    logic [          STEP_W:0] low;
+    logic [COUNT_W-STEP_W-1:0] high;
+    low  = {1'b0, wide[STEP_W-1:0]} + {1'b0, offset};
+    high = wide[COUNT_W-1:STEP_W];
+    unique case ({
+      offset[STEP_W-1], low[STEP_W]
+    })
+      2'b01:   high = high + 1'b1;
+      2'b10:   high = high - 1'b1;
+      default: high = wide[COUNT_W-1:STEP_W];
+    endcase
+    return {high, low[STEP_W-1:0]};
   endfunction
 
   // state seen by this reference cycle
@@ -306,13 +326,27 @@ module pho_deskew_group_ctrl
     end
   end
 
+  // words of the first lane before its read pointer
+  // both updates add a few words to a register, so the late hit and pop count only pick the
+  // carry into the upper part
+  assign base_step = STEP_W'(consume) - STEP_W'(rewind);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+    end else if (lane_group_first_start_s2) begin
+      base_q <= count_add_small(lane_group_first_count_s2,
+                                -STEP_W'(lane_group_first_back_s2) - STEP_W'(1));
+    end else begin
+      base_q <= count_add_small(base_q, base_step);
+    end
+  end
+
   // first lane UI count
   // the first lane's words before its read pointer are its word count less its FIFO level
   assign correction = CORRECTION_W'(signed'(rank_group_delta)) -
-      ((CORRECTION_W'(fifo_group_first_level_s2) + CORRECTION_W'(rewind)) << OFFSET_W);
-  assign ui_locked = add_small(
-      {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction))
-  );
+      (CORRECTION_W'(rewind) << OFFSET_W);
+  assign ui_locked = add_small({base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction)));
   assign ui_open = add_small(
       {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, -SMALL_W'(signed'(rank_group_lead))
   );

@@ -35,7 +35,8 @@ module pho_deskew_rank
   localparam int unsigned DIFF_W = SCORE_W + 2;
   localparam int unsigned SPAN_W = LEAD_W + 1;
   localparam int unsigned AHEAD_W = LEVEL_W + 1;
-  localparam int unsigned TOTAL_OFFSETS = 6;
+  localparam int unsigned PICK_W = 3;
+  localparam int unsigned TOTAL_OFFSETS = 1 << PICK_W;
   localparam int LIMIT_UI = SKEW_LIMIT_UI + WANDER_UI;
   localparam int LIMIT_WORDS = LIMIT_UI / WORD_W;
   localparam int SKEW_HIGH = (1 << (SKEW_W - 1)) - 1;
@@ -229,15 +230,16 @@ module pho_deskew_rank
       for (int other = 0; other < NUM_LANES; other++) begin
         logic signed [       DIFF_W-1:0] lead;
         logic        [TOTAL_OFFSETS-1:0] lead_at_least;
-        logic signed [              3:0] need;
+        logic        [       PICK_W-1:0] pick;
         lead = signed'(score_lead_q[lane][other]);
         for (int index = 0; index < TOTAL_OFFSETS; index++) begin
           lead_at_least[index] = lead >= DIFF_W'(index - 2);
         end
-        // the lower lane wins a tie, so the higher one needs a lead of one
-        need = 4'(lane > other) - 4'(lowest_q[lane]) + 4'(lowest_q[other]) -
-            4'(lowest_ahead_q[lane]) + 4'(lowest_ahead_q[other]);
-        beats[lane][other] = lead_at_least[need+2];
+        // the lower lane wins a tie, so the higher one needs a lead of one; the pick is the
+        // needed lead plus 2, from 0 to 5
+        pick = PICK_W'(2) + PICK_W'(lane > other) - PICK_W'(lowest_q[lane]) +
+            PICK_W'(lowest_q[other]) - PICK_W'(lowest_ahead_q[lane]) + PICK_W'(lowest_ahead_q[other]);
+        beats[lane][other] = lead_at_least[pick];
       end
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin

@@ -108,7 +108,8 @@ module pho_deskew_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_GROUPS-1:0][      NUM_LANES-1:0] group_member_s2;
   logic      [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] group_first_index_s2;
-  logic      [NUM_GROUPS-1:0][        LEVEL_W-1:0] group_first_level_s2;
+  logic      [NUM_GROUPS-1:0]                      group_first_start_s2;
+  logic      [NUM_GROUPS-1:0][                1:0] group_first_back_s2;
   logic      [NUM_GROUPS-1:0][        COUNT_W-1:0] group_first_count_s2;
 
   pho_deskew_cfg #(
@@ -415,17 +416,18 @@ module pho_deskew_top
 
     always_comb begin
       group_member_s2[group]      = cfg_group_member_s2[group];
-      group_first_level_s2[group] = '0;
+      group_first_start_s2[group] = 1'b0;
+      group_first_back_s2[group]  = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (group_first_index_s2[group] == LANE_IDX_W'(lane)) begin
-          group_first_level_s2[group] = fifo_group_level_s2[lane];
+          group_first_start_s2[group] = lane_fifo_start_s2[lane] && group_member_s2[group][lane];
+          group_first_back_s2[group]  = lane_fifo_back_s2[lane];
         end
       end
     end
 
     pho_deskew_group_ctrl #(
         .NUM_LANES(NUM_LANES),
-        .LEVEL_W  (LEVEL_W),
         .CONSUME_W(CONSUME_W),
         .LEAD_W   (LEAD_W),
         .COUNT_W  (COUNT_W)
@@ -445,7 +447,8 @@ module pho_deskew_top
         .ingress_group_down_s2    (ingress_down_s2),
         .fifo_group_overflow_s2   (fifo_group_overflow_s2),
         .fifo_group_ready_s2      (fifo_group_ready_s2),
-        .fifo_group_first_level_s2(group_first_level_s2[group]),
+        .lane_group_first_start_s2(group_first_start_s2[group]),
+        .lane_group_first_back_s2 (group_first_back_s2[group]),
         .lane_group_first_count_s2(group_first_count_s2[group]),
         .rank_group_limit_fail    (rank_group_limit_fail[group]),
         .rank_group_rewind        (rank_group_rewind[group]),

@@ -157,6 +157,12 @@ module tb_deskew;
       pho_group_align_t x = e.align[g];
       if (group_loose(g, t)) begin
         if (a.lost && loose_lost_seen[g] < 0) loose_lost_seen[g] = t;
+        // a group held lost after an overflow still counts the UI of its first lane
+        if (a.state == ALIGN_LOCKED && a.lost && x.state == ALIGN_LOCKED && !x.lost) begin
+          check(a.first_lane_ui == x.first_lane_ui,
+                $sformatf("ref cycle %0d group %0d held lost: first_lane_ui %0d, expected %0d", t, g,
+                          a.first_lane_ui, x.first_lane_ui));
+        end
         continue;
       end
       check(a.state == x.state, $sformatf("ref cycle %0d group %0d state %s, expected %s", t, g,
