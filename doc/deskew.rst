@@ -96,12 +96,22 @@ Reference lane, skew and the first word
 In each of the 16 settle cycles the lanes whose bit count since their marker
 equals the group minimum score a point. The comparison uses the FIFO levels
 and marker phases, which differ from the bit counts by the same amount on all
-lanes. In the last settle cycle (t_end) the winner is chosen and, for every
-candidate in parallel, its adjust and take constants, the limit check, the
-first lane's lead and the rewind flag described below are registered. The
-reference lane number, its marker phase and its k are registered at t_end as
-well, because the group reads them only in cycle t_end+1. The skew report
-registers are loaded one cycle later.
+lanes. The points of a cycle are registered and added to the scores in the
+next cycle. The scores are kept as pairwise leads, so the winner needs
+comparisons with constants only.
+
+The choice at t_end is prepared in the two cycles before it. The group pops
+the same number of words from all its lanes, so the level differences of
+t_end are those of the levels at t_end-2 plus the valid words of t_end-1 and
+t_end, which are in the ingress registers at that time. These levels are
+registered at t_end-2. From them the lanes' points of t_end, the limit check,
+the rewind flag and the first lane's lead are formed for every candidate lane
+and registered at t_end-1. At t_end the winner is found from the scores and
+the points of t_end-1 and t_end, and it only picks the registered results and
+the adjust, take and phase constants of each lane. The reference lane number,
+its marker phase and its k are registered at t_end as well, because the group
+reads them only in cycle t_end+1. The skew report picks the reference lane's
+level and phase in cycle t_end+1 and is loaded in cycle t_end+2.
 
 The settle drain uses adjust 0 because the reference lane is not known yet.
 When a lane with adjust 1 is among the lanes at the lowest level, the drain
@@ -149,8 +159,11 @@ First-lane UI count
 -------------------
 
 Each lane counts its valid words since reset. While the group is locked,
-``first_lane_ui`` is 32 times the number of first-lane words before its FIFO
-head, plus p_f - p, where p_f is the first lane's marker phase. This is the
+``first_lane_ui`` is 32 times the number of first-lane words before its read
+pointer, less one word in the cycle of a rewind, plus p_f - p, where p_f is
+the first lane's marker phase. The group counts these words itself from the
+first lane's hit on, because the FIFO level saturates after an overflow while
+a group held lost keeps delivering words. This is the
 index of aligned bit 0 of the word delivered now, or of the next word when
 none is delivered. In every other state it is 32 times the first lane's word
 count minus the first lane's lead measured at the last t_end.

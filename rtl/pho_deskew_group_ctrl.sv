@@ -115,6 +115,9 @@ module pho_deskew_group_ctrl
   logic                                   first_word;
 
   logic             [        COUNT_W-1:0] base_q;
+  logic                                   start_pending_q;
+  logic             [        COUNT_W-1:0] start_count_q;
+  logic             [                1:0] start_back_q;
   logic             [         STEP_W-1:0] base_step;
   logic             [   CORRECTION_W-1:0] correction;
   logic             [    TIMESTAMP_W-1:0] ui_locked;
@@ -327,16 +330,30 @@ module pho_deskew_group_ctrl
   end
 
   // words of the first lane before its read pointer
-  // both updates add a few words to a register, so the late hit and pop count only pick the
-  // carry into the upper part
+  // both updates add a few words to a register, so the late pop count only picks the carry into
+  // the upper part; the first lane's hit is taken a cycle late for the same reason, and the
+  // count is read only when locked, at least 17 cycles after a hit
   assign base_step = STEP_W'(consume) - STEP_W'(rewind);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      start_pending_q <= 1'b0;
+      start_count_q   <= '0;
+      start_back_q    <= '0;
+    end else begin
+      start_pending_q <= lane_group_first_start_s2;
+      if (lane_group_first_start_s2) begin
+        start_count_q <= lane_group_first_count_s2;
+        start_back_q  <= lane_group_first_back_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       base_q <= '0;
-    end else if (lane_group_first_start_s2) begin
-      base_q <= count_add_small(lane_group_first_count_s2,
-                                -STEP_W'(lane_group_first_back_s2) - STEP_W'(1));
+    end else if (start_pending_q) begin
+      base_q <= count_add_small(start_count_q, base_step - STEP_W'(start_back_q) - STEP_W'(1));
     end else begin
       base_q <= count_add_small(base_q, base_step);
     end
