@@ -41,7 +41,6 @@ module pho_deskew_group_ctrl
     output logic                                                        group_rank_settle_s2,
     output logic                                                        group_rank_first_s2,
     output logic                                                        group_rank_last_s2,
-    output logic                                                        group_skew_update_s2,
     output logic                                                        group_shift_valid_s2,
     output logic                                                        group_shift_first_s2,
     output logic                                                        group_check_locked,
@@ -56,7 +55,7 @@ module pho_deskew_group_ctrl
   localparam int unsigned CONSUMED_W = 6;
   localparam int unsigned ADJUST_W = CONSUMED_W + 2;
   localparam int unsigned STEP_W = CONSUME_W + 2;
-  localparam int unsigned CORRECTION_W = OFFSET_W + 3;
+  localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 1;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
 
   pho_align_state_e                       state_q;
@@ -69,8 +68,6 @@ module pho_deskew_group_ctrl
   logic                                   first_q;
   logic                                   lost_q;
   logic                                   pending_q;
-  logic                                   measured_q;
-  logic                                   skew_update_q;
   logic             [MARKER_PERIOD_W-1:0] monitor_q;
   logic             [     CONSUMED_W-1:0] consumed_q;
   logic             [       OFFSET_W-1:0] phase_q;
@@ -119,6 +116,7 @@ module pho_deskew_group_ctrl
   logic             [        COUNT_W-1:0] start_count_q;
   logic             [                1:0] start_back_q;
   logic             [         STEP_W-1:0] base_step;
+  logic             [         STEP_W-1:0] step_q;
   logic             [   CORRECTION_W-1:0] correction;
   logic             [    TIMESTAMP_W-1:0] ui_locked;
   logic             [    TIMESTAMP_W-1:0] ui_open;
@@ -303,8 +301,6 @@ module pho_deskew_group_ctrl
       first_q        <= 1'b0;
       lost_q         <= 1'b0;
       pending_q      <= 1'b0;
-      measured_q     <= 1'b0;
-      skew_update_q  <= 1'b0;
       monitor_q      <= '0;
       consumed_q     <= '0;
       phase_q        <= '0;
@@ -318,8 +314,6 @@ module pho_deskew_group_ctrl
       first_q        <= first_next;
       lost_q         <= lost_next;
       pending_q      <= pending_next;
-      measured_q     <= group_rank_last_s2;
-      skew_update_q  <= measured_q;
       monitor_q      <= monitor_next;
       consumed_q     <= consumed_next;
       if (checking) begin
@@ -329,10 +323,10 @@ module pho_deskew_group_ctrl
     end
   end
 
-  // words of the first lane before its read pointer
-  // both updates add a few words to a register, so the late pop count only picks the carry into
-  // the upper part; the first lane's hit is taken a cycle late for the same reason, and the
-  // count is read only when locked, at least 17 cycles after a hit
+  // words of the first lane before its read pointer, base_q plus the step of the last cycle
+  // the step is added a cycle late and the first lane's hit is taken a cycle late, so that only
+  // registers feed the carry into the upper part; the count is read only when locked, at least
+  // 17 cycles after a hit
   assign base_step = STEP_W'(consume) - STEP_W'(rewind);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -352,17 +346,21 @@ module pho_deskew_group_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= '0;
-    end else if (start_pending_q) begin
-      base_q <= count_add_small(start_count_q, base_step - STEP_W'(start_back_q) - STEP_W'(1));
+      step_q <= '0;
     end else begin
-      base_q <= count_add_small(base_q, base_step);
+      if (start_pending_q) begin
+        base_q <= count_add_small(start_count_q, step_q - STEP_W'(start_back_q) - STEP_W'(1));
+      end else begin
+        base_q <= count_add_small(base_q, step_q);
+      end
+      step_q <= lane_group_first_start_s2 ? '0 : base_step;
     end
   end
 
   // first lane UI count
   // the first lane's words before its read pointer are its word count less its FIFO level
-  assign correction = CORRECTION_W'(signed'(rank_group_delta)) -
-      (CORRECTION_W'(rewind) << OFFSET_W);
+  assign correction = (CORRECTION_W'(signed'(step_q)) << OFFSET_W) +
+      CORRECTION_W'(signed'(rank_group_delta)) - (CORRECTION_W'(rewind) << OFFSET_W);
   assign ui_locked = add_small({base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction)));
   assign ui_open = add_small(
       {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, -SMALL_W'(signed'(rank_group_lead))
@@ -397,7 +395,6 @@ module pho_deskew_group_ctrl
   assign group_rank_settle_s2 = settling;
   assign group_rank_first_s2 = settle_count_q == '0;
   assign group_rank_last_s2 = settling && (settle_count_q == SETTLE_W'(SETTLE_CYCLES - 1));
-  assign group_skew_update_s2 = skew_update_q;
   assign group_shift_valid_s2 = pop;
   assign group_shift_first_s2 = first_word;
   assign group_check_locked = locked_now;

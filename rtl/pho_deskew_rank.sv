@@ -22,6 +22,7 @@ module pho_deskew_rank
     output logic [ NUM_LANES-1:0]                  rank_lane_split,
     output logic [ NUM_LANES-1:0][   OFFSET_W-1:0] rank_lane_take,
     output logic [ NUM_LANES-1:0][     SKEW_W-1:0] rank_lane_skew,
+    output logic [ NUM_LANES-1:0]                  rank_lane_skew_update,
     output logic [NUM_GROUPS-1:0]                  rank_group_limit_fail,
     output logic [NUM_GROUPS-1:0]                  rank_group_rewind,
     output logic [NUM_GROUPS-1:0][     OFFSET_W:0] rank_group_delta,
@@ -46,59 +47,62 @@ module pho_deskew_rank
     $error("the skew limit plus the wander allowance must be a whole number of words");
   end
 
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             same;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             not_later;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             phase_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             beats;
-  logic [ NUM_LANES-1:0]                             settle;
-  logic [ NUM_LANES-1:0]                             restart;
-  logic [ NUM_LANES-1:0]                             restart_q;
-  logic [ NUM_LANES-1:0]                             last;
-  logic [ NUM_LANES-1:0]                             lowest;
-  logic [ NUM_LANES-1:0]                             lowest_q;
-  logic [ NUM_LANES-1:0]                             winner;
-  logic [ NUM_LANES-1:0]                             adjust_next;
-  logic [ NUM_LANES-1:0]                             split_next;
-  logic [ NUM_LANES-1:0]                             split_q;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_next;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_next;
-  logic [ NUM_LANES-1:0]                             ref_q;
-  logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             snapshot_q;
-  logic [ NUM_LANES-1:0]                             measured_q;
-  logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             ref_level_q;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             ref_phase_q;
-  logic [ NUM_LANES-1:0]                             adjust_q;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_q;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             same;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             not_later;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             phase_above;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             beats;
+  logic [ NUM_LANES-1:0]                              settle;
+  logic [ NUM_LANES-1:0]                              restart;
+  logic [ NUM_LANES-1:0]                              restart_q;
+  logic [ NUM_LANES-1:0]                              last;
+  logic [ NUM_LANES-1:0]                              lowest;
+  logic [ NUM_LANES-1:0]                              lowest_q;
+  logic [ NUM_LANES-1:0]                              winner;
+  logic [ NUM_LANES-1:0]                              adjust_next;
+  logic [ NUM_LANES-1:0]                              split_next;
+  logic [ NUM_LANES-1:0]                              split_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             take_next;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0][DIFF_W-1:0] score_lead_next;
+  logic [ NUM_LANES-1:0]                              ref_q;
+  logic [ NUM_LANES-1:0][    LEVEL_W-1:0]             snapshot_q;
+  logic [ NUM_LANES-1:0]                              measured_q;
+  logic [ NUM_LANES-1:0]                              skew_update_q;
+  logic [ NUM_LANES-1:0][GROUP_IDX_W-1:0]             group_end_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             phase_end_q;
+  logic [ NUM_LANES-1:0][    LEVEL_W-1:0]             ref_level_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             ref_phase_q;
+  logic [ NUM_LANES-1:0]                              adjust_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             take_q;
 
-  logic [ NUM_LANES-1:0][   AHEAD_W-1:0]             ahead_level_q;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_not_later;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_level_not_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_far;
-  logic [ NUM_LANES-1:0]                             ahead_lowest;
-  logic [ NUM_LANES-1:0]                             ahead_lowest_level;
-  logic [ NUM_LANES-1:0]                             ahead_far_if_ref;
-  logic [ NUM_LANES-1:0]                             ahead_rewind_if_ref;
-  logic [ NUM_LANES-1:0][    LEAD_W-1:0]             ahead_lead_if_ref;
-  logic [ NUM_LANES-1:0]                             lowest_ahead_q;
-  logic [ NUM_LANES-1:0]                             far_if_ref_q;
-  logic [ NUM_LANES-1:0]                             rewind_if_ref_q;
-  logic [ NUM_LANES-1:0][    LEAD_W-1:0]             lead_if_ref_q;
+  logic [ NUM_LANES-1:0][    AHEAD_W-1:0]             ahead_level_q;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             ahead_not_later;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             ahead_level_not_above;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             ahead_far;
+  logic [ NUM_LANES-1:0]                              ahead_lowest;
+  logic [ NUM_LANES-1:0]                              ahead_lowest_level;
+  logic [ NUM_LANES-1:0]                              ahead_far_if_ref;
+  logic [ NUM_LANES-1:0]                              ahead_rewind_if_ref;
+  logic [ NUM_LANES-1:0][     LEAD_W-1:0]             ahead_lead_if_ref;
+  logic [ NUM_LANES-1:0]                              lowest_ahead_q;
+  logic [ NUM_LANES-1:0]                              far_if_ref_q;
+  logic [ NUM_LANES-1:0]                              rewind_if_ref_q;
+  logic [ NUM_LANES-1:0][     LEAD_W-1:0]             lead_if_ref_q;
 
-  logic [NUM_GROUPS-1:0]                             limit_fail_next;
-  logic [NUM_GROUPS-1:0]                             rewind_next;
-  logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_next;
-  logic [NUM_GROUPS-1:0][    LEAD_W-1:0]             lead_next;
-  logic [NUM_GROUPS-1:0]                             limit_fail_q;
-  logic [NUM_GROUPS-1:0]                             rewind_q;
-  logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_q;
-  logic [NUM_GROUPS-1:0][    LEAD_W-1:0]             lead_q;
-  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]             ref_lane_next;
-  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0]             phase_next;
-  logic [NUM_GROUPS-1:0][           1:0]             back_next;
-  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]             ref_lane_q;
-  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0]             phase_q;
-  logic [NUM_GROUPS-1:0][           1:0]             back_q;
+  logic [NUM_GROUPS-1:0]                              limit_fail_next;
+  logic [NUM_GROUPS-1:0]                              rewind_next;
+  logic [NUM_GROUPS-1:0][     OFFSET_W:0]             delta_next;
+  logic [NUM_GROUPS-1:0][     LEAD_W-1:0]             lead_next;
+  logic [NUM_GROUPS-1:0]                              limit_fail_q;
+  logic [NUM_GROUPS-1:0]                              rewind_q;
+  logic [NUM_GROUPS-1:0][     OFFSET_W:0]             delta_q;
+  logic [NUM_GROUPS-1:0][     LEAD_W-1:0]             lead_q;
+  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0]             ref_lane_next;
+  logic [NUM_GROUPS-1:0][   OFFSET_W-1:0]             phase_next;
+  logic [NUM_GROUPS-1:0][            1:0]             back_next;
+  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0]             ref_lane_q;
+  logic [NUM_GROUPS-1:0][   OFFSET_W-1:0]             phase_q;
+  logic [NUM_GROUPS-1:0][            1:0]             back_q;
 
   // distance in UI between two lanes, from FIFO levels and marker phases
   function automatic logic signed [SPAN_W-1:0] span(
@@ -169,10 +173,8 @@ module pho_deskew_rank
       ahead_level_q <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (settle[lane]) begin
-          ahead_level_q[lane] <= AHEAD_W'(fifo_rank_level_s2[lane]) +
-              AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
-        end
+        ahead_level_q[lane] <= AHEAD_W'(fifo_rank_level_s2[lane]) +
+            AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
       end
     end
   end
@@ -298,15 +300,15 @@ module pho_deskew_rank
       rewind_if_ref_q <= '0;
       lead_if_ref_q   <= '0;
     end else begin
+      // loaded in every cycle, since only the values at t_end are used and the settle state
+      // would be a late enable for all of them
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (settle[lane]) begin
-          lowest_q[lane]        <= lowest[lane];
-          restart_q[lane]       <= restart[lane];
-          lowest_ahead_q[lane]  <= ahead_lowest[lane];
-          far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
-          rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
-          lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
-        end
+        lowest_q[lane]        <= lowest[lane];
+        restart_q[lane]       <= settle[lane] && restart[lane];
+        lowest_ahead_q[lane]  <= ahead_lowest[lane];
+        far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
+        rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
+        lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
       end
     end
   end
@@ -316,6 +318,8 @@ module pho_deskew_rank
       score_lead_q <= '0;
       ref_q        <= '0;
       snapshot_q   <= '0;
+      group_end_q  <= '0;
+      phase_end_q  <= '0;
       adjust_q     <= '0;
       split_q      <= '0;
       take_q       <= '0;
@@ -327,11 +331,13 @@ module pho_deskew_rank
           end
         end
         if (last[lane]) begin
-          ref_q[lane]      <= winner[lane];
-          snapshot_q[lane] <= fifo_rank_level_s2[lane];
-          adjust_q[lane]   <= adjust_next[lane];
-          split_q[lane]    <= split_next[lane];
-          take_q[lane]     <= take_next[lane];
+          ref_q[lane]       <= winner[lane];
+          snapshot_q[lane]  <= fifo_rank_level_s2[lane];
+          group_end_q[lane] <= cfg_rank_group_s2[lane];
+          phase_end_q[lane] <= lane_rank_phase[lane];
+          adjust_q[lane]    <= adjust_next[lane];
+          split_q[lane]     <= split_next[lane];
+          take_q[lane]      <= take_next[lane];
         end
       end
     end
@@ -364,11 +370,13 @@ module pho_deskew_rank
   // skew report, with the reference lane's level and phase picked in the cycle after t_end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      measured_q  <= '0;
-      ref_level_q <= '0;
-      ref_phase_q <= '0;
+      measured_q    <= '0;
+      skew_update_q <= '0;
+      ref_level_q   <= '0;
+      ref_phase_q   <= '0;
     end else begin
-      measured_q <= last;
+      measured_q    <= last;
+      skew_update_q <= measured_q;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (measured_q[lane]) begin
           logic [ LEVEL_W-1:0] level;
@@ -376,9 +384,9 @@ module pho_deskew_rank
           level = '0;
           phase = '0;
           for (int other = 0; other < NUM_LANES; other++) begin
-            if (ref_q[other] && (same[lane][other] || (lane == other))) begin
+            if (measured_q[other] && ref_q[other] && (group_end_q[other] == group_end_q[lane])) begin
               level = snapshot_q[other];
-              phase = lane_rank_phase[other];
+              phase = phase_end_q[other];
             end
           end
           ref_level_q[lane] <= level;
@@ -393,7 +401,7 @@ module pho_deskew_rank
       logic signed [SPAN_W-1:0] skew;
       skew = span(
         AHEAD_W'(snapshot_q[lane]),
-        lane_rank_phase[lane],
+        phase_end_q[lane],
         AHEAD_W'(ref_level_q[lane]),
         ref_phase_q[lane]
       );
@@ -407,6 +415,8 @@ module pho_deskew_rank
     end
   end
 
+  // the lanes of each settle that ended, whatever their membership now
+  assign rank_lane_skew_update = skew_update_q;
   assign rank_lane_adjust      = adjust_q;
   // take is nonzero, so the aligned word starts in the word before the head
   assign rank_lane_split       = split_q;

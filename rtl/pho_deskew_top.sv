@@ -79,6 +79,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0]                      rank_lane_split;
   logic      [ NUM_LANES-1:0][       OFFSET_W-1:0] rank_lane_take;
   logic      [ NUM_LANES-1:0][         SKEW_W-1:0] rank_lane_skew;
+  logic      [ NUM_LANES-1:0]                      rank_lane_skew_update;
   logic      [NUM_GROUPS-1:0]                      rank_group_limit_fail;
   logic      [NUM_GROUPS-1:0]                      rank_group_rewind;
   logic      [NUM_GROUPS-1:0][         OFFSET_W:0] rank_group_delta;
@@ -98,7 +99,6 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0]                      group_rank_settle_s2;
   logic      [NUM_GROUPS-1:0]                      group_rank_first_s2;
   logic      [NUM_GROUPS-1:0]                      group_rank_last_s2;
-  logic      [NUM_GROUPS-1:0]                      group_skew_update_s2;
   logic      [NUM_GROUPS-1:0]                      group_shift_valid_s2;
   logic      [NUM_GROUPS-1:0]                      group_shift_first_s2;
   // read by the bound checker only
@@ -216,7 +216,6 @@ module pho_deskew_top
     logic                       locked_s2;
     logic                       shift_valid_s2;
     logic                       shift_first_s2;
-    logic                       skew_update_s2;
 
     assign group_s1  = cfg_lane_group_s1[lane];
     assign select_s2 = cfg_lane_select_s2[lane];
@@ -235,7 +234,6 @@ module pho_deskew_top
       locked_s2      = '0;
       shift_valid_s2 = '0;
       shift_first_s2 = '0;
-      skew_update_s2 = '0;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         marker_len_s2 |= {PATTERN_LEN_W{select_s2[group]}} & cfg_group_marker_len[group];
         period_s2 |= {MARKER_PERIOD_W{select_s2[group]}} & cfg_group_period[group];
@@ -248,7 +246,6 @@ module pho_deskew_top
         locked_s2 |= select_s2[group] && group_lane_locked[group];
         shift_valid_s2 |= select_s2[group] && group_shift_valid_s2[group];
         shift_first_s2 |= select_s2[group] && group_shift_first_s2[group];
-        skew_update_s2 |= select_s2[group] && group_skew_update_s2[group];
       end
     end
 
@@ -350,7 +347,7 @@ module pho_deskew_top
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         skew_q[lane] <= '0;
-      end else if (member_s2 && skew_update_s2) begin
+      end else if (rank_lane_skew_update[lane]) begin
         skew_q[lane] <= rank_lane_skew[lane];
       end
     end
@@ -378,6 +375,7 @@ module pho_deskew_top
       .rank_lane_split      (rank_lane_split),
       .rank_lane_take       (rank_lane_take),
       .rank_lane_skew       (rank_lane_skew),
+      .rank_lane_skew_update(rank_lane_skew_update),
       .rank_group_limit_fail(rank_group_limit_fail),
       .rank_group_rewind    (rank_group_rewind),
       .rank_group_delta     (rank_group_delta),
@@ -467,7 +465,6 @@ module pho_deskew_top
         .group_rank_settle_s2     (group_rank_settle_s2[group]),
         .group_rank_first_s2      (group_rank_first_s2[group]),
         .group_rank_last_s2       (group_rank_last_s2[group]),
-        .group_skew_update_s2     (group_skew_update_s2[group]),
         .group_shift_valid_s2     (group_shift_valid_s2[group]),
         .group_shift_first_s2     (group_shift_first_s2[group]),
         .group_check_locked       (group_check_locked[group]),
