@@ -12,14 +12,17 @@ module pho_deskew_rank
     input  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] cfg_rank_first_lane,
     input  logic [ NUM_LANES-1:0][    LEVEL_W-1:0] fifo_rank_level_s2,
     input  logic [ NUM_LANES-1:0]                  ingress_rank_valid_s1,
+    input  logic [ NUM_LANES-1:0]                  ingress_rank_valid_s0,
     input  logic [ NUM_LANES-1:0][   OFFSET_W-1:0] lane_rank_phase,
     input  logic [ NUM_LANES-1:0][            1:0] lane_rank_back,
     input  logic [NUM_GROUPS-1:0]                  group_rank_settle_s2,
     input  logic [NUM_GROUPS-1:0]                  group_rank_first_s2,
     input  logic [NUM_GROUPS-1:0]                  group_rank_last_s2,
     output logic [ NUM_LANES-1:0]                  rank_lane_adjust,
+    output logic [ NUM_LANES-1:0]                  rank_lane_split,
     output logic [ NUM_LANES-1:0][   OFFSET_W-1:0] rank_lane_take,
     output logic [ NUM_LANES-1:0][     SKEW_W-1:0] rank_lane_skew,
+    output logic [ NUM_LANES-1:0]                  rank_lane_skew_update,
     output logic [NUM_GROUPS-1:0]                  rank_group_limit_fail,
     output logic [NUM_GROUPS-1:0]                  rank_group_rewind,
     output logic [NUM_GROUPS-1:0][     OFFSET_W:0] rank_group_delta,
@@ -33,7 +36,8 @@ module pho_deskew_rank
   localparam int unsigned DIFF_W = SCORE_W + 2;
   localparam int unsigned SPAN_W = LEAD_W + 1;
   localparam int unsigned AHEAD_W = LEVEL_W + 1;
-  localparam int unsigned TOTAL_OFFSETS = 6;
+  localparam int unsigned PICK_W = 3;
+  localparam int unsigned TOTAL_OFFSETS = 1 << PICK_W;
   localparam int LIMIT_UI = SKEW_LIMIT_UI + WANDER_UI;
   localparam int LIMIT_WORDS = LIMIT_UI / WORD_W;
   localparam int SKEW_HIGH = (1 << (SKEW_W - 1)) - 1;
@@ -43,54 +47,62 @@ module pho_deskew_rank
     $error("the skew limit plus the wander allowance must be a whole number of words");
   end
 
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             same;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             not_later;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             phase_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             beats;
-  logic [ NUM_LANES-1:0]                             settle;
-  logic [ NUM_LANES-1:0]                             restart;
-  logic [ NUM_LANES-1:0]                             restart_q;
-  logic [ NUM_LANES-1:0]                             last;
-  logic [ NUM_LANES-1:0]                             lowest;
-  logic [ NUM_LANES-1:0]                             lowest_q;
-  logic [ NUM_LANES-1:0]                             winner;
-  logic [ NUM_LANES-1:0]                             adjust_next;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_next;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0][DIFF_W-1:0] score_lead_next;
-  logic [ NUM_LANES-1:0]                             ref_q;
-  logic [ NUM_LANES-1:0][   LEVEL_W-1:0]             snapshot_q;
-  logic [ NUM_LANES-1:0]                             adjust_q;
-  logic [ NUM_LANES-1:0][  OFFSET_W-1:0]             take_q;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             same;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             not_later;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             phase_above;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             beats;
+  logic [ NUM_LANES-1:0]                              settle;
+  logic [ NUM_LANES-1:0]                              restart;
+  logic [ NUM_LANES-1:0]                              restart_q;
+  logic [ NUM_LANES-1:0]                              last;
+  logic [ NUM_LANES-1:0]                              lowest;
+  logic [ NUM_LANES-1:0]                              lowest_q;
+  logic [ NUM_LANES-1:0]                              winner;
+  logic [ NUM_LANES-1:0]                              adjust_next;
+  logic [ NUM_LANES-1:0]                              split_next;
+  logic [ NUM_LANES-1:0]                              split_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             take_next;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0][DIFF_W-1:0] score_lead_q;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0][DIFF_W-1:0] score_lead_next;
+  logic [ NUM_LANES-1:0]                              ref_q;
+  logic [ NUM_LANES-1:0][    LEVEL_W-1:0]             snapshot_q;
+  logic [ NUM_LANES-1:0]                              measured_q;
+  logic [ NUM_LANES-1:0]                              skew_update_q;
+  logic [ NUM_LANES-1:0][GROUP_IDX_W-1:0]             group_end_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             phase_end_q;
+  logic [ NUM_LANES-1:0][    LEVEL_W-1:0]             ref_level_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             ref_phase_q;
+  logic [ NUM_LANES-1:0]                              adjust_q;
+  logic [ NUM_LANES-1:0][   OFFSET_W-1:0]             take_q;
 
-  logic [ NUM_LANES-1:0][   AHEAD_W-1:0]             ahead_level;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_not_later;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_level_not_above;
-  logic [ NUM_LANES-1:0][ NUM_LANES-1:0]             ahead_far;
-  logic [ NUM_LANES-1:0]                             ahead_lowest;
-  logic [ NUM_LANES-1:0]                             ahead_lowest_level;
-  logic [ NUM_LANES-1:0]                             ahead_far_if_ref;
-  logic [ NUM_LANES-1:0]                             ahead_rewind_if_ref;
-  logic [ NUM_LANES-1:0][    LEAD_W-1:0]             ahead_lead_if_ref;
-  logic [ NUM_LANES-1:0]                             lowest_ahead_q;
-  logic [ NUM_LANES-1:0]                             far_if_ref_q;
-  logic [ NUM_LANES-1:0]                             rewind_if_ref_q;
-  logic [ NUM_LANES-1:0][    LEAD_W-1:0]             lead_if_ref_q;
+  logic [ NUM_LANES-1:0][    AHEAD_W-1:0]             ahead_level_q;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             ahead_not_later;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             ahead_level_not_above;
+  logic [ NUM_LANES-1:0][  NUM_LANES-1:0]             ahead_far;
+  logic [ NUM_LANES-1:0]                              ahead_lowest;
+  logic [ NUM_LANES-1:0]                              ahead_lowest_level;
+  logic [ NUM_LANES-1:0]                              ahead_far_if_ref;
+  logic [ NUM_LANES-1:0]                              ahead_rewind_if_ref;
+  logic [ NUM_LANES-1:0][     LEAD_W-1:0]             ahead_lead_if_ref;
+  logic [ NUM_LANES-1:0]                              lowest_ahead_q;
+  logic [ NUM_LANES-1:0]                              far_if_ref_q;
+  logic [ NUM_LANES-1:0]                              rewind_if_ref_q;
+  logic [ NUM_LANES-1:0][     LEAD_W-1:0]             lead_if_ref_q;
 
-  logic [NUM_GROUPS-1:0]                             limit_fail_next;
-  logic [NUM_GROUPS-1:0]                             rewind_next;
-  logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_next;
-  logic [NUM_GROUPS-1:0][    LEAD_W-1:0]             lead_next;
-  logic [NUM_GROUPS-1:0]                             limit_fail_q;
-  logic [NUM_GROUPS-1:0]                             rewind_q;
-  logic [NUM_GROUPS-1:0][    OFFSET_W:0]             delta_q;
-  logic [NUM_GROUPS-1:0][    LEAD_W-1:0]             lead_q;
-  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]             ref_lane_next;
-  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0]             phase_next;
-  logic [NUM_GROUPS-1:0][           1:0]             back_next;
-  logic [NUM_GROUPS-1:0][LANE_IDX_W-1:0]             ref_lane_q;
-  logic [NUM_GROUPS-1:0][  OFFSET_W-1:0]             phase_q;
-  logic [NUM_GROUPS-1:0][           1:0]             back_q;
+  logic [NUM_GROUPS-1:0]                              limit_fail_next;
+  logic [NUM_GROUPS-1:0]                              rewind_next;
+  logic [NUM_GROUPS-1:0][     OFFSET_W:0]             delta_next;
+  logic [NUM_GROUPS-1:0][     LEAD_W-1:0]             lead_next;
+  logic [NUM_GROUPS-1:0]                              limit_fail_q;
+  logic [NUM_GROUPS-1:0]                              rewind_q;
+  logic [NUM_GROUPS-1:0][     OFFSET_W:0]             delta_q;
+  logic [NUM_GROUPS-1:0][     LEAD_W-1:0]             lead_q;
+  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0]             ref_lane_next;
+  logic [NUM_GROUPS-1:0][   OFFSET_W-1:0]             phase_next;
+  logic [NUM_GROUPS-1:0][            1:0]             back_next;
+  logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0]             ref_lane_q;
+  logic [NUM_GROUPS-1:0][   OFFSET_W-1:0]             phase_q;
+  logic [NUM_GROUPS-1:0][            1:0]             back_q;
 
   // distance in UI between two lanes, from FIFO levels and marker phases
   function automatic logic signed [SPAN_W-1:0] span(
@@ -152,22 +164,32 @@ module pho_deskew_rank
     end
   end
 
-  // the same order one cycle ahead, registered for the final choice
-  // the group pops the same count from all its lanes, so the level differences of the next
-  // cycle are those of this level plus the next valid word, and need not wait for the pop
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      ahead_level[lane] = AHEAD_W'(fifo_rank_level_s2[lane]) + AHEAD_W'(ingress_rank_valid_s1[lane]);
+  // levels two cycles ahead
+  // the group pops the same count from all its lanes, so the level differences two cycles on
+  // are those of this level plus the valid words of the next two cycles, and need not wait for
+  // the pops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_level_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        ahead_level_q[lane] <= AHEAD_W'(fifo_rank_level_s2[lane]) +
+            AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
+      end
     end
+  end
+
+  // the order of those levels, registered for the final choice in the cycle after
+  always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int other = 0; other < NUM_LANES; other++) begin
         logic signed [AHEAD_W:0] words;
-        ahead_not_later[lane][other] = (ahead_level[lane] < ahead_level[other]) ||
-            ((ahead_level[lane] == ahead_level[other]) &&
+        ahead_not_later[lane][other] = (ahead_level_q[lane] < ahead_level_q[other]) ||
+            ((ahead_level_q[lane] == ahead_level_q[other]) &&
              (lane_rank_phase[lane] >= lane_rank_phase[other]));
-        ahead_level_not_above[lane][other] = ahead_level[lane] <= ahead_level[other];
+        ahead_level_not_above[lane][other] = ahead_level_q[lane] <= ahead_level_q[other];
         // the limit is a whole number of words, so the phases decide only at exactly that many
-        words = (AHEAD_W + 1)'(ahead_level[lane]) - (AHEAD_W + 1)'(ahead_level[other]);
+        words = (AHEAD_W + 1)'(ahead_level_q[lane]) - (AHEAD_W + 1)'(ahead_level_q[other]);
         ahead_far[lane][other] = (words > (AHEAD_W + 1)'(LIMIT_WORDS)) ||
             (words < -(AHEAD_W + 1)'(LIMIT_WORDS)) ||
             ((words == (AHEAD_W + 1)'(LIMIT_WORDS)) && phase_above[other][lane]) ||
@@ -196,8 +218,8 @@ module pho_deskew_rank
           ahead_rewind_if_ref[lane] = 1'b1;
         end
       end
-      ahead_lead_if_ref[lane] = LEAD_W'(span(ahead_level[first], lane_rank_phase[first],
-                                             ahead_level[lane], lane_rank_phase[lane]));
+      ahead_lead_if_ref[lane] = LEAD_W'(span(ahead_level_q[first], lane_rank_phase[first],
+                                             ahead_level_q[lane], lane_rank_phase[lane]));
     end
   end
 
@@ -210,15 +232,16 @@ module pho_deskew_rank
       for (int other = 0; other < NUM_LANES; other++) begin
         logic signed [       DIFF_W-1:0] lead;
         logic        [TOTAL_OFFSETS-1:0] lead_at_least;
-        logic signed [              3:0] need;
+        logic        [       PICK_W-1:0] pick;
         lead = signed'(score_lead_q[lane][other]);
         for (int index = 0; index < TOTAL_OFFSETS; index++) begin
           lead_at_least[index] = lead >= DIFF_W'(index - 2);
         end
-        // the lower lane wins a tie, so the higher one needs a lead of one
-        need = 4'(lane > other) - 4'(lowest_q[lane]) + 4'(lowest_q[other]) -
-            4'(lowest_ahead_q[lane]) + 4'(lowest_ahead_q[other]);
-        beats[lane][other] = lead_at_least[need+2];
+        // the lower lane wins a tie, so the higher one needs a lead of one; the pick is the
+        // needed lead plus 2, from 0 to 5
+        pick = PICK_W'(2) + PICK_W'(lane > other) - PICK_W'(lowest_q[lane]) +
+            PICK_W'(lowest_q[other]) - PICK_W'(lowest_ahead_q[lane]) + PICK_W'(lowest_ahead_q[other]);
+        beats[lane][other] = lead_at_least[pick];
       end
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -233,11 +256,13 @@ module pho_deskew_rank
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       adjust_next[lane] = 1'b0;
+      split_next[lane]  = 1'b0;
       take_next[lane]   = '0;
       for (int other = 0; other < NUM_LANES; other++) begin
         logic pick;
         pick = winner[other] && same[lane][other];
         adjust_next[lane] |= pick && phase_above[lane][other];
+        split_next[lane] |= pick && (phase_above[lane][other] || phase_above[other][lane]);
         take_next[lane] |= {OFFSET_W{pick}} & (lane_rank_phase[other] - lane_rank_phase[lane]);
       end
     end
@@ -275,15 +300,15 @@ module pho_deskew_rank
       rewind_if_ref_q <= '0;
       lead_if_ref_q   <= '0;
     end else begin
+      // loaded in every cycle, since only the values at t_end are used and the settle state
+      // would be a late enable for all of them
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (settle[lane]) begin
-          lowest_q[lane]        <= lowest[lane];
-          restart_q[lane]       <= restart[lane];
-          lowest_ahead_q[lane]  <= ahead_lowest[lane];
-          far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
-          rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
-          lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
-        end
+        lowest_q[lane]        <= lowest[lane];
+        restart_q[lane]       <= settle[lane] && restart[lane];
+        lowest_ahead_q[lane]  <= ahead_lowest[lane];
+        far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
+        rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
+        lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
       end
     end
   end
@@ -293,7 +318,10 @@ module pho_deskew_rank
       score_lead_q <= '0;
       ref_q        <= '0;
       snapshot_q   <= '0;
+      group_end_q  <= '0;
+      phase_end_q  <= '0;
       adjust_q     <= '0;
+      split_q      <= '0;
       take_q       <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -303,10 +331,13 @@ module pho_deskew_rank
           end
         end
         if (last[lane]) begin
-          ref_q[lane]      <= winner[lane];
-          snapshot_q[lane] <= fifo_rank_level_s2[lane];
-          adjust_q[lane]   <= adjust_next[lane];
-          take_q[lane]     <= take_next[lane];
+          ref_q[lane]       <= winner[lane];
+          snapshot_q[lane]  <= fifo_rank_level_s2[lane];
+          group_end_q[lane] <= cfg_rank_group_s2[lane];
+          phase_end_q[lane] <= lane_rank_phase[lane];
+          adjust_q[lane]    <= adjust_next[lane];
+          split_q[lane]     <= split_next[lane];
+          take_q[lane]      <= take_next[lane];
         end
       end
     end
@@ -336,21 +367,44 @@ module pho_deskew_rank
     end
   end
 
-  // reference lane of each group and the skew report
+  // skew report, with the reference lane's level and phase picked in the cycle after t_end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      measured_q    <= '0;
+      skew_update_q <= '0;
+      ref_level_q   <= '0;
+      ref_phase_q   <= '0;
+    end else begin
+      measured_q    <= last;
+      skew_update_q <= measured_q;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (measured_q[lane]) begin
+          logic [ LEVEL_W-1:0] level;
+          logic [OFFSET_W-1:0] phase;
+          level = '0;
+          phase = '0;
+          for (int other = 0; other < NUM_LANES; other++) begin
+            if (measured_q[other] && ref_q[other] && (group_end_q[other] == group_end_q[lane])) begin
+              level = snapshot_q[other];
+              phase = phase_end_q[other];
+            end
+          end
+          ref_level_q[lane] <= level;
+          ref_phase_q[lane] <= phase;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic signed [SPAN_W-1:0] skew;
-      skew = '0;
-      for (int other = 0; other < NUM_LANES; other++) begin
-        if (ref_q[other] && same[lane][other]) begin
-          skew = span(
-            AHEAD_W'(snapshot_q[lane]),
-            lane_rank_phase[lane],
-            AHEAD_W'(snapshot_q[other]),
-            lane_rank_phase[other]
-          );
-        end
-      end
+      skew = span(
+        AHEAD_W'(snapshot_q[lane]),
+        phase_end_q[lane],
+        AHEAD_W'(ref_level_q[lane]),
+        ref_phase_q[lane]
+      );
       if (skew > SPAN_W'(SKEW_HIGH)) begin
         rank_lane_skew[lane] = SKEW_W'(SKEW_HIGH);
       end else if (skew < SPAN_W'(SKEW_LOW)) begin
@@ -361,7 +415,11 @@ module pho_deskew_rank
     end
   end
 
+  // the lanes of each settle that ended, whatever their membership now
+  assign rank_lane_skew_update = skew_update_q;
   assign rank_lane_adjust      = adjust_q;
+  // take is nonzero, so the aligned word starts in the word before the head
+  assign rank_lane_split       = split_q;
   assign rank_lane_take        = take_q;
   assign rank_group_limit_fail = limit_fail_q;
   assign rank_group_rewind     = rewind_q;
