@@ -166,6 +166,37 @@ package pho_pkg;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_seq_cfg_t;
 
+  // narrow distances of one level for one of the three words after an entry
+  localparam int unsigned SEQ_LEFT_W = 8;
+  localparam int unsigned SEQ_DISTANCE_WORDS = 3;
+  localparam int unsigned SEQ_WORD_AHEAD = 0;
+  localparam int unsigned SEQ_WORD_LATER = 1;
+  localparam int unsigned SEQ_WORD_LATEST = 2;
+
+  typedef struct packed {
+    logic [SEQ_LEFT_W-1:0] bound_max_left;
+    logic [SEQ_LEFT_W-1:0] fresh_span_left;
+    logic [SEQ_LEFT_W-1:0] fresh_max_left;
+    logic [OFFSET_W:0]     fresh_low;
+    logic                  fresh_near_zero;
+    logic                  fresh_near_wrap;
+  } pho_seq_distance_t;
+
+  // window of a level entered at one offset of the previous word
+  typedef struct packed {
+    logic [OFFSET_W:0]   open;
+    logic [OFFSET_W:0]   limit;
+    logic                wrap;
+    logic [OFFSET_W-1:0] wrap_index;
+  } pho_seq_fresh_t;
+
+  // counts of one level at every opening and wrap offset of a word
+  typedef struct packed {
+    logic [WORD_W-1:0][OFFSET_W:0] step;
+    logic [WORD_W-1:0][OFFSET_W:0] gap;
+    logic [WORD_W-1:0][OFFSET_W:0] wrap_step;
+  } pho_seq_open_t;
+
   // trigger output and cross-trigger setup, shadowed
   typedef struct packed {
     logic                   enable;

@@ -1,72 +1,59 @@
 module pho_seq_distance
   import pho_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
-    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
-    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_span_low,
-    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
-    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
-    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_max_low,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
-    input  logic [NUM_GROUPS-1:0]                  top_distance_valid_s15,
-    input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
-    input  logic [           2:0]                  loop_distance_mode_hot,
-    input  logic [  OFFSET_W-1:0]                  loop_distance_entry_offset,
-    input  logic                                   loop_distance_boundary,
-    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
-    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_setup,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_max_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_span_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_max_left_s14,
-    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_low_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_zero_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_wrap_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_later_max_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_span_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_max_left_s14,
-    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_later_low_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_zero_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_wrap_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_latest_max_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_span_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_max_left_s14,
-    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_zero_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_wrap_s14,
-    output logic [           7:0]                  distance_reduce_stay_span_left,
-    output logic [           7:0]                  distance_reduce_stay_max_left,
-    output logic [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
-    output logic                                   distance_reduce_stay_wrap
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_span_over,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_span_under,
+    input logic [NUM_LEVELS-1:0][7:0] cfg_reduce_span_low,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_max_over,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_max_under,
+    input logic [NUM_LEVELS-1:0][7:0] cfg_reduce_max_low,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s13,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
+    input logic [NUM_GROUPS-1:0] top_distance_valid_s15,
+    input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
+    input logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12,
+    input logic [NUM_LEVELS-1:0] report_distance_back_valid_s14,
+    input logic [2:0] loop_distance_mode_hot,
+    input logic [OFFSET_W-1:0] loop_distance_entry_offset,
+    input logic loop_distance_boundary,
+    input logic [NUM_LEVELS-1:0] loop_distance_level_hot_wide,
+    input logic [NUM_LEVELS-1:0] loop_distance_level_hot_setup,
+    output pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14,
+    output pho_seq_fresh_t [NUM_LEVELS-1:0][WORD_W-1:0] distance_reduce_fresh_s14,
+    output logic [7:0] distance_reduce_stay_span_left,
+    output logic [7:0] distance_reduce_stay_max_left,
+    output logic [OFFSET_W-1:0] distance_reduce_stay_wrap_index,
+    output logic distance_reduce_stay_wrap
 );
 
+  localparam logic [1:0] MODE_PERSIST = 2'd0;
   localparam logic [1:0] MODE_FRESH = 2'd1;
   localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
-  localparam int unsigned COUNT_W = OFFSET_W + 1;
-  localparam int unsigned LEFT_W = 8;
+  localparam int unsigned LEFT_W = SEQ_LEFT_W;
   localparam int unsigned HALF_W = TIMESTAMP_W / 2;
   localparam int unsigned PART_W = TIMESTAMP_W / 3;
   localparam int unsigned NEAR_W = DISTANCE_W + 1;
-  localparam int unsigned SPLIT_W = TIMESTAMP_W / 2;
-  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
+  localparam logic [OFFSET_W:0] FULL = (OFFSET_W + 1)'(WORD_W);
 
   // The position differences around the loop's word are taken in three parts, the borrows are joined a
   // stage later, and the narrow forms of the distances follow in a third stage.
-  localparam int unsigned KINDS = 6;
-  localparam int unsigned BOUND_AHEAD = 0;
-  localparam int unsigned FRESH_AHEAD = 1;
-  localparam int unsigned BOUND_LATER = 2;
-  localparam int unsigned FRESH_LATER = 3;
-  localparam int unsigned BOUND_LATEST = 4;
-  localparam int unsigned FRESH_LATEST = 5;
+  // a boundary and a fresh entry for each word, in that order
+  localparam int unsigned KINDS = 2 * SEQ_DISTANCE_WORDS;
+  localparam int unsigned BOUND_AHEAD = 2 * SEQ_WORD_AHEAD;
+  localparam int unsigned FRESH_AHEAD = 2 * SEQ_WORD_AHEAD + 1;
+  localparam int unsigned BOUND_LATER = 2 * SEQ_WORD_LATER;
+  localparam int unsigned FRESH_LATER = 2 * SEQ_WORD_LATER + 1;
+  localparam int unsigned BOUND_LATEST = 2 * SEQ_WORD_LATEST;
+  localparam int unsigned FRESH_LATEST = 2 * SEQ_WORD_LATEST + 1;
 
   logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] low_s12;
   logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] middle_s12;
@@ -147,123 +134,122 @@ module pho_seq_distance
     return low - distance[7:0];
   endfunction
 
+  // the same with an entry offset added, which the adder takes as a third operand
+  function automatic logic signed [LEFT_W-1:0] near_left_plus(
+      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [7:0] low,
+      logic [TIMESTAMP_W-1:0] distance, logic [OFFSET_W-1:0] entry);
+    if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over))
+      return -LEFT_W'(signed'(64)) + LEFT_W'(entry);
+    if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under)))
+      return LEFT_W'(signed'(63)) + LEFT_W'(entry);
+    return low - distance[7:0] + LEFT_W'(entry);
+  endfunction
+
   // narrow distances of every level for the three words after a fresh or boundary entry
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_max_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_span_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_max_left_s14;
-  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_low_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_span_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_later_low_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_later_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_later_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_span_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_latest_low_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_latest_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_latest_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
+  logic              [        NUM_LEVELS-1:0][     KINDS-1:0][TIMESTAMP_W-1:0] level_distance;
+  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0]                  word_next;
+  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0]                  word_s14;
+  logic              [        NUM_LEVELS-1:0][NUM_GROUPS-1:0]                  group_hot_s14;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        level_distance[level][kind] = '0;
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (group_hot_s13[kind][level][g])
+            level_distance[level][kind] = level_distance[level][kind] | difference_s13[kind][g];
+        end
+      end
+      for (int word = 0; word < SEQ_DISTANCE_WORDS; word++) begin
+        logic [TIMESTAMP_W-1:0] bound;
+        logic [TIMESTAMP_W-1:0] fresh;
+        bound = level_distance[level][2*word];
+        fresh = level_distance[level][2*word+1];
+        word_next[word][level].bound_max_left =
+            near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
+                         cfg_reduce_max_low[level], bound);
+        word_next[word][level].fresh_span_left = near_left_of(
+          cfg_reduce_span_over[level],
+          cfg_reduce_span_under[level],
+          cfg_reduce_span_low[level],
+          fresh
+        );
+        word_next[word][level].fresh_max_left =
+            near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
+                         cfg_reduce_max_low[level], fresh);
+        word_next[word][level].fresh_low = fresh[OFFSET_W:0];
+        word_next[word][level].fresh_near_zero = fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;
+        word_next[word][level].fresh_near_wrap = &fresh[TIMESTAMP_W-1:OFFSET_W+1];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_max_left_s14         <= '0;
-      fresh_span_left_s14        <= '0;
-      fresh_max_left_s14         <= '0;
-      fresh_low_s14              <= '0;
-      fresh_near_zero_s14        <= '0;
-      fresh_near_wrap_s14        <= '0;
-      bound_later_max_left_s14   <= '0;
-      fresh_later_span_left_s14  <= '0;
-      fresh_later_max_left_s14   <= '0;
-      fresh_later_low_s14        <= '0;
-      fresh_later_near_zero_s14  <= '0;
-      fresh_later_near_wrap_s14  <= '0;
-      bound_latest_max_left_s14  <= '0;
-      fresh_latest_span_left_s14 <= '0;
-      fresh_latest_max_left_s14  <= '0;
-      fresh_latest_low_s14       <= '0;
-      fresh_latest_near_zero_s14 <= '0;
-      fresh_latest_near_wrap_s14 <= '0;
-      group_hot_s14              <= '0;
+      word_s14      <= '0;
+      group_hot_s14 <= '0;
+    end else begin
+      word_s14      <= word_next;
+      group_hot_s14 <= group_hot_s13[BOUND_AHEAD];
+    end
+  end
+
+  function automatic logic [OFFSET_W:0] open_of(logic signed [LEFT_W-1:0] left, logic word_valid);
+    if (left <= 0) return '0;
+    if (!word_valid || left >= LEFT_W'(signed'(WORD_W))) return FULL;
+    return (OFFSET_W + 1)'(left);
+  endfunction
+
+  function automatic logic [OFFSET_W:0] limit_of(logic signed [LEFT_W-1:0] left, logic word_valid);
+    if (left < 0) return '0;
+    if (!word_valid || left >= LEFT_W'(signed'(WORD_W - 1))) return FULL;
+    return (OFFSET_W + 1)'(left) + (OFFSET_W + 1)'(1);
+  endfunction
+
+  // Window of the word after the loop's for an entry at every offset of the loop's word, so the loop
+  // only selects it. An offset beyond a distance below 32 steps back, a huge distance modulo 2^48.
+  pho_seq_fresh_t [NUM_LEVELS-1:0][WORD_W-1:0] fresh_s14;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_s14 <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
-        distance = '0;
-        for (int kind = 0; kind < KINDS; kind++) begin
-          for (int g = 0; g < NUM_GROUPS; g++) begin
-            if (group_hot_s13[kind][level][g])
-              distance[kind] = distance[kind] | difference_s13[kind][g];
-          end
+        for (int offset = 0; offset < WORD_W; offset++) begin
+          logic        [OFFSET_W-1:0] entry;
+          logic signed [  LEFT_W-1:0] difference;
+          logic                       under;
+          logic                       valid;
+          valid = report_distance_ahead_valid_s12[level];
+          entry = report_distance_back_valid_s14[level] ? OFFSET_W'(offset) : '0;
+          difference = $signed(LEFT_W'(word_next[SEQ_WORD_AHEAD][level].fresh_low)) -
+              $signed(LEFT_W'(entry));
+          under = word_next[SEQ_WORD_AHEAD][level].fresh_near_zero && difference < 0;
+          fresh_s14[level][offset].open <= under ? '0 : open_of(
+              near_left_plus(
+                  cfg_reduce_span_over[level],
+                  cfg_reduce_span_under[level],
+                  cfg_reduce_span_low[level],
+                  level_distance[level][FRESH_AHEAD],
+                  entry
+              ),
+              valid
+          );
+          fresh_s14[level][offset].limit <= under ? '0 : limit_of(
+              near_left_plus(
+                  cfg_reduce_max_over[level],
+                  cfg_reduce_max_under[level],
+                  cfg_reduce_max_low[level],
+                  level_distance[level][FRESH_AHEAD],
+                  entry
+              ),
+              valid
+          );
+          fresh_s14[level][offset].wrap <= (under || (word_next[SEQ_WORD_AHEAD][level].fresh_near_wrap && difference > LEFT_W'(signed'(WORD_W)))) && valid;
+          // the wrap lies 32 less the low bits of the difference into the word, and index 0 is offset 32
+          fresh_s14[level][offset].wrap_index <= entry - word_next[SEQ_WORD_AHEAD][level].fresh_low[OFFSET_W-1:0];
         end
-        bound_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[BOUND_AHEAD]
-        );
-        fresh_span_left_s14[level] <= near_left_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
-            distance[FRESH_AHEAD]
-        );
-        fresh_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[FRESH_AHEAD]
-        );
-        fresh_low_s14[level] <= distance[FRESH_AHEAD][OFFSET_W:0];
-        fresh_near_zero_s14[level] <= distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_near_wrap_s14[level] <= &distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1];
-        bound_later_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[BOUND_LATER]
-        );
-        fresh_later_span_left_s14[level] <= near_left_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
-            distance[FRESH_LATER]
-        );
-        fresh_later_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[FRESH_LATER]
-        );
-        fresh_later_low_s14[level] <= distance[FRESH_LATER][OFFSET_W:0];
-        fresh_later_near_zero_s14[level] <= distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_later_near_wrap_s14[level] <= &distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1];
-        bound_latest_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[BOUND_LATEST]
-        );
-        fresh_latest_span_left_s14[level] <= near_left_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
-            distance[FRESH_LATEST]
-        );
-        fresh_latest_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[FRESH_LATEST]
-        );
-        fresh_latest_low_s14[level] <= distance[FRESH_LATEST][OFFSET_W:0];
-        fresh_latest_near_zero_s14[level] <= distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_latest_near_wrap_s14[level] <= &distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1];
       end
-      group_hot_s14 <= group_hot_s13[BOUND_AHEAD];
     end
   end
 
@@ -328,6 +314,46 @@ module pho_seq_distance
     end
   end
 
+  // a difference in thirds, each upper third picked by the borrow of the one below it
+  function automatic logic [TIMESTAMP_W-1:0] split_difference_of(
+      logic [TIMESTAMP_W-1:0] minuend, logic [TIMESTAMP_W-1:0] subtrahend);
+    logic [  PART_W:0] low;
+    logic [  PART_W:0] middle;
+    logic [  PART_W:0] middle_less;
+    logic [PART_W-1:0] high;
+    logic [PART_W-1:0] high_less;
+    logic              borrow;
+    low         = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]};
+    middle      = {1'b0, minuend[2*PART_W-1:PART_W]} - {1'b0, subtrahend[2*PART_W-1:PART_W]};
+    middle_less = {1'b0, minuend[2*PART_W-1:PART_W]} + {1'b1, ~subtrahend[2*PART_W-1:PART_W]};
+    high        = minuend[TIMESTAMP_W-1:2*PART_W] - subtrahend[TIMESTAMP_W-1:2*PART_W];
+    high_less   = minuend[TIMESTAMP_W-1:2*PART_W] + ~subtrahend[TIMESTAMP_W-1:2*PART_W];
+    borrow      = low[PART_W] ? middle_less[PART_W] : middle[PART_W];
+    return {
+      borrow ? high_less : high,
+      low[PART_W] ? middle_less[PART_W-1:0] : middle[PART_W-1:0],
+      low[PART_W-1:0]
+    };
+  endfunction
+
+  // the differences from an entry word in flight are taken a stage ahead
+  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] from_fresh_s15;
+  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] from_boundary_s15;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_fresh_s15    <= '0;
+      from_boundary_s15 <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        from_fresh_s15[g] <= split_difference_of(top_distance_base_s9[g], top_distance_base_s14[g]);
+        from_boundary_s15[g] <= split_difference_of(
+            top_distance_base_s9[g], top_distance_base_s13[g]
+        );
+      end
+    end
+  end
+
   // Distance of a stay from its entry word, two words ahead of the loop's word, with the entry offset
   // still to subtract. The subtraction selects the upper half by the borrow of the lower one, and the
   // compares take the next stage. The first word of a stay reads the precomputed form instead.
@@ -353,14 +379,13 @@ module pho_seq_distance
       stay_max_under  <= '0;
       stay_max_low    <= '0;
     end else begin
+      // the three candidates are subtracted from registers and the mode picks one afterwards
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [  SPLIT_W:0] low;
-        logic [SPLIT_W-1:0] high;
-        logic [SPLIT_W-1:0] high_less;
-        low = {1'b0, top_distance_base_s10[g][SPLIT_W-1:0]} - {1'b0, entry_position_now[g][SPLIT_W-1:0]};
-        high = top_distance_base_s10[g][TIMESTAMP_W-1:SPLIT_W] - entry_position_now[g][TIMESTAMP_W-1:SPLIT_W];
-        high_less = top_distance_base_s10[g][TIMESTAMP_W-1:SPLIT_W] + ~entry_position_now[g][TIMESTAMP_W-1:SPLIT_W];
-        stay_distance[g] <= {low[SPLIT_W] ? high_less : high, low[SPLIT_W-1:0]};
+        logic [TIMESTAMP_W-1:0] from_stay;
+        from_stay = split_difference_of(top_distance_base_s10[g], entry_position[g]);
+        stay_distance[g] <= ({TIMESTAMP_W{loop_distance_mode_hot[MODE_PERSIST]}} & from_stay) |
+            ({TIMESTAMP_W{loop_distance_mode_hot[MODE_FRESH]}} & from_fresh_s15[g]) |
+            ({TIMESTAMP_W{loop_distance_mode_hot[MODE_BOUNDARY]}} & from_boundary_s15[g]);
       end
       stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
                          loop_distance_entry_offset : '0;
@@ -375,17 +400,17 @@ module pho_seq_distance
   end
 
   // distance of a level that stays, against the thresholds of its level
-  logic signed [ LEFT_W-1:0] stay_span_left;
-  logic signed [ LEFT_W-1:0] stay_max_left;
-  logic                      stay_wrap;
-  logic        [COUNT_W-1:0] stay_wrap_at;
+  logic signed [  LEFT_W-1:0] stay_span_left;
+  logic signed [  LEFT_W-1:0] stay_max_left;
+  logic                       stay_wrap;
+  logic        [OFFSET_W-1:0] stay_wrap_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stay_span_left <= '0;
-      stay_max_left  <= '0;
-      stay_wrap      <= 1'b0;
-      stay_wrap_at   <= '0;
+      stay_span_left  <= '0;
+      stay_max_left   <= '0;
+      stay_wrap       <= 1'b0;
+      stay_wrap_index <= '0;
     end else begin
       logic        [TIMESTAMP_W-1:0] distance;
       logic signed [     LEFT_W-1:0] difference;
@@ -403,31 +428,15 @@ module pho_seq_distance
           stay_max_over, stay_max_under, stay_max_low, distance
       ) + LEFT_W'(stay_offset);
       stay_wrap      <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > LEFT_W'(signed'(WORD_W)));
-      stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
+      stay_wrap_index <= OFFSET_W'(0) - difference[OFFSET_W-1:0];
     end
   end
 
-  assign distance_reduce_bound_max_left_s14         = bound_max_left_s14;
-  assign distance_reduce_fresh_span_left_s14        = fresh_span_left_s14;
-  assign distance_reduce_fresh_max_left_s14         = fresh_max_left_s14;
-  assign distance_reduce_fresh_low_s14              = fresh_low_s14;
-  assign distance_reduce_fresh_near_zero_s14        = fresh_near_zero_s14;
-  assign distance_reduce_fresh_near_wrap_s14        = fresh_near_wrap_s14;
-  assign distance_reduce_bound_later_max_left_s14   = bound_later_max_left_s14;
-  assign distance_reduce_fresh_later_span_left_s14  = fresh_later_span_left_s14;
-  assign distance_reduce_fresh_later_max_left_s14   = fresh_later_max_left_s14;
-  assign distance_reduce_fresh_later_low_s14        = fresh_later_low_s14;
-  assign distance_reduce_fresh_later_near_zero_s14  = fresh_later_near_zero_s14;
-  assign distance_reduce_fresh_later_near_wrap_s14  = fresh_later_near_wrap_s14;
-  assign distance_reduce_bound_latest_max_left_s14  = bound_latest_max_left_s14;
-  assign distance_reduce_fresh_latest_span_left_s14 = fresh_latest_span_left_s14;
-  assign distance_reduce_fresh_latest_max_left_s14  = fresh_latest_max_left_s14;
-  assign distance_reduce_fresh_latest_low_s14       = fresh_latest_low_s14;
-  assign distance_reduce_fresh_latest_near_zero_s14 = fresh_latest_near_zero_s14;
-  assign distance_reduce_fresh_latest_near_wrap_s14 = fresh_latest_near_wrap_s14;
-  assign distance_reduce_stay_span_left             = stay_span_left;
-  assign distance_reduce_stay_max_left              = stay_max_left;
-  assign distance_reduce_stay_wrap_at               = stay_wrap_at;
-  assign distance_reduce_stay_wrap                  = stay_wrap;
+  assign distance_reduce_word_s14        = word_s14;
+  assign distance_reduce_fresh_s14       = fresh_s14;
+  assign distance_reduce_stay_span_left  = stay_span_left;
+  assign distance_reduce_stay_max_left   = stay_max_left;
+  assign distance_reduce_stay_wrap_index = stay_wrap_index;
+  assign distance_reduce_stay_wrap       = stay_wrap;
 
 endmodule

@@ -42,21 +42,26 @@ module pho_seq_loop
     output logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     output logic loop_reduce_boundary,
     output logic loop_reduce_exact,
-    output logic [OFFSET_W:0] loop_reduce_step,
     output logic [10:0] loop_reduce_carried,
-    output logic [OFFSET_W:0] loop_reduce_fresh_count,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
+    output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_table,
+    output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_fresh,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_reduce_entry_hot,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup,
-    output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
-    output logic loop_top_valid_s15,
-    output logic [LEVEL_IDX_W-1:0] loop_top_level_s15,
-    output logic loop_top_first_s15,
-    output logic [OFFSET_W-1:0] loop_top_first_offset_s15,
-    output logic [1:0] loop_top_chain_count_s15,
-    output logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
-    output logic loop_top_trigger_s15,
+    output logic [2:0] loop_count_mode_hot,
+    output logic [NUM_LEVELS-1:0] loop_count_level_hot,
+    output logic [OFFSET_W:0] loop_count_step,
+    output logic [OFFSET_W:0] loop_count_stay_step,
+    output logic [OFFSET_W:0] loop_count_fresh_count,
+    output logic loop_report_valid_s15,
+    output logic [LEVEL_IDX_W-1:0] loop_report_level_s15,
+    output logic loop_report_first_s15,
+    output logic [OFFSET_W-1:0] loop_report_first_offset_s15,
+    output logic [1:0] loop_report_chain_count_s15,
+    output logic [2:0][OFFSET_W-1:0] loop_report_chain_offset_s15,
+    output logic loop_report_trigger_s15,
     output logic [LEVEL_IDX_W-1:0] loop_top_level,
     output logic loop_top_stopped
 );
@@ -96,11 +101,15 @@ module pho_seq_loop
   (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_reduce;
   (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_prior;
   (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_wide;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_table;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_fresh;
   (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_setup;
   (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_count;
   (* keep *)logic    [            2:0]               loop_mode_hot_reduce;
+  (* keep *)logic    [            2:0]               loop_mode_hot_count;
   (* keep *)logic    [ NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
   (* keep *)logic    [     WORD_W-1:0]               loop_entry_hot_reduce;
+  (* keep *)logic    [ NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_fresh;
   logic                                    loop_boundary;
   window_t                                 loop_window;
 
@@ -357,11 +366,15 @@ module pho_seq_loop
       loop_level_hot_reduce  <= NUM_LEVELS'(1);
       loop_level_hot_prior   <= NUM_LEVELS'(1);
       loop_level_hot_wide    <= NUM_LEVELS'(1);
+      loop_level_hot_table   <= NUM_LEVELS'(1);
+      loop_level_hot_fresh   <= NUM_LEVELS'(1);
       loop_level_hot_setup   <= NUM_LEVELS'(1);
       loop_level_hot_count   <= NUM_LEVELS'(1);
       loop_mode_hot_reduce   <= 3'(1 << MODE_BOUNDARY);
+      loop_mode_hot_count    <= 3'(1 << MODE_BOUNDARY);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
+      loop_entry_hot_fresh   <= {NUM_LEVELS{WORD_W'(1)}};
       loop_boundary          <= 1'b1;
       loop_window            <= '0;
     end else begin
@@ -377,11 +390,15 @@ module pho_seq_loop
       loop_level_hot_reduce  <= next_level_hot;
       loop_level_hot_prior   <= next_level_hot;
       loop_level_hot_wide    <= next_level_hot;
+      loop_level_hot_table   <= next_level_hot;
+      loop_level_hot_fresh   <= next_level_hot;
       loop_level_hot_setup   <= next_level_hot;
       loop_level_hot_count   <= next_level_hot;
       loop_mode_hot_reduce   <= 3'(1 << next_mode);
+      loop_mode_hot_count    <= 3'(1 << next_mode);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
+      loop_entry_hot_fresh   <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_boundary          <= next_boundary;
       loop_window.ok         <= reduce_loop_ok;
       loop_window.target     <= reduce_loop_target;
@@ -396,36 +413,41 @@ module pho_seq_loop
   // completions of this word for the report stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_top_valid_s15        <= 1'b0;
-      loop_top_level_s15        <= '0;
-      loop_top_first_s15        <= 1'b0;
-      loop_top_first_offset_s15 <= '0;
-      loop_top_chain_count_s15  <= '0;
-      loop_top_chain_offset_s15 <= '0;
-      loop_top_trigger_s15      <= 1'b0;
+      loop_report_valid_s15        <= 1'b0;
+      loop_report_level_s15        <= '0;
+      loop_report_first_s15        <= 1'b0;
+      loop_report_first_offset_s15 <= '0;
+      loop_report_chain_count_s15  <= '0;
+      loop_report_chain_offset_s15 <= '0;
+      loop_report_trigger_s15      <= 1'b0;
     end else begin
-      loop_top_valid_s15        <= run;
-      loop_top_level_s15        <= loop_level;
-      loop_top_first_s15        <= done;
-      loop_top_first_offset_s15 <= first_offset;
-      loop_top_chain_count_s15  <= (done && !is_final) ? chain_count : 2'd0;
-      loop_top_chain_offset_s15 <= chain_offset;
-      loop_top_trigger_s15      <= done && (is_final || chain_end == END_TRIGGER);
+      loop_report_valid_s15        <= run;
+      loop_report_level_s15        <= loop_level;
+      loop_report_first_s15        <= done;
+      loop_report_first_offset_s15 <= first_offset;
+      loop_report_chain_count_s15  <= (done && !is_final) ? chain_count : 2'd0;
+      loop_report_chain_offset_s15 <= chain_offset;
+      loop_report_trigger_s15      <= done && (is_final || chain_end == END_TRIGGER);
     end
   end
 
   assign loop_reduce_level_hot       = loop_level_hot_reduce;
   assign loop_reduce_level_hot_prior = loop_level_hot_prior;
   assign loop_reduce_level_hot_wide  = loop_level_hot_wide;
+  assign loop_reduce_level_hot_table = loop_level_hot_table;
+  assign loop_reduce_level_hot_fresh = loop_level_hot_fresh;
+  assign loop_reduce_entry_hot       = loop_entry_hot_fresh;
   assign loop_reduce_level_hot_setup = loop_level_hot_setup;
-  assign loop_reduce_level_hot_count = loop_level_hot_count;
+  assign loop_count_level_hot        = loop_level_hot_count;
   assign loop_reduce_mode_hot        = loop_mode_hot_reduce;
+  assign loop_count_mode_hot         = loop_mode_hot_count;
   assign loop_reduce_entry_offset    = loop_entry_offset;
   assign loop_reduce_boundary        = loop_boundary;
   assign loop_reduce_exact           = window.exact;
-  assign loop_reduce_step            = window.step;
   assign loop_reduce_carried         = window.carried;
-  assign loop_reduce_fresh_count     = fresh_count;
+  assign loop_count_step             = window.step;
+  assign loop_count_stay_step        = loop_window.step;
+  assign loop_count_fresh_count      = fresh_count;
   assign loop_top_level              = loop_level;
   assign loop_top_stopped            = loop_armed && loop_stopped;
 
