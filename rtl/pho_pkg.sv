@@ -166,6 +166,22 @@ package pho_pkg;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_seq_cfg_t;
 
+  // sequencer loop: narrow count targets, the three ways a level is entered, and how a chain of
+  // advances within a word ends
+  localparam int unsigned SEQ_TARGET_W = 11;
+  localparam int unsigned SEQ_MODES = 3;
+  localparam int unsigned SEQ_MODE_W = 2;
+  localparam logic [SEQ_MODE_W-1:0] SEQ_MODE_PERSIST = 2'd0;
+  localparam logic [SEQ_MODE_W-1:0] SEQ_MODE_FRESH = 2'd1;
+  localparam logic [SEQ_MODE_W-1:0] SEQ_MODE_BOUNDARY = 2'd2;
+  localparam int unsigned SEQ_CHAIN_MAX = 3;
+  localparam int unsigned SEQ_CHAIN_COUNT_W = 2;
+  localparam int unsigned SEQ_END_W = 2;
+  localparam logic [SEQ_END_W-1:0] SEQ_END_PERSIST = 2'd0;
+  localparam logic [SEQ_END_W-1:0] SEQ_END_RESTART = 2'd1;
+  localparam logic [SEQ_END_W-1:0] SEQ_END_TRIGGER = 2'd2;
+  localparam logic [SEQ_END_W-1:0] SEQ_END_CONTINUE = 2'd3;
+
   // narrow distances of one level for one of the three words after an entry
   localparam int unsigned SEQ_LEFT_W = 8;
   localparam int unsigned SEQ_DISTANCE_WORDS = 3;

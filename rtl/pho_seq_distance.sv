@@ -21,7 +21,7 @@ module pho_seq_distance
     input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
     input logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12,
     input logic [NUM_LEVELS-1:0] report_distance_back_valid_s14,
-    input logic [2:0] loop_distance_mode_hot,
+    input logic [SEQ_MODES-1:0] loop_distance_mode_hot,
     input logic [OFFSET_W-1:0] loop_distance_entry_offset,
     input logic loop_distance_boundary,
     input logic [NUM_LEVELS-1:0] loop_distance_level_hot_wide,
@@ -34,13 +34,20 @@ module pho_seq_distance
     output logic distance_reduce_stay_wrap
 );
 
-  localparam logic [1:0] MODE_PERSIST = 2'd0;
-  localparam logic [1:0] MODE_FRESH = 2'd1;
-  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
   localparam int unsigned LEFT_W = SEQ_LEFT_W;
   localparam int unsigned HALF_W = TIMESTAMP_W / 2;
   localparam int unsigned PART_W = TIMESTAMP_W / 3;
+
+  typedef struct packed {
+    logic [PART_W-1:0] high;
+    logic [PART_W:0]   middle;
+  } plus_t;
+
+  function automatic plus_t plus_of(logic [TIMESTAMP_W-1:PART_W] upper);
+    plus_of.high   = upper[TIMESTAMP_W-1:2*PART_W] + PART_W'(1);
+    plus_of.middle = {1'b0, upper[2*PART_W-1:PART_W]} + (PART_W + 1)'(1);
+  endfunction
   localparam int unsigned NEAR_W = DISTANCE_W + 1;
   localparam logic [OFFSET_W:0] FULL = (OFFSET_W + 1)'(WORD_W);
 
@@ -134,15 +141,12 @@ module pho_seq_distance
     return low - distance[7:0];
   endfunction
 
-  // the same with an entry offset added, which the adder takes as a third operand
-  function automatic logic signed [LEFT_W-1:0] near_left_plus(
-      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [7:0] low,
-      logic [TIMESTAMP_W-1:0] distance, logic [OFFSET_W-1:0] entry);
-    if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over))
-      return -LEFT_W'(signed'(64)) + LEFT_W'(entry);
-    if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under)))
-      return LEFT_W'(signed'(63)) + LEFT_W'(entry);
-    return low - distance[7:0] + LEFT_W'(entry);
+  // whether a setting minus a distance saturates low or high in its narrow form
+  function automatic logic [1:0] near_saturation_of(
+      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [TIMESTAMP_W-1:0] distance);
+    logic low;
+    low = distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over);
+    return {!low && !at_least(distance[NEAR_W-1:0], NEAR_W'(under)), low};
   endfunction
 
   // narrow distances of every level for the three words after a fresh or boundary entry
@@ -208,6 +212,29 @@ module pho_seq_distance
 
   // Window of the word after the loop's for an entry at every offset of the loop's word, so the loop
   // only selects it. An offset beyond a distance below 32 steps back, a huge distance modulo 2^48.
+  logic [NUM_LEVELS-1:0][1:0] span_saturation;
+  logic [NUM_LEVELS-1:0][1:0] max_saturation;
+
+  // the compares start from the registered difference of every group, and the group is picked after
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      span_saturation[level] = '0;
+      max_saturation[level]  = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (group_hot_s13[FRESH_AHEAD][level][g]) begin
+          span_saturation[level] = span_saturation[level] | near_saturation_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            difference_s13[FRESH_AHEAD][g]
+          );
+          max_saturation[level] = max_saturation[level] |
+              near_saturation_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
+                                 difference_s13[FRESH_AHEAD][g]);
+        end
+      end
+    end
+  end
+
   pho_seq_fresh_t [NUM_LEVELS-1:0][WORD_W-1:0] fresh_s14;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,31 +247,30 @@ module pho_seq_distance
           logic signed [  LEFT_W-1:0] difference;
           logic                       under;
           logic                       valid;
+          logic signed [  LEFT_W-1:0] span_sum;
+          logic signed [  LEFT_W-1:0] max_sum;
           valid = report_distance_ahead_valid_s12[level];
           entry = report_distance_back_valid_s14[level] ? OFFSET_W'(offset) : '0;
           difference = $signed(LEFT_W'(word_next[SEQ_WORD_AHEAD][level].fresh_low)) -
               $signed(LEFT_W'(entry));
           under = word_next[SEQ_WORD_AHEAD][level].fresh_near_zero && difference < 0;
-          fresh_s14[level][offset].open <= under ? '0 : open_of(
-              near_left_plus(
-                  cfg_reduce_span_over[level],
-                  cfg_reduce_span_under[level],
-                  cfg_reduce_span_low[level],
-                  level_distance[level][FRESH_AHEAD],
-                  entry
-              ),
-              valid
-          );
-          fresh_s14[level][offset].limit <= under ? '0 : limit_of(
-              near_left_plus(
-                  cfg_reduce_max_over[level],
-                  cfg_reduce_max_under[level],
-                  cfg_reduce_max_low[level],
-                  level_distance[level][FRESH_AHEAD],
-                  entry
-              ),
-              valid
-          );
+          // the saturation is decided once per level and picks among the sums afterwards
+          span_sum = cfg_reduce_span_low[level] - level_distance[level][FRESH_AHEAD][7:0] + LEFT_W'(entry);
+          max_sum = cfg_reduce_max_low[level] - level_distance[level][FRESH_AHEAD][7:0] + LEFT_W'(entry);
+          if (under || span_saturation[level][0]) begin
+            fresh_s14[level][offset].open <= '0;
+          end else if (span_saturation[level][1]) begin
+            fresh_s14[level][offset].open <= FULL;
+          end else begin
+            fresh_s14[level][offset].open <= open_of(span_sum, valid);
+          end
+          if (under || max_saturation[level][0]) begin
+            fresh_s14[level][offset].limit <= '0;
+          end else if (max_saturation[level][1]) begin
+            fresh_s14[level][offset].limit <= FULL;
+          end else begin
+            fresh_s14[level][offset].limit <= limit_of(max_sum, valid);
+          end
           fresh_s14[level][offset].wrap <= (under || (word_next[SEQ_WORD_AHEAD][level].fresh_near_wrap && difference > LEFT_W'(signed'(WORD_W)))) && valid;
           // the wrap lies 32 less the low bits of the difference into the word, and index 0 is offset 32
           fresh_s14[level][offset].wrap_index <= entry - word_next[SEQ_WORD_AHEAD][level].fresh_low[OFFSET_W-1:0];
@@ -286,21 +312,44 @@ module pho_seq_distance
 
   // Entry position of a stay on every group, taken in the first word of the stay from the position
   // of its entry word. That word reads the position directly.
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position;
-  logic [NUM_GROUPS-1:0]                  entry_valid;
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position_now;
-  logic [NUM_GROUPS-1:0]                  entry_valid_now;
+  logic  [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position;
+  logic  [NUM_GROUPS-1:0]                  entry_valid;
+  logic  [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position_now;
+  logic  [NUM_GROUPS-1:0]                  entry_valid_now;
+  plus_t [NUM_GROUPS-1:0]                  entry_plus;
+  plus_t [NUM_GROUPS-1:0]                  entry_plus_now;
+  plus_t [NUM_GROUPS-1:0]                  plus_s13;
+  plus_t [NUM_GROUPS-1:0]                  plus_s14;
+  plus_t [NUM_GROUPS-1:0]                  plus_s15;
+
+  // upper thirds of the positions in flight plus one, for the borrow-selected differences below
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plus_s13 <= '0;
+      plus_s14 <= '0;
+      plus_s15 <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        plus_s13[g] <= plus_of(top_distance_base_s12[g][TIMESTAMP_W-1:PART_W]);
+        plus_s14[g] <= plus_of(top_distance_base_s13[g][TIMESTAMP_W-1:PART_W]);
+        plus_s15[g] <= plus_of(top_distance_base_s14[g][TIMESTAMP_W-1:PART_W]);
+      end
+    end
+  end
 
   always_comb begin
     entry_position_now = entry_position;
     entry_valid_now    = entry_valid;
-    if (loop_distance_mode_hot[MODE_FRESH]) begin
+    entry_plus_now     = entry_plus;
+    if (loop_distance_mode_hot[SEQ_MODE_FRESH]) begin
       entry_position_now = top_distance_base_s15;
       entry_valid_now    = top_distance_valid_s15;
+      entry_plus_now     = plus_s15;
     end
-    if (loop_distance_mode_hot[MODE_BOUNDARY]) begin
+    if (loop_distance_mode_hot[SEQ_MODE_BOUNDARY]) begin
       entry_position_now = top_distance_base_s14;
       entry_valid_now    = '0;
+      entry_plus_now     = plus_s14;
     end
   end
 
@@ -308,15 +357,18 @@ module pho_seq_distance
     if (!rst_n) begin
       entry_position <= '0;
       entry_valid    <= '0;
+      entry_plus     <= '0;
     end else begin
       entry_position <= entry_position_now;
       entry_valid    <= entry_valid_now;
+      entry_plus     <= entry_plus_now;
     end
   end
 
-  // a difference in thirds, each upper third picked by the borrow of the one below it
+  // A difference in thirds, each upper third picked by the borrow of the one below it. The variant
+  // for a borrow subtracts the subtrahend's third plus one, held ready, so that no adder serves both.
   function automatic logic [TIMESTAMP_W-1:0] split_difference_of(
-      logic [TIMESTAMP_W-1:0] minuend, logic [TIMESTAMP_W-1:0] subtrahend);
+      logic [TIMESTAMP_W-1:0] minuend, logic [TIMESTAMP_W-1:0] subtrahend, plus_t plus);
     logic [  PART_W:0] low;
     logic [  PART_W:0] middle;
     logic [  PART_W:0] middle_less;
@@ -325,9 +377,9 @@ module pho_seq_distance
     logic              borrow;
     low         = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]};
     middle      = {1'b0, minuend[2*PART_W-1:PART_W]} - {1'b0, subtrahend[2*PART_W-1:PART_W]};
-    middle_less = {1'b0, minuend[2*PART_W-1:PART_W]} + {1'b1, ~subtrahend[2*PART_W-1:PART_W]};
+    middle_less = {1'b0, minuend[2*PART_W-1:PART_W]} - plus.middle;
     high        = minuend[TIMESTAMP_W-1:2*PART_W] - subtrahend[TIMESTAMP_W-1:2*PART_W];
-    high_less   = minuend[TIMESTAMP_W-1:2*PART_W] + ~subtrahend[TIMESTAMP_W-1:2*PART_W];
+    high_less   = minuend[TIMESTAMP_W-1:2*PART_W] - plus.high;
     borrow      = low[PART_W] ? middle_less[PART_W] : middle[PART_W];
     return {
       borrow ? high_less : high,
@@ -346,9 +398,11 @@ module pho_seq_distance
       from_boundary_s15 <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        from_fresh_s15[g] <= split_difference_of(top_distance_base_s9[g], top_distance_base_s14[g]);
+        from_fresh_s15[g] <= split_difference_of(
+            top_distance_base_s9[g], top_distance_base_s14[g], plus_s14[g]
+        );
         from_boundary_s15[g] <= split_difference_of(
-            top_distance_base_s9[g], top_distance_base_s13[g]
+            top_distance_base_s9[g], top_distance_base_s13[g], plus_s13[g]
         );
       end
     end
@@ -382,10 +436,10 @@ module pho_seq_distance
       // the three candidates are subtracted from registers and the mode picks one afterwards
       for (int g = 0; g < NUM_GROUPS; g++) begin
         logic [TIMESTAMP_W-1:0] from_stay;
-        from_stay = split_difference_of(top_distance_base_s10[g], entry_position[g]);
-        stay_distance[g] <= ({TIMESTAMP_W{loop_distance_mode_hot[MODE_PERSIST]}} & from_stay) |
-            ({TIMESTAMP_W{loop_distance_mode_hot[MODE_FRESH]}} & from_fresh_s15[g]) |
-            ({TIMESTAMP_W{loop_distance_mode_hot[MODE_BOUNDARY]}} & from_boundary_s15[g]);
+        from_stay = split_difference_of(top_distance_base_s10[g], entry_position[g], entry_plus[g]);
+        stay_distance[g] <= ({TIMESTAMP_W{loop_distance_mode_hot[SEQ_MODE_PERSIST]}} & from_stay) |
+            ({TIMESTAMP_W{loop_distance_mode_hot[SEQ_MODE_FRESH]}} & from_fresh_s15[g]) |
+            ({TIMESTAMP_W{loop_distance_mode_hot[SEQ_MODE_BOUNDARY]}} & from_boundary_s15[g]);
       end
       stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
                          loop_distance_entry_offset : '0;

@@ -17,32 +17,28 @@ module pho_seq_reduce
     input logic [SEQ_LEFT_W-1:0] distance_reduce_stay_max_left,
     input logic [OFFSET_W-1:0] distance_reduce_stay_wrap_index,
     input logic distance_reduce_stay_wrap,
-    input logic [10:0] count_reduce_remaining,
+    input logic [SEQ_TARGET_W-1:0] count_reduce_remaining,
     input logic count_reduce_narrow,
     input logic count_reduce_last,
-    input logic [2:0] loop_reduce_mode_hot,
+    input logic [SEQ_MODES-1:0] loop_reduce_mode_hot,
     input logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     input logic loop_reduce_boundary,
     input logic loop_reduce_exact,
-    input logic [10:0] loop_reduce_carried,
+    input logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_table,
-    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_fresh,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_reduce_entry_hot,
     output logic reduce_loop_ok,
-    output logic [10:0] reduce_loop_target,
+    output logic [SEQ_TARGET_W-1:0] reduce_loop_target,
     output logic reduce_loop_exact,
     output logic [OFFSET_W:0] reduce_loop_limit,
     output logic [OFFSET_W:0] reduce_loop_step,
-    output logic [10:0] reduce_loop_carried,
+    output logic [SEQ_TARGET_W-1:0] reduce_loop_carried,
     output logic reduce_loop_last
 );
 
-  localparam logic [1:0] MODE_PERSIST = 2'd0;
-  localparam logic [1:0] MODE_FRESH = 2'd1;
-  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned TARGET_W = 11;
@@ -128,7 +124,7 @@ module pho_seq_reduce
     fresh = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
-        if (loop_reduce_level_hot_fresh[level] && loop_reduce_entry_hot[level][offset])
+        if (loop_reduce_entry_hot[level][offset])
           fresh = fresh | distance_reduce_fresh_s14[level][offset];
       end
     end
@@ -175,42 +171,42 @@ module pho_seq_reduce
   logic        [OFFSET_W-1:0] wrap_index;
 
   always_comb begin
-    logic        [OFFSET_W-1:0]               offset;
-    logic signed [  LEFT_W-1:0]               later_difference;
-    logic signed [  LEFT_W-1:0]               latest_difference;
-    logic                                     later_under;
-    logic                                     latest_under;
-    logic        [         2:0][ COUNT_W-1:0] mode_open;
-    logic        [         2:0][ COUNT_W-1:0] mode_limit;
-    logic        [         2:0]               mode_wrap;
-    logic        [         2:0][OFFSET_W-1:0] mode_wrap_index;
-    logic                                     boundary_kind;
+    logic        [ OFFSET_W-1:0]               offset;
+    logic signed [   LEFT_W-1:0]               later_difference;
+    logic signed [   LEFT_W-1:0]               latest_difference;
+    logic                                      later_under;
+    logic                                      latest_under;
+    logic        [SEQ_MODES-1:0][ COUNT_W-1:0] mode_open;
+    logic        [SEQ_MODES-1:0][ COUNT_W-1:0] mode_limit;
+    logic        [SEQ_MODES-1:0]               mode_wrap;
+    logic        [SEQ_MODES-1:0][OFFSET_W-1:0] mode_wrap_index;
+    logic                                      boundary_kind;
 
-    offset                         = back_valid ? loop_reduce_entry_offset : '0;
+    offset                             = back_valid ? loop_reduce_entry_offset : '0;
 
     // level that stays: distance prepared in the previous cycle
-    mode_open[MODE_PERSIST]        = open_of(reduce_span_left, ahead_valid);
-    mode_limit[MODE_PERSIST]       = limit_of(reduce_max_left, ahead_valid);
-    mode_wrap[MODE_PERSIST]        = reduce_wrap && ahead_valid;
-    mode_wrap_index[MODE_PERSIST]  = reduce_wrap_index;
+    mode_open[SEQ_MODE_PERSIST]        = open_of(reduce_span_left, ahead_valid);
+    mode_limit[SEQ_MODE_PERSIST]       = limit_of(reduce_max_left, ahead_valid);
+    mode_wrap[SEQ_MODE_PERSIST]        = reduce_wrap && ahead_valid;
+    mode_wrap_index[SEQ_MODE_PERSIST]  = reduce_wrap_index;
 
     // fresh entry in the previous word, prepared for every level and entry offset
-    mode_open[MODE_FRESH]          = fresh.open;
-    mode_limit[MODE_FRESH]         = fresh.limit;
-    mode_wrap[MODE_FRESH]          = fresh.wrap;
-    mode_wrap_index[MODE_FRESH]    = fresh.wrap_index;
+    mode_open[SEQ_MODE_FRESH]          = fresh.open;
+    mode_limit[SEQ_MODE_FRESH]         = fresh.limit;
+    mode_wrap[SEQ_MODE_FRESH]          = fresh.wrap;
+    mode_wrap_index[SEQ_MODE_FRESH]    = fresh.wrap_index;
 
     // boundary entry of this word
-    mode_open[MODE_BOUNDARY]       = '0;
-    mode_limit[MODE_BOUNDARY]      = limit_of(bound_max_left, ahead_valid);
-    mode_wrap[MODE_BOUNDARY]       = 1'b0;
-    mode_wrap_index[MODE_BOUNDARY] = '0;
+    mode_open[SEQ_MODE_BOUNDARY]       = '0;
+    mode_limit[SEQ_MODE_BOUNDARY]      = limit_of(bound_max_left, ahead_valid);
+    mode_wrap[SEQ_MODE_BOUNDARY]       = 1'b0;
+    mode_wrap_index[SEQ_MODE_BOUNDARY] = '0;
 
-    open_offset                    = '0;
-    reduce_loop_limit              = '0;
-    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary)
-      open_offset = mode_open[MODE_PERSIST];
-    if (loop_reduce_mode_hot[MODE_FRESH]) open_offset = mode_open[MODE_FRESH];
+    open_offset                        = '0;
+    reduce_loop_limit                  = '0;
+    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && !loop_reduce_boundary)
+      open_offset = mode_open[SEQ_MODE_PERSIST];
+    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) open_offset = mode_open[SEQ_MODE_FRESH];
     for (int mode = 0; mode < 3; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end
@@ -218,7 +214,7 @@ module pho_seq_reduce
 
     // A distance that steps back wraps to zero within the next word. This matters only without a
     // maximum, because a set maximum has already passed at offset 0.
-    boundary_kind = loop_reduce_mode_hot[MODE_BOUNDARY] || (loop_reduce_mode_hot[MODE_PERSIST] && loop_reduce_boundary);
+    boundary_kind = loop_reduce_mode_hot[SEQ_MODE_BOUNDARY] || (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && loop_reduce_boundary);
     wrap = 1'b0;
     wrap_index = '0;
     for (int mode = 0; mode < 3; mode++) begin
@@ -237,19 +233,19 @@ module pho_seq_reduce
     max_left         = '0;
     wrap_next        = 1'b0;
     wrap_index_next  = '0;
-    if (loop_reduce_mode_hot[MODE_PERSIST]) begin
+    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
       span_left       = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
       max_left        = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
       wrap_next       = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
       wrap_index_next = reduce_stayed ? distance_reduce_stay_wrap_index : reduce_first_wrap_index;
     end
-    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
       span_left = later_under ? LEFT_FLOOR : later.fresh_span_left + LEFT_W'(offset);
       max_left = later_under ? LEFT_FLOOR : later.fresh_max_left + LEFT_W'(offset);
       wrap_next = later_under || (later.fresh_near_wrap && later_difference > LEFT_W'(signed'(WORD_W)));
       wrap_index_next = OFFSET_W'(0) - later_difference[OFFSET_W-1:0];
     end
-    if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
+    if (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY]) begin
       max_left = later.bound_max_left;
     end
 
@@ -260,7 +256,7 @@ module pho_seq_reduce
     first_max_left    = latest.bound_max_left;
     first_wrap        = 1'b0;
     first_wrap_index  = '0;
-    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
       first_span_left = latest_under ? LEFT_FLOOR : latest.fresh_span_left + LEFT_W'(offset);
       first_max_left = latest_under ? LEFT_FLOOR : latest.fresh_max_left + LEFT_W'(offset);
       first_wrap = latest_under || (latest.fresh_near_wrap && latest_difference > LEFT_W'(signed'(WORD_W)));
@@ -348,7 +344,7 @@ module pho_seq_reduce
       reduce_first_wrap       <= 1'b0;
       reduce_first_wrap_index <= '0;
     end else begin
-      reduce_stayed           <= loop_reduce_mode_hot[MODE_PERSIST];
+      reduce_stayed           <= loop_reduce_mode_hot[SEQ_MODE_PERSIST];
       reduce_span_left        <= span_left;
       reduce_max_left         <= max_left;
       reduce_wrap             <= wrap_next;

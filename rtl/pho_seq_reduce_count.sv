@@ -5,7 +5,7 @@ module pho_seq_reduce_count
     input  logic                                 rst_n,
     input  logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_loop_count,
     input  logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
-    input  logic [           2:0]                loop_count_mode_hot,
+    input  logic [ SEQ_MODES-1:0]                loop_count_mode_hot,
     input  logic [NUM_LEVELS-1:0]                loop_count_level_hot,
     input  logic [    OFFSET_W:0]                loop_count_step,
     input  logic [    OFFSET_W:0]                loop_count_stay_step,
@@ -15,9 +15,6 @@ module pho_seq_reduce_count
     output logic                                 count_reduce_last
 );
 
-  localparam logic [1:0] MODE_PERSIST = 2'd0;
-  localparam logic [1:0] MODE_FRESH = 2'd1;
-  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned TARGET_W = 11;
@@ -163,7 +160,7 @@ module pho_seq_reduce_count
     };
     remaining_borrow = remaining_step_low[COUNT_W] && count_remaining_low[TARGET_W-1:COUNT_W] == '0;
     entry_step_low = $signed({2'b0, count_low[COUNT_W-1:0]}) - $signed({2'b0, loop_count_step}) -
-        (loop_count_mode_hot[MODE_FRESH] ? $signed({2'b0, loop_count_fresh_count}) : '0);
+        (loop_count_mode_hot[SEQ_MODE_FRESH] ? $signed({2'b0, loop_count_fresh_count}) : '0);
     entry_step = {
       entry_step_low < 0 ? count_middle_less : count_low[TARGET_W-1:COUNT_W],
       entry_step_low[COUNT_W-1:0]
@@ -173,7 +170,7 @@ module pho_seq_reduce_count
     remaining_high_zero_now = count_stayed ? count_remaining_high_zero_ahead : count_remaining_high_zero;
     remaining_high_less = entry_borrow ? count_high_least : count_high_less;
     remaining_high_zero = entry_borrow ? count_high_one : count_high_zero;
-    if (loop_count_mode_hot[MODE_PERSIST]) begin
+    if (loop_count_mode_hot[SEQ_MODE_PERSIST]) begin
       remaining_low  = remaining_step;
       remaining_high = remaining_borrow ? remaining_high_less_now : count_remaining_high;
     end else begin
@@ -181,7 +178,7 @@ module pho_seq_reduce_count
       remaining_high = entry_borrow ? count_high_less : count_high;
     end
     count_reduce_remaining = remaining_step;
-    count_reduce_narrow = loop_count_mode_hot[MODE_PERSIST] && remaining_high_zero_now &&
+    count_reduce_narrow = loop_count_mode_hot[SEQ_MODE_PERSIST] && remaining_high_zero_now &&
                          !count_remaining_low[TARGET_W-1];
 
     // cycles left, which stop at zero
@@ -199,26 +196,26 @@ module pho_seq_reduce_count
     cycles_high      = '0;
     cycles_high_less = bound_cycles_less;
     cycles_high_zero = bound_cycles_zero;
-    if (loop_count_mode_hot[MODE_FRESH]) begin
+    if (loop_count_mode_hot[SEQ_MODE_FRESH]) begin
       cycles_high_less = fresh_cycles_less;
       cycles_high_zero = fresh_cycles_zero;
     end
-    if (loop_count_mode_hot[MODE_PERSIST]) begin
+    if (loop_count_mode_hot[SEQ_MODE_PERSIST]) begin
       cycles_low  = stay_cycles_low;
       cycles_high = stay_cycles_high;
     end
-    if (loop_count_mode_hot[MODE_FRESH]) begin
+    if (loop_count_mode_hot[SEQ_MODE_FRESH]) begin
       cycles_low  = fresh_cycles[CYCLES_LOW_W-1:0];
       cycles_high = fresh_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
-    if (loop_count_mode_hot[MODE_BOUNDARY]) begin
+    if (loop_count_mode_hot[SEQ_MODE_BOUNDARY]) begin
       cycles_low  = bound_cycles[CYCLES_LOW_W-1:0];
       cycles_high = bound_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
-    count_reduce_last = (loop_count_mode_hot[MODE_PERSIST] && cycles_high_zero_now &&
+    count_reduce_last = (loop_count_mode_hot[SEQ_MODE_PERSIST] && cycles_high_zero_now &&
                          count_cycles_low == CYCLES_LOW_W'(2)) ||
-                        (loop_count_mode_hot[MODE_FRESH] && timeout_three) ||
-                        (loop_count_mode_hot[MODE_BOUNDARY] && timeout_two);
+                        (loop_count_mode_hot[SEQ_MODE_FRESH] && timeout_three) ||
+                        (loop_count_mode_hot[SEQ_MODE_BOUNDARY] && timeout_two);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,7 +230,7 @@ module pho_seq_reduce_count
       count_cycles_high_less    <= '0;
       count_cycles_high_zero    <= 1'b0;
     end else begin
-      count_stayed              <= loop_count_mode_hot[MODE_PERSIST];
+      count_stayed              <= loop_count_mode_hot[SEQ_MODE_PERSIST];
       count_remaining_low       <= remaining_low;
       count_remaining_high      <= remaining_high;
       count_remaining_high_less <= remaining_high_less;

@@ -1,23 +1,23 @@
 module pho_seq_report
   import pho_pkg::*;
 (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  pho_group_position_t [ NUM_GROUPS-1:0]                  top_report_position_s12,
-    input  logic                [ NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_report_group_s12,
-    input  logic                                                   loop_report_valid_s15,
-    input  logic                [LEVEL_IDX_W-1:0]                  loop_report_level_s15,
-    input  logic                                                   loop_report_first_s15,
-    input  logic                [   OFFSET_W-1:0]                  loop_report_first_offset_s15,
-    input  logic                [            1:0]                  loop_report_chain_count_s15,
-    input  logic                [            2:0][   OFFSET_W-1:0] loop_report_chain_offset_s15,
-    input  logic                                                   loop_report_trigger_s15,
-    output logic                [ NUM_LEVELS-1:0]                  report_distance_ahead_valid_s12,
-    output logic                [ NUM_LEVELS-1:0]                  report_distance_back_valid_s14,
-    output logic                [ NUM_LEVELS-1:0]                  report_reduce_ahead_valid_s13,
-    output logic                [ NUM_LEVELS-1:0]                  report_reduce_back_valid_s15,
-    output pho_level_report_t   [ NUM_LEVELS-1:0]                  seq_io_report_s16,
-    output logic                                                   seq_capture_trigger_s16
+    input logic clk,
+    input logic rst_n,
+    input pho_group_position_t [NUM_GROUPS-1:0] top_report_position_s12,
+    input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_report_group_s12,
+    input logic loop_report_valid_s15,
+    input logic [LEVEL_IDX_W-1:0] loop_report_level_s15,
+    input logic loop_report_first_s15,
+    input logic [OFFSET_W-1:0] loop_report_first_offset_s15,
+    input logic [SEQ_CHAIN_COUNT_W-1:0] loop_report_chain_count_s15,
+    input logic [SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] loop_report_chain_offset_s15,
+    input logic loop_report_trigger_s15,
+    output logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12,
+    output logic [NUM_LEVELS-1:0] report_distance_back_valid_s14,
+    output logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13,
+    output logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15,
+    output pho_level_report_t [NUM_LEVELS-1:0] seq_io_report_s16,
+    output logic seq_capture_trigger_s16
 );
 
   localparam int unsigned UPPER_SPLIT = 28;

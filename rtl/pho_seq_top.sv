@@ -244,10 +244,10 @@ module pho_seq_top
   );
 
   // stages 13 and 14: composition of up to three further advances
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_COUNT_W-1:0]               compose_loop_count_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][    SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] compose_loop_offset_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][        SEQ_END_W-1:0]               compose_loop_end_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         OFFSET_W-1:0]               compose_loop_position_s14;
 
   pho_seq_compose u_compose (
       .clk                      (clk),
@@ -345,37 +345,36 @@ module pho_seq_top
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior;
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide;
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_table;
-  logic [NUM_LEVELS-1:0] loop_reduce_level_hot_fresh;
   logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_reduce_entry_hot;
   logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12;
   logic [NUM_LEVELS-1:0] report_distance_back_valid_s14;
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup;
-  logic [2:0] loop_count_mode_hot;
+  logic [SEQ_MODES-1:0] loop_count_mode_hot;
   logic [NUM_LEVELS-1:0] loop_count_level_hot;
   logic [OFFSET_W:0] loop_count_step;
   logic [OFFSET_W:0] loop_count_stay_step;
   logic [OFFSET_W:0] loop_count_fresh_count;
-  logic [10:0] count_reduce_remaining;
+  logic [SEQ_TARGET_W-1:0] count_reduce_remaining;
   logic count_reduce_narrow;
   logic count_reduce_last;
-  logic [2:0] loop_reduce_mode_hot;
+  logic [SEQ_MODES-1:0] loop_reduce_mode_hot;
   logic [OFFSET_W-1:0] loop_reduce_entry_offset;
   logic loop_reduce_boundary;
   logic loop_reduce_exact;
-  logic [10:0] loop_reduce_carried;
+  logic [SEQ_TARGET_W-1:0] loop_reduce_carried;
   logic reduce_loop_ok;
-  logic [10:0] reduce_loop_target;
+  logic [SEQ_TARGET_W-1:0] reduce_loop_target;
   logic reduce_loop_exact;
   logic [OFFSET_W:0] reduce_loop_limit;
   logic [OFFSET_W:0] reduce_loop_step;
-  logic [10:0] reduce_loop_carried;
+  logic [SEQ_TARGET_W-1:0] reduce_loop_carried;
   logic reduce_loop_last;
   logic loop_report_valid_s15;
   logic [LEVEL_IDX_W-1:0] loop_report_level_s15;
   logic loop_report_first_s15;
   logic [OFFSET_W-1:0] loop_report_first_offset_s15;
-  logic [1:0] loop_report_chain_count_s15;
-  logic [2:0][OFFSET_W-1:0] loop_report_chain_offset_s15;
+  logic [SEQ_CHAIN_COUNT_W-1:0] loop_report_chain_count_s15;
+  logic [SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] loop_report_chain_offset_s15;
   logic loop_report_trigger_s15;
 
   logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
@@ -489,7 +488,6 @@ module pho_seq_top
       .loop_reduce_level_hot_prior    (loop_reduce_level_hot_prior),
       .loop_reduce_level_hot_wide     (loop_reduce_level_hot_wide),
       .loop_reduce_level_hot_table    (loop_reduce_level_hot_table),
-      .loop_reduce_level_hot_fresh    (loop_reduce_level_hot_fresh),
       .loop_reduce_entry_hot          (loop_reduce_entry_hot),
       .reduce_loop_ok                 (reduce_loop_ok),
       .reduce_loop_target             (reduce_loop_target),
@@ -539,7 +537,6 @@ module pho_seq_top
       .loop_reduce_level_hot_prior (loop_reduce_level_hot_prior),
       .loop_reduce_level_hot_wide  (loop_reduce_level_hot_wide),
       .loop_reduce_level_hot_table (loop_reduce_level_hot_table),
-      .loop_reduce_level_hot_fresh (loop_reduce_level_hot_fresh),
       .loop_reduce_entry_hot       (loop_reduce_entry_hot),
       .loop_reduce_level_hot_setup (loop_reduce_level_hot_setup),
       .loop_count_mode_hot         (loop_count_mode_hot),
