@@ -182,6 +182,24 @@ package pho_pkg;
   localparam logic [SEQ_END_W-1:0] SEQ_END_TRIGGER = 2'd2;
   localparam logic [SEQ_END_W-1:0] SEQ_END_CONTINUE = 2'd3;
 
+  // count and timeout of the current level, split for an entry at a boundary or in the previous word
+  typedef struct packed {
+    logic [SEQ_TARGET_W-1:0]           count_low;
+    logic [SEQ_TARGET_W-OFFSET_W-2:0]  count_middle_less;
+    logic                              count_middle_zero;
+    logic [COUNTER_W-SEQ_TARGET_W-1:0] count_high;
+    logic [COUNTER_W-SEQ_TARGET_W-1:0] count_high_less;
+    logic [COUNTER_W-SEQ_TARGET_W-1:0] count_high_least;
+    logic                              count_high_zero;
+    logic                              count_high_one;
+    logic [TIMEOUT_W-1:0]              fresh_cycles;
+    logic [TIMEOUT_W-OFFSET_W-2:0]     fresh_cycles_less;
+    logic                              fresh_cycles_zero;
+    logic [TIMEOUT_W-1:0]              bound_cycles;
+    logic [TIMEOUT_W-OFFSET_W-2:0]     bound_cycles_less;
+    logic                              bound_cycles_zero;
+  } pho_seq_entry_count_t;
+
   // narrow distances of one level for one of the three words after an entry
   localparam int unsigned SEQ_LEFT_W = 8;
   localparam int unsigned SEQ_DISTANCE_WORDS = 3;
@@ -197,21 +215,6 @@ package pho_pkg;
     logic                  fresh_near_zero;
     logic                  fresh_near_wrap;
   } pho_seq_distance_t;
-
-  // window of a level entered at one offset of the previous word
-  typedef struct packed {
-    logic [OFFSET_W:0]   open;
-    logic [OFFSET_W:0]   limit;
-    logic                wrap;
-    logic [OFFSET_W-1:0] wrap_index;
-  } pho_seq_fresh_t;
-
-  // counts of one level at every opening and wrap offset of a word
-  typedef struct packed {
-    logic [WORD_W-1:0][OFFSET_W:0] step;
-    logic [WORD_W-1:0][OFFSET_W:0] gap;
-    logic [WORD_W-1:0][OFFSET_W:0] wrap_step;
-  } pho_seq_open_t;
 
   // trigger output and cross-trigger setup, shadowed
   typedef struct packed {

@@ -33,7 +33,7 @@ module pho_seq_cfg
     output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over,
     output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under,
     output logic              [       NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low,
-    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_reduce_span_open,
+    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_span,
     output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_max,
     output logic              [       NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count,
     output logic              [       NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout,
@@ -44,6 +44,7 @@ module pho_seq_cfg
 
   localparam int unsigned TABLE_ROWS = 1 << NUM_SELECTORS;
   localparam logic [OFFSET_W:0] NARROW_LIMIT = (OFFSET_W + 1)'(WORD_W + 1);
+  localparam logic [DISTANCE_W-1:0] SPAN_FLOOR = DISTANCE_W'(MIN_DISTANCE_UI);
   localparam int unsigned SPAN_BIAS = WORD_W;
   localparam int unsigned MAX_BOUND = WORD_W + 1;
   localparam int unsigned LEFT_HIGH = 63;
@@ -150,32 +151,14 @@ module pho_seq_cfg
   logic [NUM_LEVELS-1:0][  DISTANCE_W:0] max_wide_over_q;
   logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] max_wide_under_q;
 
-  // A setting plus or less a bound below 2^16. Only the low half is added, and its carry or borrow
-  // steps the upper half.
-  localparam int unsigned HALF_W = DISTANCE_W / 2;
-
   function automatic logic [DISTANCE_W:0] over_of(logic [DISTANCE_W-1:0] setting,
-                                                  logic [HALF_W-1:0] bound);
-    logic [HALF_W:0] low;
-    low = {1'b0, setting[HALF_W-1:0]} + {1'b0, bound};
-    return {
-      low[HALF_W] ? {1'b0, setting[DISTANCE_W-1:HALF_W]} + (DISTANCE_W - HALF_W + 1)'(1) :
-                    {1'b0, setting[DISTANCE_W-1:HALF_W]},
-      low[HALF_W-1:0]
-    };
+                                                  int unsigned bound);
+    return (DISTANCE_W + 1)'(setting) + (DISTANCE_W + 1)'(bound);
   endfunction
 
   function automatic logic [DISTANCE_W-1:0] under_of(logic [DISTANCE_W-1:0] setting,
-                                                     logic [HALF_W-1:0] bound);
-    logic [HALF_W:0] low;
-    logic            above;
-    low   = {1'b0, setting[HALF_W-1:0]} - {1'b0, bound};
-    above = setting[DISTANCE_W-1:HALF_W] != '0 || (!low[HALF_W] && low[HALF_W-1:0] != '0);
-    if (!above) return '0;
-    return {
-      low[HALF_W] ? setting[DISTANCE_W-1:HALF_W] - (DISTANCE_W - HALF_W)'(1) : setting[DISTANCE_W-1:HALF_W],
-      low[HALF_W-1:0]
-    };
+                                                     int unsigned bound);
+    return (setting > DISTANCE_W'(bound)) ? setting - DISTANCE_W'(bound) : '0;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,14 +175,14 @@ module pho_seq_cfg
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         max_q[level]             <= regs_seq_level_cfg[level].max_distance;
-        span_over_q[level]       <= over_of(span_q[level], HALF_W'(SPAN_BIAS));
-        span_under_q[level]      <= under_of(span_q[level], HALF_W'(SPAN_BIAS + 1));
-        max_over_q[level]        <= over_of(max_q[level], HALF_W'(MAX_BOUND));
-        max_under_q[level]       <= under_of(max_q[level], HALF_W'(MAX_BOUND));
-        span_wide_over_q[level]  <= over_of(span_q[level], HALF_W'(LEFT_HIGH + 1));
-        span_wide_under_q[level] <= under_of(span_q[level], HALF_W'(LEFT_HIGH - 1));
-        max_wide_over_q[level]   <= over_of(max_q[level], HALF_W'(LEFT_HIGH + 1));
-        max_wide_under_q[level]  <= under_of(max_q[level], HALF_W'(LEFT_HIGH - 1));
+        span_over_q[level]       <= over_of(span_q[level], SPAN_BIAS);
+        span_under_q[level]      <= under_of(span_q[level], SPAN_BIAS + 1);
+        max_over_q[level]        <= over_of(max_q[level], MAX_BOUND);
+        max_under_q[level]       <= under_of(max_q[level], MAX_BOUND);
+        span_wide_over_q[level]  <= over_of(span_q[level], LEFT_HIGH + 1);
+        span_wide_under_q[level] <= under_of(span_q[level], LEFT_HIGH - 1);
+        max_wide_over_q[level]   <= over_of(max_q[level], LEFT_HIGH + 1);
+        max_wide_under_q[level]  <= under_of(max_q[level], LEFT_HIGH - 1);
       end
     end
   end
@@ -272,19 +255,16 @@ module pho_seq_cfg
       for (int level = 0; level < NUM_LEVELS; level++) begin
         cfg_reduce_span_over[level] <= (DISTANCE_W + 1)'(MIN_DISTANCE_UI + LEFT_HIGH + 1);
         cfg_reduce_span_low[level]  <= 8'(MIN_DISTANCE_UI);
-        cfg_reduce_span_open[level] <= (OFFSET_W + 1)'(MIN_DISTANCE_UI);
         cfg_reduce_max_over[level]  <= (DISTANCE_W + 1)'(LEFT_HIGH + 1);
       end
     end else if (top_cfg_load_reduce) begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        cfg_reduce_span_over[level] <= span_wide_over_q[level];
+        cfg_reduce_span_over[level]  <= span_wide_over_q[level];
         cfg_reduce_span_under[level] <= span_wide_under_q[level];
-        cfg_reduce_span_low[level] <= span_q[level][7:0];
-        cfg_reduce_span_open[level]  <= (span_q[level] > DISTANCE_W'(WORD_W)) ?
-                                        (OFFSET_W + 1)'(WORD_W) : span_q[level][OFFSET_W:0];
-        cfg_reduce_max_over[level] <= max_wide_over_q[level];
-        cfg_reduce_max_under[level] <= max_wide_under_q[level];
-        cfg_reduce_max_low[level] <= max_q[level][7:0];
+        cfg_reduce_span_low[level]   <= span_q[level][7:0];
+        cfg_reduce_max_over[level]   <= max_wide_over_q[level];
+        cfg_reduce_max_under[level]  <= max_wide_under_q[level];
+        cfg_reduce_max_low[level]    <= max_q[level][7:0];
       end
     end
   end
@@ -297,11 +277,13 @@ module pho_seq_cfg
       cfg_loop_restart    <= '0;
       cfg_loop_continuous <= 1'b0;
       for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_loop_span[level]  <= SPAN_FLOOR;
         cfg_loop_count[level] <= COUNTER_W'(1);
         cfg_loop_final[level] <= (level == 0) || (level == NUM_LEVELS - 1);
       end
     end else if (top_cfg_load_loop) begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
+        cfg_loop_span[level]    <= span_q[level];
         cfg_loop_max[level]     <= regs_seq_level_cfg[level].max_distance;
         cfg_loop_count[level]   <= count_q[level];
         cfg_loop_timeout[level] <= regs_seq_level_cfg[level].timeout;

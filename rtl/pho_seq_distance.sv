@@ -14,42 +14,30 @@ module pho_seq_distance
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s13,
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
     input logic [NUM_GROUPS-1:0] top_distance_valid_s15,
     input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
-    input logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12,
-    input logic [NUM_LEVELS-1:0] report_distance_back_valid_s14,
     input logic [SEQ_MODES-1:0] loop_distance_mode_hot,
     input logic [OFFSET_W-1:0] loop_distance_entry_offset,
     input logic loop_distance_boundary,
     input logic [NUM_LEVELS-1:0] loop_distance_level_hot_wide,
     input logic [NUM_LEVELS-1:0] loop_distance_level_hot_setup,
     output pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14,
-    output pho_seq_fresh_t [NUM_LEVELS-1:0][WORD_W-1:0] distance_reduce_fresh_s14,
     output logic [7:0] distance_reduce_stay_span_left,
     output logic [7:0] distance_reduce_stay_max_left,
-    output logic [OFFSET_W-1:0] distance_reduce_stay_wrap_index,
+    output logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
     output logic distance_reduce_stay_wrap
 );
 
 
+  localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned LEFT_W = SEQ_LEFT_W;
   localparam int unsigned HALF_W = TIMESTAMP_W / 2;
   localparam int unsigned PART_W = TIMESTAMP_W / 3;
-
-  typedef struct packed {
-    logic [PART_W-1:0] high;
-    logic [PART_W:0]   middle;
-  } plus_t;
-
-  function automatic plus_t plus_of(logic [TIMESTAMP_W-1:PART_W] upper);
-    plus_of.high   = upper[TIMESTAMP_W-1:2*PART_W] + PART_W'(1);
-    plus_of.middle = {1'b0, upper[2*PART_W-1:PART_W]} + (PART_W + 1)'(1);
-  endfunction
   localparam int unsigned NEAR_W = DISTANCE_W + 1;
-  localparam logic [OFFSET_W:0] FULL = (OFFSET_W + 1)'(WORD_W);
+  localparam int unsigned SPLIT_W = TIMESTAMP_W / 2;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
 
   // The position differences around the loop's word are taken in three parts, the borrows are joined a
   // stage later, and the narrow forms of the distances follow in a third stage.
@@ -141,141 +129,53 @@ module pho_seq_distance
     return low - distance[7:0];
   endfunction
 
-  // whether a setting minus a distance saturates low or high in its narrow form
-  function automatic logic [1:0] near_saturation_of(
-      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [TIMESTAMP_W-1:0] distance);
-    logic low;
-    low = distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over);
-    return {!low && !at_least(distance[NEAR_W-1:0], NEAR_W'(under)), low};
-  endfunction
-
   // narrow distances of every level for the three words after a fresh or boundary entry
-  logic              [        NUM_LEVELS-1:0][     KINDS-1:0][TIMESTAMP_W-1:0] level_distance;
-  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0]                  word_next;
-  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0]                  word_s14;
-  logic              [        NUM_LEVELS-1:0][NUM_GROUPS-1:0]                  group_hot_s14;
-
-  always_comb begin
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      for (int kind = 0; kind < KINDS; kind++) begin
-        level_distance[level][kind] = '0;
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          if (group_hot_s13[kind][level][g])
-            level_distance[level][kind] = level_distance[level][kind] | difference_s13[kind][g];
-        end
-      end
-      for (int word = 0; word < SEQ_DISTANCE_WORDS; word++) begin
-        logic [TIMESTAMP_W-1:0] bound;
-        logic [TIMESTAMP_W-1:0] fresh;
-        bound = level_distance[level][2*word];
-        fresh = level_distance[level][2*word+1];
-        word_next[word][level].bound_max_left =
-            near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                         cfg_reduce_max_low[level], bound);
-        word_next[word][level].fresh_span_left = near_left_of(
-          cfg_reduce_span_over[level],
-          cfg_reduce_span_under[level],
-          cfg_reduce_span_low[level],
-          fresh
-        );
-        word_next[word][level].fresh_max_left =
-            near_left_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                         cfg_reduce_max_low[level], fresh);
-        word_next[word][level].fresh_low = fresh[OFFSET_W:0];
-        word_next[word][level].fresh_near_zero = fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        word_next[word][level].fresh_near_wrap = &fresh[TIMESTAMP_W-1:OFFSET_W+1];
-      end
-    end
-  end
+  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] word_s14;
+  logic              [        NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_s14      <= '0;
       group_hot_s14 <= '0;
     end else begin
-      word_s14      <= word_next;
-      group_hot_s14 <= group_hot_s13[BOUND_AHEAD];
-    end
-  end
-
-  function automatic logic [OFFSET_W:0] open_of(logic signed [LEFT_W-1:0] left, logic word_valid);
-    if (left <= 0) return '0;
-    if (!word_valid || left >= LEFT_W'(signed'(WORD_W))) return FULL;
-    return (OFFSET_W + 1)'(left);
-  endfunction
-
-  function automatic logic [OFFSET_W:0] limit_of(logic signed [LEFT_W-1:0] left, logic word_valid);
-    if (left < 0) return '0;
-    if (!word_valid || left >= LEFT_W'(signed'(WORD_W - 1))) return FULL;
-    return (OFFSET_W + 1)'(left) + (OFFSET_W + 1)'(1);
-  endfunction
-
-  // Window of the word after the loop's for an entry at every offset of the loop's word, so the loop
-  // only selects it. An offset beyond a distance below 32 steps back, a huge distance modulo 2^48.
-  logic [NUM_LEVELS-1:0][1:0] span_saturation;
-  logic [NUM_LEVELS-1:0][1:0] max_saturation;
-
-  // the compares start from the registered difference of every group, and the group is picked after
-  always_comb begin
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      span_saturation[level] = '0;
-      max_saturation[level]  = '0;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (group_hot_s13[FRESH_AHEAD][level][g]) begin
-          span_saturation[level] = span_saturation[level] | near_saturation_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            difference_s13[FRESH_AHEAD][g]
-          );
-          max_saturation[level] = max_saturation[level] |
-              near_saturation_of(cfg_reduce_max_over[level], cfg_reduce_max_under[level],
-                                 difference_s13[FRESH_AHEAD][g]);
-        end
-      end
-    end
-  end
-
-  pho_seq_fresh_t [NUM_LEVELS-1:0][WORD_W-1:0] fresh_s14;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_s14 <= '0;
-    end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        for (int offset = 0; offset < WORD_W; offset++) begin
-          logic        [OFFSET_W-1:0] entry;
-          logic signed [  LEFT_W-1:0] difference;
-          logic                       under;
-          logic                       valid;
-          logic signed [  LEFT_W-1:0] span_sum;
-          logic signed [  LEFT_W-1:0] max_sum;
-          valid = report_distance_ahead_valid_s12[level];
-          entry = report_distance_back_valid_s14[level] ? OFFSET_W'(offset) : '0;
-          difference = $signed(LEFT_W'(word_next[SEQ_WORD_AHEAD][level].fresh_low)) -
-              $signed(LEFT_W'(entry));
-          under = word_next[SEQ_WORD_AHEAD][level].fresh_near_zero && difference < 0;
-          // the saturation is decided once per level and picks among the sums afterwards
-          span_sum = cfg_reduce_span_low[level] - level_distance[level][FRESH_AHEAD][7:0] + LEFT_W'(entry);
-          max_sum = cfg_reduce_max_low[level] - level_distance[level][FRESH_AHEAD][7:0] + LEFT_W'(entry);
-          if (under || span_saturation[level][0]) begin
-            fresh_s14[level][offset].open <= '0;
-          end else if (span_saturation[level][1]) begin
-            fresh_s14[level][offset].open <= FULL;
-          end else begin
-            fresh_s14[level][offset].open <= open_of(span_sum, valid);
+        logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
+        distance = '0;
+        for (int kind = 0; kind < KINDS; kind++) begin
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            if (group_hot_s13[kind][level][g])
+              distance[kind] = distance[kind] | difference_s13[kind][g];
           end
-          if (under || max_saturation[level][0]) begin
-            fresh_s14[level][offset].limit <= '0;
-          end else if (max_saturation[level][1]) begin
-            fresh_s14[level][offset].limit <= FULL;
-          end else begin
-            fresh_s14[level][offset].limit <= limit_of(max_sum, valid);
-          end
-          fresh_s14[level][offset].wrap <= (under || (word_next[SEQ_WORD_AHEAD][level].fresh_near_wrap && difference > LEFT_W'(signed'(WORD_W)))) && valid;
-          // the wrap lies 32 less the low bits of the difference into the word, and index 0 is offset 32
-          fresh_s14[level][offset].wrap_index <= entry - word_next[SEQ_WORD_AHEAD][level].fresh_low[OFFSET_W-1:0];
+        end
+        for (int word = 0; word < SEQ_DISTANCE_WORDS; word++) begin
+          logic [TIMESTAMP_W-1:0] bound;
+          logic [TIMESTAMP_W-1:0] fresh;
+          bound = distance[2*word];
+          fresh = distance[2*word+1];
+          word_s14[word][level].bound_max_left <= near_left_of(
+              cfg_reduce_max_over[level],
+              cfg_reduce_max_under[level],
+              cfg_reduce_max_low[level],
+              bound
+          );
+          word_s14[word][level].fresh_span_left <= near_left_of(
+              cfg_reduce_span_over[level],
+              cfg_reduce_span_under[level],
+              cfg_reduce_span_low[level],
+              fresh
+          );
+          word_s14[word][level].fresh_max_left <= near_left_of(
+              cfg_reduce_max_over[level],
+              cfg_reduce_max_under[level],
+              cfg_reduce_max_low[level],
+              fresh
+          );
+          word_s14[word][level].fresh_low <= fresh[OFFSET_W:0];
+          word_s14[word][level].fresh_near_zero <= fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;
+          word_s14[word][level].fresh_near_wrap <= &fresh[TIMESTAMP_W-1:OFFSET_W+1];
         end
       end
+      group_hot_s14 <= group_hot_s13[BOUND_AHEAD];
     end
   end
 
@@ -312,44 +212,21 @@ module pho_seq_distance
 
   // Entry position of a stay on every group, taken in the first word of the stay from the position
   // of its entry word. That word reads the position directly.
-  logic  [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position;
-  logic  [NUM_GROUPS-1:0]                  entry_valid;
-  logic  [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position_now;
-  logic  [NUM_GROUPS-1:0]                  entry_valid_now;
-  plus_t [NUM_GROUPS-1:0]                  entry_plus;
-  plus_t [NUM_GROUPS-1:0]                  entry_plus_now;
-  plus_t [NUM_GROUPS-1:0]                  plus_s13;
-  plus_t [NUM_GROUPS-1:0]                  plus_s14;
-  plus_t [NUM_GROUPS-1:0]                  plus_s15;
-
-  // upper thirds of the positions in flight plus one, for the borrow-selected differences below
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plus_s13 <= '0;
-      plus_s14 <= '0;
-      plus_s15 <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        plus_s13[g] <= plus_of(top_distance_base_s12[g][TIMESTAMP_W-1:PART_W]);
-        plus_s14[g] <= plus_of(top_distance_base_s13[g][TIMESTAMP_W-1:PART_W]);
-        plus_s15[g] <= plus_of(top_distance_base_s14[g][TIMESTAMP_W-1:PART_W]);
-      end
-    end
-  end
+  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position;
+  logic [NUM_GROUPS-1:0]                  entry_valid;
+  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position_now;
+  logic [NUM_GROUPS-1:0]                  entry_valid_now;
 
   always_comb begin
     entry_position_now = entry_position;
     entry_valid_now    = entry_valid;
-    entry_plus_now     = entry_plus;
     if (loop_distance_mode_hot[SEQ_MODE_FRESH]) begin
       entry_position_now = top_distance_base_s15;
       entry_valid_now    = top_distance_valid_s15;
-      entry_plus_now     = plus_s15;
     end
     if (loop_distance_mode_hot[SEQ_MODE_BOUNDARY]) begin
       entry_position_now = top_distance_base_s14;
       entry_valid_now    = '0;
-      entry_plus_now     = plus_s14;
     end
   end
 
@@ -357,54 +234,9 @@ module pho_seq_distance
     if (!rst_n) begin
       entry_position <= '0;
       entry_valid    <= '0;
-      entry_plus     <= '0;
     end else begin
       entry_position <= entry_position_now;
       entry_valid    <= entry_valid_now;
-      entry_plus     <= entry_plus_now;
-    end
-  end
-
-  // A difference in thirds, each upper third picked by the borrow of the one below it. The variant
-  // for a borrow subtracts the subtrahend's third plus one, held ready, so that no adder serves both.
-  function automatic logic [TIMESTAMP_W-1:0] split_difference_of(
-      logic [TIMESTAMP_W-1:0] minuend, logic [TIMESTAMP_W-1:0] subtrahend, plus_t plus);
-    logic [  PART_W:0] low;
-    logic [  PART_W:0] middle;
-    logic [  PART_W:0] middle_less;
-    logic [PART_W-1:0] high;
-    logic [PART_W-1:0] high_less;
-    logic              borrow;
-    low         = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]};
-    middle      = {1'b0, minuend[2*PART_W-1:PART_W]} - {1'b0, subtrahend[2*PART_W-1:PART_W]};
-    middle_less = {1'b0, minuend[2*PART_W-1:PART_W]} - plus.middle;
-    high        = minuend[TIMESTAMP_W-1:2*PART_W] - subtrahend[TIMESTAMP_W-1:2*PART_W];
-    high_less   = minuend[TIMESTAMP_W-1:2*PART_W] - plus.high;
-    borrow      = low[PART_W] ? middle_less[PART_W] : middle[PART_W];
-    return {
-      borrow ? high_less : high,
-      low[PART_W] ? middle_less[PART_W-1:0] : middle[PART_W-1:0],
-      low[PART_W-1:0]
-    };
-  endfunction
-
-  // the differences from an entry word in flight are taken a stage ahead
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] from_fresh_s15;
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] from_boundary_s15;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      from_fresh_s15    <= '0;
-      from_boundary_s15 <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        from_fresh_s15[g] <= split_difference_of(
-            top_distance_base_s9[g], top_distance_base_s14[g], plus_s14[g]
-        );
-        from_boundary_s15[g] <= split_difference_of(
-            top_distance_base_s9[g], top_distance_base_s13[g], plus_s13[g]
-        );
-      end
     end
   end
 
@@ -433,13 +265,14 @@ module pho_seq_distance
       stay_max_under  <= '0;
       stay_max_low    <= '0;
     end else begin
-      // the three candidates are subtracted from registers and the mode picks one afterwards
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [TIMESTAMP_W-1:0] from_stay;
-        from_stay = split_difference_of(top_distance_base_s10[g], entry_position[g], entry_plus[g]);
-        stay_distance[g] <= ({TIMESTAMP_W{loop_distance_mode_hot[SEQ_MODE_PERSIST]}} & from_stay) |
-            ({TIMESTAMP_W{loop_distance_mode_hot[SEQ_MODE_FRESH]}} & from_fresh_s15[g]) |
-            ({TIMESTAMP_W{loop_distance_mode_hot[SEQ_MODE_BOUNDARY]}} & from_boundary_s15[g]);
+        logic [  SPLIT_W:0] low;
+        logic [SPLIT_W-1:0] high;
+        logic [SPLIT_W-1:0] high_less;
+        low = {1'b0, top_distance_base_s10[g][SPLIT_W-1:0]} - {1'b0, entry_position_now[g][SPLIT_W-1:0]};
+        high = top_distance_base_s10[g][TIMESTAMP_W-1:SPLIT_W] - entry_position_now[g][TIMESTAMP_W-1:SPLIT_W];
+        high_less = top_distance_base_s10[g][TIMESTAMP_W-1:SPLIT_W] + ~entry_position_now[g][TIMESTAMP_W-1:SPLIT_W];
+        stay_distance[g] <= {low[SPLIT_W] ? high_less : high, low[SPLIT_W-1:0]};
       end
       stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
                          loop_distance_entry_offset : '0;
@@ -454,17 +287,17 @@ module pho_seq_distance
   end
 
   // distance of a level that stays, against the thresholds of its level
-  logic signed [  LEFT_W-1:0] stay_span_left;
-  logic signed [  LEFT_W-1:0] stay_max_left;
-  logic                       stay_wrap;
-  logic        [OFFSET_W-1:0] stay_wrap_index;
+  logic signed [ LEFT_W-1:0] stay_span_left;
+  logic signed [ LEFT_W-1:0] stay_max_left;
+  logic                      stay_wrap;
+  logic        [COUNT_W-1:0] stay_wrap_at;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stay_span_left  <= '0;
-      stay_max_left   <= '0;
-      stay_wrap       <= 1'b0;
-      stay_wrap_index <= '0;
+      stay_span_left <= '0;
+      stay_max_left  <= '0;
+      stay_wrap      <= 1'b0;
+      stay_wrap_at   <= '0;
     end else begin
       logic        [TIMESTAMP_W-1:0] distance;
       logic signed [     LEFT_W-1:0] difference;
@@ -482,15 +315,14 @@ module pho_seq_distance
           stay_max_over, stay_max_under, stay_max_low, distance
       ) + LEFT_W'(stay_offset);
       stay_wrap      <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > LEFT_W'(signed'(WORD_W)));
-      stay_wrap_index <= OFFSET_W'(0) - difference[OFFSET_W-1:0];
+      stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
     end
   end
 
-  assign distance_reduce_word_s14        = word_s14;
-  assign distance_reduce_fresh_s14       = fresh_s14;
-  assign distance_reduce_stay_span_left  = stay_span_left;
-  assign distance_reduce_stay_max_left   = stay_max_left;
-  assign distance_reduce_stay_wrap_index = stay_wrap_index;
-  assign distance_reduce_stay_wrap       = stay_wrap;
+  assign distance_reduce_word_s14       = word_s14;
+  assign distance_reduce_stay_span_left = stay_span_left;
+  assign distance_reduce_stay_max_left  = stay_max_left;
+  assign distance_reduce_stay_wrap_at   = stay_wrap_at;
+  assign distance_reduce_stay_wrap      = stay_wrap;
 
 endmodule

@@ -42,18 +42,14 @@ module pho_seq_loop
     output logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     output logic loop_reduce_boundary,
     output logic loop_reduce_exact,
+    output logic [OFFSET_W:0] loop_reduce_step,
     output logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
+    output logic [OFFSET_W:0] loop_reduce_fresh_count,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
-    output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_table,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_reduce_entry_hot,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup,
-    output logic [SEQ_MODES-1:0] loop_count_mode_hot,
-    output logic [NUM_LEVELS-1:0] loop_count_level_hot,
-    output logic [OFFSET_W:0] loop_count_step,
-    output logic [OFFSET_W:0] loop_count_stay_step,
-    output logic [OFFSET_W:0] loop_count_fresh_count,
+    output logic [NUM_LEVELS-1:0] loop_setup_level_hot,
     output logic loop_report_valid_s15,
     output logic [LEVEL_IDX_W-1:0] loop_report_level_s15,
     output logic loop_report_first_s15,
@@ -95,14 +91,11 @@ module pho_seq_loop
   (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_reduce;
   (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_prior;
   (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_wide;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_table;
   (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_setup;
   (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_count;
   (* keep *)logic    [        SEQ_MODES-1:0]               loop_mode_hot_reduce;
-  (* keep *)logic    [        SEQ_MODES-1:0]               loop_mode_hot_count;
   (* keep *)logic    [       NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
   (* keep *)logic    [           WORD_W-1:0]               loop_entry_hot_reduce;
-  (* keep *)logic    [       NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_fresh;
   logic                                          loop_boundary;
   window_t                                       loop_window;
 
@@ -359,14 +352,11 @@ module pho_seq_loop
       loop_level_hot_reduce  <= NUM_LEVELS'(1);
       loop_level_hot_prior   <= NUM_LEVELS'(1);
       loop_level_hot_wide    <= NUM_LEVELS'(1);
-      loop_level_hot_table   <= NUM_LEVELS'(1);
       loop_level_hot_setup   <= NUM_LEVELS'(1);
       loop_level_hot_count   <= NUM_LEVELS'(1);
       loop_mode_hot_reduce   <= SEQ_MODES'(1 << SEQ_MODE_BOUNDARY);
-      loop_mode_hot_count    <= SEQ_MODES'(1 << SEQ_MODE_BOUNDARY);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
-      loop_entry_hot_fresh   <= {{(NUM_LEVELS - 1) * WORD_W{1'b0}}, WORD_W'(1)};
       loop_boundary          <= 1'b1;
       loop_window            <= '0;
     end else begin
@@ -382,24 +372,19 @@ module pho_seq_loop
       loop_level_hot_reduce  <= next_level_hot;
       loop_level_hot_prior   <= next_level_hot;
       loop_level_hot_wide    <= next_level_hot;
-      loop_level_hot_table   <= next_level_hot;
       loop_level_hot_setup   <= next_level_hot;
       loop_level_hot_count   <= next_level_hot;
       loop_mode_hot_reduce   <= SEQ_MODES'(1 << next_mode);
-      loop_mode_hot_count    <= SEQ_MODES'(1 << next_mode);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        loop_entry_hot_fresh[level] <= (WORD_W'(1) << next_entry_offset) & {WORD_W{next_level_hot[level]}};
-      end
-      loop_boundary       <= next_boundary;
-      loop_window.ok      <= reduce_loop_ok;
-      loop_window.target  <= reduce_loop_target;
-      loop_window.exact   <= reduce_loop_exact;
-      loop_window.limit   <= reduce_loop_limit;
-      loop_window.step    <= reduce_loop_step;
-      loop_window.carried <= reduce_loop_carried;
-      loop_window.last    <= reduce_loop_last;
+      loop_boundary          <= next_boundary;
+      loop_window.ok         <= reduce_loop_ok;
+      loop_window.target     <= reduce_loop_target;
+      loop_window.exact      <= reduce_loop_exact;
+      loop_window.limit      <= reduce_loop_limit;
+      loop_window.step       <= reduce_loop_step;
+      loop_window.carried    <= reduce_loop_carried;
+      loop_window.last       <= reduce_loop_last;
     end
   end
 
@@ -427,19 +412,15 @@ module pho_seq_loop
   assign loop_reduce_level_hot       = loop_level_hot_reduce;
   assign loop_reduce_level_hot_prior = loop_level_hot_prior;
   assign loop_reduce_level_hot_wide  = loop_level_hot_wide;
-  assign loop_reduce_level_hot_table = loop_level_hot_table;
-  assign loop_reduce_entry_hot       = loop_entry_hot_fresh;
   assign loop_reduce_level_hot_setup = loop_level_hot_setup;
-  assign loop_count_level_hot        = loop_level_hot_count;
+  assign loop_setup_level_hot        = loop_level_hot_count;
   assign loop_reduce_mode_hot        = loop_mode_hot_reduce;
-  assign loop_count_mode_hot         = loop_mode_hot_count;
   assign loop_reduce_entry_offset    = loop_entry_offset;
   assign loop_reduce_boundary        = loop_boundary;
   assign loop_reduce_exact           = window.exact;
+  assign loop_reduce_step            = window.step;
   assign loop_reduce_carried         = window.carried;
-  assign loop_count_step             = window.step;
-  assign loop_count_stay_step        = loop_window.step;
-  assign loop_count_fresh_count      = fresh_count;
+  assign loop_reduce_fresh_count     = fresh_count;
   assign loop_top_level              = loop_level;
   assign loop_top_stopped            = loop_armed && loop_stopped;
 

@@ -3,33 +3,28 @@ module pho_seq_reduce
 (
     input logic clk,
     input logic rst_n,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_span,
     input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_max,
     input logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13,
     input logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
-    input pho_seq_open_t [NUM_LEVELS-1:0] open_reduce_table_s13,
-    // the fresh entry of the word ahead is read in its form for every offset instead
-    /* verilator lint_off UNUSEDSIGNAL */
     input pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input pho_seq_fresh_t [NUM_LEVELS-1:0][WORD_W-1:0] distance_reduce_fresh_s14,
-    input logic [SEQ_LEFT_W-1:0] distance_reduce_stay_span_left,
-    input logic [SEQ_LEFT_W-1:0] distance_reduce_stay_max_left,
-    input logic [OFFSET_W-1:0] distance_reduce_stay_wrap_index,
+    input logic [7:0] distance_reduce_stay_span_left,
+    input logic [7:0] distance_reduce_stay_max_left,
+    input logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
     input logic distance_reduce_stay_wrap,
-    input logic [SEQ_TARGET_W-1:0] count_reduce_remaining,
-    input logic count_reduce_narrow,
-    input logic count_reduce_last,
     input logic [SEQ_MODES-1:0] loop_reduce_mode_hot,
     input logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     input logic loop_reduce_boundary,
     input logic loop_reduce_exact,
+    input logic [OFFSET_W:0] loop_reduce_step,
     input logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
+    input logic [OFFSET_W:0] loop_reduce_fresh_count,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
-    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_table,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_reduce_entry_hot,
+    input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
+    input pho_seq_entry_count_t setup_reduce_count,
     output logic reduce_loop_ok,
     output logic [SEQ_TARGET_W-1:0] reduce_loop_target,
     output logic reduce_loop_exact,
@@ -42,10 +37,12 @@ module pho_seq_reduce
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned TARGET_W = 11;
-  localparam int unsigned LEFT_W = SEQ_LEFT_W;
+  localparam int unsigned LEFT_W = 8;
+  localparam int unsigned REMAINING_HIGH_W = COUNTER_W - TARGET_W;
+  localparam int unsigned CYCLES_LOW_W = OFFSET_W + 1;
+  localparam int unsigned CYCLES_HIGH_W = TIMEOUT_W - CYCLES_LOW_W;
   localparam int unsigned MIDDLE_W = TARGET_W - COUNT_W;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
-  localparam logic signed [LEFT_W-1:0] LEFT_FLOOR = -LEFT_W'(signed'(64));
 
   // An 11-bit count plus or less a value below 64. Only the low six bits are added, and their carry
   // selects an upper part incremented or decremented beside them.
@@ -82,128 +79,233 @@ module pho_seq_reduce
     return COUNT_W'(left) + COUNT_W'(1);
   endfunction
 
-  // Narrow distance of the next word for a level that stays, written every cycle and read only after
-  // a cycle in which the level stayed. The first word of a stay reads the form prepared at entry.
-  logic                                          reduce_stayed;
-  logic signed       [  LEFT_W-1:0]              reduce_span_left;
-  logic signed       [  LEFT_W-1:0]              reduce_max_left;
-  logic                                          reduce_wrap;
-  logic              [OFFSET_W-1:0]              reduce_wrap_index;
-  logic signed       [  LEFT_W-1:0]              reduce_first_span_left;
-  logic signed       [  LEFT_W-1:0]              reduce_first_max_left;
-  logic                                          reduce_first_wrap;
-  logic              [OFFSET_W-1:0]              reduce_first_wrap_index;
+  // Narrow state of a level that stays, written every cycle and read only after a cycle in which the
+  // level stayed: the distance of the next word against the setup, the remaining count and the
+  // cycles left. The borrow of a counter's low part selects an upper part decremented a cycle
+  // ahead, or the one loaded with the entry in the first word of a stay.
+  logic                                             reduce_stayed;
+  logic signed [          LEFT_W-1:0]               reduce_first_span_left;
+  logic signed [          LEFT_W-1:0]               reduce_first_max_left;
+  logic                                             reduce_first_wrap;
+  logic        [         COUNT_W-1:0]               reduce_first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less_ahead;
+  logic                                             remaining_high_zero_ahead;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less_ahead;
+  logic                                             cycles_high_zero_ahead;
+  logic signed [          LEFT_W-1:0]               reduce_span_left;
+  logic signed [          LEFT_W-1:0]               reduce_max_left;
+  logic                                             reduce_wrap;
+  logic        [         COUNT_W-1:0]               reduce_wrap_at;
+  logic        [        TARGET_W-1:0]               reduce_remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]               reduce_remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]               reduce_remaining_high_less;
+  logic                                             reduce_remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]               reduce_cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]               reduce_cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]               reduce_cycles_high_less;
+  logic                                             reduce_cycles_high_zero;
 
-  // setup, distances and counts of the current level, each group of loads on its own copy of the level
-  logic                                          max_zero;
-  logic                                          ahead_valid;
-  logic                                          back_valid;
-  logic signed       [  LEFT_W-1:0]              bound_max_left;
-  pho_seq_fresh_t                                fresh;
-  pho_seq_distance_t                             later;
-  pho_seq_distance_t                             latest;
-  logic              [  WORD_W-1:0][COUNT_W-1:0] prefix_next;
-  pho_seq_open_t                                 table_next;
+  logic signed [          LEFT_W-1:0]               span_left;
+  logic signed [          LEFT_W-1:0]               max_left;
+  logic                                             wrap_next;
+  logic        [         COUNT_W-1:0]               wrap_at_next;
+  logic signed [          LEFT_W-1:0]               first_span_left;
+  logic signed [          LEFT_W-1:0]               first_max_left;
+  logic                                             first_wrap;
+  logic        [         COUNT_W-1:0]               first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less_now;
+  logic                                             remaining_high_zero_now;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less_now;
+  logic                                             cycles_high_zero_now;
+  logic        [        TARGET_W-1:0]               remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less;
+  logic                                             remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]               cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less;
+  logic                                             cycles_high_zero;
 
+  logic                                             span_wide;
+  logic        [          OFFSET_W:0]               span_low;
+  logic                                             timeout_two;
+  logic                                             timeout_three;
+  logic                                             max_zero;
+  logic                                             ahead_valid;
+  logic                                             back_valid;
+  logic signed [          LEFT_W-1:0]               bound_max_left;
+  logic signed [          LEFT_W-1:0]               fresh_span_left;
+  logic signed [          LEFT_W-1:0]               fresh_max_left;
+  logic        [          OFFSET_W:0]               fresh_low;
+  logic                                             fresh_near_zero;
+  logic                                             fresh_near_wrap;
+  logic signed [          LEFT_W-1:0]               bound_later_max_left;
+  logic signed [          LEFT_W-1:0]               fresh_later_span_left;
+  logic signed [          LEFT_W-1:0]               fresh_later_max_left;
+  logic        [          OFFSET_W:0]               fresh_later_low;
+  logic                                             fresh_later_near_zero;
+  logic                                             fresh_later_near_wrap;
+  logic        [          WORD_W-1:0][  OFFSET_W:0] prior_next;
+  logic        [        TARGET_W-1:0]               carried;
+  logic        [            WORD_W:0][TARGET_W-1:0] candidate;
+  logic        [            WORD_W:0]               candidate_small;
+  logic        [            WORD_W:0][TARGET_W-1:0] candidate_carried;
+  logic        [            WORD_W:0][ COUNT_W-1:0] open_step;
+  logic        [         COUNT_W-1:0]               open_offset;
+  logic        [            WORD_W:0][ COUNT_W-1:0] prior;
+  logic                                             reload;
+
+  // setup and narrow distances of the current level, each group of loads on its own copy of the level
   always_comb begin
-    max_zero       = 1'b0;
-    ahead_valid    = 1'b0;
-    back_valid     = 1'b0;
-    bound_max_left = '0;
+    span_wide       = 1'b0;
+    span_low        = '0;
+    timeout_two     = 1'b0;
+    timeout_three   = 1'b0;
+    max_zero        = 1'b0;
+    ahead_valid     = 1'b0;
+    back_valid      = 1'b0;
+    bound_max_left  = '0;
+    fresh_span_left = '0;
+    fresh_max_left  = '0;
+    fresh_low       = '0;
+    fresh_near_zero = 1'b0;
+    fresh_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot[level]) begin
+        span_wide = span_wide | (cfg_loop_span[level] >= DISTANCE_W'(WORD_W));
+        span_low = span_low | cfg_loop_span[level][OFFSET_W:0];
+        timeout_two = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
+        timeout_three = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
         max_zero = max_zero | (cfg_loop_max[level] == '0);
         ahead_valid = ahead_valid | report_reduce_ahead_valid_s13[level];
         back_valid = back_valid | report_reduce_back_valid_s15[level];
-        bound_max_left = bound_max_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].bound_max_left;
+        bound_max_left  = bound_max_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].bound_max_left;
+        fresh_span_left = fresh_span_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_span_left;
+        fresh_max_left  = fresh_max_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_max_left;
+        fresh_low = fresh_low | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_low;
+        fresh_near_zero = fresh_near_zero | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_near_zero;
+        fresh_near_wrap = fresh_near_wrap | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_near_wrap;
       end
     end
   end
 
   always_comb begin
-    fresh = '0;
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      for (int offset = 0; offset < WORD_W; offset++) begin
-        if (loop_reduce_entry_hot[level][offset])
-          fresh = fresh | distance_reduce_fresh_s14[level][offset];
-      end
-    end
-  end
-
-  always_comb begin
-    later  = '0;
-    latest = '0;
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      if (loop_reduce_level_hot_wide[level]) begin
-        later  = later | distance_reduce_word_s14[SEQ_WORD_LATER][level];
-        latest = latest | distance_reduce_word_s14[SEQ_WORD_LATEST][level];
-      end
-    end
-  end
-
-  always_comb begin
-    prefix_next = '0;
+    prior_next = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_prior[level])
-        prefix_next = prefix_next | top_reduce_prefix_s13[level];
+        prior_next = prior_next | top_reduce_prefix_s13[level];
     end
   end
 
+  logic signed [LEFT_W-1:0] bound_latest_max_left;
+  logic signed [LEFT_W-1:0] fresh_latest_span_left;
+  logic signed [LEFT_W-1:0] fresh_latest_max_left;
+  logic        [OFFSET_W:0] fresh_latest_low;
+  logic                     fresh_latest_near_zero;
+  logic                     fresh_latest_near_wrap;
+
   always_comb begin
-    table_next = '0;
+    bound_latest_max_left  = '0;
+    fresh_latest_span_left = '0;
+    fresh_latest_max_left  = '0;
+    fresh_latest_low       = '0;
+    fresh_latest_near_zero = 1'b0;
+    fresh_latest_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      if (loop_reduce_level_hot_table[level])
-        table_next = table_next | open_reduce_table_s13[level];
+      if (loop_reduce_level_hot_wide[level]) begin
+        bound_latest_max_left = bound_latest_max_left | distance_reduce_word_s14[SEQ_WORD_LATEST][level].bound_max_left;
+        fresh_latest_span_left = fresh_latest_span_left | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_span_left;
+        fresh_latest_max_left = fresh_latest_max_left | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_max_left;
+        fresh_latest_low = fresh_latest_low | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_low;
+        fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_near_zero;
+        fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_near_wrap;
+      end
     end
   end
 
-  // window of the next word for each way of entry, chosen by the mode only at the end
-  logic signed [  LEFT_W-1:0] span_left;
-  logic signed [  LEFT_W-1:0] max_left;
-  logic                       wrap_next;
-  logic        [OFFSET_W-1:0] wrap_index_next;
-  logic signed [  LEFT_W-1:0] first_span_left;
-  logic signed [  LEFT_W-1:0] first_max_left;
-  logic                       first_wrap;
-  logic        [OFFSET_W-1:0] first_wrap_index;
-  logic        [ COUNT_W-1:0] open_offset;
-  logic                       wrap;
-  logic        [OFFSET_W-1:0] wrap_index;
-
   always_comb begin
-    logic        [ OFFSET_W-1:0]               offset;
-    logic signed [   LEFT_W-1:0]               later_difference;
-    logic signed [   LEFT_W-1:0]               latest_difference;
-    logic                                      later_under;
-    logic                                      latest_under;
-    logic        [SEQ_MODES-1:0][ COUNT_W-1:0] mode_open;
-    logic        [SEQ_MODES-1:0][ COUNT_W-1:0] mode_limit;
-    logic        [SEQ_MODES-1:0]               mode_wrap;
-    logic        [SEQ_MODES-1:0][OFFSET_W-1:0] mode_wrap_index;
-    logic                                      boundary_kind;
+    bound_later_max_left  = '0;
+    fresh_later_span_left = '0;
+    fresh_later_max_left  = '0;
+    fresh_later_low       = '0;
+    fresh_later_near_zero = 1'b0;
+    fresh_later_near_wrap = 1'b0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      if (loop_reduce_level_hot_wide[level]) begin
+        bound_later_max_left = bound_later_max_left | distance_reduce_word_s14[SEQ_WORD_LATER][level].bound_max_left;
+        fresh_later_span_left = fresh_later_span_left | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_span_left;
+        fresh_later_max_left = fresh_later_max_left | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_max_left;
+        fresh_later_low = fresh_later_low | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_low;
+        fresh_later_near_zero = fresh_later_near_zero | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_near_zero;
+        fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_near_wrap;
+      end
+    end
+  end
 
-    offset                             = back_valid ? loop_reduce_entry_offset : '0;
+  // the window of the next word for each way of entry, chosen by the mode only at the end
+  always_comb begin
+    logic        [     OFFSET_W-1:0]              offset;
+    logic signed [       LEFT_W-1:0]              low_difference;
+    logic signed [       LEFT_W-1:0]              later_difference;
+    logic signed [       LEFT_W-1:0]              latest_difference;
+    logic                                         under;
+    logic                                         later_under;
+    logic                                         latest_under;
+    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_open;
+    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_limit;
+    logic        [    SEQ_MODES-1:0]              mode_wrap;
+    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_wrap_at;
+    logic                                         boundary_kind;
+    logic                                         wrap;
+    logic        [      COUNT_W-1:0]              wrap_at;
+    logic        [      COUNT_W-1:0]              wrap_open;
+    logic        [      COUNT_W-1:0]              first_count;
+    logic        [      COUNT_W-1:0]              gap_count;
+    logic        [     TARGET_W-1:0]              wrap_target;
+    logic        [        COUNT_W:0]              remaining_step_low;
+    logic        [     MIDDLE_W-1:0]              remaining_middle_less;
+    logic        [     TARGET_W-1:0]              remaining_step;
+    logic                                         remaining_borrow;
+    logic signed [      COUNT_W+1:0]              entry_step_low;
+    logic        [     TARGET_W-1:0]              entry_step;
+    logic                                         entry_borrow;
+    logic        [     MIDDLE_W-1:0]              carried_more;
+    logic        [     MIDDLE_W-1:0]              carried_less;
+    logic                                         carried_within;
+    logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
+    logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
+
+    offset                         = back_valid ? loop_reduce_entry_offset : '0;
 
     // level that stays: distance prepared in the previous cycle
-    mode_open[SEQ_MODE_PERSIST]        = open_of(reduce_span_left, ahead_valid);
-    mode_limit[SEQ_MODE_PERSIST]       = limit_of(reduce_max_left, ahead_valid);
-    mode_wrap[SEQ_MODE_PERSIST]        = reduce_wrap && ahead_valid;
-    mode_wrap_index[SEQ_MODE_PERSIST]  = reduce_wrap_index;
+    mode_open[SEQ_MODE_PERSIST]    = open_of(reduce_span_left, ahead_valid);
+    mode_limit[SEQ_MODE_PERSIST]   = limit_of(reduce_max_left, ahead_valid);
+    mode_wrap[SEQ_MODE_PERSIST]    = reduce_wrap && ahead_valid;
+    mode_wrap_at[SEQ_MODE_PERSIST] = reduce_wrap_at;
 
-    // fresh entry in the previous word, prepared for every level and entry offset
-    mode_open[SEQ_MODE_FRESH]          = fresh.open;
-    mode_limit[SEQ_MODE_FRESH]         = fresh.limit;
-    mode_wrap[SEQ_MODE_FRESH]          = fresh.wrap;
-    mode_wrap_index[SEQ_MODE_FRESH]    = fresh.wrap_index;
+    // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
+    // a distance below 32 steps back, a huge distance modulo 2^48.
+    low_difference                 = $signed(LEFT_W'(fresh_low)) - $signed(LEFT_W'(offset));
+    under                          = fresh_near_zero && low_difference < 0;
+    if (under) begin
+      mode_open[SEQ_MODE_FRESH]  = '0;
+      mode_limit[SEQ_MODE_FRESH] = '0;
+    end else begin
+      mode_open[SEQ_MODE_FRESH]  = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
+      mode_limit[SEQ_MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(offset), ahead_valid);
+    end
+    mode_wrap[SEQ_MODE_FRESH] = (under || (fresh_near_wrap && low_difference > LEFT_W'(signed'(WORD_W)))) &&
+                            ahead_valid;
+    mode_wrap_at[SEQ_MODE_FRESH] = FULL - COUNT_W'(low_difference[OFFSET_W-1:0]);
 
     // boundary entry of this word
-    mode_open[SEQ_MODE_BOUNDARY]       = '0;
-    mode_limit[SEQ_MODE_BOUNDARY]      = limit_of(bound_max_left, ahead_valid);
-    mode_wrap[SEQ_MODE_BOUNDARY]       = 1'b0;
-    mode_wrap_index[SEQ_MODE_BOUNDARY] = '0;
+    mode_open[SEQ_MODE_BOUNDARY] = '0;
+    mode_limit[SEQ_MODE_BOUNDARY] = limit_of(bound_max_left, ahead_valid);
+    mode_wrap[SEQ_MODE_BOUNDARY] = 1'b0;
+    mode_wrap_at[SEQ_MODE_BOUNDARY] = '0;
 
-    open_offset                        = '0;
-    reduce_loop_limit                  = '0;
+    open_offset = '0;
+    reduce_loop_limit = '0;
     if (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && !loop_reduce_boundary)
       open_offset = mode_open[SEQ_MODE_PERSIST];
     if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) open_offset = mode_open[SEQ_MODE_FRESH];
@@ -212,147 +314,225 @@ module pho_seq_reduce
     end
     if (max_zero) reduce_loop_limit = FULL;
 
-    // A distance that steps back wraps to zero within the next word. This matters only without a
-    // maximum, because a set maximum has already passed at offset 0.
-    boundary_kind = loop_reduce_mode_hot[SEQ_MODE_BOUNDARY] || (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && loop_reduce_boundary);
-    wrap = 1'b0;
-    wrap_index = '0;
-    for (int mode = 0; mode < 3; mode++) begin
-      if (loop_reduce_mode_hot[mode]) begin
-        wrap       = wrap | mode_wrap[mode];
-        wrap_index = wrap_index | mode_wrap_index[mode];
-      end
-    end
-    wrap             = wrap && !boundary_kind && max_zero;
-
     // Narrow distance of the word after next. A boundary entry has no minimum and no wrap, so only
     // its maximum is kept.
-    later_difference = $signed(LEFT_W'(later.fresh_low)) - $signed(LEFT_W'(offset));
-    later_under      = later.fresh_near_zero && later_difference < 0;
+    later_difference = $signed(LEFT_W'(fresh_later_low)) - $signed(LEFT_W'(offset));
+    later_under      = fresh_later_near_zero && later_difference < 0;
     span_left        = '0;
     max_left         = '0;
     wrap_next        = 1'b0;
-    wrap_index_next  = '0;
+    wrap_at_next     = '0;
     if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
-      span_left       = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
-      max_left        = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
-      wrap_next       = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
-      wrap_index_next = reduce_stayed ? distance_reduce_stay_wrap_index : reduce_first_wrap_index;
+      span_left    = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
+      max_left     = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
+      wrap_next    = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
+      wrap_at_next = reduce_stayed ? distance_reduce_stay_wrap_at : reduce_first_wrap_at;
     end
     if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
-      span_left = later_under ? LEFT_FLOOR : later.fresh_span_left + LEFT_W'(offset);
-      max_left = later_under ? LEFT_FLOOR : later.fresh_max_left + LEFT_W'(offset);
-      wrap_next = later_under || (later.fresh_near_wrap && later_difference > LEFT_W'(signed'(WORD_W)));
-      wrap_index_next = OFFSET_W'(0) - later_difference[OFFSET_W-1:0];
+      span_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_span_left + LEFT_W'(offset);
+      max_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_max_left + LEFT_W'(offset);
+      wrap_next = later_under || (fresh_later_near_wrap && later_difference > LEFT_W'(signed'(WORD_W)));
+      wrap_at_next = FULL - COUNT_W'(later_difference[OFFSET_W-1:0]);
     end
     if (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY]) begin
-      max_left = later.bound_max_left;
+      max_left = bound_later_max_left;
     end
 
     // the same two words later, for the first word in which the level stays
-    latest_difference = $signed(LEFT_W'(latest.fresh_low)) - $signed(LEFT_W'(offset));
-    latest_under      = latest.fresh_near_zero && latest_difference < 0;
+    latest_difference = $signed(LEFT_W'(fresh_latest_low)) - $signed(LEFT_W'(offset));
+    latest_under      = fresh_latest_near_zero && latest_difference < 0;
     first_span_left   = '0;
-    first_max_left    = latest.bound_max_left;
+    first_max_left    = bound_latest_max_left;
     first_wrap        = 1'b0;
-    first_wrap_index  = '0;
+    first_wrap_at     = '0;
     if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
-      first_span_left = latest_under ? LEFT_FLOOR : latest.fresh_span_left + LEFT_W'(offset);
-      first_max_left = latest_under ? LEFT_FLOOR : latest.fresh_max_left + LEFT_W'(offset);
-      first_wrap = latest_under || (latest.fresh_near_wrap && latest_difference > LEFT_W'(signed'(WORD_W)));
-      first_wrap_index = OFFSET_W'(0) - latest_difference[OFFSET_W-1:0];
+      first_span_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_span_left + LEFT_W'(offset);
+      first_max_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_max_left + LEFT_W'(offset);
+      first_wrap = latest_under || (fresh_latest_near_wrap && latest_difference > LEFT_W'(signed'(WORD_W)));
+      first_wrap_at = FULL - COUNT_W'(latest_difference[OFFSET_W-1:0]);
     end
-  end
 
-  // count target of the next word, for every opening offset and at a wrap, picked once the offset is
-  // known; the counts at those offsets come ready from the table of the next word
-  always_comb begin
-    logic [    WORD_W:0][ COUNT_W-1:0] prior;
-    logic [    WORD_W:0][ COUNT_W-1:0] open_step;
-    logic [TARGET_W-1:0]               carried;
-    logic [MIDDLE_W-1:0]               carried_more;
-    logic [MIDDLE_W-1:0]               carried_less;
-    logic [    WORD_W:0][TARGET_W-1:0] candidate;
-    logic [    WORD_W:0]               candidate_small;
-    logic [    WORD_W:0][TARGET_W-1:0] candidate_carried;
-    logic [  WORD_W-1:0][TARGET_W-1:0] wrap_target;
-    logic [  WORD_W-1:0]               wrap_ok;
-    logic [  WORD_W-1:0][TARGET_W-1:0] wrap_carried;
-    logic                              reload;
+    // remaining count of the next word, with the borrow of its low part selecting the upper part
+    remaining_step_low = {1'b0, reduce_remaining_low[COUNT_W-1:0]} - {1'b0, loop_reduce_step};
+    remaining_middle_less = reduce_remaining_low[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
+    remaining_step = {
+      remaining_step_low[COUNT_W] ? remaining_middle_less :
+                                                    reduce_remaining_low[TARGET_W-1:COUNT_W],
+      remaining_step_low[COUNT_W-1:0]
+    };
+    remaining_borrow = remaining_step_low[COUNT_W] && reduce_remaining_low[TARGET_W-1:COUNT_W] == '0;
+    entry_step_low = $signed({2'b0, setup_reduce_count.count_low[COUNT_W-1:0]}) -
+        $signed({2'b0, loop_reduce_step}) -
+        (loop_reduce_mode_hot[SEQ_MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
+    entry_step = {
+      entry_step_low < 0 ? setup_reduce_count.count_middle_less : setup_reduce_count.count_low[TARGET_W-1:COUNT_W],
+      entry_step_low[COUNT_W-1:0]
+    };
+    entry_borrow = entry_step_low < 0 && setup_reduce_count.count_middle_zero;
+    remaining_high_less_now = reduce_stayed ? remaining_high_less_ahead : reduce_remaining_high_less;
+    remaining_high_zero_now = reduce_stayed ? remaining_high_zero_ahead : reduce_remaining_high_zero;
+    remaining_high_less = entry_borrow ? setup_reduce_count.count_high_least : setup_reduce_count.count_high_less;
+    remaining_high_zero = entry_borrow ? setup_reduce_count.count_high_one : setup_reduce_count.count_high_zero;
+    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
+      remaining_low  = remaining_step;
+      remaining_high = remaining_borrow ? remaining_high_less_now : reduce_remaining_high;
+    end else begin
+      remaining_low = entry_step;
+      remaining_high = entry_borrow ? setup_reduce_count.count_high_less : setup_reduce_count.count_high;
+    end
 
+    // cycles left, which stop at zero
+    cycles_high_less_now = reduce_stayed ? cycles_high_less_ahead : reduce_cycles_high_less;
+    cycles_high_zero_now = reduce_stayed ? cycles_high_zero_ahead : reduce_cycles_high_zero;
+    stay_cycles_low      = reduce_cycles_low;
+    stay_cycles_high     = reduce_cycles_high;
+    if (reduce_cycles_low != '0) begin
+      stay_cycles_low = reduce_cycles_low - CYCLES_LOW_W'(1);
+    end else if (!cycles_high_zero_now) begin
+      stay_cycles_low  = '1;
+      stay_cycles_high = cycles_high_less_now;
+    end
+    cycles_low       = '0;
+    cycles_high      = '0;
+    cycles_high_less = setup_reduce_count.bound_cycles_less;
+    cycles_high_zero = setup_reduce_count.bound_cycles_zero;
+    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
+      cycles_high_less = setup_reduce_count.fresh_cycles_less;
+      cycles_high_zero = setup_reduce_count.fresh_cycles_zero;
+    end
+    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
+      cycles_low  = stay_cycles_low;
+      cycles_high = stay_cycles_high;
+    end
+    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
+      cycles_low  = setup_reduce_count.fresh_cycles[CYCLES_LOW_W-1:0];
+      cycles_high = setup_reduce_count.fresh_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
+    end
+    if (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY]) begin
+      cycles_low  = setup_reduce_count.bound_cycles[CYCLES_LOW_W-1:0];
+      cycles_high = setup_reduce_count.bound_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
+    end
+
+    // A count too large for the narrow form is loaded from the wide register once it gets small.
     prior[0] = '0;
     for (int place = 1; place <= WORD_W; place++) begin
-      prior[place] = prefix_next[place-1];
+      prior[place] = prior_next[place-1];
     end
-    for (int open = 0; open < WORD_W; open++) begin
-      open_step[open] = table_next.step[open];
+    reload = !loop_reduce_exact && loop_reduce_mode_hot[SEQ_MODE_PERSIST] && remaining_high_zero_now &&
+             !reduce_remaining_low[TARGET_W-1];
+    if (loop_reduce_exact) begin
+      carried = loop_reduce_carried;
+    end else begin
+      carried = remaining_step;
     end
-    open_step[WORD_W] = '0;
+    carried_more = carried[TARGET_W-1:COUNT_W] + MIDDLE_W'(1);
+    carried_less = carried[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
 
-    // a count too large for the narrow form is loaded from the counter once it gets small
-    reload            = !loop_reduce_exact && count_reduce_narrow;
-    carried           = loop_reduce_exact ? loop_reduce_carried : count_reduce_remaining;
-    carried_more      = carried[TARGET_W-1:COUNT_W] + MIDDLE_W'(1);
-    carried_less      = carried[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
-    reduce_loop_exact = loop_reduce_exact || reload;
-
+    // count target for every opening offset, picked once the offset is known
+    for (int open = 0; open <= WORD_W; open++) begin
+      open_step[open] = prior[WORD_W] - prior[open];
+    end
     for (int open = 0; open <= WORD_W; open++) begin
       candidate[open]         = more_of(carried, carried_more, prior[open]);
       candidate_small[open]   = small_of(carried, prior[open]);
       candidate_carried[open] = less_of(carried, carried_less, open_step[open]);
     end
+    reduce_loop_exact = loop_reduce_exact || reload;
 
-    // The occurrences before the wrap count and the minimum applies again after it, so the target
-    // is chosen on either side of the gap. Every wrap offset has its candidate, like every opening.
-    for (int index = 0; index < WORD_W; index++) begin
-      logic [COUNT_W-1:0] first_count;
-      logic               carried_within;
-      first_count = (index == 0) ? prior[WORD_W] : prior[index];
-      carried_within = carried[TARGET_W-1:COUNT_W] == '0 && carried[COUNT_W-1:0] <= first_count;
-      wrap_target[index] = carried_within ? carried :
-          more_of(carried, carried_more, table_next.gap[index]);
-      wrap_ok[index] = carried_within || small_of(carried, table_next.gap[index]);
-      wrap_carried[index] = less_of(carried, carried_less, table_next.wrap_step[index]);
+    // A distance that steps back wraps to zero within the next word. The occurrences before the
+    // wrap count and the minimum applies again after it. This matters only without a maximum,
+    // because a set maximum has already passed at offset 0.
+    boundary_kind = loop_reduce_mode_hot[SEQ_MODE_BOUNDARY] || (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && loop_reduce_boundary);
+    wrap = 1'b0;
+    wrap_at = '0;
+    for (int mode = 0; mode < 3; mode++) begin
+      if (loop_reduce_mode_hot[mode]) begin
+        wrap    = wrap | mode_wrap[mode];
+        wrap_at = wrap_at | mode_wrap_at[mode];
+      end
     end
+    wrap = wrap && !boundary_kind && max_zero;
+    if (span_wide || wrap_at + span_low > COUNT_W'(WORD_W)) begin
+      wrap_open = COUNT_W'(WORD_W);
+    end else begin
+      wrap_open = wrap_at + span_low;
+    end
+    first_count = wrap_at[OFFSET_W] ? prior[WORD_W] : prior[wrap_at[OFFSET_W-1:0]];
+    gap_count = (wrap_open[OFFSET_W] ? prior[WORD_W] : prior[wrap_open[OFFSET_W-1:0]]) - first_count;
+    carried_within = carried[TARGET_W-1:COUNT_W] == '0 && carried[COUNT_W-1:0] <= first_count;
+    wrap_target = carried_within ? carried : more_of(carried, carried_more, gap_count);
 
     if (wrap) begin
-      reduce_loop_target  = wrap_target[wrap_index];
-      reduce_loop_ok      = reduce_loop_exact && wrap_ok[wrap_index];
-      reduce_loop_step    = table_next.wrap_step[wrap_index];
-      reduce_loop_carried = wrap_carried[wrap_index];
+      reduce_loop_target  = wrap_target;
+      reduce_loop_ok      = reduce_loop_exact && (carried_within || small_of(carried, gap_count));
+      reduce_loop_step    = prior[WORD_W] - gap_count;
+      reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - gap_count);
     end else begin
       reduce_loop_target = open_offset[OFFSET_W] ? candidate[WORD_W] : candidate[open_offset[OFFSET_W-1:0]];
       reduce_loop_ok = reduce_loop_exact &&
                        (open_offset[OFFSET_W] ? candidate_small[WORD_W] : candidate_small[{1'b0, open_offset[OFFSET_W-1:0]}]);
-      reduce_loop_step = open_offset[OFFSET_W] ? open_step[WORD_W] : open_step[open_offset[OFFSET_W-1:0]];
+      reduce_loop_step = prior[WORD_W] - (open_offset[OFFSET_W] ? prior[WORD_W] : prior[open_offset[OFFSET_W-1:0]]);
       reduce_loop_carried = open_offset[OFFSET_W] ? candidate_carried[WORD_W] :
                                                     candidate_carried[open_offset[OFFSET_W-1:0]];
     end
+    reduce_loop_last = (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && cycles_high_zero_now &&
+                        reduce_cycles_low == CYCLES_LOW_W'(2)) ||
+                       (loop_reduce_mode_hot[SEQ_MODE_FRESH] && timeout_three) ||
+                       (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY] && timeout_two);
   end
-
-  assign reduce_loop_last = count_reduce_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduce_stayed           <= 1'b0;
-      reduce_span_left        <= '0;
-      reduce_max_left         <= '0;
-      reduce_wrap             <= 1'b0;
-      reduce_wrap_index       <= '0;
-      reduce_first_span_left  <= '0;
-      reduce_first_max_left   <= '0;
-      reduce_first_wrap       <= 1'b0;
-      reduce_first_wrap_index <= '0;
+      reduce_span_left           <= '0;
+      reduce_max_left            <= '0;
+      reduce_wrap                <= 1'b0;
+      reduce_wrap_at             <= '0;
+      reduce_remaining_low       <= '0;
+      reduce_remaining_high      <= '0;
+      reduce_remaining_high_less <= '0;
+      reduce_remaining_high_zero <= 1'b0;
+      reduce_cycles_low          <= '0;
+      reduce_cycles_high         <= '0;
+      reduce_cycles_high_less    <= '0;
+      reduce_cycles_high_zero    <= 1'b0;
+      reduce_stayed              <= 1'b0;
+      reduce_first_span_left     <= '0;
+      reduce_first_max_left      <= '0;
+      reduce_first_wrap          <= 1'b0;
+      reduce_first_wrap_at       <= '0;
     end else begin
-      reduce_stayed           <= loop_reduce_mode_hot[SEQ_MODE_PERSIST];
-      reduce_span_left        <= span_left;
-      reduce_max_left         <= max_left;
-      reduce_wrap             <= wrap_next;
-      reduce_wrap_index       <= wrap_index_next;
-      reduce_first_span_left  <= first_span_left;
-      reduce_first_max_left   <= first_max_left;
-      reduce_first_wrap       <= first_wrap;
-      reduce_first_wrap_index <= first_wrap_index;
+      reduce_span_left           <= span_left;
+      reduce_max_left            <= max_left;
+      reduce_wrap                <= wrap_next;
+      reduce_wrap_at             <= wrap_at_next;
+      reduce_remaining_low       <= remaining_low;
+      reduce_remaining_high      <= remaining_high;
+      reduce_remaining_high_less <= remaining_high_less;
+      reduce_remaining_high_zero <= remaining_high_zero;
+      reduce_cycles_low          <= cycles_low;
+      reduce_cycles_high         <= cycles_high;
+      reduce_cycles_high_less    <= cycles_high_less;
+      reduce_cycles_high_zero    <= cycles_high_zero;
+      reduce_stayed              <= loop_reduce_mode_hot[SEQ_MODE_PERSIST];
+      reduce_first_span_left     <= first_span_left;
+      reduce_first_max_left      <= first_max_left;
+      reduce_first_wrap          <= first_wrap;
+      reduce_first_wrap_at       <= first_wrap_at;
+    end
+  end
+
+  // upper parts of the counters decremented a cycle ahead, read only once a level has stayed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_high_less_ahead <= '0;
+      remaining_high_zero_ahead <= 1'b0;
+      cycles_high_less_ahead    <= '0;
+      cycles_high_zero_ahead    <= 1'b0;
+    end else begin
+      remaining_high_less_ahead <= reduce_remaining_high - REMAINING_HIGH_W'(1);
+      remaining_high_zero_ahead <= reduce_remaining_high == '0;
+      cycles_high_less_ahead    <= reduce_cycles_high - CYCLES_HIGH_W'(1);
+      cycles_high_zero_ahead    <= reduce_cycles_high == '0;
     end
   end
 

@@ -12,8 +12,6 @@ module pho_seq_report
     input logic [SEQ_CHAIN_COUNT_W-1:0] loop_report_chain_count_s15,
     input logic [SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] loop_report_chain_offset_s15,
     input logic loop_report_trigger_s15,
-    output logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12,
-    output logic [NUM_LEVELS-1:0] report_distance_back_valid_s14,
     output logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13,
     output logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15,
     output pho_level_report_t [NUM_LEVELS-1:0] seq_io_report_s16,
@@ -69,9 +67,7 @@ module pho_seq_report
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       report_reduce_ahead_valid_s13[level] = level_position_s13[level].word_valid;
-      report_reduce_back_valid_s15[level] = level_position_s15[level].word_valid;
-      report_distance_ahead_valid_s12[level] = top_report_position_s12[top_report_group_s12[level]].word_valid;
-      report_distance_back_valid_s14[level] = level_position_s14[level].word_valid;
+      report_reduce_back_valid_s15[level]  = level_position_s15[level].word_valid;
     end
   end
 

@@ -104,7 +104,7 @@ module pho_seq_top
   logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under;
   logic              [NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low;
-  logic              [NUM_LEVELS-1:0][            OFFSET_W:0] cfg_reduce_span_open;
+  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_span;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_max;
   logic              [NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count;
   logic              [NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout;
@@ -146,7 +146,7 @@ module pho_seq_top
       .cfg_reduce_max_over  (cfg_reduce_max_over),
       .cfg_reduce_max_under (cfg_reduce_max_under),
       .cfg_reduce_max_low   (cfg_reduce_max_low),
-      .cfg_reduce_span_open (cfg_reduce_span_open),
+      .cfg_loop_span        (cfg_loop_span),
       .cfg_loop_max         (cfg_loop_max),
       .cfg_loop_count       (cfg_loop_count),
       .cfg_loop_timeout     (cfg_loop_timeout),
@@ -340,28 +340,20 @@ module pho_seq_top
 
   // stage 15: state loop, with the wide state reduced beside it
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot;
-  logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13;
-  logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15;
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior;
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide;
-  logic [NUM_LEVELS-1:0] loop_reduce_level_hot_table;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0] loop_reduce_entry_hot;
-  logic [NUM_LEVELS-1:0] report_distance_ahead_valid_s12;
-  logic [NUM_LEVELS-1:0] report_distance_back_valid_s14;
   logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup;
-  logic [SEQ_MODES-1:0] loop_count_mode_hot;
-  logic [NUM_LEVELS-1:0] loop_count_level_hot;
-  logic [OFFSET_W:0] loop_count_step;
-  logic [OFFSET_W:0] loop_count_stay_step;
-  logic [OFFSET_W:0] loop_count_fresh_count;
-  logic [SEQ_TARGET_W-1:0] count_reduce_remaining;
-  logic count_reduce_narrow;
-  logic count_reduce_last;
+  logic [NUM_LEVELS-1:0] loop_setup_level_hot;
+  pho_seq_entry_count_t setup_reduce_count;
+  logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13;
+  logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15;
   logic [SEQ_MODES-1:0] loop_reduce_mode_hot;
   logic [OFFSET_W-1:0] loop_reduce_entry_offset;
   logic loop_reduce_boundary;
   logic loop_reduce_exact;
+  logic [OFFSET_W:0] loop_reduce_step;
   logic [SEQ_TARGET_W-1:0] loop_reduce_carried;
+  logic [OFFSET_W:0] loop_reduce_fresh_count;
   logic reduce_loop_ok;
   logic [SEQ_TARGET_W-1:0] reduce_loop_target;
   logic reduce_loop_exact;
@@ -396,106 +388,80 @@ module pho_seq_top
 
   // narrow distances of every level, and of a level that stays
   pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14;
-  pho_seq_fresh_t    [        NUM_LEVELS-1:0][    WORD_W-1:0] distance_reduce_fresh_s14;
   logic              [                   7:0]                 distance_reduce_stay_span_left;
   logic              [                   7:0]                 distance_reduce_stay_max_left;
   logic                                                       distance_reduce_stay_wrap;
-  logic              [          OFFSET_W-1:0]                 distance_reduce_stay_wrap_index;
+  logic              [            OFFSET_W:0]                 distance_reduce_stay_wrap_at;
 
   pho_seq_distance u_distance (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .cfg_reduce_span_over           (cfg_reduce_span_over),
-      .cfg_reduce_span_under          (cfg_reduce_span_under),
-      .cfg_reduce_span_low            (cfg_reduce_span_low),
-      .cfg_reduce_max_over            (cfg_reduce_max_over),
-      .cfg_reduce_max_under           (cfg_reduce_max_under),
-      .cfg_reduce_max_low             (cfg_reduce_max_low),
-      .top_distance_base_s8           (position_base[STAGE_EVENTS]),
-      .top_distance_base_s9           (position_base[STAGE_LEVEL_REPORT-7]),
-      .top_distance_base_s10          (position_base[STAGE_LEVEL_REPORT-6]),
-      .top_distance_base_s11          (position_base[STAGE_LEVEL_REPORT-5]),
-      .top_distance_base_s12          (position_base[STAGE_LEVEL_REPORT-4]),
-      .top_distance_base_s13          (position_base[STAGE_LEVEL_REPORT-3]),
-      .top_distance_base_s14          (position_base[STAGE_LEVEL_REPORT-2]),
-      .top_distance_base_s15          (position_base[STAGE_LEVEL_REPORT-1]),
-      .top_distance_valid_s15         (valid_s15),
-      .top_distance_group_s12         (group_s12),
-      .report_distance_ahead_valid_s12(report_distance_ahead_valid_s12),
-      .report_distance_back_valid_s14 (report_distance_back_valid_s14),
-      .loop_distance_mode_hot         (loop_reduce_mode_hot),
-      .loop_distance_entry_offset     (loop_reduce_entry_offset),
-      .loop_distance_boundary         (loop_reduce_boundary),
-      .loop_distance_level_hot_wide   (loop_reduce_level_hot_wide),
-      .loop_distance_level_hot_setup  (loop_reduce_level_hot_setup),
-      .distance_reduce_word_s14       (distance_reduce_word_s14),
-      .distance_reduce_fresh_s14      (distance_reduce_fresh_s14),
-      .distance_reduce_stay_span_left (distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left  (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap      (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_index(distance_reduce_stay_wrap_index)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cfg_reduce_span_over          (cfg_reduce_span_over),
+      .cfg_reduce_span_under         (cfg_reduce_span_under),
+      .cfg_reduce_span_low           (cfg_reduce_span_low),
+      .cfg_reduce_max_over           (cfg_reduce_max_over),
+      .cfg_reduce_max_under          (cfg_reduce_max_under),
+      .cfg_reduce_max_low            (cfg_reduce_max_low),
+      .top_distance_base_s8          (position_base[STAGE_EVENTS]),
+      .top_distance_base_s9          (position_base[STAGE_LEVEL_REPORT-7]),
+      .top_distance_base_s10         (position_base[STAGE_LEVEL_REPORT-6]),
+      .top_distance_base_s11         (position_base[STAGE_LEVEL_REPORT-5]),
+      .top_distance_base_s12         (position_base[STAGE_LEVEL_REPORT-4]),
+      .top_distance_base_s14         (position_base[STAGE_LEVEL_REPORT-2]),
+      .top_distance_base_s15         (position_base[STAGE_LEVEL_REPORT-1]),
+      .top_distance_valid_s15        (valid_s15),
+      .top_distance_group_s12        (group_s12),
+      .loop_distance_mode_hot        (loop_reduce_mode_hot),
+      .loop_distance_entry_offset    (loop_reduce_entry_offset),
+      .loop_distance_boundary        (loop_reduce_boundary),
+      .loop_distance_level_hot_wide  (loop_reduce_level_hot_wide),
+      .loop_distance_level_hot_setup (loop_reduce_level_hot_setup),
+      .distance_reduce_word_s14      (distance_reduce_word_s14),
+      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at)
   );
 
-  // stage 13: counts at every opening and wrap offset of the word after the loop's
-  pho_seq_open_t [NUM_LEVELS-1:0] open_reduce_table_s13;
-
-  pho_seq_open u_open (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cfg_reduce_span_open (cfg_reduce_span_open),
-      .top_open_prefix_s12  (entry_top_prefix_s12),
-      .open_reduce_table_s13(open_reduce_table_s13)
-  );
-
-  pho_seq_reduce_count u_count (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cfg_loop_count        (cfg_loop_count),
-      .cfg_loop_timeout      (cfg_loop_timeout),
-      .loop_count_mode_hot   (loop_count_mode_hot),
-      .loop_count_level_hot  (loop_count_level_hot),
-      .loop_count_step       (loop_count_step),
-      .loop_count_stay_step  (loop_count_stay_step),
-      .loop_count_fresh_count(loop_count_fresh_count),
-      .count_reduce_remaining(count_reduce_remaining),
-      .count_reduce_narrow   (count_reduce_narrow),
-      .count_reduce_last     (count_reduce_last)
+  pho_seq_reduce_setup u_setup (
+      .cfg_loop_count      (cfg_loop_count),
+      .cfg_loop_timeout    (cfg_loop_timeout),
+      .loop_setup_level_hot(loop_setup_level_hot),
+      .setup_reduce_count  (setup_reduce_count)
   );
 
   pho_seq_reduce u_reduce (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .cfg_loop_max                   (cfg_loop_max),
-      .report_reduce_ahead_valid_s13  (report_reduce_ahead_valid_s13),
-      .report_reduce_back_valid_s15   (report_reduce_back_valid_s15),
-      .top_reduce_prefix_s13          (prefix_s13),
-      .open_reduce_table_s13          (open_reduce_table_s13),
-      .distance_reduce_word_s14       (distance_reduce_word_s14),
-      .distance_reduce_fresh_s14      (distance_reduce_fresh_s14),
-      .distance_reduce_stay_span_left (distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left  (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap_index(distance_reduce_stay_wrap_index),
-      .distance_reduce_stay_wrap      (distance_reduce_stay_wrap),
-      .count_reduce_remaining         (count_reduce_remaining),
-      .count_reduce_narrow            (count_reduce_narrow),
-      .count_reduce_last              (count_reduce_last),
-      .loop_reduce_mode_hot           (loop_reduce_mode_hot),
-      .loop_reduce_entry_offset       (loop_reduce_entry_offset),
-      .loop_reduce_boundary           (loop_reduce_boundary),
-      .loop_reduce_exact              (loop_reduce_exact),
-      .loop_reduce_carried            (loop_reduce_carried),
-      .loop_reduce_level_hot          (loop_reduce_level_hot),
-      .loop_reduce_level_hot_prior    (loop_reduce_level_hot_prior),
-      .loop_reduce_level_hot_wide     (loop_reduce_level_hot_wide),
-      .loop_reduce_level_hot_table    (loop_reduce_level_hot_table),
-      .loop_reduce_entry_hot          (loop_reduce_entry_hot),
-      .reduce_loop_ok                 (reduce_loop_ok),
-      .reduce_loop_target             (reduce_loop_target),
-      .reduce_loop_exact              (reduce_loop_exact),
-      .reduce_loop_limit              (reduce_loop_limit),
-      .reduce_loop_step               (reduce_loop_step),
-      .reduce_loop_carried            (reduce_loop_carried),
-      .reduce_loop_last               (reduce_loop_last)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cfg_loop_span                 (cfg_loop_span),
+      .cfg_loop_max                  (cfg_loop_max),
+      .cfg_loop_timeout              (cfg_loop_timeout),
+      .distance_reduce_word_s14      (distance_reduce_word_s14),
+      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at),
+      .report_reduce_ahead_valid_s13 (report_reduce_ahead_valid_s13),
+      .report_reduce_back_valid_s15  (report_reduce_back_valid_s15),
+      .top_reduce_prefix_s13         (prefix_s13),
+      .loop_reduce_level_hot         (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior   (loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide    (loop_reduce_level_hot_wide),
+      .setup_reduce_count            (setup_reduce_count),
+      .loop_reduce_mode_hot          (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset      (loop_reduce_entry_offset),
+      .loop_reduce_boundary          (loop_reduce_boundary),
+      .loop_reduce_exact             (loop_reduce_exact),
+      .loop_reduce_step              (loop_reduce_step),
+      .loop_reduce_carried           (loop_reduce_carried),
+      .loop_reduce_fresh_count       (loop_reduce_fresh_count),
+      .reduce_loop_ok                (reduce_loop_ok),
+      .reduce_loop_target            (reduce_loop_target),
+      .reduce_loop_exact             (reduce_loop_exact),
+      .reduce_loop_limit             (reduce_loop_limit),
+      .reduce_loop_step              (reduce_loop_step),
+      .reduce_loop_carried           (reduce_loop_carried),
+      .reduce_loop_last              (reduce_loop_last)
   );
 
   pho_seq_loop u_loop (
@@ -536,19 +502,15 @@ module pho_seq_top
       .loop_reduce_level_hot       (loop_reduce_level_hot),
       .loop_reduce_level_hot_prior (loop_reduce_level_hot_prior),
       .loop_reduce_level_hot_wide  (loop_reduce_level_hot_wide),
-      .loop_reduce_level_hot_table (loop_reduce_level_hot_table),
-      .loop_reduce_entry_hot       (loop_reduce_entry_hot),
       .loop_reduce_level_hot_setup (loop_reduce_level_hot_setup),
-      .loop_count_mode_hot         (loop_count_mode_hot),
-      .loop_count_level_hot        (loop_count_level_hot),
-      .loop_count_step             (loop_count_step),
-      .loop_count_stay_step        (loop_count_stay_step),
-      .loop_count_fresh_count      (loop_count_fresh_count),
+      .loop_setup_level_hot        (loop_setup_level_hot),
       .loop_reduce_mode_hot        (loop_reduce_mode_hot),
       .loop_reduce_entry_offset    (loop_reduce_entry_offset),
       .loop_reduce_boundary        (loop_reduce_boundary),
       .loop_reduce_exact           (loop_reduce_exact),
+      .loop_reduce_step            (loop_reduce_step),
       .loop_reduce_carried         (loop_reduce_carried),
+      .loop_reduce_fresh_count     (loop_reduce_fresh_count),
       .loop_report_valid_s15       (loop_report_valid_s15),
       .loop_report_level_s15       (loop_report_level_s15),
       .loop_report_first_s15       (loop_report_first_s15),
@@ -562,23 +524,21 @@ module pho_seq_top
 
   // stage 16: reports, with the positions of each level's group carried from stage 13
   pho_seq_report u_report (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .top_report_position_s12        (position[STAGE_LEVEL_REPORT-4]),
-      .top_report_group_s12           (group_s12),
-      .loop_report_valid_s15          (loop_report_valid_s15),
-      .loop_report_level_s15          (loop_report_level_s15),
-      .loop_report_first_s15          (loop_report_first_s15),
-      .loop_report_first_offset_s15   (loop_report_first_offset_s15),
-      .loop_report_chain_count_s15    (loop_report_chain_count_s15),
-      .loop_report_chain_offset_s15   (loop_report_chain_offset_s15),
-      .loop_report_trigger_s15        (loop_report_trigger_s15),
-      .report_reduce_ahead_valid_s13  (report_reduce_ahead_valid_s13),
-      .report_reduce_back_valid_s15   (report_reduce_back_valid_s15),
-      .report_distance_ahead_valid_s12(report_distance_ahead_valid_s12),
-      .report_distance_back_valid_s14 (report_distance_back_valid_s14),
-      .seq_io_report_s16              (seq_io_report_s16),
-      .seq_capture_trigger_s16        (seq_capture_trigger_s16)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .top_report_position_s12      (position[STAGE_LEVEL_REPORT-4]),
+      .top_report_group_s12         (group_s12),
+      .loop_report_valid_s15        (loop_report_valid_s15),
+      .loop_report_level_s15        (loop_report_level_s15),
+      .loop_report_first_s15        (loop_report_first_s15),
+      .loop_report_first_offset_s15 (loop_report_first_offset_s15),
+      .loop_report_chain_count_s15  (loop_report_chain_count_s15),
+      .loop_report_chain_offset_s15 (loop_report_chain_offset_s15),
+      .loop_report_trigger_s15      (loop_report_trigger_s15),
+      .report_reduce_ahead_valid_s13(report_reduce_ahead_valid_s13),
+      .report_reduce_back_valid_s15 (report_reduce_back_valid_s15),
+      .seq_io_report_s16            (seq_io_report_s16),
+      .seq_capture_trigger_s16      (seq_capture_trigger_s16)
   );
 
 endmodule

@@ -6,11 +6,10 @@ rtl/pho_seq_entry.sv
 rtl/pho_seq_compose.sv
 rtl/pho_seq_distance.sv
 rtl/pho_seq_reduce.sv
-rtl/pho_seq_reduce_count.sv
+rtl/pho_seq_reduce_setup.sv
 rtl/pho_seq_report.sv
 rtl/pho_seq_shift.sv
 rtl/pho_seq_next.sv
-rtl/pho_seq_open.sv
 rtl/pho_seq_loop.sv
 rtl/pho_seq_top.sv
 rtl/checkers/pho_seq_checker.sv
