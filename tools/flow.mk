@@ -28,11 +28,14 @@ elab-%:
 	@grep -E "WARN|ERROR" $(BUILD_DIR)/elab/$*.log || true
 	@echo "elab $*: clean"
 
-# synthesis at the slow corner; worst slack and path go to timing.rpt
+# synthesis at the slow corner; worst slack and path go to timing.rpt. The sequencer's modules
+# keep their borders, so its state loop is built alone and times the same in every build.
+SYNTH_KEEP ?= pho_seq_*
+
 define run_synthesis
 	@rm -rf $(2) && mkdir -p $(2)
 	SYNTH_TOP="$(1)" SYNTH_OUT="$(2)" SYNTH_SOURCES="$(3)" SYNTH_PARAMS="$(4)" \
-	SYNTH_LIBS="$(5)" SYNTH_SDC="$(6)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" SYNTH_THREADS="$(NPROC)" \
+	SYNTH_LIBS="$(5)" SYNTH_SDC="$(6)" SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" SYNTH_THREADS="$(NPROC)" \
 	  $(GATESYN) tools/synth.tcl > $(2)/synth.log 2>&1 || { tail -40 $(2)/synth.log; exit 1; }
 	@sed -n '/^==== worst slack/,/^==== area/p' $(2)/synth.log | sed '$$d' > $(2)/timing.rpt
 	@sed -n '/^==== worst slack/,/^==== worst path/p' $(2)/synth.log | sed '1d;$$d'

@@ -10,6 +10,11 @@ set parameters {}
 foreach assignment $::env(SYNTH_PARAMS) {
   lappend parameters -parameter $assignment
 }
+# modules named in SYNTH_KEEP keep their borders, so that their timing does not change with the
+# build around them
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy {*}$::env(SYNTH_KEEP)
+}
 read_rtl -top $top -ignore_assertions {*}$parameters {*}$::env(SYNTH_SOURCES)
 read_sdc $::env(SYNTH_SDC)
 
