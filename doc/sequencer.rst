@@ -51,11 +51,10 @@ Stages
        level for the first three words after such an entry, in the narrow
        form where the loop needs it.
    * - 15
-     - ``pho_seq_loop``, ``pho_seq_reduce``, ``pho_seq_reduce_setup``,
-       ``pho_seq_distance``
+     - ``pho_seq_loop``, ``pho_seq_reduce``, ``pho_seq_distance``
      - State loop, with the state of a level that stays kept beside it.
    * - 16
-     - ``pho_seq_report``
+     - ``pho_seq_top``
      - Reports with offsets, groups and timestamps.
 
 Positions, commands and the setup travel with the words. The commit is
@@ -155,8 +154,7 @@ candidates for every chain length, formed before the completion is known.
 Restarts take effect as boundary entries of the next word.
 
 ``pho_seq_reduce`` keeps the state of a level that stays and builds from it
-the descriptor of the next word, with the count and timeout of the current
-level split by ``pho_seq_reduce_setup``: where the minimum window opens, where the
+the descriptor of the next word: where the minimum window opens, where the
 maximum ends, and the count target, with a candidate target for each opening
 offset so that only a selection follows. Its state is written every cycle and
 read only after a cycle in which the level stayed. No wide add or compare
@@ -164,8 +162,7 @@ lies between two registers of the loop. The loop selects among registered
 values and adds or compares at most eight bits, and a count wider than that
 takes its upper part by carry-select.
 
-The distance is kept only in narrow form (``pho_seq_distance_t``, one for
-each of the three words after an entry), as the minimum and maximum less the
+The distance is kept only in narrow form, as the minimum and maximum less the
 distance, saturated to -64 to 63, together with the low bits that place a
 wrap to zero. For the first three words of a stay these forms come from stage
 14, which prepares them for every level from the position differences of the

@@ -166,56 +166,6 @@ package pho_pkg;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_seq_cfg_t;
 
-  // sequencer loop: narrow count targets, the three ways a level is entered, and how a chain of
-  // advances within a word ends
-  localparam int unsigned SEQ_TARGET_W = 11;
-  localparam int unsigned SEQ_MODES = 3;
-  localparam int unsigned SEQ_MODE_W = 2;
-  localparam logic [SEQ_MODE_W-1:0] SEQ_MODE_PERSIST = 2'd0;
-  localparam logic [SEQ_MODE_W-1:0] SEQ_MODE_FRESH = 2'd1;
-  localparam logic [SEQ_MODE_W-1:0] SEQ_MODE_BOUNDARY = 2'd2;
-  localparam int unsigned SEQ_CHAIN_MAX = 3;
-  localparam int unsigned SEQ_CHAIN_COUNT_W = 2;
-  localparam int unsigned SEQ_END_W = 2;
-  localparam logic [SEQ_END_W-1:0] SEQ_END_PERSIST = 2'd0;
-  localparam logic [SEQ_END_W-1:0] SEQ_END_RESTART = 2'd1;
-  localparam logic [SEQ_END_W-1:0] SEQ_END_TRIGGER = 2'd2;
-  localparam logic [SEQ_END_W-1:0] SEQ_END_CONTINUE = 2'd3;
-
-  // count and timeout of the current level, split for an entry at a boundary or in the previous word
-  typedef struct packed {
-    logic [SEQ_TARGET_W-1:0]           count_low;
-    logic [SEQ_TARGET_W-OFFSET_W-2:0]  count_middle_less;
-    logic                              count_middle_zero;
-    logic [COUNTER_W-SEQ_TARGET_W-1:0] count_high;
-    logic [COUNTER_W-SEQ_TARGET_W-1:0] count_high_less;
-    logic [COUNTER_W-SEQ_TARGET_W-1:0] count_high_least;
-    logic                              count_high_zero;
-    logic                              count_high_one;
-    logic [TIMEOUT_W-1:0]              fresh_cycles;
-    logic [TIMEOUT_W-OFFSET_W-2:0]     fresh_cycles_less;
-    logic                              fresh_cycles_zero;
-    logic [TIMEOUT_W-1:0]              bound_cycles;
-    logic [TIMEOUT_W-OFFSET_W-2:0]     bound_cycles_less;
-    logic                              bound_cycles_zero;
-  } pho_seq_entry_count_t;
-
-  // narrow distances of one level for one of the three words after an entry
-  localparam int unsigned SEQ_LEFT_W = 8;
-  localparam int unsigned SEQ_DISTANCE_WORDS = 3;
-  localparam int unsigned SEQ_WORD_AHEAD = 0;
-  localparam int unsigned SEQ_WORD_LATER = 1;
-  localparam int unsigned SEQ_WORD_LATEST = 2;
-
-  typedef struct packed {
-    logic [SEQ_LEFT_W-1:0] bound_max_left;
-    logic [SEQ_LEFT_W-1:0] fresh_span_left;
-    logic [SEQ_LEFT_W-1:0] fresh_max_left;
-    logic [OFFSET_W:0]     fresh_low;
-    logic                  fresh_near_zero;
-    logic                  fresh_near_wrap;
-  } pho_seq_distance_t;
-
   // trigger output and cross-trigger setup, shadowed
   typedef struct packed {
     logic                   enable;

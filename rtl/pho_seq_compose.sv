@@ -1,25 +1,29 @@
 module pho_seq_compose
   import pho_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0] entry_compose_done_s12,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0] entry_compose_restart_s12,
-    input logic [NUM_LEVELS-1:0] top_compose_final_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_COUNT_W-1:0] compose_loop_count_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] compose_loop_offset_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_END_W-1:0] compose_loop_end_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] compose_loop_position_s14
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_done_s12,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               entry_compose_offset_s12,
+    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_restart_s12,
+    input  logic [NUM_LEVELS-1:0]                                         top_compose_final_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14
 );
 
   // how a chain of fresh entries leaves the word
+  localparam logic [1:0] END_PERSIST = 2'd0;
+  localparam logic [1:0] END_RESTART = 2'd1;
+  localparam logic [1:0] END_TRIGGER = 2'd2;
+  localparam logic [1:0] END_CONTINUE = 2'd3;
 
   typedef struct packed {
-    logic [SEQ_CHAIN_COUNT_W-1:0]           count;
-    logic [SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] offset;
-    logic [SEQ_END_W-1:0]                   finish;
-    logic [OFFSET_W-1:0]                    position;
+    logic [1:0]               count;
+    logic [2:0][OFFSET_W-1:0] offset;
+    logic [1:0]               finish;
+    logic [OFFSET_W-1:0]      position;
   } chain_t;
 
   // one level
@@ -35,9 +39,9 @@ module pho_seq_compose
         single[level][offset].offset[0] = entry_compose_offset_s12[level][offset];
         single[level][offset].position = done ? entry_compose_offset_s12[level][offset] : OFFSET_W'(offset);
         if (!done) begin
-          single[level][offset].finish = entry_compose_restart_s12[level][offset] ? SEQ_END_RESTART : SEQ_END_PERSIST;
+          single[level][offset].finish = entry_compose_restart_s12[level][offset] ? END_RESTART : END_PERSIST;
         end else begin
-          single[level][offset].finish = top_compose_final_s12[level] ? SEQ_END_TRIGGER : SEQ_END_CONTINUE;
+          single[level][offset].finish = top_compose_final_s12[level] ? END_TRIGGER : END_CONTINUE;
         end
       end
     end
@@ -60,7 +64,7 @@ module pho_seq_compose
           end
         end
         pair[level][offset] = first;
-        if (first.finish == SEQ_END_CONTINUE) begin
+        if (first.finish == END_CONTINUE) begin
           pair[level][offset].count     = first.count + second.count;
           pair[level][offset].offset[1] = second.offset[0];
           pair[level][offset].finish    = second.finish;
@@ -94,7 +98,7 @@ module pho_seq_compose
           end
         end
         chain[level][offset] = first;
-        if (first.finish == SEQ_END_CONTINUE) begin
+        if (first.finish == END_CONTINUE) begin
           chain[level][offset].count     = first.count + second.count;
           chain[level][offset].offset[2] = second.offset[0];
           chain[level][offset].finish    = second.finish;

@@ -1,38 +1,57 @@
 module pho_seq_distance
   import pho_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_span_over,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_span_under,
-    input logic [NUM_LEVELS-1:0][7:0] cfg_reduce_span_low,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_max_over,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_max_under,
-    input logic [NUM_LEVELS-1:0][7:0] cfg_reduce_max_low,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
-    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
-    input logic [NUM_GROUPS-1:0] top_distance_valid_s15,
-    input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
-    input logic [SEQ_MODES-1:0] loop_distance_mode_hot,
-    input logic [OFFSET_W-1:0] loop_distance_entry_offset,
-    input logic loop_distance_boundary,
-    input logic [NUM_LEVELS-1:0] loop_distance_level_hot_wide,
-    input logic [NUM_LEVELS-1:0] loop_distance_level_hot_setup,
-    output pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14,
-    output logic [7:0] distance_reduce_stay_span_left,
-    output logic [7:0] distance_reduce_stay_max_left,
-    output logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
-    output logic distance_reduce_stay_wrap
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
+    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
+    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_span_low,
+    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
+    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
+    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_max_low,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
+    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
+    input  logic [NUM_GROUPS-1:0]                  top_distance_valid_s15,
+    input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
+    input  logic [           2:0]                  loop_distance_mode_hot,
+    input  logic [  OFFSET_W-1:0]                  loop_distance_entry_offset,
+    input  logic                                   loop_distance_boundary,
+    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
+    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_setup,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_max_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_span_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_max_left_s14,
+    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_low_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_zero_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_wrap_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_later_max_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_span_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_max_left_s14,
+    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_later_low_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_zero_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_wrap_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_latest_max_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_span_left_s14,
+    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_max_left_s14,
+    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_zero_s14,
+    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_wrap_s14,
+    output logic [           7:0]                  distance_reduce_stay_span_left,
+    output logic [           7:0]                  distance_reduce_stay_max_left,
+    output logic [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
+    output logic                                   distance_reduce_stay_wrap
 );
 
+  localparam logic [1:0] MODE_FRESH = 2'd1;
+  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
-  localparam int unsigned LEFT_W = SEQ_LEFT_W;
+  localparam int unsigned LEFT_W = 8;
   localparam int unsigned HALF_W = TIMESTAMP_W / 2;
   localparam int unsigned PART_W = TIMESTAMP_W / 3;
   localparam int unsigned NEAR_W = DISTANCE_W + 1;
@@ -41,14 +60,13 @@ module pho_seq_distance
 
   // The position differences around the loop's word are taken in three parts, the borrows are joined a
   // stage later, and the narrow forms of the distances follow in a third stage.
-  // a boundary and a fresh entry for each word, in that order
-  localparam int unsigned KINDS = 2 * SEQ_DISTANCE_WORDS;
-  localparam int unsigned BOUND_AHEAD = 2 * SEQ_WORD_AHEAD;
-  localparam int unsigned FRESH_AHEAD = 2 * SEQ_WORD_AHEAD + 1;
-  localparam int unsigned BOUND_LATER = 2 * SEQ_WORD_LATER;
-  localparam int unsigned FRESH_LATER = 2 * SEQ_WORD_LATER + 1;
-  localparam int unsigned BOUND_LATEST = 2 * SEQ_WORD_LATEST;
-  localparam int unsigned FRESH_LATEST = 2 * SEQ_WORD_LATEST + 1;
+  localparam int unsigned KINDS = 6;
+  localparam int unsigned BOUND_AHEAD = 0;
+  localparam int unsigned FRESH_AHEAD = 1;
+  localparam int unsigned BOUND_LATER = 2;
+  localparam int unsigned FRESH_LATER = 3;
+  localparam int unsigned BOUND_LATEST = 4;
+  localparam int unsigned FRESH_LATEST = 5;
 
   logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] low_s12;
   logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] middle_s12;
@@ -130,13 +148,47 @@ module pho_seq_distance
   endfunction
 
   // narrow distances of every level for the three words after a fresh or boundary entry
-  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] word_s14;
-  logic              [        NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_max_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_span_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_max_left_s14;
+  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_low_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_span_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_later_low_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_later_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_later_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_span_left_s14;
+  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_latest_low_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_latest_near_zero_s14;
+  logic [NUM_LEVELS-1:0]                 fresh_latest_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_s14      <= '0;
-      group_hot_s14 <= '0;
+      bound_max_left_s14         <= '0;
+      fresh_span_left_s14        <= '0;
+      fresh_max_left_s14         <= '0;
+      fresh_low_s14              <= '0;
+      fresh_near_zero_s14        <= '0;
+      fresh_near_wrap_s14        <= '0;
+      bound_later_max_left_s14   <= '0;
+      fresh_later_span_left_s14  <= '0;
+      fresh_later_max_left_s14   <= '0;
+      fresh_later_low_s14        <= '0;
+      fresh_later_near_zero_s14  <= '0;
+      fresh_later_near_wrap_s14  <= '0;
+      bound_latest_max_left_s14  <= '0;
+      fresh_latest_span_left_s14 <= '0;
+      fresh_latest_max_left_s14  <= '0;
+      fresh_latest_low_s14       <= '0;
+      fresh_latest_near_zero_s14 <= '0;
+      fresh_latest_near_wrap_s14 <= '0;
+      group_hot_s14              <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
@@ -147,33 +199,69 @@ module pho_seq_distance
               distance[kind] = distance[kind] | difference_s13[kind][g];
           end
         end
-        for (int word = 0; word < SEQ_DISTANCE_WORDS; word++) begin
-          logic [TIMESTAMP_W-1:0] bound;
-          logic [TIMESTAMP_W-1:0] fresh;
-          bound = distance[2*word];
-          fresh = distance[2*word+1];
-          word_s14[word][level].bound_max_left <= near_left_of(
-              cfg_reduce_max_over[level],
-              cfg_reduce_max_under[level],
-              cfg_reduce_max_low[level],
-              bound
-          );
-          word_s14[word][level].fresh_span_left <= near_left_of(
-              cfg_reduce_span_over[level],
-              cfg_reduce_span_under[level],
-              cfg_reduce_span_low[level],
-              fresh
-          );
-          word_s14[word][level].fresh_max_left <= near_left_of(
-              cfg_reduce_max_over[level],
-              cfg_reduce_max_under[level],
-              cfg_reduce_max_low[level],
-              fresh
-          );
-          word_s14[word][level].fresh_low <= fresh[OFFSET_W:0];
-          word_s14[word][level].fresh_near_zero <= fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;
-          word_s14[word][level].fresh_near_wrap <= &fresh[TIMESTAMP_W-1:OFFSET_W+1];
-        end
+        bound_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[BOUND_AHEAD]
+        );
+        fresh_span_left_s14[level] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            distance[FRESH_AHEAD]
+        );
+        fresh_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[FRESH_AHEAD]
+        );
+        fresh_low_s14[level] <= distance[FRESH_AHEAD][OFFSET_W:0];
+        fresh_near_zero_s14[level] <= distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1] == '0;
+        fresh_near_wrap_s14[level] <= &distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1];
+        bound_later_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[BOUND_LATER]
+        );
+        fresh_later_span_left_s14[level] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            distance[FRESH_LATER]
+        );
+        fresh_later_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[FRESH_LATER]
+        );
+        fresh_later_low_s14[level] <= distance[FRESH_LATER][OFFSET_W:0];
+        fresh_later_near_zero_s14[level] <= distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1] == '0;
+        fresh_later_near_wrap_s14[level] <= &distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1];
+        bound_latest_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[BOUND_LATEST]
+        );
+        fresh_latest_span_left_s14[level] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            distance[FRESH_LATEST]
+        );
+        fresh_latest_max_left_s14[level] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            distance[FRESH_LATEST]
+        );
+        fresh_latest_low_s14[level] <= distance[FRESH_LATEST][OFFSET_W:0];
+        fresh_latest_near_zero_s14[level] <= distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1] == '0;
+        fresh_latest_near_wrap_s14[level] <= &distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1];
       end
       group_hot_s14 <= group_hot_s13[BOUND_AHEAD];
     end
@@ -220,11 +308,11 @@ module pho_seq_distance
   always_comb begin
     entry_position_now = entry_position;
     entry_valid_now    = entry_valid;
-    if (loop_distance_mode_hot[SEQ_MODE_FRESH]) begin
+    if (loop_distance_mode_hot[MODE_FRESH]) begin
       entry_position_now = top_distance_base_s15;
       entry_valid_now    = top_distance_valid_s15;
     end
-    if (loop_distance_mode_hot[SEQ_MODE_BOUNDARY]) begin
+    if (loop_distance_mode_hot[MODE_BOUNDARY]) begin
       entry_position_now = top_distance_base_s14;
       entry_valid_now    = '0;
     end
@@ -319,10 +407,27 @@ module pho_seq_distance
     end
   end
 
-  assign distance_reduce_word_s14       = word_s14;
-  assign distance_reduce_stay_span_left = stay_span_left;
-  assign distance_reduce_stay_max_left  = stay_max_left;
-  assign distance_reduce_stay_wrap_at   = stay_wrap_at;
-  assign distance_reduce_stay_wrap      = stay_wrap;
+  assign distance_reduce_bound_max_left_s14         = bound_max_left_s14;
+  assign distance_reduce_fresh_span_left_s14        = fresh_span_left_s14;
+  assign distance_reduce_fresh_max_left_s14         = fresh_max_left_s14;
+  assign distance_reduce_fresh_low_s14              = fresh_low_s14;
+  assign distance_reduce_fresh_near_zero_s14        = fresh_near_zero_s14;
+  assign distance_reduce_fresh_near_wrap_s14        = fresh_near_wrap_s14;
+  assign distance_reduce_bound_later_max_left_s14   = bound_later_max_left_s14;
+  assign distance_reduce_fresh_later_span_left_s14  = fresh_later_span_left_s14;
+  assign distance_reduce_fresh_later_max_left_s14   = fresh_later_max_left_s14;
+  assign distance_reduce_fresh_later_low_s14        = fresh_later_low_s14;
+  assign distance_reduce_fresh_later_near_zero_s14  = fresh_later_near_zero_s14;
+  assign distance_reduce_fresh_later_near_wrap_s14  = fresh_later_near_wrap_s14;
+  assign distance_reduce_bound_latest_max_left_s14  = bound_latest_max_left_s14;
+  assign distance_reduce_fresh_latest_span_left_s14 = fresh_latest_span_left_s14;
+  assign distance_reduce_fresh_latest_max_left_s14  = fresh_latest_max_left_s14;
+  assign distance_reduce_fresh_latest_low_s14       = fresh_latest_low_s14;
+  assign distance_reduce_fresh_latest_near_zero_s14 = fresh_latest_near_zero_s14;
+  assign distance_reduce_fresh_latest_near_wrap_s14 = fresh_latest_near_wrap_s14;
+  assign distance_reduce_stay_span_left             = stay_span_left;
+  assign distance_reduce_stay_max_left              = stay_max_left;
+  assign distance_reduce_stay_wrap_at               = stay_wrap_at;
+  assign distance_reduce_stay_wrap                  = stay_wrap;
 
 endmodule

@@ -12,114 +12,119 @@ module pho_seq_loop
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] top_loop_cond_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_loop_prefix_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_COUNT_W-1:0] compose_loop_count_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] compose_loop_offset_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_END_W-1:0] compose_loop_end_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0] compose_loop_count_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][2:0][OFFSET_W-1:0] compose_loop_offset_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0] compose_loop_end_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] compose_loop_position_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_target_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_exact_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_carried_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14,
     input logic [NUM_LEVELS-1:0] next_loop_fresh_last_s14,
     input logic [NUM_LEVELS-1:0] next_loop_bound_ok_s14,
-    input logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_target_s14,
+    input logic [NUM_LEVELS-1:0][10:0] next_loop_bound_target_s14,
     input logic [NUM_LEVELS-1:0] next_loop_bound_exact_s14,
     input logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_limit_s14,
     input logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_step_s14,
-    input logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_carried_s14,
+    input logic [NUM_LEVELS-1:0][10:0] next_loop_bound_carried_s14,
     input logic [NUM_LEVELS-1:0] next_loop_bound_last_s14,
     input logic reduce_loop_ok,
-    input logic [SEQ_TARGET_W-1:0] reduce_loop_target,
+    input logic [10:0] reduce_loop_target,
     input logic reduce_loop_exact,
     input logic [OFFSET_W:0] reduce_loop_limit,
     input logic [OFFSET_W:0] reduce_loop_step,
-    input logic [SEQ_TARGET_W-1:0] reduce_loop_carried,
+    input logic [10:0] reduce_loop_carried,
     input logic reduce_loop_last,
-    output logic [SEQ_MODES-1:0] loop_reduce_mode_hot,
+    output logic [2:0] loop_reduce_mode_hot,
     output logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     output logic loop_reduce_boundary,
     output logic loop_reduce_exact,
     output logic [OFFSET_W:0] loop_reduce_step,
-    output logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
+    output logic [10:0] loop_reduce_carried,
     output logic [OFFSET_W:0] loop_reduce_fresh_count,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup,
-    output logic [NUM_LEVELS-1:0] loop_setup_level_hot,
-    output logic loop_report_valid_s15,
-    output logic [LEVEL_IDX_W-1:0] loop_report_level_s15,
-    output logic loop_report_first_s15,
-    output logic [OFFSET_W-1:0] loop_report_first_offset_s15,
-    output logic [SEQ_CHAIN_COUNT_W-1:0] loop_report_chain_count_s15,
-    output logic [SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] loop_report_chain_offset_s15,
-    output logic loop_report_trigger_s15,
+    output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
+    output logic loop_top_valid_s15,
+    output logic [LEVEL_IDX_W-1:0] loop_top_level_s15,
+    output logic loop_top_first_s15,
+    output logic [OFFSET_W-1:0] loop_top_first_offset_s15,
+    output logic [1:0] loop_top_chain_count_s15,
+    output logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
+    output logic loop_top_trigger_s15,
     output logic [LEVEL_IDX_W-1:0] loop_top_level,
     output logic loop_top_stopped
 );
 
+  localparam logic [1:0] MODE_PERSIST = 2'd0;
+  localparam logic [1:0] MODE_FRESH = 2'd1;
+  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
+  localparam logic [1:0] END_RESTART = 2'd1;
+  localparam logic [1:0] END_TRIGGER = 2'd2;
 
   localparam logic [OFFSET_W:0] FULL = (OFFSET_W + 1)'(WORD_W);
 
   typedef struct packed {
-    logic                    ok;
-    logic [SEQ_TARGET_W-1:0] target;
-    logic                    exact;
-    logic [OFFSET_W:0]       limit;
-    logic [OFFSET_W:0]       step;
-    logic [SEQ_TARGET_W-1:0] carried;
-    logic                    last;
+    logic              ok;
+    logic [10:0]       target;
+    logic              exact;
+    logic [OFFSET_W:0] limit;
+    logic [OFFSET_W:0] step;
+    logic [10:0]       carried;
+    logic              last;
   } window_t;
 
   // narrow state, with level, entry offset and mode also one-hot for the lookups
-  logic                                          loop_armed;
-  logic                                          loop_stopped;
-  logic    [      LEVEL_IDX_W-1:0]               loop_level;
-  logic    [       NUM_LEVELS-1:0]               loop_level_hot;
-  logic    [       SEQ_MODE_W-1:0]               loop_mode;
-  logic    [        SEQ_MODES-1:0]               loop_mode_hot;
-  logic    [         OFFSET_W-1:0]               loop_entry_offset;
+  logic                                    loop_armed;
+  logic                                    loop_stopped;
+  logic    [LEVEL_IDX_W-1:0]               loop_level;
+  logic    [ NUM_LEVELS-1:0]               loop_level_hot;
+  logic    [            1:0]               loop_mode;
+  logic    [            2:0]               loop_mode_hot;
+  logic    [   OFFSET_W-1:0]               loop_entry_offset;
 
   // Keep these copies as registers of their own. Each drives one group of loads, which keeps the
   // fan-out trees at the head of the loop short.
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_compare;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_window;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_reduce;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_prior;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_wide;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_setup;
-  (* keep *)logic    [       NUM_LEVELS-1:0]               loop_level_hot_count;
-  (* keep *)logic    [        SEQ_MODES-1:0]               loop_mode_hot_reduce;
-  (* keep *)logic    [       NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
-  (* keep *)logic    [           WORD_W-1:0]               loop_entry_hot_reduce;
-  logic                                          loop_boundary;
-  window_t                                       loop_window;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_compare;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_window;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_reduce;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_prior;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_wide;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_setup;
+  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_count;
+  (* keep *)logic    [            2:0]               loop_mode_hot_reduce;
+  (* keep *)logic    [ NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
+  (* keep *)logic    [     WORD_W-1:0]               loop_entry_hot_reduce;
+  logic                                    loop_boundary;
+  window_t                                 loop_window;
 
-  logic                                          run;
-  window_t                                       window;
-  logic    [           OFFSET_W:0]               fresh_count;
-  logic    [           WORD_W-1:0]               hit;
-  logic                                          done;
-  logic    [         OFFSET_W-1:0]               first_offset;
-  logic                                          is_final;
-  logic    [       NUM_LEVELS-1:0]               chain_hot;
-  logic    [      LEVEL_IDX_W-1:0]               chain_level;
-  logic    [SEQ_CHAIN_COUNT_W-1:0]               chain_count;
-  logic    [    SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] chain_offset;
-  logic    [        SEQ_END_W-1:0]               chain_end;
-  logic    [         OFFSET_W-1:0]               chain_position;
+  logic                                    run;
+  window_t                                 window;
+  logic    [     OFFSET_W:0]               fresh_count;
+  logic    [     WORD_W-1:0]               hit;
+  logic                                    done;
+  logic    [   OFFSET_W-1:0]               first_offset;
+  logic                                    is_final;
+  logic    [ NUM_LEVELS-1:0]               chain_hot;
+  logic    [LEVEL_IDX_W-1:0]               chain_level;
+  logic    [            1:0]               chain_count;
+  logic    [            2:0][OFFSET_W-1:0] chain_offset;
+  logic    [            1:0]               chain_end;
+  logic    [   OFFSET_W-1:0]               chain_position;
 
-  logic                                          next_armed;
-  logic                                          next_stopped;
-  logic    [      LEVEL_IDX_W-1:0]               next_level;
-  logic    [       NUM_LEVELS-1:0]               next_level_hot;
-  logic    [       SEQ_MODE_W-1:0]               next_mode;
-  logic    [         OFFSET_W-1:0]               next_entry_offset;
-  logic                                          next_boundary;
+  logic                                    next_armed;
+  logic                                    next_stopped;
+  logic    [LEVEL_IDX_W-1:0]               next_level;
+  logic    [ NUM_LEVELS-1:0]               next_level_hot;
+  logic    [            1:0]               next_mode;
+  logic    [   OFFSET_W-1:0]               next_entry_offset;
+  logic                                    next_boundary;
 
   assign run = loop_armed && !loop_stopped;
 
@@ -172,9 +177,9 @@ module pho_seq_loop
       bound.step = next_loop_bound_step_s14[level];
       bound.carried = next_loop_bound_carried_s14[level];
       bound.last = next_loop_bound_last_s14[level];
-      level_window[level] = ({$bits(window_t) {loop_mode_hot[SEQ_MODE_FRESH]}} & fresh) |
-          ({$bits(window_t) {loop_mode_hot[SEQ_MODE_BOUNDARY]}} & bound) |
-          ({$bits(window_t) {loop_mode_hot[SEQ_MODE_PERSIST]}} & loop_window);
+      level_window[level] = ({$bits(window_t) {loop_mode_hot[MODE_FRESH]}} & fresh) |
+          ({$bits(window_t) {loop_mode_hot[MODE_BOUNDARY]}} & bound) |
+          ({$bits(window_t) {loop_mode_hot[MODE_PERSIST]}} & loop_window);
 
       for (int offset = 0; offset < WORD_W; offset++) begin
         level_hit[level][offset] = level_window[level].ok && top_loop_cond_s14[level][offset] &&
@@ -211,10 +216,10 @@ module pho_seq_loop
 
   // further advances from the composed table of the next level, its row chosen ahead of the hit
   always_comb begin
-    logic [WORD_W-1:0][SEQ_CHAIN_COUNT_W-1:0]               row_count;
-    logic [WORD_W-1:0][    SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] row_offset;
-    logic [WORD_W-1:0][        SEQ_END_W-1:0]               row_end;
-    logic [WORD_W-1:0][         OFFSET_W-1:0]               row_position;
+    logic [WORD_W-1:0][         1:0]               row_count;
+    logic [WORD_W-1:0][         2:0][OFFSET_W-1:0] row_offset;
+    logic [WORD_W-1:0][         1:0]               row_end;
+    logic [WORD_W-1:0][OFFSET_W-1:0]               row_position;
 
     chain_hot    = {loop_level_hot[NUM_LEVELS-2:0], 1'b0};
     chain_level  = loop_level + LEVEL_IDX_W'(1);
@@ -246,19 +251,19 @@ module pho_seq_loop
 
   // next state, then the commands of the next word
   always_comb begin
-    logic [SEQ_CHAIN_MAX:0][LEVEL_IDX_W-1:0] fresh_level;
-    logic [SEQ_CHAIN_MAX:0][ NUM_LEVELS-1:0] fresh_hot;
-    logic [SEQ_CHAIN_MAX:0][LEVEL_IDX_W-1:0] restart_last;
-    logic [SEQ_CHAIN_MAX:0][ NUM_LEVELS-1:0] restart_last_hot;
-    logic [SEQ_CHAIN_MAX:0][LEVEL_IDX_W-1:0] restart_final;
-    logic [SEQ_CHAIN_MAX:0][ NUM_LEVELS-1:0] restart_final_hot;
+    logic [            3:0][LEVEL_IDX_W-1:0] fresh_level;
+    logic [            3:0][ NUM_LEVELS-1:0] fresh_hot;
+    logic [            3:0][LEVEL_IDX_W-1:0] restart_last;
+    logic [            3:0][ NUM_LEVELS-1:0] restart_last_hot;
+    logic [            3:0][LEVEL_IDX_W-1:0] restart_final;
+    logic [            3:0][ NUM_LEVELS-1:0] restart_final_hot;
     logic [LEVEL_IDX_W-1:0]                  restart_here;
     logic [ NUM_LEVELS-1:0]                  restart_here_hot;
 
     // levels for every chain length, formed before the completion is known
     restart_here     = restart_of(loop_level_hot, cfg_loop_restart);
     restart_here_hot = hot_of(restart_here);
-    for (int count = 0; count <= SEQ_CHAIN_MAX; count++) begin
+    for (int count = 0; count < 4; count++) begin
       fresh_level[count] = chain_level + LEVEL_IDX_W'(count);
       fresh_hot[count] = hot_of(fresh_level[count]);
       restart_last[count] = restart_of(chain_hot << count, cfg_loop_restart);
@@ -279,15 +284,15 @@ module pho_seq_loop
     if (run) begin
       if (!done) begin
         if (window.limit != FULL || window.last) begin
-          next_mode      = SEQ_MODE_BOUNDARY;
+          next_mode      = MODE_BOUNDARY;
           next_level     = restart_here;
           next_level_hot = restart_here_hot;
         end else begin
-          next_mode = SEQ_MODE_PERSIST;
+          next_mode = MODE_PERSIST;
         end
       end else if (is_final) begin
         if (cfg_loop_continuous) begin
-          next_mode      = SEQ_MODE_BOUNDARY;
+          next_mode      = MODE_BOUNDARY;
           next_level     = restart_here;
           next_level_hot = restart_here_hot;
         end else begin
@@ -295,14 +300,14 @@ module pho_seq_loop
         end
       end else begin
         unique case (chain_end)
-          SEQ_END_RESTART: begin
-            next_mode      = SEQ_MODE_BOUNDARY;
+          END_RESTART: begin
+            next_mode      = MODE_BOUNDARY;
             next_level     = restart_last[chain_count];
             next_level_hot = restart_last_hot[chain_count];
           end
-          SEQ_END_TRIGGER: begin
+          END_TRIGGER: begin
             if (cfg_loop_continuous) begin
-              next_mode      = SEQ_MODE_BOUNDARY;
+              next_mode      = MODE_BOUNDARY;
               next_level     = restart_final[chain_count];
               next_level_hot = restart_final_hot[chain_count];
             end else begin
@@ -310,7 +315,7 @@ module pho_seq_loop
             end
           end
           default: begin
-            next_mode         = SEQ_MODE_FRESH;
+            next_mode         = MODE_FRESH;
             next_level        = fresh_level[chain_count];
             next_level_hot    = fresh_hot[chain_count];
             next_entry_offset = chain_position;
@@ -325,16 +330,16 @@ module pho_seq_loop
     end else if (top_loop_ctrl_s13.arm || (top_loop_ctrl_s13.rearm && loop_armed)) begin
       next_armed     = 1'b1;
       next_stopped   = 1'b0;
-      next_mode      = SEQ_MODE_BOUNDARY;
+      next_mode      = MODE_BOUNDARY;
       next_level     = '0;
       next_level_hot = NUM_LEVELS'(1);
     end else if (top_loop_ctrl_s13.commit && loop_armed) begin
-      next_mode      = SEQ_MODE_BOUNDARY;
+      next_mode      = MODE_BOUNDARY;
       next_level     = '0;
       next_level_hot = NUM_LEVELS'(1);
     end
-    if (next_mode == SEQ_MODE_BOUNDARY) next_boundary = 1'b1;
-    if (next_mode == SEQ_MODE_FRESH) next_boundary = 1'b0;
+    if (next_mode == MODE_BOUNDARY) next_boundary = 1'b1;
+    if (next_mode == MODE_FRESH) next_boundary = 1'b0;
   end
 
   // the stay descriptor is written every cycle and read only after a cycle that stayed
@@ -344,8 +349,8 @@ module pho_seq_loop
       loop_stopped           <= 1'b0;
       loop_level             <= '0;
       loop_level_hot         <= NUM_LEVELS'(1);
-      loop_mode              <= SEQ_MODE_BOUNDARY;
-      loop_mode_hot          <= SEQ_MODES'(1 << SEQ_MODE_BOUNDARY);
+      loop_mode              <= MODE_BOUNDARY;
+      loop_mode_hot          <= 3'(1 << MODE_BOUNDARY);
       loop_entry_offset      <= '0;
       loop_level_hot_compare <= NUM_LEVELS'(1);
       loop_level_hot_window  <= NUM_LEVELS'(1);
@@ -354,7 +359,7 @@ module pho_seq_loop
       loop_level_hot_wide    <= NUM_LEVELS'(1);
       loop_level_hot_setup   <= NUM_LEVELS'(1);
       loop_level_hot_count   <= NUM_LEVELS'(1);
-      loop_mode_hot_reduce   <= SEQ_MODES'(1 << SEQ_MODE_BOUNDARY);
+      loop_mode_hot_reduce   <= 3'(1 << MODE_BOUNDARY);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
       loop_boundary          <= 1'b1;
@@ -365,7 +370,7 @@ module pho_seq_loop
       loop_level             <= next_level;
       loop_level_hot         <= next_level_hot;
       loop_mode              <= next_mode;
-      loop_mode_hot          <= SEQ_MODES'(1 << next_mode);
+      loop_mode_hot          <= 3'(1 << next_mode);
       loop_entry_offset      <= next_entry_offset;
       loop_level_hot_compare <= next_level_hot;
       loop_level_hot_window  <= next_level_hot;
@@ -374,7 +379,7 @@ module pho_seq_loop
       loop_level_hot_wide    <= next_level_hot;
       loop_level_hot_setup   <= next_level_hot;
       loop_level_hot_count   <= next_level_hot;
-      loop_mode_hot_reduce   <= SEQ_MODES'(1 << next_mode);
+      loop_mode_hot_reduce   <= 3'(1 << next_mode);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
       loop_boundary          <= next_boundary;
@@ -391,21 +396,21 @@ module pho_seq_loop
   // completions of this word for the report stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_report_valid_s15        <= 1'b0;
-      loop_report_level_s15        <= '0;
-      loop_report_first_s15        <= 1'b0;
-      loop_report_first_offset_s15 <= '0;
-      loop_report_chain_count_s15  <= '0;
-      loop_report_chain_offset_s15 <= '0;
-      loop_report_trigger_s15      <= 1'b0;
+      loop_top_valid_s15        <= 1'b0;
+      loop_top_level_s15        <= '0;
+      loop_top_first_s15        <= 1'b0;
+      loop_top_first_offset_s15 <= '0;
+      loop_top_chain_count_s15  <= '0;
+      loop_top_chain_offset_s15 <= '0;
+      loop_top_trigger_s15      <= 1'b0;
     end else begin
-      loop_report_valid_s15        <= run;
-      loop_report_level_s15        <= loop_level;
-      loop_report_first_s15        <= done;
-      loop_report_first_offset_s15 <= first_offset;
-      loop_report_chain_count_s15  <= (done && !is_final) ? chain_count : '0;
-      loop_report_chain_offset_s15 <= chain_offset;
-      loop_report_trigger_s15      <= done && (is_final || chain_end == SEQ_END_TRIGGER);
+      loop_top_valid_s15        <= run;
+      loop_top_level_s15        <= loop_level;
+      loop_top_first_s15        <= done;
+      loop_top_first_offset_s15 <= first_offset;
+      loop_top_chain_count_s15  <= (done && !is_final) ? chain_count : 2'd0;
+      loop_top_chain_offset_s15 <= chain_offset;
+      loop_top_trigger_s15      <= done && (is_final || chain_end == END_TRIGGER);
     end
   end
 
@@ -413,7 +418,7 @@ module pho_seq_loop
   assign loop_reduce_level_hot_prior = loop_level_hot_prior;
   assign loop_reduce_level_hot_wide  = loop_level_hot_wide;
   assign loop_reduce_level_hot_setup = loop_level_hot_setup;
-  assign loop_setup_level_hot        = loop_level_hot_count;
+  assign loop_reduce_level_hot_count = loop_level_hot_count;
   assign loop_reduce_mode_hot        = loop_mode_hot_reduce;
   assign loop_reduce_entry_offset    = loop_entry_offset;
   assign loop_reduce_boundary        = loop_boundary;

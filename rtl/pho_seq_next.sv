@@ -17,19 +17,19 @@ module pho_seq_next
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_prefix_s12,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_fresh_count_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_target_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_exact_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_carried_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14,
     output logic [NUM_LEVELS-1:0] next_loop_fresh_last_s14,
     output logic [NUM_LEVELS-1:0] next_loop_bound_ok_s14,
-    output logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_target_s14,
+    output logic [NUM_LEVELS-1:0][10:0] next_loop_bound_target_s14,
     output logic [NUM_LEVELS-1:0] next_loop_bound_exact_s14,
     output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_limit_s14,
     output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_step_s14,
-    output logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_carried_s14,
+    output logic [NUM_LEVELS-1:0][10:0] next_loop_bound_carried_s14,
     output logic [NUM_LEVELS-1:0] next_loop_bound_last_s14
 );
 

@@ -5,35 +5,56 @@ module pho_seq_reduce
     input logic rst_n,
     input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_span,
     input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_max,
-    input logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13,
-    input logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15,
+    input logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_loop_count,
+    input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
+    input logic [NUM_LEVELS-1:0] top_reduce_ahead_valid_s13,
+    input logic [NUM_LEVELS-1:0] top_reduce_back_valid_s15,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
-    input pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_max_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_span_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_max_left_s14,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_low_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_near_zero_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_near_wrap_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_later_max_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_later_span_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_later_max_left_s14,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_later_low_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_later_near_zero_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_later_near_wrap_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_latest_max_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_latest_span_left_s14,
+    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_latest_max_left_s14,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_latest_near_zero_s14,
+    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_latest_near_wrap_s14,
     input logic [7:0] distance_reduce_stay_span_left,
     input logic [7:0] distance_reduce_stay_max_left,
     input logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
     input logic distance_reduce_stay_wrap,
-    input logic [SEQ_MODES-1:0] loop_reduce_mode_hot,
+    input logic [2:0] loop_reduce_mode_hot,
     input logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     input logic loop_reduce_boundary,
     input logic loop_reduce_exact,
     input logic [OFFSET_W:0] loop_reduce_step,
-    input logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
+    input logic [10:0] loop_reduce_carried,
     input logic [OFFSET_W:0] loop_reduce_fresh_count,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
-    input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
-    input pho_seq_entry_count_t setup_reduce_count,
+    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
     output logic reduce_loop_ok,
-    output logic [SEQ_TARGET_W-1:0] reduce_loop_target,
+    output logic [10:0] reduce_loop_target,
     output logic reduce_loop_exact,
     output logic [OFFSET_W:0] reduce_loop_limit,
     output logic [OFFSET_W:0] reduce_loop_step,
-    output logic [SEQ_TARGET_W-1:0] reduce_loop_carried,
+    output logic [10:0] reduce_loop_carried,
     output logic reduce_loop_last
 );
 
+  localparam logic [1:0] MODE_PERSIST = 2'd0;
+  localparam logic [1:0] MODE_FRESH = 2'd1;
+  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
   localparam int unsigned TARGET_W = 11;
@@ -172,19 +193,19 @@ module pho_seq_reduce
     fresh_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot[level]) begin
-        span_wide = span_wide | (cfg_loop_span[level] >= DISTANCE_W'(WORD_W));
-        span_low = span_low | cfg_loop_span[level][OFFSET_W:0];
-        timeout_two = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
-        timeout_three = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
-        max_zero = max_zero | (cfg_loop_max[level] == '0);
-        ahead_valid = ahead_valid | report_reduce_ahead_valid_s13[level];
-        back_valid = back_valid | report_reduce_back_valid_s15[level];
-        bound_max_left  = bound_max_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].bound_max_left;
-        fresh_span_left = fresh_span_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_span_left;
-        fresh_max_left  = fresh_max_left | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_max_left;
-        fresh_low = fresh_low | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_low;
-        fresh_near_zero = fresh_near_zero | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_near_zero;
-        fresh_near_wrap = fresh_near_wrap | distance_reduce_word_s14[SEQ_WORD_AHEAD][level].fresh_near_wrap;
+        span_wide       = span_wide | (cfg_loop_span[level] >= DISTANCE_W'(WORD_W));
+        span_low        = span_low | cfg_loop_span[level][OFFSET_W:0];
+        timeout_two     = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
+        timeout_three   = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
+        max_zero        = max_zero | (cfg_loop_max[level] == '0);
+        ahead_valid     = ahead_valid | top_reduce_ahead_valid_s13[level];
+        back_valid      = back_valid | top_reduce_back_valid_s15[level];
+        bound_max_left  = bound_max_left | distance_reduce_bound_max_left_s14[level];
+        fresh_span_left = fresh_span_left | distance_reduce_fresh_span_left_s14[level];
+        fresh_max_left  = fresh_max_left | distance_reduce_fresh_max_left_s14[level];
+        fresh_low       = fresh_low | distance_reduce_fresh_low_s14[level];
+        fresh_near_zero = fresh_near_zero | distance_reduce_fresh_near_zero_s14[level];
+        fresh_near_wrap = fresh_near_wrap | distance_reduce_fresh_near_wrap_s14[level];
       end
     end
   end
@@ -213,12 +234,12 @@ module pho_seq_reduce
     fresh_latest_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
-        bound_latest_max_left = bound_latest_max_left | distance_reduce_word_s14[SEQ_WORD_LATEST][level].bound_max_left;
-        fresh_latest_span_left = fresh_latest_span_left | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_span_left;
-        fresh_latest_max_left = fresh_latest_max_left | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_max_left;
-        fresh_latest_low = fresh_latest_low | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_low;
-        fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_near_zero;
-        fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_word_s14[SEQ_WORD_LATEST][level].fresh_near_wrap;
+        bound_latest_max_left = bound_latest_max_left | distance_reduce_bound_latest_max_left_s14[level];
+        fresh_latest_span_left = fresh_latest_span_left | distance_reduce_fresh_latest_span_left_s14[level];
+        fresh_latest_max_left = fresh_latest_max_left | distance_reduce_fresh_latest_max_left_s14[level];
+        fresh_latest_low = fresh_latest_low | distance_reduce_fresh_latest_low_s14[level];
+        fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_fresh_latest_near_zero_s14[level];
+        fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_fresh_latest_near_wrap_s14[level];
       end
     end
   end
@@ -232,12 +253,91 @@ module pho_seq_reduce
     fresh_later_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
-        bound_later_max_left = bound_later_max_left | distance_reduce_word_s14[SEQ_WORD_LATER][level].bound_max_left;
-        fresh_later_span_left = fresh_later_span_left | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_span_left;
-        fresh_later_max_left = fresh_later_max_left | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_max_left;
-        fresh_later_low = fresh_later_low | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_low;
-        fresh_later_near_zero = fresh_later_near_zero | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_near_zero;
-        fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_word_s14[SEQ_WORD_LATER][level].fresh_near_wrap;
+        bound_later_max_left = bound_later_max_left | distance_reduce_bound_later_max_left_s14[level];
+        fresh_later_span_left = fresh_later_span_left | distance_reduce_fresh_later_span_left_s14[level];
+        fresh_later_max_left = fresh_later_max_left | distance_reduce_fresh_later_max_left_s14[level];
+        fresh_later_low = fresh_later_low | distance_reduce_fresh_later_low_s14[level];
+        fresh_later_near_zero = fresh_later_near_zero | distance_reduce_fresh_later_near_zero_s14[level];
+        fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_fresh_later_near_wrap_s14[level];
+      end
+    end
+  end
+
+  // count and timeout of a fresh or boundary entry, split where the loop selects them
+  logic [        TARGET_W-1:0] count_low;
+  logic [        MIDDLE_W-1:0] count_middle_less;
+  logic                        count_middle_zero;
+  logic [REMAINING_HIGH_W-1:0] count_high;
+  logic [REMAINING_HIGH_W-1:0] count_high_less;
+  logic [REMAINING_HIGH_W-1:0] count_high_least;
+  logic                        count_high_zero;
+  logic                        count_high_one;
+  logic [       TIMEOUT_W-1:0] fresh_cycles;
+  logic [   CYCLES_HIGH_W-1:0] fresh_cycles_less;
+  logic                        fresh_cycles_zero;
+  logic [       TIMEOUT_W-1:0] bound_cycles;
+  logic [   CYCLES_HIGH_W-1:0] bound_cycles_less;
+  logic                        bound_cycles_zero;
+
+  always_comb begin
+    count_low         = '0;
+    count_middle_less = '0;
+    count_middle_zero = 1'b0;
+    count_high        = '0;
+    count_high_less   = '0;
+    count_high_least  = '0;
+    count_high_zero   = 1'b0;
+    count_high_one    = 1'b0;
+    fresh_cycles      = '0;
+    fresh_cycles_less = '0;
+    fresh_cycles_zero = 1'b0;
+    bound_cycles      = '0;
+    bound_cycles_less = '0;
+    bound_cycles_zero = 1'b0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [REMAINING_HIGH_W-1:0] high;
+      logic [   CYCLES_HIGH_W-1:0] upper;
+      logic [   CYCLES_HIGH_W-1:0] upper_less;
+      logic [   CYCLES_HIGH_W-1:0] upper_least;
+      logic [    CYCLES_LOW_W-1:0] lower;
+      logic                        upper_zero;
+      logic                        upper_one;
+      logic                        fresh_borrow;
+      logic                        bound_borrow;
+      logic                        fresh_none;
+      logic                        bound_none;
+
+      // timeout less two for a fresh entry and less one at a boundary, none left for 0 and 1
+      high         = cfg_loop_count[level][COUNTER_W-1:TARGET_W];
+      upper        = cfg_loop_timeout[level][TIMEOUT_W-1:CYCLES_LOW_W];
+      lower        = cfg_loop_timeout[level][CYCLES_LOW_W-1:0];
+      upper_less   = upper - CYCLES_HIGH_W'(1);
+      upper_least  = upper - CYCLES_HIGH_W'(2);
+      upper_zero   = upper == '0;
+      upper_one    = upper == CYCLES_HIGH_W'(1);
+      fresh_borrow = lower < CYCLES_LOW_W'(2);
+      bound_borrow = lower == '0;
+      fresh_none   = upper_zero && fresh_borrow;
+      bound_none   = upper_zero && bound_borrow;
+      if (loop_reduce_level_hot_count[level]) begin
+        count_low = count_low | cfg_loop_count[level][TARGET_W-1:0];
+        count_middle_less = count_middle_less | (cfg_loop_count[level][TARGET_W-1:COUNT_W] - MIDDLE_W'(1));
+        count_middle_zero = count_middle_zero | (cfg_loop_count[level][TARGET_W-1:COUNT_W] == '0);
+        count_high = count_high | high;
+        count_high_less = count_high_less | (high - REMAINING_HIGH_W'(1));
+        count_high_least = count_high_least | (high - REMAINING_HIGH_W'(2));
+        count_high_zero = count_high_zero | (high == '0);
+        count_high_one = count_high_one | (high == REMAINING_HIGH_W'(1));
+        if (!fresh_none) begin
+          fresh_cycles = fresh_cycles | {fresh_borrow ? upper_less : upper, lower - CYCLES_LOW_W'(2)};
+        end
+        fresh_cycles_less = fresh_cycles_less | (fresh_borrow ? upper_least : upper_less);
+        fresh_cycles_zero = fresh_cycles_zero | fresh_none | (fresh_borrow ? upper_one : upper_zero);
+        if (!bound_none) begin
+          bound_cycles = bound_cycles | {bound_borrow ? upper_less : upper, lower - CYCLES_LOW_W'(1)};
+        end
+        bound_cycles_less = bound_cycles_less | (bound_borrow ? upper_least : upper_less);
+        bound_cycles_zero = bound_cycles_zero | bound_none | (bound_borrow ? upper_one : upper_zero);
       end
     end
   end
@@ -251,10 +351,10 @@ module pho_seq_reduce
     logic                                         under;
     logic                                         later_under;
     logic                                         latest_under;
-    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_open;
-    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_limit;
-    logic        [    SEQ_MODES-1:0]              mode_wrap;
-    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_wrap_at;
+    logic        [              2:0][COUNT_W-1:0] mode_open;
+    logic        [              2:0][COUNT_W-1:0] mode_limit;
+    logic        [              2:0]              mode_wrap;
+    logic        [              2:0][COUNT_W-1:0] mode_wrap_at;
     logic                                         boundary_kind;
     logic                                         wrap;
     logic        [      COUNT_W-1:0]              wrap_at;
@@ -275,40 +375,40 @@ module pho_seq_reduce
     logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
     logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
 
-    offset                         = back_valid ? loop_reduce_entry_offset : '0;
+    offset                     = back_valid ? loop_reduce_entry_offset : '0;
 
     // level that stays: distance prepared in the previous cycle
-    mode_open[SEQ_MODE_PERSIST]    = open_of(reduce_span_left, ahead_valid);
-    mode_limit[SEQ_MODE_PERSIST]   = limit_of(reduce_max_left, ahead_valid);
-    mode_wrap[SEQ_MODE_PERSIST]    = reduce_wrap && ahead_valid;
-    mode_wrap_at[SEQ_MODE_PERSIST] = reduce_wrap_at;
+    mode_open[MODE_PERSIST]    = open_of(reduce_span_left, ahead_valid);
+    mode_limit[MODE_PERSIST]   = limit_of(reduce_max_left, ahead_valid);
+    mode_wrap[MODE_PERSIST]    = reduce_wrap && ahead_valid;
+    mode_wrap_at[MODE_PERSIST] = reduce_wrap_at;
 
     // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
     // a distance below 32 steps back, a huge distance modulo 2^48.
-    low_difference                 = $signed(LEFT_W'(fresh_low)) - $signed(LEFT_W'(offset));
-    under                          = fresh_near_zero && low_difference < 0;
+    low_difference             = $signed(LEFT_W'(fresh_low)) - $signed(LEFT_W'(offset));
+    under                      = fresh_near_zero && low_difference < 0;
     if (under) begin
-      mode_open[SEQ_MODE_FRESH]  = '0;
-      mode_limit[SEQ_MODE_FRESH] = '0;
+      mode_open[MODE_FRESH]  = '0;
+      mode_limit[MODE_FRESH] = '0;
     end else begin
-      mode_open[SEQ_MODE_FRESH]  = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
-      mode_limit[SEQ_MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(offset), ahead_valid);
+      mode_open[MODE_FRESH]  = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
+      mode_limit[MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(offset), ahead_valid);
     end
-    mode_wrap[SEQ_MODE_FRESH] = (under || (fresh_near_wrap && low_difference > LEFT_W'(signed'(WORD_W)))) &&
+    mode_wrap[MODE_FRESH] = (under || (fresh_near_wrap && low_difference > LEFT_W'(signed'(WORD_W)))) &&
                             ahead_valid;
-    mode_wrap_at[SEQ_MODE_FRESH] = FULL - COUNT_W'(low_difference[OFFSET_W-1:0]);
+    mode_wrap_at[MODE_FRESH] = FULL - COUNT_W'(low_difference[OFFSET_W-1:0]);
 
     // boundary entry of this word
-    mode_open[SEQ_MODE_BOUNDARY] = '0;
-    mode_limit[SEQ_MODE_BOUNDARY] = limit_of(bound_max_left, ahead_valid);
-    mode_wrap[SEQ_MODE_BOUNDARY] = 1'b0;
-    mode_wrap_at[SEQ_MODE_BOUNDARY] = '0;
+    mode_open[MODE_BOUNDARY] = '0;
+    mode_limit[MODE_BOUNDARY] = limit_of(bound_max_left, ahead_valid);
+    mode_wrap[MODE_BOUNDARY] = 1'b0;
+    mode_wrap_at[MODE_BOUNDARY] = '0;
 
     open_offset = '0;
     reduce_loop_limit = '0;
-    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && !loop_reduce_boundary)
-      open_offset = mode_open[SEQ_MODE_PERSIST];
-    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) open_offset = mode_open[SEQ_MODE_FRESH];
+    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary)
+      open_offset = mode_open[MODE_PERSIST];
+    if (loop_reduce_mode_hot[MODE_FRESH]) open_offset = mode_open[MODE_FRESH];
     for (int mode = 0; mode < 3; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end
@@ -322,19 +422,19 @@ module pho_seq_reduce
     max_left         = '0;
     wrap_next        = 1'b0;
     wrap_at_next     = '0;
-    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
+    if (loop_reduce_mode_hot[MODE_PERSIST]) begin
       span_left    = reduce_stayed ? distance_reduce_stay_span_left : reduce_first_span_left;
       max_left     = reduce_stayed ? distance_reduce_stay_max_left : reduce_first_max_left;
       wrap_next    = reduce_stayed ? distance_reduce_stay_wrap : reduce_first_wrap;
       wrap_at_next = reduce_stayed ? distance_reduce_stay_wrap_at : reduce_first_wrap_at;
     end
-    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
       span_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_span_left + LEFT_W'(offset);
       max_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_max_left + LEFT_W'(offset);
       wrap_next = later_under || (fresh_later_near_wrap && later_difference > LEFT_W'(signed'(WORD_W)));
       wrap_at_next = FULL - COUNT_W'(later_difference[OFFSET_W-1:0]);
     end
-    if (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY]) begin
+    if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
       max_left = bound_later_max_left;
     end
 
@@ -345,7 +445,7 @@ module pho_seq_reduce
     first_max_left    = bound_latest_max_left;
     first_wrap        = 1'b0;
     first_wrap_at     = '0;
-    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
       first_span_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_span_left + LEFT_W'(offset);
       first_max_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_max_left + LEFT_W'(offset);
       first_wrap = latest_under || (fresh_latest_near_wrap && latest_difference > LEFT_W'(signed'(WORD_W)));
@@ -361,24 +461,23 @@ module pho_seq_reduce
       remaining_step_low[COUNT_W-1:0]
     };
     remaining_borrow = remaining_step_low[COUNT_W] && reduce_remaining_low[TARGET_W-1:COUNT_W] == '0;
-    entry_step_low = $signed({2'b0, setup_reduce_count.count_low[COUNT_W-1:0]}) -
-        $signed({2'b0, loop_reduce_step}) -
-        (loop_reduce_mode_hot[SEQ_MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
+    entry_step_low = $signed({2'b0, count_low[COUNT_W-1:0]}) - $signed({2'b0, loop_reduce_step}) -
+        (loop_reduce_mode_hot[MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
     entry_step = {
-      entry_step_low < 0 ? setup_reduce_count.count_middle_less : setup_reduce_count.count_low[TARGET_W-1:COUNT_W],
+      entry_step_low < 0 ? count_middle_less : count_low[TARGET_W-1:COUNT_W],
       entry_step_low[COUNT_W-1:0]
     };
-    entry_borrow = entry_step_low < 0 && setup_reduce_count.count_middle_zero;
+    entry_borrow = entry_step_low < 0 && count_middle_zero;
     remaining_high_less_now = reduce_stayed ? remaining_high_less_ahead : reduce_remaining_high_less;
     remaining_high_zero_now = reduce_stayed ? remaining_high_zero_ahead : reduce_remaining_high_zero;
-    remaining_high_less = entry_borrow ? setup_reduce_count.count_high_least : setup_reduce_count.count_high_less;
-    remaining_high_zero = entry_borrow ? setup_reduce_count.count_high_one : setup_reduce_count.count_high_zero;
-    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
+    remaining_high_less = entry_borrow ? count_high_least : count_high_less;
+    remaining_high_zero = entry_borrow ? count_high_one : count_high_zero;
+    if (loop_reduce_mode_hot[MODE_PERSIST]) begin
       remaining_low  = remaining_step;
       remaining_high = remaining_borrow ? remaining_high_less_now : reduce_remaining_high;
     end else begin
-      remaining_low = entry_step;
-      remaining_high = entry_borrow ? setup_reduce_count.count_high_less : setup_reduce_count.count_high;
+      remaining_low  = entry_step;
+      remaining_high = entry_borrow ? count_high_less : count_high;
     end
 
     // cycles left, which stop at zero
@@ -394,23 +493,23 @@ module pho_seq_reduce
     end
     cycles_low       = '0;
     cycles_high      = '0;
-    cycles_high_less = setup_reduce_count.bound_cycles_less;
-    cycles_high_zero = setup_reduce_count.bound_cycles_zero;
-    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
-      cycles_high_less = setup_reduce_count.fresh_cycles_less;
-      cycles_high_zero = setup_reduce_count.fresh_cycles_zero;
+    cycles_high_less = bound_cycles_less;
+    cycles_high_zero = bound_cycles_zero;
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+      cycles_high_less = fresh_cycles_less;
+      cycles_high_zero = fresh_cycles_zero;
     end
-    if (loop_reduce_mode_hot[SEQ_MODE_PERSIST]) begin
+    if (loop_reduce_mode_hot[MODE_PERSIST]) begin
       cycles_low  = stay_cycles_low;
       cycles_high = stay_cycles_high;
     end
-    if (loop_reduce_mode_hot[SEQ_MODE_FRESH]) begin
-      cycles_low  = setup_reduce_count.fresh_cycles[CYCLES_LOW_W-1:0];
-      cycles_high = setup_reduce_count.fresh_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
+    if (loop_reduce_mode_hot[MODE_FRESH]) begin
+      cycles_low  = fresh_cycles[CYCLES_LOW_W-1:0];
+      cycles_high = fresh_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
-    if (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY]) begin
-      cycles_low  = setup_reduce_count.bound_cycles[CYCLES_LOW_W-1:0];
-      cycles_high = setup_reduce_count.bound_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
+    if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
+      cycles_low  = bound_cycles[CYCLES_LOW_W-1:0];
+      cycles_high = bound_cycles[TIMEOUT_W-1:CYCLES_LOW_W];
     end
 
     // A count too large for the narrow form is loaded from the wide register once it gets small.
@@ -418,7 +517,7 @@ module pho_seq_reduce
     for (int place = 1; place <= WORD_W; place++) begin
       prior[place] = prior_next[place-1];
     end
-    reload = !loop_reduce_exact && loop_reduce_mode_hot[SEQ_MODE_PERSIST] && remaining_high_zero_now &&
+    reload = !loop_reduce_exact && loop_reduce_mode_hot[MODE_PERSIST] && remaining_high_zero_now &&
              !reduce_remaining_low[TARGET_W-1];
     if (loop_reduce_exact) begin
       carried = loop_reduce_carried;
@@ -442,7 +541,7 @@ module pho_seq_reduce
     // A distance that steps back wraps to zero within the next word. The occurrences before the
     // wrap count and the minimum applies again after it. This matters only without a maximum,
     // because a set maximum has already passed at offset 0.
-    boundary_kind = loop_reduce_mode_hot[SEQ_MODE_BOUNDARY] || (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && loop_reduce_boundary);
+    boundary_kind = loop_reduce_mode_hot[MODE_BOUNDARY] || (loop_reduce_mode_hot[MODE_PERSIST] && loop_reduce_boundary);
     wrap = 1'b0;
     wrap_at = '0;
     for (int mode = 0; mode < 3; mode++) begin
@@ -475,10 +574,10 @@ module pho_seq_reduce
       reduce_loop_carried = open_offset[OFFSET_W] ? candidate_carried[WORD_W] :
                                                     candidate_carried[open_offset[OFFSET_W-1:0]];
     end
-    reduce_loop_last = (loop_reduce_mode_hot[SEQ_MODE_PERSIST] && cycles_high_zero_now &&
+    reduce_loop_last = (loop_reduce_mode_hot[MODE_PERSIST] && cycles_high_zero_now &&
                         reduce_cycles_low == CYCLES_LOW_W'(2)) ||
-                       (loop_reduce_mode_hot[SEQ_MODE_FRESH] && timeout_three) ||
-                       (loop_reduce_mode_hot[SEQ_MODE_BOUNDARY] && timeout_two);
+                       (loop_reduce_mode_hot[MODE_FRESH] && timeout_three) ||
+                       (loop_reduce_mode_hot[MODE_BOUNDARY] && timeout_two);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -513,7 +612,7 @@ module pho_seq_reduce
       reduce_cycles_high         <= cycles_high;
       reduce_cycles_high_less    <= cycles_high_less;
       reduce_cycles_high_zero    <= cycles_high_zero;
-      reduce_stayed              <= loop_reduce_mode_hot[SEQ_MODE_PERSIST];
+      reduce_stayed              <= loop_reduce_mode_hot[MODE_PERSIST];
       reduce_first_span_left     <= first_span_left;
       reduce_first_max_left      <= first_max_left;
       reduce_first_wrap          <= first_wrap;

@@ -244,10 +244,10 @@ module pho_seq_top
   );
 
   // stages 13 and 14: composition of up to three further advances
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_COUNT_W-1:0]               compose_loop_count_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][    SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] compose_loop_offset_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][        SEQ_END_W-1:0]               compose_loop_end_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         OFFSET_W-1:0]               compose_loop_position_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14;
 
   pho_seq_compose u_compose (
       .clk                      (clk),
@@ -338,39 +338,84 @@ module pho_seq_top
       .next_loop_bound_last_s14   (next_loop_bound_last_s14)
   );
 
+  // position of each level's distance group, for the loop and the reports
+  localparam int unsigned UPPER_SPLIT = 28;
+
+  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s13;
+  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s14;
+  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s15;
+  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s13;
+  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s14;
+  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s15;
+  logic                [NUM_LEVELS-1:0][     UPPER_SPLIT:OFFSET_W] upper_low_next_s14;
+  logic                [NUM_LEVELS-1:0][TIMESTAMP_W-1:UPPER_SPLIT] upper_high_next_s14;
+  logic                [NUM_LEVELS-1:0][   TIMESTAMP_W-1:OFFSET_W] upper_next_s15;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_position_s13  <= '0;
+      level_position_s14  <= '0;
+      level_position_s15  <= '0;
+      group_s13           <= '0;
+      group_s14           <= '0;
+      group_s15           <= '0;
+      upper_low_next_s14  <= '0;
+      upper_high_next_s14 <= '0;
+      upper_next_s15      <= '0;
+    end else begin
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        level_position_s13[level] <= position[STAGE_LEVEL_REPORT-4][group_s12[level]];
+      end
+      level_position_s14 <= level_position_s13;
+      level_position_s15 <= level_position_s14;
+      // the upper bits are incremented in two halves, and the carry of the lower one is applied a stage later
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        upper_low_next_s14[level]  <= {1'b0, level_position_s13[level].base_ui[UPPER_SPLIT-1:OFFSET_W]} + 1'b1;
+        upper_high_next_s14[level] <= level_position_s13[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT] + 1'b1;
+        upper_next_s15[level] <= {
+          upper_low_next_s14[level][UPPER_SPLIT] ? upper_high_next_s14[level] :
+                                      level_position_s14[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT],
+          upper_low_next_s14[level][UPPER_SPLIT-1:OFFSET_W]
+        };
+      end
+      group_s13 <= group_s12;
+      group_s14 <= group_s13;
+      group_s15 <= group_s14;
+    end
+  end
+
   // stage 15: state loop, with the wide state reduced beside it
-  logic [NUM_LEVELS-1:0] loop_reduce_level_hot;
-  logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior;
-  logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide;
-  logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup;
-  logic [NUM_LEVELS-1:0] loop_setup_level_hot;
-  pho_seq_entry_count_t setup_reduce_count;
-  logic [NUM_LEVELS-1:0] report_reduce_ahead_valid_s13;
-  logic [NUM_LEVELS-1:0] report_reduce_back_valid_s15;
-  logic [SEQ_MODES-1:0] loop_reduce_mode_hot;
-  logic [OFFSET_W-1:0] loop_reduce_entry_offset;
-  logic loop_reduce_boundary;
-  logic loop_reduce_exact;
-  logic [OFFSET_W:0] loop_reduce_step;
-  logic [SEQ_TARGET_W-1:0] loop_reduce_carried;
-  logic [OFFSET_W:0] loop_reduce_fresh_count;
-  logic reduce_loop_ok;
-  logic [SEQ_TARGET_W-1:0] reduce_loop_target;
-  logic reduce_loop_exact;
-  logic [OFFSET_W:0] reduce_loop_limit;
-  logic [OFFSET_W:0] reduce_loop_step;
-  logic [SEQ_TARGET_W-1:0] reduce_loop_carried;
-  logic reduce_loop_last;
-  logic loop_report_valid_s15;
-  logic [LEVEL_IDX_W-1:0] loop_report_level_s15;
-  logic loop_report_first_s15;
-  logic [OFFSET_W-1:0] loop_report_first_offset_s15;
-  logic [SEQ_CHAIN_COUNT_W-1:0] loop_report_chain_count_s15;
-  logic [SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] loop_report_chain_offset_s15;
-  logic loop_report_trigger_s15;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_prior;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_wide;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_setup;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_count;
+  logic [                       2:0]                                  loop_reduce_mode_hot;
+  logic [              OFFSET_W-1:0]                                  loop_reduce_entry_offset;
+  logic                                                               loop_reduce_boundary;
+  logic                                                               loop_reduce_exact;
+  logic [                OFFSET_W:0]                                  loop_reduce_step;
+  logic [                      10:0]                                  loop_reduce_carried;
+  logic [                OFFSET_W:0]                                  loop_reduce_fresh_count;
+  logic                                                               reduce_loop_ok;
+  logic [                      10:0]                                  reduce_loop_target;
+  logic                                                               reduce_loop_exact;
+  logic [                OFFSET_W:0]                                  reduce_loop_limit;
+  logic [                OFFSET_W:0]                                  reduce_loop_step;
+  logic [                      10:0]                                  reduce_loop_carried;
+  logic                                                               reduce_loop_last;
+  logic                                                               loop_top_valid_s15;
+  logic [           LEVEL_IDX_W-1:0]                                  loop_top_level_s15;
+  logic                                                               loop_top_first_s15;
+  logic [              OFFSET_W-1:0]                                  loop_top_first_offset_s15;
+  logic [                       1:0]                                  loop_top_chain_count_s15;
+  logic [                       2:0][  OFFSET_W-1:0]                  loop_top_chain_offset_s15;
+  logic                                                               loop_top_trigger_s15;
 
   logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
-  logic [NUM_GROUPS-1:0] valid_s15;
+  logic [            NUM_LEVELS-1:0]                                  ahead_valid_s13;
+  logic [            NUM_LEVELS-1:0]                                  back_valid_s15;
+  logic [            NUM_GROUPS-1:0]                                  valid_s15;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -384,161 +429,227 @@ module pho_seq_top
     for (int g = 0; g < NUM_GROUPS; g++) begin
       valid_s15[g] = position[STAGE_LEVEL_REPORT-1][g].word_valid;
     end
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      ahead_valid_s13[level] = level_position_s13[level].word_valid;
+      back_valid_s15[level]  = level_position_s15[level].word_valid;
+    end
   end
 
   // narrow distances of every level, and of a level that stays
-  pho_seq_distance_t [SEQ_DISTANCE_WORDS-1:0][NUM_LEVELS-1:0] distance_reduce_word_s14;
-  logic              [                   7:0]                 distance_reduce_stay_span_left;
-  logic              [                   7:0]                 distance_reduce_stay_max_left;
-  logic                                                       distance_reduce_stay_wrap;
-  logic              [            OFFSET_W:0]                 distance_reduce_stay_wrap_at;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_max_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_span_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_low_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_near_zero_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_later_span_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_later_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_later_low_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_later_near_zero_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_later_near_wrap_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_latest_span_left_s14;
+  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_latest_max_left_s14;
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_latest_low_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_latest_near_zero_s14;
+  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_latest_near_wrap_s14;
+  logic [           7:0]             distance_reduce_stay_span_left;
+  logic [           7:0]             distance_reduce_stay_max_left;
+  logic                              distance_reduce_stay_wrap;
+  logic [    OFFSET_W:0]             distance_reduce_stay_wrap_at;
 
   pho_seq_distance u_distance (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .cfg_reduce_span_over          (cfg_reduce_span_over),
-      .cfg_reduce_span_under         (cfg_reduce_span_under),
-      .cfg_reduce_span_low           (cfg_reduce_span_low),
-      .cfg_reduce_max_over           (cfg_reduce_max_over),
-      .cfg_reduce_max_under          (cfg_reduce_max_under),
-      .cfg_reduce_max_low            (cfg_reduce_max_low),
-      .top_distance_base_s8          (position_base[STAGE_EVENTS]),
-      .top_distance_base_s9          (position_base[STAGE_LEVEL_REPORT-7]),
-      .top_distance_base_s10         (position_base[STAGE_LEVEL_REPORT-6]),
-      .top_distance_base_s11         (position_base[STAGE_LEVEL_REPORT-5]),
-      .top_distance_base_s12         (position_base[STAGE_LEVEL_REPORT-4]),
-      .top_distance_base_s14         (position_base[STAGE_LEVEL_REPORT-2]),
-      .top_distance_base_s15         (position_base[STAGE_LEVEL_REPORT-1]),
-      .top_distance_valid_s15        (valid_s15),
-      .top_distance_group_s12        (group_s12),
-      .loop_distance_mode_hot        (loop_reduce_mode_hot),
-      .loop_distance_entry_offset    (loop_reduce_entry_offset),
-      .loop_distance_boundary        (loop_reduce_boundary),
-      .loop_distance_level_hot_wide  (loop_reduce_level_hot_wide),
-      .loop_distance_level_hot_setup (loop_reduce_level_hot_setup),
-      .distance_reduce_word_s14      (distance_reduce_word_s14),
-      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at)
-  );
-
-  pho_seq_reduce_setup u_setup (
-      .cfg_loop_count      (cfg_loop_count),
-      .cfg_loop_timeout    (cfg_loop_timeout),
-      .loop_setup_level_hot(loop_setup_level_hot),
-      .setup_reduce_count  (setup_reduce_count)
+      .clk                                       (clk),
+      .rst_n                                     (rst_n),
+      .cfg_reduce_span_over                      (cfg_reduce_span_over),
+      .cfg_reduce_span_under                     (cfg_reduce_span_under),
+      .cfg_reduce_span_low                       (cfg_reduce_span_low),
+      .cfg_reduce_max_over                       (cfg_reduce_max_over),
+      .cfg_reduce_max_under                      (cfg_reduce_max_under),
+      .cfg_reduce_max_low                        (cfg_reduce_max_low),
+      .top_distance_base_s8                      (position_base[STAGE_EVENTS]),
+      .top_distance_base_s9                      (position_base[STAGE_LEVEL_REPORT-7]),
+      .top_distance_base_s10                     (position_base[STAGE_LEVEL_REPORT-6]),
+      .top_distance_base_s11                     (position_base[STAGE_LEVEL_REPORT-5]),
+      .top_distance_base_s12                     (position_base[STAGE_LEVEL_REPORT-4]),
+      .top_distance_base_s14                     (position_base[STAGE_LEVEL_REPORT-2]),
+      .top_distance_base_s15                     (position_base[STAGE_LEVEL_REPORT-1]),
+      .top_distance_valid_s15                    (valid_s15),
+      .top_distance_group_s12                    (group_s12),
+      .loop_distance_mode_hot                    (loop_reduce_mode_hot),
+      .loop_distance_entry_offset                (loop_reduce_entry_offset),
+      .loop_distance_boundary                    (loop_reduce_boundary),
+      .loop_distance_level_hot_wide              (loop_reduce_level_hot_wide),
+      .loop_distance_level_hot_setup             (loop_reduce_level_hot_setup),
+      .distance_reduce_bound_max_left_s14        (distance_reduce_bound_max_left_s14),
+      .distance_reduce_fresh_span_left_s14       (distance_reduce_fresh_span_left_s14),
+      .distance_reduce_fresh_max_left_s14        (distance_reduce_fresh_max_left_s14),
+      .distance_reduce_fresh_low_s14             (distance_reduce_fresh_low_s14),
+      .distance_reduce_fresh_near_zero_s14       (distance_reduce_fresh_near_zero_s14),
+      .distance_reduce_fresh_near_wrap_s14       (distance_reduce_fresh_near_wrap_s14),
+      .distance_reduce_bound_later_max_left_s14  (distance_reduce_bound_later_max_left_s14),
+      .distance_reduce_fresh_later_span_left_s14 (distance_reduce_fresh_later_span_left_s14),
+      .distance_reduce_fresh_later_max_left_s14  (distance_reduce_fresh_later_max_left_s14),
+      .distance_reduce_fresh_later_low_s14       (distance_reduce_fresh_later_low_s14),
+      .distance_reduce_fresh_later_near_zero_s14 (distance_reduce_fresh_later_near_zero_s14),
+      .distance_reduce_fresh_later_near_wrap_s14 (distance_reduce_fresh_later_near_wrap_s14),
+      .distance_reduce_bound_latest_max_left_s14 (distance_reduce_bound_latest_max_left_s14),
+      .distance_reduce_fresh_latest_span_left_s14(distance_reduce_fresh_latest_span_left_s14),
+      .distance_reduce_fresh_latest_max_left_s14 (distance_reduce_fresh_latest_max_left_s14),
+      .distance_reduce_fresh_latest_low_s14      (distance_reduce_fresh_latest_low_s14),
+      .distance_reduce_fresh_latest_near_zero_s14(distance_reduce_fresh_latest_near_zero_s14),
+      .distance_reduce_fresh_latest_near_wrap_s14(distance_reduce_fresh_latest_near_wrap_s14),
+      .distance_reduce_stay_span_left            (distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left             (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap                 (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at              (distance_reduce_stay_wrap_at)
   );
 
   pho_seq_reduce u_reduce (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .cfg_loop_span                 (cfg_loop_span),
-      .cfg_loop_max                  (cfg_loop_max),
-      .cfg_loop_timeout              (cfg_loop_timeout),
-      .distance_reduce_word_s14      (distance_reduce_word_s14),
-      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at),
-      .report_reduce_ahead_valid_s13 (report_reduce_ahead_valid_s13),
-      .report_reduce_back_valid_s15  (report_reduce_back_valid_s15),
-      .top_reduce_prefix_s13         (prefix_s13),
-      .loop_reduce_level_hot         (loop_reduce_level_hot),
-      .loop_reduce_level_hot_prior   (loop_reduce_level_hot_prior),
-      .loop_reduce_level_hot_wide    (loop_reduce_level_hot_wide),
-      .setup_reduce_count            (setup_reduce_count),
-      .loop_reduce_mode_hot          (loop_reduce_mode_hot),
-      .loop_reduce_entry_offset      (loop_reduce_entry_offset),
-      .loop_reduce_boundary          (loop_reduce_boundary),
-      .loop_reduce_exact             (loop_reduce_exact),
-      .loop_reduce_step              (loop_reduce_step),
-      .loop_reduce_carried           (loop_reduce_carried),
-      .loop_reduce_fresh_count       (loop_reduce_fresh_count),
-      .reduce_loop_ok                (reduce_loop_ok),
-      .reduce_loop_target            (reduce_loop_target),
-      .reduce_loop_exact             (reduce_loop_exact),
-      .reduce_loop_limit             (reduce_loop_limit),
-      .reduce_loop_step              (reduce_loop_step),
-      .reduce_loop_carried           (reduce_loop_carried),
-      .reduce_loop_last              (reduce_loop_last)
+      .clk                                       (clk),
+      .rst_n                                     (rst_n),
+      .cfg_loop_span                             (cfg_loop_span),
+      .cfg_loop_max                              (cfg_loop_max),
+      .cfg_loop_count                            (cfg_loop_count),
+      .cfg_loop_timeout                          (cfg_loop_timeout),
+      .distance_reduce_bound_max_left_s14        (distance_reduce_bound_max_left_s14),
+      .distance_reduce_fresh_span_left_s14       (distance_reduce_fresh_span_left_s14),
+      .distance_reduce_fresh_max_left_s14        (distance_reduce_fresh_max_left_s14),
+      .distance_reduce_fresh_low_s14             (distance_reduce_fresh_low_s14),
+      .distance_reduce_fresh_near_zero_s14       (distance_reduce_fresh_near_zero_s14),
+      .distance_reduce_fresh_near_wrap_s14       (distance_reduce_fresh_near_wrap_s14),
+      .distance_reduce_bound_later_max_left_s14  (distance_reduce_bound_later_max_left_s14),
+      .distance_reduce_fresh_later_span_left_s14 (distance_reduce_fresh_later_span_left_s14),
+      .distance_reduce_fresh_later_max_left_s14  (distance_reduce_fresh_later_max_left_s14),
+      .distance_reduce_fresh_later_low_s14       (distance_reduce_fresh_later_low_s14),
+      .distance_reduce_fresh_later_near_zero_s14 (distance_reduce_fresh_later_near_zero_s14),
+      .distance_reduce_fresh_later_near_wrap_s14 (distance_reduce_fresh_later_near_wrap_s14),
+      .distance_reduce_bound_latest_max_left_s14 (distance_reduce_bound_latest_max_left_s14),
+      .distance_reduce_fresh_latest_span_left_s14(distance_reduce_fresh_latest_span_left_s14),
+      .distance_reduce_fresh_latest_max_left_s14 (distance_reduce_fresh_latest_max_left_s14),
+      .distance_reduce_fresh_latest_low_s14      (distance_reduce_fresh_latest_low_s14),
+      .distance_reduce_fresh_latest_near_zero_s14(distance_reduce_fresh_latest_near_zero_s14),
+      .distance_reduce_fresh_latest_near_wrap_s14(distance_reduce_fresh_latest_near_wrap_s14),
+      .distance_reduce_stay_span_left            (distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left             (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap                 (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at              (distance_reduce_stay_wrap_at),
+      .top_reduce_ahead_valid_s13                (ahead_valid_s13),
+      .top_reduce_back_valid_s15                 (back_valid_s15),
+      .top_reduce_prefix_s13                     (prefix_s13),
+      .loop_reduce_level_hot                     (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior               (loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide                (loop_reduce_level_hot_wide),
+      .loop_reduce_level_hot_count               (loop_reduce_level_hot_count),
+      .loop_reduce_mode_hot                      (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset                  (loop_reduce_entry_offset),
+      .loop_reduce_boundary                      (loop_reduce_boundary),
+      .loop_reduce_exact                         (loop_reduce_exact),
+      .loop_reduce_step                          (loop_reduce_step),
+      .loop_reduce_carried                       (loop_reduce_carried),
+      .loop_reduce_fresh_count                   (loop_reduce_fresh_count),
+      .reduce_loop_ok                            (reduce_loop_ok),
+      .reduce_loop_target                        (reduce_loop_target),
+      .reduce_loop_exact                         (reduce_loop_exact),
+      .reduce_loop_limit                         (reduce_loop_limit),
+      .reduce_loop_step                          (reduce_loop_step),
+      .reduce_loop_carried                       (reduce_loop_carried),
+      .reduce_loop_last                          (reduce_loop_last)
   );
 
   pho_seq_loop u_loop (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .cfg_loop_restart            (cfg_loop_restart),
-      .cfg_loop_final              (cfg_loop_final),
-      .cfg_loop_continuous         (cfg_loop_continuous),
-      .top_loop_ctrl_s13           (ctrl_delay[CTRL_STAGES]),
-      .top_loop_cond_s14           (cond_s14),
-      .top_loop_prefix_s14         (prefix_s14),
-      .compose_loop_count_s14      (compose_loop_count_s14),
-      .compose_loop_offset_s14     (compose_loop_offset_s14),
-      .compose_loop_end_s14        (compose_loop_end_s14),
-      .compose_loop_position_s14   (compose_loop_position_s14),
-      .next_loop_fresh_ok_s14      (next_loop_fresh_ok_s14),
-      .next_loop_fresh_target_s14  (next_loop_fresh_target_s14),
-      .next_loop_fresh_exact_s14   (next_loop_fresh_exact_s14),
-      .next_loop_fresh_limit_s14   (next_loop_fresh_limit_s14),
-      .next_loop_fresh_step_s14    (next_loop_fresh_step_s14),
-      .next_loop_fresh_carried_s14 (next_loop_fresh_carried_s14),
-      .next_loop_fresh_count_s14   (next_loop_fresh_count_s14),
-      .next_loop_fresh_last_s14    (next_loop_fresh_last_s14),
-      .next_loop_bound_ok_s14      (next_loop_bound_ok_s14),
-      .next_loop_bound_target_s14  (next_loop_bound_target_s14),
-      .next_loop_bound_exact_s14   (next_loop_bound_exact_s14),
-      .next_loop_bound_limit_s14   (next_loop_bound_limit_s14),
-      .next_loop_bound_step_s14    (next_loop_bound_step_s14),
-      .next_loop_bound_carried_s14 (next_loop_bound_carried_s14),
-      .next_loop_bound_last_s14    (next_loop_bound_last_s14),
-      .reduce_loop_ok              (reduce_loop_ok),
-      .reduce_loop_target          (reduce_loop_target),
-      .reduce_loop_exact           (reduce_loop_exact),
-      .reduce_loop_limit           (reduce_loop_limit),
-      .reduce_loop_step            (reduce_loop_step),
-      .reduce_loop_carried         (reduce_loop_carried),
-      .reduce_loop_last            (reduce_loop_last),
-      .loop_reduce_level_hot       (loop_reduce_level_hot),
-      .loop_reduce_level_hot_prior (loop_reduce_level_hot_prior),
-      .loop_reduce_level_hot_wide  (loop_reduce_level_hot_wide),
-      .loop_reduce_level_hot_setup (loop_reduce_level_hot_setup),
-      .loop_setup_level_hot        (loop_setup_level_hot),
-      .loop_reduce_mode_hot        (loop_reduce_mode_hot),
-      .loop_reduce_entry_offset    (loop_reduce_entry_offset),
-      .loop_reduce_boundary        (loop_reduce_boundary),
-      .loop_reduce_exact           (loop_reduce_exact),
-      .loop_reduce_step            (loop_reduce_step),
-      .loop_reduce_carried         (loop_reduce_carried),
-      .loop_reduce_fresh_count     (loop_reduce_fresh_count),
-      .loop_report_valid_s15       (loop_report_valid_s15),
-      .loop_report_level_s15       (loop_report_level_s15),
-      .loop_report_first_s15       (loop_report_first_s15),
-      .loop_report_first_offset_s15(loop_report_first_offset_s15),
-      .loop_report_chain_count_s15 (loop_report_chain_count_s15),
-      .loop_report_chain_offset_s15(loop_report_chain_offset_s15),
-      .loop_report_trigger_s15     (loop_report_trigger_s15),
-      .loop_top_level              (seq_regs_level),
-      .loop_top_stopped            (seq_regs_stopped)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg_loop_restart           (cfg_loop_restart),
+      .cfg_loop_final             (cfg_loop_final),
+      .cfg_loop_continuous        (cfg_loop_continuous),
+      .top_loop_ctrl_s13          (ctrl_delay[CTRL_STAGES]),
+      .top_loop_cond_s14          (cond_s14),
+      .top_loop_prefix_s14        (prefix_s14),
+      .compose_loop_count_s14     (compose_loop_count_s14),
+      .compose_loop_offset_s14    (compose_loop_offset_s14),
+      .compose_loop_end_s14       (compose_loop_end_s14),
+      .compose_loop_position_s14  (compose_loop_position_s14),
+      .next_loop_fresh_ok_s14     (next_loop_fresh_ok_s14),
+      .next_loop_fresh_target_s14 (next_loop_fresh_target_s14),
+      .next_loop_fresh_exact_s14  (next_loop_fresh_exact_s14),
+      .next_loop_fresh_limit_s14  (next_loop_fresh_limit_s14),
+      .next_loop_fresh_step_s14   (next_loop_fresh_step_s14),
+      .next_loop_fresh_carried_s14(next_loop_fresh_carried_s14),
+      .next_loop_fresh_count_s14  (next_loop_fresh_count_s14),
+      .next_loop_fresh_last_s14   (next_loop_fresh_last_s14),
+      .next_loop_bound_ok_s14     (next_loop_bound_ok_s14),
+      .next_loop_bound_target_s14 (next_loop_bound_target_s14),
+      .next_loop_bound_exact_s14  (next_loop_bound_exact_s14),
+      .next_loop_bound_limit_s14  (next_loop_bound_limit_s14),
+      .next_loop_bound_step_s14   (next_loop_bound_step_s14),
+      .next_loop_bound_carried_s14(next_loop_bound_carried_s14),
+      .next_loop_bound_last_s14   (next_loop_bound_last_s14),
+      .reduce_loop_ok             (reduce_loop_ok),
+      .reduce_loop_target         (reduce_loop_target),
+      .reduce_loop_exact          (reduce_loop_exact),
+      .reduce_loop_limit          (reduce_loop_limit),
+      .reduce_loop_step           (reduce_loop_step),
+      .reduce_loop_carried        (reduce_loop_carried),
+      .reduce_loop_last           (reduce_loop_last),
+      .loop_reduce_level_hot      (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior(loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide (loop_reduce_level_hot_wide),
+      .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
+      .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
+      .loop_reduce_mode_hot       (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset   (loop_reduce_entry_offset),
+      .loop_reduce_boundary       (loop_reduce_boundary),
+      .loop_reduce_exact          (loop_reduce_exact),
+      .loop_reduce_step           (loop_reduce_step),
+      .loop_reduce_carried        (loop_reduce_carried),
+      .loop_reduce_fresh_count    (loop_reduce_fresh_count),
+      .loop_top_valid_s15         (loop_top_valid_s15),
+      .loop_top_level_s15         (loop_top_level_s15),
+      .loop_top_first_s15         (loop_top_first_s15),
+      .loop_top_first_offset_s15  (loop_top_first_offset_s15),
+      .loop_top_chain_count_s15   (loop_top_chain_count_s15),
+      .loop_top_chain_offset_s15  (loop_top_chain_offset_s15),
+      .loop_top_trigger_s15       (loop_top_trigger_s15),
+      .loop_top_level             (seq_regs_level),
+      .loop_top_stopped           (seq_regs_stopped)
   );
 
-  // stage 16: reports, with the positions of each level's group carried from stage 13
-  pho_seq_report u_report (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .top_report_position_s12      (position[STAGE_LEVEL_REPORT-4]),
-      .top_report_group_s12         (group_s12),
-      .loop_report_valid_s15        (loop_report_valid_s15),
-      .loop_report_level_s15        (loop_report_level_s15),
-      .loop_report_first_s15        (loop_report_first_s15),
-      .loop_report_first_offset_s15 (loop_report_first_offset_s15),
-      .loop_report_chain_count_s15  (loop_report_chain_count_s15),
-      .loop_report_chain_offset_s15 (loop_report_chain_offset_s15),
-      .loop_report_trigger_s15      (loop_report_trigger_s15),
-      .report_reduce_ahead_valid_s13(report_reduce_ahead_valid_s13),
-      .report_reduce_back_valid_s15 (report_reduce_back_valid_s15),
-      .seq_io_report_s16            (seq_io_report_s16),
-      .seq_capture_trigger_s16      (seq_capture_trigger_s16)
-  );
+  // stage 16: one report per completed level, with its timestamp, and the trigger for capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_io_report_s16       <= '0;
+      seq_capture_trigger_s16 <= 1'b0;
+    end else begin
+      seq_capture_trigger_s16 <= loop_top_trigger_s15;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        logic                [LEVEL_IDX_W-1:0] rank;
+        logic                                  complete;
+        logic                [   OFFSET_W-1:0] offset;
+        pho_group_position_t                   where;
+        logic                [     OFFSET_W:0] lower;
+
+        rank = LEVEL_IDX_W'(level) - loop_top_level_s15;
+        complete = loop_top_valid_s15 && loop_top_first_s15 &&
+                   (rank == '0 || (LEVEL_IDX_W'(level) > loop_top_level_s15 &&
+                                   rank <= LEVEL_IDX_W'(loop_top_chain_count_s15)));
+        unique case (rank)
+          3'd1:    offset = loop_top_chain_offset_s15[0];
+          3'd2:    offset = loop_top_chain_offset_s15[1];
+          3'd3:    offset = loop_top_chain_offset_s15[2];
+          default: offset = loop_top_first_offset_s15;
+        endcase
+        where = level_position_s15[level];
+        seq_io_report_s16[level].complete <= complete;
+        seq_io_report_s16[level].offset   <= complete ? offset : '0;
+        seq_io_report_s16[level].group    <= complete ? group_s15[level] : '0;
+        // the timestamp adds the offset to the low bits and takes the upper bits ready incremented
+        lower = {1'b0, where.base_ui[OFFSET_W-1:0]} + (where.word_valid ? {1'b0, offset} : '0);
+        seq_io_report_s16[level].timestamp <= !complete ? '0 :
+            {lower[OFFSET_W] ? upper_next_s15[level] : where.base_ui[TIMESTAMP_W-1:OFFSET_W], lower[OFFSET_W-1:0]};
+      end
+    end
+  end
 
 endmodule

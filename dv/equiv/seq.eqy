@@ -1,8 +1,8 @@
 [gold]
-read_slang gold/rtl/pho_pkg.sv gold/rtl/pho_seq_cfg.sv gold/rtl/pho_seq_cond.sv gold/rtl/pho_seq_entry.sv gold/rtl/pho_seq_compose.sv gold/rtl/pho_seq_distance.sv gold/rtl/pho_seq_reduce.sv gold/rtl/pho_seq_reduce_setup.sv gold/rtl/pho_seq_report.sv gold/rtl/pho_seq_shift.sv gold/rtl/pho_seq_next.sv gold/rtl/pho_seq_loop.sv gold/rtl/pho_seq_top.sv --top pho_seq_top
+read_slang gold/rtl/pho_pkg.sv gold/rtl/pho_seq_cfg.sv gold/rtl/pho_seq_cond.sv gold/rtl/pho_seq_entry.sv gold/rtl/pho_seq_compose.sv gold/rtl/pho_seq_distance.sv gold/rtl/pho_seq_reduce.sv gold/rtl/pho_seq_shift.sv gold/rtl/pho_seq_next.sv gold/rtl/pho_seq_loop.sv gold/rtl/pho_seq_top.sv --top pho_seq_top
 
 [gate]
-read_slang gate/rtl/pho_pkg.sv gate/rtl/pho_seq_cfg.sv gate/rtl/pho_seq_cond.sv gate/rtl/pho_seq_entry.sv gate/rtl/pho_seq_compose.sv gate/rtl/pho_seq_distance.sv gate/rtl/pho_seq_reduce.sv gate/rtl/pho_seq_reduce_setup.sv gate/rtl/pho_seq_report.sv gate/rtl/pho_seq_shift.sv gate/rtl/pho_seq_next.sv gate/rtl/pho_seq_loop.sv gate/rtl/pho_seq_top.sv --top pho_seq_top
+read_slang gate/rtl/pho_pkg.sv gate/rtl/pho_seq_cfg.sv gate/rtl/pho_seq_cond.sv gate/rtl/pho_seq_entry.sv gate/rtl/pho_seq_compose.sv gate/rtl/pho_seq_distance.sv gate/rtl/pho_seq_reduce.sv gate/rtl/pho_seq_shift.sv gate/rtl/pho_seq_next.sv gate/rtl/pho_seq_loop.sv gate/rtl/pho_seq_top.sv --top pho_seq_top
 
 [script]
 hierarchy -top pho_seq_top

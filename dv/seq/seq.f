@@ -6,8 +6,6 @@ rtl/pho_seq_entry.sv
 rtl/pho_seq_compose.sv
 rtl/pho_seq_distance.sv
 rtl/pho_seq_reduce.sv
-rtl/pho_seq_reduce_setup.sv
-rtl/pho_seq_report.sv
 rtl/pho_seq_shift.sv
 rtl/pho_seq_next.sv
 rtl/pho_seq_loop.sv

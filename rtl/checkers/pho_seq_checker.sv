@@ -1,17 +1,17 @@
 module pho_seq_checker
   import pho_pkg::*;
 (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    loop_report_valid_s15,
-    input logic              [      LEVEL_IDX_W-1:0]               loop_report_level_s15,
-    input logic                                                    loop_report_first_s15,
-    input logic              [         OFFSET_W-1:0]               loop_report_first_offset_s15,
-    input logic              [SEQ_CHAIN_COUNT_W-1:0]               loop_report_chain_count_s15,
-    input logic              [    SEQ_CHAIN_MAX-1:0][OFFSET_W-1:0] loop_report_chain_offset_s15,
-    input logic              [       NUM_LEVELS-1:0]               cfg_loop_final,
-    input pho_level_report_t [       NUM_LEVELS-1:0]               seq_io_report_s16,
-    input logic                                                    seq_capture_trigger_s16
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              loop_top_valid_s15,
+    input logic              [LEVEL_IDX_W-1:0]               loop_top_level_s15,
+    input logic                                              loop_top_first_s15,
+    input logic              [   OFFSET_W-1:0]               loop_top_first_offset_s15,
+    input logic              [            1:0]               loop_top_chain_count_s15,
+    input logic              [            2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
+    input logic              [ NUM_LEVELS-1:0]               cfg_loop_final,
+    input pho_level_report_t [ NUM_LEVELS-1:0]               seq_io_report_s16,
+    input logic                                              seq_capture_trigger_s16
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -64,12 +64,12 @@ module pho_seq_checker
 
     // the chain from the loop, in the same terms
     spaced_s15 = 1'b1;
-    previous   = int'(loop_report_first_offset_s15);
+    previous   = int'(loop_top_first_offset_s15);
     for (int step = 0; step < 3; step++) begin
-      if (step < int'(loop_report_chain_count_s15)) begin
-        if (int'(loop_report_chain_offset_s15[step]) < previous + int'(MIN_DISTANCE_UI))
+      if (step < int'(loop_top_chain_count_s15)) begin
+        if (int'(loop_top_chain_offset_s15[step]) < previous + int'(MIN_DISTANCE_UI))
           spaced_s15 = 1'b0;
-        previous = int'(loop_report_chain_offset_s15[step]);
+        previous = int'(loop_top_chain_offset_s15[step]);
       end
     end
   end
@@ -83,7 +83,7 @@ module pho_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) spaced_s16);
 
   a_spaced_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) (loop_report_valid_s15 && loop_report_first_s15) |-> spaced_s15);
+  assert property (@(posedge clk) disable iff (!rst_n) (loop_top_valid_s15 && loop_top_first_s15) |-> spaced_s15);
 
   // forward only: the levels completed in one word follow each other
   a_contiguous_levels :
@@ -92,13 +92,13 @@ module pho_seq_checker
   // level in range: the chain never runs past the last level
   a_level_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loop_report_valid_s15 && loop_report_first_s15) |->
-      (int'(loop_report_level_s15) + int'(loop_report_chain_count_s15) <= NUM_LEVELS - 1));
+    (loop_top_valid_s15 && loop_top_first_s15) |->
+      (int'(loop_top_level_s15) + int'(loop_top_chain_count_s15) <= NUM_LEVELS - 1));
 
   // a chain starts only from a level that is not final
   a_chain_after_final :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (loop_report_valid_s15 && loop_report_chain_count_s15 != '0) |-> !final_s15[loop_report_level_s15]);
+    (loop_top_valid_s15 && loop_top_chain_count_s15 != '0) |-> !final_s15[loop_top_level_s15]);
 
   // the capture trigger marks exactly the words in which a final level completes
   a_trigger_on_final :
@@ -107,7 +107,7 @@ module pho_seq_checker
   // reports only from a running sequencer
   a_report_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n) (complete_s16 != '0) |-> $past(
-      loop_report_valid_s15 && loop_report_first_s15
+      loop_top_valid_s15 && loop_top_first_s15
   ));
 
   /* verilator lint_on SYNCASYNCNET */
@@ -115,15 +115,15 @@ module pho_seq_checker
 endmodule
 
 bind pho_seq_top pho_seq_checker u_seq_checker (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .loop_report_valid_s15       (loop_report_valid_s15),
-    .loop_report_level_s15       (loop_report_level_s15),
-    .loop_report_first_s15       (loop_report_first_s15),
-    .loop_report_first_offset_s15(loop_report_first_offset_s15),
-    .loop_report_chain_count_s15 (loop_report_chain_count_s15),
-    .loop_report_chain_offset_s15(loop_report_chain_offset_s15),
-    .cfg_loop_final              (cfg_loop_final),
-    .seq_io_report_s16           (seq_io_report_s16),
-    .seq_capture_trigger_s16     (seq_capture_trigger_s16)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .loop_top_valid_s15       (loop_top_valid_s15),
+    .loop_top_level_s15       (loop_top_level_s15),
+    .loop_top_first_s15       (loop_top_first_s15),
+    .loop_top_first_offset_s15(loop_top_first_offset_s15),
+    .loop_top_chain_count_s15 (loop_top_chain_count_s15),
+    .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
+    .cfg_loop_final           (cfg_loop_final),
+    .seq_io_report_s16        (seq_io_report_s16),
+    .seq_capture_trigger_s16  (seq_capture_trigger_s16)
 );
