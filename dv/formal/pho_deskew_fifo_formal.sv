@@ -1,0 +1,192 @@
+module pho_deskew_fifo_formal
+  import pho_pkg::*;
+#(
+    parameter bit          INVARIANTS = 1'b1,
+    parameter int unsigned LEVEL_W   = 5,
+    parameter int unsigned CONSUME_W = 3
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input pho_word_t            ingress_fifo_word_s1,
+    input logic                 lane_fifo_start_s2,
+    input logic [          1:0] lane_fifo_back_s2,
+    input logic                 lane_fifo_keep_s2,
+    input logic [CONSUME_W-1:0] group_fifo_consume_s2,
+    input logic                 group_fifo_rewind_s2,
+    input logic                 rank_fifo_adjust,
+    input logic                 track_pick
+);
+
+  localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned MODEL_W = 8;
+  localparam logic signed [MODEL_W-1:0] LIMIT = MODEL_W'(LEVEL_LIMIT);
+
+  logic [LEVEL_W-1:0] fifo_group_level_s2;
+  logic               fifo_group_overflow_s2;
+  logic [ WORD_W-1:0] fifo_shift_head_s2;
+  logic [ WORD_W-1:0] fifo_shift_previous_s2;
+
+  pho_deskew_fifo #(
+      .LEVEL_W  (LEVEL_W),
+      .CONSUME_W(CONSUME_W)
+  ) u_fifo (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ingress_fifo_word_s1  (ingress_fifo_word_s1),
+      .lane_fifo_start_s2    (lane_fifo_start_s2),
+      .lane_fifo_back_s2     (lane_fifo_back_s2),
+      .lane_fifo_keep_s2     (lane_fifo_keep_s2),
+      .group_fifo_consume_s2 (group_fifo_consume_s2),
+      .group_fifo_rewind_s2  (group_fifo_rewind_s2),
+      .rank_fifo_adjust      (rank_fifo_adjust),
+      .fifo_group_level_s2   (fifo_group_level_s2),
+      .fifo_group_overflow_s2(fifo_group_overflow_s2),
+      .fifo_shift_head_s2    (fifo_shift_head_s2),
+      .fifo_shift_previous_s2(fifo_shift_previous_s2)
+  );
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // the level as the specification defines it: words from the read pointer to the newest word
+  // a cleared level holds again once the next start places the read pointer
+  logic signed [MODEL_W-1:0] level_q;
+  logic signed [MODEL_W-1:0] level_next;
+  logic signed [MODEL_W-1:0] held;
+  logic                      overflowed_q;
+  logic                      overflowed_next;
+  logic                      placed_q;
+  logic                      reported_q;
+
+  assign held = level_q + MODEL_W'(group_fifo_rewind_s2);
+
+  always_comb begin
+    if (lane_fifo_start_s2) begin
+      level_next = MODEL_W'(lane_fifo_back_s2) + MODEL_W'(1) + MODEL_W'(ingress_fifo_word_s1.valid);
+    end else begin
+      level_next = held + MODEL_W'(ingress_fifo_word_s1.valid) - MODEL_W'(group_fifo_consume_s2);
+    end
+    overflowed_next = (overflowed_q && !lane_fifo_start_s2) || (level_next > LIMIT);
+    if (!lane_fifo_keep_s2) begin
+      level_next      = '0;
+      overflowed_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q      <= '0;
+      overflowed_q <= 1'b0;
+      placed_q     <= 1'b1;
+      reported_q   <= 1'b0;
+    end else begin
+      reported_q   <= overflowed_q && overflowed_next;
+      level_q      <= level_next;
+      overflowed_q <= overflowed_next;
+      placed_q     <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
+    end
+  end
+
+  // consumer: a marker is at most two words back, and no pop takes a word that is not held
+  always_comb begin
+    if (rst_n) begin
+      assume (lane_fifo_back_s2 <= 2'd2);
+      if (group_fifo_consume_s2 != '0) begin
+        assume (held >= MODEL_W'(group_fifo_consume_s2) + MODEL_W'(rank_fifo_adjust));
+      end
+    end
+  end
+
+  // one written word chosen freely, followed by its place relative to the read pointer
+  logic                      tracking_q;
+  logic        [ WORD_W-1:0] tracked_data_q;
+  logic signed [MODEL_W-1:0] place_q;
+  logic signed [MODEL_W-1:0] age_q;
+  logic signed [MODEL_W-1:0] place_next;
+  logic signed [MODEL_W-1:0] head_offset;
+  logic                      follow;
+
+  assign head_offset = MODEL_W'(rank_fifo_adjust) - MODEL_W'(group_fifo_rewind_s2);
+  assign follow = tracking_q && !overflowed_q && lane_fifo_keep_s2 && placed_q;
+
+  always_comb begin
+    if (lane_fifo_start_s2) begin
+      place_next = MODEL_W'(lane_fifo_back_s2) - age_q;
+    end else begin
+      place_next = place_q + MODEL_W'(group_fifo_rewind_s2) - MODEL_W'(group_fifo_consume_s2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q     <= 1'b0;
+      tracked_data_q <= '0;
+      place_q        <= '0;
+      age_q          <= '0;
+    end else if (!tracking_q) begin
+      if (track_pick && ingress_fifo_word_s1.valid && lane_fifo_keep_s2 &&
+          (placed_q || lane_fifo_start_s2) && !overflowed_next) begin
+        tracking_q     <= 1'b1;
+        tracked_data_q <= ingress_fifo_word_s1.data;
+        age_q          <= '0;
+        if (lane_fifo_start_s2) begin
+          place_q <= MODEL_W'(lane_fifo_back_s2) + MODEL_W'(1);
+        end else begin
+          place_q <= held - MODEL_W'(group_fifo_consume_s2);
+        end
+      end
+    end else begin
+      if (!lane_fifo_keep_s2 || overflowed_next || place_next < -MODEL_W'(2)) begin
+        tracking_q <= 1'b0;
+      end
+      place_q <= place_next;
+      if (ingress_fifo_word_s1.valid && age_q < MODEL_W'(FIFO_DEPTH)) begin
+        age_q <= age_q + MODEL_W'(1);
+      end
+    end
+  end
+
+  // invariants that make the proof inductive, on the FIFO's own pointers and storage
+  localparam int unsigned POINTER_W = $clog2(FIFO_DEPTH);
+
+  logic [POINTER_W-1:0] tracked_slot;
+  assign tracked_slot = u_fifo.read_q + POINTER_W'(place_q);
+
+  always_comb begin
+    if (rst_n && INVARIANTS && placed_q && !overflowed_q) begin
+      a_pointer_distance :
+      assert (POINTER_W'(u_fifo.write_q - u_fifo.read_q) == POINTER_W'(level_q) &&
+              level_q >= 0 && level_q <= LIMIT);
+    end
+    if (rst_n && INVARIANTS && tracking_q) begin
+      a_tracking_placed : assert (placed_q && !overflowed_q && age_q >= 0 && age_q < MODEL_W'(FIFO_DEPTH));
+      a_place_in_range :
+      assert (place_q >= -MODEL_W'(2) && place_q < level_q && place_q == level_q - MODEL_W'(1) - age_q);
+      a_slot_holds_word : assert (u_fifo.storage_q[tracked_slot] == tracked_data_q);
+    end
+  end
+
+  // no word lost, no word doubled: the chosen word is the head exactly at its place
+  always_comb begin
+    if (rst_n) begin
+      a_level_exact :
+      assert (overflowed_q || !placed_q || fifo_group_level_s2 == LEVEL_W'(level_q));
+      a_overflow_flag : assert (!placed_q || overflowed_q || !fifo_group_overflow_s2);
+      a_overflow_reported :
+      assert (!(placed_q && overflowed_q && !reported_q) || fifo_group_overflow_s2);
+      a_head_word :
+      assert (!(follow && place_q == head_offset) || fifo_shift_head_s2 == tracked_data_q);
+      a_previous_word :
+      assert (!(follow && place_q == head_offset - MODEL_W'(1)) ||
+              fifo_shift_previous_s2 == tracked_data_q);
+    end
+  end
+
+endmodule
