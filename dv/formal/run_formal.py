@@ -131,9 +131,9 @@ def run_fault(fault, out):
     depth = fault.get("depth", proof["depth"])
     # the invariants only serve the induction, so a fault is judged by the named property alone
     text = sby_text(proof, sources_of(proof, {fault["file"]: copy}), mode, engine, depth,
-                    proof["timeout"], {"INVARIANTS": 0} if proof.get("invariants") else {})
+                    fault.get("timeout", proof["timeout"]), {"INVARIANTS": 0} if proof.get("invariants") else {})
     workdir = os.path.join(folder, "sby")
-    status, seconds = run_sby(workdir, text, proof["timeout"])
+    status, seconds = run_sby(workdir, text, fault.get("timeout", proof["timeout"]))
     labels = failed_labels(workdir, proof["wrapper"])
     caught = status == "FAIL" and fault["caught_by"] in labels
     verdict = "caught" if caught else "NOT CAUGHT"
@@ -148,6 +148,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", help="proof names, with their faults")
     parser.add_argument("--no-faults", action="store_true")
+    parser.add_argument("--faults", nargs="*", help="fault names to run, the slow ones included")
+    parser.add_argument("--slow", action="store_true",
+                        help="also run the faults whose counterexample is too deep for the budget")
     args = parser.parse_args()
 
     if shutil.which("sby") is None or shutil.which("yosys") is None:
@@ -156,7 +159,13 @@ def main():
         return 1
 
     proofs = [p for p in PROOFS if not args.only or p["name"] in args.only]
-    faults = [] if args.no_faults else [f for f in FAULTS if f["proof"] in {p["name"] for p in proofs}]
+    names = {p["name"] for p in proofs}
+    faults = [] if args.no_faults else [
+        f for f in FAULTS if f["proof"] in names and (args.slow or not f.get("slow"))]
+    if args.faults is not None:
+        proofs = []
+        faults = [f for f in FAULTS if f["name"] in args.faults]
+    skipped = [f for f in FAULTS if f["proof"] in names and f.get("slow") and f not in faults]
     os.makedirs(args.out, exist_ok=True)
 
     results = []
@@ -168,6 +177,9 @@ def main():
             print(line, flush=True)
             results.append(passed)
 
+    for fault in skipped:
+        print(f"fault {fault['name']}: not run (its counterexample needs {fault['depth']} cycles, "
+              f"beyond this target's time budget; make formal FORMAL_ARGS=--slow runs it)")
     passed = sum(results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1
