@@ -1,5 +1,6 @@
 // bound checker modules, for simulation and lint only
 rtl/checkers/pho_deskew_checker.sv
+rtl/checkers/pho_deskew_fifo_checker.sv
 rtl/checkers/pho_lane_match_checker.sv
 rtl/checkers/pho_merge_checker.sv
 rtl/checkers/pho_regs_checker.sv

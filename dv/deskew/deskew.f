@@ -10,4 +10,5 @@ rtl/pho_deskew_rank.sv
 rtl/pho_deskew_group_ctrl.sv
 rtl/pho_deskew_top.sv
 rtl/checkers/pho_deskew_checker.sv
+rtl/checkers/pho_deskew_fifo_checker.sv
 dv/deskew/tb_deskew.sv

@@ -34,7 +34,9 @@ module pho_regs_checker
     input pho_ctrl_t                                     regs_all_ctrl_s0,
     input logic                                          regs_merge_clear_hits,
     input logic                                          regs_merge_clear_suppressed,
-    input logic                                          irq
+    input logic                                          irq,
+    input logic                                          commit_hold,
+    input logic                                          bank_write_valid
 );
 
   localparam int unsigned AGE_W = $clog2(COMMIT_FLIGHT_CYCLES + 2);
@@ -239,6 +241,53 @@ module pho_regs_checker
             regs_merge_clear_hits, regs_merge_clear_suppressed}))
   else $error("command pulse longer than one cycle");
 
+  // transfer timing and error responses, also proved on the APB slave alone (dv/formal)
+  logic unmapped_address;
+
+  assign unmapped_address = (paddr[15:12] > 4'h6) || (paddr[15:12] == 4'h0 && paddr[11:8] > 4'h2);
+
+  a_read_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && !penable && !pwrite |=> !pready ##1 !pready ##1 pready)
+  else $error("read did not complete in the third access cycle");
+
+  a_unheld_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && !penable ##1 !commit_hold ##1 !commit_hold |-> !pready ##1 pready)
+  else $error("transfer without a commit hold did not complete in the third access cycle");
+
+  a_no_early_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready ##1 !pready)
+  else $error("transfer completed before its third access cycle");
+
+  a_misaligned_error :
+  assert property (@(posedge clk) disable iff (!rst_n) completion && paddr[1:0] != '0 |-> pslverr)
+  else $error("misaligned access completed without pslverr");
+
+  a_strobe_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    completion && pwrite && pstrb != '1 |-> pslverr)
+  else $error("write with a strobe low completed without pslverr");
+
+  a_unmapped_error :
+  assert property (@(posedge clk) disable iff (!rst_n) completion && unmapped_address |-> pslverr)
+  else $error("unmapped access completed without pslverr");
+
+  a_error_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    completion && !pwrite && pslverr |-> prdata == '0)
+  else $error("refused read returned data");
+
+  a_write_only_when_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_write_valid |-> completion && pwrite && !pslverr)
+  else $error("register write outside an accepted write");
+
+  a_ok_write_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    completion && pwrite && !pslverr |-> bank_write_valid)
+  else $error("accepted write did not reach the registers");
+
 endmodule
 
 bind pho_regs pho_regs_checker #(
@@ -271,5 +320,7 @@ bind pho_regs pho_regs_checker #(
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
-    .irq                        (irq)
+    .irq                        (irq),
+    .commit_hold                (global_apb_commit_hold),
+    .bank_write_valid           (apb_bank_write.valid)
 );

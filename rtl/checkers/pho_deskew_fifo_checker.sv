@@ -1,0 +1,144 @@
+module pho_deskew_fifo_checker
+  import pho_pkg::*;
+#(
+    parameter int unsigned LEVEL_W   = 5,
+    parameter int unsigned CONSUME_W = 3
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input pho_word_t                 ingress_fifo_word_s1,
+    input logic                      lane_fifo_start_s2,
+    input logic      [          1:0] lane_fifo_back_s2,
+    input logic                      lane_fifo_keep_s2,
+    input logic      [CONSUME_W-1:0] group_fifo_consume_s2,
+    input logic                      group_fifo_rewind_s2,
+    input logic                      rank_fifo_adjust,
+    input logic      [  LEVEL_W-1:0] fifo_group_level_s2,
+    input logic                      fifo_group_overflow_s2,
+    input logic      [   WORD_W-1:0] fifo_shift_head_s2,
+    input logic      [   WORD_W-1:0] fifo_shift_previous_s2
+);
+
+  // assertions sample the reset that the design uses asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned HISTORY = 1 << INDEX_W;
+
+  // every written word by its write number, and the read number that the specification gives
+  logic [ WORD_W-1:0] written_q            [HISTORY];
+  logic [INDEX_W-1:0] write_count_q;
+  logic [INDEX_W-1:0] read_count_q;
+  logic [INDEX_W-1:0] read_count_next;
+  logic [INDEX_W-1:0] writes_since_reset_q;
+  logic               placed_q;
+  logic               overflowed_q;
+  logic               reported_q;
+  logic [INDEX_W-1:0] level;
+  logic [INDEX_W-1:0] head_count;
+  logic [INDEX_W-1:0] head_distance;
+  logic [INDEX_W-1:0] previous_distance;
+  logic               head_known;
+  logic               previous_known;
+  logic               exact;
+
+  always_ff @(posedge clk) begin
+    if (ingress_fifo_word_s1.valid) begin
+      written_q[write_count_q] <= ingress_fifo_word_s1.data;
+    end
+  end
+
+  always_comb begin
+    if (lane_fifo_start_s2) begin
+      read_count_next = write_count_q - INDEX_W'(lane_fifo_back_s2) - INDEX_W'(1);
+    end else begin
+      read_count_next = read_count_q - INDEX_W'(group_fifo_rewind_s2) +
+          INDEX_W'(group_fifo_consume_s2);
+    end
+  end
+
+  assign level = write_count_q - read_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_count_q        <= '0;
+      read_count_q         <= '0;
+      writes_since_reset_q <= '0;
+      placed_q             <= 1'b1;
+      overflowed_q         <= 1'b0;
+      reported_q           <= 1'b0;
+    end else begin
+      reported_q <= overflowed_q && lane_fifo_keep_s2 && !lane_fifo_start_s2;
+      if (ingress_fifo_word_s1.valid) begin
+        write_count_q <= write_count_q + INDEX_W'(1);
+        if (writes_since_reset_q != '1) begin
+          writes_since_reset_q <= writes_since_reset_q + INDEX_W'(1);
+        end
+      end
+      read_count_q <= read_count_next;
+      placed_q <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
+      overflowed_q <= lane_fifo_keep_s2 && !lane_fifo_start_s2 &&
+          (overflowed_q || (write_count_q + INDEX_W'(ingress_fifo_word_s1.valid) - read_count_next >
+                            INDEX_W'(LEVEL_LIMIT)));
+    end
+  end
+
+  // the head is read_count - rewind + adjust, the previous word the one before it
+  assign exact = placed_q && !overflowed_q;
+  assign head_count = read_count_q - INDEX_W'(group_fifo_rewind_s2) + INDEX_W'(rank_fifo_adjust);
+  assign head_distance = write_count_q - head_count;
+  assign previous_distance = head_distance + INDEX_W'(1);
+  assign head_known = exact && head_distance != '0 && head_distance <= INDEX_W'(FIFO_DEPTH) &&
+      head_distance <= writes_since_reset_q;
+  assign previous_known = exact && previous_distance <= INDEX_W'(FIFO_DEPTH) &&
+      previous_distance <= writes_since_reset_q;
+
+  // no word lost and none doubled: the head and the word before it are the ones the read number
+  // names, and the level counts the words from the read pointer to the newest word
+  a_fifo_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exact |-> 32'(fifo_group_level_s2) == 32'(level))
+  else $error("FIFO level differs from the words held");
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) exact |-> !fifo_group_overflow_s2)
+  else $error("FIFO overflow flag without an overflow");
+
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      placed_q && overflowed_q && !reported_q |-> fifo_group_overflow_s2)
+  else $error("FIFO overflow not flagged");
+
+  a_fifo_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known |-> fifo_shift_head_s2 == written_q[head_count])
+  else $error("FIFO head is not the word at the read pointer");
+
+  a_fifo_previous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_known |-> fifo_shift_previous_s2 == written_q[head_count-INDEX_W'(1)])
+  else $error("FIFO previous word is not the word before the head");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind pho_deskew_fifo pho_deskew_fifo_checker #(
+    .LEVEL_W  (LEVEL_W),
+    .CONSUME_W(CONSUME_W)
+) u_deskew_fifo_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ingress_fifo_word_s1  (ingress_fifo_word_s1),
+    .lane_fifo_start_s2    (lane_fifo_start_s2),
+    .lane_fifo_back_s2     (lane_fifo_back_s2),
+    .lane_fifo_keep_s2     (lane_fifo_keep_s2),
+    .group_fifo_consume_s2 (group_fifo_consume_s2),
+    .group_fifo_rewind_s2  (group_fifo_rewind_s2),
+    .rank_fifo_adjust      (rank_fifo_adjust),
+    .fifo_group_level_s2   (fifo_group_level_s2),
+    .fifo_group_overflow_s2(fifo_group_overflow_s2),
+    .fifo_shift_head_s2    (fifo_shift_head_s2),
+    .fifo_shift_previous_s2(fifo_shift_previous_s2)
+);
