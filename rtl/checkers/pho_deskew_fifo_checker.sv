@@ -13,6 +13,7 @@ module pho_deskew_fifo_checker
     input logic      [CONSUME_W-1:0] group_fifo_consume_s2,
     input logic                      group_fifo_rewind_s2,
     input logic                      rank_fifo_adjust,
+    input logic                      rank_fifo_split,
     input logic      [  LEVEL_W-1:0] fifo_group_level_s2,
     input logic                      fifo_group_overflow_s2,
     input logic      [   WORD_W-1:0] fifo_shift_head_s2,
@@ -22,7 +23,7 @@ module pho_deskew_fifo_checker
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned LEVEL_LIMIT = FIFO_DEPTH - 2;
+  localparam int unsigned UNREAD_LIMIT = FIFO_DEPTH;
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned HISTORY = 1 << INDEX_W;
 
@@ -34,7 +35,7 @@ module pho_deskew_fifo_checker
   logic [INDEX_W-1:0] writes_since_reset_q;
   logic               placed_q;
   logic               overflowed_q;
-  logic               reported_q;
+  logic               overflow_now;
   logic [INDEX_W-1:0] level;
   logic [INDEX_W-1:0] head_count;
   logic [INDEX_W-1:0] head_distance;
@@ -60,6 +61,11 @@ module pho_deskew_fifo_checker
 
   assign level = write_count_q - read_count_q;
 
+  // unread words: the level, the word given back by a rewind, and the word before the head
+  // while the lane takes bits of it, less the word skipped by adjust
+  assign overflow_now = 32'(level) + 32'(group_fifo_rewind_s2) + 32'(rank_fifo_split) -
+      32'(rank_fifo_adjust) > UNREAD_LIMIT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_count_q        <= '0;
@@ -67,9 +73,7 @@ module pho_deskew_fifo_checker
       writes_since_reset_q <= '0;
       placed_q             <= 1'b1;
       overflowed_q         <= 1'b0;
-      reported_q           <= 1'b0;
     end else begin
-      reported_q <= overflowed_q && lane_fifo_keep_s2 && !lane_fifo_start_s2;
       if (ingress_fifo_word_s1.valid) begin
         write_count_q <= write_count_q + INDEX_W'(1);
         if (writes_since_reset_q != '1) begin
@@ -77,38 +81,32 @@ module pho_deskew_fifo_checker
         end
       end
       read_count_q <= read_count_next;
-      placed_q <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
-      overflowed_q <= lane_fifo_keep_s2 && !lane_fifo_start_s2 &&
-          (overflowed_q || (write_count_q + INDEX_W'(ingress_fifo_word_s1.valid) - read_count_next >
-                            INDEX_W'(LEVEL_LIMIT)));
+      placed_q     <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
+      overflowed_q <= lane_fifo_keep_s2 && !lane_fifo_start_s2 && (overflowed_q || overflow_now);
     end
   end
 
   // the head is read_count - rewind + adjust, the previous word the one before it
-  assign exact = placed_q && !overflowed_q;
+  assign exact = placed_q && !overflowed_q && !overflow_now;
   assign head_count = read_count_q - INDEX_W'(group_fifo_rewind_s2) + INDEX_W'(rank_fifo_adjust);
   assign head_distance = write_count_q - head_count;
   assign previous_distance = head_distance + INDEX_W'(1);
   assign head_known = exact && head_distance != '0 && head_distance <= INDEX_W'(FIFO_DEPTH) &&
       head_distance <= writes_since_reset_q;
-  assign previous_known = exact && previous_distance <= INDEX_W'(FIFO_DEPTH) &&
+  assign previous_known = exact && rank_fifo_split && previous_distance <= INDEX_W'(FIFO_DEPTH) &&
       previous_distance <= writes_since_reset_q;
 
   // no word lost and none doubled: the head and the word before it are the ones the read number
   // names, and the level counts the words from the read pointer to the newest word
   a_fifo_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exact |-> 32'(fifo_group_level_s2) == 32'(level))
+      placed_q && !overflowed_q |-> 32'(fifo_group_level_s2) == 32'(level))
   else $error("FIFO level differs from the words held");
-
-  a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) exact |-> !fifo_group_overflow_s2)
-  else $error("FIFO overflow flag without an overflow");
 
   a_fifo_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      placed_q && overflowed_q && !reported_q |-> fifo_group_overflow_s2)
-  else $error("FIFO overflow not flagged");
+      placed_q && !overflowed_q |-> fifo_group_overflow_s2 == overflow_now)
+  else $error("FIFO overflow flag differs from the unread words");
 
   a_fifo_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,6 +135,7 @@ bind pho_deskew_fifo pho_deskew_fifo_checker #(
     .group_fifo_consume_s2 (group_fifo_consume_s2),
     .group_fifo_rewind_s2  (group_fifo_rewind_s2),
     .rank_fifo_adjust      (rank_fifo_adjust),
+    .rank_fifo_split       (rank_fifo_split),
     .fifo_group_level_s2   (fifo_group_level_s2),
     .fifo_group_overflow_s2(fifo_group_overflow_s2),
     .fifo_shift_head_s2    (fifo_shift_head_s2),
