@@ -678,12 +678,23 @@ cases.
    * - Each event appears once, at the model's UI timestamp
      - every ``top_`` test, every ``seq_`` test
    * - Trigger latency of exactly 18 cycles, with no spread
-     - every ``top_`` test
+     - every ``top_`` test, and the proofs ``latency_merge`` (stages 0, 3
+       and 7 to 8) and ``latency_trig_io`` (stages 16 to 18) of
+       ``make formal``
    * - Deskew FIFOs neither lose nor duplicate words
-     - every ``deskew_`` test
+     - every ``deskew_`` test (``pho_deskew_fifo_checker``), and the proof
+       ``deskew_fifo`` of ``make formal``
    * - A dictionary entry is never absent during relocation
      - ``top_dict_relocation``, ``dict_engine_random_6``,
-       ``dict_engine_fill_7``, every ``dict_insert_`` test
+       ``dict_engine_fill_7``, every ``dict_insert_`` test. Not proved,
+       because the insert engine's table size is not a parameter.
+   * - AXI4 payload stable until ready, awlen + 1 beats with WLAST on the
+       last, at most 32 bursts outstanding, no 4 KB crossing
+     - every ``capture_`` and ``top_capture_`` test (``pho_axi_checker``),
+       and the proof ``axi_dma`` of ``make formal``
+   * - APB4 wait states, ``pready`` and ``pslverr`` rules
+     - every ``regs_`` test (``pho_regs_checker``), and the proof
+       ``regs_apb`` of ``make formal``
    * - Skew at the limit
      - ``deskew_limits``, ``top_skew_limit``, ``deskew_overflow``
    * - Four level advances in one word, a distance bound met to the UI
