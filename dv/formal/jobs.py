@@ -119,7 +119,7 @@ FAULTS = [
         "mode": "bmc",
         "depth": 74,
         "timeout": 3000,
-        "slow": True,
+        "slow": "a bounded search reached cycle 27 of the 74 needed in 35 minutes",
         "caught_by": "a_outstanding_limit",
     },
     {

@@ -178,8 +178,8 @@ def main():
             results.append(passed)
 
     for fault in skipped:
-        print(f"fault {fault['name']}: not run (its counterexample needs {fault['depth']} cycles, "
-              f"beyond this target's time budget; make formal FORMAL_ARGS=--slow runs it)")
+        print(f"fault {fault['name']}: NOT SHOWN, not run (its counterexample needs "
+              f"{fault['depth']} cycles, beyond this target's time budget: {fault['slow']})")
     passed = sum(results)
     print(f"{passed} passed, {len(results) - passed} failed")
     return 0 if passed == len(results) else 1
