@@ -29,6 +29,7 @@ include syn/pho_seq.mk
 include syn/units.mk
 include tools/flow.mk
 include dv/coverage.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint format-check format elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
   mutants-ci clean \
