@@ -1,0 +1,37 @@
+# 4-lane build in the ASAP7 flow, from the netlist given by SYNTH_NETLIST_FILES
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = pho_trig_top
+export DESIGN_NICKNAME = pho_trig_4lane
+export SDC_FILE = $(PNR_DIR)pho_trig.sdc
+
+# setup at the slow corner, hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros of the RAM wrappers
+PNR_MACROS = fakeregfile_128x64 fakeram7_256x32 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# the synchronized reset has no buffer tree until placement repairs it, so recovery and
+# removal are left out of the steps before that
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)data_pins_only.tcl
+export PRE_MACRO_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_DIR)data_pins_only.tcl
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
+
+# per-corner figures for the report script
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_figures.tcl
