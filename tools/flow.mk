@@ -39,19 +39,19 @@ define run_synthesis
 	@echo "netlist $(2)/$(1).v, timing $(2)/timing.rpt, log $(2)/synth.log"
 endef
 
-synth-seq-run:
+synth-seq-run: asap7-platform
 	$(call run_synthesis,$(SEQ_TOP),$(BUILD_DIR)/synth-seq,$(SEQ_SOURCES),,$(SEQ_LIBS),$(SEQ_SDC))
 
-synth-run:
+synth-run: asap7-platform
 	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth,$(call read_filelist,$(FILELIST_default)),$(PARAMS_default),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
-synth-trig-only-run:
+synth-trig-only-run: asap7-platform
 	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-trig-only,$(call read_filelist,$(FILELIST_trig_only)),$(PARAMS_trig_only),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
-synth-4lane-run:
+synth-4lane-run: asap7-platform
 	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-4lane,$(call read_filelist,$(FILELIST_4lane)),$(PARAMS_4lane),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
-synth-unit-%:
+synth-unit-%: asap7-platform
 	$(call run_synthesis,$(UNIT_TOP_$*),$(BUILD_DIR)/synth-$*,$(UNIT_SOURCES_$*),,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
 .PHONY: synth-seq-run synth-run synth-trig-only-run synth-4lane-run

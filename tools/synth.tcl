@@ -6,6 +6,9 @@ set_thread_count $::env(SYNTH_THREADS)
 read_liberty {*}$::env(SYNTH_LIBS)
 set_dont_use -quiet $::env(SYNTH_DONT_USE)
 
+# registers keep the polarity of the source, so that the equivalence check can pair them
+set_design_rules -same_polarity
+
 set parameters {}
 foreach assignment $::env(SYNTH_PARAMS) {
   lappend parameters -parameter $assignment
@@ -13,7 +16,7 @@ foreach assignment $::env(SYNTH_PARAMS) {
 read_rtl -top $top -ignore_assertions {*}$parameters {*}$::env(SYNTH_SOURCES)
 read_sdc $::env(SYNTH_SDC)
 
-synthesize
+synthesize -stages $out/stages
 write_netlist $out/$top.v
 
 puts "==== worst slack"

@@ -1,0 +1,115 @@
+# Layout, equivalence and gate-level simulation of the 4-lane build. The layout runs the ASAP7
+# flow of OpenROAD-flow-scripts ($(FLOW_HOME)) with laypnr in place of openroad; its settings,
+# constraints and report script are in syn/pnr/.
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_CORES ?= 4
+EQCHECK_THREADS ?= 2
+EQCHECK_BUDGET_S ?= 3600
+
+PNR_CONFIG = $(abspath syn/pnr/config.mk)
+PNR_WORK = $(abspath $(BUILD_DIR)/pnr)
+PNR_VARIANT = asap7/pho_trig_4lane/base
+NETLIST_SYNTH = $(abspath $(BUILD_DIR)/synth-4lane/$(TOP).v)
+NETLIST_ROUTED = $(PNR_WORK)/results/$(PNR_VARIANT)/6_final.v
+
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
+  SYNTH_NETLIST_FILES=$(NETLIST_SYNTH) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+  YOSYS_EXE=$$(command -v yosys) NUM_CORES=$(PNR_CORES)
+
+$(NETLIST_SYNTH):
+	$(MAKE) synth-4lane
+
+# layout: the whole flow runs anew on each call, from the netlist of synth-4lane
+pnr: asap7-platform $(NETLIST_SYNTH)
+	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not on PATH"; exit 1; }
+	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
+	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+
+# figures of the last layout, without running it again
+pnr-report:
+	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+
+# equivalence: the RTL as gatesyn's word-level reference against each netlist, with the macros as
+# library cells compared at their pins and the synthesis stages as hints
+EQ_WORK = $(abspath $(BUILD_DIR)/eqcheck)
+EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+comma = ,
+
+# the RAM wrapper reads past the end of its row array when it has one row (the reference's x
+# findings), so an x of the reference may take any value
+define eqcheck_job
+input_paths:
+  - ['ref/ref.v', 'ref/ref.v.boxes']
+  - ['net/$(TOP).v', 'ref/ref.v.boxes']
+verilog_design1_top: '$(TOP)'
+verilog_design2_top: '$(TOP)'
+liberty_files: [$(subst $() ,$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: ['clk']
+hints: ['net/stages']
+threads: $(EQCHECK_THREADS)
+budget_wall_s: $(EQCHECK_BUDGET_S)
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+endef
+export eqcheck_job
+
+$(EQ_WORK)/ref/ref.v: asap7-platform $(NETLIST_SYNTH)
+	@mkdir -p $(EQ_WORK)/ref
+	$(GATESYN) ref --top $(TOP) $(addprefix -G ,$(PARAMS_4lane)) $(addprefix --lib ,$(EQ_LIBS)) \
+	  --ignore-assertions --findings $(EQ_WORK)/ref/findings.txt -o $@ -f $(FILELIST_4lane) \
+	  > $(EQ_WORK)/ref/ref.log 2>&1 || { cat $(EQ_WORK)/ref/ref.log; rm -f $@; exit 1; }
+
+# $(1) name, $(2) netlist; eqcheck refuses inputs in its own folder, so they lie one folder below
+define run_eqcheck
+	rm -rf $(EQ_WORK)/$(1) && mkdir -p $(EQ_WORK)/$(1)/net
+	cp -r $(EQ_WORK)/ref $(EQ_WORK)/$(1)/ref
+	cp $(2) $(EQ_WORK)/$(1)/net/$(TOP).v
+	cp -r $(dir $(NETLIST_SYNTH))stages $(EQ_WORK)/$(1)/net/stages
+	printf '%s\n' "$$eqcheck_job" > $(EQ_WORK)/$(1)/job.yaml
+	cd $(EQ_WORK)/$(1) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  grep -E "Verdict|PASS|pass line" run.log | tail -3; \
+	  if [ $$status -ne 0 ]; then echo "eqcheck $(1): not proved (exit $$status), see $(EQ_WORK)/$(1)/run.log"; exit 1; fi
+	@echo "eqcheck $(1): proved equal to the RTL"
+endef
+
+eqcheck-synth: $(EQ_WORK)/ref/ref.v
+	$(call run_eqcheck,synth,$(NETLIST_SYNTH))
+
+eqcheck-routed: $(EQ_WORK)/ref/ref.v
+	@test -f $(NETLIST_ROUTED) || { echo "eqcheck-routed: no routed netlist, run make pnr first"; exit 1; }
+	$(call run_eqcheck,routed,$(NETLIST_ROUTED))
+
+eqcheck: eqcheck-synth eqcheck-routed
+
+# gate-level simulation: the routed netlist, else the synthesized one, from unknown values with the
+# platform's cell models and no timing, under the 4-lane top testbench
+POPPY_GLS_TESTS ?= smoke
+GLS_WORK = $(abspath $(BUILD_DIR)/gls)
+GLS_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_SOURCES = rtl/pho_pkg.sv rtl/pho_regs_pkg.sv $(GLS_CELLS) $(call read_filelist,$(MACRO_MODELS)) \
+  $(GLS_WORK)/pho_trig_netlist.v dv/gls/pho_trig_gls_top.sv dv/top/tb_top.sv
+
+gls: asap7-platform $(NETLIST_SYNTH)
+	@mkdir -p $(GLS_WORK)
+	@if [ -f $(NETLIST_ROUTED) ]; then netlist=$(NETLIST_ROUTED); else netlist=$(NETLIST_SYNTH); \
+	  echo "gls: no routed netlist, so the synthesized one is simulated"; fi; \
+	  echo "gls: $$netlist"; \
+	  sed 's/^module $(TOP)(/module pho_trig_netlist(/' $$netlist > $(GLS_WORK)/pho_trig_netlist.v
+	@status=0; for test in $(POPPY_GLS_TESTS); do \
+	  $(POPPY) sim --top tb_top_lanes4 --seed 1 --timescale 1ns/1ps -nospecify --cache $(GLS_WORK)/cache \
+	    +incdir+dv/model +incdir+dv/top $(GLS_SOURCES) +seed=1 +test=$$test > $(GLS_WORK)/$$test.log 2>&1; \
+	  result=$$?; \
+	  if [ $$result -eq 0 ] && grep -q "^TEST PASSED" $(GLS_WORK)/$$test.log; then echo "gls $$test: passed"; \
+	  else echo "gls $$test: FAILED (exit $$result), see $(GLS_WORK)/$$test.log"; status=1; fi; \
+	done; exit $$status
+
+FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
+
+.PHONY: pnr pnr-report eqcheck eqcheck-synth eqcheck-routed gls
