@@ -45,9 +45,10 @@ The following writes are refused with ``pslverr`` and have no effect:
 
 The capture state and the dictionary busy flag come from other units and can
 change while a transfer waits. Both refusals take the state of the last wait
-state, the cycle before ``pready`` is asserted. A drain that begins in the
-completion cycle or in the cycle after it therefore meets an arm pulse, and the
-capture unit then lets the drain run on and starts no capture for that arm.
+state, the cycle before ``pready`` is asserted, which is cycle W - 2 for a
+transfer that completes at edge W. A capture can end in the cycles before the
+state reads DRAINING, and an arm that is not refused for that reason is
+described in `Capture state`_.
 
 A write to the setup of an enabled group is not refused. It completes without
 error and changes only the ``enable`` bit of ``GROUP_CONFIG``, so the other
@@ -281,10 +282,11 @@ completes without error even while the dictionary is busy and has no effect.
 in a read that starts in the cycle after the completion of an accepted
 command, and the insert engine must raise its own busy flag within two cycles
 of the command pulse to keep it so. ``result`` (0 done, 1 present, 2 failed,
-3 not found) and ``moves`` are those of the last completed command. ``busy``
-stays 1 in the cycle in which the engine reports completion, so a read that
+3 not found) and ``moves`` are those of the last completed command. The
+engine loads them at the edge at which its busy flag falls, so a read that
 shows ``busy`` at 0 always shows the result and moves of the command that
-ended.
+ended. A command whose last wait state is the first cycle after that edge is
+accepted.
 
 ``DICT_HIT_COUNTk`` adds the hits of port k that remain after suppression.
 The dictionary hit counters are cleared by ``clear_hit_counters`` together with
@@ -303,10 +305,15 @@ Offset  Register                 Field                 Bits   Reset  Access  Sha
 0x08    ``DMA_BASE_LO``          ``dma_base``          31:0   0      RW      no
 0x0C    ``DMA_BASE_HI``          ``dma_base``          63:32  0      RW      no
 0x10    ``CAPTURE_STATUS``       ``state``             1:0    0      RO      no
+\       \                        ``capture_skipped``   2      0      RO      no
 \       \                        ``capture_count``     27:16  0      RO      no
 0x14    ``DMA_ERROR_COUNT``      ``dma_error_count``   31:0   0      RO      no
 ======  =======================  ====================  =====  =====  ======  ========
 
-``state`` encodes IDLE as 0, RUNNING as 1, DRAINING as 2 and DONE as 3. The
-settings are read at arm, so a write at other times affects the next arm, and
-a refused depth or base leaves the register unchanged.
+``state`` encodes IDLE as 0, RUNNING as 1, DRAINING as 2 and DONE as 3.
+``capture_skipped`` is 1 when the last arm or rearm that completed without
+error came after the last entry of the running capture, so that the capture
+drained and the arm started none. The edges at which both fields change are
+given in `Capture state`_. The settings are read at arm, so a write at other
+times affects the next arm, and a refused depth or base leaves the register
+unchanged.
