@@ -29,6 +29,13 @@ pnr: asap7-platform $(NETLIST_SYNTH)
 	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
 	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
 
+# goes on from the last finished step of the flow, with the netlist it already holds
+pnr-resume: asap7-platform
+	$(PNR_FLOW) finish -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.v \
+	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc >> $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
+	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+
 # figures of the last layout, without running it again
 pnr-report:
 	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
@@ -112,4 +119,4 @@ gls: asap7-platform $(NETLIST_SYNTH)
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-report eqcheck eqcheck-synth eqcheck-routed gls
+.PHONY: pnr pnr-resume pnr-report eqcheck eqcheck-synth eqcheck-routed gls
