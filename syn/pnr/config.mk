@@ -1,9 +1,9 @@
-# 4-lane build in the ASAP7 flow, from the netlist given by SYNTH_NETLIST_FILES
+# 4-lane build, or one unit alone, in the ASAP7 flow from the netlist given by SYNTH_NETLIST_FILES
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = pho_trig_top
-export DESIGN_NICKNAME = pho_trig_4lane
+export DESIGN_NAME ?= pho_trig_top
+export DESIGN_NICKNAME ?= pho_trig_4lane
 export SDC_FILE = $(PNR_DIR)pho_trig.sdc
 
 # setup at the slow corner, hold at the fast one
