@@ -14,10 +14,12 @@ PNR_VARIANT = asap7/pho_trig_4lane/base
 NETLIST_SYNTH = $(abspath $(BUILD_DIR)/synth-4lane/$(TOP).v)
 NETLIST_ROUTED = $(PNR_WORK)/results/$(PNR_VARIANT)/6_final.v
 
-PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
-  SYNTH_NETLIST_FILES=$(NETLIST_SYNTH) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-  YOSYS_EXE=$$(command -v yosys) NUM_CORES=$(PNR_CORES)
+# $(1) work folder, $(2) netlist, $(3) top, $(4) name of the run
+pnr_flow = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(1) FLOW_HOME=$(FLOW_HOME) \
+  SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(4) \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) YOSYS_EXE=$$(command -v yosys) NUM_CORES=$(PNR_CORES)
+PNR_FLOW = $(call pnr_flow,$(PNR_WORK),$(NETLIST_SYNTH),$(TOP),pho_trig_4lane)
 
 $(NETLIST_SYNTH):
 	$(MAKE) synth-4lane
@@ -35,6 +37,14 @@ pnr-resume: asap7-platform
 	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc >> $(PNR_WORK)/flow.log 2>&1 || \
 	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
 	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+
+# one unit alone from the same configuration and constraints, from the netlist of synth-<unit>
+pnr-unit-%: asap7-platform
+	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "pnr-unit-$*: run make synth-$* first"; exit 1; }
+	rm -rf $(BUILD_DIR)/pnr-$* && mkdir -p $(BUILD_DIR)/pnr-$*
+	$(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(UNIT_TOP_$*),$*) \
+	  finish > $(BUILD_DIR)/pnr-$*/flow.log 2>&1 || { tail -40 $(BUILD_DIR)/pnr-$*/flow.log; exit 1; }
+	$(PYTHON) syn/pnr/pnr_report.py $(BUILD_DIR)/pnr-$* asap7/$*/base
 
 # figures of the last layout, without running it again
 pnr-report:
