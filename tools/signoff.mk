@@ -57,51 +57,67 @@ EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 comma = ,
 
 # the RAM wrapper reads past the end of its row array when it has one row (the reference's x
-# findings), so an x of the reference may take any value
-define eqcheck_job
+# findings), so an x of the reference may take any value; $(1) is the top
+define eqcheck_lines
 input_paths:
-  - ['ref/ref.v', 'ref/ref.v.boxes']
-  - ['net/$(TOP).v', 'ref/ref.v.boxes']
-verilog_design1_top: '$(TOP)'
-verilog_design2_top: '$(TOP)'
-liberty_files: [$(subst $() ,$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
+  - ["ref/ref.v", "ref/ref.v.boxes"]
+  - ["net/$(1).v", "ref/ref.v.boxes"]
+verilog_design1_top: "$(1)"
+verilog_design2_top: "$(1)"
+liberty_files: [$(subst $() ,$(comma) ,$(foreach lib,$(EQ_LIBS),"$(lib)"))]
 mode: replace
 golden_x: dont_care
 coarse_cells: true
-clock: ['clk']
-hints: ['net/stages']
+clock: ["clk"]
+hints: ["net/stages"]
 threads: $(EQCHECK_THREADS)
 budget_wall_s: $(EQCHECK_BUDGET_S)
-report_json: 'report.json'
-log_file: 'eqcheck.log'
+report_json: "report.json"
+log_file: "eqcheck.log"
 endef
-export eqcheck_job
+define newline
 
-$(EQ_WORK)/ref/ref.v: asap7-platform $(NETLIST_SYNTH)
-	@mkdir -p $(EQ_WORK)/ref
-	$(GATESYN) ref --top $(TOP) $(addprefix -G ,$(PARAMS_4lane)) $(addprefix --lib ,$(EQ_LIBS)) \
-	  --ignore-assertions --findings $(EQ_WORK)/ref/findings.txt -o $@ -f $(FILELIST_4lane) \
-	  > $(EQ_WORK)/ref/ref.log 2>&1 || { cat $(EQ_WORK)/ref/ref.log; rm -f $@; exit 1; }
 
-# $(1) name, $(2) netlist; eqcheck refuses inputs in its own folder, so they lie one folder below
+endef
+eqcheck_job = $(subst $(newline),\n,$(eqcheck_lines))\n
+
+# $(1) reference folder, $(2) top, $(3) sources (words for gatesyn)
+define write_reference
+	rm -rf $(1) && mkdir -p $(1)
+	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(EQ_LIBS)) --ignore-assertions \
+	  --findings $(1)/findings.txt -o $(1)/ref.v $(3) > $(1)/ref.log 2>&1 || { cat $(1)/ref.log; exit 1; }
+endef
+
+# $(1) run name, $(2) top, $(3) netlist, $(4) synthesis folder with its stages, $(5) reference
+# folder; eqcheck refuses inputs in its own folder, so they lie one folder below
 define run_eqcheck
 	rm -rf $(EQ_WORK)/$(1) && mkdir -p $(EQ_WORK)/$(1)/net
-	cp -r $(EQ_WORK)/ref $(EQ_WORK)/$(1)/ref
-	cp $(2) $(EQ_WORK)/$(1)/net/$(TOP).v
-	cp -r $(dir $(NETLIST_SYNTH))stages $(EQ_WORK)/$(1)/net/stages
-	printf '%s\n' "$$eqcheck_job" > $(EQ_WORK)/$(1)/job.yaml
+	cp -r $(5) $(EQ_WORK)/$(1)/ref
+	cp $(3) $(EQ_WORK)/$(1)/net/$(2).v
+	cp -r $(4)/stages $(EQ_WORK)/$(1)/net/stages
+	printf '$(call eqcheck_job,$(2))' > $(EQ_WORK)/$(1)/job.yaml
 	cd $(EQ_WORK)/$(1) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
-	  grep -E "Verdict|PASS|pass line" run.log | tail -3; \
+	  grep -E "Verdict" run.log | tail -1; \
 	  if [ $$status -ne 0 ]; then echo "eqcheck $(1): not proved (exit $$status), see $(EQ_WORK)/$(1)/run.log"; exit 1; fi
 	@echo "eqcheck $(1): proved equal to the RTL"
 endef
 
-eqcheck-synth: $(EQ_WORK)/ref/ref.v
-	$(call run_eqcheck,synth,$(NETLIST_SYNTH))
+eqcheck-reference: asap7-platform
+	$(call write_reference,$(EQ_WORK)/ref,$(TOP),$(addprefix -G ,$(PARAMS_4lane)) -f $(FILELIST_4lane))
 
-eqcheck-routed: $(EQ_WORK)/ref/ref.v
+eqcheck-synth: eqcheck-reference $(NETLIST_SYNTH)
+	$(call run_eqcheck,synth,$(TOP),$(NETLIST_SYNTH),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
+
+# the routed netlist keeps the registers of the synthesized one, so the same stages guide it
+eqcheck-routed: eqcheck-reference
 	@test -f $(NETLIST_ROUTED) || { echo "eqcheck-routed: no routed netlist, run make pnr first"; exit 1; }
-	$(call run_eqcheck,routed,$(NETLIST_ROUTED))
+	$(call run_eqcheck,routed,$(TOP),$(NETLIST_ROUTED),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
+
+# one unit alone, against the netlist of synth-<unit>
+eqcheck-unit-%: asap7-platform
+	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "eqcheck-unit-$*: run make synth-$* first"; exit 1; }
+	$(call write_reference,$(EQ_WORK)/ref-$*,$(UNIT_TOP_$*),$(UNIT_SOURCES_$*))
+	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
 
 eqcheck: eqcheck-synth eqcheck-routed
 
@@ -129,4 +145,4 @@ gls: asap7-platform $(NETLIST_SYNTH)
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-resume pnr-report eqcheck eqcheck-synth eqcheck-routed gls
+.PHONY: pnr pnr-resume pnr-report eqcheck eqcheck-reference eqcheck-synth eqcheck-routed gls
