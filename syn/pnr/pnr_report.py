@@ -83,7 +83,7 @@ def main():
             "hold BC worst slack: %.2f %s" % (corners[("BC", "min", "worst slack")], unit),
             "core area: %.0f um2" % metric(final, "finish__design__core__area"),
             "utilization: %.1f %%" % (100 * metric(final, "finish__design__instance__utilization")),
-            "standard cells: %d" % metric(final, "finish__design__instance__count__stdcell"),
+            "standard cells (taps included, fill excluded): %d" % metric(final, "finish__design__instance__count__stdcell"),
             "macros: %d" % metric(final, "finish__design__instance__count__macros"),
             "routing DRC violations: %d" % route[drc_keys[0]],
             "run time: %.1f min over %d steps" % (seconds / 60, steps),
