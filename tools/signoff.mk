@@ -123,7 +123,7 @@ eqcheck: eqcheck-synth eqcheck-routed
 
 # gate-level simulation: the routed netlist, else the synthesized one, from unknown values with the
 # platform's cell models and no timing, under the 4-lane top testbench
-POPPY_GLS_TESTS ?= smoke
+POPPY_GLS_TESTS ?= smoke capture_bresp
 GLS_WORK = $(abspath $(BUILD_DIR)/gls)
 GLS_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_SOURCES = rtl/pho_pkg.sv rtl/pho_regs_pkg.sv $(GLS_CELLS) $(call read_filelist,$(MACRO_MODELS)) \
