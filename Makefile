@@ -28,6 +28,7 @@ include syn/asap7.mk
 include syn/pho_seq.mk
 include syn/units.mk
 include tools/flow.mk
+include tools/signoff.mk
 include dv/coverage.mk
 include dv/formal/formal.mk
 
