@@ -147,10 +147,56 @@ def unit_files(unit):
     return files
 
 
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)")
+CONSTANT_VALUE = re.compile(r"^\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|'\{.*\}|\d+)\s*$")
+
+
+def reset_lines(path):
+    """Line numbers of the reset test of each register block and of the body of its branch."""
+    numbers = set()
+    depth = 0
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, line in enumerate(handle, 1):
+            code = line.split("//", 1)[0]
+            if depth == 0:
+                match = RESET_BRANCH.search(code)
+                if match:
+                    numbers.add(number)
+                    depth = len(re.findall(r"\bbegin\b", code[match.end():]))
+                continue
+            # the branch ends at the end that closes its begin
+            for token in re.findall(r"\b(begin|end)\b", code):
+                depth += 1 if token == "begin" else -1
+                if depth == 0:
+                    break
+            if depth > 0:
+                numbers.add(number)
+    return numbers
+
+
+def changes_logic(code, reset):
+    """A row changes logic when its line is outside reset and does more than load a constant."""
+    if reset:
+        return False
+    span = assignment_rhs(code)
+    if span is not None and condition_span(code) is None and "?" not in code:
+        if CONSTANT_VALUE.match(code[span[0]:span[1]]):
+            return False
+    return True
+
+
+def logic_operators(code):
+    usable = [operator for operator in OPERATORS if mutate(operator, code)]
+    logic = [operator for operator in usable if operator not in ("swap_constant", "invert_value")]
+    return logic or usable
+
+
 def candidate_lines(unit):
-    control, data = [], []
+    """Candidate lines as (logic control, logic data, reset or constant) lists of path:line."""
+    control, data, rest = [], [], []
     for path in unit_files(unit):
         in_block_comment = False
+        resets = reset_lines(path)
         with open(os.path.join(ROOT, path)) as handle:
             for number, line in enumerate(handle, 1):
                 text = line.rstrip("\n")
@@ -168,8 +214,35 @@ def candidate_lines(unit):
                     continue
                 if not any(mutate(operator, code) for operator in OPERATORS):
                     continue
-                (control if CONTROL.search(code) else data).append("%s:%d" % (path, number))
-    return control, data
+                entry = "%s:%d" % (path, number)
+                if not changes_logic(code, number in resets):
+                    rest.append(entry)
+                elif CONTROL.search(code):
+                    control.append(entry)
+                else:
+                    data.append(entry)
+    return control, data, rest
+
+
+def row_line(row):
+    """Current line number of a row's text, or None where it is gone or not unique."""
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].split("//", 1)[0].strip() == row["old"]:
+        return index + 1
+    found = [number for number, line in enumerate(lines, 1)
+             if line.split("//", 1)[0].strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def row_changes_logic(row):
+    number = row_line(row)
+    reset = number is not None and number in reset_lines(row["file"])
+    return changes_logic(row["old"], reset)
 
 
 def read_table():
@@ -236,15 +309,21 @@ def command_draw(args):
     if test is None:
         sys.exit("unit %s has no test in %s" % (args.unit, UNITS[args.unit][1]))
     taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
-    control, data = candidate_lines(args.unit)
+    control, data, rest = candidate_lines(args.unit)
     control = [entry for entry in control if entry not in taken]
     data = [entry for entry in data if entry not in taken]
+    rest = [entry for entry in rest if entry not in taken]
     drawn = sum(1 for row in rows if row["unit"] == args.unit)
-    control_count = min(len(control), (args.count + 1) // 2)
-    data_count = min(len(data), args.count - control_count)
-    control_count = min(len(control), args.count - data_count)
+    # logic lines first, half of them control where there are enough; reset and constant lines
+    # only once the logic lines are used up
+    logic_count = min(len(control) + len(data), args.count)
+    control_count = min(len(control), (logic_count + 1) // 2)
+    data_count = min(len(data), logic_count - control_count)
+    control_count = min(len(control), logic_count - data_count)
+    rest_count = min(len(rest), args.count - control_count - data_count)
     picks = shuffle_pick(control, control_count, "%s-control-%d" % (args.unit, drawn))
     picks += shuffle_pick(data, data_count, "%s-data-%d" % (args.unit, drawn))
+    picks += shuffle_pick(rest, rest_count, "%s-reset-%d" % (args.unit, drawn))
     _, seed = random_source("operators")
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     for entry in picks:
@@ -252,7 +331,8 @@ def command_draw(args):
         with open(os.path.join(ROOT, path)) as handle:
             text = handle.read().splitlines()[int(number) - 1]
         code = text.split("//", 1)[0].rstrip()
-        usable = [operator for operator in OPERATORS if mutate(operator, code)]
+        usable = logic_operators(code) if changes_logic(code, int(number) in reset_lines(path)) \
+            else [operator for operator in OPERATORS if mutate(operator, code)]
         digest = hashlib.sha256(seed + entry.encode()).digest()
         operator = usable[digest[0] % len(usable)]
         rows.append({
@@ -263,8 +343,23 @@ def command_draw(args):
         print("M%03d %s:%s %s" % (next_id, path, number, operator))
         next_id += 1
     write_table(header, rows)
-    print("%d rows drawn for %s (%d control, %d data)" % (len(picks), args.unit, control_count,
-                                                          data_count))
+    print("%d rows drawn for %s (%d logic control, %d logic data, %d reset or constant)" %
+          (len(picks), args.unit, control_count, data_count, rest_count))
+
+
+def command_summary(args):
+    _, rows = read_table()
+    short = 0
+    for unit in UNITS:
+        mine = [row for row in rows if row["unit"] == unit]
+        logic = [row["id"] for row in mine if row_changes_logic(row)]
+        missing = len(mine) < 3 or len(logic) < 2
+        short += missing
+        print("%-12s %2d rows, %2d change logic (%s)%s" % (unit, len(mine), len(logic),
+                                                         " ".join(logic) or "none",
+                                                         "  SHORT" if missing else ""))
+    print("%d units short of three rows with two that change logic" % short)
+    return 1 if short else 0
 
 
 def command_activate(args):
@@ -374,6 +469,7 @@ def main():
     draw.add_argument("unit")
     draw.add_argument("count", type=int)
     draw.add_argument("--test", help="test that must catch them (default: the unit's first test)")
+    commands.add_parser("summary", help="rows per unit, and how many change logic")
     activate = commands.add_parser("activate", help="let make mutants-ci run a unit's rows")
     activate.add_argument("units", nargs="+")
     run = commands.add_parser("run", help="run mutants on copies of rtl/")
@@ -386,6 +482,8 @@ def main():
         command_draw(args)
     elif args.command == "activate":
         command_activate(args)
+    elif args.command == "summary":
+        return command_summary(args)
     else:
         return command_run(args)
     return 0
