@@ -136,6 +136,9 @@ def mutate(operator, text):
         if span is None:
             return None
         start, end = span
+        # an enumerated state or named constant has no inverse of its own type
+        if NAMED_CONSTANT.match(text[start:end]):
+            return None
         return text[:start] + "~(" + text[start:end] + ")" + text[end:]
     raise ValueError(operator)
 
@@ -148,7 +151,8 @@ def unit_files(unit):
 
 
 RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)")
-CONSTANT_VALUE = re.compile(r"^\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|'\{.*\}|\d+)\s*$")
+CONSTANT_VALUE = re.compile(r"^\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|'\{.*\}|\d+|[A-Z][A-Z0-9_]*)\s*$")
+NAMED_CONSTANT = re.compile(r"^\s*[A-Z][A-Z0-9_]*\s*$")
 
 
 def reset_lines(path):
@@ -289,14 +293,30 @@ def shuffle_pick(candidates, count, label):
     return result.stdout.split()
 
 
+def filelist_sources(path, depth=0):
+    sources = set()
+    if depth > 8 or not os.path.exists(os.path.join(ROOT, path)):
+        return sources
+    with open(os.path.join(ROOT, path)) as handle:
+        words = re.sub(r"//.*|#.*", "", handle.read()).split()
+    for index, word in enumerate(words):
+        if index > 0 and words[index - 1] in ("-f", "-F"):
+            sources |= filelist_sources(word, depth + 1)
+        elif word not in ("-f", "-F") and not word.startswith("+"):
+            sources.add(os.path.normpath(word))
+    return sources
+
+
 def first_test(unit):
+    """The unit's first listed test whose build holds one of the unit's files."""
     path = os.path.join(ROOT, UNITS[unit][1])
     if not os.path.exists(path):
         return None
+    files = set(unit_files(unit))
     with open(path) as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
-            if words:
+            if len(words) >= 2 and files & filelist_sources(words[1]):
                 return words[0]
     return None
 
@@ -428,6 +448,21 @@ def read_known():
     return known
 
 
+def command_copy(args):
+    _, rows = read_table()
+    chosen = [row for row in rows if row["id"] == args.id]
+    if not chosen:
+        sys.exit("no such mutant: %s" % args.id)
+    folder = os.path.abspath(args.folder)
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
+    if not apply_mutant(chosen[0], folder):
+        sys.exit("the line of %s is no longer in %s" % (args.id, chosen[0]["file"]))
+    print("%s applied to %s" % (args.id, os.path.join(folder, "rtl")))
+    return 0
+
+
 def command_run(args):
     _, rows = read_table()
     if args.ids:
@@ -469,6 +504,9 @@ def main():
     draw.add_argument("unit")
     draw.add_argument("count", type=int)
     draw.add_argument("--test", help="test that must catch them (default: the unit's first test)")
+    copy = commands.add_parser("copy", help="apply one row to a copy of rtl/ in FOLDER, for a proof")
+    copy.add_argument("id")
+    copy.add_argument("folder")
     commands.add_parser("summary", help="rows per unit, and how many change logic")
     activate = commands.add_parser("activate", help="let make mutants-ci run a unit's rows")
     activate.add_argument("units", nargs="+")
@@ -482,6 +520,8 @@ def main():
         command_draw(args)
     elif args.command == "activate":
         command_activate(args)
+    elif args.command == "copy":
+        return command_copy(args)
     elif args.command == "summary":
         return command_summary(args)
     else:
