@@ -719,6 +719,8 @@ module tb_capture #(
     wait_drain();
   endtask
 
+  `include "tb_capture_wrap.svh"
+
   task automatic test_random(int unsigned rounds);
     check_rate = 1'b1;
     for (int unsigned round = 0; round < rounds; round++) begin
@@ -822,6 +824,7 @@ module tb_capture #(
       "reset":  test_reset();
       "random": test_random(8);
       "long":   test_long();
+      "cycle_wrap": test_cycle_wrap();
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     run(50);
