@@ -129,6 +129,8 @@ class pho_ref_dict;
   longint unsigned           count_high[PORTS];
   protected longint unsigned low_snapshot[HISTORY][PORTS];
   protected longint unsigned high_snapshot[HISTORY][PORTS];
+  protected longint unsigned low_recent[HISTORY][PORTS];
+  protected longint unsigned high_recent[HISTORY][PORTS];
   protected longint          first_cycle;
 
   // totals and logs for the tests
@@ -172,6 +174,8 @@ class pho_ref_dict;
       for (int k = 0; k < PORTS; k++) begin
         low_snapshot[h][k]  = 0;
         high_snapshot[h][k] = 0;
+        low_recent[h][k]    = 0;
+        high_recent[h][k]   = 0;
       end
     end
     for (int g = 0; g < GROUPS; g++) begin
@@ -619,15 +623,41 @@ class pho_ref_dict;
     end
   endfunction
 
-  // reference cycle t, after the alignment step and any commit of t
-  function void step(longint t, pho_ref_align align);
+  // reference cycle t, after the alignment step and any commit of t; a clear of
+  // the hit counters in t keeps the hits of t-10 and later, as for the matchers
+  function void step(longint t, pho_ref_align align, bit clear_hits = 1'b0);
     int unsigned g = search_active;
     bit suppressed = align.align[g].state == pho_pkg::ALIGN_LOCKED && align.align[g].lost;
+    longint unsigned low_before[PORTS];
+    longint unsigned high_before[PORTS];
     cycle = t;
     suppressed_hits = 0;
-    for (int k = 0; k < PORTS; k++) hit[k] = '0;
+    for (int k = 0; k < PORTS; k++) begin
+      hit[k]         = '0;
+      low_before[k]  = count_low[k];
+      high_before[k] = count_high[k];
+    end
     for (int unsigned s = 0; s < GROUPS; s++) begin
       if (align.align[s].word_valid) shift_word(s, align, s == g, suppressed);
+    end
+    for (int k = 0; k < PORTS; k++) begin
+      low_recent[slot(t)][k]  = count_low[k] - low_before[k];
+      high_recent[slot(t)][k] = count_high[k] - high_before[k];
+    end
+    if (clear_hits) begin
+      for (int k = 0; k < PORTS; k++) begin
+        longint unsigned low = 0;
+        longint unsigned high = 0;
+        for (longint c = t - 10; c < t; c++) begin
+          if (c < first_cycle) continue;
+          low  = saturate(low + low_recent[slot(c)][k]);
+          high = saturate(high + high_recent[slot(c)][k]);
+          low_snapshot[slot(c)][k]  = low;
+          high_snapshot[slot(c)][k] = high;
+        end
+        count_low[k]  = saturate(low + low_recent[slot(t)][k]);
+        count_high[k] = saturate(high + high_recent[slot(t)][k]);
+      end
     end
     for (int k = 0; k < PORTS; k++) begin
       low_snapshot[slot(t)][k]  = count_low[k];

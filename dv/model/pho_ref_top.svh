@@ -594,7 +594,7 @@ class pho_ref_top;
       commit_log.push_back(t);
     end
     match.step(align.word);
-    dict.step(t, align);
+    dict.step(t, align, cmd_clear_hits);
     group.step(t, align, cmd_clear_hits);
 
     // suppression of lost groups

@@ -900,6 +900,7 @@ module tb_top #(
   `include "tb_top_dict.svh"
   `include "tb_top_capture.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_regress.svh"
 
   initial begin
     errors        = 0;

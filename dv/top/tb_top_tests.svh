@@ -1379,6 +1379,7 @@
         bit found;
         run_dict_test(name, found);
         if (!found) run_capture_test(name, found);
+        if (!found) run_regress_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase

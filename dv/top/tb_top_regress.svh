@@ -1,0 +1,309 @@
+  // random mix of the long regression
+
+  // knobs, each with a plusarg of the same name
+  int unsigned regress_cycles;
+  int unsigned regress_step_min;
+  int unsigned regress_step_max;
+  int unsigned regress_dict_percent;
+  int unsigned regress_commit_percent;
+  int unsigned regress_slip_percent;
+  int unsigned regress_stop_percent;
+  int unsigned regress_capture;
+
+  // what the run did, printed at its end
+  int unsigned regress_commits;
+  int unsigned regress_dict_commands;
+  int unsigned regress_slips;
+  int unsigned regress_stops;
+  int unsigned regress_captures;
+
+  random_group_t regress_groups[$];
+  int unsigned   regress_down_limit[NUM_GROUPS];
+  int unsigned   regress_dict_group;
+  logic [63:0]   regress_dict_patterns[4][$];
+
+  // IDs with bit 10 set are never selected, so that commands during traffic stay invisible to the
+  // sequencer while their lookups may go either way
+  localparam logic [10:0] REGRESS_QUIET_ID = 11'h400;
+
+  function automatic int unsigned regress_knob(input string name, input int unsigned fallback);
+    int unsigned value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // 1 to 4 groups of random size over the lanes, an unused lane between some of them
+  function automatic void regress_plan_groups();
+    int unsigned count = 1 + $urandom_range(NUM_GROUPS - 1);
+    int unsigned next_lane = 0;
+    if (count > NUM_LANES) count = NUM_LANES;
+    for (int unsigned g = 0; g < count && next_lane < NUM_LANES; g++) begin
+      random_group_t group;
+      int unsigned left = NUM_LANES - next_lane;
+      int unsigned room = left - (count - 1 - g);
+      int unsigned skews[];
+      if (room < 1) break;
+      // a whole-width group in about one run of eight
+      group.count = (g == 0 && count == 1 && $urandom_range(1)) ? NUM_LANES :
+                    1 + $urandom_range(room - 1);
+      group.first        = next_lane;
+      group.period       = ($urandom_range(2) == 0) ? 0 : 20 + $urandom_range(10);
+      group.marker_len   = 32 + $urandom_range(32);
+      group.auto_realign = $urandom_range(3) != 0;
+      regress_down_limit[g] = $urandom_range(1) ? 8 : 0;
+      skews = new[group.count];
+      foreach (skews[i]) skews[i] = $urandom_range(200);
+      phy_group(group.first, group.count, skews, 70 + $urandom_range(30), $urandom_range(25),
+                1500 + $urandom_range(500), (group.period == 0) ? 24 : group.period);
+      regress_groups.push_back(group);
+      next_lane += group.count;
+      if (next_lane < NUM_LANES && left - group.count > count - 1 - g && $urandom_range(3) == 0) begin
+        next_lane++;
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] regress_selector();
+    int unsigned pick = $urandom_range(99);
+    int unsigned live[$];
+    foreach (random_matchers[i]) if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
+    if (pick < 45 && live.size() != 0) return select_lane(live[$urandom_range(live.size() - 1)]);
+    if (pick < 60) return select_group($urandom_range(NUM_GROUP_MATCHERS - 1));
+    if (pick < 72 && DICT_EN) begin
+      // IDs with bit 10 clear, in classes of the low bits
+      logic [10:0] mask = 11'h400 | 11'($urandom_range(3));
+      return select_dict(11'($urandom_range(3)), mask);
+    end
+    if (pick < 88) return select_xtrig($urandom_range(NUM_XTRIG - 1));
+    return select_lane(NEVER);
+  endfunction
+
+  task automatic regress_levels(input int unsigned final_level);
+    for (int level = 0; level <= int'(final_level); level++) begin
+      logic [31:0] select[4];
+      logic [15:0] truth;
+      for (int s = 0; s < 4; s++) select[s] = regress_selector();
+      truth = (16'($urandom()) & 16'hFFFE) | 16'h0002;
+      set_level(level, select, truth, 1 + $urandom_range(2),
+                ($urandom_range(3) == 0) ? $urandom_range(100) : 0,
+                ($urandom_range(2) == 0) ? 64 + $urandom_range(3000) : 0,
+                ($urandom_range(2) == 0) ? 16 + $urandom_range(400) : 0,
+                $urandom_range(level), $urandom_range(regress_groups.size() - 1));
+    end
+  endtask
+
+  // short masks so that random traffic hits
+  task automatic regress_group_matcher(input int unsigned m);
+    int unsigned bytes = 1 + $urandom_range(2);
+    logic [63:0] mask = '0;
+    for (int i = 0; i < 2 + $urandom_range(3); i++) mask[$urandom_range(8 * bytes - 1)] = 1'b1;
+    set_group_matcher(m, {$urandom(), $urandom()}, mask, 8 * bytes, $urandom_range(9) == 0,
+                      $urandom_range(regress_groups.size() - 1));
+  endtask
+
+  function automatic logic [63:0] regress_pattern(input int unsigned table_index);
+    return {$urandom(), $urandom()} & pho_ref_dict::length_mask(16 * (table_index + 1));
+  endfunction
+
+  // one dictionary command with a quiet ID, run to its end while the traffic goes on
+  task automatic regress_dict_command();
+    int unsigned table_index = $urandom_range(3);
+    int unsigned op = pho_ref_dict::OP_INSERT;
+    logic [63:0] pattern = regress_pattern(table_index);
+    logic [10:0] id = REGRESS_QUIET_ID | 11'($urandom_range(15));
+    if (regress_dict_patterns[table_index].size() != 0 && $urandom_range(2) == 0) begin
+      int unsigned k = $urandom_range(regress_dict_patterns[table_index].size() - 1);
+      op      = pho_ref_dict::OP_DELETE;
+      pattern = regress_dict_patterns[table_index][k];
+      regress_dict_patterns[table_index].delete(k);
+    end else if ($urandom_range(19) == 0) begin
+      op = pho_ref_dict::OP_DELETE;
+    end else begin
+      regress_dict_patterns[table_index].push_back(pattern);
+    end
+    dict_run(op, table_index, pattern, id);
+    regress_dict_commands++;
+  endtask
+
+  // 16-bit patterns that random traffic hits, with IDs the levels select, kept for the whole run
+  task automatic regress_dict_fill();
+    for (int i = 0; i < 6; i++) begin
+      dict_run(pho_ref_dict::OP_INSERT, 0, regress_pattern(0), 11'($urandom_range(3)));
+      regress_dict_commands++;
+    end
+    for (int i = 0; i < 6; i++) regress_dict_command();
+  endtask
+
+  // a finished capture is checked, then the next one armed with new settings
+  task automatic regress_capture_turn(input bit rearm);
+    if (!CAPTURE_EN || !regress_capture) return;
+    if (model.capture.state == CAPTURE_DRAINING || model.capture.state == CAPTURE_DONE) begin
+      capture_check($sformatf("capture %0d", regress_captures), 0);
+      clear_irq_drain($sformatf("capture %0d", regress_captures));
+      regress_captures++;
+      rearm = 1'b1;
+    end
+    if (!rearm) return;
+    memory_timing(20 + $urandom_range(80), 20 + $urandom_range(80), $urandom_range(64));
+    capture_settings(1'b1, $urandom_range(3) == 0 ? 2032 : $urandom_range(2032),
+                     CAPTURE_BASE + 64'({$urandom_range(255), 12'h000}));
+    capture_arm(model.seq.armed ? CMD_REARM : CMD_ARM);
+  endtask
+
+  task automatic regress_slip();
+    int unsigned g = $urandom_range(regress_groups.size() - 1);
+    if (regress_groups[g].period == 0) return;
+    phy.lanes[regress_groups[g].first + $urandom_range(regress_groups[g].count - 1)].slip($urandom_range(1));
+    regress_slips++;
+  endtask
+
+  task automatic regress_stop();
+    int unsigned g = $urandom_range(regress_groups.size() - 1);
+    int unsigned lane = regress_groups[g].first + $urandom_range(regress_groups[g].count - 1);
+    phy.lanes[lane].stopped = 1'b1;
+    wait_cycles(12 + $urandom_range(24));
+    phy.lanes[lane].stopped = 1'b0;
+    regress_stops++;
+  endtask
+
+  task automatic regress_realign();
+    foreach (regress_groups[g]) begin
+      if (!regress_groups[g].auto_realign && model.align.state[g] != ALIGN_LOCKED) realign_group(g);
+    end
+  endtask
+
+  task automatic test_regress();
+    int unsigned final_level = $urandom_range(NUM_LEVELS - 1);
+    int unsigned elapsed = 0;
+
+    regress_cycles         = regress_knob("cycles", 6000);
+    regress_step_min       = regress_knob("step_min", 150);
+    regress_step_max       = regress_knob("step_max", 600);
+    regress_dict_percent   = DICT_EN ? regress_knob("dict_percent", 30) : 0;
+    regress_commit_percent = regress_knob("commit_percent", 20);
+    regress_slip_percent   = regress_knob("slip_percent", 15);
+    regress_stop_percent   = regress_knob("stop_percent", 10);
+    regress_capture        = CAPTURE_EN ? regress_knob("capture", 1) : 0;
+    regress_commits        = 0;
+    regress_dict_commands  = 0;
+    regress_slips          = 0;
+    regress_stops          = 0;
+    regress_captures       = 0;
+
+    // lanes, skews and gaps before the clock starts
+    regress_plan_groups();
+    for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = $urandom_range(30);
+
+    apply_reset(4);
+    axi_port_checks = 1'b1;
+    group_counters  = 1'b1;
+    foreach (regress_groups[g]) begin
+      for (int unsigned l = regress_groups[g].first;
+           l < regress_groups[g].first + regress_groups[g].count; l++) begin
+        set_lane(l, $urandom_range(1), $urandom_range(1), regress_down_limit[g]);
+        for (int k = 0; k < 4; k++) begin
+          if (4 * l + k != NEVER && $urandom_range(2) == 0) random_matchers.push_back(4 * l + k);
+        end
+      end
+      set_group(g, regress_groups[g].first, regress_groups[g].count, regress_groups[g].marker_len,
+                regress_groups[g].period, regress_groups[g].auto_realign);
+      enable_group(g, 1'b1);
+    end
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    foreach (random_matchers[i]) random_matcher(random_matchers[i]);
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) regress_group_matcher(m);
+
+    // dictionary search on one group, and a first set of patterns
+    if (DICT_EN) begin
+      int unsigned bytes;
+      regress_dict_group = $urandom_range(regress_groups.size() - 1);
+      bytes = 4 * regress_groups[regress_dict_group].count;
+      dict_wait_idle();
+      dict_search(regress_dict_group, dict_positions($urandom_range(bytes - 1), $urandom_range(bytes - 1),
+                                                     $urandom_range(bytes - 1), $urandom_range(bytes - 1)));
+      regress_dict_fill();
+    end
+
+    regress_levels(final_level);
+    set_seq(final_level, $urandom_range(4) != 0);
+    for (int k = 0; k < NUM_TRIG_OUT; k++) begin
+      set_trig(k, k == 0 || $urandom_range(9) != 0, $urandom_range(final_level));
+    end
+    for (int i = 0; i < NUM_XTRIG; i++) set_xtrig(i, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    command(CMD_COMMIT);
+    foreach (regress_groups[g]) wait_locked(g, 800);
+    if (CAPTURE_EN && regress_capture) regress_capture_turn(1'b1);
+    else command(CMD_ARM);
+
+    // traffic with one random change per step
+    while (elapsed < regress_cycles) begin
+      int unsigned step = regress_step_min + $urandom_range(regress_step_max - regress_step_min);
+      int unsigned pick = $urandom_range(99);
+      wait_cycles(step);
+      elapsed += step;
+      regress_capture_turn(1'b0);
+      if (pick < regress_dict_percent) begin
+        regress_dict_command();
+      end else if (pick < regress_dict_percent + regress_commit_percent) begin
+        for (int i = 0; i < 1 + $urandom_range(2) && random_matchers.size() != 0; i++) begin
+          random_matcher(random_matchers[$urandom_range(random_matchers.size() - 1)]);
+        end
+        regress_group_matcher($urandom_range(NUM_GROUP_MATCHERS - 1));
+        if ($urandom_range(1)) regress_levels(final_level);
+        command(CMD_COMMIT);
+        regress_commits++;
+      end else if (pick < regress_dict_percent + regress_commit_percent + regress_slip_percent) begin
+        regress_slip();
+      end else if (pick < regress_dict_percent + regress_commit_percent + regress_slip_percent +
+                           regress_stop_percent) begin
+        regress_stop();
+      end else if (pick < 95) begin
+        command(CMD_CLEAR_HITS | CMD_CLEAR_SUPPRESSED);
+      end else if (!(CAPTURE_EN && regress_capture)) begin
+        command(CMD_REARM);
+      end
+      regress_realign();
+    end
+
+    // realign, let the groups settle, and finish the capture in flight
+    regress_realign();
+    wait_cycles(400);
+    regress_realign();
+    foreach (regress_groups[g]) wait_locked(g, 1600);
+    wait_cycles(100);
+    if (CAPTURE_EN && regress_capture &&
+        (model.capture.state == CAPTURE_DRAINING || model.capture.state == CAPTURE_DONE)) begin
+      regress_capture_turn(1'b0);
+    end
+
+    $display("regress: %0d groups (lanes %s), %0d commits, %0d dictionary commands, %0d slips, %0d stops, %0d captures checked",
+             regress_groups.size(), regress_sizes(), regress_commits, regress_dict_commands,
+             regress_slips, regress_stops, regress_captures);
+    if (DICT_EN) begin
+      dict_check_counters("end");
+      checks++;
+      if (model.dict.ambiguous_relevant != 0) begin
+        fail($sformatf("%0d dictionary lookups could go either way and reach a selector",
+                       model.dict.ambiguous_relevant));
+      end
+      if (model.dict.model_errors != 0) fail($sformatf("%0d dictionary model errors", model.dict.model_errors));
+    end
+    if (CAPTURE_EN) capture_end_checks(0, 0);
+    else final_checks(0);
+  endtask
+
+  function automatic string regress_sizes();
+    string text = "";
+    foreach (regress_groups[g]) begin
+      text = {text, (g == 0) ? "" : " ", $sformatf("%0d", regress_groups[g].count)};
+    end
+    return text;
+  endfunction
+
+  task automatic run_regress_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "regress": test_regress();
+      default: found = 1'b0;
+    endcase
+  endtask
