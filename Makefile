@@ -28,6 +28,7 @@ include syn/asap7.mk
 include syn/pho_seq.mk
 include syn/units.mk
 include tools/flow.mk
+include dv/top/regress.mk
 
 .PHONY: all lint format-check format elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
   mutants-ci clean \

@@ -1,0 +1,13 @@
+# long random regression of the top, outside CI
+
+REGRESS_SEEDS ?= 20
+REGRESS_FIRST ?= 1000
+REGRESS_CYCLES ?= 6000
+REGRESS_JOBS ?= 2
+REGRESS_ARGS ?=
+
+.PHONY: regress
+
+regress:
+	$(PYTHON) dv/top/regress.py --seeds $(REGRESS_SEEDS) --first $(REGRESS_FIRST) \
+	  --cycles $(REGRESS_CYCLES) --jobs $(REGRESS_JOBS) --out $(BUILD_DIR)/regress $(REGRESS_ARGS)
