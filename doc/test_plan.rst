@@ -61,7 +61,21 @@ row names the test that must catch it.
 
 Every test in ``dv/*/tests.list`` runs under both simulators with assertions
 on, and the tests marked ``+random_init`` start from random flop values.
-The longer runs in ``dv/top/long_tests.list`` are kept outside CI.
+The longer runs in ``dv/top/long_tests.list`` are kept outside CI, and so is
+``make regress``. It runs the top-level mix of ``tb_top_regress.svh`` at many
+seeds under both simulators. Each seed draws one to four groups of any size,
+random matchers, group matchers and levels that select lane matchers, group
+matchers, the dictionary and inputs, and a capture with random settings. The
+traffic then takes random slips, stopped lanes, commits, counter clears and
+dictionary inserts and deletes, and every finished capture is checked and
+followed by the next. The knobs are plusargs (``cycles``, ``step_min``,
+``step_max``, ``dict_percent``, ``commit_percent``, ``slip_percent``,
+``stop_percent``, ``capture``), and the seeds take three knob sets in turn.
+Dictionary commands during traffic use IDs with bit 10 set, which no level
+selects, so that a lookup that may go either way during a command cannot
+change a trigger. A failing seed is kept as a named test in
+``dv/top/tests.list`` and listed in ``dv/known_issues.list`` until it is
+fixed.
 
 Testbenches
 ===========
@@ -126,7 +140,8 @@ Testbenches
      - capture model and AXI4 memory in the bench
      - ``capture_basic``, ``capture_short``, ``capture_disarm``,
        ``capture_errors``, ``capture_rate``, ``capture_reset``,
-       ``capture_random``, ``capture_lanes4``, ``capture_long``
+       ``capture_random``, ``capture_lanes4``, ``capture_long``,
+       ``capture_cycle_wrap``
    * - ``tb_regs``
      - ``pho_regs``
      - register map model in the bench
@@ -545,6 +560,9 @@ Capture and DMA
    * - Record layout and metadata beat
      - every ``capture_`` test, every ``top_capture_`` test but
        ``top_capture_registers``
+   * - Reference cycle of an entry 65,536 and 131,072 cycles after arm,
+       where its low 16 bits carry
+     - ``capture_cycle_wrap``
    * - Burst addresses and fields, ``dma_base`` alignment refused
      - every ``capture_`` test for the addresses, every ``top_capture_``
        test but ``top_capture_registers`` for the addresses and fields,
