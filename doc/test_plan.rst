@@ -126,7 +126,8 @@ Testbenches
      - lookup rules in the bench
      - ``dict_random_1``, ``dict_fill_2``, ``dict_lanes1_3``,
        ``dict_lanes16_4``, ``dict_random_init_5``,
-       ``dict_engine_random_6``, ``dict_engine_fill_7``
+       ``dict_engine_random_6``, ``dict_engine_fill_7``,
+       ``dict_clear_edge_8``, ``dict_engine_clear_edge_9``
    * - ``tb_dict_insert``
      - ``pho_dict_insert``
      - ``pho_ref_dict_insert``, hand-worked results
@@ -160,11 +161,14 @@ Testbenches
        ``top_first_window``, ``top_arm_timestamp``, ``top_random``,
        ``top_random_init``, ``top_restart_above_final``,
        every ``top_group_`` test but ``top_group_lanes4``, every
-       ``top_dict_`` test, every ``top_capture_`` test
+       ``top_dict_`` test, every ``top_capture_`` test, every ``top_plan_``
+       test
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
-     - ``top_group_lanes4``
+     - ``top_group_lanes4``, ``top_lanes4_smoke``, ``top_lanes4_random``,
+       ``top_lanes4_dict_ports``, ``top_lanes4_dict_relocation``,
+       ``top_lanes4_capture_bresp``, ``top_lanes4_capture_wrap``
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``
@@ -225,11 +229,12 @@ Lane ingress
      - ``deskew_random``, ``deskew_slip``, ``deskew_overflow``,
        ``top_stopped_lane``
    * - Low count starting at reset for a lane that never sends
-     - not covered
+     - ``top_plan_lane_down``
    * - ``down`` readable in ``LANE_STATUS``
-     - not covered
+     - ``top_plan_lane_down``
    * - Lane setting written while its group is enabled acts from W or W+1
-     - not covered
+     - ``top_plan_lane_setting``, with a valid gap of the lane at W, so
+       that the words from W+1 on must use the new setting
    * - PHY and cross-trigger inputs ignored during reset
      - ``deskew_reset``, ``merge_random_1``, ``top_reset_traffic``
 
@@ -260,7 +265,8 @@ Groups and alignment
      - ``deskew_markers``, ``deskew_random``
    * - Search window of t_first to t_first+10, a lane that misses it gives
        ``error_event``
-     - not covered
+     - ``top_plan_search_window``, a lane hitting at t_first+10 and at
+       t_first+11, and a lane without the marker
    * - Reference lane by settle score, lowest lane on a tie
      - ``deskew_random``, ``deskew_phases``, ``deskew_limits``, and
        ``deskew_model`` for the scoring and ties of the model itself
@@ -274,7 +280,11 @@ Groups and alignment
      - ``deskew_limits``, ``deskew_reset``, ``deskew_random``, every
        ``top_`` test
    * - Skew report saturated to -512 and 511
-     - not covered
+     - not covered. A measured skew of 512 UI or more needs a lane about 16
+       words ahead of the reference lane at the end of settle, at the FIFO
+       limit. A skew of -512 UI needs a lane 16 words behind the reference
+       lane, and a lane that falls behind for more than half of settle scores
+       most often and becomes the reference lane itself.
    * - Aligned words in order, without loss or duplication, each bit the same
        transmitted UI on all lanes
      - every ``deskew_`` test
@@ -289,9 +299,12 @@ Groups and alignment
    * - FIFO overflow while LOCKED is a loss
      - ``deskew_overflow``, ``deskew_fifo_17``
    * - FIFO limit: 16 unread words hold without a flag, 17 are an overflow
-     - ``deskew_fifo_16``, ``deskew_fifo_17``
+     - ``deskew_fifo_16``, ``deskew_fifo_17``, ``top_plan_fifo_16``,
+       ``top_plan_fifo_17``
    * - FIFO overflow in SEARCH or SETTLE is an alignment error
-     - not covered
+     - ``top_plan_settle_overflow`` in SETTLE, with 16 and 17 unread words.
+       SEARCH is not covered, because a lane holds at most 14 unread words
+       before the search window closes.
    * - FIFO underflow
      - asserted impossible by ``pho_deskew_checker``
    * - ``auto_realign`` = 1 searches again from T_d+1
@@ -305,11 +318,14 @@ Groups and alignment
        cycle of a loss
      - ``deskew_random``, ``deskew_pairing``, ``deskew_slip``
    * - Realign in the cycle of a lock
-     - not covered
+     - ``top_plan_realign_lock``, at t_end - 1, t_end and t_end + 1
    * - Disable while settling
      - ``deskew_markers``
    * - Disable during a loss clears ``lost`` and keeps ``loss_event``
-     - not covered
+     - ``top_plan_disable_loss``, one cycle before the loss and 1, 6 and 30
+       cycles after it. A disable in the loss cycle itself is not tested,
+       because the specification does not say whether that loss sets
+       ``loss_event``.
    * - ``first_lane_ui`` in every state, through searches
      - every ``deskew_`` test, ``top_timebase_slip``
 
@@ -400,6 +416,10 @@ Dictionary
    * - Clear after reset with busy set, command while busy refused
      - ``dict_insert_busy``, ``dict_insert_reset``, ``top_dict_reset``,
        ``top_dict_relocation``
+   * - No hit until the clear after reset has finished, a stale entry in the
+       slot cleared last looked up in every word through the fall of busy
+     - ``dict_clear_edge_8``, and ``dict_engine_clear_edge_9`` with the
+       engine's own clear order
    * - At least 99% of random patterns placed at 40% occupancy of each table
      - ``dict_insert_random``, ``dict_insert_random_2``,
        ``dict_insert_random_3``, ``top_dict_placement``
@@ -440,7 +460,8 @@ Merge, positions and counters
      - ``merge_random_1``, ``merge_dense_2``
    * - Saturation at the largest count
      - ``merge_random_1`` on 16-bit and 20-bit copies of
-       ``pho_event_merge_counter``. The 32-bit counters are not covered.
+       ``pho_event_merge_counter``. The 32-bit counters are not covered,
+       because 2^32 hits take at least 2^27 cycles of simulation.
    * - Counter read within the transfer window, exact after 16 quiet cycles
      - every ``top_`` test
 
@@ -458,10 +479,9 @@ Cross-trigger inputs
      - ``merge_random_1``, ``top_random``
    * - Sample before the first one after reset counts as 0
      - ``merge_random_1``
-   * - Edge detect across a commit that changes ``invert``, with x(n-1) under
-       the setting of cycle n-1
-     - not covered. The bench model of ``merge_random_1`` applies the new
-       setting to x(n-1).
+   * - Edge detect across a commit that changes ``invert``, with x(n-1)
+       complemented under the setting of cycle n
+     - ``top_plan_xtrig_invert``
 
 Sequencer
 ---------
@@ -483,7 +503,7 @@ Sequencer
    * - Counts above 32, exactly 32 in one word, count 0 acting as 1
      - ``seq_counts``
    * - Count of 1,024 or more
-     - not covered
+     - ``top_plan_count`` (1,024, 1,025, 4,099 and 65,537)
    * - Effective minimum from ``min_distance``, 8 and the span of appearing
        selectors
      - ``seq_four_advances``, ``seq_overlap``
@@ -496,7 +516,7 @@ Sequencer
    * - Timeout, with a completion in the last cycle winning
      - ``seq_expiry``
    * - Passed maximum and timeout in one cycle
-     - not covered
+     - ``top_plan_max_timeout``
    * - Distance group without a word, next UI at every offset
      - ``seq_gap_positions``, ``seq_random``
    * - Negative distance and positions that step at a relock
@@ -509,7 +529,7 @@ Sequencer
    * - Commit while disarmed, running and stopped, and arm with commit
      - ``seq_modes``
    * - Disarm in the cycle of a completion
-     - not covered
+     - ``top_plan_disarm_completion``, one cycle before, in and after it
    * - Completion group and timestamp on the level's ``distance_group``
      - ``seq_gap_positions``, ``top_marker_phases``
    * - ``level`` and ``stopped`` status
@@ -565,13 +585,15 @@ Capture and DMA
    * - Reference cycle of an entry 65,536 and 131,072 cycles after arm,
        where its low 16 bits carry
      - ``capture_cycle_wrap``
-   * - Burst addresses and fields, ``dma_base`` alignment refused
-     - every ``capture_`` test for the addresses, every ``top_capture_``
-       test but ``top_capture_registers`` for the addresses and fields,
+   * - Burst addresses and fields, ``wlast`` on the last beat, no burst
+       across 4 KB, ``dma_base`` alignment refused
+     - every ``capture_`` test and every ``top_capture_`` test but
+       ``top_capture_registers`` for the addresses and fields,
        ``top_capture_registers`` for the alignment
    * - At most 32 outstanding bursts, unmatched responses ignored
      - asserted by ``pho_axi_checker`` in every simulation with the DMA
-       and checked by ``pho_axi_mem``, unmatched responses in
+       and checked by ``pho_axi_mem`` and the capture bench, exactly 32 at
+       the peak required by ``top_capture_rate``, unmatched responses in
        ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Drain keeps ``m_axi_wvalid`` high in at least 90% of ready cycles
        against 500 ns write responses and random backpressure
@@ -579,7 +601,19 @@ Capture and DMA
    * - SLVERR and DECERR counted, ``drain_error`` and ``drain_done``
      - ``capture_errors``, ``capture_random``, ``top_capture_bresp``
    * - Arm or rearm while a drain runs refused
-     - ``top_capture_basic``
+     - ``top_capture_basic``, ``top_plan_capture_arm_end``
+   * - Arm, rearm and disarm in each cycle from Tl - 3 to Tl + 8 around the
+       last entry of a capture: the capture drains exactly when Tl < W, and
+       ``capture_skipped`` reports an arm that starts no capture
+     - ``capture_end_commands`` on the capture unit alone, and
+       ``top_plan_capture_arm_end`` at the top level, which also checks the
+       refusal from Tl + 7 on
+   * - ``CAPTURE_STATUS`` edges: W + 5 after an arm or disarm, Tl + 5 at the
+       end of a capture, a read showing the status of its first access cycle,
+       and a disarm at Tl - 1 and Tl (abandoned) and Tl + 1 and Tl + 2
+       (drained)
+     - ``top_plan_capture_disarm_status``, and every ``capture_`` and
+       ``top_capture_`` test for each status read
    * - Reset during a drain
      - ``capture_reset``, ``top_capture_reset_drain``
 
@@ -599,7 +633,7 @@ Registers, commit, arm and interrupts
    * - Writes refused for a partial strobe or a read-only register
      - ``regs_directed``, ``regs_random``
    * - ``pprot`` ignored
-     - not covered
+     - ``top_plan_pprot``
    * - Two wait states on every transfer
      - ``regs_directed``, ``regs_random``, every ``top_`` test
    * - Selector index beyond its kind refused, highest legal index accepted
@@ -625,6 +659,11 @@ Registers, commit, arm and interrupts
    * - ``seq_stopped`` set only by the rising edge of the stopped flag
      - ``regs_directed``
    * - ``irq`` from enabled status bits, one cycle after the status
+     - ``regs_directed``
+   * - ``CAPTURE_STATUS`` read returns the first cycle of the access phase
+     - ``regs_directed``
+   * - ``DICT_STATUS`` result and moves taken from the engine from the edge at
+       which its busy falls, a command accepted in the next cycle
      - ``regs_directed``
    * - ``irq`` at the top-level port outside reset
      - ``top_capture_basic``, ``top_capture_bresp``, ``top_trig_only``
@@ -767,3 +806,96 @@ each of the following.
    * - Capture and DMA
      - A trigger before the buffer has wrapped. D of 0 and of 2,032. 32
        outstanding bursts. An error response.
+
+Coverage
+========
+
+``make coverage`` builds every testbench once with Verilator's line, branch
+and covergroup counters, runs every test of ``dv/*/tests.list`` from that
+build and merges the data files with ``verilator_coverage``. A line or branch
+of a module counts as reached when any instance in any build reached it. The
+figures are given per unit, with the units and their files as in
+``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit (the
+package and ``pho_trig_top``) form the unit ``top``. Bound checkers and the
+macro models are not counted. Logic that a build parameter removes is not
+elaborated in that build and has no counters there. The target is 90% of the
+lines and 90% of the branches in every unit.
+
+The covergroups of the top-level testbench (``tb_top_cover.svh``) are sampled
+after the model's update of each cycle, from the model, the PHY lane models
+and the AXI memory model, and the write responses at the port. An empty bin
+fails the run unless it is listed below with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Covergroup
+     - Bins
+   * - ``cg_skew_limit``
+     - Spread of the programmed lane skews of a group when it locks, exactly
+       256 UI and below. Within the PHY limits a lane holds at most about 10
+       unread words at the top level, so the FIFO limit of 16 unread words is
+       left to the deskew bench.
+   * - ``cg_advances``
+     - One to four level completions in one word, four of them with a
+       minimum distance met exactly (the offset difference of two
+       consecutive levels equals the later level's effective minimum), and
+       any two consecutive completions with a maximum distance met exactly.
+   * - ``cg_capture_trigger``
+     - Trigger entry with fewer entries before it than the pre-trigger depth,
+       written as the first entry after the circular buffer wraps, or with
+       the entries held before it spanning the wrap. The buffer position
+       counts every entry written since reset.
+   * - ``cg_commit_trigger``
+     - A commit in a reference cycle whose completion pulses an output.
+   * - ``cg_armed_loss``
+     - A loss of alignment of a locked group while armed, with no lane of the
+       group down. The bit slips of ``top_bit_slip`` cause these.
+   * - ``cg_lane_offset``
+     - Each offset 0 to 31 of a lane matcher hit that reaches the sequencer.
+   * - ``cg_group_offset``
+     - Each offset 0 to 31 and each byte position 0 to 3 of a group matcher
+       hit, and each byte phase 0 to 7 of the group at a hit.
+   * - ``cg_dict_length``
+     - The table length of a definite dictionary hit, the longest table that
+       holds the window, and each longer table winning over a shorter one
+       that also holds it.
+   * - ``cg_dict_insert``
+     - Insert commands placed with 0, 1, 2 to 31 and exactly 32 moves, and
+       the done, present and failed results. ``top_dict_moves`` builds the
+       paths of exactly 1 and exactly 32 moves from chosen slots and checks
+       the result, the moves and that every moved entry is still present.
+   * - ``cg_axi``
+     - 32 bursts outstanding at the memory model, and fewer.
+   * - ``cg_bresp``
+     - OKAY, SLVERR and DECERR write responses accepted at the port.
+   * - ``cg_group_size``
+     - Each group size 1 to 16 at a lock. ``top_group_sizes`` locks the
+       sizes 9 to 15 with their complements over one PHY domain and checks
+       the group status, the injected group matcher hits and the triggers.
+
+Coverage exclusions
+-------------------
+
+Each row excludes the lines of a file that contain its source text. A source
+text that begins with ``function`` excludes the whole function.
+
+==========================  ================================  ==========================================
+File                        Source text                       Reason
+==========================  ================================  ==========================================
+``rtl/pho_dict_hash.sv``    ``function automatic masks_t``    The mask functions only set the
+                                                              localparams of the XOR trees. They run at
+                                                              elaboration and have no counters at run
+                                                              time.
+==========================  ================================  ==========================================
+
+Coverage shortfalls
+-------------------
+
+No unit is below the target.
+
+Cover bins not reached
+----------------------
+
+Every bin is reached.
