@@ -1,5 +1,6 @@
 // the prefetch with its RAM index shown only while it reads and its beat only while it is valid,
-// since the RAM ignores the index otherwise and pho_axi_dma loads a beat only when it is valid
+// since the RAM ignores the index otherwise; pho_axi_dma takes a beat only while it is valid, and
+// so does the take here
 module pho_prefetch_masked
   import pho_pkg::*;
 #(
@@ -38,7 +39,7 @@ module pho_prefetch_masked
       .ram_prefetch_entry          (ram_prefetch_entry),
       .prefetch_dma_valid          (prefetch_dma_valid),
       .prefetch_dma_beat           (beat),
-      .dma_prefetch_take           (dma_prefetch_take)
+      .dma_prefetch_take           (dma_prefetch_take && prefetch_dma_valid)
   );
 
   assign prefetch_ram_index_read = prefetch_ram_read ? index : '0;
