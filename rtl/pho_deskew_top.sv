@@ -48,6 +48,7 @@ module pho_deskew_top
 
   // lanes
   pho_word_t [ NUM_LANES-1:0]                      ingress_word_s1;
+  logic      [ NUM_LANES-1:0]                      ingress_valid_s0;
   logic      [ NUM_LANES-1:0]                      ingress_valid_s1;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] ingress_data_s1;
   logic      [ NUM_LANES-1:0]                      ingress_down_s1;
@@ -75,8 +76,10 @@ module pho_deskew_top
 
   // reference lane choice
   logic      [ NUM_LANES-1:0]                      rank_lane_adjust;
+  logic      [ NUM_LANES-1:0]                      rank_lane_split;
   logic      [ NUM_LANES-1:0][       OFFSET_W-1:0] rank_lane_take;
   logic      [ NUM_LANES-1:0][         SKEW_W-1:0] rank_lane_skew;
+  logic      [ NUM_LANES-1:0]                      rank_lane_skew_update;
   logic      [NUM_GROUPS-1:0]                      rank_group_limit_fail;
   logic      [NUM_GROUPS-1:0]                      rank_group_rewind;
   logic      [NUM_GROUPS-1:0][         OFFSET_W:0] rank_group_delta;
@@ -96,7 +99,6 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0]                      group_rank_settle_s2;
   logic      [NUM_GROUPS-1:0]                      group_rank_first_s2;
   logic      [NUM_GROUPS-1:0]                      group_rank_last_s2;
-  logic      [NUM_GROUPS-1:0]                      group_skew_update_s2;
   logic      [NUM_GROUPS-1:0]                      group_shift_valid_s2;
   logic      [NUM_GROUPS-1:0]                      group_shift_first_s2;
   // read by the bound checker only
@@ -106,7 +108,8 @@ module pho_deskew_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_GROUPS-1:0][      NUM_LANES-1:0] group_member_s2;
   logic      [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] group_first_index_s2;
-  logic      [NUM_GROUPS-1:0][        LEVEL_W-1:0] group_first_level_s2;
+  logic      [NUM_GROUPS-1:0]                      group_first_start_s2;
+  logic      [NUM_GROUPS-1:0][                1:0] group_first_back_s2;
   logic      [NUM_GROUPS-1:0][        COUNT_W-1:0] group_first_count_s2;
 
   pho_deskew_cfg #(
@@ -184,6 +187,7 @@ module pho_deskew_top
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ingress_valid_s0[lane]      = ingress_deskew_word_s0[lane].valid;
       ingress_word_s1[lane].valid = ingress_valid_s1[lane];
       ingress_word_s1[lane].data  = ingress_data_s1[lane];
       ingress_count_next[lane]    = ingress_count_q[lane] + COUNT_W'(ingress_valid_s1[lane]);
@@ -212,7 +216,6 @@ module pho_deskew_top
     logic                       locked_s2;
     logic                       shift_valid_s2;
     logic                       shift_first_s2;
-    logic                       skew_update_s2;
 
     assign group_s1  = cfg_lane_group_s1[lane];
     assign select_s2 = cfg_lane_select_s2[lane];
@@ -231,7 +234,6 @@ module pho_deskew_top
       locked_s2      = '0;
       shift_valid_s2 = '0;
       shift_first_s2 = '0;
-      skew_update_s2 = '0;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         marker_len_s2 |= {PATTERN_LEN_W{select_s2[group]}} & cfg_group_marker_len[group];
         period_s2 |= {MARKER_PERIOD_W{select_s2[group]}} & cfg_group_period[group];
@@ -244,7 +246,6 @@ module pho_deskew_top
         locked_s2 |= select_s2[group] && group_lane_locked[group];
         shift_valid_s2 |= select_s2[group] && group_shift_valid_s2[group];
         shift_first_s2 |= select_s2[group] && group_shift_first_s2[group];
-        skew_update_s2 |= select_s2[group] && group_skew_update_s2[group];
       end
     end
 
@@ -292,7 +293,7 @@ module pho_deskew_top
     assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
     assign lane_adjust_s2[lane]  = member_s2 && locked_s2 && rank_lane_adjust[lane];
     // before lock the word before the read pointer is kept for the first shift
-    assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || (rank_lane_take[lane] != '0);
+    assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || rank_lane_split[lane];
 
     pho_deskew_fifo #(
         .LEVEL_W  (LEVEL_W),
@@ -346,7 +347,7 @@ module pho_deskew_top
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         skew_q[lane] <= '0;
-      end else if (member_s2 && skew_update_s2) begin
+      end else if (rank_lane_skew_update[lane]) begin
         skew_q[lane] <= rank_lane_skew[lane];
       end
     end
@@ -364,14 +365,17 @@ module pho_deskew_top
       .cfg_rank_first_lane  (cfg_group_first_lane),
       .fifo_rank_level_s2   (fifo_group_level_s2),
       .ingress_rank_valid_s1(ingress_valid_s1),
+      .ingress_rank_valid_s0(ingress_valid_s0),
       .lane_rank_phase      (lane_rank_phase),
       .lane_rank_back       (lane_rank_back),
       .group_rank_settle_s2 (group_rank_settle_s2),
       .group_rank_first_s2  (group_rank_first_s2),
       .group_rank_last_s2   (group_rank_last_s2),
       .rank_lane_adjust     (rank_lane_adjust),
+      .rank_lane_split      (rank_lane_split),
       .rank_lane_take       (rank_lane_take),
       .rank_lane_skew       (rank_lane_skew),
+      .rank_lane_skew_update(rank_lane_skew_update),
       .rank_group_limit_fail(rank_group_limit_fail),
       .rank_group_rewind    (rank_group_rewind),
       .rank_group_delta     (rank_group_delta),
@@ -410,17 +414,18 @@ module pho_deskew_top
 
     always_comb begin
       group_member_s2[group]      = cfg_group_member_s2[group];
-      group_first_level_s2[group] = '0;
+      group_first_start_s2[group] = 1'b0;
+      group_first_back_s2[group]  = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (group_first_index_s2[group] == LANE_IDX_W'(lane)) begin
-          group_first_level_s2[group] = fifo_group_level_s2[lane];
+          group_first_start_s2[group] = lane_fifo_start_s2[lane] && group_member_s2[group][lane];
+          group_first_back_s2[group]  = lane_fifo_back_s2[lane];
         end
       end
     end
 
     pho_deskew_group_ctrl #(
         .NUM_LANES(NUM_LANES),
-        .LEVEL_W  (LEVEL_W),
         .CONSUME_W(CONSUME_W),
         .LEAD_W   (LEAD_W),
         .COUNT_W  (COUNT_W)
@@ -440,7 +445,8 @@ module pho_deskew_top
         .ingress_group_down_s2    (ingress_down_s2),
         .fifo_group_overflow_s2   (fifo_group_overflow_s2),
         .fifo_group_ready_s2      (fifo_group_ready_s2),
-        .fifo_group_first_level_s2(group_first_level_s2[group]),
+        .lane_group_first_start_s2(group_first_start_s2[group]),
+        .lane_group_first_back_s2 (group_first_back_s2[group]),
         .lane_group_first_count_s2(group_first_count_s2[group]),
         .rank_group_limit_fail    (rank_group_limit_fail[group]),
         .rank_group_rewind        (rank_group_rewind[group]),
@@ -459,7 +465,6 @@ module pho_deskew_top
         .group_rank_settle_s2     (group_rank_settle_s2[group]),
         .group_rank_first_s2      (group_rank_first_s2[group]),
         .group_rank_last_s2       (group_rank_last_s2[group]),
-        .group_skew_update_s2     (group_skew_update_s2[group]),
         .group_shift_valid_s2     (group_shift_valid_s2[group]),
         .group_shift_first_s2     (group_shift_first_s2[group]),
         .group_check_locked       (group_check_locked[group]),

@@ -6,14 +6,22 @@ set_thread_count $::env(SYNTH_THREADS)
 read_liberty {*}$::env(SYNTH_LIBS)
 set_dont_use -quiet $::env(SYNTH_DONT_USE)
 
+# registers keep the polarity of the source, so that the equivalence check can pair them
+set_design_rules -same_polarity
+
 set parameters {}
 foreach assignment $::env(SYNTH_PARAMS) {
   lappend parameters -parameter $assignment
 }
+# modules named in SYNTH_KEEP keep their borders, so that their timing does not change with the
+# build around them
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy {*}$::env(SYNTH_KEEP)
+}
 read_rtl -top $top -ignore_assertions {*}$parameters {*}$::env(SYNTH_SOURCES)
 read_sdc $::env(SYNTH_SDC)
 
-synthesize
+synthesize -stages $out/stages
 write_netlist $out/$top.v
 
 puts "==== worst slack"
