@@ -245,7 +245,8 @@ def row_line(row):
 
 def row_changes_logic(row):
     number = row_line(row)
-    reset = number is not None and number in reset_lines(row["file"])
+    reset = bool(RESET_BRANCH.search(row["old"])) or \
+        (number is not None and number in reset_lines(row["file"]))
     return changes_logic(row["old"], reset)
 
 
