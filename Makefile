@@ -31,6 +31,7 @@ include tools/flow.mk
 include tools/signoff.mk
 include dv/coverage.mk
 include dv/formal/formal.mk
+include dv/top/regress.mk
 
 .PHONY: all lint format-check format elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
   mutants-ci clean \

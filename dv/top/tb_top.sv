@@ -907,6 +907,7 @@ module tb_top #(
   `include "tb_top_cover.svh"
   // verilator coverage_off
   `include "tb_top_cover_tests.svh"
+  `include "tb_top_regress.svh"
 
   initial begin
     errors        = 0;

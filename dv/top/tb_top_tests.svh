@@ -1381,6 +1381,7 @@
         if (!found) run_capture_test(name, found);
         if (!found) run_plan_test(name, found);
         if (!found) run_cover_test(name, found);
+        if (!found) run_regress_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
