@@ -760,9 +760,13 @@ of a module counts as reached when any instance in any build reached it. The
 figures are given per unit, with the units and their files as in
 ``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit (the
 package and ``pho_trig_top``) form the unit ``top``. Bound checkers and the
-macro models are not counted. Logic that a build parameter removes is not
-elaborated in that build and has no counters there. The target is 90% of the
-lines and 90% of the branches in every unit.
+macro models are not counted, and the top-level testbench keeps its own and
+the model's code out of the counts with ``coverage_off`` comments. Verilator
+counts the statements of procedural blocks and the arms of ``if`` and
+``case`` statements, so continuous assignments carry no line counter. Logic
+that a build parameter removes is not elaborated in that build and has no
+counters there. The target is 90% of the lines and 90% of the branches in
+every unit.
 
 The covergroups of the top-level testbench (``tb_top_cover.svh``) are sampled
 after the model's update of each cycle, from the model, the PHY lane models

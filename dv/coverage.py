@@ -100,9 +100,10 @@ def unit_of(path):
     return OTHER_UNIT
 
 
-def run_tests(out_dir, jobs, only, lists, timeout):
+def run_tests(out_dir, jobs, only, lists, timeout, build_timeout):
     command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--sim", SIMULATOR,
                "--out", out_dir, "--jobs", str(jobs), "--timeout", str(timeout),
+               "--build-timeout", str(build_timeout),
                "--results", os.path.join(out_dir, "results.json")]
     if lists:
         command += ["--lists"] + lists
@@ -121,6 +122,8 @@ def main():
     parser.add_argument("--lists", nargs="+", help="test lists to run, default every one")
     parser.add_argument("--timeout", type=float, default=3600.0,
                         help="seconds a test may run under the coverage build")
+    parser.add_argument("--build-timeout", type=float, default=3 * 3600.0,
+                        help="seconds a coverage build may take")
     parser.add_argument("--report-only", action="store_true",
                         help="read the data files of an earlier run")
     parser.add_argument("--holes", help="print the unreached lines and branches of this unit")
@@ -135,7 +138,8 @@ def main():
 
     status = 0
     if not args.report_only:
-        status = run_tests(out_dir, args.jobs, args.only, args.lists, args.timeout)
+        status = run_tests(out_dir, args.jobs, args.only, args.lists, args.timeout,
+                           args.build_timeout)
         if status != 0:
             problems.append("the coverage run of the tests failed (see above)")
 
