@@ -1,0 +1,907 @@
+  // test plan points seen at the ports
+  logic [MAX_LANES-1:0] plan_down_log[longint];
+
+  // lane down flags of each reference cycle, once the model has stepped it
+  always @(negedge clk) begin
+    if (model != null && high_run >= 3) begin
+      logic [MAX_LANES-1:0] down;
+      for (int l = 0; l < MAX_LANES; l++) down[l] = model.align.lane_down[l];
+      plan_down_log[model.cycle] = down;
+    end
+  end
+
+  // LANE_STATUS.down against the model over the read window; returns the value read
+  task automatic plan_read_down(input int unsigned lane, input int unsigned slack, output bit down);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    bit found = 1'b0;
+    read_reg(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * lane + 'h4), data, setup_edge,
+             done_edge);
+    down = data[16];
+    for (longint c = setup_edge - slack; c <= done_edge; c++) begin
+      if (plan_down_log.exists(c) && plan_down_log[c][lane] == down) found = 1'b1;
+    end
+    checks++;
+    if (!found) begin
+      fail($sformatf("lane %0d down reads %0b in the read of edges %0d to %0d, model %0b", lane, down,
+                     setup_edge, done_edge, plan_down_log.exists(done_edge) ? plan_down_log[done_edge][lane] : 1'bx));
+    end
+  endtask
+
+  // lanes that never send: the low count starts at reset, 0 disables the detection,
+  // and the flag is read as a level until a valid sample clears it
+  task automatic test_plan_lane_down();
+    int unsigned reads_high[MAX_LANES];
+    int unsigned reads_low[MAX_LANES];
+    longint limit_edge;
+    bit down;
+    smoke_phy();
+    for (int l = 5; l < 8; l++) phy.lanes[l].stopped = 1'b1;
+    apply_reset(4);
+    for (int l = 0; l < MAX_LANES; l++) begin
+      reads_high[l] = 0;
+      reads_low[l]  = 0;
+    end
+
+    // lane 4 sends, lane 5 never sends with the detection off, lane 7 never sends
+    set_lane(4, 1'b0, 1'b0, 3);
+    set_lane(5, 1'b0, 1'b0, 0);
+    set_lane(7, 1'b0, 1'b0, 120);
+    while (edge_count < reset_edge + 60) begin
+      for (int l = 4; l < 8; l++) begin
+        plan_read_down(l, 8, down);
+        if (down) reads_high[l]++;
+        else reads_low[l]++;
+      end
+    end
+
+    // lane 6 has been low for 60 cycles when its limit of 40 is written, so it is down at once
+    write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * 6),
+                pho_ref_top::pack_lane(1'b0, 1'b0, 40), limit_edge);
+    wait_cycles(6);
+    plan_read_down(6, 2, down);
+    checks++;
+    if (!down) fail("lane 6, low since reset, is not down 6 cycles after its limit of 40 was written");
+    if (plan_down_log[limit_edge][6] !== 1'b1) fail("model: lane 6 not down at the write of its limit");
+
+    // lane 7 goes down at R+121, then comes back with its first valid sample
+    while (edge_count < reset_edge + 140) begin
+      for (int l = 5; l < 8; l++) begin
+        plan_read_down(l, 8, down);
+        if (down) reads_high[l]++;
+        else reads_low[l]++;
+      end
+    end
+    phy.lanes[7].stopped = 1'b0;
+    phy.lanes[6].stopped = 1'b0;
+    wait_cycles(12);
+    for (int l = 4; l < 8; l++) begin
+      plan_read_down(l, 2, down);
+      checks++;
+      if (down) fail($sformatf("lane %0d still down after it sent again", l));
+    end
+    checks++;
+    if (reads_high[4] != 0 || reads_high[5] != 0) fail("a sending lane or a lane with the detection off read down");
+    if (reads_low[7] < 3 || reads_high[7] < 2) begin
+      fail($sformatf("lane 7 read down %0d times and up %0d times, both wanted", reads_high[7], reads_low[7]));
+    end
+    if (plan_down_log[reset_edge + 120][7] !== 1'b0 || plan_down_log[reset_edge + 121][7] !== 1'b1) begin
+      fail("model: lane 7 not down from the 121st cycle after reset");
+    end
+
+    smoke_setup();
+    command(CMD_ARM);
+    smoke_traffic(6);
+    final_checks(6);
+  endtask
+
+  // edge detection across commits that change invert or enable while the input holds its level
+  task automatic test_plan_xtrig_invert();
+    int unsigned commit_completions = 0;
+    int unsigned events = 0;
+    bit invert = 1'b0;
+    smoke_phy();
+    apply_reset(4);
+    smoke_setup();
+    capture_levels(1, 1'b1);
+    set_xtrig(0, 1'b1, 1'b0, 1'b1);
+    command(CMD_COMMIT);
+    wait_cycles(24);
+    command(CMD_ARM);
+
+    // one rising edge, then the level held high through commits that change invert
+    xtrig_hold(1'b1);
+    wait_cycles(30);
+    for (int round = 0; round < 4; round++) begin
+      invert = !invert;
+      set_xtrig(0, 1'b1, invert, 1'b1);
+      command(CMD_COMMIT);
+      wait_cycles(30);
+    end
+
+    // held low, with invert changed both ways
+    xtrig_hold(1'b0);
+    wait_cycles(30);
+    for (int round = 0; round < 4; round++) begin
+      invert = !invert;
+      set_xtrig(0, 1'b1, invert, 1'b1);
+      command(CMD_COMMIT);
+      wait_cycles(30);
+    end
+
+    // an input enabled while its level is high under the new setting
+    set_xtrig(0, 1'b0, 1'b1, 1'b1);
+    command(CMD_COMMIT);
+    wait_cycles(30);
+    set_xtrig(0, 1'b1, 1'b1, 1'b1);
+    command(CMD_COMMIT);
+    wait_cycles(30);
+
+    // real edges: inverted, the falling pin edge is the event
+    for (int round = 0; round < 3; round++) begin
+      xtrig_hold(1'b1);
+      wait_cycles(10);
+      xtrig_hold(1'b0);
+      wait_cycles(20);
+    end
+    set_xtrig(0, 1'b1, 1'b0, 1'b1);
+    command(CMD_COMMIT);
+    wait_cycles(30);
+    for (int round = 0; round < 3; round++) begin
+      xtrig_hold(1'b1);
+      wait_cycles(10);
+      xtrig_hold(1'b0);
+      wait_cycles(20);
+    end
+
+    foreach (model.completion_log[i]) begin
+      events++;
+      foreach (model.commit_log[j]) begin
+        if (model.completion_log[i].cycle == model.commit_log[j]) commit_completions++;
+      end
+    end
+    checks++;
+    if (commit_completions != 0) fail($sformatf("model: %0d completions in commit cycles", commit_completions));
+    if (events != 7) fail($sformatf("model: %0d cross-trigger events, 7 edges were sent", events));
+    final_checks(7);
+  endtask
+
+  // counts of 1,024 and more: one of two matchers on the same bit hits at every offset
+  task automatic test_plan_count();
+    int unsigned counts[4] = '{1024, 1025, 4099, 65537};
+    int unsigned waits[4] = '{200, 200, 300, 2800};
+    int unsigned done[4];
+    logic [31:0] select[4];
+    longint start;
+    smoke_phy();
+    apply_reset(4);
+    smoke_setup();
+    set_matcher(0, 64'h0, 64'h1, 8, 1'b0);
+    set_matcher(1, 64'h1, 64'h1, 8, 1'b0);
+    select[0] = select_lane(0);
+    select[1] = select_lane(1);
+    select[2] = select_lane(NEVER);
+    select[3] = select_lane(NEVER);
+    command(CMD_COMMIT);
+    wait_cycles(24);
+    command(CMD_ARM);
+    foreach (counts[round]) begin
+      set_level(0, select, 16'hEEEE, counts[round], 0, 0, 0, 0, 0);
+      command(CMD_COMMIT);
+      start = edge_count;
+      wait_cycles(waits[round]);
+      done[round] = 0;
+      foreach (model.completion_log[i]) if (model.completion_log[i].cycle > start) done[round]++;
+      checks++;
+      if (done[round] == 0) fail($sformatf("model: no completion with count %0d", counts[round]));
+      $display("count %0d: %0d completions in %0d cycles", counts[round], done[round], waits[round]);
+    end
+    final_checks(5);
+  endtask
+
+  // disarm one cycle before, in and one cycle after the cycle of a completion
+  task automatic test_plan_disarm_completion();
+    int unsigned leads[6] = '{4, 3, 2, 2, 3, 4};
+    smoke_phy();
+    apply_reset(4);
+    smoke_setup();
+    capture_levels(1, 1'b1);
+    command(CMD_COMMIT);
+    wait_cycles(24);
+    foreach (leads[round]) begin
+      longint disarm_edge;
+      longint event_cycle;
+      int unsigned found = 0;
+      command(CMD_ARM);
+      wait_cycles(20 + $urandom_range(10));
+
+      // a request placed after edge P completes at P+5, and a level set after edge P is sampled at P+2
+      @(negedge clk);
+      fork
+        write_timed(pho_ref_top::REG_CONTROL, CMD_DISARM, disarm_edge);
+        begin
+          repeat (leads[round]) @(negedge clk);
+          xtrig_density[0] = 100;
+          @(negedge clk);
+          xtrig_density[0] = 0;
+        end
+      join
+      event_cycle = disarm_edge + leads[round] - 3;
+      wait_cycles(30);
+      foreach (model.completion_log[i]) begin
+        if (model.completion_log[i].cycle >= disarm_edge - 4) found++;
+      end
+      checks++;
+      if (event_cycle < disarm_edge ? found != 1 : found != 0) begin
+        fail($sformatf("model: %0d completions for an event of cycle %0d and a disarm of edge %0d",
+                       found, event_cycle, disarm_edge));
+      end
+      if (model.seq.armed) fail("model: still armed after the disarm");
+    end
+    final_checks(2);
+  endtask
+
+  // random pprot on every transfer changes nothing
+  task automatic test_plan_pprot();
+    logic [31:0] data;
+    logic err;
+    longint setup_edge;
+    longint done_edge;
+    smoke_phy();
+    apply_reset(4);
+    apb_random_pprot = 1'b1;
+    check_id();
+    smoke_setup();
+    command(CMD_ARM);
+    apb_transfer(1'b1, pho_ref_capture::REG_DEPTH, 32'd5, 4'h7, data, err, setup_edge, done_edge);
+    apb_transfer(1'b1, pho_ref_capture::REG_DEPTH, 32'd2033, 4'hF, data, err, setup_edge, done_edge);
+    apb_transfer(1'b0, 16'h0002, '0, 4'h0, data, err, setup_edge, done_edge);
+    smoke_traffic(8);
+    final_checks(8);
+  endtask
+
+  // invert and msb_first of a lane in a locked group, written at an edge where the lane has a
+  // valid gap, so that either allowed cycle of effect gives the same words
+  task automatic test_plan_lane_setting();
+    logic [31:0] select[4];
+    int unsigned gaps = 0;
+    smoke_phy();
+    apply_reset(4);
+    smoke_setup();
+    for (int l = 0; l < 4; l++) begin
+      set_matcher(4 * l + 1, 64'($urandom_range(255)), 64'hFF, 8, 1'b0);
+      set_matcher(4 * l + 2, SMOKE_PATTERN, 64'hFF_FFFF, 24, 1'b0);
+      select[l] = select_lane(4 * l + 2);
+    end
+    set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, 0);
+    command(CMD_COMMIT);
+    wait_cycles(24);
+    command(CMD_ARM);
+
+    for (int round = 0; round < 8; round++) begin
+      int unsigned lane = round % 4;
+      bit invert = phy.lanes[lane].invert ^ !round[0];
+      bit msb_first = phy.lanes[lane].msb_first ^ round[0];
+      longint write_edge;
+      longint gap_edge;
+      wait_cycles(30 + $urandom_range(20));
+      @(negedge clk);
+      fork
+        write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * lane),
+                    pho_ref_top::pack_lane(invert, msb_first, 0), write_edge);
+        begin
+          repeat (3) @(negedge clk);
+          phy.hold[lane] = 1'b1;
+          @(negedge clk);
+          phy.hold[lane] = 1'b0;
+          phy.lanes[lane].invert    = invert;
+          phy.lanes[lane].msb_first = msb_first;
+          @(negedge clk);
+          gap_edge = model.cycle;
+          if (!model.align.lane_valid[lane]) gaps++;
+        end
+      join
+      checks++;
+      if (write_edge != gap_edge) fail($sformatf("test: lane write at edge %0d, gap at %0d", write_edge, gap_edge));
+      for (int shot = 0; shot < 2; shot++) begin
+        void'(inject(0, lane, 1, SMOKE_PATTERN, 24, $urandom_range(31)));
+        wait_cycles(40);
+      end
+    end
+    checks++;
+    if (gaps != 8) fail($sformatf("test: only %0d of 8 lane writes met a valid gap", gaps));
+    if (model.align.loss_count[0] != 0) fail("model: the group lost alignment");
+    final_checks(16);
+  endtask
+
+  // GROUP_STATUS against the model over the read window
+  task automatic plan_check_group_status(input int unsigned g, input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    bit found = 1'b0;
+    read_reg(16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g + 'h18), data, setup_edge,
+             done_edge);
+    for (longint c = setup_edge - 4; c <= done_edge; c++) begin
+      pho_align_state_e state;
+      int unsigned ref_lane;
+      int unsigned phase;
+      model.status_at(g, c, state, ref_lane, phase);
+      if (data[1:0] == state) found = 1'b1;
+    end
+    checks++;
+    if (!found) fail($sformatf("%s: group %0d state reads %0d, model %0s", what, g, data[1:0],
+                               model.align.state[g].name()));
+  endtask
+
+  // GROUP_EVENTS bits against what the test expects, then cleared
+  task automatic plan_check_events(input int unsigned g, input logic [3:0] expected, input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    logic [15:0] base = 16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g);
+    read_reg(base + 16'h1C, data, setup_edge, done_edge);
+    checks++;
+    if (data[3:0] !== expected) begin
+      fail($sformatf("%s: group %0d events read %04b, expected %04b", what, g, data[3:0], expected));
+    end
+    write_reg(base + 16'h1C, 32'hF);
+  endtask
+
+  // dense triggers on group 0, one a word, so that any word the design delivers and the model
+  // does not, or the other way round, shows at the outputs
+  task automatic plan_dense_setup(input int unsigned lanes, input bit auto_realign, input int unsigned down);
+    for (int l = 0; l < int'(lanes); l++) set_lane(l, 1'b0, l[0], down);
+    set_group(0, 0, lanes, 64, 24, auto_realign);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h5, 64'h7, 8, 1'b0);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+  endtask
+
+  // a realign whose completion edge is one before, at and one after the end of settle
+  task automatic test_plan_realign_lock();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    int deltas[6] = '{-1, 0, 1, 0, 1, -1};
+    phy_group(0, 4, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(4, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    foreach (deltas[round]) begin
+      longint lock_end;
+      longint target;
+      longint realign_edge;
+      pho_align_state_e state;
+      int unsigned ref_lane;
+      int unsigned phase;
+      wait_cycles(30 + $urandom_range(30));
+      realign_group(0);
+      while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      lock_end = model.align.lock_cycle[0] + SETTLE_CYCLES;
+      target = lock_end + deltas[round];
+
+      // a request placed after edge P completes at P+5
+      while (edge_count < target - 5) @(negedge clk);
+      write_timed(16'(pho_ref_top::REG_GROUP_BASE + 'h20), 32'h1, realign_edge);
+      checks++;
+      if (realign_edge != target) fail($sformatf("test: realign at edge %0d, wanted %0d", realign_edge, target));
+      model.status_at(0, realign_edge, state, ref_lane, phase);
+      if (state != ALIGN_SEARCH) fail($sformatf("model: state %0s after a realign at edge %0d", state.name(),
+                                                realign_edge));
+      plan_check_group_status(0, "after the realign");
+      wait_locked(0, 800);
+      plan_check_group_status(0, "locked again");
+      wait_cycles(40);
+    end
+    final_checks(100);
+  endtask
+
+  // a lane goes down on a group without auto_realign, and the group is disabled one cycle
+  // before the loss and while it is lost
+  task automatic test_plan_disable_loss();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    int deltas[4] = '{-1, 1, 6, 30};
+    phy_group(0, 4, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(4, 1'b0, 0);
+    set_lane(1, 1'b0, 1'b1, 8);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    plan_check_events(0, 4'b0000, "locked");
+    foreach (deltas[round]) begin
+      longint loss_cycle;
+      longint disable_edge;
+      int unsigned losses = model.align.loss_count[0];
+      wait_cycles(40 + $urandom_range(20));
+
+      // lane 1 sends no word from edge P+2, so it is down from edge P+10
+      @(negedge clk);
+      loss_cycle = edge_count + 2 + 8;
+      phy.lanes[1].stopped = 1'b1;
+      while (edge_count < loss_cycle + deltas[round] - 5) @(negedge clk);
+      group_word[0][0] = 1'b0;
+      write_timed(16'(pho_ref_top::REG_GROUP_BASE), group_word[0], disable_edge);
+      phy.lanes[1].stopped = 1'b0;
+      checks++;
+      if (disable_edge != loss_cycle + deltas[round]) begin
+        fail($sformatf("test: disable at edge %0d, loss at %0d, wanted %0d apart", disable_edge, loss_cycle,
+                       deltas[round]));
+      end
+      if (model.align.loss_count[0] != losses + (deltas[round] > 0)) begin
+        fail($sformatf("model: %0d losses for a disable %0d cycles after the loss", model.align.loss_count[0] - losses,
+                       deltas[round]));
+      end
+      wait_cycles(10);
+      plan_check_group_status(0, "disabled");
+      plan_check_events(0, {3'b000, deltas[round] > 0}, "disabled");
+
+      // enabled again, the lost flag is gone and nothing is suppressed
+      enable_group(0, 1'b1);
+      wait_locked(0, 800);
+      checks++;
+      if (model.align.lost[0]) fail("model: group 0 lost after it was enabled again");
+      wait_cycles(60);
+    end
+    final_checks(100);
+  endtask
+
+  // a lane that misses the search window, and one whose hit lands on the last cycle of the
+  // window or the cycle after it
+  task automatic plan_hold(input int unsigned lane, input int unsigned cycles);
+    if (cycles == 0) return;
+    phy.hold[lane] = 1'b1;
+    repeat (cycles) @(negedge clk);
+    phy.hold[lane] = 1'b0;
+  endtask
+
+  task automatic test_plan_search_window();
+    int unsigned skews[] = '{0, 256};
+    int unsigned natural = 0;
+    int unsigned on_last = 0;
+    int unsigned after_last = 0;
+    int unsigned errors_before;
+    phy_group(0, 2, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(2, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    plan_check_events(0, 4'b0000, "first lock");
+
+    // round 0 measures lane 1's hit after lane 0's, later rounds hold lane 1 so that it hits
+    // on the last cycle of the window or one cycle later
+    for (int round = 0; round < 14; round++) begin
+      longint first_hit;
+      int unsigned hold;
+      errors_before = model.align.error_count[0];
+      wait_cycles(20 + $urandom_range(40));
+      realign_group(0);
+      while (!model.align.window_open[0]) @(negedge clk);
+      first_hit = model.cycle;
+      if (!model.align.lane_hit[0] || model.align.lane_hit[1] || round == 0) begin
+        hold = 0;
+      end else begin
+        hold = SEARCH_WINDOW_CYCLES + round % 2 - natural;
+      end
+      plan_hold(1, hold);
+      while (model.align.state[0] == ALIGN_SEARCH && model.align.error_count[0] == errors_before &&
+             model.cycle < first_hit + 20) @(negedge clk);
+
+      // lane 0 is held as long, so the skew is 256 UI again at the end of settle
+      plan_hold(0, hold);
+      if (round == 0) begin
+        natural = int'(model.align.lock_cycle[0] - first_hit);
+        $display("lane 1 hits %0d cycles after lane 0", natural);
+        checks++;
+        if (model.align.state[0] != ALIGN_SETTLE || natural < 5 || natural > 9) begin
+          fail($sformatf("test: lane 1 hits %0d cycles after lane 0 in state %0s", natural,
+                         model.align.state[0].name()));
+          break;
+        end
+      end else if (hold == 0) begin
+        $display("lane 1 hit first");
+      end else if (model.align.error_count[0] != errors_before) begin
+        if (hold == SEARCH_WINDOW_CYCLES + 1 - natural) after_last++;
+        $display("hold %0d: window missed, first hit at %0d", hold, first_hit);
+      end else if (model.align.lock_cycle[0] == first_hit + SEARCH_WINDOW_CYCLES) begin
+        on_last++;
+        $display("hold %0d: lane 1 hits on the last cycle of the window, first hit at %0d", hold, first_hit);
+      end else begin
+        $display("hold %0d: lock cycle %0d for a first hit at %0d", hold, model.align.lock_cycle[0], first_hit);
+      end
+      wait_locked(0, 800);
+      wait_cycles(20);
+      plan_check_group_status(0, "after the search");
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, 1'b0}, "after the search");
+    end
+    checks++;
+    if (on_last < 2 || after_last < 2) begin
+      fail($sformatf("model: %0d locks on the last cycle of the window, %0d misses by one cycle", on_last,
+                     after_last));
+    end
+
+    // a lane without the marker never locks the group
+    phy.lanes[1].marker_start = longint'(1) << 50;
+    errors_before = model.align.error_count[0];
+    realign_group(0);
+    wait_cycles(300);
+    plan_check_group_status(0, "lane without the marker");
+    checks++;
+    if (model.align.error_count[0] < errors_before + 5) fail("model: too few window misses without the marker");
+    plan_check_events(0, 4'b0010, "lane without the marker");
+    final_checks(20);
+  endtask
+
+  // level 1 passes its maximum in the last cycle of its timeout, so both restart it at one
+  // boundary, and level 2 counts two events from that boundary on
+  task automatic test_plan_max_timeout();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    logic [31:0] select[4];
+    int unsigned two = 0;
+    phy_group(0, 4, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    for (int l = 0; l < 4; l++) set_lane(l, 1'b0, l[0], 0);
+    set_group(0, 0, 4, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    select[0] = select_xtrig(0);
+    for (int s = 1; s < 4; s++) select[s] = select_lane(NEVER);
+    set_level(0, select, 16'hAAAA, 1, 0, 0, 0, 0, 0);
+    select[0] = select_lane(NEVER);
+    set_level(1, select, 16'hAAAA, 1, 0, 32 * 8 + 5, 10, 2, 0);
+    select[0] = select_xtrig(0);
+    set_level(2, select, 16'hAAAA, 2, 0, 0, 0, 0, 0);
+    set_seq(2, 1'b0);
+    set_trig(0, 1'b1, 2);
+    set_trig(1, 1'b1, 0);
+    set_xtrig(0, 1'b1, 1'b0, 1'b0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+
+    for (int round = 0; round < 4; round++) begin
+      longint start;
+      longint first_event;
+      command(round == 0 ? CMD_ARM : CMD_REARM);
+      wait_cycles(20);
+      start = edge_count;
+
+      // events sampled at T0, T0+10 and T0+11
+      @(negedge clk);
+      first_event = edge_count + 2;
+      xtrig_density[0] = 100;
+      @(negedge clk);
+      xtrig_density[0] = 0;
+      repeat (9) @(negedge clk);
+      xtrig_density[0] = 100;
+      repeat (2) @(negedge clk);
+      xtrig_density[0] = 0;
+      wait_cycles(40);
+      foreach (model.completion_log[i]) begin
+        if (model.completion_log[i].cycle > start && model.completion_log[i].level == 2) two++;
+      end
+
+      // the maximum passes in T0+9 and the timeout falls due at the boundary of T0+10
+      checks++;
+      if (model.level_at(first_event + 8) != 1 || model.level_at(first_event + 9) != 2) begin
+        fail($sformatf("test: level %0d after T0+8 and %0d after T0+9, wanted 1 and 2",
+                       model.level_at(first_event + 8), model.level_at(first_event + 9)));
+      end
+    end
+    checks++;
+    if (two != 4) fail($sformatf("model: level 2 completed %0d times in 4 rounds", two));
+    final_checks(8);
+  endtask
+
+  function automatic string plan_delta(input int delta);
+    return $sformatf("%s%0d", (delta < 0) ? "-" : "+", (delta < 0) ? -delta : delta);
+  endfunction
+
+  // CAPTURE_STATUS read now, against the model
+  task automatic plan_capture_status(input string what, output logic [31:0] data, output longint done_edge);
+    longint setup_edge;
+    read_reg(pho_ref_capture::REG_STATUS, data, setup_edge, done_edge);
+    void'(capture_status_matches(data, done_edge, what));
+  endtask
+
+  // a one-cycle event of input 0 sampled at edge P+2, for the negedge after edge P
+  task automatic plan_event_at_next();
+    xtrig_density[0] = 100;
+    @(negedge clk);
+    xtrig_density[0] = 0;
+  endtask
+
+  // a capture of 16 entries from its trigger whose last entry is of cycle Tl, then a command
+  // completing at edge Tl + delta; returns the edge of the command and its pslverr
+  task automatic plan_command_at_end(input logic [31:0] bits, input int delta, output longint last_cycle,
+                                     output longint command_edge, output logic err);
+    logic [31:0] rdata;
+    longint setup_edge;
+    longint event_edge;
+    @(negedge clk);
+    event_edge = edge_count + 2;
+    plan_event_at_next();
+    last_cycle = event_edge + 15;
+
+    // a request placed after edge P completes at edge P+5
+    while (edge_count < last_cycle + delta - 5) @(negedge clk);
+    apb_transfer(1'b1, pho_ref_top::REG_CONTROL, bits, 4'hF, rdata, err, setup_edge, command_edge);
+    checks++;
+    if (command_edge != last_cycle + delta) begin
+      fail($sformatf("test: command at edge %0d, wanted Tl%s = %0d", command_edge, plan_delta(delta), last_cycle + delta));
+    end
+    if (delta > 0 && model.capture.end_cycle != last_cycle) begin
+      fail($sformatf("test: the capture ended in cycle %0d, wanted %0d", model.capture.end_cycle, last_cycle));
+    end
+  endtask
+
+  // the drain checked, or, when the design does not drain, a reset so that the next round
+  // starts clean
+  task automatic plan_drain_or_reset(input string what);
+    capture_wait_state(CAPTURE_DONE, what, 3000);
+    if (model.capture.state == CAPTURE_DONE) begin
+      capture_check(what, 0);
+      clear_irq_drain(what);
+    end else begin
+      apply_reset(4);
+      capture_dense_config(1);
+    end
+  endtask
+
+  // an arm or rearm completing from two cycles before a capture's last entry to eight after it
+  task automatic test_plan_capture_arm_end();
+    int deltas[$] = '{-2, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8};
+    int unsigned skipped = 0;
+    int unsigned refused = 0;
+    int unsigned abandoned = 0;
+    capture_dense_setup(100, 100, 16);
+    foreach (deltas[round]) begin
+      longint last_cycle;
+      longint arm_edge;
+      logic err;
+      logic [31:0] data;
+      longint done_edge;
+      int unsigned abandoned_before;
+      int unsigned skipped_before;
+      capture_settings(1'b1, PRETRIGGER_MAX, CAPTURE_BASE);
+      capture_arm(CMD_ARM);
+      wait_cycles(40 + $urandom_range(10));
+      abandoned_before = model.capture.captures_abandoned;
+      skipped_before   = model.capture.arms_skipped;
+      plan_command_at_end(round[0] ? CMD_REARM : CMD_ARM, deltas[round], last_cycle, arm_edge, err);
+      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("arm at Tl%s", plan_delta(deltas[round])), data, done_edge);
+
+      checks++;
+      if (deltas[round] <= 0) begin
+        abandoned++;
+        if (err !== 1'b0 || model.capture.captures_abandoned != abandoned_before + 1) begin
+          fail($sformatf("arm at Tl%s: pslverr %0b, the capture was not abandoned", plan_delta(deltas[round]), err));
+        end
+        command(CMD_DISARM);
+        wait_cycles(10);
+        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm after the arm at Tl%s", plan_delta(deltas[round])));
+      end else begin
+        if (deltas[round] <= 6) begin
+          skipped++;
+          if (err !== 1'b0 || model.capture.arms_skipped != skipped_before + 1) begin
+            fail($sformatf("test: arm at Tl%s gave pslverr %0b, the model skipped %0d", plan_delta(deltas[round]), err,
+                           model.capture.arms_skipped - skipped_before));
+          end
+        end else begin
+          refused++;
+          if (err !== 1'b1) fail($sformatf("arm at Tl%s: not refused", plan_delta(deltas[round])));
+        end
+        plan_drain_or_reset($sformatf("arm at Tl%s", plan_delta(deltas[round])));
+      end
+    end
+    checks++;
+    if (abandoned != 3 || skipped != 6 || refused != 2) fail("test: outcomes not reached");
+    capture_end_checks(8, 8);
+  endtask
+
+  // CAPTURE_STATUS in each cycle after an arm and a disarm, and a disarm at a capture's last entry
+  task automatic test_plan_capture_disarm_status();
+    int deltas[$] = '{-1, 0, 1, 2};
+    bit seen[2][16];
+    int unsigned missing = 0;
+    capture_dense_setup(100, 100, 16);
+    capture_settings(1'b1, 100, CAPTURE_BASE);
+    for (int i = 0; i < 16; i++) begin
+      seen[0][i] = 1'b0;
+      seen[1][i] = 1'b0;
+    end
+
+    // reads that show the status of edges W + 3 to W + 8 at least
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] data;
+      longint arm_edge;
+      longint disarm_edge;
+      longint done_edge;
+      axi_mem.clear();
+      write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+      wait_cycles(round);
+      plan_capture_status($sformatf("arm, round %0d", round), data, done_edge);
+      if (done_edge - 3 - arm_edge < 16) seen[0][done_edge - 3 - arm_edge] = 1'b1;
+      wait_cycles(40);
+      write_timed(pho_ref_top::REG_CONTROL, CMD_DISARM, disarm_edge);
+      wait_cycles(round);
+      plan_capture_status($sformatf("disarm, round %0d", round), data, done_edge);
+      if (done_edge - 3 - disarm_edge < 16) seen[1][done_edge - 3 - disarm_edge] = 1'b1;
+      wait_cycles(20);
+    end
+    for (int k = 3; k <= 8; k++) begin
+      if (!seen[0][k] || !seen[1][k]) begin
+        missing++;
+        $display("status of edge W+%0d not read after an arm (%0b) or a disarm (%0b)", k, seen[0][k], seen[1][k]);
+      end
+    end
+    checks++;
+    if (missing != 0) fail($sformatf("test: %0d status cycles after a command not read", missing));
+
+    // a disarm at Tl - 1 and Tl abandons the capture, at Tl + 1 and Tl + 2 it drains
+    foreach (deltas[round]) begin
+      longint last_cycle;
+      longint disarm_edge;
+      logic err;
+      logic [31:0] data;
+      longint done_edge;
+      int unsigned abandoned_before;
+      capture_settings(1'b1, PRETRIGGER_MAX, CAPTURE_BASE);
+      capture_arm(CMD_ARM);
+      wait_cycles(40);
+      abandoned_before = model.capture.captures_abandoned;
+      plan_command_at_end(CMD_DISARM, deltas[round], last_cycle, disarm_edge, err);
+      for (int r = 0; r < 4; r++) plan_capture_status($sformatf("disarm at Tl%s", plan_delta(deltas[round])), data, done_edge);
+      checks++;
+      if (deltas[round] <= 0) begin
+        if (model.capture.captures_abandoned != abandoned_before + 1) begin
+          fail($sformatf("test: the disarm at Tl%s did not abandon the capture", plan_delta(deltas[round])));
+        end
+        wait_cycles(20);
+        capture_expect_status(CAPTURE_IDLE, 1'b0, $sformatf("disarm at Tl%s", plan_delta(deltas[round])));
+      end else begin
+        if (model.capture.captures_abandoned != abandoned_before) begin
+          fail($sformatf("test: the disarm at Tl%s abandoned the capture", plan_delta(deltas[round])));
+        end
+        plan_drain_or_reset($sformatf("disarm at Tl%s", plan_delta(deltas[round])));
+      end
+    end
+    capture_end_checks(2, 2);
+  endtask
+
+  // the reference lane of a locked two-lane group held until the other lane holds exactly
+  // `target` unread words, then the other lane held as long, which restores the skew
+  task automatic test_plan_fifo(input int unsigned target);
+    int unsigned skews[] = '{0, 100};
+    int unsigned steady;
+    int unsigned hold;
+    int unsigned losses;
+    int unsigned overflows;
+    int unsigned errors_before;
+    phy_group(0, 2, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(2, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    wait_cycles(60);
+    plan_check_events(0, 4'b0000, "locked");
+    for (int round = 0; round < 3; round++) begin
+      steady = model.align.lane_unread[0];
+      checks++;
+      if (model.align.ref_lane[0] != 1 || steady < 2 || steady > 8) begin
+        fail($sformatf("test: reference lane %0d, lane 0 holds %0d unread words", model.align.ref_lane[0], steady));
+        break;
+      end
+      losses = model.align.loss_count[0];
+      overflows = model.align.overflow_count[0];
+      errors_before = model.align.error_count[0];
+      model.align.lane_unread_peak[0] = 0;
+
+      // one held cycle adds one unread word for good
+      hold = 0;
+      while (model.align.lane_unread[0] < target && model.align.loss_count[0] == losses && hold < 20) begin
+        plan_hold(1, 1);
+        hold++;
+        wait_cycles(3);
+        $display("%0d: lane 0 holds %0d unread words after %0d held cycles of lane 1", model.cycle,
+                 model.align.lane_unread[0], hold);
+      end
+      if (target <= FIFO_DEPTH) wait_cycles(40);
+      checks++;
+      if (model.align.lane_unread_peak[0] != target) begin
+        fail($sformatf("test: lane 0 held at most %0d unread words, wanted %0d", model.align.lane_unread_peak[0], target));
+      end
+      if (target > FIFO_DEPTH) begin
+        if (model.align.overflow_count[0] != overflows + 1 || model.align.loss_count[0] != losses + 1) begin
+          fail($sformatf("model: %0d overflows and %0d losses at %0d unread words",
+                         model.align.overflow_count[0] - overflows, model.align.loss_count[0] - losses, target));
+        end
+      end else if (model.align.overflow_count[0] != overflows || model.align.loss_count[0] != losses) begin
+        fail($sformatf("model: overflow or loss at %0d unread words", target));
+      end
+      plan_hold(0, hold);
+      wait_locked(0, 800);
+      wait_cycles(60);
+
+      check_counters($sformatf("after %0d unread words", target));
+
+      // the search after a loss can miss its window while lane 1 is still behind
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, target > FIFO_DEPTH},
+                        $sformatf("%0d unread words", target));
+      $display("round %0d: lane 0 held %0d unread words, %0d in steady state", round, target, steady);
+    end
+    final_checks(100);
+  endtask
+
+  // the reference lane held during settle and the other lane as long after it, so that the
+  // other lane's FIFO rises to its limit or over it before the end of settle
+  task automatic test_plan_settle_overflow();
+    int unsigned skews[] = '{0, 320};
+    int unsigned holds[10] = '{3, 5, 6, 7, 7, 6, 5, 6, 7, 6};
+    int unsigned overflowed = 0;
+    int unsigned at_limit = 0;
+    phy_group(0, 2, skews, 100, 0, 1600, 24);
+    apply_reset(4);
+    plan_dense_setup(2, 1'b1, 0);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    plan_check_events(0, 4'b0000, "first lock");
+    foreach (holds[round]) begin
+      int unsigned errors_before;
+      int unsigned overflows;
+      wait_cycles(30 + $urandom_range(30));
+      realign_group(0);
+      while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      errors_before = model.align.error_count[0];
+      overflows = model.align.overflow_count[0];
+      model.align.lane_unread_peak[0] = 0;
+      plan_hold(1, holds[round]);
+      plan_hold(0, holds[round]);
+      while (model.align.state[0] == ALIGN_SETTLE) @(negedge clk);
+      if (model.align.overflow_count[0] != overflows) begin
+        overflowed++;
+        checks++;
+        if (model.align.error_count[0] != errors_before + 1) fail("model: an overflow in settle gave no error");
+      end else if (model.align.lane_unread_peak[0] == FIFO_DEPTH) begin
+        at_limit++;
+      end
+      $display("%0d: hold %0d: lane 0 held up to %0d unread words in settle, %0d overflows, %0d errors, state %0s",
+               edge_count, holds[round], model.align.lane_unread_peak[0], model.align.overflow_count[0] - overflows,
+               model.align.error_count[0] - errors_before, model.align.state[0].name());
+      wait_locked(0, 800);
+      wait_cycles(20);
+      plan_check_group_status(0, "after settle");
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, 1'b0}, "after settle");
+    end
+    checks++;
+    if (overflowed < 2 || at_limit < 1) begin
+      fail($sformatf("test: %0d overflows in settle, %0d settles at exactly %0d unread words", overflowed, at_limit,
+                     FIFO_DEPTH));
+    end
+    final_checks(100);
+  endtask
+
+  task automatic run_plan_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "plan_lane_down": test_plan_lane_down();
+      "plan_xtrig_invert": test_plan_xtrig_invert();
+      "plan_count": test_plan_count();
+      "plan_disarm_completion": test_plan_disarm_completion();
+      "plan_pprot": test_plan_pprot();
+      "plan_lane_setting": test_plan_lane_setting();
+      "plan_realign_lock": test_plan_realign_lock();
+      "plan_disable_loss": test_plan_disable_loss();
+      "plan_search_window": test_plan_search_window();
+      "plan_max_timeout": test_plan_max_timeout();
+      "plan_capture_arm_end": test_plan_capture_arm_end();
+      "plan_fifo_16": test_plan_fifo(FIFO_DEPTH);
+      "plan_fifo_17": test_plan_fifo(FIFO_DEPTH + 1);
+      "plan_settle_overflow": test_plan_settle_overflow();
+      "plan_capture_disarm_status": test_plan_capture_disarm_status();
+      default: found = 1'b0;
+    endcase
+  endtask
