@@ -879,9 +879,28 @@ File                        Source text                       Reason
 Coverage shortfalls
 -------------------
 
-No unit is below the target.
+The only complete run so far covers the unit testbenches, on the RTL before
+the integration of the group matcher, dictionary and capture changes of the
+same day. The top-level coverage build did not finish on the shared machine
+within 45 minutes, so the units without a testbench of their own have no
+counters yet, and no covergroup bin has been read. The figures of that run are
+in the README.
+
+==============  =============================================================
+Unit            Reason
+==============  =============================================================
+``ingress``     85.7% of lines. The saturation of the gap counter needs a lane
+                without a valid word for 511 cycles. No unit test holds a lane
+                idle that long. Top-level tests with lanes outside every group
+                may reach it, which is not measured yet.
+``sync_reset``  No counters. The reset synchronizer is instantiated only in the
+                top-level builds.
+``top``         No counters. ``pho_trig_top`` is instantiated only in the
+                top-level builds.
+==============  =============================================================
 
 Cover bins not reached
 ----------------------
 
-Every bin is reached.
+No bin has been read, because the top-level coverage build has not finished,
+and ``make coverage`` fails on the missing bins.
