@@ -903,9 +903,6 @@ module tb_top #(
   `include "tb_top_capture.svh"
   `include "tb_top_plan.svh"
   `include "tb_top_tests.svh"
-  // verilator coverage_on
-  `include "tb_top_cover.svh"
-  // verilator coverage_off
   `include "tb_top_cover_tests.svh"
 
   initial begin
@@ -966,6 +963,10 @@ module tb_top #(
     $finish;
   end
 
+
+  // verilator coverage_on
+  `include "tb_top_cover.svh"
+  // verilator coverage_off
 endmodule
 
 // the 4-lane build under the same testbench

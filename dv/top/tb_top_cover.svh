@@ -99,18 +99,34 @@
     cp_lanes: coverpoint lanes {bins lanes[] = {[1 : MAX_LANES]};}
   endgroup
 
-  cg_skew_limit      cover_skew_limit = new();
-  cg_advances        cover_advances = new();
-  cg_capture_trigger cover_capture_trigger = new();
-  cg_commit_trigger  cover_commit_trigger = new();
-  cg_armed_loss      cover_armed_loss = new();
-  cg_lane_offset     cover_lane_offset = new();
-  cg_group_offset    cover_group_offset = new();
-  cg_dict_length     cover_dict_length = new();
-  cg_dict_insert     cover_dict_insert = new();
-  cg_axi             cover_axi = new();
-  cg_bresp           cover_bresp = new();
-  cg_group_size      cover_group_size = new();
+  cg_skew_limit cover_skew_limit;
+  cg_advances cover_advances;
+  cg_capture_trigger cover_capture_trigger;
+  cg_commit_trigger cover_commit_trigger;
+  cg_armed_loss cover_armed_loss;
+  cg_lane_offset cover_lane_offset;
+  cg_group_offset cover_group_offset;
+  cg_dict_length cover_dict_length;
+  cg_dict_insert cover_dict_insert;
+  cg_axi cover_axi;
+  cg_bresp cover_bresp;
+  cg_group_size cover_group_size;
+
+  // built by the sampling process, so that the stimulus processes keep their random seeds
+  function automatic void cover_create();
+    cover_skew_limit = new();
+    cover_advances = new();
+    cover_capture_trigger = new();
+    cover_commit_trigger = new();
+    cover_armed_loss = new();
+    cover_lane_offset = new();
+    cover_group_offset = new();
+    cover_dict_length = new();
+    cover_dict_insert = new();
+    cover_axi = new();
+    cover_bresp = new();
+    cover_group_size = new();
+  endfunction
 
   // monitor state between samples
   pho_align_state_e cover_state_last[NUM_GROUPS];
@@ -232,6 +248,7 @@
   endfunction
 
   always @(negedge clk) begin
+    if (cover_bresp == null) cover_create();
     if (high_run == 2) cover_reset();
     if (high_run >= 3 && model.cycle == edge_count) begin
       bit trigger;
@@ -263,5 +280,7 @@
 
   // write responses at the port
   always @(posedge clk) begin
-    if (rst_n && m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1) cover_bresp.sample(m_axi_bresp);
+    if (cover_bresp != null && rst_n && m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1) begin
+      cover_bresp.sample(m_axi_bresp);
+    end
   end
