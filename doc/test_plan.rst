@@ -828,9 +828,13 @@ of a module counts as reached when any instance in any build reached it. The
 figures are given per unit, with the units and their files as in
 ``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit (the
 package and ``pho_trig_top``) form the unit ``top``. Bound checkers and the
-macro models are not counted. Logic that a build parameter removes is not
-elaborated in that build and has no counters there. The target is 90% of the
-lines and 90% of the branches in every unit.
+macro models are not counted, and the top-level testbench keeps its own and
+the model's code out of the counts with ``coverage_off`` comments. Verilator
+counts the statements of procedural blocks and the arms of ``if`` and
+``case`` statements, so continuous assignments carry no line counter. Logic
+that a build parameter removes is not elaborated in that build and has no
+counters there. The target is 90% of the lines and 90% of the branches in
+every unit.
 
 The covergroups of the top-level testbench (``tb_top_cover.svh``) are sampled
 after the model's update of each cycle, from the model, the PHY lane models
@@ -904,9 +908,28 @@ File                        Source text                       Reason
 Coverage shortfalls
 -------------------
 
-No unit is below the target.
+The only complete run so far covers the unit testbenches, on the RTL before
+the integration of the group matcher, dictionary and capture changes of the
+same day. The top-level coverage build did not finish on the shared machine
+within 45 minutes, so the units without a testbench of their own have no
+counters yet, and no covergroup bin has been read. The figures of that run are
+in the README.
+
+==============  =============================================================
+Unit            Reason
+==============  =============================================================
+``ingress``     85.7% of lines. The saturation of the gap counter needs a lane
+                without a valid word for 511 cycles. No unit test holds a lane
+                idle that long. Top-level tests with lanes outside every group
+                may reach it, which is not measured yet.
+``sync_reset``  No counters. The reset synchronizer is instantiated only in the
+                top-level builds.
+``top``         No counters. ``pho_trig_top`` is instantiated only in the
+                top-level builds.
+==============  =============================================================
 
 Cover bins not reached
 ----------------------
 
-Every bin is reached.
+No bin has been read, because the top-level coverage build has not finished,
+and ``make coverage`` fails on the missing bins.
