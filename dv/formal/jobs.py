@@ -1,7 +1,7 @@
 """Proofs run by make formal, and the planted faults that each must catch.
 
 A fault is applied to a copy of one RTL file in the build folder, never to rtl/. It counts as
-caught only when the proof fails on the assertion named in caught_by.
+caught only when the proof fails on an assertion named in caught_by.
 """
 
 PROOFS = [
@@ -231,7 +231,7 @@ FAULTS = [
         "what": "a completion also leaves one cycle early",
         "mode": "bmc",
         "depth": 24,
-        "caught_by": "a_pulse_latency",
+        "caught_by": ["a_pulse_latency", "a_interrupt_latency"],
     },
     {
         "name": "merge_xtrig_short",

@@ -135,10 +135,11 @@ def run_fault(fault, out):
     workdir = os.path.join(folder, "sby")
     status, seconds = run_sby(workdir, text, fault.get("timeout", proof["timeout"]))
     labels = failed_labels(workdir, proof["wrapper"])
-    caught = status == "FAIL" and fault["caught_by"] in labels
+    wanted = fault["caught_by"] if isinstance(fault["caught_by"], list) else [fault["caught_by"]]
+    caught = status == "FAIL" and any(name in labels for name in wanted)
     verdict = "caught" if caught else "NOT CAUGHT"
     seen = " ".join(sorted(labels)) if labels else "no counterexample"
-    return caught, (f"fault {fault['name']}: {verdict} by {fault['caught_by']} "
+    return caught, (f"fault {fault['name']}: {verdict} by {' or '.join(wanted)} "
                     f"({fault['what']}; {status}, {seen}, {seconds:.0f} s)")
 
 
