@@ -2,7 +2,6 @@ module pho_deskew_group_ctrl
   import pho_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 16,
-    parameter int unsigned LEVEL_W   = 5,
     parameter int unsigned CONSUME_W = 3,
     parameter int unsigned LEAD_W    = SKEW_W + 1,
     parameter int unsigned COUNT_W   = TIMESTAMP_W - OFFSET_W
@@ -22,7 +21,8 @@ module pho_deskew_group_ctrl
     input  logic              [      NUM_LANES-1:0]                     ingress_group_down_s2,
     input  logic              [      NUM_LANES-1:0]                     fifo_group_overflow_s2,
     input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_ready_s2,
-    input  logic              [        LEVEL_W-1:0]                     fifo_group_first_level_s2,
+    input  logic                                                        lane_group_first_start_s2,
+    input  logic              [                1:0]                     lane_group_first_back_s2,
     input  logic              [        COUNT_W-1:0]                     lane_group_first_count_s2,
     input  logic                                                        rank_group_limit_fail,
     input  logic                                                        rank_group_rewind,
@@ -41,7 +41,6 @@ module pho_deskew_group_ctrl
     output logic                                                        group_rank_settle_s2,
     output logic                                                        group_rank_first_s2,
     output logic                                                        group_rank_last_s2,
-    output logic                                                        group_skew_update_s2,
     output logic                                                        group_shift_valid_s2,
     output logic                                                        group_shift_first_s2,
     output logic                                                        group_check_locked,
@@ -55,7 +54,8 @@ module pho_deskew_group_ctrl
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
   localparam int unsigned CONSUMED_W = 6;
   localparam int unsigned ADJUST_W = CONSUMED_W + 2;
-  localparam int unsigned CORRECTION_W = LEVEL_W + OFFSET_W + 2;
+  localparam int unsigned STEP_W = CONSUME_W + 2;
+  localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 1;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
 
   pho_align_state_e                       state_q;
@@ -68,7 +68,6 @@ module pho_deskew_group_ctrl
   logic                                   first_q;
   logic                                   lost_q;
   logic                                   pending_q;
-  logic                                   measured_q;
   logic             [MARKER_PERIOD_W-1:0] monitor_q;
   logic             [     CONSUMED_W-1:0] consumed_q;
   logic             [       OFFSET_W-1:0] phase_q;
@@ -112,6 +111,12 @@ module pho_deskew_group_ctrl
   logic                                   clear;
   logic                                   first_word;
 
+  logic             [        COUNT_W-1:0] base_q;
+  logic                                   start_pending_q;
+  logic             [        COUNT_W-1:0] start_count_q;
+  logic             [                1:0] start_back_q;
+  logic             [         STEP_W-1:0] base_step;
+  logic             [         STEP_W-1:0] step_q;
   logic             [   CORRECTION_W-1:0] correction;
   logic             [    TIMESTAMP_W-1:0] ui_locked;
   logic             [    TIMESTAMP_W-1:0] ui_open;
@@ -134,6 +139,23 @@ module pho_deskew_group_ctrl
       default: high = wide[TIMESTAMP_W-1:SMALL_W];
     endcase
     return {high, low[SMALL_W-1:0]};
+  endfunction
+
+  // the same for a word count and a step of a few words
+  function automatic logic [COUNT_W-1:0] count_add_small(input logic [COUNT_W-1:0] wide,
+                                                         input logic [STEP_W-1:0] offset);
+    logic [          STEP_W:0] low;
+    logic [COUNT_W-STEP_W-1:0] high;
+    low  = {1'b0, wide[STEP_W-1:0]} + {1'b0, offset};
+    high = wide[COUNT_W-1:STEP_W];
+    unique case ({
+      offset[STEP_W-1], low[STEP_W]
+    })
+      2'b01:   high = high + 1'b1;
+      2'b10:   high = high - 1'b1;
+      default: high = wide[COUNT_W-1:STEP_W];
+    endcase
+    return {high, low[STEP_W-1:0]};
   endfunction
 
   // state seen by this reference cycle
@@ -279,7 +301,6 @@ module pho_deskew_group_ctrl
       first_q        <= 1'b0;
       lost_q         <= 1'b0;
       pending_q      <= 1'b0;
-      measured_q     <= 1'b0;
       monitor_q      <= '0;
       consumed_q     <= '0;
       phase_q        <= '0;
@@ -293,7 +314,6 @@ module pho_deskew_group_ctrl
       first_q        <= first_next;
       lost_q         <= lost_next;
       pending_q      <= pending_next;
-      measured_q     <= group_rank_last_s2;
       monitor_q      <= monitor_next;
       consumed_q     <= consumed_next;
       if (checking) begin
@@ -303,13 +323,45 @@ module pho_deskew_group_ctrl
     end
   end
 
+  // words of the first lane before its read pointer, base_q plus the step of the last cycle
+  // the step is added a cycle late and the first lane's hit is taken a cycle late, so that only
+  // registers feed the carry into the upper part; the count is read only when locked, at least
+  // 17 cycles after a hit
+  assign base_step = STEP_W'(consume) - STEP_W'(rewind);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending_q <= 1'b0;
+      start_count_q   <= '0;
+      start_back_q    <= '0;
+    end else begin
+      start_pending_q <= lane_group_first_start_s2;
+      if (lane_group_first_start_s2) begin
+        start_count_q <= lane_group_first_count_s2;
+        start_back_q  <= lane_group_first_back_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+      step_q <= '0;
+    end else begin
+      if (start_pending_q) begin
+        base_q <= count_add_small(start_count_q, step_q - STEP_W'(start_back_q) - STEP_W'(1));
+      end else begin
+        base_q <= count_add_small(base_q, step_q);
+      end
+      step_q <= lane_group_first_start_s2 ? '0 : base_step;
+    end
+  end
+
   // first lane UI count
   // the first lane's words before its read pointer are its word count less its FIFO level
-  assign correction = CORRECTION_W'(signed'(rank_group_delta)) -
-      ((CORRECTION_W'(fifo_group_first_level_s2) + CORRECTION_W'(rewind)) << OFFSET_W);
-  assign ui_locked = add_small(
-      {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction))
-  );
+  assign correction = (CORRECTION_W'(signed'(step_q)) << OFFSET_W) +
+      CORRECTION_W'(signed'(rank_group_delta)) - (CORRECTION_W'(rewind) << OFFSET_W);
+  assign ui_locked = add_small({base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction)));
   assign ui_open = add_small(
       {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, -SMALL_W'(signed'(rank_group_lead))
   );
@@ -343,7 +395,6 @@ module pho_deskew_group_ctrl
   assign group_rank_settle_s2 = settling;
   assign group_rank_first_s2 = settle_count_q == '0;
   assign group_rank_last_s2 = settling && (settle_count_q == SETTLE_W'(SETTLE_CYCLES - 1));
-  assign group_skew_update_s2 = measured_q;
   assign group_shift_valid_s2 = pop;
   assign group_shift_first_s2 = first_word;
   assign group_check_locked = locked_now;
