@@ -6,8 +6,7 @@ The architecture was reviewed before design work began, by working concrete
 cases through it step by step. The detailed rules of the block were later
 reviewed again in the same way. Rows 1 to 9 come from the first review and rows
 10 to 15 from the second. Each row gives the failing case, its severity, the
-fix now in the specification and the test or run that covers it. A run marked
-"not run yet" does not exist in the repository yet.
+fix now in the specification and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +96,8 @@ fix now in the specification and the test or run that covers it. A run marked
      - The whole 4-lane block is laid out first. If it does not close, the
        layout runs unit by unit from one configuration and constraint file,
        and the README says which.
-     - not run yet (layout)
+     - ``make pnr`` (two attempts on the whole 4-lane block, both stopped
+       out of memory in global placement), then ``make pnr-unit-capture``
    * - 10
      - After a restart, the minimum distance was measured from the restart
        boundary, so an event early in the next word was dropped and a trigger
