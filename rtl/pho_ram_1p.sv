@@ -50,7 +50,6 @@ module pho_ram_1p #(
 
     logic [FULL_ADDR_W-1:0]                 addr_full;
     logic [      ROW_W-1:0]                 row;
-    logic [      ROW_W-1:0]                 row_q;
     logic [ FULL_WIDTH-1:0]                 wdata_full;
     /* verilator lint_off UNUSEDSIGNAL */
     // padding bits of the last column are written as zero and never read
@@ -60,13 +59,6 @@ module pho_ram_1p #(
     assign addr_full  = FULL_ADDR_W'(addr);
     assign row        = addr_full[FULL_ADDR_W-1-:ROW_W];
     assign wdata_full = FULL_WIDTH'(wdata);
-
-    // row select for the read mux
-    always_ff @(posedge clk) begin
-      if (en) begin
-        row_q <= row;
-      end
-    end
 
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
       logic row_en;
@@ -96,7 +88,20 @@ module pho_ram_1p #(
       end
     end
 
-    assign rdata = rdata_row[row_q][WIDTH-1:0];
+    // read mux, only where there is more than one row
+    if (ROWS == 1) begin : g_one_row
+      assign rdata = rdata_row[0][WIDTH-1:0];
+    end else begin : g_row_select
+      logic [ROW_W-1:0] row_q;
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          row_q <= row;
+        end
+      end
+
+      assign rdata = rdata_row[row_q][WIDTH-1:0];
+    end
 
   end
 
