@@ -106,6 +106,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Regression seeds with wrong results | `make regress` found seeds that fail: a capture drain that stops with WVALID held and 32 bursts outstanding (seed 1001, and 1008 on a later bench), captured words of some lanes that differ from the model (1004, 1005), a missing trigger (1000, 1008) and hit or suppressed counters off by a few (1002, 1005). The causes are not found. Each seed is kept as a named test (`top_regress_<seed>`). Because these include a hang and data corruption, this version is not a release. |
+| Deskew FIFO overflow in a lost group | When a lane of a group that is held lost reaches 17 unread words, the FIFO overwrites its oldest unread entry instead of dropping the word of that cycle as the specification gives, so the lane then reads words 16 places later. The reference model keeps the lost word instead. The two agree only at a lag of exactly 32 words, which explains the suppressed counter of seed 1002 and the captured words of seed 1000. |
 | Timing at 575 MHz | Missed before layout in the whole builds after the third restructuring of the sequencer loop and the deskew reference-lane choice, by the figures under Measured results. The sequencer alone and every unit alone meet the clock. |
 | 4-lane layout | Not completed. Both attempts of `make pnr` were stopped out of memory in global placement on a shared machine. The layout was then run unit by unit, and only the capture unit was laid out. |
 | Hold at the fast corner | The capture unit laid out alone misses hold by 54.9 ps on paths from its input ports, whose minimum input delay is 0 against the propagated clock, after the repair stopped at its buffer limit. |
@@ -137,9 +138,12 @@ the last changes of this version and were not repeated.
 |---|---|---|---|
 | Worst setup slack, sequencer alone | 0 ps or more | +51.9 ps (TNS 0), worst path `level_position_s15` to `u_loop.loop_window`; -15.6 ps built flat | `make synth-seq` |
 | Size, sequencer alone | none | 338,050 cells, 55,517 registers, 50,244 µm² | `make synth-seq` |
-| Worst setup slack, 4-lane build | 0 ps or more | -121.0 ps (TNS -11,120 ps), missed, in `u_seq.u_loop` (`loop_entry_hot_compare` to `loop_level_hot`), with the deskew modules also kept as blocks (`SYNTH_KEEP="pho_seq_* pho_deskew_*"`) | `make synth-4lane` |
-| Size, 4-lane build | none | 512,280 cells, 84,803 registers, 121,322 µm², 101 macros (80 register files of 128x64, 16 RAMs of 256x32, 5 RAMs of 2048x39) | `make synth-4lane` |
-DEFAULT_ROWS
+| Worst setup slack, 4-lane build | 0 ps or more | -52.0 ps (TNS -236.3 ps), missed, in the deskew first-lane UI count (`u_deskew.g_group[1].u_group_ctrl.step_q` to `base_q`); with the deskew modules also kept as blocks (`SYNTH_KEEP="pho_seq_* pho_deskew_*"`) it was -121.0 ps in the sequencer loop | `make synth-4lane` |
+| Size, 4-lane build | none | 511,813 cells, 84,822 registers, 121,337 µm², 101 macros (80 register files of 128x64, 16 RAMs of 256x32, 5 RAMs of 2048x39) | `make synth-4lane` |
+| Worst setup slack, trigger-only build | 0 ps or more | -102.1 ps (TNS -1,847.9 ps), missed, in the same deskew first-lane UI count (`u_deskew.g_group[2].u_group_ctrl.step_q` to `base_q`) | `make synth-trig-only` |
+| Size, trigger-only build | none | 950,540 cells, 114,374 registers, 137,592 µm², no macro | `make synth-trig-only` |
+| Worst setup slack, default build | 0 ps or more | -131.1 ps (TNS -25,860 ps), missed, in the sequencer loop (`u_seq/u_loop/loop_entry_hot_compare` to `loop_level_hot`), although the same loop meets the clock by 51.9 ps in the sequencer alone; with the deskew modules also kept as blocks it was -263.7 ps, from the loop into `u_seq/u_distance` | `make synth` |
+| Size, default build | none | 982,828 cells, 122,097 registers, 224,277 µm², 112 macros (80 register files of 128x64, 16 RAMs of 256x32, 16 RAMs of 2048x39) | `make synth` |
 | Worst setup slack, units alone | 0 ps or more | deskew +19.5 ps (with its own constraints, `syn/pho_deskew.sdc`, which launch its register-fed inputs from a register), capture and DMA +48.0 ps (8,539 cells, 2,553 registers, 16 macros), group matchers +105.5 ps (106,034 cells); earlier RTL: dictionary with its insert engine +78.7 ps (20,912 cells, 96 macros), insert engine +368.5 ps (10,313 cells, 16 macros) | `make synth-deskew`, `synth-capture`, `synth-group`, `synth-dict`, `synth-dict-insert` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not completed: two attempts stopped out of memory in global placement; at floorplan 266,894 µm² core, 46.4% utilization, 567,857 standard cells, 101 macros (earlier RTL) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | setup at WC +308.3 ps (TNS 0), hold at BC -54.9 ps (TNS -2,349 ps, 72 endpoints), missed; core 123,277 µm², 46.3% utilization, 32,201 cells, 16 macros, 0 routing DRC, 27.0 minutes | `make pnr-unit-capture` |
