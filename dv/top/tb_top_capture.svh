@@ -3,6 +3,7 @@
   localparam int unsigned CAPTURE_WAIT_LIMIT = 30000;
   localparam int unsigned AXI_FAULT_REPORTS = 6;
   localparam int unsigned DRAIN_RATE_PERCENT = 90;
+  localparam int unsigned DRAIN_WAIT_SLACK = 4000;
   localparam logic [31:0] IRQ_DRAIN_BITS = 32'h0000_C000;
 
   pho_axi_mem  axi_mem;
@@ -230,6 +231,18 @@
     return 1'b1;
   endfunction
 
+  // a full drain against a memory that is rarely ready outlasts the fixed limit, so the wait
+  // grows with the ready cycles the DMA needs at its guaranteed rate, over the memory's ready rate
+  function automatic int unsigned drain_wait_limit();
+    longint unsigned ready_cycles;
+    longint unsigned cycles;
+    if (axi_mem.w_ready_percent == 0) return CAPTURE_WAIT_LIMIT;
+    ready_cycles = longint'(model.capture.total_beats()) * 100 / DRAIN_RATE_PERCENT;
+    cycles = ready_cycles * 100 / axi_mem.w_ready_percent + axi_mem.response_cycles +
+        axi_mem.response_spread + DRAIN_WAIT_SLACK;
+    return (cycles > CAPTURE_WAIT_LIMIT) ? int'(cycles) : CAPTURE_WAIT_LIMIT;
+  endfunction
+
   // host memory byte for byte, the bursts, status, error count and interrupts
   task automatic capture_check(input string what, input int unsigned injected);
     int unsigned total;
@@ -237,7 +250,7 @@
     int unsigned found = 0;
     logic [31:0] data;
 
-    capture_wait_state(CAPTURE_DONE, what);
+    capture_wait_state(CAPTURE_DONE, what, drain_wait_limit());
     wait_cycles(4);
     total = model.capture.total_beats();
     checks++;
