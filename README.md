@@ -105,7 +105,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 | Issue | Reason |
 |---|---|
-| Regression seeds with wrong results | `make regress` found seeds that fail: a capture drain that stops with WVALID held and 32 bursts outstanding (seed 1001, and 1008 on a later bench), captured words of some lanes that differ from the model (1004, 1005), a missing trigger (1000, 1008) and hit or suppressed counters off by a few (1002, 1005). The causes are not found. Each seed is kept as a named test (`top_regress_<seed>`). Because these include a hang and data corruption, this version is not a release. |
+| Regression seeds with wrong results | `make regress` found seeds that fail: captured and aligned words of some lanes that differ from the model at a loss of alignment (1004, 1005), a missing trigger (1000, 1008) and hit or suppressed counters off by a few (1002, 1005). Seeds 1000 and 1002 come from the deskew FIFO overflow of a lost group below; the others are not yet traced. Each seed is kept as a named test (`top_regress_<seed>`). A drain that seemed to stop (1001, 1008) was the testbench giving up before a full drain against a memory ready in 25% of cycles could end, and the wait now follows the memory's ready rate. Because wrong aligned data remains, this version is not a release. |
 | Deskew FIFO overflow in a lost group | When a lane of a group that is held lost reaches 17 unread words, the FIFO overwrites its oldest unread entry instead of dropping the word of that cycle as the specification gives, so the lane then reads words 16 places later. The reference model keeps the lost word instead. The two agree only at a lag of exactly 32 words, which explains the suppressed counter of seed 1002 and the captured words of seed 1000. |
 | Timing at 575 MHz | Missed before layout in the whole builds after the third restructuring of the sequencer loop and the deskew reference-lane choice, by the figures under Measured results. The sequencer alone and every unit alone meet the clock. |
 | 4-lane layout | Not completed. Both attempts of `make pnr` were stopped out of memory in global placement on a shared machine. The layout was then run unit by unit, and only the capture unit was laid out. |
@@ -178,8 +178,8 @@ Cells of the sequencer alone by module (`make synth-seq`):
 
 ## Changes
 
-This version is not a release: the known issues above include a hang and wrong captured data,
-the whole builds miss the clock and the 4-lane layout is not complete.
+This version is not a release: the known issues above include wrong aligned and captured data
+after a FIFO overflow, the whole builds miss the clock and the 4-lane layout is not complete.
 
 Changes since the previous version:
 
