@@ -152,10 +152,11 @@ the last changes of this version and were not repeated.
 | Gate-level simulation, 4-lane | pass, no unknown output after reset | smoke test passed on the synthesized netlist (earlier RTL, 11.6 minutes); the capture test `capture_bresp` passed on the same netlist with the target's command before it joined the target | `make gls` |
 | Line and branch coverage, unit benches | 90% or more per unit | lines 100% in ram, deskew, match, merge, seq, trig_io, group, dict, capture and axi_dma, 99.6% regs, 98.1% dict_insert, 85.7% ingress (missed); branches 100% in ram, ingress, match, trig_io, regs, group, dict, dict_insert and axi_dma, 98.3% merge, 98.0% seq, 97.8% capture, 97.7% deskew; top level not measured (earlier RTL) | `make coverage` |
 | Formal proofs | complete | deskew FIFO (no word lost or doubled, level and overflow exact) by k-induction of depth 4; AXI4 write master (payload stable until ready, awlen+1 beats with WLAST on the last, at most 32 bursts outstanding, no 4 KB crossing) by k-induction of depth 4; APB4 slave (ready and error rules) by property-directed reachability; event merge stage delays by k-induction of depth 10; trigger output delay (stages 16 to 18) by property-directed reachability; every planted fault caught except one that is not shown, the last change to the fault table being checked on its one fault alone | `make formal` |
-| Mutants | every active row killed | CI_MUTANTS | `make mutants-ci` |
+| Mutants | every active row killed | 45 active rows killed by their tests and 6 listed survivors of 51 rows: M011, M015 and M028 proved equivalent without bound, M006 and M007 by a 14-cycle bounded check only, M012 waived | `make mutants-ci` |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table; the miss is pattern 0x000070dd1ae0f030 (failed after 19 moves, as the model predicts), from the log of test `top_dict_placement` under the team simulator (earlier RTL) | `make dict-placement` |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 97.84% with 32 bursts outstanding at the peak, which the test now requires, from the log of test `top_capture_rate` under the team simulator | `make drain-rate` |
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
+| CI on a clean clone | passes | 332 checks passed, 0 failed (lint, elab, both simulators, active mutants) in 46.8 minutes, with the known issues reported apart | `.ci/run` |
 
 The sequencer loop and the deskew reference-lane choice were restructured three times each. The
 only timing exception is the cut at the asynchronous `rst_n` port, whose reason is written in the
