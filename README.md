@@ -156,7 +156,7 @@ the last changes of this version and were not repeated.
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table; the miss is pattern 0x000070dd1ae0f030 (failed after 19 moves, as the model predicts), from the log of test `top_dict_placement` under the team simulator (earlier RTL) | `make dict-placement` |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 97.84% with 32 bursts outstanding at the peak, which the test now requires, from the log of test `top_capture_rate` under the team simulator | `make drain-rate` |
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
-| CI on a clean clone | passes | 332 checks passed, 0 failed (lint, elab, both simulators, active mutants) in 46.8 minutes, with the known issues reported apart | `.ci/run` |
+| CI on a clean clone | passes | 332 checks passed, 0 failed (lint, elab, both simulators, active mutants) in 46.8 minutes, with the known issues reported apart, on the tree before the last changes of this version (the one-row RAM read, the drain wait and documents), which were checked by lint, elab, the RAM, capture and insert-engine benches under both simulators and the top-level capture tests | `.ci/run` |
 
 The sequencer loop and the deskew reference-lane choice were restructured three times each. The
 only timing exception is the cut at the asynchronous `rst_n` port, whose reason is written in the
