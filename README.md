@@ -110,7 +110,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Timing at 575 MHz | Missed before layout in the whole builds after the third restructuring of the sequencer loop and the deskew reference-lane choice, by the figures under Measured results. The sequencer alone and every unit alone meet the clock. |
 | 4-lane layout | Not completed. Both attempts of `make pnr` were stopped out of memory in global placement on a shared machine. The layout was then run unit by unit, and only the capture unit was laid out. |
 | Hold at the fast corner | The capture unit laid out alone misses hold by 54.9 ps on paths from its input ports, whose minimum input delay is 0 against the propagated clock, after the repair stopped at its buffer limit. |
-| Equivalence of the 4-lane netlist | Undecided: the proof of the whole synthesized 4-lane netlist ran out of its one-hour budget, so `make eqcheck` fails. Units alone are proved (see Measured results). The proofs take any value where the RTL holds X, because the one-port RAM wrapper reads a one-entry row array with a one-bit index when it holds a single macro row. |
+| Equivalence of the 4-lane netlist | Undecided: the proof of the whole synthesized 4-lane netlist ran out of its one-hour budget, so `make eqcheck` fails. Units alone are proved (see Measured results). The proofs take any value where the RTL holds X, a setting made while the one-port RAM wrapper of a single macro row read past its row array. That read is now fixed, but the setting and the proofs were not run again. |
 | Tie cells on reset flops | Synthesis ties the unused set pins of about 83,000 reset flops to constant cells, which fills the 4-lane floorplan with about 85,000 tie cells. |
 | Coverage | The top-level Verilator coverage build did not finish within 45 minutes on a shared machine, so no covergroup bin has been read and `make coverage` fails. The unit bench figures below were taken before this version's RTL changes. Lane ingress is below target on lines (85.7%), because its gap counter saturates only after 511 idle cycles. |
 | Formal | The dictionary relocation property is not proved, because the insert engine takes its table size from package constants rather than a parameter. The fault that lets a 33rd AXI burst through is not shown (its counterexample needs 74 cycles and the bounded search reached 27), so `make formal` fails on it although the window proof itself is complete. The sequencer is not in the latency proof, because of its size. |
