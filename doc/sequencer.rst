@@ -66,6 +66,9 @@ loop feeds stage 15, so each changes exactly between the words of cycles
 Tc - 1 and Tc. The setup values that are compared with a distance are held as
 thresholds, formed from the shadow registers while the commit is in flight,
 so that a distance is compared with them and only its low bits are subtracted. Values derived from a copy then travel with their word.
+The copy for the loop holds only what the loop reads of the distance
+settings: the low six bits of the effective minimum distance, a flag that it
+is 32 or more, and a flag that no maximum is set.
 Arm, disarm, rearm and commit act on the loop at the boundary of their own
 word.
 
@@ -169,11 +172,12 @@ wrap to zero. For the first three words of a stay these forms come from stage
 three words after the loop's word, and only the entry offset is added in the
 loop. Later words take them from the entry position of the stay, which
 ``pho_seq_distance`` keeps for every group and loads in the first word of the
-stay. The position
-two words ahead of the loop's word is subtracted from it in one stage, the
-upper half selected by the borrow of the lower one, and the difference is
-compared with the thresholds of the level in the next stage, so the loop
-selects a registered result.
+stay. The position two words ahead of the loop's word is subtracted from it
+in one stage, the upper half selected by the borrow of the lower one, and the
+difference is compared with the thresholds of the level in the next stage, so
+the loop selects a registered result. The differences from a fresh or a
+boundary entry word are formed a cycle earlier, so that the mode of the loop
+only selects among finished differences.
 
 The remaining count is kept as an 11-bit low part and an upper part, and the
 cycles left of the timeout as a 6-bit low part and an upper part. A borrow of
@@ -195,6 +199,36 @@ the trigger of the processing rules in the interface specification.
 Distances
 ---------
 
+The narrow distances of the three words after an entry pass from
+``pho_seq_distance`` to ``pho_seq_reduce`` as one word per level and word
+(``pho_seq_near_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - bound_max_left
+     - 8
+     - Maximum less the distance from a boundary entry, saturated.
+   * - fresh_span_left
+     - 8
+     - Effective minimum less the distance from a fresh entry, saturated.
+   * - fresh_max_left
+     - 8
+     - Maximum less the distance from a fresh entry, saturated.
+   * - fresh_low
+     - 6
+     - Low bits of the distance from a fresh entry.
+   * - fresh_near_zero
+     - 1
+     - The distance from a fresh entry is below 64.
+   * - fresh_near_wrap
+     - 1
+     - The distance from a fresh entry is within 64 below 2^48.
+
 Distances are taken modulo 2^48. A distance
 that steps back (a position below the entry) is a huge number, so it meets any
 minimum and passes any maximum. When it returns to zero within a word, the
@@ -202,3 +236,33 @@ occurrences before that offset count, the minimum applies again after it, and
 the target is chosen on either side of the gap. With a maximum set the level
 has already restarted at offset 0 of that word, so the gap matters only without
 one.
+
+Reset
+-----
+
+Only control state, valid bits, counters, status and the setup take a reset.
+Data registers are loaded every cycle from the stage before them, or, where
+they hold a stay, in every cycle of a mode that the loop must pass through
+before it reads them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Reset
+     - Registers
+   * - yes
+     - Commands in flight, word valids, the four setup copies and the setup
+       of each word in stages 9 to 15, the loop state, the remaining count
+       and timeout cycles of a stay, reports, trigger and status.
+   * - no
+     - Group positions, position steps and differences, condition vectors,
+       prefix counts, the entry, next-word and composed tables, narrow
+       distances, the entry positions and distances of a stay, the stay
+       descriptor, and the values that the setup derives for its copies.
+
+The loop leaves reset unarmed and in the boundary mode, and a command takes
+13 cycles to reach it, so every stage that it reads holds words that arrived
+after reset. The setup copies are loaded by a commit no earlier than seven
+cycles after reset, when the values derived from the shadow registers have
+settled.

@@ -166,6 +166,16 @@ package pho_pkg;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_seq_cfg_t;
 
+  // narrow distances of one level for one word after a fresh or boundary entry
+  typedef struct packed {
+    logic [7:0]        bound_max_left;
+    logic [7:0]        fresh_span_left;
+    logic [7:0]        fresh_max_left;
+    logic [OFFSET_W:0] fresh_low;
+    logic              fresh_near_zero;
+    logic              fresh_near_wrap;
+  } pho_seq_near_t;
+
   // trigger output and cross-trigger setup, shadowed
   typedef struct packed {
     logic                   enable;

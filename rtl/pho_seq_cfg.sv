@@ -33,8 +33,9 @@ module pho_seq_cfg
     output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over,
     output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under,
     output logic              [       NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_span,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_max,
+    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_loop_span_low,
+    output logic              [       NUM_LEVELS-1:0]                         cfg_loop_span_wide,
+    output logic              [       NUM_LEVELS-1:0]                         cfg_loop_max_zero,
     output logic              [       NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count,
     output logic              [       NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout,
     output logic              [       NUM_LEVELS-1:0][       LEVEL_IDX_W-1:0] cfg_loop_restart,
@@ -69,49 +70,40 @@ module pho_seq_cfg
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_span_q <= '0;
-    end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
-          logic                     appears;
-          logic [PATTERN_LEN_W-1:0] length;
-          appears = 1'b0;
-          for (int row = 1; row < TABLE_ROWS; row++) begin
-            if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1)
-              appears = 1'b1;
-          end
-          length = match_length[regs_seq_level_cfg[level].selector[sel].index];
-          if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
-          if (length > PATTERN_LEN_W'(PATTERN_W)) length = PATTERN_LEN_W'(PATTERN_W);
-          if (!appears) begin
-            sel_span_q[level][sel] <= '0;
-          end else begin
-            unique case (regs_seq_level_cfg[level].selector[sel].kind)
-              SEL_LANE_MATCH:  sel_span_q[level][sel] <= length;
-              SEL_GROUP_MATCH: sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
-              SEL_DICT:        sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
-              default:         sel_span_q[level][sel] <= '0;
-            endcase
-          end
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
+        logic                     appears;
+        logic [PATTERN_LEN_W-1:0] length;
+        appears = 1'b0;
+        for (int row = 1; row < TABLE_ROWS; row++) begin
+          if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1) appears = 1'b1;
+        end
+        length = match_length[regs_seq_level_cfg[level].selector[sel].index];
+        if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
+        if (length > PATTERN_LEN_W'(PATTERN_W)) length = PATTERN_LEN_W'(PATTERN_W);
+        if (!appears) begin
+          sel_span_q[level][sel] <= '0;
+        end else begin
+          unique case (regs_seq_level_cfg[level].selector[sel].kind)
+            SEL_LANE_MATCH:  sel_span_q[level][sel] <= length;
+            SEL_GROUP_MATCH: sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
+            SEL_DICT:        sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
+            default:         sel_span_q[level][sel] <= '0;
+          endcase
         end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      widest_q <= '0;
-    end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [SEL_SPAN_W-1:0] widest;
-        widest = SEL_SPAN_W'(MIN_DISTANCE_UI);
-        for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
-          if (sel_span_q[level][sel] > widest) widest = sel_span_q[level][sel];
-        end
-        widest_q[level] <= widest;
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [SEL_SPAN_W-1:0] widest;
+      widest = SEL_SPAN_W'(MIN_DISTANCE_UI);
+      for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
+        if (sel_span_q[level][sel] > widest) widest = sel_span_q[level][sel];
       end
+      widest_q[level] <= widest;
     end
   end
 
@@ -126,17 +118,12 @@ module pho_seq_cfg
     end
   end
 
-  // the shadow holds still while a commit is in flight, so its derived values may lag four cycles
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_q  <= '0;
-      count_q <= '0;
-      final_q <= '0;
-    end else begin
-      span_q  <= shadow_span;
-      count_q <= shadow_count;
-      final_q <= shadow_final;
-    end
+  // The shadow holds still while a commit is in flight, so its derived values may lag four cycles.
+  // They take no reset, because the earliest commit loads them seven cycles after reset.
+  always_ff @(posedge clk) begin
+    span_q  <= shadow_span;
+    count_q <= shadow_count;
+    final_q <= shadow_final;
   end
 
   // Thresholds on a distance at which a setting minus that distance leaves a narrow range. The
@@ -161,29 +148,17 @@ module pho_seq_cfg
     return (setting > DISTANCE_W'(bound)) ? setting - DISTANCE_W'(bound) : '0;
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      max_q             <= '0;
-      span_over_q       <= '0;
-      span_under_q      <= '0;
-      max_over_q        <= '0;
-      max_under_q       <= '0;
-      span_wide_over_q  <= '0;
-      span_wide_under_q <= '0;
-      max_wide_over_q   <= '0;
-      max_wide_under_q  <= '0;
-    end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        max_q[level]             <= regs_seq_level_cfg[level].max_distance;
-        span_over_q[level]       <= over_of(span_q[level], SPAN_BIAS);
-        span_under_q[level]      <= under_of(span_q[level], SPAN_BIAS + 1);
-        max_over_q[level]        <= over_of(max_q[level], MAX_BOUND);
-        max_under_q[level]       <= under_of(max_q[level], MAX_BOUND);
-        span_wide_over_q[level]  <= over_of(span_q[level], LEFT_HIGH + 1);
-        span_wide_under_q[level] <= under_of(span_q[level], LEFT_HIGH - 1);
-        max_wide_over_q[level]   <= over_of(max_q[level], LEFT_HIGH + 1);
-        max_wide_under_q[level]  <= under_of(max_q[level], LEFT_HIGH - 1);
-      end
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      max_q[level]             <= regs_seq_level_cfg[level].max_distance;
+      span_over_q[level]       <= over_of(span_q[level], SPAN_BIAS);
+      span_under_q[level]      <= under_of(span_q[level], SPAN_BIAS + 1);
+      max_over_q[level]        <= over_of(max_q[level], MAX_BOUND);
+      max_under_q[level]       <= under_of(max_q[level], MAX_BOUND);
+      span_wide_over_q[level]  <= over_of(span_q[level], LEFT_HIGH + 1);
+      span_wide_under_q[level] <= under_of(span_q[level], LEFT_HIGH - 1);
+      max_wide_over_q[level]   <= over_of(max_q[level], LEFT_HIGH + 1);
+      max_wide_under_q[level]  <= under_of(max_q[level], LEFT_HIGH - 1);
     end
   end
 
@@ -269,26 +244,28 @@ module pho_seq_cfg
     end
   end
 
-  // copy for the state loop
+  // copy for the state loop, which reads only the low bits of the span and whether a maximum is set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_loop_max        <= '0;
+      cfg_loop_span_wide  <= '0;
+      cfg_loop_max_zero   <= '1;
       cfg_loop_timeout    <= '0;
       cfg_loop_restart    <= '0;
       cfg_loop_continuous <= 1'b0;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        cfg_loop_span[level]  <= SPAN_FLOOR;
-        cfg_loop_count[level] <= COUNTER_W'(1);
-        cfg_loop_final[level] <= (level == 0) || (level == NUM_LEVELS - 1);
+        cfg_loop_span_low[level] <= SPAN_FLOOR[OFFSET_W:0];
+        cfg_loop_count[level]    <= COUNTER_W'(1);
+        cfg_loop_final[level]    <= (level == 0) || (level == NUM_LEVELS - 1);
       end
     end else if (top_cfg_load_loop) begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        cfg_loop_span[level]    <= span_q[level];
-        cfg_loop_max[level]     <= regs_seq_level_cfg[level].max_distance;
-        cfg_loop_count[level]   <= count_q[level];
-        cfg_loop_timeout[level] <= regs_seq_level_cfg[level].timeout;
-        cfg_loop_restart[level] <= regs_seq_level_cfg[level].restart_level;
-        cfg_loop_final[level]   <= final_q[level];
+        cfg_loop_span_low[level]  <= span_q[level][OFFSET_W:0];
+        cfg_loop_span_wide[level] <= span_q[level] >= DISTANCE_W'(WORD_W);
+        cfg_loop_max_zero[level]  <= regs_seq_level_cfg[level].max_distance == '0;
+        cfg_loop_count[level]     <= count_q[level];
+        cfg_loop_timeout[level]   <= regs_seq_level_cfg[level].timeout;
+        cfg_loop_restart[level]   <= regs_seq_level_cfg[level].restart_level;
+        cfg_loop_final[level]     <= final_q[level];
       end
       cfg_loop_continuous <= regs_seq_cfg.continuous;
     end

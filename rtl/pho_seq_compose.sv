@@ -2,7 +2,6 @@ module pho_seq_compose
   import pho_pkg::*;
 (
     input  logic                                                          clk,
-    input  logic                                                          rst_n,
     input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_done_s12,
     input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               entry_compose_offset_s12,
     input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_restart_s12,
@@ -74,12 +73,8 @@ module pho_seq_compose
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_s13 <= '0;
-    end else begin
-      pair_s13 <= pair;
-    end
+  always_ff @(posedge clk) begin
+    pair_s13 <= pair;
   end
 
   // up to four levels, of which at most three complete from a fresh entry
@@ -108,20 +103,13 @@ module pho_seq_compose
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      compose_loop_count_s14    <= '0;
-      compose_loop_offset_s14   <= '0;
-      compose_loop_end_s14      <= '0;
-      compose_loop_position_s14 <= '0;
-    end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        for (int offset = 0; offset < WORD_W; offset++) begin
-          compose_loop_count_s14[level][offset]    <= chain[level][offset].count;
-          compose_loop_offset_s14[level][offset]   <= chain[level][offset].offset;
-          compose_loop_end_s14[level][offset]      <= chain[level][offset].finish;
-          compose_loop_position_s14[level][offset] <= chain[level][offset].position;
-        end
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        compose_loop_count_s14[level][offset]    <= chain[level][offset].count;
+        compose_loop_offset_s14[level][offset]   <= chain[level][offset].offset;
+        compose_loop_end_s14[level][offset]      <= chain[level][offset].finish;
+        compose_loop_position_s14[level][offset] <= chain[level][offset].position;
       end
     end
   end

@@ -2,7 +2,6 @@ module pho_seq_cond
   import pho_pkg::*;
 (
     input  logic                                                       clk,
-    input  logic                                                       rst_n,
     input  pho_selector_cfg_t [NUM_LEVELS-1:0][     NUM_SELECTORS-1:0] cfg_cond_selector,
     input  logic              [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0] cfg_cond_truth_table,
     // the group positions travel beside the conditions in the top
@@ -58,12 +57,8 @@ module pho_seq_cond
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_entry_cond_s9 <= '0;
-    end else begin
-      cond_entry_cond_s9 <= cond_vector;
-    end
+  always_ff @(posedge clk) begin
+    cond_entry_cond_s9 <= cond_vector;
   end
 
 endmodule

@@ -1,50 +1,36 @@
 module pho_seq_distance
   import pho_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
-    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
-    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_span_low,
-    input  logic [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
-    input  logic [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
-    input  logic [NUM_LEVELS-1:0][            7:0] cfg_reduce_max_low,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
-    input  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
-    input  logic [NUM_GROUPS-1:0]                  top_distance_valid_s15,
-    input  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
-    input  logic [           2:0]                  loop_distance_mode_hot,
-    input  logic [  OFFSET_W-1:0]                  loop_distance_entry_offset,
-    input  logic                                   loop_distance_boundary,
-    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
-    input  logic [NUM_LEVELS-1:0]                  loop_distance_level_hot_setup,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_max_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_span_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_max_left_s14,
-    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_low_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_zero_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_near_wrap_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_later_max_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_span_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_later_max_left_s14,
-    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_later_low_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_zero_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_later_near_wrap_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_bound_latest_max_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_span_left_s14,
-    output logic [NUM_LEVELS-1:0][            7:0] distance_reduce_fresh_latest_max_left_s14,
-    output logic [NUM_LEVELS-1:0][     OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_zero_s14,
-    output logic [NUM_LEVELS-1:0]                  distance_reduce_fresh_latest_near_wrap_s14,
-    output logic [           7:0]                  distance_reduce_stay_span_left,
-    output logic [           7:0]                  distance_reduce_stay_max_left,
-    output logic [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
-    output logic                                   distance_reduce_stay_wrap
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic          [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
+    input  logic          [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
+    input  logic          [NUM_LEVELS-1:0][            7:0] cfg_reduce_span_low,
+    input  logic          [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
+    input  logic          [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
+    input  logic          [NUM_LEVELS-1:0][            7:0] cfg_reduce_max_low,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s13,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
+    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
+    input  logic          [NUM_GROUPS-1:0]                  top_distance_valid_s15,
+    input  logic          [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
+    input  logic          [           2:0]                  loop_distance_mode_hot,
+    input  logic          [  OFFSET_W-1:0]                  loop_distance_entry_offset,
+    input  logic                                            loop_distance_boundary,
+    input  logic          [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
+    input  logic          [NUM_LEVELS-1:0]                  loop_distance_level_hot_setup,
+    output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_ahead_s14,
+    output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_later_s14,
+    output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_latest_s14,
+    output logic          [           7:0]                  distance_reduce_stay_span_left,
+    output logic          [           7:0]                  distance_reduce_stay_max_left,
+    output logic          [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
+    output logic                                            distance_reduce_stay_wrap
 );
 
   localparam logic [1:0] MODE_FRESH = 2'd1;
@@ -55,7 +41,6 @@ module pho_seq_distance
   localparam int unsigned HALF_W = TIMESTAMP_W / 2;
   localparam int unsigned PART_W = TIMESTAMP_W / 3;
   localparam int unsigned NEAR_W = DISTANCE_W + 1;
-  localparam int unsigned SPLIT_W = TIMESTAMP_W / 2;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
 
   // The position differences around the loop's word are taken in three parts, the borrows are joined a
@@ -68,58 +53,66 @@ module pho_seq_distance
   localparam int unsigned BOUND_LATEST = 4;
   localparam int unsigned FRESH_LATEST = 5;
 
-  logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] low_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][       PART_W:0] middle_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][     PART_W-1:0] high_s12;
-  logic [KINDS-1:0][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] difference_s13;
-  logic [KINDS-1:0][NUM_LEVELS-1:0][ NUM_GROUPS-1:0] group_hot_s13;
+  typedef struct packed {
+    logic [PART_W:0]   low;
+    logic [PART_W:0]   middle;
+    logic [PART_W-1:0] high;
+  } parts_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_s12    <= '0;
-      middle_s12 <= '0;
-      high_s12   <= '0;
-    end else begin
+  function automatic parts_t parts_of(logic [TIMESTAMP_W-1:0] minuend,
+                                      logic [TIMESTAMP_W-1:0] subtrahend);
+    parts_t parts;
+    parts.low    = {1'b0, minuend[PART_W-1:0]} - {1'b0, subtrahend[PART_W-1:0]};
+    parts.middle = {1'b0, minuend[2*PART_W-1:PART_W]} - {1'b0, subtrahend[2*PART_W-1:PART_W]};
+    parts.high   = minuend[TIMESTAMP_W-1:2*PART_W] - subtrahend[TIMESTAMP_W-1:2*PART_W];
+    return parts;
+  endfunction
+
+  function automatic logic [TIMESTAMP_W-1:0] joined(parts_t parts);
+    logic [PART_W:0] middle;
+    middle = parts.middle - (PART_W + 1)'(parts.low[PART_W]);
+    return {parts.high - PART_W'(middle[PART_W]), middle[PART_W-1:0], parts.low[PART_W-1:0]};
+  endfunction
+
+  parts_t [KINDS-1:0][NUM_GROUPS-1:0]                  parts_s12;
+  logic   [KINDS-1:0][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] difference_s13;
+  logic   [KINDS-1:0][NUM_LEVELS-1:0][ NUM_GROUPS-1:0] group_hot_s13;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [KINDS-1:0][TIMESTAMP_W-1:0] minuend;
+      logic [KINDS-1:0][TIMESTAMP_W-1:0] subtrahend;
+      minuend[BOUND_AHEAD]     = top_distance_base_s10[g];
+      subtrahend[BOUND_AHEAD]  = top_distance_base_s11[g];
+      minuend[FRESH_AHEAD]     = top_distance_base_s10[g];
+      subtrahend[FRESH_AHEAD]  = top_distance_base_s12[g];
+      minuend[BOUND_LATER]     = top_distance_base_s9[g];
+      subtrahend[BOUND_LATER]  = top_distance_base_s11[g];
+      minuend[FRESH_LATER]     = top_distance_base_s9[g];
+      subtrahend[FRESH_LATER]  = top_distance_base_s12[g];
+      minuend[BOUND_LATEST]    = top_distance_base_s8[g];
+      subtrahend[BOUND_LATEST] = top_distance_base_s11[g];
+      minuend[FRESH_LATEST]    = top_distance_base_s8[g];
+      subtrahend[FRESH_LATEST] = top_distance_base_s12[g];
+      for (int kind = 0; kind < KINDS; kind++) begin
+        parts_s12[kind][g] <= parts_of(minuend[kind], subtrahend[kind]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int kind = 0; kind < KINDS; kind++) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] minuend;
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] subtrahend;
-        minuend[BOUND_AHEAD]     = top_distance_base_s10[g];
-        subtrahend[BOUND_AHEAD]  = top_distance_base_s11[g];
-        minuend[FRESH_AHEAD]     = top_distance_base_s10[g];
-        subtrahend[FRESH_AHEAD]  = top_distance_base_s12[g];
-        minuend[BOUND_LATER]     = top_distance_base_s9[g];
-        subtrahend[BOUND_LATER]  = top_distance_base_s11[g];
-        minuend[FRESH_LATER]     = top_distance_base_s9[g];
-        subtrahend[FRESH_LATER]  = top_distance_base_s12[g];
-        minuend[BOUND_LATEST]    = top_distance_base_s8[g];
-        subtrahend[BOUND_LATEST] = top_distance_base_s11[g];
-        minuend[FRESH_LATEST]    = top_distance_base_s8[g];
-        subtrahend[FRESH_LATEST] = top_distance_base_s12[g];
-        for (int kind = 0; kind < KINDS; kind++) begin
-          low_s12[kind][g]    <= {1'b0, minuend[kind][PART_W-1:0]} - {1'b0, subtrahend[kind][PART_W-1:0]};
-          middle_s12[kind][g] <= {1'b0, minuend[kind][2*PART_W-1:PART_W]} -
-                                 {1'b0, subtrahend[kind][2*PART_W-1:PART_W]};
-          high_s12[kind][g]   <= minuend[kind][TIMESTAMP_W-1:2*PART_W] - subtrahend[kind][TIMESTAMP_W-1:2*PART_W];
-        end
+        difference_s13[kind][g] <= joined(parts_s12[kind][g]);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      difference_s13 <= '0;
-      group_hot_s13  <= '0;
+      group_hot_s13 <= '0;
     end else begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          logic [PART_W:0] middle;
-          middle = middle_s12[kind][g] - (PART_W + 1)'(low_s12[kind][g][PART_W]);
-          difference_s13[kind][g] <= {
-            high_s12[kind][g] - PART_W'(middle[PART_W]),
-            middle[PART_W-1:0],
-            low_s12[kind][g][PART_W-1:0]
-          };
-        end
         for (int level = 0; level < NUM_LEVELS; level++) begin
           group_hot_s13[kind][level] <= NUM_GROUPS'(1) << top_distance_group_s12[level];
         end
@@ -148,121 +141,59 @@ module pho_seq_distance
   endfunction
 
   // narrow distances of every level for the three words after a fresh or boundary entry
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_max_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_span_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_max_left_s14;
-  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_low_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_span_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_later_low_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_later_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_later_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] bound_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_span_left_s14;
-  logic [NUM_LEVELS-1:0][    LEFT_W-1:0] fresh_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][    OFFSET_W:0] fresh_latest_low_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_latest_near_zero_s14;
-  logic [NUM_LEVELS-1:0]                 fresh_latest_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
+  localparam int unsigned WORDS = 3;
+  localparam int unsigned WORD_AHEAD = 0;
+  localparam int unsigned WORD_LATER = 1;
+  localparam int unsigned WORD_LATEST = 2;
+
+  pho_seq_near_t [     WORDS-1:0][NUM_LEVELS-1:0] near_s14;
+  logic          [NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
+      distance = '0;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (group_hot_s13[kind][level][g])
+            distance[kind] = distance[kind] | difference_s13[kind][g];
+        end
+      end
+      for (int word = 0; word < WORDS; word++) begin
+        logic [TIMESTAMP_W-1:0] bound;
+        logic [TIMESTAMP_W-1:0] fresh;
+        // the kinds come in pairs, bound then fresh, one pair a word
+        bound = distance[2*word];
+        fresh = distance[2*word+1];
+        near_s14[word][level].bound_max_left <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            bound
+        );
+        near_s14[word][level].fresh_span_left <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            fresh
+        );
+        near_s14[word][level].fresh_max_left <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            fresh
+        );
+        near_s14[word][level].fresh_low <= fresh[OFFSET_W:0];
+        near_s14[word][level].fresh_near_zero <= fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;
+        near_s14[word][level].fresh_near_wrap <= &fresh[TIMESTAMP_W-1:OFFSET_W+1];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound_max_left_s14         <= '0;
-      fresh_span_left_s14        <= '0;
-      fresh_max_left_s14         <= '0;
-      fresh_low_s14              <= '0;
-      fresh_near_zero_s14        <= '0;
-      fresh_near_wrap_s14        <= '0;
-      bound_later_max_left_s14   <= '0;
-      fresh_later_span_left_s14  <= '0;
-      fresh_later_max_left_s14   <= '0;
-      fresh_later_low_s14        <= '0;
-      fresh_later_near_zero_s14  <= '0;
-      fresh_later_near_wrap_s14  <= '0;
-      bound_latest_max_left_s14  <= '0;
-      fresh_latest_span_left_s14 <= '0;
-      fresh_latest_max_left_s14  <= '0;
-      fresh_latest_low_s14       <= '0;
-      fresh_latest_near_zero_s14 <= '0;
-      fresh_latest_near_wrap_s14 <= '0;
-      group_hot_s14              <= '0;
+      group_hot_s14 <= '0;
     end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [KINDS-1:0][TIMESTAMP_W-1:0] distance;
-        distance = '0;
-        for (int kind = 0; kind < KINDS; kind++) begin
-          for (int g = 0; g < NUM_GROUPS; g++) begin
-            if (group_hot_s13[kind][level][g])
-              distance[kind] = distance[kind] | difference_s13[kind][g];
-          end
-        end
-        bound_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[BOUND_AHEAD]
-        );
-        fresh_span_left_s14[level] <= near_left_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
-            distance[FRESH_AHEAD]
-        );
-        fresh_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[FRESH_AHEAD]
-        );
-        fresh_low_s14[level] <= distance[FRESH_AHEAD][OFFSET_W:0];
-        fresh_near_zero_s14[level] <= distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_near_wrap_s14[level] <= &distance[FRESH_AHEAD][TIMESTAMP_W-1:OFFSET_W+1];
-        bound_later_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[BOUND_LATER]
-        );
-        fresh_later_span_left_s14[level] <= near_left_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
-            distance[FRESH_LATER]
-        );
-        fresh_later_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[FRESH_LATER]
-        );
-        fresh_later_low_s14[level] <= distance[FRESH_LATER][OFFSET_W:0];
-        fresh_later_near_zero_s14[level] <= distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_later_near_wrap_s14[level] <= &distance[FRESH_LATER][TIMESTAMP_W-1:OFFSET_W+1];
-        bound_latest_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[BOUND_LATEST]
-        );
-        fresh_latest_span_left_s14[level] <= near_left_of(
-            cfg_reduce_span_over[level],
-            cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
-            distance[FRESH_LATEST]
-        );
-        fresh_latest_max_left_s14[level] <= near_left_of(
-            cfg_reduce_max_over[level],
-            cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
-            distance[FRESH_LATEST]
-        );
-        fresh_latest_low_s14[level] <= distance[FRESH_LATEST][OFFSET_W:0];
-        fresh_latest_near_zero_s14[level] <= distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1] == '0;
-        fresh_latest_near_wrap_s14[level] <= &distance[FRESH_LATEST][TIMESTAMP_W-1:OFFSET_W+1];
-      end
       group_hot_s14 <= group_hot_s13[BOUND_AHEAD];
     end
   end
@@ -320,17 +251,49 @@ module pho_seq_distance
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_position <= '0;
-      entry_valid    <= '0;
+      entry_valid <= '0;
     end else begin
-      entry_position <= entry_position_now;
-      entry_valid    <= entry_valid_now;
+      entry_valid <= entry_valid_now;
     end
   end
 
+  always_ff @(posedge clk) begin
+    entry_position <= entry_position_now;
+  end
+
   // Distance of a stay from its entry word, two words ahead of the loop's word, with the entry offset
-  // still to subtract. The subtraction selects the upper half by the borrow of the lower one, and the
-  // compares take the next stage. The first word of a stay reads the precomputed form instead.
+  // still to subtract. The compares take the next stage. The first word of a stay reads the
+  // precomputed form instead.
+  //
+  // Each difference is taken in parts a cycle or two ahead, because a 48-bit subtraction in the cycle
+  // of the mode select missed the clock. A level that stays measures from the entry position that the
+  // mode of the previous cycle loaded. From a boundary entry in this cycle the distance is the latest
+  // fresh kind above.
+  parts_t [NUM_GROUPS-1:0]                  fresh_parts;
+  parts_t [NUM_GROUPS-1:0]                  fresh_prior_parts;
+  parts_t [NUM_GROUPS-1:0]                  kept_parts;
+  logic   [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] fresh_gap;
+  logic   [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] fresh_prior_gap;
+  logic   [           2:0]                  prior_mode_hot;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      fresh_parts[g]       <= parts_of(top_distance_base_s8[g], top_distance_base_s13[g]);
+      fresh_prior_parts[g] <= parts_of(top_distance_base_s8[g], top_distance_base_s14[g]);
+      kept_parts[g]        <= parts_of(top_distance_base_s9[g], entry_position[g]);
+      fresh_gap[g]         <= joined(fresh_parts[g]);
+      fresh_prior_gap[g]   <= joined(fresh_prior_parts[g]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_mode_hot <= 3'(1 << MODE_BOUNDARY);
+    end else begin
+      prior_mode_hot <= loop_distance_mode_hot;
+    end
+  end
+
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] stay_distance;
   logic [  OFFSET_W-1:0]                  stay_offset;
   logic [NUM_GROUPS-1:0]                  stay_group_hot;
@@ -341,37 +304,27 @@ module pho_seq_distance
   logic [DISTANCE_W-1:0]                  stay_max_under;
   logic [           7:0]                  stay_max_low;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stay_distance   <= '0;
-      stay_offset     <= '0;
-      stay_group_hot  <= '0;
-      stay_span_over  <= '0;
-      stay_span_under <= '0;
-      stay_span_low   <= '0;
-      stay_max_over   <= '0;
-      stay_max_under  <= '0;
-      stay_max_low    <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [  SPLIT_W:0] low;
-        logic [SPLIT_W-1:0] high;
-        logic [SPLIT_W-1:0] high_less;
-        low = {1'b0, top_distance_base_s10[g][SPLIT_W-1:0]} - {1'b0, entry_position_now[g][SPLIT_W-1:0]};
-        high = top_distance_base_s10[g][TIMESTAMP_W-1:SPLIT_W] - entry_position_now[g][TIMESTAMP_W-1:SPLIT_W];
-        high_less = top_distance_base_s10[g][TIMESTAMP_W-1:SPLIT_W] + ~entry_position_now[g][TIMESTAMP_W-1:SPLIT_W];
-        stay_distance[g] <= {low[SPLIT_W] ? high_less : high, low[SPLIT_W-1:0]};
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (loop_distance_mode_hot[MODE_BOUNDARY]) begin
+        stay_distance[g] <= difference_s13[FRESH_LATEST][g];
+      end else if (loop_distance_mode_hot[MODE_FRESH] || prior_mode_hot[MODE_BOUNDARY]) begin
+        stay_distance[g] <= fresh_gap[g];
+      end else if (prior_mode_hot[MODE_FRESH]) begin
+        stay_distance[g] <= fresh_prior_gap[g];
+      end else begin
+        stay_distance[g] <= joined(kept_parts[g]);
       end
-      stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
-                         loop_distance_entry_offset : '0;
-      stay_group_hot <= current_group_hot;
-      stay_span_over <= current_span_over;
-      stay_span_under <= current_span_under;
-      stay_span_low <= current_span_low;
-      stay_max_over <= current_max_over;
-      stay_max_under <= current_max_under;
-      stay_max_low <= current_max_low;
     end
+    stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
+                       loop_distance_entry_offset : '0;
+    stay_group_hot <= current_group_hot;
+    stay_span_over <= current_span_over;
+    stay_span_under <= current_span_under;
+    stay_span_low <= current_span_low;
+    stay_max_over <= current_max_over;
+    stay_max_under <= current_max_under;
+    stay_max_low <= current_max_low;
   end
 
   // distance of a level that stays, against the thresholds of its level
@@ -380,54 +333,32 @@ module pho_seq_distance
   logic                      stay_wrap;
   logic        [COUNT_W-1:0] stay_wrap_at;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stay_span_left <= '0;
-      stay_max_left  <= '0;
-      stay_wrap      <= 1'b0;
-      stay_wrap_at   <= '0;
-    end else begin
-      logic        [TIMESTAMP_W-1:0] distance;
-      logic signed [     LEFT_W-1:0] difference;
-      logic                          under;
-      distance = '0;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (stay_group_hot[g]) distance = distance | stay_distance[g];
-      end
-      difference = $signed(LEFT_W'(distance[OFFSET_W:0])) - $signed(LEFT_W'(stay_offset));
-      under      = distance[TIMESTAMP_W-1:OFFSET_W+1] == '0 && difference < 0;
-      stay_span_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
-          stay_span_over, stay_span_under, stay_span_low, distance
-      ) + LEFT_W'(stay_offset);
-      stay_max_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
-          stay_max_over, stay_max_under, stay_max_low, distance
-      ) + LEFT_W'(stay_offset);
-      stay_wrap      <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > LEFT_W'(signed'(WORD_W)));
-      stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
+  always_ff @(posedge clk) begin
+    logic        [TIMESTAMP_W-1:0] distance;
+    logic signed [     LEFT_W-1:0] difference;
+    logic                          under;
+    distance = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (stay_group_hot[g]) distance = distance | stay_distance[g];
     end
+    difference = $signed(LEFT_W'(distance[OFFSET_W:0])) - $signed(LEFT_W'(stay_offset));
+    under      = distance[TIMESTAMP_W-1:OFFSET_W+1] == '0 && difference < 0;
+    stay_span_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
+        stay_span_over, stay_span_under, stay_span_low, distance
+    ) + LEFT_W'(stay_offset);
+    stay_max_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
+        stay_max_over, stay_max_under, stay_max_low, distance
+    ) + LEFT_W'(stay_offset);
+    stay_wrap <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > LEFT_W'(signed'(WORD_W)));
+    stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
   end
 
-  assign distance_reduce_bound_max_left_s14         = bound_max_left_s14;
-  assign distance_reduce_fresh_span_left_s14        = fresh_span_left_s14;
-  assign distance_reduce_fresh_max_left_s14         = fresh_max_left_s14;
-  assign distance_reduce_fresh_low_s14              = fresh_low_s14;
-  assign distance_reduce_fresh_near_zero_s14        = fresh_near_zero_s14;
-  assign distance_reduce_fresh_near_wrap_s14        = fresh_near_wrap_s14;
-  assign distance_reduce_bound_later_max_left_s14   = bound_later_max_left_s14;
-  assign distance_reduce_fresh_later_span_left_s14  = fresh_later_span_left_s14;
-  assign distance_reduce_fresh_later_max_left_s14   = fresh_later_max_left_s14;
-  assign distance_reduce_fresh_later_low_s14        = fresh_later_low_s14;
-  assign distance_reduce_fresh_later_near_zero_s14  = fresh_later_near_zero_s14;
-  assign distance_reduce_fresh_later_near_wrap_s14  = fresh_later_near_wrap_s14;
-  assign distance_reduce_bound_latest_max_left_s14  = bound_latest_max_left_s14;
-  assign distance_reduce_fresh_latest_span_left_s14 = fresh_latest_span_left_s14;
-  assign distance_reduce_fresh_latest_max_left_s14  = fresh_latest_max_left_s14;
-  assign distance_reduce_fresh_latest_low_s14       = fresh_latest_low_s14;
-  assign distance_reduce_fresh_latest_near_zero_s14 = fresh_latest_near_zero_s14;
-  assign distance_reduce_fresh_latest_near_wrap_s14 = fresh_latest_near_wrap_s14;
-  assign distance_reduce_stay_span_left             = stay_span_left;
-  assign distance_reduce_stay_max_left              = stay_max_left;
-  assign distance_reduce_stay_wrap_at               = stay_wrap_at;
-  assign distance_reduce_stay_wrap                  = stay_wrap;
+  assign distance_reduce_ahead_s14      = near_s14[WORD_AHEAD];
+  assign distance_reduce_later_s14      = near_s14[WORD_LATER];
+  assign distance_reduce_latest_s14     = near_s14[WORD_LATEST];
+  assign distance_reduce_stay_span_left = stay_span_left;
+  assign distance_reduce_stay_max_left  = stay_max_left;
+  assign distance_reduce_stay_wrap_at   = stay_wrap_at;
+  assign distance_reduce_stay_wrap      = stay_wrap;
 
 endmodule

@@ -48,10 +48,13 @@ module pho_seq_entry
     end
   end
 
+  always_ff @(posedge clk) begin
+    cond_s10   <= cond_entry_cond_s9;
+    prefix_s10 <= prefix;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cond_s10         <= '0;
-      prefix_s10       <= '0;
       span_s10         <= '0;
       max_enable_s10   <= '0;
       limit_amount_s10 <= '0;
@@ -59,8 +62,6 @@ module pho_seq_entry
       timeout_one_s10  <= '0;
       word_valid_s10   <= '0;
     end else begin
-      cond_s10       <= cond_entry_cond_s9;
-      prefix_s10     <= prefix;
       span_s10       <= top_entry_span_s9;
       max_enable_s10 <= top_entry_max_enable_s9;
       for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -123,25 +124,21 @@ module pho_seq_entry
   logic [NUM_LEVELS-1:0]                           timeout_one_s11;
   logic [NUM_LEVELS-1:0]                           word_valid_s11;
 
+  always_ff @(posedge clk) begin
+    cond_s11        <= cond_s10;
+    prefix_s11      <= prefix_s10;
+    target_s11      <= target;
+    limit_s11       <= limit;
+    prior_low_s11   <= prior_low;
+    prior_limit_s11 <= prior_limit;
+    expire_s11      <= expire;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cond_s11        <= '0;
-      prefix_s11      <= '0;
-      target_s11      <= '0;
-      limit_s11       <= '0;
-      prior_low_s11   <= '0;
-      prior_limit_s11 <= '0;
-      expire_s11      <= '0;
       timeout_one_s11 <= '0;
       word_valid_s11  <= '0;
     end else begin
-      cond_s11        <= cond_s10;
-      prefix_s11      <= prefix_s10;
-      target_s11      <= target;
-      limit_s11       <= limit;
-      prior_low_s11   <= prior_low;
-      prior_limit_s11 <= prior_limit;
-      expire_s11      <= expire;
       timeout_one_s11 <= timeout_one_s10;
       word_valid_s11  <= word_valid_s10;
     end
@@ -170,28 +167,19 @@ module pho_seq_entry
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_top_cond_s12        <= '0;
-      entry_top_prefix_s12      <= '0;
-      entry_top_fresh_count_s12 <= '0;
-      entry_compose_done_s12    <= '0;
-      entry_compose_offset_s12  <= '0;
-      entry_compose_restart_s12 <= '0;
-    end else begin
-      entry_top_cond_s12   <= cond_s11;
-      entry_top_prefix_s12 <= prefix_s11;
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        for (int offset = 0; offset < WORD_W; offset++) begin
-          entry_top_fresh_count_s12[level][offset] <=
-              (word_valid_s11[level] && prior_limit_s11[level][offset] > prior_low_s11[level][offset]) ?
-              prior_limit_s11[level][offset] - prior_low_s11[level][offset] : '0;
-        end
+  always_ff @(posedge clk) begin
+    entry_top_cond_s12   <= cond_s11;
+    entry_top_prefix_s12 <= prefix_s11;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        entry_top_fresh_count_s12[level][offset] <=
+            (word_valid_s11[level] && prior_limit_s11[level][offset] > prior_low_s11[level][offset]) ?
+            prior_limit_s11[level][offset] - prior_low_s11[level][offset] : '0;
       end
-      entry_compose_done_s12    <= done;
-      entry_compose_offset_s12  <= done_offset;
-      entry_compose_restart_s12 <= restart;
     end
+    entry_compose_done_s12    <= done;
+    entry_compose_offset_s12  <= done_offset;
+    entry_compose_restart_s12 <= restart;
   end
 
 endmodule

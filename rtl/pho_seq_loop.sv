@@ -342,7 +342,6 @@ module pho_seq_loop
     if (next_mode == MODE_FRESH) next_boundary = 1'b0;
   end
 
-  // the stay descriptor is written every cycle and read only after a cycle that stayed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_armed             <= 1'b0;
@@ -363,7 +362,6 @@ module pho_seq_loop
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
       loop_boundary          <= 1'b1;
-      loop_window            <= '0;
     end else begin
       loop_armed             <= next_armed;
       loop_stopped           <= next_stopped;
@@ -383,14 +381,18 @@ module pho_seq_loop
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
       loop_boundary          <= next_boundary;
-      loop_window.ok         <= reduce_loop_ok;
-      loop_window.target     <= reduce_loop_target;
-      loop_window.exact      <= reduce_loop_exact;
-      loop_window.limit      <= reduce_loop_limit;
-      loop_window.step       <= reduce_loop_step;
-      loop_window.carried    <= reduce_loop_carried;
-      loop_window.last       <= reduce_loop_last;
     end
+  end
+
+  // the stay descriptor is written every cycle and read only after a cycle that stayed
+  always_ff @(posedge clk) begin
+    loop_window.ok      <= reduce_loop_ok;
+    loop_window.target  <= reduce_loop_target;
+    loop_window.exact   <= reduce_loop_exact;
+    loop_window.limit   <= reduce_loop_limit;
+    loop_window.step    <= reduce_loop_step;
+    loop_window.carried <= reduce_loop_carried;
+    loop_window.last    <= reduce_loop_last;
   end
 
   // completions of this word for the report stage

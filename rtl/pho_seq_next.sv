@@ -101,12 +101,19 @@ module pho_seq_next
     end
   end
 
+  always_ff @(posedge clk) begin
+    span_amount_s12 <= span_amount;
+    max_left_s12    <= max_left;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [DELTA_W-1:0] delta;
+      delta = level_delta[level];
+      delta_s12[level]       <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
+      back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_amount_s12      <= '0;
-      max_left_s12         <= '0;
-      delta_s12            <= '0;
-      back_amount_s12      <= '0;
       max_enable_s12       <= '0;
       bound_limit_s12      <= '0;
       exact_s12            <= '0;
@@ -116,14 +123,8 @@ module pho_seq_next
       word_valid_s12       <= '0;
       word_valid_prior_s12 <= '0;
     end else begin
-      span_amount_s12 <= span_amount;
-      max_left_s12    <= max_left;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [DELTA_W-1:0] delta;
-        delta = level_delta[level];
-        delta_s12[level]       <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
-        back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
-        max_enable_s12[level]  <= cfg_next_max[level] != '0;
+        max_enable_s12[level] <= cfg_next_max[level] != '0;
         if (cfg_next_max[level] == '0 || !here_valid[level] || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1)) begin
           bound_limit_s12[level] <= FULL;
         end else begin
@@ -231,24 +232,23 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0]                            last_fresh_s13;
   logic [NUM_LEVELS-1:0]                            last_bound_s13;
 
+  always_ff @(posedge clk) begin
+    skipped_s13       <= skipped;
+    counted_first_s13 <= counted_first;
+    limit_s13         <= limit;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      total_s13[level] <= prior[level][WORD_W];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skipped_s13       <= '0;
-      counted_first_s13 <= '0;
-      limit_s13         <= '0;
-      total_s13         <= '0;
-      bound_limit_s13   <= '0;
-      exact_s13         <= '0;
-      count_s13         <= '0;
-      last_fresh_s13    <= '0;
-      last_bound_s13    <= '0;
+      bound_limit_s13 <= '0;
+      exact_s13       <= '0;
+      count_s13       <= '0;
+      last_fresh_s13  <= '0;
+      last_bound_s13  <= '0;
     end else begin
-      skipped_s13       <= skipped;
-      counted_first_s13 <= counted_first;
-      limit_s13         <= limit;
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        total_s13[level] <= prior[level][WORD_W];
-      end
       bound_limit_s13 <= bound_limit_s12;
       exact_s13       <= exact_s12;
       count_s13       <= count_s12;
@@ -278,44 +278,41 @@ module pho_seq_next
     end
   end
 
+  // tables of a fresh entry at every offset, and the word totals of a boundary entry
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        next_loop_fresh_ok_s14[level][offset] <= exact_s13[level] &&
+                                                 fresh_target[level][offset] < TARGET_W'(1 << COUNT_W);
+        next_loop_fresh_exact_s14[level][offset] <= exact_s13[level];
+      end
+      next_loop_bound_step_s14[level]    <= total_s13[level];
+      next_loop_bound_carried_s14[level] <= count_s13[level] - TARGET_W'(total_s13[level]);
+    end
+    next_loop_fresh_target_s14  <= fresh_target;
+    next_loop_fresh_limit_s14   <= limit_s13;
+    next_loop_fresh_step_s14    <= fresh_step;
+    next_loop_fresh_carried_s14 <= fresh_carried;
+    next_loop_fresh_count_s14   <= top_next_fresh_count_s14;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_loop_fresh_ok_s14      <= '0;
-      next_loop_fresh_target_s14  <= '0;
-      next_loop_fresh_exact_s14   <= '0;
-      next_loop_fresh_limit_s14   <= '0;
-      next_loop_fresh_step_s14    <= '0;
-      next_loop_fresh_carried_s14 <= '0;
-      next_loop_bound_carried_s14 <= '0;
-      next_loop_fresh_count_s14   <= '0;
-      next_loop_fresh_last_s14    <= '0;
-      next_loop_bound_ok_s14      <= '0;
-      next_loop_bound_target_s14  <= '0;
-      next_loop_bound_exact_s14   <= '0;
-      next_loop_bound_limit_s14   <= '0;
-      next_loop_bound_step_s14    <= '0;
-      next_loop_bound_last_s14    <= '0;
+      next_loop_fresh_last_s14   <= '0;
+      next_loop_bound_ok_s14     <= '0;
+      next_loop_bound_target_s14 <= '0;
+      next_loop_bound_exact_s14  <= '0;
+      next_loop_bound_limit_s14  <= '0;
+      next_loop_bound_last_s14   <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        for (int offset = 0; offset < WORD_W; offset++) begin
-          next_loop_fresh_ok_s14[level][offset] <= exact_s13[level] &&
-                                                   fresh_target[level][offset] < TARGET_W'(1 << COUNT_W);
-          next_loop_fresh_exact_s14[level][offset] <= exact_s13[level];
-        end
         next_loop_bound_exact_s14[level] <= exact_s13[level];
         next_loop_bound_target_s14[level] <= count_s13[level];
         next_loop_bound_ok_s14[level]     <= exact_s13[level] && count_s13[level] < TARGET_W'(1 << COUNT_W);
         next_loop_bound_limit_s14[level] <= bound_limit_s13[level];
-        next_loop_bound_step_s14[level] <= total_s13[level];
-        next_loop_bound_carried_s14[level] <= count_s13[level] - TARGET_W'(total_s13[level]);
       end
-      next_loop_fresh_target_s14  <= fresh_target;
-      next_loop_fresh_limit_s14   <= limit_s13;
-      next_loop_fresh_step_s14    <= fresh_step;
-      next_loop_fresh_carried_s14 <= fresh_carried;
-      next_loop_fresh_count_s14   <= top_next_fresh_count_s14;
-      next_loop_fresh_last_s14    <= last_fresh_s13;
-      next_loop_bound_last_s14    <= last_bound_s13;
+      next_loop_fresh_last_s14 <= last_fresh_s13;
+      next_loop_bound_last_s14 <= last_bound_s13;
     end
   end
 

@@ -3,31 +3,17 @@ module pho_seq_reduce
 (
     input logic clk,
     input logic rst_n,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_span,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_loop_max,
+    input logic [NUM_LEVELS-1:0][OFFSET_W:0] cfg_loop_span_low,
+    input logic [NUM_LEVELS-1:0] cfg_loop_span_wide,
+    input logic [NUM_LEVELS-1:0] cfg_loop_max_zero,
     input logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_loop_count,
     input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
     input logic [NUM_LEVELS-1:0] top_reduce_ahead_valid_s13,
     input logic [NUM_LEVELS-1:0] top_reduce_back_valid_s15,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_max_left_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_span_left_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_max_left_s14,
-    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_low_s14,
-    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_near_zero_s14,
-    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_near_wrap_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_later_max_left_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_later_span_left_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_later_max_left_s14,
-    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_later_low_s14,
-    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_later_near_zero_s14,
-    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_later_near_wrap_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_bound_latest_max_left_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_latest_span_left_s14,
-    input logic [NUM_LEVELS-1:0][7:0] distance_reduce_fresh_latest_max_left_s14,
-    input logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_latest_low_s14,
-    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_latest_near_zero_s14,
-    input logic [NUM_LEVELS-1:0] distance_reduce_fresh_latest_near_wrap_s14,
+    input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14,
+    input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14,
+    input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_latest_s14,
     input logic [7:0] distance_reduce_stay_span_left,
     input logic [7:0] distance_reduce_stay_max_left,
     input logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
@@ -193,19 +179,19 @@ module pho_seq_reduce
     fresh_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot[level]) begin
-        span_wide       = span_wide | (cfg_loop_span[level] >= DISTANCE_W'(WORD_W));
-        span_low        = span_low | cfg_loop_span[level][OFFSET_W:0];
+        span_wide       = span_wide | cfg_loop_span_wide[level];
+        span_low        = span_low | cfg_loop_span_low[level];
         timeout_two     = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
         timeout_three   = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
-        max_zero        = max_zero | (cfg_loop_max[level] == '0);
+        max_zero        = max_zero | cfg_loop_max_zero[level];
         ahead_valid     = ahead_valid | top_reduce_ahead_valid_s13[level];
         back_valid      = back_valid | top_reduce_back_valid_s15[level];
-        bound_max_left  = bound_max_left | distance_reduce_bound_max_left_s14[level];
-        fresh_span_left = fresh_span_left | distance_reduce_fresh_span_left_s14[level];
-        fresh_max_left  = fresh_max_left | distance_reduce_fresh_max_left_s14[level];
-        fresh_low       = fresh_low | distance_reduce_fresh_low_s14[level];
-        fresh_near_zero = fresh_near_zero | distance_reduce_fresh_near_zero_s14[level];
-        fresh_near_wrap = fresh_near_wrap | distance_reduce_fresh_near_wrap_s14[level];
+        bound_max_left  = bound_max_left | distance_reduce_ahead_s14[level].bound_max_left;
+        fresh_span_left = fresh_span_left | distance_reduce_ahead_s14[level].fresh_span_left;
+        fresh_max_left  = fresh_max_left | distance_reduce_ahead_s14[level].fresh_max_left;
+        fresh_low       = fresh_low | distance_reduce_ahead_s14[level].fresh_low;
+        fresh_near_zero = fresh_near_zero | distance_reduce_ahead_s14[level].fresh_near_zero;
+        fresh_near_wrap = fresh_near_wrap | distance_reduce_ahead_s14[level].fresh_near_wrap;
       end
     end
   end
@@ -234,12 +220,12 @@ module pho_seq_reduce
     fresh_latest_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
-        bound_latest_max_left = bound_latest_max_left | distance_reduce_bound_latest_max_left_s14[level];
-        fresh_latest_span_left = fresh_latest_span_left | distance_reduce_fresh_latest_span_left_s14[level];
-        fresh_latest_max_left = fresh_latest_max_left | distance_reduce_fresh_latest_max_left_s14[level];
-        fresh_latest_low = fresh_latest_low | distance_reduce_fresh_latest_low_s14[level];
-        fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_fresh_latest_near_zero_s14[level];
-        fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_fresh_latest_near_wrap_s14[level];
+        bound_latest_max_left = bound_latest_max_left | distance_reduce_latest_s14[level].bound_max_left;
+        fresh_latest_span_left = fresh_latest_span_left | distance_reduce_latest_s14[level].fresh_span_left;
+        fresh_latest_max_left = fresh_latest_max_left | distance_reduce_latest_s14[level].fresh_max_left;
+        fresh_latest_low = fresh_latest_low | distance_reduce_latest_s14[level].fresh_low;
+        fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_latest_s14[level].fresh_near_zero;
+        fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_latest_s14[level].fresh_near_wrap;
       end
     end
   end
@@ -253,12 +239,12 @@ module pho_seq_reduce
     fresh_later_near_wrap = 1'b0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
-        bound_later_max_left = bound_later_max_left | distance_reduce_bound_later_max_left_s14[level];
-        fresh_later_span_left = fresh_later_span_left | distance_reduce_fresh_later_span_left_s14[level];
-        fresh_later_max_left = fresh_later_max_left | distance_reduce_fresh_later_max_left_s14[level];
-        fresh_later_low = fresh_later_low | distance_reduce_fresh_later_low_s14[level];
-        fresh_later_near_zero = fresh_later_near_zero | distance_reduce_fresh_later_near_zero_s14[level];
-        fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_fresh_later_near_wrap_s14[level];
+        bound_later_max_left = bound_later_max_left | distance_reduce_later_s14[level].bound_max_left;
+        fresh_later_span_left = fresh_later_span_left | distance_reduce_later_s14[level].fresh_span_left;
+        fresh_later_max_left = fresh_later_max_left | distance_reduce_later_s14[level].fresh_max_left;
+        fresh_later_low = fresh_later_low | distance_reduce_later_s14[level].fresh_low;
+        fresh_later_near_zero = fresh_later_near_zero | distance_reduce_later_s14[level].fresh_near_zero;
+        fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_later_s14[level].fresh_near_wrap;
       end
     end
   end
@@ -582,10 +568,6 @@ module pho_seq_reduce
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduce_span_left           <= '0;
-      reduce_max_left            <= '0;
-      reduce_wrap                <= 1'b0;
-      reduce_wrap_at             <= '0;
       reduce_remaining_low       <= '0;
       reduce_remaining_high      <= '0;
       reduce_remaining_high_less <= '0;
@@ -595,15 +577,7 @@ module pho_seq_reduce
       reduce_cycles_high_less    <= '0;
       reduce_cycles_high_zero    <= 1'b0;
       reduce_stayed              <= 1'b0;
-      reduce_first_span_left     <= '0;
-      reduce_first_max_left      <= '0;
-      reduce_first_wrap          <= 1'b0;
-      reduce_first_wrap_at       <= '0;
     end else begin
-      reduce_span_left           <= span_left;
-      reduce_max_left            <= max_left;
-      reduce_wrap                <= wrap_next;
-      reduce_wrap_at             <= wrap_at_next;
       reduce_remaining_low       <= remaining_low;
       reduce_remaining_high      <= remaining_high;
       reduce_remaining_high_less <= remaining_high_less;
@@ -613,11 +587,18 @@ module pho_seq_reduce
       reduce_cycles_high_less    <= cycles_high_less;
       reduce_cycles_high_zero    <= cycles_high_zero;
       reduce_stayed              <= loop_reduce_mode_hot[MODE_PERSIST];
-      reduce_first_span_left     <= first_span_left;
-      reduce_first_max_left      <= first_max_left;
-      reduce_first_wrap          <= first_wrap;
-      reduce_first_wrap_at       <= first_wrap_at;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    reduce_span_left       <= span_left;
+    reduce_max_left        <= max_left;
+    reduce_wrap            <= wrap_next;
+    reduce_wrap_at         <= wrap_at_next;
+    reduce_first_span_left <= first_span_left;
+    reduce_first_max_left  <= first_max_left;
+    reduce_first_wrap      <= first_wrap;
+    reduce_first_wrap_at   <= first_wrap_at;
   end
 
   // upper parts of the counters decremented a cycle ahead, read only once a level has stayed

@@ -30,16 +30,38 @@ module pho_seq_top
     end
   end
 
-  // group positions of the words in flight
-  pho_group_position_t [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0] position;
+  // group positions of the words in flight, where only the word valids take a reset
+  pho_group_position_t [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0]                  position;
+  logic                [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0]                  word_valid;
+  logic                [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] base_ui;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      position <= '0;
+      word_valid <= '0;
     end else begin
-      position[POSITION_FIRST] <= merge_seq_events_s8.position;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        word_valid[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].word_valid;
+      end
       for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) begin
-        position[stage] <= position[stage-1];
+        word_valid[stage] <= word_valid[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      base_ui[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].base_ui;
+    end
+    for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) begin
+      base_ui[stage] <= base_ui[stage-1];
+    end
+  end
+
+  always_comb begin
+    for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        position[stage][g].word_valid = word_valid[stage][g];
+        position[stage][g].base_ui    = base_ui[stage][g];
       end
     end
   end
@@ -55,28 +77,21 @@ module pho_seq_top
   logic [NUM_GROUPS-1:0][             DELTA_W-1:0] delta_s11;
 
   // the 48-bit difference is taken in three parts, and the borrows are joined a stage later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delta_low_s10  <= '0;
-      delta_mid_s10  <= '0;
-      delta_high_s10 <= '0;
-      delta_s11      <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [         TIMESTAMP_W-1:0] here;
-        logic [         TIMESTAMP_W-1:0] back;
-        logic [                PART_W:0] mid;
-        logic [TIMESTAMP_W-2*PART_W-1:0] high;
-        here = position[STAGE_EVENTS+1][g].base_ui;
-        back = position[STAGE_EVENTS+2][g].base_ui;
-        delta_low_s10[g]  <= {1'b0, here[PART_W-1:0]} - {1'b0, back[PART_W-1:0]};
-        delta_mid_s10[g]  <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
-        delta_high_s10[g] <= here[TIMESTAMP_W-1:2*PART_W] - back[TIMESTAMP_W-1:2*PART_W];
-        mid  = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
-        high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
-        delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
-                                                      {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
-      end
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [         TIMESTAMP_W-1:0] here;
+      logic [         TIMESTAMP_W-1:0] back;
+      logic [                PART_W:0] mid;
+      logic [TIMESTAMP_W-2*PART_W-1:0] high;
+      here = base_ui[STAGE_EVENTS+1][g];
+      back = base_ui[STAGE_EVENTS+2][g];
+      delta_low_s10[g]  <= {1'b0, here[PART_W-1:0]} - {1'b0, back[PART_W-1:0]};
+      delta_mid_s10[g]  <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
+      delta_high_s10[g] <= here[TIMESTAMP_W-1:2*PART_W] - back[TIMESTAMP_W-1:2*PART_W];
+      mid  = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
+      high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
+      delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
+                                                    {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
     end
   end
 
@@ -104,8 +119,9 @@ module pho_seq_top
   logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under;
   logic              [NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low;
-  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_span;
-  logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_loop_max;
+  logic              [NUM_LEVELS-1:0][            OFFSET_W:0] cfg_loop_span_low;
+  logic              [NUM_LEVELS-1:0]                         cfg_loop_span_wide;
+  logic              [NUM_LEVELS-1:0]                         cfg_loop_max_zero;
   logic              [NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count;
   logic              [NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout;
   logic              [NUM_LEVELS-1:0][       LEVEL_IDX_W-1:0] cfg_loop_restart;
@@ -146,8 +162,9 @@ module pho_seq_top
       .cfg_reduce_max_over  (cfg_reduce_max_over),
       .cfg_reduce_max_under (cfg_reduce_max_under),
       .cfg_reduce_max_low   (cfg_reduce_max_low),
-      .cfg_loop_span        (cfg_loop_span),
-      .cfg_loop_max         (cfg_loop_max),
+      .cfg_loop_span_low    (cfg_loop_span_low),
+      .cfg_loop_span_wide   (cfg_loop_span_wide),
+      .cfg_loop_max_zero    (cfg_loop_max_zero),
       .cfg_loop_count       (cfg_loop_count),
       .cfg_loop_timeout     (cfg_loop_timeout),
       .cfg_loop_restart     (cfg_loop_restart),
@@ -174,7 +191,6 @@ module pho_seq_top
 
   pho_seq_cond u_cond (
       .clk                 (clk),
-      .rst_n               (rst_n),
       .cfg_cond_selector   (cfg_cond_selector),
       .cfg_cond_truth_table(cfg_cond_truth_table),
       .merge_seq_events_s8 (merge_seq_events_s8),
@@ -251,7 +267,6 @@ module pho_seq_top
 
   pho_seq_compose u_compose (
       .clk                      (clk),
-      .rst_n                    (rst_n),
       .entry_compose_done_s12   (entry_compose_done_s12),
       .entry_compose_offset_s12 (entry_compose_offset_s12),
       .entry_compose_restart_s12(entry_compose_restart_s12),
@@ -270,22 +285,13 @@ module pho_seq_top
   logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] fresh_count_s13;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] fresh_count_s14;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cond_s13        <= '0;
-      cond_s14        <= '0;
-      prefix_s13      <= '0;
-      prefix_s14      <= '0;
-      fresh_count_s13 <= '0;
-      fresh_count_s14 <= '0;
-    end else begin
-      cond_s13        <= entry_top_cond_s12;
-      cond_s14        <= cond_s13;
-      prefix_s13      <= entry_top_prefix_s12;
-      prefix_s14      <= prefix_s13;
-      fresh_count_s13 <= entry_top_fresh_count_s12;
-      fresh_count_s14 <= fresh_count_s13;
-    end
+  always_ff @(posedge clk) begin
+    cond_s13        <= entry_top_cond_s12;
+    cond_s14        <= cond_s13;
+    prefix_s13      <= entry_top_prefix_s12;
+    prefix_s14      <= prefix_s13;
+    fresh_count_s13 <= entry_top_fresh_count_s12;
+    fresh_count_s14 <= fresh_count_s13;
   end
 
   // stages 12 to 14: descriptors of fresh entries of the previous word and of boundary entries
@@ -341,46 +347,54 @@ module pho_seq_top
   // position of each level's distance group, for the loop and the reports
   localparam int unsigned UPPER_SPLIT = 28;
 
-  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s13;
-  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s14;
-  pho_group_position_t [NUM_LEVELS-1:0]                            level_position_s15;
-  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s13;
-  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s14;
-  logic                [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s15;
-  logic                [NUM_LEVELS-1:0][     UPPER_SPLIT:OFFSET_W] upper_low_next_s14;
-  logic                [NUM_LEVELS-1:0][TIMESTAMP_W-1:UPPER_SPLIT] upper_high_next_s14;
-  logic                [NUM_LEVELS-1:0][   TIMESTAMP_W-1:OFFSET_W] upper_next_s15;
+  logic [NUM_LEVELS-1:0]                            level_valid_s13;
+  logic [NUM_LEVELS-1:0]                            level_valid_s14;
+  logic [NUM_LEVELS-1:0]                            level_valid_s15;
+  logic [NUM_LEVELS-1:0][          TIMESTAMP_W-1:0] level_base_s13;
+  logic [NUM_LEVELS-1:0][          TIMESTAMP_W-1:0] level_base_s14;
+  logic [NUM_LEVELS-1:0][          TIMESTAMP_W-1:0] level_base_s15;
+  logic [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s13;
+  logic [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s14;
+  logic [NUM_LEVELS-1:0][          GROUP_IDX_W-1:0] group_s15;
+  logic [NUM_LEVELS-1:0][     UPPER_SPLIT:OFFSET_W] upper_low_next_s14;
+  logic [NUM_LEVELS-1:0][TIMESTAMP_W-1:UPPER_SPLIT] upper_high_next_s14;
+  logic [NUM_LEVELS-1:0][   TIMESTAMP_W-1:OFFSET_W] upper_next_s15;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_position_s13  <= '0;
-      level_position_s14  <= '0;
-      level_position_s15  <= '0;
-      group_s13           <= '0;
-      group_s14           <= '0;
-      group_s15           <= '0;
-      upper_low_next_s14  <= '0;
-      upper_high_next_s14 <= '0;
-      upper_next_s15      <= '0;
+      level_valid_s13 <= '0;
+      level_valid_s14 <= '0;
+      level_valid_s15 <= '0;
+      group_s13       <= '0;
+      group_s14       <= '0;
+      group_s15       <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        level_position_s13[level] <= position[STAGE_LEVEL_REPORT-4][group_s12[level]];
+        level_valid_s13[level] <= word_valid[STAGE_LEVEL_REPORT-4][group_s12[level]];
       end
-      level_position_s14 <= level_position_s13;
-      level_position_s15 <= level_position_s14;
-      // the upper bits are incremented in two halves, and the carry of the lower one is applied a stage later
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        upper_low_next_s14[level]  <= {1'b0, level_position_s13[level].base_ui[UPPER_SPLIT-1:OFFSET_W]} + 1'b1;
-        upper_high_next_s14[level] <= level_position_s13[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT] + 1'b1;
-        upper_next_s15[level] <= {
-          upper_low_next_s14[level][UPPER_SPLIT] ? upper_high_next_s14[level] :
-                                      level_position_s14[level].base_ui[TIMESTAMP_W-1:UPPER_SPLIT],
-          upper_low_next_s14[level][UPPER_SPLIT-1:OFFSET_W]
-        };
-      end
-      group_s13 <= group_s12;
-      group_s14 <= group_s13;
-      group_s15 <= group_s14;
+      level_valid_s14 <= level_valid_s13;
+      level_valid_s15 <= level_valid_s14;
+      group_s13       <= group_s12;
+      group_s14       <= group_s13;
+      group_s15       <= group_s14;
+    end
+  end
+
+  // the upper bits are incremented in two halves, and the carry of the lower one is applied a stage later
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      level_base_s13[level] <= base_ui[STAGE_LEVEL_REPORT-4][group_s12[level]];
+    end
+    level_base_s14 <= level_base_s13;
+    level_base_s15 <= level_base_s14;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      upper_low_next_s14[level] <= {1'b0, level_base_s13[level][UPPER_SPLIT-1:OFFSET_W]} + 1'b1;
+      upper_high_next_s14[level] <= level_base_s13[level][TIMESTAMP_W-1:UPPER_SPLIT] + 1'b1;
+      upper_next_s15[level] <= {
+        upper_low_next_s14[level][UPPER_SPLIT] ? upper_high_next_s14[level] :
+                                    level_base_s14[level][TIMESTAMP_W-1:UPPER_SPLIT],
+        upper_low_next_s14[level][UPPER_SPLIT-1:OFFSET_W]
+      };
     end
   end
 
@@ -413,149 +427,92 @@ module pho_seq_top
   logic                                                               loop_top_trigger_s15;
 
   logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
-  logic [            NUM_LEVELS-1:0]                                  ahead_valid_s13;
-  logic [            NUM_LEVELS-1:0]                                  back_valid_s15;
-  logic [            NUM_GROUPS-1:0]                                  valid_s15;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       position_base[STAGE_EVENTS][g] = merge_seq_events_s8.position[g].base_ui;
     end
-    for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        position_base[stage][g] = position[stage][g].base_ui;
-      end
-    end
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      valid_s15[g] = position[STAGE_LEVEL_REPORT-1][g].word_valid;
-    end
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      ahead_valid_s13[level] = level_position_s13[level].word_valid;
-      back_valid_s15[level]  = level_position_s15[level].word_valid;
-    end
+    position_base[POSITION_LAST:POSITION_FIRST] = base_ui;
   end
 
   // narrow distances of every level, and of a level that stays
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_max_left_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_span_left_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_low_s14;
-  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_near_zero_s14;
-  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_later_span_left_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_later_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_later_low_s14;
-  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_later_near_zero_s14;
-  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_later_near_wrap_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_bound_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_latest_span_left_s14;
-  logic [NUM_LEVELS-1:0][       7:0] distance_reduce_fresh_latest_max_left_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0] distance_reduce_fresh_latest_low_s14;
-  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_latest_near_zero_s14;
-  logic [NUM_LEVELS-1:0]             distance_reduce_fresh_latest_near_wrap_s14;
-  logic [           7:0]             distance_reduce_stay_span_left;
-  logic [           7:0]             distance_reduce_stay_max_left;
-  logic                              distance_reduce_stay_wrap;
-  logic [    OFFSET_W:0]             distance_reduce_stay_wrap_at;
+  pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14;
+  pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14;
+  pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_latest_s14;
+  logic          [           7:0] distance_reduce_stay_span_left;
+  logic          [           7:0] distance_reduce_stay_max_left;
+  logic                           distance_reduce_stay_wrap;
+  logic          [    OFFSET_W:0] distance_reduce_stay_wrap_at;
 
   pho_seq_distance u_distance (
-      .clk                                       (clk),
-      .rst_n                                     (rst_n),
-      .cfg_reduce_span_over                      (cfg_reduce_span_over),
-      .cfg_reduce_span_under                     (cfg_reduce_span_under),
-      .cfg_reduce_span_low                       (cfg_reduce_span_low),
-      .cfg_reduce_max_over                       (cfg_reduce_max_over),
-      .cfg_reduce_max_under                      (cfg_reduce_max_under),
-      .cfg_reduce_max_low                        (cfg_reduce_max_low),
-      .top_distance_base_s8                      (position_base[STAGE_EVENTS]),
-      .top_distance_base_s9                      (position_base[STAGE_LEVEL_REPORT-7]),
-      .top_distance_base_s10                     (position_base[STAGE_LEVEL_REPORT-6]),
-      .top_distance_base_s11                     (position_base[STAGE_LEVEL_REPORT-5]),
-      .top_distance_base_s12                     (position_base[STAGE_LEVEL_REPORT-4]),
-      .top_distance_base_s14                     (position_base[STAGE_LEVEL_REPORT-2]),
-      .top_distance_base_s15                     (position_base[STAGE_LEVEL_REPORT-1]),
-      .top_distance_valid_s15                    (valid_s15),
-      .top_distance_group_s12                    (group_s12),
-      .loop_distance_mode_hot                    (loop_reduce_mode_hot),
-      .loop_distance_entry_offset                (loop_reduce_entry_offset),
-      .loop_distance_boundary                    (loop_reduce_boundary),
-      .loop_distance_level_hot_wide              (loop_reduce_level_hot_wide),
-      .loop_distance_level_hot_setup             (loop_reduce_level_hot_setup),
-      .distance_reduce_bound_max_left_s14        (distance_reduce_bound_max_left_s14),
-      .distance_reduce_fresh_span_left_s14       (distance_reduce_fresh_span_left_s14),
-      .distance_reduce_fresh_max_left_s14        (distance_reduce_fresh_max_left_s14),
-      .distance_reduce_fresh_low_s14             (distance_reduce_fresh_low_s14),
-      .distance_reduce_fresh_near_zero_s14       (distance_reduce_fresh_near_zero_s14),
-      .distance_reduce_fresh_near_wrap_s14       (distance_reduce_fresh_near_wrap_s14),
-      .distance_reduce_bound_later_max_left_s14  (distance_reduce_bound_later_max_left_s14),
-      .distance_reduce_fresh_later_span_left_s14 (distance_reduce_fresh_later_span_left_s14),
-      .distance_reduce_fresh_later_max_left_s14  (distance_reduce_fresh_later_max_left_s14),
-      .distance_reduce_fresh_later_low_s14       (distance_reduce_fresh_later_low_s14),
-      .distance_reduce_fresh_later_near_zero_s14 (distance_reduce_fresh_later_near_zero_s14),
-      .distance_reduce_fresh_later_near_wrap_s14 (distance_reduce_fresh_later_near_wrap_s14),
-      .distance_reduce_bound_latest_max_left_s14 (distance_reduce_bound_latest_max_left_s14),
-      .distance_reduce_fresh_latest_span_left_s14(distance_reduce_fresh_latest_span_left_s14),
-      .distance_reduce_fresh_latest_max_left_s14 (distance_reduce_fresh_latest_max_left_s14),
-      .distance_reduce_fresh_latest_low_s14      (distance_reduce_fresh_latest_low_s14),
-      .distance_reduce_fresh_latest_near_zero_s14(distance_reduce_fresh_latest_near_zero_s14),
-      .distance_reduce_fresh_latest_near_wrap_s14(distance_reduce_fresh_latest_near_wrap_s14),
-      .distance_reduce_stay_span_left            (distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left             (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap                 (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_at              (distance_reduce_stay_wrap_at)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cfg_reduce_span_over          (cfg_reduce_span_over),
+      .cfg_reduce_span_under         (cfg_reduce_span_under),
+      .cfg_reduce_span_low           (cfg_reduce_span_low),
+      .cfg_reduce_max_over           (cfg_reduce_max_over),
+      .cfg_reduce_max_under          (cfg_reduce_max_under),
+      .cfg_reduce_max_low            (cfg_reduce_max_low),
+      .top_distance_base_s8          (position_base[STAGE_EVENTS]),
+      .top_distance_base_s9          (position_base[STAGE_LEVEL_REPORT-7]),
+      .top_distance_base_s10         (position_base[STAGE_LEVEL_REPORT-6]),
+      .top_distance_base_s11         (position_base[STAGE_LEVEL_REPORT-5]),
+      .top_distance_base_s12         (position_base[STAGE_LEVEL_REPORT-4]),
+      .top_distance_base_s13         (position_base[STAGE_LEVEL_REPORT-3]),
+      .top_distance_base_s14         (position_base[STAGE_LEVEL_REPORT-2]),
+      .top_distance_base_s15         (position_base[STAGE_LEVEL_REPORT-1]),
+      .top_distance_valid_s15        (word_valid[STAGE_LEVEL_REPORT-1]),
+      .top_distance_group_s12        (group_s12),
+      .loop_distance_mode_hot        (loop_reduce_mode_hot),
+      .loop_distance_entry_offset    (loop_reduce_entry_offset),
+      .loop_distance_boundary        (loop_reduce_boundary),
+      .loop_distance_level_hot_wide  (loop_reduce_level_hot_wide),
+      .loop_distance_level_hot_setup (loop_reduce_level_hot_setup),
+      .distance_reduce_ahead_s14     (distance_reduce_ahead_s14),
+      .distance_reduce_later_s14     (distance_reduce_later_s14),
+      .distance_reduce_latest_s14    (distance_reduce_latest_s14),
+      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at)
   );
 
   pho_seq_reduce u_reduce (
-      .clk                                       (clk),
-      .rst_n                                     (rst_n),
-      .cfg_loop_span                             (cfg_loop_span),
-      .cfg_loop_max                              (cfg_loop_max),
-      .cfg_loop_count                            (cfg_loop_count),
-      .cfg_loop_timeout                          (cfg_loop_timeout),
-      .distance_reduce_bound_max_left_s14        (distance_reduce_bound_max_left_s14),
-      .distance_reduce_fresh_span_left_s14       (distance_reduce_fresh_span_left_s14),
-      .distance_reduce_fresh_max_left_s14        (distance_reduce_fresh_max_left_s14),
-      .distance_reduce_fresh_low_s14             (distance_reduce_fresh_low_s14),
-      .distance_reduce_fresh_near_zero_s14       (distance_reduce_fresh_near_zero_s14),
-      .distance_reduce_fresh_near_wrap_s14       (distance_reduce_fresh_near_wrap_s14),
-      .distance_reduce_bound_later_max_left_s14  (distance_reduce_bound_later_max_left_s14),
-      .distance_reduce_fresh_later_span_left_s14 (distance_reduce_fresh_later_span_left_s14),
-      .distance_reduce_fresh_later_max_left_s14  (distance_reduce_fresh_later_max_left_s14),
-      .distance_reduce_fresh_later_low_s14       (distance_reduce_fresh_later_low_s14),
-      .distance_reduce_fresh_later_near_zero_s14 (distance_reduce_fresh_later_near_zero_s14),
-      .distance_reduce_fresh_later_near_wrap_s14 (distance_reduce_fresh_later_near_wrap_s14),
-      .distance_reduce_bound_latest_max_left_s14 (distance_reduce_bound_latest_max_left_s14),
-      .distance_reduce_fresh_latest_span_left_s14(distance_reduce_fresh_latest_span_left_s14),
-      .distance_reduce_fresh_latest_max_left_s14 (distance_reduce_fresh_latest_max_left_s14),
-      .distance_reduce_fresh_latest_low_s14      (distance_reduce_fresh_latest_low_s14),
-      .distance_reduce_fresh_latest_near_zero_s14(distance_reduce_fresh_latest_near_zero_s14),
-      .distance_reduce_fresh_latest_near_wrap_s14(distance_reduce_fresh_latest_near_wrap_s14),
-      .distance_reduce_stay_span_left            (distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left             (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap                 (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_at              (distance_reduce_stay_wrap_at),
-      .top_reduce_ahead_valid_s13                (ahead_valid_s13),
-      .top_reduce_back_valid_s15                 (back_valid_s15),
-      .top_reduce_prefix_s13                     (prefix_s13),
-      .loop_reduce_level_hot                     (loop_reduce_level_hot),
-      .loop_reduce_level_hot_prior               (loop_reduce_level_hot_prior),
-      .loop_reduce_level_hot_wide                (loop_reduce_level_hot_wide),
-      .loop_reduce_level_hot_count               (loop_reduce_level_hot_count),
-      .loop_reduce_mode_hot                      (loop_reduce_mode_hot),
-      .loop_reduce_entry_offset                  (loop_reduce_entry_offset),
-      .loop_reduce_boundary                      (loop_reduce_boundary),
-      .loop_reduce_exact                         (loop_reduce_exact),
-      .loop_reduce_step                          (loop_reduce_step),
-      .loop_reduce_carried                       (loop_reduce_carried),
-      .loop_reduce_fresh_count                   (loop_reduce_fresh_count),
-      .reduce_loop_ok                            (reduce_loop_ok),
-      .reduce_loop_target                        (reduce_loop_target),
-      .reduce_loop_exact                         (reduce_loop_exact),
-      .reduce_loop_limit                         (reduce_loop_limit),
-      .reduce_loop_step                          (reduce_loop_step),
-      .reduce_loop_carried                       (reduce_loop_carried),
-      .reduce_loop_last                          (reduce_loop_last)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .cfg_loop_span_low             (cfg_loop_span_low),
+      .cfg_loop_span_wide            (cfg_loop_span_wide),
+      .cfg_loop_max_zero             (cfg_loop_max_zero),
+      .cfg_loop_count                (cfg_loop_count),
+      .cfg_loop_timeout              (cfg_loop_timeout),
+      .distance_reduce_ahead_s14     (distance_reduce_ahead_s14),
+      .distance_reduce_later_s14     (distance_reduce_later_s14),
+      .distance_reduce_latest_s14    (distance_reduce_latest_s14),
+      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at),
+      .top_reduce_ahead_valid_s13    (level_valid_s13),
+      .top_reduce_back_valid_s15     (level_valid_s15),
+      .top_reduce_prefix_s13         (prefix_s13),
+      .loop_reduce_level_hot         (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior   (loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide    (loop_reduce_level_hot_wide),
+      .loop_reduce_level_hot_count   (loop_reduce_level_hot_count),
+      .loop_reduce_mode_hot          (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset      (loop_reduce_entry_offset),
+      .loop_reduce_boundary          (loop_reduce_boundary),
+      .loop_reduce_exact             (loop_reduce_exact),
+      .loop_reduce_step              (loop_reduce_step),
+      .loop_reduce_carried           (loop_reduce_carried),
+      .loop_reduce_fresh_count       (loop_reduce_fresh_count),
+      .reduce_loop_ok                (reduce_loop_ok),
+      .reduce_loop_target            (reduce_loop_target),
+      .reduce_loop_exact             (reduce_loop_exact),
+      .reduce_loop_limit             (reduce_loop_limit),
+      .reduce_loop_step              (reduce_loop_step),
+      .reduce_loop_carried           (reduce_loop_carried),
+      .reduce_loop_last              (reduce_loop_last)
   );
 
   pho_seq_loop u_loop (
@@ -624,11 +581,10 @@ module pho_seq_top
     end else begin
       seq_capture_trigger_s16 <= loop_top_trigger_s15;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic                [LEVEL_IDX_W-1:0] rank;
-        logic                                  complete;
-        logic                [   OFFSET_W-1:0] offset;
-        pho_group_position_t                   where;
-        logic                [     OFFSET_W:0] lower;
+        logic [LEVEL_IDX_W-1:0] rank;
+        logic                   complete;
+        logic [   OFFSET_W-1:0] offset;
+        logic [     OFFSET_W:0] lower;
 
         rank = LEVEL_IDX_W'(level) - loop_top_level_s15;
         complete = loop_top_valid_s15 && loop_top_first_s15 &&
@@ -640,14 +596,13 @@ module pho_seq_top
           3'd3:    offset = loop_top_chain_offset_s15[2];
           default: offset = loop_top_first_offset_s15;
         endcase
-        where = level_position_s15[level];
         seq_io_report_s16[level].complete <= complete;
         seq_io_report_s16[level].offset   <= complete ? offset : '0;
         seq_io_report_s16[level].group    <= complete ? group_s15[level] : '0;
         // the timestamp adds the offset to the low bits and takes the upper bits ready incremented
-        lower = {1'b0, where.base_ui[OFFSET_W-1:0]} + (where.word_valid ? {1'b0, offset} : '0);
+        lower = {1'b0, level_base_s15[level][OFFSET_W-1:0]} + (level_valid_s15[level] ? {1'b0, offset} : '0);
         seq_io_report_s16[level].timestamp <= !complete ? '0 :
-            {lower[OFFSET_W] ? upper_next_s15[level] : where.base_ui[TIMESTAMP_W-1:OFFSET_W], lower[OFFSET_W-1:0]};
+            {lower[OFFSET_W] ? upper_next_s15[level] : level_base_s15[level][TIMESTAMP_W-1:OFFSET_W], lower[OFFSET_W-1:0]};
       end
     end
   end
