@@ -175,9 +175,11 @@ loop. Later words take them from the entry position of the stay, which
 stay. The position two words ahead of the loop's word is subtracted from it
 in one stage, the upper half selected by the borrow of the lower one, and the
 difference is compared with the thresholds of the level in the next stage, so
-the loop selects a registered result. The differences from a fresh or a
-boundary entry word are formed a cycle earlier, so that the mode of the loop
-only selects among finished differences.
+the loop selects a registered result. The differences from every entry
+position that the stay can measure from (a boundary or fresh entry in this
+cycle, a fresh entry in the previous one, or the held position) are taken in
+parts a cycle or two earlier, so that the mode of the loop only selects among
+registered values.
 
 The remaining count is kept as an 11-bit low part and an upper part, and the
 cycles left of the timeout as a 6-bit low part and an upper part. A borrow of
