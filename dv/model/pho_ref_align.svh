@@ -33,6 +33,12 @@ class pho_ref_align;
   int unsigned lane_unread[LANES];
   int unsigned lane_unread_peak[LANES];
 
+  // words kept in each deskew FIFO, as indexes into the PHY record
+  int          kept_map[LANES][$];
+  longint      kept_marker[LANES];
+  int unsigned dropped_count[LANES];
+  bit          keep_lost_word;
+
   // group state
   pho_pkg::pho_group_cfg_t  cfg[GROUPS];
   pho_pkg::pho_align_state_e state[GROUPS];
@@ -104,7 +110,11 @@ class pho_ref_align;
       lane_discarded[l]   = 0;
       lane_unread[l]      = 0;
       lane_unread_peak[l] = 0;
+      kept_map[l].delete();
+      kept_marker[l]      = 0;
+      dropped_count[l]    = 0;
     end
+    keep_lost_word = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       cfg[g]           = '0;
       state[g]         = pho_pkg::ALIGN_DISABLED;
@@ -137,16 +147,54 @@ class pho_ref_align;
     return l >= cfg[g].first_lane && l < int'(cfg[g].first_lane) + int'(cfg[g].lane_count);
   endfunction
 
-  // bits [start, start+31] of a lane as one word
+  function int unsigned kept_words(int unsigned l);
+    return kept_map[l].size();
+  endfunction
+
+  // kept words of a lane with a record index below w
+  function int unsigned kept_before(int unsigned l, longint w);
+    int low = 0;
+    int high = kept_map[l].size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (kept_map[l][middle] < w) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // record word of kept word w; past the newest kept word the record runs on
+  function longint kept_record_word(int unsigned l, longint w);
+    if (w < 0) return w;
+    if (w < kept_map[l].size()) return kept_map[l][w];
+    return longint'(lane_words[l]) + w - kept_map[l].size();
+  endfunction
+
+  function longint kept_to_received(int unsigned l, longint kept_bit);
+    return 32 * kept_record_word(l, floor_div(kept_bit, 32)) + (kept_bit & 31);
+  endfunction
+
+  // sampling edge of kept word w, -1 when the lane has not kept it
+  function longint kept_cycle(int unsigned l, longint w);
+    if (w < 0 || w >= kept_map[l].size()) return -1;
+    return phy.lanes[l].word_cycle[kept_map[l][w]];
+  endfunction
+
+  function bit kept_bit(int unsigned l, longint kept_index);
+    return phy.lanes[l].rx_data_bit(kept_to_received(l, kept_index));
+  endfunction
+
+  // bits [start, start+31] of a lane's FIFO stream as one word
   function bit [31:0] lane_bits(int unsigned l, longint start);
     bit [63:0] pair;
-    int w;
+    longint w;
     int unsigned shift;
     if (start < 0) $fatal(1, "ref_align: lane %0d bit %0d before the record", l, start);
     w     = start >>> 5;
     shift = start & 31;
-    pair[31:0]  = phy.lanes[l].word_data[w];
-    pair[63:32] = (shift != 0) ? phy.lanes[l].word_data[w + 1] : 32'h0;
+    if (w >= kept_map[l].size()) $fatal(1, "ref_align: lane %0d word %0d not in the FIFO", l, w);
+    pair[31:0]  = phy.lanes[l].word_data[kept_map[l][w]];
+    pair[63:32] = (shift != 0 && w + 1 < kept_map[l].size()) ? phy.lanes[l].word_data[kept_map[l][w+1]] : 32'h0;
     return 32'(pair >> shift);
   endfunction
 
@@ -163,7 +211,7 @@ class pho_ref_align;
   function bit marker_matches(int unsigned g, int unsigned l, longint first);
     bit [63:0] window;
     int unsigned len = marker_length(g);
-    for (int k = 0; k < len; k++) window[k] = phy.lanes[l].rx_data_bit(first + k);
+    for (int k = 0; k < len; k++) window[k] = kept_bit(l, first + k);
     return ((window ^ cfg[g].marker) & cfg[g].marker_mask & len_mask(len)) == 0;
   endfunction
 
@@ -212,15 +260,21 @@ class pho_ref_align;
     return (count < 0) ? 0 : int'(count);
   endfunction
 
-  // A lane over the FIFO limit loses its word of this cycle. The word stays in the PHY record,
-  // because bit counts and marker hits include it. Only the later aligned words of a lane
-  // whose group stays lost then differ from the design's. Their events are suppressed, but
-  // the suppressed count and the capture entries of such a group are not exact.
+  // A lane over the FIFO limit loses its word of this cycle from the FIFO stream, which the
+  // aligned words are taken from. The word stays in the PHY record, because bit counts, marker
+  // hits and the lane's word count include it.
   function bit overflow(int unsigned g, int unsigned l, int unsigned unread);
-    lane_unread[l] = unread;
     if (unread > lane_unread_peak[l]) lane_unread_peak[l] = unread;
-    if (unread <= pho_pkg::FIFO_DEPTH || !lane_valid[l]) return 1'b0;
+    if (unread <= pho_pkg::FIFO_DEPTH || !lane_valid[l]) begin
+      lane_unread[l] = unread;
+      return 1'b0;
+    end
     overflow_count[g]++;
+    if (!keep_lost_word) begin
+      void'(kept_map[l].pop_back());
+      dropped_count[l]++;
+      lane_unread[l] = unread - 1;
+    end
     if (verbose) $display("ref_align: group %0d lane %0d overflows with %0d unread words", g, l, unread);
     return 1'b1;
   endfunction
@@ -262,7 +316,10 @@ class pho_ref_align;
 
     if (realign[g]) begin
       if (state[g] == pho_pkg::ALIGN_LOCKED && !lost[g] && t_now >= 0) begin
+        // the search starts in this cycle, so the lane keeps its word
+        keep_lost_word = 1'b1;
         void'(locked(g, t_now));
+        keep_lost_word = 1'b0;
         fifo_near_full[g] = 1'b0;
         for (int l = 0; l < LANES; l++) begin
           if (in_group(g, l)) word[l] = '0;
@@ -369,13 +426,24 @@ class pho_ref_align;
       if (in_group(g, l) && lane_points[l] > lane_points[best]) best = l;
     end
     ref_lane[g]   = best;
-    ref_marker[g] = lane_marker[best];
+    for (int l = 0; l < LANES; l++) begin
+      longint marker_word;
+      if (!in_group(g, l)) continue;
+      marker_word = floor_div(lane_marker[l], 32);
+      kept_marker[l] = 32 * longint'(kept_before(l, marker_word)) + (lane_marker[l] & 31);
+      if (verbose && kept_before(l, marker_word + 1) == kept_before(l, marker_word)) begin
+        $display("ref_align: group %0d lane %0d marker starts in a lost word", g, l);
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (in_group(g, l)) lane_delta[l] = kept_marker[l] - kept_marker[best];
+    end
+    ref_marker[g] = kept_marker[best];
     byte_phase[g] = lane_marker[best] & 31;
     skew_measured[g] = 1'b1;
     for (int l = 0; l < LANES; l++) begin
       if (!in_group(g, l)) continue;
       lane_skew[l]  = bits_since_marker(l) - bits_since_marker(best);
-      lane_delta[l] = lane_marker[l] - lane_marker[best];
       skew_reg[l]   = (lane_skew[l] > 511) ? 511 : (lane_skew[l] < -512) ? -512 : lane_skew[l];
       if (lane_skew[l] > SKEW_MAX || lane_skew[l] < -SKEW_MAX) too_far = 1'b1;
     end
@@ -398,7 +466,7 @@ class pho_ref_align;
     for (int l = 0; l < LANES; l++) begin
       longint n;
       if (!in_group(g, l)) continue;
-      n = floor_div(32 * longint'(lane_words[l]) - 31 - lane_delta[l] + 31, 32);
+      n = floor_div(32 * longint'(kept_words(l)) - 31 - lane_delta[l] + 31, 32);
       if (next_word[g] < 0 || n < next_word[g]) next_word[g] = n;
     end
 
@@ -430,16 +498,16 @@ class pho_ref_align;
     // unread words hold a bit of aligned word n or a later one
     for (int l = 0; l < LANES; l++) begin
       if (!in_group(g, l)) continue;
-      if (overflow(g, l, int'(longint'(lane_words[l]) - floor_div(32 * n + lane_delta[l], 32)))) loss = 1'b1;
+      if (overflow(g, l, int'(longint'(kept_words(l)) - floor_div(32 * n + lane_delta[l], 32)))) loss = 1'b1;
     end
 
     for (int l = 0; l < LANES; l++) begin
       if (!in_group(g, l)) continue;
-      if (32 * n + 31 + lane_delta[l] >= 32 * longint'(lane_words[l])) pop = 1'b0;
+      if (32 * n + 31 + lane_delta[l] >= 32 * longint'(kept_words(l))) pop = 1'b0;
       if (lane_down[l]) loss = 1'b1;
 
       // words not yet consumed by the next aligned word, close to the FIFO depth
-      if (lane_words[l] - floor_div(32 * n + lane_delta[l], 32) >= pho_pkg::FIFO_DEPTH - 1) begin
+      if (kept_words(l) - floor_div(32 * n + lane_delta[l], 32) >= pho_pkg::FIFO_DEPTH - 1) begin
         fifo_near_full[g] = 1'b1;
       end
     end
@@ -488,6 +556,7 @@ class pho_ref_align;
         if (phy.lanes[l].word_cycle[lane_words[l]] == t) lane_valid[l] = 1'b1;
       end
       if (lane_valid[l]) begin
+        kept_map[l].push_back(int'(lane_words[l]));
         lane_words[l]++;
         lane_gap_run[l] = 0;
         lane_down[l]    = 1'b0;
@@ -531,7 +600,8 @@ class pho_ref_align;
         align[g].lost          = lost[g];
         align[g].byte_phase    = pho_pkg::OFFSET_W'(byte_phase[g]);
         align[g].ref_lane      = pho_pkg::LANE_IDX_W'(ref_lane[g]);
-        align[g].first_lane_ui = pho_pkg::TIMESTAMP_W'((32 * n + lane_delta[first_lane]) & UI_MASK);
+        align[g].first_lane_ui =
+            pho_pkg::TIMESTAMP_W'(kept_to_received(first_lane, 32 * n + lane_delta[first_lane]) & UI_MASK);
         if (lost[g] && cfg[g].auto_realign) start_search(g);
       end else begin
         align[g].first_lane_ui =
@@ -552,7 +622,7 @@ class pho_ref_align;
       for (int l = 0; l < LANES; l++) begin
         longint tx;
         if (!in_group(g, l)) continue;
-        tx = phy.lanes[l].rx_tx_index(32 * n + k + lane_delta[l]);
+        tx = phy.lanes[l].rx_tx_index(kept_to_received(l, 32 * n + k + lane_delta[l]));
         if (expected == -3) expected = tx;
         else if (tx != expected) begin
           $sformat(why, "group %0d word %0d bit %0d lane %0d tx %0d, lane %0d tx %0d", g, n, k,

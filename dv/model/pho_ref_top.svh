@@ -525,12 +525,12 @@ class pho_ref_top;
       if (!align.in_group(g, l)) continue;
       bit31 = 32 * n + 31 + align.lane_delta[l];
       w = int'(bit31 >>> 5);
-      if (w < 0 || w >= phy.lanes[l].words()) begin
+      if (align.kept_cycle(l, w) < 0) begin
         $error("model: group %0d word %0d lane %0d has no record of bit 31", g, n, l);
         model_errors++;
         return;
       end
-      if (phy.lanes[l].word_cycle[w] > latest) latest = phy.lanes[l].word_cycle[w];
+      if (align.kept_cycle(l, w) > latest) latest = align.kept_cycle(l, w);
     end
     if (latest != t) begin
       $error("model: group %0d word %0d popped in %0d, last sampling at %0d", g, n, t, latest);
