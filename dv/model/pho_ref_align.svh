@@ -74,6 +74,8 @@ class pho_ref_align;
   int unsigned refused_count[GROUPS];
   int unsigned word_count[GROUPS];
   int unsigned overflow_count[GROUPS];
+  longint      last_loss_cycle[GROUPS];
+  longint      last_overflow_cycle[GROUPS];
   bit          verbose;
 
   function new(pho_phy phy, int unsigned num_lanes = LANES);
@@ -88,6 +90,8 @@ class pho_ref_align;
       refused_count[g] = 0;
       word_count[g]    = 0;
       overflow_count[g] = 0;
+      last_loss_cycle[g] = -1;
+      last_overflow_cycle[g] = -1;
     end
     for (int l = 0; l < LANES; l++) down_limit[l] = 0;
     reset();
@@ -270,6 +274,7 @@ class pho_ref_align;
       return 1'b0;
     end
     overflow_count[g]++;
+    last_overflow_cycle[g] = phy.lanes[l].word_cycle[lane_words[l] - 1];
     if (!keep_lost_word) begin
       void'(kept_map[l].pop_back());
       dropped_count[l]++;
@@ -542,6 +547,7 @@ class pho_ref_align;
     if (loss && !lost[g]) begin
       loss_event[g] = 1'b1;
       loss_count[g]++;
+      last_loss_cycle[g] = t;
       if (verbose) $display("ref_align: group %0d loss at %0d", g, t);
     end
     if (loss) lost[g] = 1'b1;

@@ -403,9 +403,9 @@
 
   // a lane goes down on a group without auto_realign, and the group is disabled one cycle
   // before the loss and while it is lost
-  task automatic test_plan_disable_loss();
+  task automatic test_plan_disable_loss(input int deltas[]);
     int unsigned skews[] = '{40, 0, 90, 17};
-    int deltas[4] = '{-1, 1, 6, 30};
+    int unsigned errors;
     phy_group(0, 4, skews, 100, 0, 1600, 24);
     apply_reset(4);
     plan_dense_setup(4, 1'b0, 0);
@@ -413,6 +413,7 @@
     wait_locked(0, 800);
     command(CMD_ARM);
     plan_check_events(0, 4'b0000, "locked");
+    errors = model.align.error_count[0];
     foreach (deltas[round]) begin
       longint loss_cycle;
       longint disable_edge;
@@ -438,7 +439,10 @@
       end
       wait_cycles(10);
       plan_check_group_status(0, "disabled");
-      plan_check_events(0, {3'b000, deltas[round] > 0}, "disabled");
+
+      // the search after the previous enable can miss its window, which sets align_error
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors, deltas[round] > 0}, "disabled");
+      errors = model.align.error_count[0];
 
       // enabled again, the lost flag is gone and nothing is suppressed
       enable_group(0, 1'b1);
@@ -479,14 +483,12 @@
       int unsigned hold;
       errors_before = model.align.error_count[0];
       wait_cycles(20 + $urandom_range(40));
-      realign_group(0);
+      plan_realign_after_marker();
       while (!model.align.window_open[0]) @(negedge clk);
       first_hit = model.cycle;
-      if (!model.align.lane_hit[0] || model.align.lane_hit[1] || round == 0) begin
-        hold = 0;
-      end else begin
-        hold = SEARCH_WINDOW_CYCLES + round % 2 - natural;
-      end
+      checks++;
+      if (!model.align.lane_hit[0] || model.align.lane_hit[1]) fail("test: lane 1 hit first");
+      hold = (round == 0) ? 0 : SEARCH_WINDOW_CYCLES + round % 2 - natural;
       plan_hold(1, hold);
       while (model.align.state[0] == ALIGN_SEARCH && model.align.error_count[0] == errors_before &&
              model.cycle < first_hit + 20) @(negedge clk);
@@ -502,16 +504,17 @@
                          model.align.state[0].name()));
           break;
         end
-      end else if (hold == 0) begin
-        $display("lane 1 hit first");
       end else if (model.align.error_count[0] != errors_before) begin
-        if (hold == SEARCH_WINDOW_CYCLES + 1 - natural) after_last++;
         $display("hold %0d: window missed, first hit at %0d", hold, first_hit);
-      end else if (model.align.lock_cycle[0] == first_hit + SEARCH_WINDOW_CYCLES) begin
-        on_last++;
-        $display("hold %0d: lane 1 hits on the last cycle of the window, first hit at %0d", hold, first_hit);
+        checks++;
+        if (round % 2 == 1) after_last++;
+        else fail($sformatf("test: window missed with lane 1 held %0d cycles", hold));
       end else begin
         $display("hold %0d: lock cycle %0d for a first hit at %0d", hold, model.align.lock_cycle[0], first_hit);
+        checks++;
+        if (round % 2 == 0 && model.align.lock_cycle[0] == first_hit + SEARCH_WINDOW_CYCLES) on_last++;
+        else fail($sformatf("test: lock cycle %0d with lane 1 held %0d cycles, first hit at %0d",
+                            model.align.lock_cycle[0], hold, first_hit));
       end
       wait_locked(0, 800);
       wait_cycles(20);
@@ -519,7 +522,7 @@
       plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, 1'b0}, "after the search");
     end
     checks++;
-    if (on_last < 2 || after_last < 2) begin
+    if (on_last != 6 || after_last != 7) begin
       fail($sformatf("model: %0d locks on the last cycle of the window, %0d misses by one cycle", on_last,
                      after_last));
     end
@@ -851,8 +854,10 @@
     plan_check_events(0, 4'b0000, "first lock");
     foreach (holds[round]) begin
       int unsigned errors_before;
+      int unsigned errors_round;
       int unsigned overflows;
       wait_cycles(30 + $urandom_range(30));
+      errors_round = model.align.error_count[0];
       realign_group(0);
       while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
       errors_before = model.align.error_count[0];
@@ -874,7 +879,7 @@
       wait_locked(0, 800);
       wait_cycles(20);
       plan_check_group_status(0, "after settle");
-      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_before, 1'b0}, "after settle");
+      plan_check_events(0, {2'b00, model.align.error_count[0] != errors_round, 1'b0}, "after settle");
     end
     checks++;
     if (overflowed < 2 || at_limit < 1) begin
@@ -882,6 +887,284 @@
                      FIFO_DEPTH));
     end
     final_checks(100);
+  endtask
+
+
+  // unread words of lane 0 in the cycle whose words are on the PHY pins now
+  function automatic int plan_next_unread();
+    int next = int'(model.align.lane_unread[0]) + int'(phy_rx_valid[0]);
+    pho_align_state_e seen = model.align.align[0].state;
+    if (seen == ALIGN_LOCKED) begin
+      next -= int'(model.align.align[0].word_valid);
+    end else if (seen == ALIGN_SETTLE) begin
+      int fewest = (model.align.lane_unread[1] < model.align.lane_unread[0]) ? model.align.lane_unread[1] :
+                                                                               model.align.lane_unread[0];
+      if (fewest > 0) next -= (fewest - 1 < 7) ? fewest - 1 : 7;
+    end
+    return next;
+  endfunction
+
+  // lane 1 held until lane 0 reaches `target` unread words, or one word past the limit and then
+  // once more for each word above 17, then lane 0 held as long, which restores the skew.
+  // With pop_at_peak lane 1 is let go one cycle before the peak, so that the group delivers a
+  // word in the cycle in which lane 0 reaches it.
+  task automatic plan_raise(input int unsigned target, input int unsigned limit, input bit pop_at_peak,
+                            output int unsigned held);
+    int unsigned peak = (target > FIFO_DEPTH + 1) ? FIFO_DEPTH + 1 : target;
+    int unsigned extra = (target > FIFO_DEPTH + 1) ? target - FIFO_DEPTH - 1 : 0;
+    held = 0;
+    @(negedge clk);
+    while ((plan_next_unread() < int'(peak) - int'(pop_at_peak) || held == 0) && held < limit) begin
+      phy.hold[1] = 1'b1;
+      held++;
+      @(negedge clk);
+    end
+    if (pop_at_peak) begin
+      phy.hold[1] = 1'b0;
+      @(negedge clk);
+    end
+    repeat (extra) begin
+      phy.hold[1] = 1'b1;
+      held++;
+      @(negedge clk);
+    end
+    phy.hold[1] = 1'b0;
+    plan_hold(0, held);
+  endtask
+
+  // two lanes, lane 1 the later one, with matchers on both lanes and a capture that the
+  // cross-trigger input ends
+  task automatic plan_unread_setup(input int unsigned skew, input bit auto_realign, input longint marker_start = 1600);
+    int unsigned skews[] = '{0, skew};
+    phy_group(0, 2, skews, 100, 0, marker_start, 24);
+    apply_reset(4);
+    axi_port_checks = 1'b1;
+    memory_timing(100, 100, 0);
+    set_lane(0, 1'b0, 1'b0, 0);
+    set_lane(1, 1'b0, 1'b1, 0);
+    set_group(0, 0, 2, 64, 24, auto_realign);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h5, 64'h7, 8, 1'b0);
+    set_matcher(4, 64'h9, 64'hF, 8, 1'b0);
+    capture_levels(1, 1'b0);
+    command(CMD_COMMIT);
+    capture_settings(1'b1, 2000, CAPTURE_BASE);
+    wait_locked(0, 800);
+    wait_cycles(40);
+  endtask
+
+  // realign at a known place of the marker period, a little after lane 1 has passed an
+  // instance, so that lane 0 hits the next instance first and lane 1 follows it by its skew
+  task automatic plan_realign_after_marker();
+    longint period = 32 * longint'(phy.lanes[1].marker_period);
+    longint start = phy.lanes[1].marker_start;
+    forever begin
+      longint position;
+      @(negedge clk);
+      position = phy.lanes[1].tx_position() - start;
+      if (position >= 0 && position % period >= 96 && position % period < 128) break;
+    end
+    realign_group(0);
+  endtask
+
+  // the capture of a round, ended by the cross-trigger input once the group is locked again,
+  // then the counters, events and state
+  task automatic plan_unread_close(input string what, input int unsigned losses, input int unsigned errors);
+    wait_locked(0, 1500);
+    wait_cycles(40);
+    xtrig_pulse();
+    capture_check(what, 0);
+    check_counters(what);
+    plan_check_events(0, {2'b00, model.align.error_count[0] != errors, model.align.loss_count[0] != losses}, what);
+    plan_check_group_status(0, what);
+  endtask
+
+  // lane 0 of a locked group brought to 15 to 18 unread words; in the held group a first
+  // loss by a bit slip comes before (kind 1) or the overflow itself is the loss (kind 0)
+  task automatic test_plan_unread_locked(input bit auto_realign, input bit lost_first);
+    int unsigned targets[5] = '{15, 16, 17, 17, 18};
+    bit pops[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    plan_unread_setup(100, auto_realign);
+    plan_check_events(0, 4'b0000, "locked");
+    foreach (targets[round]) begin
+      int unsigned target = targets[round];
+      int unsigned held;
+      int unsigned losses;
+      int unsigned overflows;
+      int unsigned errors;
+      int unsigned dropped;
+      int unsigned want_overflows;
+      int unsigned want_losses;
+      bit held_lost;
+      string what = $sformatf("%0d unread words%s%s", target, pops[round] ? " with a word delivered" : "",
+                              lost_first ? " in a lost group" : "");
+      capture_arm(CMD_ARM);
+      wait_cycles(20 + $urandom_range(20));
+      checks++;
+      if (model.align.ref_lane[0] != 1 || model.align.lane_unread[0] < 2 || model.align.lane_unread[0] > 8) begin
+        fail($sformatf("test: reference lane %0d, lane 0 holds %0d unread words", model.align.ref_lane[0],
+                       model.align.lane_unread[0]));
+        break;
+      end
+
+      if (lost_first) begin
+        int unsigned waited = 0;
+        losses = model.align.loss_count[0];
+        phy.lanes[0].slip(1'b0);
+        while (!model.align.lost[0] && waited < 120) begin
+          @(negedge clk);
+          waited++;
+        end
+        checks++;
+        if (!model.align.lost[0] || model.align.loss_count[0] != losses + 1) fail("model: no loss after the bit slip");
+        plan_check_events(0, 4'b0001, "bit slip");
+        wait_cycles(10);
+      end
+
+      losses    = model.align.loss_count[0];
+      overflows = model.align.overflow_count[0];
+      errors    = model.align.error_count[0];
+      dropped   = model.align.dropped_count[0];
+      held_lost = !auto_realign || lost_first;
+      model.align.lane_unread_peak[0] = 0;
+      plan_raise(target, 24, pops[round], held);
+      wait_cycles(30);
+
+      want_overflows = (target <= FIFO_DEPTH) ? 0 : held_lost ? target - FIFO_DEPTH : 1;
+      want_losses = (target > FIFO_DEPTH && !lost_first) ? 1 : 0;
+      checks++;
+      if (model.align.lane_unread_peak[0] != ((target > FIFO_DEPTH + 1) ? FIFO_DEPTH + 1 : target)) begin
+        fail($sformatf("test: lane 0 held at most %0d unread words, wanted %0d", model.align.lane_unread_peak[0], target));
+      end
+      if (model.align.overflow_count[0] - overflows != want_overflows ||
+          model.align.dropped_count[0] - dropped != want_overflows ||
+          model.align.loss_count[0] - losses != want_losses) begin
+        fail($sformatf("model: %0d overflows, %0d lost words and %0d losses at %0d unread words, wanted %0d, %0d and %0d",
+                       model.align.overflow_count[0] - overflows, model.align.dropped_count[0] - dropped,
+                       model.align.loss_count[0] - losses, target, want_overflows, want_overflows, want_losses));
+      end
+      $display("%0d: %s: lane 1 held %0d cycles, %0d words lost, last overflow %0d, last loss %0d, state %0s, lost %0b",
+               edge_count, what, held, model.align.dropped_count[0] - dropped, model.align.last_overflow_cycle[0],
+               model.align.last_loss_cycle[0], model.align.state[0].name(), model.align.lost[0]);
+
+      // a group held lost keeps delivering its words until the realign
+      if (model.align.state[0] == ALIGN_LOCKED && model.align.lost[0]) begin
+        checks++;
+        if (!held_lost) fail("model: group held lost with auto_realign set");
+        wait_cycles(20);
+        realign_group(0);
+      end
+      plan_unread_close(what, losses, errors);
+    end
+    capture_end_checks(5, 5);
+  endtask
+
+  // lane 0 brought to 15 to 18 unread words in settle; the 17th ends the attempt and the
+  // extra held word of 18 comes in the search that follows
+  task automatic test_plan_unread_settle();
+    int unsigned targets[4] = '{15, 16, 17, 18};
+    plan_unread_setup(256, 1'b1);
+    plan_check_events(0, 4'b0000, "locked");
+    foreach (targets[round]) begin
+      int unsigned target = targets[round];
+      int unsigned held;
+      int unsigned losses;
+      int unsigned overflows;
+      int unsigned errors;
+      int unsigned peak;
+      string what = $sformatf("%0d unread words in settle", target);
+      capture_arm(CMD_ARM);
+      wait_cycles(20 + $urandom_range(20));
+      losses    = model.align.loss_count[0];
+      errors    = model.align.error_count[0];
+      overflows = model.align.overflow_count[0];
+      plan_realign_after_marker();
+      while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      model.align.lane_unread_peak[0] = 0;
+      plan_raise(target, 12, 1'b0, held);
+      while (model.align.align[0].state == ALIGN_SETTLE) @(negedge clk);
+      peak = model.align.lane_unread_peak[0];
+      $display("%0d: %s: lane 1 held %0d cycles, peak %0d, %0d overflows, %0d errors, state %0s", edge_count, what,
+               held, peak, model.align.overflow_count[0] - overflows, model.align.error_count[0] - errors,
+               model.align.state[0].name());
+      checks++;
+      if (peak != ((target > FIFO_DEPTH + 1) ? FIFO_DEPTH + 1 : target)) begin
+        fail($sformatf("test: lane 0 held at most %0d unread words in settle, wanted %0d", peak, target));
+      end
+      if (model.align.overflow_count[0] - overflows != (target > FIFO_DEPTH) ||
+          model.align.error_count[0] - errors != (target > FIFO_DEPTH)) begin
+        fail($sformatf("model: %0d overflows and %0d errors in a settle at %0d unread words",
+                       model.align.overflow_count[0] - overflows, model.align.error_count[0] - errors, target));
+      end
+      plan_unread_close(what, losses, errors);
+    end
+    capture_end_checks(4, 4);
+  endtask
+
+  // lane 1 held so that it hits on the last cycle of the search window or one cycle later, which
+  // gives lane 0 its largest count of unread words in SEARCH; the marker ends two words after
+  // the word of its first bit, so that lane 0 holds four words at its hit
+  task automatic test_plan_unread_search();
+    int unsigned natural = 0;
+    int unsigned search_peak_max = 0;
+    plan_unread_setup(256, 1'b1, 1616);
+    plan_check_events(0, 4'b0000, "locked");
+    for (int round = 0; round < 5; round++) begin
+      longint first_hit;
+      int unsigned hold;
+      int unsigned search_peak = 0;
+      int unsigned losses = model.align.loss_count[0];
+      int unsigned errors = model.align.error_count[0];
+      int unsigned overflows = model.align.overflow_count[0];
+      bit miss;
+      string what;
+      capture_arm(CMD_ARM);
+      wait_cycles(20 + $urandom_range(20));
+      plan_realign_after_marker();
+      while (!model.align.window_open[0]) @(negedge clk);
+      first_hit = model.cycle;
+      checks++;
+      if (!model.align.lane_hit[0] || model.align.lane_hit[1]) fail("test: lane 1 hit first");
+      hold = (round == 0) ? 0 : SEARCH_WINDOW_CYCLES + round % 2 - natural;
+      miss = (round != 0) && (round % 2 == 1);
+      what = $sformatf("lane 1 held %0d cycles in the search", hold);
+      // the peak of each cycle before its search ends, while the next cycle is held
+      model.align.lane_unread_peak[0] = 0;
+      phy.hold[1] = (hold != 0);
+      repeat (hold) begin
+        search_peak = model.align.lane_unread_peak[0];
+        @(negedge clk);
+      end
+      phy.hold[1] = 1'b0;
+      while (model.align.align[0].state == ALIGN_SEARCH && model.cycle <= first_hit + SEARCH_WINDOW_CYCLES) begin
+        search_peak = model.align.lane_unread_peak[0];
+        @(negedge clk);
+      end
+      plan_hold(0, hold);
+      if (round == 0) begin
+        natural = int'(model.align.lock_cycle[0] - first_hit);
+        checks++;
+        if (natural < 5 || natural > 9) fail($sformatf("test: lane 1 hits %0d cycles after lane 0", natural));
+      end
+      if (search_peak > search_peak_max) search_peak_max = search_peak;
+      $display("%0d: %s: lane 0 held up to %0d unread words in the search, %0d errors, lock cycle %0d, first hit %0d",
+               edge_count, what, search_peak, model.align.error_count[0] - errors, model.align.lock_cycle[0],
+               first_hit);
+      checks++;
+      if (model.align.overflow_count[0] != overflows) fail("model: FIFO overflow in the search");
+      if (miss != (model.align.error_count[0] != errors)) begin
+        fail($sformatf("test: %0d errors for lane 1 held %0d cycles", model.align.error_count[0] - errors, hold));
+      end
+      if (round != 0 && !miss && model.align.lock_cycle[0] != first_hit + SEARCH_WINDOW_CYCLES) begin
+        fail($sformatf("test: lock cycle %0d for a first hit at %0d", model.align.lock_cycle[0], first_hit));
+      end
+      plan_unread_close(what, losses, errors);
+    end
+    checks++;
+    if (search_peak_max != 14) fail($sformatf("test: lane 0 held at most %0d unread words in SEARCH, wanted 14",
+                                              search_peak_max));
+    capture_end_checks(5, 5);
   endtask
 
   task automatic run_plan_test(input string name, output bit found);
@@ -894,7 +1177,8 @@
       "plan_pprot": test_plan_pprot();
       "plan_lane_setting": test_plan_lane_setting();
       "plan_realign_lock": test_plan_realign_lock();
-      "plan_disable_loss": test_plan_disable_loss();
+      "plan_disable_loss": test_plan_disable_loss('{-1, 1, 6, 30});
+      "plan_disable_loss_cycle": test_plan_disable_loss('{0, 0, 0});
       "plan_search_window": test_plan_search_window();
       "plan_max_timeout": test_plan_max_timeout();
       "plan_capture_arm_end": test_plan_capture_arm_end();
@@ -902,6 +1186,11 @@
       "plan_fifo_17": test_plan_fifo(FIFO_DEPTH + 1);
       "plan_settle_overflow": test_plan_settle_overflow();
       "plan_capture_disarm_status": test_plan_capture_disarm_status();
+      "plan_unread_locked": test_plan_unread_locked(1'b1, 1'b0);
+      "plan_unread_held": test_plan_unread_locked(1'b0, 1'b0);
+      "plan_unread_lost": test_plan_unread_locked(1'b0, 1'b1);
+      "plan_unread_settle": test_plan_unread_settle();
+      "plan_unread_search": test_plan_unread_search();
       default: found = 1'b0;
     endcase
   endtask
