@@ -1018,8 +1018,8 @@
         end
         checks++;
         if (!model.align.lost[0] || model.align.loss_count[0] != losses + 1) fail("model: no loss after the bit slip");
-        plan_check_events(0, 4'b0001, "bit slip");
         wait_cycles(10);
+        plan_check_events(0, 4'b0001, "bit slip");
       end
 
       losses    = model.align.loss_count[0];
@@ -1167,6 +1167,172 @@
     capture_end_checks(5, 5);
   endtask
 
+
+  // LANE_STATUS.skew against the model over the read window
+  task automatic plan_check_skew(input int unsigned lane, input string what, output int seen);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    bit found = 1'b0;
+    read_reg(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * lane + 'h4), data, setup_edge,
+             done_edge);
+    seen = pho_ref_top::lane_skew_field(data);
+    for (longint c = setup_edge - 4; c <= done_edge; c++) begin
+      if (model.skew_at(lane, c) == seen) found = 1'b1;
+    end
+    checks++;
+    if (!found) fail($sformatf("%s: lane %0d skew reads %0d, model %0d", what, lane, seen,
+                               model.skew_at(lane, done_edge)));
+  endtask
+
+  // the largest skew a settle can measure without an overflow: lane 0 at 16 unread words and
+  // the reference lane at 1 at t_end, with marker phases 0 and 31
+  task automatic test_plan_skew_extreme();
+    plan_unread_setup(287, 1'b1, 1600);
+    plan_check_events(0, 4'b0000, "locked");
+    for (int round = 0; round < 3; round++) begin
+      int unsigned held_first = 0;
+      int unsigned held_other = 1;
+      int unsigned errors = model.align.error_count[0];
+      int unsigned losses = model.align.loss_count[0];
+      longint t_end;
+      int lead;
+      int seen;
+      string what = $sformatf("skew round %0d", round);
+      capture_arm(CMD_ARM);
+      wait_cycles(20 + $urandom_range(20));
+      plan_realign_after_marker();
+      while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      t_end = model.align.lock_cycle[0] + SETTLE_CYCLES;
+      model.align.lane_unread_peak[0] = 0;
+      lead = int'(model.align.lane_words[0]) - int'(model.align.lane_words[1]);
+
+      // lane 1 held through settle, lane 0 also from its 16th unread word on
+      phy.hold[1] = 1'b1;
+      forever begin
+        @(negedge clk);
+        if (model.cycle >= t_end) break;
+        if (!phy.hold[0] && plan_next_unread() >= int'(FIFO_DEPTH)) phy.hold[0] = 1'b1;
+        held_other++;
+        if (phy.hold[0]) held_first++;
+      end
+      phy.hold[0] = 1'b0;
+      phy.hold[1] = 1'b0;
+      $display("%0d: %s: lane 0 at up to %0d unread words, lanes held %0d and %0d cycles, t_end %0d, skew %0d, reference lane %0d",
+               edge_count, what, model.align.lane_unread_peak[0], held_first, held_other, t_end,
+               model.align.lane_skew[0], model.align.ref_lane[0]);
+      checks++;
+      if (model.align.skew_reg[0] != 511 || model.align.lane_unread_peak[0] != FIFO_DEPTH ||
+          model.align.error_count[0] != errors + 1 || model.align.overflow_count[0] != 0) begin
+        fail($sformatf("test: skew %0d with %0d unread words, %0d errors, %0d overflows", model.align.skew_reg[0],
+                       model.align.lane_unread_peak[0], model.align.error_count[0] - errors,
+                       model.align.overflow_count[0]));
+      end
+      // lane 0 held until it leads lane 1 by as many words as before
+      wait_cycles(4);
+      plan_hold(0, int'(model.align.lane_words[0]) - int'(model.align.lane_words[1]) - lead);
+      plan_check_skew(0, what, seen);
+      plan_check_skew(1, what, seen);
+      plan_unread_close(what, losses, errors);
+    end
+    capture_end_checks(3, 3);
+  endtask
+
+  // a lane without a valid word for far longer than the gap count can hold: the lane outside
+  // every group has been low since reset, lane 2 stops in a locked group without auto_realign
+  task automatic test_plan_gap_saturation();
+    int unsigned reads_high[MAX_LANES];
+    int unsigned reads_low[MAX_LANES];
+    int unsigned losses;
+    int unsigned errors;
+    longint stop_edge;
+    longint limit_edge;
+    bit down;
+    smoke_phy();
+    phy.lanes[6].stopped = 1'b1;
+    apply_reset(4);
+    for (int l = 0; l < MAX_LANES; l++) begin
+      reads_high[l] = 0;
+      reads_low[l]  = 0;
+    end
+    set_lane(0, 1'b0, 1'b0, 0);
+    set_lane(1, 1'b1, 1'b0, 0);
+    set_lane(2, 1'b0, 1'b1, 255);
+    set_lane(3, 1'b1, 1'b1, 0);
+    set_lane(6, 1'b0, 1'b0, 255);
+    set_group(0, 0, 4, 64, 24, 1'b0);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, SMOKE_PATTERN, 64'hFF_FFFF, 24, 1'b0);
+    set_simple_level(0, 0, 1, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 600);
+    command(CMD_ARM);
+    smoke_traffic(3);
+    plan_check_events(0, 4'b0000, "locked");
+    losses = model.align.loss_count[0];
+    errors = model.align.error_count[0];
+
+    // lane 2 stops; it is down after 256 low cycles, and stays down past 511
+    @(negedge clk);
+    stop_edge = edge_count + 2;
+    phy.lanes[2].stopped = 1'b1;
+    while (edge_count < stop_edge + 900) begin
+      for (int l = 2; l <= 6; l += 4) begin
+        plan_read_down(l, 8, down);
+        if (edge_count > stop_edge + 600 || l == 6) begin
+          if (down) reads_high[l]++;
+          else reads_low[l]++;
+        end
+      end
+    end
+    checks++;
+    if (reads_low[2] != 0 || reads_low[6] != 0 || reads_high[2] < 10 || reads_high[6] < 40) begin
+      fail($sformatf("lanes 2 and 6 read down %0d and %0d times and up %0d and %0d times", reads_high[2],
+                     reads_high[6], reads_low[2], reads_low[6]));
+    end
+    checks++;
+    if (!model.align.lost[0] || model.align.loss_count[0] != losses + 1) fail("model: lane 2 down gave no loss");
+
+    // lane 6 has been low for over 1,000 cycles: a lower limit and the limit of 0 act at once
+    write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * 6), pho_ref_top::pack_lane(1'b0, 1'b0, 200),
+                limit_edge);
+    wait_cycles(6);
+    plan_read_down(6, 2, down);
+    checks++;
+    if (!down || plan_down_log[limit_edge][6] !== 1'b1) fail("lane 6 not down under a limit of 200 after 1,000 low cycles");
+    set_lane(6, 1'b0, 1'b0, 0);
+    wait_cycles(6);
+    plan_read_down(6, 2, down);
+    checks++;
+    if (down) fail("lane 6 down with the detection off");
+    set_lane(6, 1'b0, 1'b0, 255);
+    wait_cycles(6);
+    plan_read_down(6, 2, down);
+    checks++;
+    if (!down) fail("lane 6 not down when its limit of 255 is written back");
+
+    // the realign comes before lane 2 sends again, so the lost group delivers no word in between
+    realign_group(0);
+    phy.lanes[2].stopped = 1'b0;
+    phy.lanes[6].stopped = 1'b0;
+    wait_cycles(12);
+    plan_read_down(2, 2, down);
+    checks++;
+    if (down) fail("lane 2 still down after it sent again");
+    plan_read_down(6, 2, down);
+    checks++;
+    if (down) fail("lane 6 still down after it sent again");
+    wait_locked(0, 800);
+    wait_cycles(40);
+    plan_check_events(0, {2'b00, model.align.error_count[0] != errors, 1'b1}, "after lane 2 came back");
+    plan_check_group_status(0, "after lane 2 came back");
+    smoke_traffic(4);
+    final_checks(4);
+  endtask
+
   task automatic run_plan_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1191,6 +1357,8 @@
       "plan_unread_lost": test_plan_unread_locked(1'b0, 1'b1);
       "plan_unread_settle": test_plan_unread_settle();
       "plan_unread_search": test_plan_unread_search();
+      "plan_skew_extreme": test_plan_skew_extreme();
+      "plan_gap_saturation": test_plan_gap_saturation();
       default: found = 1'b0;
     endcase
   endtask
