@@ -232,6 +232,11 @@ Lane ingress
      - ``top_plan_lane_down``
    * - ``down`` readable in ``LANE_STATUS``
      - ``top_plan_lane_down``
+   * - A lane low for longer than the gap count holds (511 cycles) stays
+       down, also under a limit lowered or set again late
+     - ``top_plan_gap_saturation``, with a lane outside every group low for
+       over 1,000 cycles from reset and a lane of a locked group stopped
+       for 900 cycles
    * - Lane setting written while its group is enabled acts from W or W+1
      - ``top_plan_lane_setting``, with a valid gap of the lane at W, so
        that the words from W+1 on must use the new setting
@@ -266,7 +271,9 @@ Groups and alignment
    * - Search window of t_first to t_first+10, a lane that misses it gives
        ``error_event``
      - ``top_plan_search_window``, a lane hitting at t_first+10 and at
-       t_first+11, and a lane without the marker
+       t_first+11 in alternate rounds, and a lane without the marker. The
+       realign is placed just after the later lane passes a marker instance,
+       so that every round has the intended outcome.
    * - Reference lane by settle score, lowest lane on a tie
      - ``deskew_random``, ``deskew_phases``, ``deskew_limits``, and
        ``deskew_model`` for the scoring and ties of the model itself
@@ -280,11 +287,15 @@ Groups and alignment
      - ``deskew_limits``, ``deskew_reset``, ``deskew_random``, every
        ``top_`` test
    * - Skew report saturated to -512 and 511
-     - not covered. A measured skew of 512 UI or more needs a lane about 16
-       words ahead of the reference lane at the end of settle, at the FIFO
-       limit. A skew of -512 UI needs a lane 16 words behind the reference
-       lane, and a lane that falls behind for more than half of settle scores
-       most often and becomes the reference lane itself.
+     - ``top_plan_skew_extreme`` reads 511 with a lane at 16 unread words,
+       the reference lane at 1 and marker phases 0 and 31 at t_end. This is
+       the largest skew a settle measures without an overflow (32 x 15 + 31
+       UI), so the clamp itself is not reached. A larger value needs a lane
+       over the FIFO limit at t_end, and the specification does not say
+       whether that attempt still updates the skew. A skew of -512 UI needs
+       a lane 16 words behind the reference lane, and a lane that falls
+       behind for more than half of settle scores most often and becomes the
+       reference lane itself.
    * - Aligned words in order, without loss or duplication, each bit the same
        transmitted UI on all lanes
      - every ``deskew_`` test
@@ -301,10 +312,19 @@ Groups and alignment
    * - FIFO limit: 16 unread words hold without a flag, 17 are an overflow
      - ``deskew_fifo_16``, ``deskew_fifo_17``, ``top_plan_fifo_16``,
        ``top_plan_fifo_17``
+   * - The word of the overflow cycle is lost and the stored words stay, in
+       LOCKED and in a group held lost
+     - ``top_plan_unread_locked`` (auto-realign), ``top_plan_unread_held``
+       (held lost by the overflow) and ``top_plan_unread_lost`` (held lost
+       by a bit slip first), each with 15, 16, 17 and 18 unread words and
+       with the 17th word in a cycle with and without a delivered word. The
+       captured words around the overflow are compared.
    * - FIFO overflow in SEARCH or SETTLE is an alignment error
-     - ``top_plan_settle_overflow`` in SETTLE, with 16 and 17 unread words.
-       SEARCH is not covered, because a lane holds at most 14 unread words
-       before the search window closes.
+     - ``top_plan_settle_overflow`` and ``top_plan_unread_settle`` in SETTLE,
+       with 15, 16, 17 and 18 unread words. In SEARCH a lane holds at most 14
+       unread words before the search window closes, which
+       ``top_plan_unread_search`` reaches with the later lane hitting on the
+       last cycle of the window and one cycle after it.
    * - FIFO underflow
      - asserted impossible by ``pho_deskew_checker``
    * - ``auto_realign`` = 1 searches again from T_d+1
@@ -323,9 +343,11 @@ Groups and alignment
      - ``deskew_markers``
    * - Disable during a loss clears ``lost`` and keeps ``loss_event``
      - ``top_plan_disable_loss``, one cycle before the loss and 1, 6 and 30
-       cycles after it. A disable in the loss cycle itself is not tested,
-       because the specification does not say whether that loss sets
-       ``loss_event``.
+       cycles after it
+   * - Disable in the loss cycle itself
+     - ``top_plan_disable_loss_cycle``. The group is DISABLED in cycle W, so
+       no loss is detected and ``loss_event`` stays clear. Only a realign is
+       given the rule that a loss in its cycle still sets ``loss_event``.
    * - ``first_lane_ui`` in every state, through searches
      - every ``deskew_`` test, ``top_timebase_slip``
 
@@ -920,8 +942,8 @@ Unit            Reason
 ==============  =============================================================
 ``ingress``     85.7% of lines. The saturation of the gap counter needs a lane
                 without a valid word for 511 cycles. No unit test holds a lane
-                idle that long. Top-level tests with lanes outside every group
-                may reach it, which is not measured yet.
+                idle that long. ``top_plan_gap_saturation`` reaches it at the
+                top level, whose coverage is not measured yet.
 ``sync_reset``  No counters. The reset synchronizer is instantiated only in the
                 top-level builds.
 ``top``         No counters. ``pho_trig_top`` is instantiated only in the
