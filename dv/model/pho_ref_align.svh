@@ -36,6 +36,7 @@ class pho_ref_align;
   // words kept in each deskew FIFO, as indexes into the PHY record
   int          kept_map[LANES][$];
   longint      kept_marker[LANES];
+  longint      ui_offset[GROUPS];
   int unsigned dropped_count[LANES];
   bit          keep_lost_word;
 
@@ -135,6 +136,7 @@ class pho_ref_align;
       next_check[g]    = 0;
       first_pending[g] = 1'b0;
       lost[g]          = 1'b0;
+      ui_offset[g]     = 0;
       realign[g]       = 1'b0;
       align[g]         = '0;
       word_index[g]    = -1;
@@ -444,6 +446,7 @@ class pho_ref_align;
       if (in_group(g, l)) lane_delta[l] = kept_marker[l] - kept_marker[best];
     end
     ref_marker[g] = kept_marker[best];
+    ui_offset[g]  = lane_marker[cfg[g].first_lane] - kept_marker[cfg[g].first_lane];
     byte_phase[g] = lane_marker[best] & 31;
     skew_measured[g] = 1'b1;
     for (int l = 0; l < LANES; l++) begin
@@ -487,9 +490,9 @@ class pho_ref_align;
       $display("ref_align: group %0d locked at %0d ref %0d phase %0d first word %0d", g, t,
                ref_lane[g], byte_phase[g], next_word[g]);
       for (int l = 0; l < LANES; l++) begin
-        if (in_group(g, l)) $display("ref_align:   lane %0d marker %0d words %0d skew %0d tx %0d", l,
+        if (in_group(g, l)) $display("ref_align:   lane %0d marker %0d words %0d skew %0d tx %0d kept %0d lost %0d", l,
                                      lane_marker[l], lane_words[l], lane_skew[l],
-                                     phy.lanes[l].rx_tx_index(lane_marker[l]));
+                                     phy.lanes[l].rx_tx_index(lane_marker[l]), kept_marker[l], dropped_count[l]);
       end
     end
   endfunction
@@ -606,8 +609,10 @@ class pho_ref_align;
         align[g].lost          = lost[g];
         align[g].byte_phase    = pho_pkg::OFFSET_W'(byte_phase[g]);
         align[g].ref_lane      = pho_pkg::LANE_IDX_W'(ref_lane[g]);
+        // received bits up to the lock, then 32 a delivered word, so a word lost while held
+        // lost does not step the count
         align[g].first_lane_ui =
-            pho_pkg::TIMESTAMP_W'(kept_to_received(first_lane, 32 * n + lane_delta[first_lane]) & UI_MASK);
+            pho_pkg::TIMESTAMP_W'((32 * n + lane_delta[first_lane] + ui_offset[g]) & UI_MASK);
         if (lost[g] && cfg[g].auto_realign) start_search(g);
       end else begin
         align[g].first_lane_ui =
