@@ -4,7 +4,8 @@ module pho_axi_dma
     parameter int unsigned NUM_LANES      = MAX_LANES,
     parameter int unsigned AXI_ADDR_WIDTH = 40,
     parameter int unsigned AXI_ID_WIDTH   = 4,
-    parameter int unsigned ENTRY_W        = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
+    parameter int unsigned ENTRY_W        = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1),
+    parameter int unsigned WINDOW_BURSTS  = AXI_MAX_OUTSTANDING
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -53,7 +54,7 @@ module pho_axi_dma
   localparam int unsigned BURST_ALIGN_W = $clog2(BURST_BYTES);
   localparam int unsigned PAGE_W = AXI_ADDR_WIDTH - BURST_ALIGN_W;
   localparam int unsigned BURST_BEAT_W = $clog2(AXI_BURST_BEATS);
-  localparam int unsigned WINDOW_W = $clog2(AXI_MAX_OUTSTANDING + 1);
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_BURSTS + 1);
   localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_16_BYTES = 3'd4;
   localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'd1;
   localparam logic [AXI_CACHE_W-1:0] AXI_CACHE_BUFFERABLE = 4'b0011;
@@ -140,7 +141,7 @@ module pho_axi_dma
   // address channel: the next burst is prepared a cycle ahead, so that the ready input only
   // moves it into the port registers and meets no address arithmetic
   assign aw_prepare = active_q && (aw_bursts_q != '0) && !next_valid_q;
-  assign aw_load = next_valid_q && (presented_q < WINDOW_W'(AXI_MAX_OUTSTANDING)) &&
+  assign aw_load = next_valid_q && (presented_q < WINDOW_W'(WINDOW_BURSTS)) &&
       (!aw_valid_q || m_axi_awready);
   assign aw_handshake = aw_valid_q && m_axi_awready;
 

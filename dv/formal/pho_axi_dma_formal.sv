@@ -5,7 +5,8 @@ module pho_axi_dma_formal
     parameter int unsigned NUM_LANES      = 4,
     parameter int unsigned AXI_ADDR_WIDTH = 40,
     parameter int unsigned AXI_ID_WIDTH   = 4,
-    parameter int unsigned ENTRY_W        = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1)
+    parameter int unsigned ENTRY_W        = $bits(pho_capture_meta_t) + NUM_LANES * (WORD_W + 1),
+    parameter int unsigned WINDOW_BURSTS  = AXI_MAX_OUTSTANDING
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -29,7 +30,7 @@ module pho_axi_dma_formal
   localparam int unsigned BEATS_W = $clog2(CAPTURE_ENTRIES * RECORD_BEATS + 1);
   localparam int unsigned BURSTS_W = BEATS_W - $clog2(AXI_BURST_BEATS) + 1;
   localparam int unsigned BURST_BEAT_W = $clog2(AXI_BURST_BEATS);
-  localparam int unsigned WINDOW_W = $clog2(AXI_MAX_OUTSTANDING + 1);
+  localparam int unsigned WINDOW_W = $clog2(WINDOW_BURSTS + 1);
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
 
@@ -57,7 +58,8 @@ module pho_axi_dma_formal
       .NUM_LANES     (NUM_LANES),
       .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH),
       .AXI_ID_WIDTH  (AXI_ID_WIDTH),
-      .ENTRY_W       (ENTRY_W)
+      .ENTRY_W       (ENTRY_W),
+      .WINDOW_BURSTS (WINDOW_BURSTS)
   ) u_dma (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -220,7 +222,7 @@ module pho_axi_dma_formal
       a_window_outstanding : assert (u_dma.outstanding_q == WINDOW_W'(unanswered_q));
       a_window_presented :
       assert (u_dma.presented_q == u_dma.outstanding_q + WINDOW_W'(m_axi_awvalid) &&
-              u_dma.presented_q <= WINDOW_W'(AXI_MAX_OUTSTANDING));
+              u_dma.presented_q <= WINDOW_W'(WINDOW_BURSTS));
       a_data_owed : assert (WIDE_W'(owed_q) == WIDE_W'(u_dma.data_owed_q) + WIDE_W'(data_end_waits));
       a_no_partial_burst : assert (owed_q != '0 || beat_q == '0);
       a_busy : assert (busy_q == (u_dma.active_q || u_dma.done_q));
@@ -309,7 +311,7 @@ module pho_axi_dma_formal
               (m_axi_wlast == (beat_q == {1'b0, length_q})));
       a_beats_in_burst :
       assert (!(m_axi_wvalid && tracking_q && ahead_q == '0) || beat_q <= {1'b0, length_q});
-      a_outstanding_limit : assert (unanswered_q <= COUNT_W'(AXI_MAX_OUTSTANDING));
+      a_outstanding_limit : assert (unanswered_q <= COUNT_W'(WINDOW_BURSTS));
       a_no_page_crossing :
       assert (!m_axi_awvalid || (m_axi_awburst == 2'd1 && burst_end <= (PAGE_W + 1)'(PAGE_BYTES)));
     end
