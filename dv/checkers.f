@@ -3,6 +3,7 @@ rtl/checkers/pho_deskew_checker.sv
 rtl/checkers/pho_deskew_fifo_checker.sv
 rtl/checkers/pho_lane_match_checker.sv
 rtl/checkers/pho_merge_checker.sv
+rtl/checkers/pho_event_merge_counter_checker.sv
 rtl/checkers/pho_regs_checker.sv
 rtl/checkers/pho_seq_checker.sv
 rtl/checkers/pho_trig_io_checker.sv
