@@ -1,6 +1,9 @@
 module pho_dict_insert
   import pho_pkg::*;
-(
+#(
+    parameter int unsigned HALF_ENTRIES = DICT_HALF_ENTRIES,
+    parameter int unsigned MAX_MOVES    = DICT_MAX_MOVES
+) (
     input  logic             clk,
     input  logic             rst_n,
     input  pho_dict_cmd_t    regs_dict_cmd,
@@ -8,8 +11,9 @@ module pho_dict_insert
     output pho_dict_status_t dict_regs_status
 );
 
-  localparam int unsigned STEP_W = $clog2(DICT_MAX_MOVES + 1);
-  localparam int unsigned SLOT_W = DICT_INDEX_W + 1;
+  localparam int unsigned INDEX_W = $clog2(HALF_ENTRIES);
+  localparam int unsigned STEP_W = $clog2(MAX_MOVES + 1);
+  localparam int unsigned SLOT_W = INDEX_W + 1;
   localparam int unsigned TABLE_CHUNK = PATTERN_W / NUM_DICT_TABLES;
 
   typedef enum logic [2:0] {
@@ -26,7 +30,7 @@ module pho_dict_insert
   state_e                                                    state_q;
   state_e                                                    state_next;
   logic                                                      reset_clear_q;
-  logic             [    DICT_INDEX_W-1:0]                   clear_index_q;
+  logic             [         INDEX_W-1:0]                   clear_index_q;
   logic                                                      path_half_q;
   pho_dict_result_e                                          outcome_q;
   pho_dict_result_e                                          outcome_next;
@@ -41,8 +45,8 @@ module pho_dict_insert
   logic             [DICT_TABLE_IDX_W-1:0]                   table_q;
   logic             [       PATTERN_W-1:0]                   pattern_q;
   logic             [       DICT_ID_W-1:0]                   id_q;
-  logic             [    DICT_INDEX_W-1:0]                   hash0_q;
-  logic             [    DICT_INDEX_W-1:0]                   hash1_q;
+  logic             [         INDEX_W-1:0]                   hash0_q;
+  logic             [         INDEX_W-1:0]                   hash1_q;
   logic             [ NUM_DICT_TABLES-1:0][   PATTERN_W-1:0] table_mask;
   logic             [       PATTERN_W-1:0]                   length_mask;
   logic                                                      accept;
@@ -53,7 +57,7 @@ module pho_dict_insert
 
   // table reads
   logic             [ NUM_DICT_TABLES-1:0][ DICT_HALVES-1:0] read_enable;
-  logic             [     DICT_HALVES-1:0][DICT_INDEX_W-1:0] read_index;
+  logic             [     DICT_HALVES-1:0][     INDEX_W-1:0] read_index;
   logic             [     DICT_HALVES-1:0]                   read_half;
   pho_dict_entry_t  [     DICT_HALVES-1:0]                   table_insert_entry;
   logic             [     DICT_HALVES-1:0]                   candidate_holds;
@@ -114,8 +118,8 @@ module pho_dict_insert
 
   always_ff @(posedge clk) begin
     if (hash_enable) begin
-      hash0_q <= command_hash0;
-      hash1_q <= command_hash1;
+      hash0_q <= command_hash0[INDEX_W-1:0];
+      hash1_q <= command_hash1[INDEX_W-1:0];
     end
   end
 
@@ -131,7 +135,7 @@ module pho_dict_insert
   // walk
   // the successor of a slot is read while the slot itself is decided, and the read is dropped
   // when the path ends there
-  assign walk_half = path_insert_slot[DICT_INDEX_W];
+  assign walk_half = path_insert_slot[INDEX_W];
   assign occupant  = table_insert_entry[walk_half];
 
   // each half's read is hashed before the half is chosen, to keep the wide select off the
@@ -146,17 +150,20 @@ module pho_dict_insert
     );
   end
 
-  assign next_slot = walk_half ? {1'b0, occupant_hash0[1]} : {1'b1, occupant_hash1[0]};
+  assign next_slot = walk_half ? {1'b0, occupant_hash0[1][INDEX_W-1:0]} :
+      {1'b1, occupant_hash1[0][INDEX_W-1:0]};
 
   assign path_start = state_q == STATE_START;
   assign path_start_slot = path_half_q ? {1'b1, hash1_q} : {1'b0, hash0_q};
   assign path_reject = (state_q == STATE_WALK) && (path_insert_revisit ||
-      (occupant.valid && (path_insert_step == STEP_W'(DICT_MAX_MOVES))));
+      (occupant.valid && (path_insert_step == STEP_W'(MAX_MOVES))));
   assign path_found = (state_q == STATE_WALK) && !path_insert_revisit && !occupant.valid;
   assign path_push = (state_q == STATE_WALK) && !path_reject && !path_found;
 
   pho_dict_insert_path #(
-      .STEP_W(STEP_W)
+      .INDEX_W  (INDEX_W),
+      .MAX_MOVES(MAX_MOVES),
+      .STEP_W   (STEP_W)
   ) u_path (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -182,16 +189,16 @@ module pho_dict_insert
     unique case (state_q)
       STATE_LOOKUP: begin
         read_half     = '1;
-        read_index[0] = command_hash0;
-        read_index[1] = command_hash1;
+        read_index[0] = command_hash0[INDEX_W-1:0];
+        read_index[1] = command_hash1[INDEX_W-1:0];
       end
       STATE_START: begin
         read_half[path_half_q]  = 1'b1;
-        read_index[path_half_q] = path_start_slot[DICT_INDEX_W-1:0];
+        read_index[path_half_q] = path_start_slot[INDEX_W-1:0];
       end
       STATE_WALK: begin
-        read_half[next_slot[DICT_INDEX_W]]  = 1'b1;
-        read_index[next_slot[DICT_INDEX_W]] = next_slot[DICT_INDEX_W-1:0];
+        read_half[next_slot[INDEX_W]]  = 1'b1;
+        read_index[next_slot[INDEX_W]] = next_slot[INDEX_W-1:0];
       end
       default: begin
         read_half = '0;
@@ -204,7 +211,9 @@ module pho_dict_insert
     read_enable[table_q] = read_half;
   end
 
-  pho_dict_insert_tables u_tables (
+  pho_dict_insert_tables #(
+      .HALF_ENTRIES(HALF_ENTRIES)
+  ) u_tables (
       .clk                     (clk),
       .insert_table_write      (write_q),
       .insert_table_read_enable(read_enable),
@@ -227,8 +236,8 @@ module pho_dict_insert
       end
       STATE_CLEAR: begin
         write_next.enable = '1;
-        write_next.index  = clear_index_q;
-        if (clear_index_q == DICT_INDEX_W'(DICT_HALF_ENTRIES - 1)) begin
+        write_next.index  = DICT_INDEX_W'(clear_index_q);
+        if (clear_index_q == INDEX_W'(HALF_ENTRIES - 1)) begin
           state_next = STATE_RETIRE;
         end
       end
@@ -242,21 +251,21 @@ module pho_dict_insert
             outcome_next = DICT_RESULT_PRESENT;
           end else if (candidate_free[0]) begin
             write_next.enable[table_q][0] = 1'b1;
-            write_next.index              = hash0_q;
+            write_next.index              = DICT_INDEX_W'(hash0_q);
             write_next.entry              = new_entry;
           end else if (candidate_free[1]) begin
             write_next.enable[table_q][1] = 1'b1;
-            write_next.index              = hash1_q;
+            write_next.index              = DICT_INDEX_W'(hash1_q);
             write_next.entry              = new_entry;
           end else begin
             state_next = STATE_START;
           end
         end else if (candidate_holds[0]) begin
           write_next.enable[table_q][0] = 1'b1;
-          write_next.index              = hash0_q;
+          write_next.index              = DICT_INDEX_W'(hash0_q);
         end else if (candidate_holds[1]) begin
           write_next.enable[table_q][1] = 1'b1;
-          write_next.index              = hash1_q;
+          write_next.index              = DICT_INDEX_W'(hash1_q);
         end else begin
           outcome_next = DICT_RESULT_NOT_FOUND;
         end
@@ -275,8 +284,8 @@ module pho_dict_insert
         end
       end
       STATE_MOVE: begin
-        write_next.enable[table_q][path_insert_move_slot[DICT_INDEX_W]] = 1'b1;
-        write_next.index = path_insert_move_slot[DICT_INDEX_W-1:0];
+        write_next.enable[table_q][path_insert_move_slot[INDEX_W]] = 1'b1;
+        write_next.index = DICT_INDEX_W'(path_insert_move_slot[INDEX_W-1:0]);
         write_next.entry = path_insert_move_last ? new_entry : path_insert_move_entry;
         if (path_insert_move_last) begin
           state_next = STATE_RETIRE;
@@ -332,7 +341,7 @@ module pho_dict_insert
     if (!rst_n) begin
       clear_index_q <= '0;
     end else if (state_q == STATE_CLEAR) begin
-      clear_index_q <= clear_index_q + DICT_INDEX_W'(1);
+      clear_index_q <= clear_index_q + INDEX_W'(1);
     end
   end
 

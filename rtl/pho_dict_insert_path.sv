@@ -1,46 +1,48 @@
 module pho_dict_insert_path
   import pho_pkg::*;
 #(
-    parameter int unsigned STEP_W = $clog2(DICT_MAX_MOVES + 1)
+    parameter int unsigned INDEX_W   = DICT_INDEX_W,
+    parameter int unsigned MAX_MOVES = DICT_MAX_MOVES,
+    parameter int unsigned STEP_W    = $clog2(MAX_MOVES + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             insert_path_start,
-    input  logic            [DICT_INDEX_W:0] insert_path_start_slot,
-    input  logic                             insert_path_walk,
-    input  logic                             insert_path_push,
-    input  pho_dict_entry_t                  insert_path_occupant,
-    input  logic            [DICT_INDEX_W:0] insert_path_next_slot,
-    input  logic                             insert_path_pop,
-    output logic            [DICT_INDEX_W:0] path_insert_slot,
-    output logic            [    STEP_W-1:0] path_insert_step,
-    output logic                             path_insert_revisit,
-    output logic            [DICT_INDEX_W:0] path_insert_move_slot,
-    output pho_dict_entry_t                  path_insert_move_entry,
-    output logic                             path_insert_move_last
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         insert_path_start,
+    input  logic            [ INDEX_W:0] insert_path_start_slot,
+    input  logic                         insert_path_walk,
+    input  logic                         insert_path_push,
+    input  pho_dict_entry_t              insert_path_occupant,
+    input  logic            [ INDEX_W:0] insert_path_next_slot,
+    input  logic                         insert_path_pop,
+    output logic            [ INDEX_W:0] path_insert_slot,
+    output logic            [STEP_W-1:0] path_insert_step,
+    output logic                         path_insert_revisit,
+    output logic            [ INDEX_W:0] path_insert_move_slot,
+    output pho_dict_entry_t              path_insert_move_entry,
+    output logic                         path_insert_move_last
 );
 
-  localparam int unsigned SLOT_W = DICT_INDEX_W + 1;
-  localparam int unsigned SLOTS = DICT_MAX_MOVES + 1;
-  localparam int unsigned SAME_HALF = DICT_MAX_MOVES / 2;
+  localparam int unsigned SLOT_W = INDEX_W + 1;
+  localparam int unsigned SLOTS = MAX_MOVES + 1;
+  localparam int unsigned SAME_HALF = MAX_MOVES / 2;
 
   // slots are {half, index}, and both stacks hold the newest at position 0
-  logic            [        SLOT_W-1:0]             current_q;
-  logic            [        STEP_W-1:0]             step_q;
-  logic            [DICT_MAX_MOVES-1:0]             filled_q;
-  logic            [         SLOTS-1:0][SLOT_W-1:0] slot_q;
-  pho_dict_entry_t [         SLOTS-1:0]             entry_q;
-  logic            [     SAME_HALF-1:0]             slot_match;
+  logic            [   SLOT_W-1:0]             current_q;
+  logic            [   STEP_W-1:0]             step_q;
+  logic            [MAX_MOVES-1:0]             filled_q;
+  logic            [    SLOTS-1:0][SLOT_W-1:0] slot_q;
+  pho_dict_entry_t [    SLOTS-1:0]             entry_q;
+  logic            [SAME_HALF-1:0]             slot_match;
 
-  logic                                             current_enable;
-  logic            [        SLOT_W-1:0]             current_next;
-  logic                                             step_enable;
-  logic            [        STEP_W-1:0]             step_next;
-  logic                                             filled_enable;
-  logic            [DICT_MAX_MOVES-1:0]             filled_next;
-  logic                                             stack_enable;
-  logic            [         SLOTS-1:0][SLOT_W-1:0] slot_next;
-  pho_dict_entry_t [         SLOTS-1:0]             entry_next;
+  logic                                        current_enable;
+  logic            [   SLOT_W-1:0]             current_next;
+  logic                                        step_enable;
+  logic            [   STEP_W-1:0]             step_next;
+  logic                                        filled_enable;
+  logic            [MAX_MOVES-1:0]             filled_next;
+  logic                                        stack_enable;
+  logic            [    SLOTS-1:0][SLOT_W-1:0] slot_next;
+  pho_dict_entry_t [    SLOTS-1:0]             entry_next;
 
   // current slot and step count
   assign current_enable = insert_path_start || insert_path_walk;
@@ -76,7 +78,7 @@ module pho_dict_insert_path
 
   // slots visited so far
   assign filled_enable = insert_path_start || insert_path_walk;
-  assign filled_next   = insert_path_start ? '0 : {filled_q[DICT_MAX_MOVES-2:0], 1'b1};
+  assign filled_next   = insert_path_start ? '0 : {filled_q[MAX_MOVES-2:0], 1'b1};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +108,7 @@ module pho_dict_insert_path
   // the current half
   for (genvar pair = 0; pair < SAME_HALF; pair++) begin : g_match
     assign slot_match[pair] = filled_q[2*pair+1] &&
-        (slot_q[2*pair+1][DICT_INDEX_W-1:0] == current_q[DICT_INDEX_W-1:0]);
+        (slot_q[2*pair+1][INDEX_W-1:0] == current_q[INDEX_W-1:0]);
   end
 
   assign path_insert_slot       = current_q;

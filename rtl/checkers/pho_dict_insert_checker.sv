@@ -1,36 +1,40 @@
 module pho_dict_insert_checker
   import pho_pkg::*;
-(
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic                                                      cmd_valid,
-    input pho_dict_op_e                                              cmd_op,
-    input logic             [DICT_TABLE_IDX_W-1:0]                   cmd_table,
-    input pho_dict_status_t                                          status,
-    input pho_dict_write_t                                           write,
-    input logic             [ NUM_DICT_TABLES-1:0][ DICT_HALVES-1:0] read_enable,
-    input logic             [     DICT_HALVES-1:0][DICT_INDEX_W-1:0] read_index,
-    input logic             [DICT_TABLE_IDX_W-1:0]                   read_table,
-    input pho_dict_entry_t  [     DICT_HALVES-1:0]                   read_entry,
-    input logic                                                      searching,
-    input pho_dict_op_e                                              held_op,
-    input logic             [DICT_TABLE_IDX_W-1:0]                   held_table,
-    input logic             [       PATTERN_W-1:0]                   held_pattern,
-    input logic             [       DICT_ID_W-1:0]                   held_id
+#(
+    parameter int unsigned HALF_ENTRIES = DICT_HALF_ENTRIES,
+    parameter int unsigned MAX_MOVES    = DICT_MAX_MOVES,
+    parameter int unsigned INDEX_W      = $clog2(HALF_ENTRIES)
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     cmd_valid,
+    input pho_dict_op_e                                             cmd_op,
+    input logic             [DICT_TABLE_IDX_W-1:0]                  cmd_table,
+    input pho_dict_status_t                                         status,
+    input pho_dict_write_t                                          write,
+    input logic             [ NUM_DICT_TABLES-1:0][DICT_HALVES-1:0] read_enable,
+    input logic             [     DICT_HALVES-1:0][    INDEX_W-1:0] read_index,
+    input logic             [DICT_TABLE_IDX_W-1:0]                  read_table,
+    input pho_dict_entry_t  [     DICT_HALVES-1:0]                  read_entry,
+    input logic                                                     searching,
+    input pho_dict_op_e                                             held_op,
+    input logic             [DICT_TABLE_IDX_W-1:0]                  held_table,
+    input logic             [       PATTERN_W-1:0]                  held_pattern,
+    input logic             [       DICT_ID_W-1:0]                  held_id
 );
 
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned TRACK_DEPTH = DICT_MAX_MOVES + 1;
+  localparam int unsigned TRACK_DEPTH = MAX_MOVES + 1;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
 
   // the tables as written, kept through reset like the RAMs
-  pho_dict_entry_t shadow[NUM_DICT_TABLES][DICT_HALVES][DICT_HALF_ENTRIES];
-  logic known[NUM_DICT_TABLES][DICT_HALVES][DICT_HALF_ENTRIES];
+  pho_dict_entry_t shadow[NUM_DICT_TABLES][DICT_HALVES][HALF_ENTRIES];
+  logic known[NUM_DICT_TABLES][DICT_HALVES][HALF_ENTRIES];
   logic [DICT_HALVES-1:0] read_pending_q;
-  logic [DICT_HALVES-1:0][DICT_INDEX_W-1:0] read_index_q;
+  logic [DICT_HALVES-1:0][INDEX_W-1:0] read_index_q;
   logic [DICT_HALVES-1:0] read_known;
   pho_dict_entry_t [DICT_HALVES-1:0] read_expected;
 
@@ -41,6 +45,7 @@ module pho_dict_insert_checker
   logic [DICT_TABLE_IDX_W-1:0] table_q;
   logic [COUNT_W-1:0] writes_q;
   logic after_reset_q;
+  logic [INDEX_W-1:0] write_index;
 
   // entries displaced by the running insert
   pho_dict_entry_t tracked_q[TRACK_DEPTH];
@@ -55,17 +60,19 @@ module pho_dict_insert_checker
   initial begin
     for (int t = 0; t < NUM_DICT_TABLES; t++) begin
       for (int h = 0; h < DICT_HALVES; h++) begin
-        for (int i = 0; i < DICT_HALF_ENTRIES; i++) known[t][h][i] = 1'b0;
+        for (int i = 0; i < HALF_ENTRIES; i++) known[t][h][i] = 1'b0;
       end
     end
   end
+
+  assign write_index = write.index[INDEX_W-1:0];
 
   always @(posedge clk) begin
     for (int t = 0; t < NUM_DICT_TABLES; t++) begin
       for (int h = 0; h < DICT_HALVES; h++) begin
         if (rst_n && write.enable[t][h]) begin
-          shadow[t][h][write.index] <= write.entry;
-          known[t][h][write.index]  <= 1'b1;
+          shadow[t][h][write_index] <= write.entry;
+          known[t][h][write_index]  <= 1'b1;
         end
       end
     end
@@ -139,7 +146,7 @@ module pho_dict_insert_checker
   else $error("done longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      status.done |-> status.moves <= DICT_MOVES_W'(2 * DICT_MAX_MOVES))
+      status.done |-> status.moves <= DICT_MOVES_W'(2 * MAX_MOVES))
   else $error("moves beyond two paths");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -184,7 +191,7 @@ module pho_dict_insert_checker
   else $error("delete did not write exactly once");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      status.done && op_q == DICT_OP_CLEAR |-> writes_q == COUNT_W'(DICT_HALF_ENTRIES))
+      status.done && op_q == DICT_OP_CLEAR |-> writes_q == COUNT_W'(HALF_ENTRIES))
   else $error("clear did not write every index");
 
   // an entry that an insert overwrites stays in another slot or in the pending write
@@ -194,9 +201,9 @@ module pho_dict_insert_checker
   end
 
   assign single_write = $onehot(write_half);
-  assign displaced = shadow[table_q][write_half[1]][write.index];
+  assign displaced = shadow[table_q][write_half[1]][write_index];
   assign displace = running_q && op_q == DICT_OP_INSERT && single_write &&
-      known[table_q][write_half[1]][write.index] && displaced.valid && displaced != write.entry;
+      known[table_q][write_half[1]][write_index] && displaced.valid && displaced != write.entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +223,7 @@ module pho_dict_insert_checker
       if (COUNT_W'(k) < tracked_count_q) begin
         held[k] = (write.enable[table_q] != '0) && (write.entry == tracked_q[k]);
         for (int h = 0; h < DICT_HALVES; h++) begin
-          for (int i = 0; i < DICT_HALF_ENTRIES; i++) begin
+          for (int i = 0; i < HALF_ENTRIES; i++) begin
             if (known[table_q][h][i] && shadow[table_q][h][i] == tracked_q[k]) held[k] = 1'b1;
           end
         end
@@ -233,7 +240,10 @@ module pho_dict_insert_checker
 
 endmodule
 
-bind pho_dict_insert pho_dict_insert_checker u_dict_insert_checker (
+bind pho_dict_insert pho_dict_insert_checker #(
+    .HALF_ENTRIES(HALF_ENTRIES),
+    .MAX_MOVES   (MAX_MOVES)
+) u_dict_insert_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .cmd_valid   (regs_dict_cmd.valid),
