@@ -37,6 +37,10 @@ module pho_dict_insert
   logic             [    DICT_MOVES_W-1:0]                   moves_q;
   pho_dict_write_t                                           write_q;
   pho_dict_write_t                                           write_next;
+  logic             [ NUM_DICT_TABLES-1:0][ DICT_HALVES-1:0] write_enable_q;
+  logic             [    DICT_INDEX_W-1:0]                   write_index_q;
+  pho_dict_entry_t                                           write_entry_q;
+  logic                                                      write_load;
   pho_dict_status_t                                          status_q;
   pho_dict_status_t                                          status_next;
 
@@ -328,13 +332,25 @@ module pho_dict_insert
     end
   end
 
+  // write port, with its index and entry held from the last enabled write
+  assign write_load = |write_next.enable;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q <= '0;
+      write_enable_q <= '0;
     end else begin
-      write_q <= write_next;
+      write_enable_q <= write_next.enable;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (write_load) begin
+      write_index_q <= write_next.index;
+      write_entry_q <= write_next.entry;
+    end
+  end
+
+  assign write_q = '{enable: write_enable_q, index: write_index_q, entry: write_entry_q};
 
   // the clear after reset starts from index 0 and reports no completion
   always_ff @(posedge clk or negedge rst_n) begin

@@ -60,10 +60,9 @@ module pho_dict_insert_path
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      current_q <= '0;
-    end else if (current_enable) begin
+  // the slot is read only while a path is walked, after its start has loaded it
+  always_ff @(posedge clk) begin
+    if (current_enable) begin
       current_q <= current_next;
     end
   end
