@@ -194,7 +194,8 @@ module pho_dict_insert_checker
       status.done && op_q == DICT_OP_CLEAR |-> writes_q == COUNT_W'(HALF_ENTRIES))
   else $error("clear did not write every index");
 
-  // an entry that an insert overwrites stays in another slot or in the pending write
+  // an entry that an insert overwrites is already in another slot, because every move writes its
+  // destination before its source
   always_comb begin
     write_half = '0;
     for (int h = 0; h < DICT_HALVES; h++) write_half[h] = write.enable[table_q][h];
@@ -221,7 +222,7 @@ module pho_dict_insert_checker
     for (int k = 0; k < TRACK_DEPTH; k++) begin
       held[k] = 1'b1;
       if (COUNT_W'(k) < tracked_count_q) begin
-        held[k] = (write.enable[table_q] != '0) && (write.entry == tracked_q[k]);
+        held[k] = 1'b0;
         for (int h = 0; h < DICT_HALVES; h++) begin
           for (int i = 0; i < HALF_ENTRIES; i++) begin
             if (known[table_q][h][i] && shadow[table_q][h][i] == tracked_q[k]) held[k] = 1'b1;
