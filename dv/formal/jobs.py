@@ -88,6 +88,19 @@ PROOFS = [
         "timeout": 600,
         "kind": "complete, k-induction at depth 2, addends of 1 to 16 bits",
     },
+    {
+        "name": "dict_relocation",
+        "top": "pho_dict_insert_formal",
+        "wrapper": "pho_dict_insert_formal.sv",
+        "rtl": ["pho_pkg.sv", "pho_ram_1p.sv", "pho_dict_hash.sv", "pho_dict_insert_tables.sv",
+                "pho_dict_insert_path.sv", "pho_dict_insert.sv"],
+        "params": {"HALF_ENTRIES": 4, "MAX_MOVES": 4},
+        "mode": "bmc",
+        "engine": "abc bmc3",
+        "depth": 24,
+        "timeout": 2400,
+        "kind": "bounded, 24 cycles from reset, 4 entries a half, 4 moves, table 0",
+    },
 ]
 
 FAULTS = [
@@ -287,5 +300,34 @@ FAULTS = [
         "mode": "bmc",
         "depth": 4,
         "caught_by": ["a_count_step", "a_never_wraps", "a_saturated_holds"],
+    },
+    {
+        "name": "dict_clear_first",
+        "proof": "dict_relocation",
+        "file": "pho_dict_insert_path.sv",
+        "find": [
+            "  assign step_enable    = insert_path_start || insert_path_push || insert_path_pop;",
+            "  assign stack_enable = insert_path_walk || insert_path_pop;",
+            "  assign path_insert_move_slot  = slot_q[0];\n  assign path_insert_move_entry = entry_q[1];",
+        ],
+        "replace": [
+            "  logic clear_first_q;\n  logic clear_source;\n"
+            "  assign clear_source = insert_path_pop && clear_first_q && (step_q != '0);\n"
+            "  assign step_enable = insert_path_start || insert_path_push ||\n"
+            "      (insert_path_pop && !clear_source);",
+            "  assign stack_enable = insert_path_walk || (insert_path_pop && !clear_source);",
+            "  always_ff @(posedge clk or negedge rst_n) begin\n"
+            "    if (!rst_n) clear_first_q <= 1'b1;\n"
+            "    else if (insert_path_pop && step_q != '0) clear_first_q <= !clear_first_q;\n"
+            "  end\n"
+            "  assign path_insert_move_slot  = clear_source ? slot_q[1] : slot_q[0];\n"
+            "  assign path_insert_move_entry = clear_source ? '0 : entry_q[1];",
+        ],
+        "what": "each move clears its source a cycle before it writes the destination",
+        "mode": "bmc",
+        "engine": "abc bmc3",
+        "depth": 24,
+        "timeout": 2400,
+        "caught_by": "a_entry_kept",
     },
 ]

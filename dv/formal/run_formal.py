@@ -119,13 +119,17 @@ def run_fault(fault, out):
     proof = next(p for p in PROOFS if p["name"] == fault["proof"])
     folder = os.path.join(out, "faults", fault["name"])
     os.makedirs(folder, exist_ok=True)
-    original = open(os.path.join(RTL, fault["file"])).read()
-    if original.count(fault["find"]) != 1:
-        return False, (f"fault {fault['name']}: ERROR (the text to change occurs "
-                       f"{original.count(fault['find'])} times in {fault['file']})")
+    text = open(os.path.join(RTL, fault["file"])).read()
+    finds = fault["find"] if isinstance(fault["find"], list) else [fault["find"]]
+    replaces = fault["replace"] if isinstance(fault["replace"], list) else [fault["replace"]]
+    for find, replace in zip(finds, replaces):
+        if text.count(find) != 1:
+            return False, (f"fault {fault['name']}: ERROR (the text to change occurs "
+                           f"{text.count(find)} times in {fault['file']})")
+        text = text.replace(find, replace)
     copy = os.path.join(folder, fault["file"])
     with open(copy, "w") as handle:
-        handle.write(original.replace(fault["find"], fault["replace"]))
+        handle.write(text)
     engine = fault.get("engine", "smtbmc yices")
     mode = fault.get("mode", proof["mode"])
     depth = fault.get("depth", proof["depth"])
