@@ -460,8 +460,9 @@ Merge, positions and counters
      - ``merge_random_1``, ``merge_dense_2``
    * - Saturation at the largest count
      - ``merge_random_1`` on 16-bit and 20-bit copies of
-       ``pho_event_merge_counter``. The 32-bit counters are not covered,
-       because 2^32 hits take at least 2^27 cycles of simulation.
+       ``pho_event_merge_counter``, and the proof ``merge_counter`` of
+       ``make formal`` on the 32-bit counter with addends of 1 to 16 bits,
+       which starts from any count.
    * - Counter read within the transfer window, exact after 16 quiet cycles
      - every ``top_`` test
 
@@ -743,12 +744,14 @@ cases.
        ``deskew_fifo`` of ``make formal``
    * - A dictionary entry is never absent during relocation
      - ``top_dict_relocation``, ``dict_engine_random_6``,
-       ``dict_engine_fill_7``, every ``dict_insert_`` test. Not proved,
-       because the insert engine's table size is not a parameter.
+       ``dict_engine_fill_7``, every ``dict_insert_`` test, and the bounded
+       check ``dict_relocation`` of ``make formal`` (24 cycles from reset, 4
+       entries a half, 4 moves, table 0). It is not a complete proof.
    * - AXI4 payload stable until ready, awlen + 1 beats with WLAST on the
        last, at most 32 bursts outstanding, no 4 KB crossing
      - every ``capture_`` and ``top_capture_`` test (``pho_axi_checker``),
-       and the proof ``axi_dma`` of ``make formal``
+       and the proofs ``axi_dma`` and ``axi_dma_window4`` of ``make formal``.
+       The outstanding limit is shown on the window of 4 bursts.
    * - APB4 wait states, ``pready`` and ``pslverr`` rules
      - every ``regs_`` test (``pho_regs_checker``), and the proof
        ``regs_apb`` of ``make formal``
