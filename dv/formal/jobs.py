@@ -18,6 +18,19 @@ PROOFS = [
         "invariants": True,
     },
     {
+        "name": "axi_dma_window4",
+        "top": "pho_axi_dma_formal",
+        "wrapper": "pho_axi_dma_formal.sv",
+        "rtl": ["pho_pkg.sv", "pho_axi_dma_prefetch.sv", "pho_axi_dma.sv"],
+        "params": {"WINDOW_BURSTS": 4},
+        "mode": "prove",
+        "engine": "smtbmc yices",
+        "depth": 4,
+        "timeout": 600,
+        "kind": "complete, k-induction at depth 4, window of 4 bursts",
+        "invariants": True,
+    },
+    {
         "name": "regs_apb",
         "top": "pho_regs_apb_formal",
         "wrapper": "pho_regs_apb_formal.sv",
@@ -63,6 +76,30 @@ PROOFS = [
         "depth": 10,
         "timeout": 600,
         "kind": "complete, k-induction at depth 10",
+    },
+    {
+        "name": "merge_counter",
+        "top": "pho_event_merge_counter_formal",
+        "wrapper": "pho_event_merge_counter_formal.sv",
+        "rtl": ["pho_pkg.sv", "pho_event_merge_counter.sv"],
+        "mode": "prove",
+        "engine": "smtbmc yices",
+        "depth": 2,
+        "timeout": 600,
+        "kind": "complete, k-induction at depth 2, addends of 1 to 16 bits",
+    },
+    {
+        "name": "dict_relocation",
+        "top": "pho_dict_insert_formal",
+        "wrapper": "pho_dict_insert_formal.sv",
+        "rtl": ["pho_pkg.sv", "pho_ram_1p.sv", "pho_dict_hash.sv", "pho_dict_insert_tables.sv",
+                "pho_dict_insert_path.sv", "pho_dict_insert.sv"],
+        "params": {"HALF_ENTRIES": 4, "MAX_MOVES": 4},
+        "mode": "bmc",
+        "engine": "abc bmc3",
+        "depth": 24,
+        "timeout": 2400,
+        "kind": "bounded, 24 cycles from reset, 4 entries a half, 4 moves, table 0",
     },
 ]
 
@@ -110,16 +147,14 @@ FAULTS = [
         "caught_by": "a_wlast_position",
     },
     {
-        "name": "axi_window_33",
-        "proof": "axi_dma",
+        "name": "axi_window_extra",
+        "proof": "axi_dma_window4",
         "file": "pho_axi_dma.sv",
-        "find": "(presented_q < WINDOW_W'(AXI_MAX_OUTSTANDING))",
-        "replace": "(presented_q <= WINDOW_W'(AXI_MAX_OUTSTANDING))",
-        "what": "a 33rd burst is let into the window",
+        "find": "(presented_q < WINDOW_W'(WINDOW_BURSTS))",
+        "replace": "(presented_q <= WINDOW_W'(WINDOW_BURSTS))",
+        "what": "a fifth burst is let into a window of four",
         "mode": "bmc",
-        "depth": 74,
-        "timeout": 3000,
-        "slow": "a bounded search reached cycle 27 of the 74 needed in 35 minutes",
+        "depth": 24,
         "caught_by": "a_outstanding_limit",
     },
     {
@@ -254,5 +289,45 @@ FAULTS = [
         "mode": "bmc",
         "depth": 14,
         "caught_by": "a_lane_hit_latency",
+    },
+    {
+        "name": "counter_wraps",
+        "proof": "merge_counter",
+        "file": "pho_event_merge_counter.sv",
+        "find": "count <= '1;",
+        "replace": "count <= {high_next, low_sum[ADDEND_W-1:0]};",
+        "what": "a count that carries out of 32 bits wraps to its low bits",
+        "mode": "bmc",
+        "depth": 4,
+        "caught_by": ["a_count_step", "a_never_wraps", "a_saturated_holds"],
+    },
+    {
+        "name": "dict_clear_first",
+        "proof": "dict_relocation",
+        "file": "pho_dict_insert_path.sv",
+        "find": [
+            "  assign step_enable    = insert_path_start || insert_path_push || insert_path_pop;",
+            "  assign stack_enable = insert_path_walk || insert_path_pop;",
+            "  assign path_insert_move_slot  = slot_q[0];\n  assign path_insert_move_entry = entry_q[1];",
+        ],
+        "replace": [
+            "  logic clear_first_q;\n  logic clear_source;\n"
+            "  assign clear_source = insert_path_pop && clear_first_q && (step_q != '0);\n"
+            "  assign step_enable = insert_path_start || insert_path_push ||\n"
+            "      (insert_path_pop && !clear_source);",
+            "  assign stack_enable = insert_path_walk || (insert_path_pop && !clear_source);",
+            "  always_ff @(posedge clk or negedge rst_n) begin\n"
+            "    if (!rst_n) clear_first_q <= 1'b1;\n"
+            "    else if (insert_path_pop && step_q != '0) clear_first_q <= !clear_first_q;\n"
+            "  end\n"
+            "  assign path_insert_move_slot  = clear_source ? slot_q[1] : slot_q[0];\n"
+            "  assign path_insert_move_entry = clear_source ? '0 : entry_q[1];",
+        ],
+        "what": "each move clears its source a cycle before it writes the destination",
+        "mode": "bmc",
+        "engine": "abc bmc3",
+        "depth": 24,
+        "timeout": 2400,
+        "caught_by": "a_entry_kept",
     },
 ]
