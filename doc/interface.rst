@@ -558,9 +558,15 @@ Deskew FIFO
 
 Each lane holds at most 16 unread words. A lane overflows in reference cycle T
 when it holds 17 or more unread words in T, counting its words sampled up to
-and including edge T. Its word of T is lost. In LOCKED the overflow is a loss
-of alignment, and in SEARCH or SETTLE it ends the attempt as an alignment error
-(``error_event``, new search in the next cycle). With the PHY inside the limits
+and including edge T. In LOCKED the overflow is a loss of alignment, and in
+SEARCH or SETTLE it ends the attempt as an alignment error (``error_event``,
+new search in the next cycle). A LOCKED group with ``auto_realign`` 0 goes on
+reading its stored words after the loss, so its word of T is dropped and the
+stored words stay. The lane's next words then follow its stored words, and it
+overflows again in every cycle in which a word arrives at 16 unread words. In
+every other case the word of T is kept, because the group discards its stored
+words and the search that starts in T+1 can find a marker that begins in the
+word of T. With the PHY inside the limits
 below, the FIFO neither overflows nor underflows. The pop rule does not read an
 empty FIFO, but an underflow would be treated as a loss of alignment too.
 
