@@ -3,7 +3,7 @@ Lane ingress and deskew
 
 The deskew aligns the lanes of each group to the UI and delivers one aligned
 word per lane and group at stage 3. It has no backpressure and never stalls.
-Each lane has a marker comparator, a raw-word FIFO of 16 entries in flops and a
+Each lane has a marker comparator, a raw-word FIFO of 18 entries in flops and a
 shifter at the FIFO output. Each group has a control block, and one cross-lane
 block scores the lanes during settle and chooses the reference lane.
 
@@ -61,7 +61,8 @@ in its word) and k, the number of words between the first bit and the hit word
 FIFO start and head selection
 -----------------------------
 
-Every valid word is written into the lane's FIFO, whatever the group state.
+Every valid word is written into the lane's FIFO, whatever the group state,
+and only a word dropped by an overflow is given back (see `FIFO ring`_).
 On the lane's first hit of a search the read pointer is placed on the word
 holding the marker's first bit, k+1 words back. The word before it is still
 in the FIFO and serves as the previous word of the first shift. The FIFO level
@@ -122,15 +123,47 @@ The word is still held in the FIFO.
 The first aligned word delivered is therefore the first word that completes
 in cycle t_lock+17 or later, and it carries ``first``.
 
-The FIFO has 16 entries, one for each unread word as the interface
-specification counts them (Deskew FIFO). In LOCKED the unread words of a lane
-are exactly the entries from the previous word of the shift to the newest word
-when take is nonzero, and from the head word when take is 0, because the
-previous word is then not used. The word given back by the rewind after settle
-is unread again, so it needs no spare entry. Before LOCKED the entry before
-the read pointer holds the previous word of the first shift and counts as
-unread. The overflow flag is derived in stage 2 from the level, adjust, take
-and the rewind, so the lane keeps no separate count.
+FIFO ring
+---------
+
+The FIFO is a ring of 18 entries with a write pointer, a read pointer and a
+level, the number of words from the read pointer to the newest word. Its
+pointers count modulo 18. The entries cover the words that the ring must keep
+at the same time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entries
+     - Words
+   * - 16
+     - Unread words as the interface specification counts them (Deskew FIFO).
+   * - 1
+     - The word before the head. The shifter reads it in every cycle, and its
+       bits are used when take is nonzero, where it also counts as unread.
+   * - 1
+     - The newest word. It is written at the end of stage 2, one cycle before
+       its overflow is known, so in the cycle of a 17th unread word it is
+       present in addition to the 16 words kept.
+
+In LOCKED the unread words of a lane are exactly the entries from the previous
+word of the shift to the newest word when take is nonzero, and from the head
+word when take is 0. The word given back by the rewind after settle is unread
+again, so it needs no spare entry. Before LOCKED the entry before the read
+pointer holds the previous word of the first shift and counts as unread. The
+overflow flag is derived in stage 2 from the level, adjust, take and the
+rewind, so the lane keeps no separate count. The unread words can only grow by
+the word of the cycle, because a rewind follows a drain of at least one word
+and take and adjust change only on the way into LOCKED.
+
+A word that overflows a held group (LOCKED with ``auto_realign`` 0) is
+dropped. Its overflow is known in the cycle after its write, so the write
+pointer steps back by one entry and the next valid word, written in that
+cycle, takes the dropped word's entry. The level loses the word in the same
+cycle. The next word written therefore never lands on a word that will still
+be read. An overflow in any other state keeps the word, and the group clears
+the level in the same cycle.
 
 In SEARCH the first lane to hit holds at most 4 unread words at its hit (k = 2)
 and gains at most one word per cycle until the last lane hits, 10 cycles later
@@ -161,9 +194,9 @@ First-lane UI count
 Each lane counts its valid words since reset. While the group is locked,
 ``first_lane_ui`` is 32 times the number of first-lane words before its read
 pointer, less one word in the cycle of a rewind, plus p_f - p, where p_f is
-the first lane's marker phase. The group counts these words itself from the
-first lane's hit on, because the FIFO level saturates after an overflow while
-a group held lost keeps delivering words. This is the
+the first lane's marker phase. The group counts these words itself. The count follows the
+first lane's words from its hit on, and keeps counting while a group held lost
+drops words. This is the
 index of aligned bit 0 of the word delivered now, or of the next word when
 none is delivered. In every other state it is 32 times the first lane's word
 count minus the first lane's lead measured at the last t_end.

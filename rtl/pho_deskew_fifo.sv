@@ -10,6 +10,7 @@ module pho_deskew_fifo
     input  logic                      lane_fifo_start_s2,
     input  logic      [          1:0] lane_fifo_back_s2,
     input  logic                      lane_fifo_keep_s2,
+    input  logic                      group_fifo_hold_s2,
     input  logic      [CONSUME_W-1:0] group_fifo_consume_s2,
     input  logic                      group_fifo_rewind_s2,
     input  logic                      rank_fifo_adjust,
@@ -20,53 +21,92 @@ module pho_deskew_fifo
     output logic      [   WORD_W-1:0] fifo_shift_previous_s2
 );
 
-  localparam int unsigned POINTER_W = $clog2(FIFO_DEPTH);
+  // 16 unread words, the word before the head and the newest word, which is written a cycle
+  // before its overflow is known
+  localparam int unsigned RING_DEPTH = FIFO_DEPTH + 2;
+  localparam int unsigned POINTER_W = $clog2(RING_DEPTH);
   localparam int unsigned UNREAD_LIMIT = FIFO_DEPTH;
-  // any level above the largest legal one reads as an overflow
-  localparam int unsigned LEVEL_CAP = UNREAD_LIMIT + 1;
   localparam int unsigned OVER_CHOICES = 4;
   localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
 
-  logic [   WORD_W-1:0] storage_q      [   FIFO_DEPTH];
-  logic [POINTER_W-1:0] write_q;
-  logic [POINTER_W-1:0] read_q;
-  logic [POINTER_W-1:0] read_next;
-  logic [POINTER_W-1:0] head_index;
-  logic [POINTER_W-1:0] previous_index;
-  logic [  LEVEL_W-1:0] level_q;
-  logic [  LEVEL_W-1:0] level_next;
-  logic [    LEVEL_W:0] level_sum      [CONSUME_COUNT];
-  logic [  LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
-  logic [POINTER_W-1:0] read_pop       [CONSUME_COUNT];
+  logic [    WORD_W-1:0] storage_q      [   RING_DEPTH];
+  logic [ POINTER_W-1:0] write_q;
+  logic [ POINTER_W-1:0] write_next;
+  logic [ POINTER_W-1:0] write_last;
+  logic [RING_DEPTH-1:0] write_select;
+  logic                  written_q;
+  logic                  drop;
+  logic [ POINTER_W-1:0] read_q;
+  logic [ POINTER_W-1:0] read_next;
+  logic [ POINTER_W-1:0] head_index;
+  logic [ POINTER_W-1:0] previous_index;
+  logic [   LEVEL_W-1:0] level_q;
+  logic [   LEVEL_W-1:0] level_next;
+  logic [   LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
+  logic [   LEVEL_W-1:0] level_pop_drop [CONSUME_COUNT];
+  logic [ POINTER_W-1:0] read_pop       [CONSUME_COUNT];
 
-  // every valid word is written, the read pointer is placed on a marker hit
+  // ring position a few places on, amount below twice the depth
+  function automatic logic [POINTER_W-1:0] ring_step(input logic [POINTER_W-1:0] pointer,
+                                                     input logic [POINTER_W+1:0] amount);
+    logic [POINTER_W+1:0] sum;
+    sum = (POINTER_W + 2)'(pointer) + amount;
+    if (sum >= (POINTER_W + 2)'(2 * RING_DEPTH)) begin
+      sum = sum - (POINTER_W + 2)'(2 * RING_DEPTH);
+    end else if (sum >= (POINTER_W + 2)'(RING_DEPTH)) begin
+      sum = sum - (POINTER_W + 2)'(RING_DEPTH);
+    end
+    return POINTER_W'(sum);
+  endfunction
+
+  // a word that overflows a held group is dropped, so the next word takes its slot
+  assign drop       = fifo_group_overflow_s2 && group_fifo_hold_s2 && written_q;
+  assign write_last = ring_step(write_q, (POINTER_W + 2)'(RING_DEPTH - 1));
+
+  always_comb begin
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      write_select[slot] = drop ? (write_last == POINTER_W'(slot)) : (write_q == POINTER_W'(slot));
+    end
+    unique case ({
+      drop, ingress_fifo_word_s1.valid
+    })
+      2'b01:   write_next = ring_step(write_q, (POINTER_W + 2)'(1));
+      2'b10:   write_next = write_last;
+      default: write_next = write_q;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
-    if (ingress_fifo_word_s1.valid) begin
-      storage_q[write_q] <= ingress_fifo_word_s1.data;
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      if (ingress_fifo_word_s1.valid && write_select[slot]) begin
+        storage_q[slot] <= ingress_fifo_word_s1.data;
+      end
     end
   end
 
   // next level and read pointer for every pop count, so that the late pop count only selects
   always_comb begin
-    logic [    LEVEL_W:0] level_base;
-    logic [POINTER_W-1:0] read_base;
-    level_base = (LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(group_fifo_rewind_s2) +
-        (LEVEL_W + 1)'(ingress_fifo_word_s1.valid);
-    read_base = read_q - POINTER_W'(group_fifo_rewind_s2);
+    logic [LEVEL_W-1:0] level_base;
+    level_base = level_q + LEVEL_W'(group_fifo_rewind_s2) + LEVEL_W'(ingress_fifo_word_s1.valid);
     for (int count = 0; count < CONSUME_COUNT; count++) begin
-      level_sum[count] = level_base - (LEVEL_W + 1)'(count);
-      level_pop[count] = (level_sum[count] > (LEVEL_W + 1)'(LEVEL_CAP)) ?
-          LEVEL_W'(LEVEL_CAP) : LEVEL_W'(level_sum[count]);
-      read_pop[count] = read_base + POINTER_W'(count);
+      level_pop[count] = level_base - LEVEL_W'(count);
+      level_pop_drop[count] = level_base - LEVEL_W'(count + 1);
+      read_pop[count] = group_fifo_rewind_s2 ?
+          ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1 + count)) :
+          ring_step(read_q, (POINTER_W + 2)'(count));
     end
   end
 
   always_comb begin
     if (lane_fifo_start_s2) begin
       level_next = LEVEL_W'(lane_fifo_back_s2) + LEVEL_W'(1) + LEVEL_W'(ingress_fifo_word_s1.valid);
-      read_next = write_q - POINTER_W'(lane_fifo_back_s2) - POINTER_W'(1);
+      unique case (lane_fifo_back_s2)
+        2'd0:    read_next = write_last;
+        2'd1:    read_next = ring_step(write_q, (POINTER_W + 2)'(RING_DEPTH - 2));
+        default: read_next = ring_step(write_q, (POINTER_W + 2)'(RING_DEPTH - 3));
+      endcase
     end else begin
-      level_next = level_pop[group_fifo_consume_s2];
+      level_next = drop ? level_pop_drop[group_fifo_consume_s2] : level_pop[group_fifo_consume_s2];
       read_next  = read_pop[group_fifo_consume_s2];
     end
     if (!lane_fifo_keep_s2) begin
@@ -76,15 +116,15 @@ module pho_deskew_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q <= '0;
-      read_q  <= '0;
-      level_q <= '0;
+      write_q   <= '0;
+      written_q <= 1'b0;
+      read_q    <= '0;
+      level_q   <= '0;
     end else begin
-      if (ingress_fifo_word_s1.valid) begin
-        write_q <= write_q + 1'b1;
-      end
-      read_q  <= read_next;
-      level_q <= level_next;
+      write_q   <= write_next;
+      written_q <= ingress_fifo_word_s1.valid;
+      read_q    <= read_next;
+      level_q   <= level_next;
     end
   end
 
@@ -93,13 +133,13 @@ module pho_deskew_fifo
   always_comb begin
     if (rank_fifo_adjust == group_fifo_rewind_s2) begin
       head_index     = read_q;
-      previous_index = read_q - POINTER_W'(1);
+      previous_index = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1));
     end else if (rank_fifo_adjust) begin
-      head_index     = read_q + POINTER_W'(1);
+      head_index     = ring_step(read_q, (POINTER_W + 2)'(1));
       previous_index = read_q;
     end else begin
-      head_index     = read_q - POINTER_W'(1);
-      previous_index = read_q - POINTER_W'(2);
+      head_index     = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1));
+      previous_index = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 2));
     end
   end
 

@@ -36,6 +36,7 @@ module pho_deskew_group_ctrl
     output logic                                                        group_lane_keep_s2,
     output logic                                                        group_lane_clear_s2,
     output logic                                                        group_lane_locked,
+    output logic                                                        group_fifo_hold_s2,
     output logic              [      CONSUME_W-1:0]                     group_fifo_consume_s2,
     output logic                                                        group_fifo_rewind_s2,
     output logic                                                        group_rank_settle_s2,
@@ -390,6 +391,8 @@ module pho_deskew_group_ctrl
   assign group_lane_keep_s2 = (settling || locked_now) && !clear;
   assign group_lane_clear_s2 = clear;
   assign group_lane_locked = state_q == ALIGN_LOCKED;
+  // a held group goes on reading its stored words, so an overflowing word is dropped
+  assign group_fifo_hold_s2 = locked_now && !cfg_group_auto_realign;
   assign group_fifo_consume_s2 = consume;
   assign group_fifo_rewind_s2 = rewind;
   assign group_rank_settle_s2 = settling;

@@ -70,6 +70,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_s2;
   logic      [ NUM_LANES-1:0][      CONSUME_W-1:0] lane_consume_s2;
   logic      [ NUM_LANES-1:0]                      lane_rewind_s2;
+  logic      [ NUM_LANES-1:0]                      lane_hold_s2;
   logic      [ NUM_LANES-1:0]                      lane_adjust_s2;
   logic      [ NUM_LANES-1:0]                      lane_split_s2;
   logic      [ NUM_LANES-1:0][         SKEW_W-1:0] skew_q;
@@ -94,6 +95,7 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0]                      group_lane_keep_s2;
   logic      [NUM_GROUPS-1:0]                      group_lane_clear_s2;
   logic      [NUM_GROUPS-1:0]                      group_lane_locked;
+  logic      [NUM_GROUPS-1:0]                      group_fifo_hold_s2;
   logic      [NUM_GROUPS-1:0][      CONSUME_W-1:0] group_fifo_consume_s2;
   logic      [NUM_GROUPS-1:0]                      group_fifo_rewind_s2;
   logic      [NUM_GROUPS-1:0]                      group_rank_settle_s2;
@@ -211,6 +213,7 @@ module pho_deskew_top
     logic                       fresh_s2;
     logic                       keep_s2;
     logic                       clear_s2;
+    logic                       hold_s2;
     logic [      CONSUME_W-1:0] consume_s2;
     logic                       rewind_s2;
     logic                       locked_s2;
@@ -229,6 +232,7 @@ module pho_deskew_top
       fresh_s2       = '0;
       keep_s2        = '0;
       clear_s2       = '0;
+      hold_s2        = '0;
       consume_s2     = '0;
       rewind_s2      = '0;
       locked_s2      = '0;
@@ -241,6 +245,7 @@ module pho_deskew_top
         fresh_s2 |= select_s2[group] && group_lane_fresh_s2[group];
         keep_s2 |= select_s2[group] && group_lane_keep_s2[group];
         clear_s2 |= select_s2[group] && group_lane_clear_s2[group];
+        hold_s2 |= select_s2[group] && group_fifo_hold_s2[group];
         consume_s2 |= {CONSUME_W{select_s2[group]}} & group_fifo_consume_s2[group];
         rewind_s2 |= select_s2[group] && group_fifo_rewind_s2[group];
         locked_s2 |= select_s2[group] && group_lane_locked[group];
@@ -291,6 +296,7 @@ module pho_deskew_top
 
     assign lane_consume_s2[lane] = member_s2 ? consume_s2 : '0;
     assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
+    assign lane_hold_s2[lane]    = member_s2 && hold_s2;
     assign lane_adjust_s2[lane]  = member_s2 && locked_s2 && rank_lane_adjust[lane];
     // before lock the word before the read pointer is kept for the first shift
     assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || rank_lane_split[lane];
@@ -305,6 +311,7 @@ module pho_deskew_top
         .lane_fifo_start_s2    (lane_fifo_start_s2[lane]),
         .lane_fifo_back_s2     (lane_fifo_back_s2[lane]),
         .lane_fifo_keep_s2     (lane_fifo_keep_s2[lane]),
+        .group_fifo_hold_s2    (lane_hold_s2[lane]),
         .group_fifo_consume_s2 (lane_consume_s2[lane]),
         .group_fifo_rewind_s2  (lane_rewind_s2[lane]),
         .rank_fifo_adjust      (lane_adjust_s2[lane]),
@@ -460,6 +467,7 @@ module pho_deskew_top
         .group_lane_keep_s2       (group_lane_keep_s2[group]),
         .group_lane_clear_s2      (group_lane_clear_s2[group]),
         .group_lane_locked        (group_lane_locked[group]),
+        .group_fifo_hold_s2       (group_fifo_hold_s2[group]),
         .group_fifo_consume_s2    (group_fifo_consume_s2[group]),
         .group_fifo_rewind_s2     (group_fifo_rewind_s2[group]),
         .group_rank_settle_s2     (group_rank_settle_s2[group]),

@@ -11,6 +11,7 @@ module pho_deskew_fifo_formal
     input logic                 lane_fifo_start_s2,
     input logic [          1:0] lane_fifo_back_s2,
     input logic                 lane_fifo_keep_s2,
+    input logic                 group_fifo_hold_s2,
     input logic [CONSUME_W-1:0] group_fifo_consume_s2,
     input logic                 group_fifo_rewind_s2,
     input logic                 rank_fifo_adjust,
@@ -19,9 +20,9 @@ module pho_deskew_fifo_formal
 );
 
   localparam int unsigned MODEL_W = 8;
-  localparam int unsigned POINTER_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned RING_DEPTH = FIFO_DEPTH + 2;
+  localparam int unsigned POINTER_W = $clog2(RING_DEPTH);
   localparam logic signed [MODEL_W-1:0] UNREAD_LIMIT = MODEL_W'(FIFO_DEPTH);
-  localparam logic signed [MODEL_W-1:0] DEPTH = MODEL_W'(FIFO_DEPTH);
 
   logic [LEVEL_W-1:0] fifo_group_level_s2;
   logic               fifo_group_overflow_s2;
@@ -38,6 +39,7 @@ module pho_deskew_fifo_formal
       .lane_fifo_start_s2    (lane_fifo_start_s2),
       .lane_fifo_back_s2     (lane_fifo_back_s2),
       .lane_fifo_keep_s2     (lane_fifo_keep_s2),
+      .group_fifo_hold_s2    (group_fifo_hold_s2),
       .group_fifo_consume_s2 (group_fifo_consume_s2),
       .group_fifo_rewind_s2  (group_fifo_rewind_s2),
       .rank_fifo_adjust      (rank_fifo_adjust),
@@ -64,10 +66,14 @@ module pho_deskew_fifo_formal
   logic signed [MODEL_W-1:0] level_next;
   logic signed [MODEL_W-1:0] held;
   logic signed [MODEL_W-1:0] unread;
+  logic                      written_q;
+  logic        [ WORD_W-1:0] written_data_q;
   logic                      overflow_now;
+  logic                      drop_now;
   logic                      overflowed_q;
   logic                      overflowed_next;
   logic                      placed_q;
+  logic                      exact;
 
   assign held = level_q + MODEL_W'(group_fifo_rewind_s2);
 
@@ -76,13 +82,18 @@ module pho_deskew_fifo_formal
   assign unread = held + MODEL_W'(rank_fifo_split) - MODEL_W'(rank_fifo_adjust);
   assign overflow_now = unread > UNREAD_LIMIT;
 
+  // the newest word, written at the last edge, is dropped at the 17th unread word of a held lane
+  assign drop_now = overflow_now && group_fifo_hold_s2 && written_q;
+  assign exact = placed_q && !overflowed_q;
+
   always_comb begin
     if (lane_fifo_start_s2) begin
       level_next = MODEL_W'(lane_fifo_back_s2) + MODEL_W'(1) + MODEL_W'(ingress_fifo_word_s1.valid);
     end else begin
-      level_next = held + MODEL_W'(ingress_fifo_word_s1.valid) - MODEL_W'(group_fifo_consume_s2);
+      level_next = held + MODEL_W'(ingress_fifo_word_s1.valid) - MODEL_W'(group_fifo_consume_s2) -
+          MODEL_W'(drop_now);
     end
-    overflowed_next = !lane_fifo_start_s2 && (overflowed_q || overflow_now);
+    overflowed_next = !lane_fifo_start_s2 && (overflowed_q || (overflow_now && !drop_now));
     if (!lane_fifo_keep_s2) begin
       level_next      = '0;
       overflowed_next = 1'b0;
@@ -94,43 +105,86 @@ module pho_deskew_fifo_formal
       level_q      <= '0;
       overflowed_q <= 1'b0;
       placed_q     <= 1'b1;
+      written_q    <= 1'b0;
     end else begin
       level_q      <= level_next;
       overflowed_q <= overflowed_next;
       placed_q     <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
+      written_q    <= ingress_fifo_word_s1.valid;
     end
   end
 
-  // consumer: a marker is at most two words back, no pop takes a word that is not held, and a
-  // lane whose head is one word on (adjust) always takes bits of the word before it (split)
+  always_ff @(posedge clk) begin
+    if (ingress_fifo_word_s1.valid) written_data_q <= ingress_fifo_word_s1.data;
+  end
+
+  // consumer as the group drives it: a marker is at most two words back, no pop takes a word that
+  // is not held, a lane whose head is one word on (adjust) takes bits of the word before it
+  // (split), and only a locked lane is held
+  // while a lane keeps its words, split only falls, adjust only rises and a rewind follows a pop,
+  // so that its unread words grow by the new word at most
+  logic                 keep_q;
+  logic                 split_q;
+  logic                 adjust_q;
+  logic [CONSUME_W-1:0] consume_q;
+  logic                 start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q   <= 1'b0;
+      keep_q    <= 1'b0;
+      split_q   <= 1'b1;
+      adjust_q  <= 1'b0;
+      consume_q <= '0;
+    end else begin
+      start_q   <= lane_fifo_start_s2;
+      keep_q    <= lane_fifo_keep_s2;
+      split_q   <= rank_fifo_split;
+      adjust_q  <= rank_fifo_adjust;
+      consume_q <= group_fifo_consume_s2;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       assume (lane_fifo_back_s2 <= 2'd2);
       assume (!rank_fifo_adjust || rank_fifo_split);
+      assume (!group_fifo_hold_s2 || (lane_fifo_keep_s2 && !lane_fifo_start_s2));
       if (group_fifo_consume_s2 != '0) begin
         assume (held >= MODEL_W'(group_fifo_consume_s2) + MODEL_W'(rank_fifo_adjust));
+      end
+      if (keep_q && !start_q && !lane_fifo_start_s2) begin
+        assume (split_q || !rank_fifo_split);
+        assume (!adjust_q || rank_fifo_adjust);
+        assume (!group_fifo_rewind_s2 || consume_q != '0);
       end
     end
   end
 
-  // one written word chosen freely, followed by its place relative to the read pointer and the
-  // number of words written after it
+  // one kept word chosen freely in the cycle after its write, once its drop is decided, and
+  // followed by its place relative to the read pointer and the number of words kept after it
   logic                      tracking_q;
   logic        [ WORD_W-1:0] tracked_data_q;
   logic signed [MODEL_W-1:0] place_q;
   logic signed [MODEL_W-1:0] age_q;
   logic signed [MODEL_W-1:0] place_next;
+  logic signed [MODEL_W-1:0] pick_place;
   logic signed [MODEL_W-1:0] head_offset;
   logic                      follow;
+  logic                      kept_now;
 
   assign head_offset = MODEL_W'(rank_fifo_adjust) - MODEL_W'(group_fifo_rewind_s2);
-  assign follow = tracking_q && lane_fifo_keep_s2 && !overflow_now;
+  assign follow = tracking_q && lane_fifo_keep_s2 && !overflowed_next;
+  assign kept_now = written_q && !drop_now;
 
   always_comb begin
     if (lane_fifo_start_s2) begin
-      place_next = MODEL_W'(lane_fifo_back_s2) - age_q;
+      place_next = MODEL_W'(lane_fifo_back_s2) - age_q - MODEL_W'(written_q);
+      pick_place = MODEL_W'(lane_fifo_back_s2);
     end else begin
       place_next = place_q + MODEL_W'(group_fifo_rewind_s2) - MODEL_W'(group_fifo_consume_s2);
+      pick_place = level_q - MODEL_W'(1) + MODEL_W'(group_fifo_rewind_s2) -
+          MODEL_W'(group_fifo_consume_s2);
     end
   end
 
@@ -141,25 +195,20 @@ module pho_deskew_fifo_formal
       place_q        <= '0;
       age_q          <= '0;
     end else if (!tracking_q) begin
-      if (track_pick && ingress_fifo_word_s1.valid && lane_fifo_keep_s2 &&
-          (placed_q || lane_fifo_start_s2) && !overflowed_next) begin
+      if (track_pick && kept_now && lane_fifo_keep_s2 && (exact || lane_fifo_start_s2) &&
+          !overflowed_next) begin
         tracking_q     <= 1'b1;
-        tracked_data_q <= ingress_fifo_word_s1.data;
+        tracked_data_q <= written_data_q;
+        place_q        <= pick_place;
         age_q          <= '0;
-        if (lane_fifo_start_s2) begin
-          place_q <= MODEL_W'(lane_fifo_back_s2) + MODEL_W'(1);
-        end else begin
-          place_q <= held - MODEL_W'(group_fifo_consume_s2);
-        end
       end
     end else begin
-      // the 16th word written after it takes its entry, by then it is no longer read
-      if (!lane_fifo_keep_s2 || overflowed_next || place_next < -MODEL_W'(2) ||
-          (ingress_fifo_word_s1.valid && age_q == DEPTH - MODEL_W'(1))) begin
+      // a word behind the word before the head is never read again
+      if (!lane_fifo_keep_s2 || overflowed_next || place_next < -MODEL_W'(2)) begin
         tracking_q <= 1'b0;
       end
       place_q <= place_next;
-      if (ingress_fifo_word_s1.valid) begin
+      if (kept_now) begin
         age_q <= age_q + MODEL_W'(1);
       end
     end
@@ -167,28 +216,54 @@ module pho_deskew_fifo_formal
 
   // invariants that make the proof inductive, on the FIFO's own pointers and storage
   logic [POINTER_W-1:0] tracked_slot;
-  assign tracked_slot = u_fifo.read_q + POINTER_W'(place_q);
+  logic [POINTER_W-1:0] pointer_distance;
+
+  function automatic logic [POINTER_W-1:0] ring_index(input int value);
+    int wrapped;
+    wrapped = value % int'(RING_DEPTH);
+    if (wrapped < 0) wrapped = wrapped + int'(RING_DEPTH);
+    return POINTER_W'(wrapped);
+  endfunction
+
+  assign tracked_slot = ring_index(int'(u_fifo.read_q) + int'(place_q));
+  assign pointer_distance = ring_index(int'(u_fifo.write_q) - int'(u_fifo.read_q));
 
   always_comb begin
-    if (rst_n && INVARIANTS && placed_q && !overflowed_q) begin
+    if (rst_n && INVARIANTS) begin
+      a_pointer_range :
+      assert (u_fifo.write_q < POINTER_W'(RING_DEPTH) && u_fifo.read_q < POINTER_W'(RING_DEPTH));
+      a_written_flag : assert (u_fifo.written_q == written_q);
+    end
+    if (rst_n && INVARIANTS && exact) begin
       a_pointer_distance :
-      assert (POINTER_W'(u_fifo.write_q - u_fifo.read_q) == POINTER_W'(level_q) &&
-              level_q >= 0 && level_q <= DEPTH + MODEL_W'(1));
+      assert (pointer_distance == POINTER_W'(level_q) && level_q >= 0 &&
+              level_q <= UNREAD_LIMIT + MODEL_W'(1));
+      a_unread_bound :
+      assert (!keep_q || start_q ||
+              level_q - MODEL_W'(written_q) + MODEL_W'(split_q) - MODEL_W'(adjust_q) <= UNREAD_LIMIT);
+      a_newest_word :
+      assert (!written_q || level_q < 1 ||
+              u_fifo.storage_q[ring_index(int'(u_fifo.write_q) - 1)] == written_data_q);
     end
     if (rst_n && INVARIANTS && tracking_q) begin
-      a_tracking_placed : assert (placed_q && !overflowed_q && age_q >= 0 && age_q < DEPTH);
+      a_tracking_placed : assert (exact && age_q >= 0 && age_q <= UNREAD_LIMIT + MODEL_W'(1));
       a_place_in_range :
-      assert (place_q >= -MODEL_W'(2) && place_q < level_q && place_q == level_q - MODEL_W'(1) - age_q);
-      a_slot_holds_word : assert (u_fifo.storage_q[tracked_slot] == tracked_data_q);
+      assert (place_q >= -MODEL_W'(2) && place_q < level_q &&
+              place_q == level_q - MODEL_W'(1) - age_q - MODEL_W'(written_q));
+      // a word two places back is read only in a rewind cycle, whose level leaves its slot alone
+      a_slot_holds_word :
+      assert (place_q < -MODEL_W'(1) && level_q > UNREAD_LIMIT - MODEL_W'(2) ||
+              u_fifo.storage_q[tracked_slot] == tracked_data_q);
     end
   end
 
-  // no word lost, no word doubled: the chosen word is the head exactly at its place, and the
-  // word before the head while the lane takes bits of it
+  // no word lost, doubled or overwritten: the chosen word is the head exactly at its place, and
+  // the word before the head while the lane takes bits of it; the level follows the drop rule,
+  // so the word of the cycle of the 17th unread word is dropped and no other
   always_comb begin
     if (rst_n) begin
-      a_level_exact : assert (overflowed_q || !placed_q || fifo_group_level_s2 == LEVEL_W'(level_q));
-      a_overflow_flag : assert (overflowed_q || !placed_q || fifo_group_overflow_s2 == overflow_now);
+      a_level_exact : assert (!exact || fifo_group_level_s2 == LEVEL_W'(level_q));
+      a_overflow_flag : assert (!exact || fifo_group_overflow_s2 == overflow_now);
       a_head_word :
       assert (!(follow && place_q == head_offset) || fifo_shift_head_s2 == tracked_data_q);
       a_previous_word :

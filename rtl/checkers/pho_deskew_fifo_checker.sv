@@ -10,6 +10,7 @@ module pho_deskew_fifo_checker
     input logic                      lane_fifo_start_s2,
     input logic      [          1:0] lane_fifo_back_s2,
     input logic                      lane_fifo_keep_s2,
+    input logic                      group_fifo_hold_s2,
     input logic      [CONSUME_W-1:0] group_fifo_consume_s2,
     input logic                      group_fifo_rewind_s2,
     input logic                      rank_fifo_adjust,
@@ -27,9 +28,13 @@ module pho_deskew_fifo_checker
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned HISTORY = 1 << INDEX_W;
 
-  // every written word by its write number, and the read number that the specification gives
+  // every kept word by its number, and the read number that the specification gives
   logic [ WORD_W-1:0] written_q            [HISTORY];
   logic [INDEX_W-1:0] write_count_q;
+  logic [INDEX_W-1:0] write_count_next;
+  logic [INDEX_W-1:0] write_index;
+  logic               newest_q;
+  logic               drop_now;
   logic [INDEX_W-1:0] read_count_q;
   logic [INDEX_W-1:0] read_count_next;
   logic [INDEX_W-1:0] writes_since_reset_q;
@@ -44,9 +49,14 @@ module pho_deskew_fifo_checker
   logic               previous_known;
   logic               exact;
 
+  // the newest word is numbered when written, and a drop a cycle later gives its number to the
+  // next word
+  assign write_index      = write_count_q - INDEX_W'(drop_now);
+  assign write_count_next = write_index + INDEX_W'(ingress_fifo_word_s1.valid);
+
   always_ff @(posedge clk) begin
     if (ingress_fifo_word_s1.valid) begin
-      written_q[write_count_q] <= ingress_fifo_word_s1.data;
+      written_q[write_index] <= ingress_fifo_word_s1.data;
     end
   end
 
@@ -66,38 +76,44 @@ module pho_deskew_fifo_checker
   assign overflow_now = 32'(level) + 32'(group_fifo_rewind_s2) + 32'(rank_fifo_split) -
       32'(rank_fifo_adjust) > UNREAD_LIMIT;
 
+  // the word of the 17th unread word of a held lane is dropped, and only that word
+  assign drop_now = overflow_now && group_fifo_hold_s2 && newest_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_count_q        <= '0;
+      newest_q             <= 1'b0;
       read_count_q         <= '0;
       writes_since_reset_q <= '0;
       placed_q             <= 1'b1;
       overflowed_q         <= 1'b0;
     end else begin
+      write_count_q <= write_count_next;
+      newest_q      <= ingress_fifo_word_s1.valid;
       if (ingress_fifo_word_s1.valid) begin
-        write_count_q <= write_count_q + INDEX_W'(1);
         if (writes_since_reset_q != '1) begin
           writes_since_reset_q <= writes_since_reset_q + INDEX_W'(1);
         end
       end
       read_count_q <= read_count_next;
-      placed_q     <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
-      overflowed_q <= lane_fifo_keep_s2 && !lane_fifo_start_s2 && (overflowed_q || overflow_now);
+      placed_q <= lane_fifo_keep_s2 && (placed_q || lane_fifo_start_s2);
+      overflowed_q <= lane_fifo_keep_s2 && !lane_fifo_start_s2 &&
+          (overflowed_q || (overflow_now && !drop_now));
     end
   end
 
   // the head is read_count - rewind + adjust, the previous word the one before it
-  assign exact = placed_q && !overflowed_q && !overflow_now;
+  assign exact = placed_q && !overflowed_q && (!overflow_now || drop_now);
   assign head_count = read_count_q - INDEX_W'(group_fifo_rewind_s2) + INDEX_W'(rank_fifo_adjust);
   assign head_distance = write_count_q - head_count;
   assign previous_distance = head_distance + INDEX_W'(1);
-  assign head_known = exact && head_distance != '0 && head_distance <= INDEX_W'(FIFO_DEPTH) &&
+  assign head_known = exact && head_distance != '0 && head_distance <= INDEX_W'(FIFO_DEPTH + 1) &&
       head_distance <= writes_since_reset_q;
-  assign previous_known = exact && rank_fifo_split && previous_distance <= INDEX_W'(FIFO_DEPTH) &&
+  assign previous_known = exact && rank_fifo_split && previous_distance <= INDEX_W'(FIFO_DEPTH + 1) &&
       previous_distance <= writes_since_reset_q;
 
-  // no word lost and none doubled: the head and the word before it are the ones the read number
-  // names, and the level counts the words from the read pointer to the newest word
+  // no word lost, doubled or overwritten: the head and the word before it are the ones the read
+  // number names, and the level counts the kept words from the read pointer to the newest word
   a_fifo_level :
   assert property (@(posedge clk) disable iff (!rst_n)
       placed_q && !overflowed_q |-> 32'(fifo_group_level_s2) == 32'(level))
@@ -132,6 +148,7 @@ bind pho_deskew_fifo pho_deskew_fifo_checker #(
     .lane_fifo_start_s2    (lane_fifo_start_s2),
     .lane_fifo_back_s2     (lane_fifo_back_s2),
     .lane_fifo_keep_s2     (lane_fifo_keep_s2),
+    .group_fifo_hold_s2    (group_fifo_hold_s2),
     .group_fifo_consume_s2 (group_fifo_consume_s2),
     .group_fifo_rewind_s2  (group_fifo_rewind_s2),
     .rank_fifo_adjust      (rank_fifo_adjust),
