@@ -194,9 +194,12 @@ First-lane UI count
 Each lane counts its valid words since reset. While the group is locked,
 ``first_lane_ui`` is 32 times the number of first-lane words before its read
 pointer, less one word in the cycle of a rewind, plus p_f - p, where p_f is
-the first lane's marker phase. The group counts these words itself. The count follows the
-first lane's words from its hit on, and keeps counting while a group held lost
-drops words. This is the
+the first lane's marker phase. The group counts these words itself from the
+first lane's hit on. The count is split in an 8-bit low part and a high part.
+The low part adds the step of the last cycle, and its carry or borrow reaches
+the high part one cycle later. A third register holds the sum of both parts
+one cycle after that, and the step of the two cycles it lags is added to it
+with the other small terms, so the value is the same as with a single count. This is the
 index of aligned bit 0 of the word delivered now, or of the next word when
 none is delivered. In every other state it is 32 times the first lane's word
 count minus the first lane's lead measured at the last t_end.

@@ -56,7 +56,9 @@ module pho_deskew_group_ctrl
   localparam int unsigned CONSUMED_W = 6;
   localparam int unsigned ADJUST_W = CONSUMED_W + 2;
   localparam int unsigned STEP_W = CONSUME_W + 2;
-  localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 1;
+  localparam int unsigned CORRECTION_W = STEP_W + OFFSET_W + 2;
+  localparam int unsigned BASE_LOW_W = 8;
+  localparam int unsigned BASE_HIGH_W = COUNT_W - BASE_LOW_W;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
 
   pho_align_state_e                       state_q;
@@ -113,11 +115,18 @@ module pho_deskew_group_ctrl
   logic                                   first_word;
 
   logic             [        COUNT_W-1:0] base_q;
+  logic             [     BASE_LOW_W-1:0] base_low_q;
+  logic             [    BASE_HIGH_W-1:0] base_high_q;
+  logic             [                1:0] base_carry_q;
+  logic             [       BASE_LOW_W:0] base_low_sum;
+  logic             [         STEP_W-1:0] base_low_step;
+  logic             [     BASE_LOW_W-1:0] base_low_from;
   logic                                   start_pending_q;
   logic             [        COUNT_W-1:0] start_count_q;
   logic             [                1:0] start_back_q;
   logic             [         STEP_W-1:0] base_step;
   logic             [         STEP_W-1:0] step_q;
+  logic             [         STEP_W-1:0] step_previous_q;
   logic             [   CORRECTION_W-1:0] correction;
   logic             [    TIMESTAMP_W-1:0] ui_locked;
   logic             [    TIMESTAMP_W-1:0] ui_open;
@@ -140,23 +149,6 @@ module pho_deskew_group_ctrl
       default: high = wide[TIMESTAMP_W-1:SMALL_W];
     endcase
     return {high, low[SMALL_W-1:0]};
-  endfunction
-
-  // the same for a word count and a step of a few words
-  function automatic logic [COUNT_W-1:0] count_add_small(input logic [COUNT_W-1:0] wide,
-                                                         input logic [STEP_W-1:0] offset);
-    logic [          STEP_W:0] low;
-    logic [COUNT_W-STEP_W-1:0] high;
-    low  = {1'b0, wide[STEP_W-1:0]} + {1'b0, offset};
-    high = wide[COUNT_W-1:STEP_W];
-    unique case ({
-      offset[STEP_W-1], low[STEP_W]
-    })
-      2'b01:   high = high + 1'b1;
-      2'b10:   high = high - 1'b1;
-      default: high = wide[COUNT_W-1:STEP_W];
-    endcase
-    return {high, low[STEP_W-1:0]};
   endfunction
 
   // state seen by this reference cycle
@@ -324,10 +316,11 @@ module pho_deskew_group_ctrl
     end
   end
 
-  // words of the first lane before its read pointer, base_q plus the step of the last cycle
-  // the step is added a cycle late and the first lane's hit is taken a cycle late, so that only
-  // registers feed the carry into the upper part; the count is read only when locked, at least
-  // 17 cycles after a hit
+  // words of the first lane before its read pointer, two cycles late
+  // the low part takes the step of the last cycle and passes its carry or borrow to the high part
+  // a cycle later, and base_q is the sum of both parts a cycle after that, so that no adder wider
+  // than the low part sees a value formed in the same cycle; the first lane's hit is taken a cycle
+  // late, and the count is read only when locked, at least 17 cycles after a hit
   assign base_step = STEP_W'(consume) - STEP_W'(rewind);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,23 +337,50 @@ module pho_deskew_group_ctrl
     end
   end
 
+  always_comb begin
+    if (start_pending_q) begin
+      base_low_from = start_count_q[BASE_LOW_W-1:0];
+      base_low_step = step_q - STEP_W'(start_back_q) - STEP_W'(1);
+    end else begin
+      base_low_from = base_low_q;
+      base_low_step = step_q;
+    end
+    base_low_sum = {1'b0, base_low_from} + {1'b0, BASE_LOW_W'(signed'(base_low_step))};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_q <= '0;
-      step_q <= '0;
+      base_low_q      <= '0;
+      base_high_q     <= '0;
+      base_carry_q    <= '0;
+      base_q          <= '0;
+      step_q          <= '0;
+      step_previous_q <= '0;
     end else begin
+      base_low_q <= base_low_sum[BASE_LOW_W-1:0];
+      // a negative step borrows where a positive one would carry
+      unique case ({
+        base_low_step[STEP_W-1], base_low_sum[BASE_LOW_W]
+      })
+        2'b01:   base_carry_q <= 2'b01;
+        2'b10:   base_carry_q <= 2'b11;
+        default: base_carry_q <= 2'b00;
+      endcase
       if (start_pending_q) begin
-        base_q <= count_add_small(start_count_q, step_q - STEP_W'(start_back_q) - STEP_W'(1));
+        base_high_q <= start_count_q[COUNT_W-1:BASE_LOW_W];
       end else begin
-        base_q <= count_add_small(base_q, step_q);
+        base_high_q <= base_high_q + BASE_HIGH_W'(signed'(base_carry_q));
       end
-      step_q <= lane_group_first_start_s2 ? '0 : base_step;
+      base_q          <= {base_high_q + BASE_HIGH_W'(signed'(base_carry_q)), base_low_q};
+      step_q          <= lane_group_first_start_s2 ? '0 : base_step;
+      step_previous_q <= step_q;
     end
   end
 
   // first lane UI count
   // the first lane's words before its read pointer are its word count less its FIFO level
-  assign correction = (CORRECTION_W'(signed'(step_q)) << OFFSET_W) +
+  assign correction = ((CORRECTION_W'(signed'(step_q)) + CORRECTION_W'(signed'(step_previous_q))) <<
+      OFFSET_W) +
       CORRECTION_W'(signed'(rank_group_delta)) - (CORRECTION_W'(rewind) << OFFSET_W);
   assign ui_locked = add_small({base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(correction)));
   assign ui_open = add_small(
