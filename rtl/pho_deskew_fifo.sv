@@ -156,8 +156,15 @@ module pho_deskew_fifo
     fifo_group_overflow_s2 = level_over[choice];
   end
 
-  assign fifo_group_level_s2    = level_q;
-  assign fifo_shift_head_s2     = storage_q[head_index];
-  assign fifo_shift_previous_s2 = storage_q[previous_index];
+  assign fifo_group_level_s2 = level_q;
+  // read by compare, so that no index past the ring is left to the tools
+  always_comb begin
+    fifo_shift_head_s2     = '0;
+    fifo_shift_previous_s2 = '0;
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      fifo_shift_head_s2 |= {WORD_W{head_index == POINTER_W'(slot)}} & storage_q[slot];
+      fifo_shift_previous_s2 |= {WORD_W{previous_index == POINTER_W'(slot)}} & storage_q[slot];
+    end
+  end
 
 endmodule
