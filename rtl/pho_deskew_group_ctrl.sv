@@ -326,14 +326,15 @@ module pho_deskew_group_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_pending_q <= 1'b0;
-      start_count_q   <= '0;
-      start_back_q    <= '0;
     end else begin
       start_pending_q <= lane_group_first_start_s2;
-      if (lane_group_first_start_s2) begin
-        start_count_q <= lane_group_first_count_s2;
-        start_back_q  <= lane_group_first_back_s2;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_group_first_start_s2) begin
+      start_count_q <= lane_group_first_count_s2;
+      start_back_q  <= lane_group_first_back_s2;
     end
   end
 

@@ -168,14 +168,10 @@ module pho_deskew_rank
   // the group pops the same count from all its lanes, so the level differences two cycles on
   // are those of this level plus the valid words of the next two cycles, and need not wait for
   // the pops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ahead_level_q <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        ahead_level_q[lane] <= AHEAD_W'(fifo_rank_level_s2[lane]) +
-            AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
-      end
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ahead_level_q[lane] <= AHEAD_W'(fifo_rank_level_s2[lane]) +
+          AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
     end
   end
 
@@ -293,23 +289,23 @@ module pho_deskew_rank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lowest_q        <= '0;
-      restart_q       <= '0;
-      lowest_ahead_q  <= '0;
-      far_if_ref_q    <= '0;
-      rewind_if_ref_q <= '0;
-      lead_if_ref_q   <= '0;
+      restart_q <= '0;
     end else begin
-      // loaded in every cycle, since only the values at t_end are used and the settle state
-      // would be a late enable for all of them
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lowest_q[lane]        <= lowest[lane];
-        restart_q[lane]       <= settle[lane] && restart[lane];
-        lowest_ahead_q[lane]  <= ahead_lowest[lane];
-        far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
-        rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
-        lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
+        restart_q[lane] <= settle[lane] && restart[lane];
       end
+    end
+  end
+
+  // loaded in every cycle without a reset, since only the values at t_end are used, at least
+  // two cycles after the settle start, and the settle state would be a late enable for all
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lowest_q[lane]        <= lowest[lane];
+      lowest_ahead_q[lane]  <= ahead_lowest[lane];
+      far_if_ref_q[lane]    <= ahead_far_if_ref[lane];
+      rewind_if_ref_q[lane] <= ahead_rewind_if_ref[lane];
+      lead_if_ref_q[lane]   <= ahead_lead_if_ref[lane];
     end
   end
 
@@ -317,9 +313,7 @@ module pho_deskew_rank
     if (!rst_n) begin
       score_lead_q <= '0;
       ref_q        <= '0;
-      snapshot_q   <= '0;
       group_end_q  <= '0;
-      phase_end_q  <= '0;
       adjust_q     <= '0;
       split_q      <= '0;
       take_q       <= '0;
@@ -332,9 +326,7 @@ module pho_deskew_rank
         end
         if (last[lane]) begin
           ref_q[lane]       <= winner[lane];
-          snapshot_q[lane]  <= fifo_rank_level_s2[lane];
           group_end_q[lane] <= cfg_rank_group_s2[lane];
-          phase_end_q[lane] <= lane_rank_phase[lane];
           adjust_q[lane]    <= adjust_next[lane];
           split_q[lane]     <= split_next[lane];
           take_q[lane]      <= take_next[lane];
@@ -367,31 +359,42 @@ module pho_deskew_rank
     end
   end
 
+  // level and phase of every lane at t_end, read only for the skew report
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (last[lane]) begin
+        snapshot_q[lane]  <= fifo_rank_level_s2[lane];
+        phase_end_q[lane] <= lane_rank_phase[lane];
+      end
+    end
+  end
+
   // skew report, with the reference lane's level and phase picked in the cycle after t_end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       measured_q    <= '0;
       skew_update_q <= '0;
-      ref_level_q   <= '0;
-      ref_phase_q   <= '0;
     end else begin
       measured_q    <= last;
       skew_update_q <= measured_q;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (measured_q[lane]) begin
-          logic [ LEVEL_W-1:0] level;
-          logic [OFFSET_W-1:0] phase;
-          level = '0;
-          phase = '0;
-          for (int other = 0; other < NUM_LANES; other++) begin
-            if (measured_q[other] && ref_q[other] && (group_end_q[other] == group_end_q[lane])) begin
-              level = snapshot_q[other];
-              phase = phase_end_q[other];
-            end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (measured_q[lane]) begin
+        logic [ LEVEL_W-1:0] level;
+        logic [OFFSET_W-1:0] phase;
+        level = '0;
+        phase = '0;
+        for (int other = 0; other < NUM_LANES; other++) begin
+          if (measured_q[other] && ref_q[other] && (group_end_q[other] == group_end_q[lane])) begin
+            level = snapshot_q[other];
+            phase = phase_end_q[other];
           end
-          ref_level_q[lane] <= level;
-          ref_phase_q[lane] <= phase;
         end
+        ref_level_q[lane] <= level;
+        ref_phase_q[lane] <= phase;
       end
     end
   end
