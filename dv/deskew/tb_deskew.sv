@@ -125,9 +125,59 @@ module tb_deskew;
     return most;
   endfunction
 
+  // a held group drops the word of a 17th unread word, so its lanes are checked against the
+  // words they keep: raw word indices dropped per lane, in order
+  bit          drop_check[GROUPS];
+  bit          overflow_expected[GROUPS];
+  longint      dropped[LANES][$];
+  int          drop_total[GROUPS];
+
+  function automatic longint kept_to_raw(int unsigned l, longint kept);
+    longint raw = kept;
+    foreach (dropped[l][i]) if (dropped[l][i] <= raw) raw++;
+    return raw;
+  endfunction
+
+  function automatic bit [31:0] kept_bits(int unsigned l, longint start);
+    bit [63:0] pair;
+    longint w = start >>> 5;
+    int unsigned shift = start & 31;
+    pair[31:0]  = phy.lanes[l].word_data[kept_to_raw(l, w)];
+    pair[63:32] = (shift != 0) ? phy.lanes[l].word_data[kept_to_raw(l, w + 1)] : 32'h0;
+    return 32'(pair >> shift);
+  endfunction
+
+  // unread words of every lane by the specification's count over the kept words, the drops of
+  // this cycle, and the aligned words that follow from the kept words
+  function automatic void follow_drops(ref expect_t e);
+    for (int g = 0; g < GROUPS; g++) begin
+      longint n;
+      bit held;
+      if (!drop_check[g]) continue;
+      if (model.align[g].state != ALIGN_LOCKED) begin
+        for (int l = 0; l < LANES; l++) if (model.in_group(g, l)) dropped[l].delete();
+        continue;
+      end
+      held = !group_cfg[g].auto_realign;
+      n = (model.word_index[g] >= 0) ? model.word_index[g] : model.next_word[g];
+      for (int l = 0; l < LANES; l++) begin
+        longint kept;
+        longint unread;
+        if (!model.in_group(g, l)) continue;
+        kept = longint'(model.lane_words[l]) - dropped[l].size();
+        unread = kept - pho_ref_align::floor_div(32 * n + model.lane_delta[l], 32);
+        if (held && model.lane_valid[l] && unread > FIFO_DEPTH) begin
+          dropped[l].push_back(longint'(model.lane_words[l]) - 1);
+          drop_total[g]++;
+        end
+        if (e.word[l].valid) e.word[l].data = kept_bits(l, 32 * n + model.lane_delta[l]);
+      end
+    end
+  endfunction
+
   function automatic bit lane_loose(int unsigned l, longint t);
     for (int g = 0; g < GROUPS; g++) begin
-      if (model.in_group(g, l) && group_loose(g, t)) return 1'b1;
+      if (model.in_group(g, l) && group_loose(g, t) && !drop_check[g]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -281,6 +331,7 @@ module tb_deskew;
       for (int l = 0; l < LANES; l++) model.down_limit[l] = lane_cfg[l].down_limit;
       model.step(cycle);
       for (int l = 0; l < LANES; l++) e.word[l] = model.word[l];
+      follow_drops(e);
       for (int g = 0; g < GROUPS; g++) begin
         e.align[g] = model.align[g];
         state_seen[g][cycle] = model.align[g].state;
@@ -291,7 +342,8 @@ module tb_deskew;
         if (model.period_refused[g]) event_due[2][g].push_back(cycle);
         if (model.overlap_refused[g]) event_due[3][g].push_back(cycle);
         unread_max[g] = (model.align[g].state == ALIGN_LOCKED) ? group_unread(g) : 0;
-        if (unread_max[g] > FIFO_DEPTH && !model.lost[g] && !group_loose(g, cycle)) begin
+        if (unread_max[g] > FIFO_DEPTH && !model.lost[g] && !group_loose(g, cycle) &&
+            !overflow_expected[g]) begin
           $fatal(1, "%s: group %0d overflows a FIFO in cycle %0d, which the model does not cover",
                  test_name, g, cycle);
         end
@@ -569,6 +621,187 @@ module tb_deskew;
       run_until_locked(g, 600);
       run(100);
     end
+  endtask
+
+  // unread words of the group's fullest lane in the cycle just evaluated, by the model's count in
+  // every state; the stopped lane is held at the fewest
+  function automatic int lane_unread_most(int unsigned g, output int fewest, output int unsigned low_lane);
+    int most = 0;
+    fewest = FIFO_DEPTH + 8;
+    low_lane = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (!model.in_group(g, l)) continue;
+      if (int'(model.lane_unread[l]) > most) most = int'(model.lane_unread[l]);
+      if (int'(model.lane_unread[l]) < fewest) begin
+        fewest = int'(model.lane_unread[l]);
+        low_lane = l;
+      end
+    end
+    return most;
+  endfunction
+
+  // 15 to 18 unread words in LOCKED (auto_realign 1), in a group held lost (auto_realign 0) and
+  // in SETTLE, with the words of a held group checked against the words it keeps; 18 is the
+  // word after a 17th, which finds the lane at 16 again when it is held
+  task automatic test_fifo_state(string state);
+    bit [63:0] marker[GROUPS];
+    int unsigned targets[4] = '{15, 16, 17, 18};
+    bit auto_realign = (state == "locked");
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < 8; l++) begin
+      phy.lanes[l].skew_ui   = (l % 4 == 1) ? 0 : 160 + $urandom_range(96);
+      phy.lanes[l].invert    = $urandom_range(1);
+      lane_cfg[l].invert     = phy.lanes[l].invert;
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].msb_first  = phy.lanes[l].msb_first;
+    end
+    phy_group(0, 4, marker[0], 64, 20, 100, 0);
+    phy_group(4, 4, marker[1], 64, 20, 100, 0);
+    apply_reset(4);
+    run(3);
+    enable_group(0, make_group(0, 4, marker[0], 64, 0, auto_realign));
+    enable_group(1, make_group(4, 4, marker[1], 64, 0, auto_realign));
+    run_until_locked(0, 600);
+    run_until_locked(1, 600);
+    run(50);
+
+    foreach (targets[k]) begin
+      int unsigned g = k % 2;
+      int unsigned target = targets[k];
+      longint resume;
+      int drops_before = drop_total[g];
+      int overflows_before = model.overflow_count[g];
+      int losses_before = model.loss_count[g];
+      drop_check[g] = (state == "lost");
+      overflow_expected[g] = target > FIFO_DEPTH;
+      if (state == "settle") begin
+        settle_fill(g, target, resume);
+      end else begin
+        fifo_fill(g, target, resume);
+        if (target > FIFO_DEPTH && state == "locked") begin
+          // the loss restarts the search, which the model follows exactly
+          loose[g] = 1'b0;
+          loose_end[g] = resume;
+        end
+      end
+      run(200);
+      if (state == "lost") begin
+        check(drop_total[g] - drops_before == ((target > FIFO_DEPTH) ? target - FIFO_DEPTH : 0),
+              $sformatf("stimulus: group %0d %0d words dropped at %0d unread words", g,
+                        drop_total[g] - drops_before, target));
+      end
+      // one overflow that ends the attempt; a held group is counted by its drops above, because
+      // the model keeps the word and overflows again in every later cycle
+      begin
+        int overflows = model.overflow_count[g] - overflows_before;
+        int expected = (target <= FIFO_DEPTH) ? 0 : 1;
+        if (state == "lost" && overflows > 1) overflows = 1;
+        check(overflows == expected,
+              $sformatf("stimulus: group %0d %0d overflows at %0d unread words, expected %0d", g,
+                        overflows, target, expected));
+        check(state == "settle" || model.loss_count[g] - losses_before == int'(target > FIFO_DEPTH),
+              $sformatf("stimulus: group %0d %0d losses at %0d unread words", g,
+                        model.loss_count[g] - losses_before, target));
+      end
+      $display("%s: group %0d at %0d unread words, resumed at %0d, %0d words dropped", test_name, g,
+               target, resume, drop_total[g] - drops_before);
+      realign[g] = 1'b1;
+      overflow_expected[g] = 1'b0;
+      if (loose[g]) begin
+        loose[g] = 1'b0;
+        loose_end[g] = cycle;
+        loose_skew_end[g] = -1;
+      end
+      run_until_locked(g, 600);
+      run(100);
+    end
+  endtask
+
+  // a restarted search whose last lane to hit stops right after its hit, so the others fill
+  // during settle, where every cycle drains no word while the stopped lane holds one
+  task automatic settle_fill(int unsigned g, int unsigned target, output longint resume_cycle);
+    int most;
+    int fewest;
+    int unsigned stopped_lane;
+    realign[g] = 1'b1;
+    run_until_state(g, ALIGN_SETTLE, 800);
+    void'(lane_unread_most(g, fewest, stopped_lane));
+    phy.lanes[stopped_lane].stopped = 1'b1;
+    slipped[g] = 1'b1;
+    do begin
+      step();
+      most = lane_unread_most(g, fewest, stopped_lane);
+      if (model.state[g] != ALIGN_SETTLE) $fatal(1, "%s: group %0d left settle at %0d unread words",
+                                                  test_name, g, most);
+    end while (!(fewest <= 1 && most + 2 >= int'(target)));
+    if (most + 2 != int'(target)) begin
+      $fatal(1, "%s: group %0d holds %0d unread words in settle, past the target %0d", test_name, g,
+             most + 2, target);
+    end
+    phy.lanes[stopped_lane].stopped = 1'b0;
+    resume_cycle = cycle + 1;
+    step();
+    step();
+    most = lane_unread_most(g, fewest, stopped_lane);
+    check(most == int'(target) || (target > FIFO_DEPTH && model.state[g] == ALIGN_SEARCH),
+          $sformatf("stimulus: group %0d peak of %0d unread words in settle, expected %0d", g, most,
+                    target));
+  endtask
+
+  // a lane stopped during a search keeps its group searching until the window closes, and the
+  // lanes that hit stay within 14 unread words, so 15 to 18 unread words cannot occur there
+  task automatic test_fifo_search();
+    bit [63:0] marker = random_marker();
+    int peak = 0;
+    for (int l = 0; l < 4; l++) phy.lanes[l].skew_ui = (l == 3) ? 256 : $urandom_range(32);
+    phy_group(0, 4, marker, 64, 20, 100, 0);
+    apply_reset(4);
+    run(3);
+    phy.lanes[3].stopped = 1'b1;
+    enable_group(0, make_group(0, 4, marker, 64, 0, 1'b1));
+    for (int c = 0; c < 300; c++) begin
+      int fewest;
+      int unsigned low_lane;
+      step();
+      if (model.state[0] == ALIGN_SEARCH) begin
+        int most = lane_unread_most(0, fewest, low_lane);
+        if (most > peak) peak = most;
+      end
+    end
+    phy.lanes[3].stopped = 1'b0;
+    check(peak >= 12 && peak <= 14 && model.error_count[0] >= 3 && model.lock_count[0] == 0,
+          $sformatf("stimulus: search peak of %0d unread words, %0d errors", peak, model.error_count[0]));
+    $display("%s: peak of %0d unread words while searching, %0d window errors", test_name, peak,
+             model.error_count[0]);
+    run_until_locked(0, 600);
+    run(100);
+  endtask
+
+  // idle runs past the saturation of the ingress gap count (511 cycles) with the largest down
+  // limit, with down detection off and with a small limit, then resumed; the down flag of every
+  // cycle is checked against the model
+  task automatic test_ingress_gap();
+    int unsigned idle[3] = '{600, 511, 1500};
+    bit [63:0] marker = random_marker();
+    phy_group(0, 4, marker, 64, 20, 100, 0);
+    lane_cfg[0].down_limit = '1;
+    lane_cfg[1].down_limit = 0;
+    lane_cfg[2].down_limit = 1 + $urandom_range(20);
+    lane_cfg[3].down_limit = '1;
+    apply_reset(4);
+    run(20);
+    foreach (idle[k]) begin
+      for (int l = 0; l < 3; l++) phy.lanes[l].stopped = 1'b1;
+      run(idle[k]);
+      check(model.lane_down[0] && !model.lane_down[1] && model.lane_down[2] && !model.lane_down[3],
+            $sformatf("stimulus: down flags %0b%0b%0b%0b after %0d idle cycles", model.lane_down[3],
+                      model.lane_down[2], model.lane_down[1], model.lane_down[0], idle[k]));
+      for (int l = 0; l < 3; l++) phy.lanes[l].stopped = 1'b0;
+      run(3);
+      check(!model.lane_down[0] && !model.lane_down[2], "stimulus: down flag held after the resume");
+      run(40);
+    end
+    $display("%s: idle runs of 600, 511 and 1500 cycles", test_name);
   endtask
 
   task automatic run_until_state(int unsigned g, pho_align_state_e state, int unsigned limit);
@@ -1015,6 +1248,9 @@ module tb_deskew;
       loose_skew_end[g]  = 0;
       loose_loss_seen[g] = -1;
       loose_lost_seen[g] = -1;
+      drop_check[g]      = 1'b0;
+      overflow_expected[g] = 1'b0;
+      drop_total[g]      = 0;
     end
     running     = 1'b0;
     checks      = 0;
@@ -1044,6 +1280,11 @@ module tb_deskew;
       "deskew_overflow": test_overflow();
       "deskew_fifo_16": test_fifo_limit(FIFO_DEPTH);
       "deskew_fifo_17": test_fifo_limit(FIFO_DEPTH + 1);
+      "deskew_fifo_locked": test_fifo_state("locked");
+      "deskew_fifo_lost": test_fifo_state("lost");
+      "deskew_fifo_settle": test_fifo_state("settle");
+      "deskew_fifo_search": test_fifo_search();
+      "deskew_ingress_gap": test_ingress_gap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
