@@ -121,23 +121,26 @@ module pho_deskew_fifo_formal
   // consumer as the group drives it: a marker is at most two words back, no pop takes a word that
   // is not held, a lane whose head is one word on (adjust) takes bits of the word before it
   // (split), and only a locked lane is held
-  // while a lane keeps its words, split only falls, adjust only rises and a rewind follows a pop,
-  // so that its unread words grow by the new word at most
+  // while a lane keeps its words, split only falls, adjust only rises and a rewind follows a pop
+  // and no start, so that its unread words grow by the new word at most
   logic                 keep_q;
   logic                 split_q;
   logic                 adjust_q;
   logic [CONSUME_W-1:0] consume_q;
   logic                 start_q;
+  logic                 rewind_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q   <= 1'b0;
+      rewind_q  <= 1'b0;
       keep_q    <= 1'b0;
       split_q   <= 1'b1;
       adjust_q  <= 1'b0;
       consume_q <= '0;
     end else begin
       start_q   <= lane_fifo_start_s2;
+      rewind_q  <= group_fifo_rewind_s2;
       keep_q    <= lane_fifo_keep_s2;
       split_q   <= rank_fifo_split;
       adjust_q  <= rank_fifo_adjust;
@@ -156,8 +159,9 @@ module pho_deskew_fifo_formal
       if (keep_q && !start_q && !lane_fifo_start_s2) begin
         assume (split_q || !rank_fifo_split);
         assume (!adjust_q || rank_fifo_adjust);
-        assume (!group_fifo_rewind_s2 || consume_q != '0);
       end
+      assume (!group_fifo_rewind_s2 ||
+              (keep_q && !start_q && !lane_fifo_start_s2 && consume_q != '0 && !rewind_q));
     end
   end
 
@@ -240,7 +244,8 @@ module pho_deskew_fifo_formal
               level_q <= UNREAD_LIMIT + MODEL_W'(1));
       a_unread_bound :
       assert (!keep_q || start_q ||
-              level_q - MODEL_W'(written_q) + MODEL_W'(split_q) - MODEL_W'(adjust_q) <= UNREAD_LIMIT);
+              level_q - MODEL_W'(written_q) + MODEL_W'(consume_q) + MODEL_W'(split_q) -
+              MODEL_W'(adjust_q) <= UNREAD_LIMIT);
       a_newest_word :
       assert (!written_q || level_q < 1 ||
               u_fifo.storage_q[ring_index(int'(u_fifo.write_q) - 1)] == written_data_q);
@@ -250,9 +255,11 @@ module pho_deskew_fifo_formal
       a_place_in_range :
       assert (place_q >= -MODEL_W'(2) && place_q < level_q &&
               place_q == level_q - MODEL_W'(1) - age_q - MODEL_W'(written_q));
-      // a word two places back is read only in a rewind cycle, whose level leaves its slot alone
+      // a word two places back is read only in a rewind cycle, which follows a pop that moved it
+      // there from a place the last write left alone
       a_slot_holds_word :
-      assert (place_q < -MODEL_W'(1) && level_q > UNREAD_LIMIT - MODEL_W'(2) ||
+      assert ((place_q < -MODEL_W'(1) && level_q > UNREAD_LIMIT - MODEL_W'(2) &&
+               (consume_q == '0 || rewind_q || start_q || !keep_q)) ||
               u_fifo.storage_q[tracked_slot] == tracked_data_q);
     end
   end
