@@ -220,6 +220,7 @@ FAULTS = [
         "mode": "bmc",
         "engine": "smtbmc yices",
         "depth": 20,
+        "slow": "a bounded search of the ring of 18 words reached cycle 7 of about 18 in 10 minutes",
         "caught_by": "a_overflow_flag",
     },
     {
@@ -232,6 +233,7 @@ FAULTS = [
         "mode": "bmc",
         "engine": "smtbmc yices",
         "depth": 20,
+        "slow": "a bounded search of the ring of 18 words reached cycle 7 of about 18 in 10 minutes",
         "caught_by": ["a_level_exact", "a_head_word", "a_previous_word"],
     },
     {
@@ -244,6 +246,7 @@ FAULTS = [
         "mode": "bmc",
         "engine": "smtbmc yices",
         "depth": 22,
+        "slow": "a bounded search of the ring of 18 words reached cycle 7 of about 20 in 10 minutes",
         "caught_by": ["a_head_word", "a_previous_word"],
     },
     {

@@ -222,15 +222,18 @@ module pho_deskew_fifo_formal
   logic [POINTER_W-1:0] tracked_slot;
   logic [POINTER_W-1:0] pointer_distance;
 
-  function automatic logic [POINTER_W-1:0] ring_index(input int value);
-    int wrapped;
-    wrapped = value % int'(RING_DEPTH);
-    if (wrapped < 0) wrapped = wrapped + int'(RING_DEPTH);
+  // narrow modulo, so that the solver sees no 32-bit division
+  function automatic logic [POINTER_W-1:0] ring_index(input logic signed [MODEL_W-1:0] value);
+    logic [MODEL_W-1:0] wrapped;
+    wrapped = MODEL_W'(value + MODEL_W'(2 * RING_DEPTH));
+    for (int round = 0; round < 3; round++) begin
+      if (wrapped >= MODEL_W'(RING_DEPTH)) wrapped = wrapped - MODEL_W'(RING_DEPTH);
+    end
     return POINTER_W'(wrapped);
   endfunction
 
-  assign tracked_slot = ring_index(int'(u_fifo.read_q) + int'(place_q));
-  assign pointer_distance = ring_index(int'(u_fifo.write_q) - int'(u_fifo.read_q));
+  assign tracked_slot = ring_index(MODEL_W'(u_fifo.read_q) + place_q);
+  assign pointer_distance = ring_index(MODEL_W'(u_fifo.write_q) - MODEL_W'(u_fifo.read_q));
 
   always_comb begin
     if (rst_n && INVARIANTS) begin
@@ -248,7 +251,7 @@ module pho_deskew_fifo_formal
               MODEL_W'(adjust_q) <= UNREAD_LIMIT);
       a_newest_word :
       assert (!written_q || level_q < 1 ||
-              u_fifo.storage_q[ring_index(int'(u_fifo.write_q) - 1)] == written_data_q);
+              u_fifo.storage_q[ring_index(MODEL_W'(u_fifo.write_q) - MODEL_W'(1))] == written_data_q);
     end
     if (rst_n && INVARIANTS && tracking_q) begin
       a_tracking_placed : assert (exact && age_q >= 0 && age_q <= UNREAD_LIMIT + MODEL_W'(1));
