@@ -684,6 +684,11 @@ none since reset. λ changes from reference cycle t_end+1 on. The value
    * - Any other state
      - ``c_f(T) - λ``
 
+While the group stays LOCKED the value advances by exactly 32 for each
+delivered word. When the first lane of a group held lost drops words (Deskew
+FIFO), the words it drops are not counted, so from then on the value is lower
+than the received-bit index of the first rows by 32 for each dropped word.
+
 At the arm cycle Ta (arm or rearm) each group g takes the anchor
 ``A_g = first_lane_ui(Ta)``. For a locked group that is the index of bit 0 of
 the group's first aligned word at or after Ta, so UI 0 of a timestamp is that
