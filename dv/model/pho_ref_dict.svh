@@ -138,6 +138,7 @@ class pho_ref_dict;
   int unsigned ambiguous;
   int unsigned ambiguous_relevant;
   int unsigned definite_hits;
+  int unsigned length_hits[TABLES];
   int unsigned model_errors;
   bit          log_enable;
   lookup_t     lookup_log[$];
@@ -538,6 +539,23 @@ class pho_ref_dict;
     return 1'b0;
   endfunction
 
+  // the longest table that holds the window wins
+  protected function void count_length(bit [63:0] stream_bits_now, int unsigned valid_bits);
+    for (int t = TABLES - 1; t >= 0; t--) begin
+      int unsigned length = table_length(t);
+      bit [63:0] window;
+      if (valid_bits < length) continue;
+      window = (stream_bits_now >> (64 - length)) & length_mask(length);
+      for (int h = 0; h < HALVES; h++) begin
+        entry_t entry = tables[t][h][hash(h, window, length)];
+        if (entry.valid && entry.pattern == window) begin
+          length_hits[t]++;
+          return;
+        end
+      end
+    end
+  endfunction
+
   protected function void look_up(int unsigned g, int unsigned port, int unsigned offset,
                                   bit suppressed);
     outcome_t options[$];
@@ -560,6 +578,7 @@ class pho_ref_dict;
       end
     end else if (options[0].hit) begin
       definite_hits++;
+      if (!suppressed) count_length(stream[g], stream_bits[g]);
     end
 
     if (log_enable) begin

@@ -129,6 +129,27 @@ class pho_ref_top;
   longint      first_word_log[GROUPS][$];
   int unsigned model_errors;
 
+  // totals of what the stimulus reached, over the whole run
+  typedef enum int {
+    OVERFLOW_LOCKED,
+    OVERFLOW_SEARCH,
+    OVERFLOW_SETTLE,
+    OVERFLOW_LOST
+  } overflow_state_e;
+
+  int unsigned overflow_in_state[GROUPS][4];
+  longint      first_lost_overflow[GROUPS];
+  int unsigned loss_by_marker;
+  int unsigned loss_by_down;
+  int unsigned loss_by_overflow;
+  int unsigned auto_realigns;
+  int unsigned realign_commands;
+  int unsigned commits_armed;
+  longint unsigned offset_events[pho_pkg::WORD_W];
+  int unsigned dense_words;
+  int unsigned four_advances;
+  longint unsigned xtrig_events;
+
   function new(pho_phy phy, int unsigned num_lanes = LANES);
     this.phy       = phy;
     this.num_lanes = num_lanes;
@@ -139,7 +160,49 @@ class pho_ref_top;
     this.group     = new();
     this.capture   = new(num_lanes);
     this.dict_en   = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < 4; k++) overflow_in_state[g][k] = 0;
+      first_lost_overflow[g] = -1;
+    end
+    foreach (offset_events[o]) offset_events[o] = 0;
     reset(0);
+  endfunction
+
+  // overflows by the state the group was in, and the cause of each loss
+  protected function void tally_alignment(longint t, int unsigned overflows_before[GROUPS],
+                                          bit lost_before[GROUPS]);
+    for (int g = 0; g < GROUPS; g++) begin
+      int unsigned overflows = align.overflow_count[g] - overflows_before[g];
+      overflow_state_e where;
+      case (align.align[g].state)
+        pho_pkg::ALIGN_SEARCH: where = OVERFLOW_SEARCH;
+        pho_pkg::ALIGN_SETTLE: where = OVERFLOW_SETTLE;
+        default: where = lost_before[g] ? OVERFLOW_LOST : OVERFLOW_LOCKED;
+      endcase
+      overflow_in_state[g][where] += overflows;
+      if (where == OVERFLOW_LOST && overflows != 0 && first_lost_overflow[g] < 0) first_lost_overflow[g] = t;
+      if (align.loss_event[g]) begin
+        bit down = 1'b0;
+        for (int l = 0; l < LANES; l++) if (align.in_group(g, l) && align.lane_down[l]) down = 1'b1;
+        if (down) loss_by_down++;
+        else if (overflows != 0) loss_by_overflow++;
+        else loss_by_marker++;
+        if (align.cfg[g].auto_realign) auto_realigns++;
+      end
+      if (cmd_realign[g] && lost_before[g]) realign_commands++;
+    end
+  endfunction
+
+  // events that reach the sequencer, by offset, and completions of one word
+  protected function void tally_events();
+    bit [31:0] any = '0;
+    for (int m = 0; m < MATCHERS; m++) begin
+      any |= lane_hit[m];
+      for (int o = 0; o < pho_pkg::WORD_W; o++) offset_events[o] += lane_hit[m][o];
+    end
+    if (popcount(any) >= 16) dense_words++;
+    if (seq.completions.size() >= 4) four_advances++;
+    xtrig_events += popcount(32'(xtrig_event));
   endfunction
 
   // the build's units; a unit that is not built answers its window with an error
@@ -567,6 +630,8 @@ class pho_ref_top;
     logic [GROUPS-1:0]                  word_valid;
     pho_ref_seq::match_cfg_t            match_shadow;
     bit                                 acquire;
+    int unsigned                        overflows_before[GROUPS];
+    bit                                 lost_before[GROUPS];
 
     if (t != cycle + 1) $fatal(1, "model: reference cycle %0d after %0d", t, cycle);
     cycle = t;
@@ -577,7 +642,12 @@ class pho_ref_top;
       align.realign[g]  = cmd_realign[g];
     end
     for (int l = 0; l < LANES; l++) align.down_limit[l] = lane_cfg[l].down_limit;
+    for (int g = 0; g < GROUPS; g++) begin
+      overflows_before[g] = align.overflow_count[g];
+      lost_before[g]      = align.state[g] == pho_pkg::ALIGN_LOCKED && align.lost[g];
+    end
     align.step(t);
+    tally_alignment(t, overflows_before, lost_before);
     for (int g = 0; g < GROUPS; g++) begin
       align.realign[g] = 1'b0;
       if (align.align[g].word_valid) check_reference_cycle(g, t);
@@ -592,6 +662,7 @@ class pho_ref_top;
       for (int k = 0; k < OUTPUTS; k++) trig_active[k] = trig_shadow[k];
       for (int i = 0; i < XTRIGS; i++) xtrig_active[i] = xtrig_shadow[i];
       commit_log.push_back(t);
+      if (seq.armed) commits_armed++;
     end
     match.step(align.word);
     dict.step(t, align, cmd_clear_hits);
@@ -661,6 +732,7 @@ class pho_ref_top;
     seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
              cmd_rearm, cmd_commit);
     level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
+    tally_events();
     capture.step(t, align, acquire, cmd_disarm, final_completion());
 
     // trigger outputs
