@@ -4,6 +4,7 @@
 import argparse
 import json
 import os
+import re
 import subprocess
 import sys
 
@@ -16,16 +17,60 @@ PROFILES = [
     ("commands", ["+dict_percent=50", "+commit_percent=30", "+step_min=80", "+step_max=300"]),
 ]
 
+# stimulus that every seed takes: dictionary windows of every length, dense levels, stops in settle
+COMMON = ["+inject_percent=60", "+dense_percent=30", "+settle_stop_percent=4"]
+
+# counters of the mix's last line, each of which some seed must reach
+COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_command",
+            "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost", "commit_armed",
+            "dense_words", "offset_least", "four_advances", "xtrig", "dict_16", "dict_32", "dict_48",
+            "dict_64", "slow_drains"]
+COUNTER_LINE = re.compile(r"^regress: counters (.*)$")
+
+# Runs the test runner with the C++ optimization of Verilator's models set to argv[1]. The
+# simulator options are a list in tools/simulators.py, patched here in the runner's own process.
+LAUNCH = """
+import os, runpy, sys
+root = sys.argv[1]
+level = sys.argv[2]
+sys.path.insert(0, os.path.join(root, "tools"))
+import simulators
+flags = "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=%s" % (level, level)
+options = simulators.VERILATOR_OPTIONS
+if "-MAKEFLAGS" in options:
+    options[options.index("-MAKEFLAGS") + 1] = flags
+else:
+    options += ["-MAKEFLAGS", flags]
+runner = os.path.join(root, "dv", "run_tests.py")
+sys.argv = [runner] + sys.argv[3:]
+runpy.run_path(runner, run_name="__main__")
+"""
+
+
+def read_counters(log):
+    try:
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                found = COUNTER_LINE.match(line.strip())
+                if found:
+                    return {name: int(value) for name, value in
+                            (item.split("=", 1) for item in found.group(1).split())}
+    except OSError:
+        pass
+    return None
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seeds", type=int, default=20, help="number of seeds")
+    parser.add_argument("--seeds", type=int, default=200, help="number of seeds")
     parser.add_argument("--first", type=int, default=1000, help="first seed")
     parser.add_argument("--cycles", type=int, default=6000, help="traffic cycles of each run")
     parser.add_argument("--sim", action="append", help="simulator (repeatable, default every one)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=3600.0, help="seconds a run may take")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "regress"))
+    parser.add_argument("--cxx-opt", default="-O1",
+                        help="C++ optimization of Verilator's models, empty to keep the runner's")
     args = parser.parse_args()
     if args.seeds < 1:
         sys.exit("regress: --seeds must be at least 1")
@@ -42,7 +87,7 @@ def main():
             name, knobs = PROFILES[seed % len(PROFILES)]
             profile_of["regress_%d" % seed] = name
             handle.write("regress_%d dv/top/top.f tb_top %d +test=regress +cycles=%d +cycle_limit=%d %s\n"
-                         % (seed, seed, args.cycles, limit, " ".join(knobs)))
+                         % (seed, seed, args.cycles, limit, " ".join(COMMON + knobs)))
     print("regress: seeds %d to %d, %d traffic cycles each, list %s" %
           (seeds[0], seeds[-1], args.cycles, os.path.relpath(listing, ROOT)))
     sys.stdout.flush()
@@ -50,7 +95,11 @@ def main():
     results = os.path.join(out, "results.json")
     if os.path.exists(results):
         os.remove(results)
-    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--lists", listing,
+    if args.cxx_opt:
+        command = [sys.executable, "-c", LAUNCH, ROOT, args.cxx_opt]
+    else:
+        command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py")]
+    command += ["--lists", listing,
                "--out", out, "--jobs", str(args.jobs), "--timeout", str(args.timeout),
                "--results", results, "--show", "^regress: [0-9]+ groups"]
     for simulator in args.sim or []:
@@ -76,9 +125,32 @@ def main():
     for record in failing:
         print("regress: seed %s fails under %s, log %s" % (record["test"].split("_", 1)[1],
                                                          record["simulator"], record["log"]))
+
+    # totals of every seed that printed its counters, failed or not
+    missing = []
+    for simulator in sorted(set(record["simulator"] for record in records)):
+        totals = dict.fromkeys(COUNTERS, 0)
+        counted = 0
+        for record in records:
+            if record["simulator"] != simulator:
+                continue
+            counters = read_counters(os.path.join(ROOT, record["log"]))
+            if counters is None:
+                continue
+            counted += 1
+            for name in COUNTERS:
+                totals[name] += counters.get(name, 0)
+        print("regress: counter totals under %s over %d seeds" % (simulator, counted))
+        for name in COUNTERS:
+            print("  %-16s %d" % (name, totals[name]))
+            if totals[name] == 0:
+                missing.append("%s under %s" % (name, simulator))
+    for item in missing:
+        print("regress: counter %s is zero" % item)
+
     passed = sum(1 for record in records if record["status"] == "pass")
     print("%d passed, %d failed" % (passed, len(records) - passed))
-    return 1 if failing or status else 0
+    return 1 if failing or status or missing else 0
 
 
 if __name__ == "__main__":

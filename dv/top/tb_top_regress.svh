@@ -9,6 +9,9 @@
   int unsigned regress_slip_percent;
   int unsigned regress_stop_percent;
   int unsigned regress_capture;
+  int unsigned regress_inject_percent;
+  int unsigned regress_dense_percent;
+  int unsigned regress_settle_stop_percent;
 
   // what the run did, printed at its end
   int unsigned regress_commits;
@@ -16,10 +19,16 @@
   int unsigned regress_slips;
   int unsigned regress_stops;
   int unsigned regress_captures;
+  int unsigned regress_injections;
+  int unsigned regress_dense_commits;
+  int unsigned regress_settle_stops;
+  int unsigned regress_slow_drains;
+  bit          regress_slow_memory;
 
   random_group_t regress_groups[$];
   int unsigned   regress_down_limit[NUM_GROUPS];
   int unsigned   regress_dict_group;
+  int unsigned   regress_dict_positions[4];
   logic [63:0]   regress_dict_patterns[4][$];
 
   // IDs with bit 10 set are never selected, so that commands during traffic stay invisible to the
@@ -123,6 +132,66 @@
     end
     dict_run(op, table_index, pattern, id);
     regress_dict_commands++;
+    if (op == pho_ref_dict::OP_INSERT && regress_inject_percent != 0 &&
+        $urandom_range(99) < regress_inject_percent) begin
+      regress_dict_inject(pattern, 2 * (table_index + 1));
+    end
+  endtask
+
+  // an inserted pattern placed at one port's position of the searched group, so that every table
+  // length hits; the quiet ID keeps the hit away from the levels while the port counter counts it
+  task automatic regress_dict_inject(input logic [63:0] pattern, input int unsigned bytes);
+    int unsigned g = regress_dict_group;
+    longint n;
+    if (model.align.state[g] != ALIGN_LOCKED || model.align.lost[g]) return;
+    n = dict_future_word(g, 2, 3);
+    dict_force_window(g, dict_word_ui(g, n), regress_dict_positions[$urandom_range(3)], pattern, bytes);
+    regress_injections++;
+  endtask
+
+  // every level on two matchers of one lane, one for each value of the last bit, so that an event
+  // falls at every offset and four levels advance in one word after each boundary entry
+  task automatic regress_dense_levels(input int unsigned final_level);
+    int unsigned low;
+    int unsigned group = 0;
+    logic [31:0] select[4];
+    if (random_matchers.size() == 0) return;
+    low = 4 * (random_matchers[$urandom_range(random_matchers.size() - 1)] / 4);
+    foreach (regress_groups[g]) begin
+      if (low / 4 >= regress_groups[g].first && low / 4 < regress_groups[g].first + regress_groups[g].count) group = g;
+    end
+    set_matcher(low, 64'h80, 64'h80, 8, 1'b0);
+    set_matcher(low + 1, 64'h00, 64'h80, 8, 1'b0);
+    matcher_live[low] = 1'b0;
+    matcher_live[low + 1] = 1'b0;
+    select[0] = select_lane(low);
+    select[1] = select_lane(low + 1);
+    select[2] = select_lane(NEVER);
+    select[3] = select_lane(NEVER);
+    for (int level = 0; level <= int'(final_level); level++) begin
+      set_level(level, select, 16'h000E, 1, 0, 0, 0, 0, group);
+    end
+    regress_dense_commits++;
+  endtask
+
+  // a lane stopped in the settle of a realign, so that the other lanes overflow before lock
+  task automatic regress_settle_stop();
+    int unsigned g = $urandom_range(regress_groups.size() - 1);
+    int unsigned lane;
+    int unsigned waited = 0;
+    if (regress_groups[g].count < 2 || model.align.state[g] == ALIGN_DISABLED) return;
+    lane = regress_groups[g].first + $urandom_range(regress_groups[g].count - 1);
+    if (model.align.state[g] != ALIGN_SEARCH) realign_group(g);
+    while (model.align.state[g] != ALIGN_SETTLE && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (model.align.state[g] != ALIGN_SETTLE) return;
+    wait_cycles($urandom_range(3));
+    phy.lanes[lane].stopped = 1'b1;
+    wait_cycles(20 + $urandom_range(10));
+    phy.lanes[lane].stopped = 1'b0;
+    regress_settle_stops++;
   endtask
 
   // 16-bit patterns that random traffic hits, with IDs the levels select, kept for the whole run
@@ -161,7 +230,9 @@
       capture_check($sformatf("capture %0d", regress_captures), 0);
       clear_irq_drain($sformatf("capture %0d", regress_captures));
       regress_captures++;
+      if (regress_slow_memory) regress_slow_drains++;
       if (errors != errors_before) begin
+        regress_overflow_report();
         ->regress_drain_dump;
         regress_capture = 0;
         return;
@@ -170,6 +241,7 @@
     end
     if (!rearm) return;
     memory_timing(20 + $urandom_range(80), 20 + $urandom_range(80), $urandom_range(64));
+    regress_slow_memory = axi_mem.aw_ready_percent < 50 || axi_mem.w_ready_percent < 50;
     capture_settings(1'b1, $urandom_range(3) == 0 ? 2032 : $urandom_range(2032),
                      CAPTURE_BASE + 64'({$urandom_range(255), 12'h000}));
     capture_arm(model.seq.armed ? CMD_REARM : CMD_ARM);
@@ -209,11 +281,20 @@
     regress_slip_percent   = regress_knob("slip_percent", 15);
     regress_stop_percent   = regress_knob("stop_percent", 10);
     regress_capture        = CAPTURE_EN ? regress_knob("capture", 1) : 0;
+    regress_inject_percent = DICT_EN ? regress_knob("inject_percent", 0) : 0;
+    regress_dense_percent  = regress_knob("dense_percent", 0);
+    regress_settle_stop_percent = regress_knob("settle_stop_percent", 0);
+    regress_injections     = 0;
+    regress_dense_commits  = 0;
+    regress_settle_stops   = 0;
+    if (regress_dense_percent != 0 && final_level < 3) final_level = 3;
     regress_commits        = 0;
     regress_dict_commands  = 0;
     regress_slips          = 0;
     regress_stops          = 0;
     regress_captures       = 0;
+    regress_slow_drains    = 0;
+    regress_slow_memory    = 1'b0;
 
     // lanes, skews and gaps before the clock starts
     regress_plan_groups();
@@ -244,8 +325,9 @@
       regress_dict_group = $urandom_range(regress_groups.size() - 1);
       bytes = 4 * regress_groups[regress_dict_group].count;
       dict_wait_idle();
-      dict_search(regress_dict_group, dict_positions($urandom_range(bytes - 1), $urandom_range(bytes - 1),
-                                                     $urandom_range(bytes - 1), $urandom_range(bytes - 1)));
+      foreach (regress_dict_positions[k]) regress_dict_positions[k] = $urandom_range(bytes - 1);
+      dict_search(regress_dict_group, dict_positions(regress_dict_positions[0], regress_dict_positions[1],
+                                                     regress_dict_positions[2], regress_dict_positions[3]));
       regress_dict_fill();
     end
 
@@ -274,7 +356,8 @@
           random_matcher(random_matchers[$urandom_range(random_matchers.size() - 1)]);
         end
         regress_group_matcher($urandom_range(NUM_GROUP_MATCHERS - 1));
-        if ($urandom_range(1)) regress_levels(final_level);
+        if (regress_dense_percent != 0 && $urandom_range(99) < regress_dense_percent) regress_dense_levels(final_level);
+        else if ($urandom_range(1)) regress_levels(final_level);
         command(CMD_COMMIT);
         regress_commits++;
       end else if (pick < regress_dict_percent + regress_commit_percent + regress_slip_percent) begin
@@ -282,6 +365,8 @@
       end else if (pick < regress_dict_percent + regress_commit_percent + regress_slip_percent +
                            regress_stop_percent) begin
         regress_stop();
+      end else if (regress_settle_stop_percent != 0 && $urandom_range(99) < regress_settle_stop_percent) begin
+        regress_settle_stop();
       end else if (pick < 95) begin
         command(CMD_CLEAR_HITS | CMD_CLEAR_SUPPRESSED);
       end else if (!(CAPTURE_EN && regress_capture)) begin
@@ -304,6 +389,10 @@
     $display("regress: %0d groups (lanes %s), %0d commits, %0d dictionary commands, %0d slips, %0d stops, %0d captures checked",
              regress_groups.size(), regress_sizes(), regress_commits, regress_dict_commands,
              regress_slips, regress_stops, regress_captures);
+    $display("regress: %0d dictionary windows placed, %0d dense level commits, %0d stops in settle",
+             regress_injections, regress_dense_commits, regress_settle_stops);
+    regress_overflow_report();
+    regress_counters();
     if (DICT_EN) begin
       dict_check_counters("end");
       checks++;
@@ -316,6 +405,40 @@
     if (CAPTURE_EN) capture_end_checks(0, 0);
     else final_checks(0);
   endtask
+
+  // overflows of each group by state; a lost group's words after its first overflow differ
+  // between the model and the design while the deskew FIFO rule is being fixed
+  function automatic void regress_overflow_report();
+    foreach (regress_groups[g]) begin
+      $display("regress: group %0d overflows locked %0d search %0d settle %0d lost %0d, first while lost at cycle %0d",
+               g, model.overflow_in_state[g][pho_ref_top::OVERFLOW_LOCKED],
+               model.overflow_in_state[g][pho_ref_top::OVERFLOW_SEARCH],
+               model.overflow_in_state[g][pho_ref_top::OVERFLOW_SETTLE],
+               model.overflow_in_state[g][pho_ref_top::OVERFLOW_LOST], model.first_lost_overflow[g]);
+    end
+  endfunction
+
+  // one line that the regression script adds up over the seeds
+  function automatic void regress_counters();
+    int unsigned overflows[4] = '{0, 0, 0, 0};
+    longint unsigned offset_least = model.offset_events[0];
+    string line = "regress: counters";
+    string names[$] = '{"loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_command",
+                        "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost",
+                        "commit_armed", "dense_words", "offset_least", "four_advances", "xtrig",
+                        "dict_16", "dict_32", "dict_48", "dict_64", "slow_drains"};
+    longint unsigned values[$];
+
+    foreach (model.offset_events[o]) if (model.offset_events[o] < offset_least) offset_least = model.offset_events[o];
+    for (int g = 0; g < NUM_GROUPS; g++) for (int k = 0; k < 4; k++) overflows[k] += model.overflow_in_state[g][k];
+    values = '{model.loss_by_marker, model.loss_by_down, model.loss_by_overflow, model.auto_realigns,
+               model.realign_commands, overflows[0], overflows[1], overflows[2], overflows[3],
+               model.commits_armed, model.dense_words, offset_least, model.four_advances,
+               model.xtrig_events, model.dict.length_hits[0], model.dict.length_hits[1],
+               model.dict.length_hits[2], model.dict.length_hits[3], regress_slow_drains};
+    foreach (names[i]) line = {line, $sformatf(" %s=%0d", names[i], values[i])};
+    $display("%s", line);
+  endfunction
 
   function automatic string regress_sizes();
     string text = "";
