@@ -263,9 +263,12 @@
     regress_stops++;
   endtask
 
+  // a group without auto realign stays LOCKED with lost set until the realign command
   task automatic regress_realign();
     foreach (regress_groups[g]) begin
-      if (!regress_groups[g].auto_realign && model.align.state[g] != ALIGN_LOCKED) realign_group(g);
+      if (!regress_groups[g].auto_realign && model.align.state[g] == ALIGN_LOCKED && model.align.lost[g]) begin
+        realign_group(g);
+      end
     end
   endtask
 
