@@ -222,7 +222,7 @@ class pho_ref_seq;
       armed = 1'b1;
       stopped = 1'b0;
       enter_boundary(0);
-    end else if (commit && armed) begin
+    end else if (commit && armed && !stopped) begin
       enter_boundary(0);
     end
     if (!armed || stopped) return;
