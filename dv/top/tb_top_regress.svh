@@ -451,10 +451,71 @@
     return text;
   endfunction
 
+  // STATUS after a single-shot trigger, then after a commit while stopped
+  task automatic regress_status_level(input string what, input int unsigned want_level);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    bit found = 1'b0;
+    read_reg(pho_ref_top::REG_STATUS, data, setup_edge, done_edge);
+    for (longint c = setup_edge - 24; c <= done_edge; c++) if (model.level_at(c) == want_level) found = 1'b1;
+    checks++;
+    if (!model.seq.armed || !model.seq.stopped || !found) begin
+      fail($sformatf("model: %s: armed %0b stopped %0b level %0d, the case needs a stop at level %0d", what,
+                     model.seq.armed, model.seq.stopped, model.level_at(done_edge), want_level));
+    end
+    checks++;
+    if (data[0] !== 1'b1 || data[1] !== 1'b1 || data[10:8] != want_level) begin
+      fail($sformatf("%s: status reads armed %0b stopped %0b level %0d, expected armed, stopped at level %0d",
+                     what, data[0], data[1], data[10:8], want_level));
+    end
+  endtask
+
+  // levels 0 to 3 on events at every offset complete in the first word after arm; single-shot
+  // then stops at level 3, which a commit while stopped keeps
+  task automatic test_stop_level();
+    int unsigned skews[] = '{0, 40};
+    logic [31:0] select[4];
+    phy_group(0, 2, skews, 90, 10, 1600, 24);
+    apply_reset(4);
+    set_lane(0, 1'b0, 1'b0, 0);
+    set_lane(1, 1'b0, 1'b0, 0);
+    set_group(0, 0, 2, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h80, 64'h80, 8, 1'b0);
+    set_matcher(1, 64'h00, 64'h80, 8, 1'b0);
+    select[0] = select_lane(0);
+    select[1] = select_lane(1);
+    select[2] = select_lane(NEVER);
+    select[3] = select_lane(NEVER);
+    for (int level = 0; level < 4; level++) set_level(level, select, 16'h000E, 1, 0, 0, 0, 5, 0);
+    set_seq(3, 1'b0);
+    set_trig(0, 1'b1, 3);
+    command(CMD_COMMIT);
+    wait_locked(0, 600);
+    wait_cycles(40);
+
+    // stop at the final level, then a commit while stopped
+    command(CMD_ARM);
+    wait_cycles(60);
+    regress_status_level("stopped", 3);
+    command(CMD_COMMIT);
+    wait_cycles(40);
+    regress_status_level("commit while stopped", 3);
+
+    // rearm runs the levels again
+    command(CMD_REARM);
+    wait_cycles(60);
+    regress_status_level("stopped after rearm", 3);
+    final_checks(2);
+  endtask
+
   task automatic run_regress_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "regress": test_regress();
+      "stop_level": test_stop_level();
       default: found = 1'b0;
     endcase
   endtask
