@@ -139,6 +139,7 @@ class pho_ref_top;
 
   int unsigned overflow_in_state[GROUPS][4];
   longint      first_lost_overflow[GROUPS];
+  longint      overflow_cycles[GROUPS][$];
   int unsigned loss_by_marker;
   int unsigned loss_by_down;
   int unsigned loss_by_overflow;
@@ -180,6 +181,7 @@ class pho_ref_top;
         default: where = lost_before[g] ? OVERFLOW_LOST : OVERFLOW_LOCKED;
       endcase
       overflow_in_state[g][where] += overflows;
+      if (overflows != 0 && where != OVERFLOW_LOST && overflow_cycles[g].size() < 16) overflow_cycles[g].push_back(t);
       if (where == OVERFLOW_LOST && overflows != 0 && first_lost_overflow[g] < 0) first_lost_overflow[g] = t;
       if (align.loss_event[g]) begin
         bit down = 1'b0;

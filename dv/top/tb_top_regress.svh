@@ -418,6 +418,11 @@
                model.overflow_in_state[g][pho_ref_top::OVERFLOW_SEARCH],
                model.overflow_in_state[g][pho_ref_top::OVERFLOW_SETTLE],
                model.overflow_in_state[g][pho_ref_top::OVERFLOW_LOST], model.first_lost_overflow[g]);
+      if (model.overflow_cycles[g].size() != 0) begin
+        string cycles = "";
+        foreach (model.overflow_cycles[g][i]) cycles = {cycles, $sformatf(" %0d", model.overflow_cycles[g][i])};
+        $display("regress: group %0d overflows before lost in cycles%s", g, cycles);
+      end
     end
   endfunction
 
