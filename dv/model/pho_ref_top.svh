@@ -140,6 +140,7 @@ class pho_ref_top;
   int unsigned overflow_in_state[GROUPS][4];
   longint      first_lost_overflow[GROUPS];
   longint      overflow_cycles[GROUPS][$];
+  bit          stopped_since_lock[LANES];
   int unsigned loss_by_marker;
   int unsigned loss_by_down;
   int unsigned loss_by_overflow;
@@ -185,13 +186,28 @@ class pho_ref_top;
       if (where == OVERFLOW_LOST && overflows != 0 && first_lost_overflow[g] < 0) first_lost_overflow[g] = t;
       if (align.loss_event[g]) begin
         bit down = 1'b0;
-        for (int l = 0; l < LANES; l++) if (align.in_group(g, l) && align.lane_down[l]) down = 1'b1;
-        if (down) loss_by_down++;
-        else if (overflows != 0) loss_by_overflow++;
+        bit stopped = 1'b0;
+        for (int l = 0; l < LANES; l++) begin
+          if (!align.in_group(g, l)) continue;
+          if (align.lane_down[l]) down = 1'b1;
+          if (stopped_since_lock[l]) stopped = 1'b1;
+        end
+        if (overflows != 0) loss_by_overflow++;
+        else if (down || stopped) loss_by_down++;
         else loss_by_marker++;
         if (align.cfg[g].auto_realign) auto_realigns++;
       end
       if (cmd_realign[g] && lost_before[g]) realign_commands++;
+    end
+
+    // a lane that drops words makes the marker check fail too, which is not a slip
+    for (int l = 0; l < LANES && l < int'(num_lanes); l++) begin
+      bit locked_now = 1'b0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (align.in_group(g, l) && align.state[g] == pho_pkg::ALIGN_LOCKED && !align.lost[g]) locked_now = 1'b1;
+      end
+      if (phy.lanes[l].stopped) stopped_since_lock[l] = 1'b1;
+      else if (!locked_now) stopped_since_lock[l] = 1'b0;
     end
   endfunction
 
