@@ -22,7 +22,6 @@ module pho_lane_match
     logic [PATTERN_W-1:0]     mask;
     logic [PATTERN_LEN_W-1:0] length;
     logic                     not_equal;
-    logic                     live;
   } active_cfg_t;
 
   typedef struct packed {
@@ -53,6 +52,7 @@ module pho_lane_match
 
   decoded_cfg_t [MATCHERS_PER_LANE-1:0]             decoded_cfg;
   active_cfg_t  [MATCHERS_PER_LANE-1:0]             active_cfg;
+  logic         [MATCHERS_PER_LANE-1:0]             active_live;
 
   logic         [        HISTORY_W-1:0]             history_s6;
   logic         [  HISTORY_COUNT_W-1:0]             history_count_s6;
@@ -60,41 +60,50 @@ module pho_lane_match
   logic                                             word_valid_s7;
   logic         [MATCHERS_PER_LANE-1:0][WORD_W-1:0] hit_s6;
 
-  // length and empty-mask decode, one cycle ahead of the load
+  // length and empty-mask decode, one cycle ahead of the load, which alone reads it
   // the register file holds the shadow setup while a commit is in flight, so the decode and the
   // load below see the same value
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decoded_cfg <= '0;
-    end else if (array_match_decode_s4) begin
+  always_ff @(posedge clk) begin
+    if (array_match_decode_s4) begin
       for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
         decoded_cfg[m] <= decode(regs_match_cfg[m].mask, regs_match_cfg[m].length);
       end
     end
   end
 
-  // active setup
+  // active setup; a matcher forms no hit while live is low, so only live takes a reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_cfg <= '0;
+      active_live <= '0;
     end else if (array_match_load_s5) begin
+      for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
+        active_live[m] <= decoded_cfg[m].live;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_match_load_s5) begin
       for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
         active_cfg[m].pattern   <= regs_match_cfg[m].pattern << decoded_cfg[m].shift;
         active_cfg[m].mask      <= regs_match_cfg[m].mask << decoded_cfg[m].shift;
         active_cfg[m].length    <= decoded_cfg[m].length;
         active_cfg[m].not_equal <= regs_match_cfg[m].not_equal;
-        active_cfg[m].live      <= decoded_cfg[m].live;
       end
     end
   end
 
-  // three-word history
+  // three-word history; the count keeps unfilled words out of every compare
+  always_ff @(posedge clk) begin
+    if (array_match_word_s5.valid) begin
+      history_s6 <= {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_s6       <= '0;
       history_count_s6 <= '0;
     end else if (array_match_word_s5.valid) begin
-      history_s6 <= {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};
       if (array_match_word_s5.first) begin
         history_count_s6 <= HISTORY_COUNT_W'(1);
       end else if (history_count_s6 != HISTORY_FULL) begin
@@ -128,7 +137,7 @@ module pho_lane_match
         reach_two = active_cfg[m].length > PATTERN_LEN_W'(o + WORD_W + 1);
         history_ok = history_count_s6 == HISTORY_FULL || !reach_one ||
             (history_count_s6 == HISTORY_COUNT_W'(2) && !reach_two);
-        hit_s6[m][o] = word_valid_s6 && history_ok && active_cfg[m].live &&
+        hit_s6[m][o] = word_valid_s6 && history_ok && active_live[m] &&
             (differ == active_cfg[m].not_equal);
       end
     end

@@ -14,13 +14,18 @@ module pho_lane_match_array
     output logic              [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] match_merge_hit_s7
 );
 
-  logic                              commit_s1;
-  logic                              commit_s2;
-  logic                              commit_s3;
-  logic                              commit_s4;
-  logic                              commit_s5;
-  pho_aligned_word_t [NUM_LANES-1:0] word_s4;
-  pho_aligned_word_t [NUM_LANES-1:0] word_s5;
+  logic                                          commit_s1;
+  logic                                          commit_s2;
+  logic                                          commit_s3;
+  logic                                          commit_s4;
+  logic                                          commit_s5;
+  logic              [NUM_LANES-1:0]             word_valid_s4;
+  logic              [NUM_LANES-1:0]             word_first_s4;
+  logic              [NUM_LANES-1:0][WORD_W-1:0] word_data_s4;
+  logic              [NUM_LANES-1:0]             word_valid_s5;
+  logic              [NUM_LANES-1:0]             word_first_s5;
+  logic              [NUM_LANES-1:0][WORD_W-1:0] word_data_s5;
+  pho_aligned_word_t [NUM_LANES-1:0]             word_s5;
 
   // commit token, decodes the setup at stage 4 and loads it at stage 5 for the word of the commit
   // cycle at stage 6
@@ -41,23 +46,39 @@ module pho_lane_match_array
   end
 
   // aligned words wait here, so that the merge has no wide hit vectors to delay
+  // only the valid bits take a reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_s4 <= '0;
-      word_s5 <= '0;
+      word_valid_s4 <= '0;
+      word_valid_s5 <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        word_s4[lane].valid <= deskew_match_word_s3[lane].valid;
-        word_s5[lane].valid <= word_s4[lane].valid;
-        if (deskew_match_word_s3[lane].valid) begin
-          word_s4[lane].first <= deskew_match_word_s3[lane].first;
-          word_s4[lane].data  <= deskew_match_word_s3[lane].data;
-        end
-        if (word_s4[lane].valid) begin
-          word_s5[lane].first <= word_s4[lane].first;
-          word_s5[lane].data  <= word_s4[lane].data;
-        end
+        word_valid_s4[lane] <= deskew_match_word_s3[lane].valid;
       end
+      word_valid_s5 <= word_valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (deskew_match_word_s3[lane].valid) begin
+        word_first_s4[lane] <= deskew_match_word_s3[lane].first;
+        word_data_s4[lane]  <= deskew_match_word_s3[lane].data;
+      end
+      if (word_valid_s4[lane]) begin
+        word_first_s5[lane] <= word_first_s4[lane];
+        word_data_s5[lane]  <= word_data_s4[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      word_s5[lane] = '{
+          valid: word_valid_s5[lane],
+          first: word_first_s5[lane],
+          data: word_data_s5[lane]
+      };
     end
   end
 
