@@ -52,14 +52,11 @@ module pho_destripe
   end
 
   // end of the last byte of the previous word, per lane
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carry <= '0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (deskew_destripe_word_s3[lane].valid) begin
-          carry[lane] <= deskew_destripe_word_s3[lane].data[WORD_W-1-:CARRY_W];
-        end
+  // bytes built from a carry that no valid word has loaded are marked invalid below
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (deskew_destripe_word_s3[lane].valid) begin
+        carry[lane] <= deskew_destripe_word_s3[lane].data[WORD_W-1-:CARRY_W];
       end
     end
   end
@@ -151,19 +148,23 @@ module pho_destripe
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         word_valid_s4[g] <= 1'b0;
-        byte_phase_s4[g] <= '0;
         byte_valid_s4[g] <= '0;
-        data_s4[g]       <= '0;
       end else begin
         word_valid_s4[g] <= deskew_destripe_align_s3[g].word_valid;
         if (deskew_destripe_align_s3[g].word_valid) begin
-          byte_phase_s4[g] <= deskew_destripe_align_s3[g].byte_phase;
           byte_valid_s4[g] <= {
             byte_valid_s3,
             history_valid_s3 & {STREAM_HISTORY_BYTES{!deskew_destripe_align_s3[g].first_word}}
           };
-          data_s4[g] <= {bytes_s3, history_s3};
         end
+      end
+    end
+
+    // stream data, read only through the byte and word valid bits
+    always_ff @(posedge clk) begin
+      if (deskew_destripe_align_s3[g].word_valid) begin
+        byte_phase_s4[g] <= deskew_destripe_align_s3[g].byte_phase;
+        data_s4[g]       <= {bytes_s3, history_s3};
       end
     end
 

@@ -22,12 +22,10 @@ module pho_group_match
 
   // pattern and mask sit at the top of the 64-bit field, so bit 63 meets the end of byte j
   typedef struct packed {
-    logic [PATTERN_W-1:0]   pattern;
-    logic [PATTERN_W-1:0]   mask;
-    logic [SPAN_BYTES-1:0]  span;
-    logic                   not_equal;
-    logic                   live;
-    logic [GROUP_IDX_W-1:0] group;
+    logic [PATTERN_W-1:0]  pattern;
+    logic [PATTERN_W-1:0]  mask;
+    logic [SPAN_BYTES-1:0] span;
+    logic                  not_equal;
   } active_cfg_t;
 
   typedef struct packed {
@@ -91,6 +89,8 @@ module pho_group_match
 
   decoded_cfg_t                                           decoded_cfg;
   active_cfg_t                                            active_cfg;
+  logic                                                   active_live;
+  logic              [ GROUP_IDX_W-1:0]                   active_group;
 
   pho_group_stream_t                                      window_s4;
   logic              [STREAM_BYTES-1:0]                   byte_hit_s4;
@@ -105,31 +105,36 @@ module pho_group_match
   logic              [ BYTE_HITS_W-1:0]                   byte_hits_s5;
   logic                                                   word_valid_s6;
 
-  // length and empty-mask decode, one cycle ahead of the load
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decoded_cfg <= '0;
-    end else if (group_match_decode_s2) begin
+  // length and empty-mask decode, one cycle ahead of the load, which alone reads it
+  always_ff @(posedge clk) begin
+    if (group_match_decode_s2) begin
       decoded_cfg <= decode(regs_match_cfg.match.mask, regs_match_cfg.match.length);
     end
   end
 
-  // active setup
+  // active setup; the group picks the stream valid, and no hit is formed while live is low, so
+  // only these two take a reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_cfg <= '0;
+      active_live  <= 1'b0;
+      active_group <= '0;
     end else if (group_match_load_s3) begin
+      active_live  <= decoded_cfg.live;
+      active_group <= regs_match_cfg.group;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_match_load_s3) begin
       active_cfg.pattern   <= regs_match_cfg.match.pattern << decoded_cfg.shift;
       active_cfg.mask      <= regs_match_cfg.match.mask << decoded_cfg.shift;
       active_cfg.span      <= decoded_cfg.span;
       active_cfg.not_equal <= regs_match_cfg.match.not_equal;
-      active_cfg.live      <= decoded_cfg.live;
-      active_cfg.group     <= regs_match_cfg.group;
     end
   end
 
   // compare at every byte of the word
-  assign window_s4 = destripe_match_stream_s4[active_cfg.group];
+  assign window_s4 = destripe_match_stream_s4[active_group];
 
   always_comb begin
     for (int j = 0; j < STREAM_BYTES; j++) begin
@@ -139,7 +144,7 @@ module pho_group_match
       window = window_s4.data[j+:SPAN_BYTES];
       differ = |((window ^ active_cfg.pattern) & active_cfg.mask);
       complete = &(window_s4.byte_valid[j+:SPAN_BYTES] | ~active_cfg.span);
-      byte_hit_s4[j] = window_s4.word_valid && active_cfg.live && complete &&
+      byte_hit_s4[j] = window_s4.word_valid && active_live && complete &&
           (differ == active_cfg.not_equal);
     end
   end
@@ -148,17 +153,18 @@ module pho_group_match
     if (!rst_n) begin
       byte_hit_s5   <= '0;
       word_valid_s5 <= 1'b0;
-      first_end_s5  <= '0;
-      lane_count_s5 <= '0;
-      group_s5      <= '0;
     end else begin
       byte_hit_s5   <= byte_hit_s4;
       word_valid_s5 <= window_s4.word_valid;
-      if (window_s4.word_valid) begin
-        first_end_s5  <= window_s4.byte_phase[BIT_IDX_W-1:0] + BIT_IDX_W'(BYTE_W - 1);
-        lane_count_s5 <= window_s4.lane_count;
-        group_s5      <= window_s4.group;
-      end
+    end
+  end
+
+  // the hit register below loads only after a valid word has set these
+  always_ff @(posedge clk) begin
+    if (window_s4.word_valid) begin
+      first_end_s5  <= window_s4.byte_phase[BIT_IDX_W-1:0] + BIT_IDX_W'(BYTE_W - 1);
+      lane_count_s5 <= window_s4.lane_count;
+      group_s5      <= window_s4.group;
     end
   end
 
