@@ -110,23 +110,17 @@ module pho_dict_lookup_port
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_s5 <= '0;
-      offset_s5 <= '0;
-    end else if (group_dict_stream_s4.word_valid) begin
+  always_ff @(posedge clk) begin
+    if (group_dict_stream_s4.word_valid) begin
       window_s5 <= window_s4;
       offset_s5 <= {lane_byte_s4, byte_end_s4};
     end
   end
 
   // the address loads in every cycle, because a hold mux would sit at the end of the hash
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_index_s5 <= '0;
-    end else begin
-      table_index_s5 <= table_index_s4;
-    end
+  // the tables read it in every cycle too, and window_ok_s6 drops what they read without a window
+  always_ff @(posedge clk) begin
+    table_index_s5 <= table_index_s4;
   end
 
   // RAM read at stage 6
@@ -139,11 +133,8 @@ module pho_dict_lookup_port
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_s6 <= '0;
-      offset_s6 <= '0;
-    end else if (|window_ok_s5) begin
+  always_ff @(posedge clk) begin
+    if (|window_ok_s5) begin
       window_s6 <= window_s5;
       offset_s6 <= offset_s5;
     end

@@ -47,11 +47,8 @@ module pho_dict_lookup_table
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_index_q <= '0;
-      write_entry_q <= '0;
-    end else if (|insert_table_write_enable) begin
+  always_ff @(posedge clk) begin
+    if (|insert_table_write_enable) begin
       write_index_q <= insert_table_write_index;
       write_entry_q <= write_entry;
     end
