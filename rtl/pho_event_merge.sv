@@ -116,36 +116,42 @@ module pho_event_merge
   // group state at stage 4
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ui_s4         <= '0;
       word_valid_s4 <= '0;
       lost_s4       <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        ui_s4[g]         <= deskew_merge_align_s3[g].first_lane_ui;
         word_valid_s4[g] <= deskew_merge_align_s3[g].word_valid;
         lost_s4[g]       <= deskew_merge_align_s3[g].lost;
       end
     end
   end
 
+  // the UI count and the position derived from it travel with the word valid
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ui_s4[g] <= deskew_merge_align_s3[g].first_lane_ui;
+    end
+  end
+
   // position base as a carry-select subtraction in parts, with both borrow-in results registered
   // before the select, because synthesis merges the parts into one long chain otherwise; the
   // anchor register already holds the anchor of the arm word when that word is at stage 4
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int part = 0; part < UI_PARTS; part++) begin
+        base_part_s5[g][part] <= {1'b0, ui_s4[g][part*UI_PART_W+:UI_PART_W]} -
+            {1'b0, anchor_ui[g][part*UI_PART_W+:UI_PART_W]};
+        base_part_borrowed_s5[g][part] <= {1'b0, ui_s4[g][part*UI_PART_W+:UI_PART_W]} +
+            {1'b1, ~anchor_ui[g][part*UI_PART_W+:UI_PART_W]};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_part_s5          <= '0;
-      base_part_borrowed_s5 <= '0;
-      word_valid_s5         <= '0;
+      word_valid_s5 <= '0;
     end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        for (int part = 0; part < UI_PARTS; part++) begin
-          base_part_s5[g][part] <= {1'b0, ui_s4[g][part*UI_PART_W+:UI_PART_W]} -
-              {1'b0, anchor_ui[g][part*UI_PART_W+:UI_PART_W]};
-          base_part_borrowed_s5[g][part] <= {1'b0, ui_s4[g][part*UI_PART_W+:UI_PART_W]} +
-              {1'b1, ~anchor_ui[g][part*UI_PART_W+:UI_PART_W]};
-        end
-        word_valid_s5[g] <= word_valid_s4[g];
-      end
+      word_valid_s5 <= word_valid_s4;
     end
   end
 
@@ -167,14 +173,22 @@ module pho_event_merge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      position_s6 <= '0;
-      position_s7 <= '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        position_s6[g].word_valid <= 1'b0;
+        position_s7[g].word_valid <= 1'b0;
+      end
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         position_s6[g].word_valid <= word_valid_s5[g];
-        position_s6[g].base_ui    <= base_ui_s5[g];
+        position_s7[g].word_valid <= position_s6[g].word_valid;
       end
-      position_s7 <= position_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      position_s6[g].base_ui <= base_ui_s5[g];
+      position_s7[g].base_ui <= position_s6[g].base_ui;
     end
   end
 
@@ -284,14 +298,24 @@ module pho_event_merge
       merge_seq_events_s8.group_hit <= '0;
       merge_seq_events_s8.dict_hit  <= '0;
       merge_seq_events_s8.xtrig     <= '0;
-      merge_seq_events_s8.position  <= '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        merge_seq_events_s8.position[g].word_valid <= 1'b0;
+      end
     end else begin
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
         merge_seq_events_s8.group_hit[m] <= group_lost_s7[m] ? '0 : group_hit_s7[m];
       end
       merge_seq_events_s8.dict_hit <= dict_lost_s7 ? '0 : dict_merge_hit_s7;
       merge_seq_events_s8.xtrig    <= xtrig_delay[XTRIG_DEPTH-1];
-      merge_seq_events_s8.position <= position_s7;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        merge_seq_events_s8.position[g].word_valid <= position_s7[g].word_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      merge_seq_events_s8.position[g].base_ui <= position_s7[g].base_ui;
     end
   end
 

@@ -39,6 +39,7 @@ module tb_merge #(
   logic           [       GROUP_IDX_W-1:0]                   dict_group_s7;
   logic           [         NUM_XTRIG-1:0]                   xtrig_s0;
   pho_events_t                                               events_s8;
+  pho_events_t                                               events_in_reset;
   logic           [ NUM_LANE_MATCHERS-1:0][   COUNTER_W-1:0] hit_count;
   logic           [        NUM_GROUPS-1:0][   COUNTER_W-1:0] suppressed_count;
   logic           [NUM_GROUP_MATCHERS-1:0][   COUNTER_W-1:0] group_hit_count;
@@ -365,7 +366,13 @@ module tb_merge #(
     logic [NUM_XTRIG-1:0] xtrig;
     t = cycle - STAGE_EVENTS;
     if (t < 0) begin
-      if (events_s8 !== '0) fail($sformatf("cycle %0d: events before the pipeline filled", cycle));
+      pho_events_t unfilled;
+      // a position may carry any UI count while its word valid is low
+      unfilled = events_s8;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (unfilled.position[g].word_valid === 1'b0) unfilled.position[g].base_ui = '0;
+      end
+      if (unfilled !== '0) fail($sformatf("cycle %0d: events before the pipeline filled", cycle));
       return;
     end
     checks++;
@@ -708,8 +715,11 @@ module tb_merge #(
         group_hit_s6 = '1;
         dict_hit_s7  = '1;
         @(negedge clk);
+        // the group positions take no reset and are qualified by their word valid
+        events_in_reset = events_s8;
+        for (int g = 0; g < NUM_GROUPS; g++) events_in_reset.position[g].base_ui = '0;
         if (out_valid !== '0 || out_interrupt !== '0) fail("trigger output during reset");
-        if (events_s8 !== '0 || hit_count !== '0 || suppressed_count !== '0 ||
+        if (events_in_reset !== '0 || hit_count !== '0 || suppressed_count !== '0 ||
             group_hit_count !== '0 || dict_hit_count !== '0 || xtrig_s0 !== '0) begin
           fail("events or counters not cleared by reset");
         end
