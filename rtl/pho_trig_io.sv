@@ -101,12 +101,9 @@ module pho_trig_io
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        trigger_s17[k].offset    <= '0;
-        trigger_s17[k].timestamp <= '0;
-        trigger_s17[k].group     <= '0;
-      end else if (trigger_s16[k].valid) begin
+    // the payload is read only with its valid, and the port registers keep their reset
+    always_ff @(posedge clk) begin
+      if (trigger_s16[k].valid) begin
         trigger_s17[k].offset    <= trigger_s16[k].offset;
         trigger_s17[k].timestamp <= trigger_s16[k].timestamp;
         trigger_s17[k].group     <= trigger_s16[k].group;
