@@ -272,15 +272,12 @@ module pho_capture_buffer
   assign buffer_ram_entry_s4 = ENTRY_W'({meta_s4, lane_valid_s4, lane_data_s4});
 
   // write position of each reference cycle, carried to the trigger stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_q <= '0;
-    end else begin
-      mark_q[1].writes <= writes_q;
-      mark_q[1].full   <= full_q;
-      for (int stage = 2; stage <= TRIGGER_LAG; stage++) begin
-        mark_q[stage] <= mark_q[stage-1];
-      end
+  // a trigger is accepted only after a start has passed the whole line, so no reset is needed
+  always_ff @(posedge clk) begin
+    mark_q[1].writes <= writes_q;
+    mark_q[1].full   <= full_q;
+    for (int stage = 2; stage <= TRIGGER_LAG; stage++) begin
+      mark_q[stage] <= mark_q[stage-1];
     end
   end
 
@@ -301,13 +298,15 @@ module pho_capture_buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trigger_s17      <= 1'b0;
-      trigger_mark_s17 <= '0;
+      trigger_s17 <= 1'b0;
     end else begin
       trigger_s17 <= accept_s16;
-      if (accept_s16) begin
-        trigger_mark_s17 <= mark_q[TRIGGER_LAG];
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_s16) begin
+      trigger_mark_s17 <= mark_q[TRIGGER_LAG];
     end
   end
 
