@@ -169,14 +169,17 @@ module pho_axi_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q <= 1'b0;
-      next_page_q  <= '0;
-      next_len_q   <= '0;
     end else if (aw_prepare) begin
       next_valid_q <= 1'b1;
-      next_page_q <= aw_page_q;
-      next_len_q <= (aw_bursts_q == BURSTS_W'(1)) ? last_len_q : BURST_BEAT_W'(AXI_BURST_BEATS - 1);
     end else if (aw_load) begin
       next_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_prepare) begin
+      next_page_q <= aw_page_q;
+      next_len_q <= (aw_bursts_q == BURSTS_W'(1)) ? last_len_q : BURST_BEAT_W'(AXI_BURST_BEATS - 1);
     end
   end
 
@@ -238,14 +241,18 @@ module pho_axi_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid_q <= 1'b0;
-      w_data_q  <= '0;
       w_last_q  <= 1'b0;
     end else if (w_load) begin
       w_valid_q <= 1'b1;
-      w_data_q  <= prefetch_dma_beat;
       w_last_q  <= w_burst_end;
     end else if (m_axi_wready) begin
       w_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      w_data_q <= prefetch_dma_beat;
     end
   end
 
@@ -294,7 +301,7 @@ module pho_axi_dma
   assign dma_regs_error       = b_error_q;
   assign dma_regs_error_count = error_count_q;
 
-  // ports; the fixed fields follow valid, so every output is 0 in reset
+  // ports; the fixed fields and the data follow valid, so every output is 0 in reset
   assign m_axi_awvalid        = aw_valid_q;
   assign m_axi_awid           = '0;
   assign m_axi_awaddr         = {aw_addr_page_q, BURST_ALIGN_W'(0)};
@@ -305,7 +312,7 @@ module pho_axi_dma
   assign m_axi_awcache        = aw_valid_q ? AXI_CACHE_BUFFERABLE : '0;
   assign m_axi_awprot         = '0;
   assign m_axi_wvalid         = w_valid_q;
-  assign m_axi_wdata          = w_data_q;
+  assign m_axi_wdata          = w_valid_q ? w_data_q : '0;
   assign m_axi_wstrb          = {AXI_STRB_W{w_valid_q}};
   assign m_axi_wlast          = w_last_q;
   assign m_axi_bready         = b_ready_q;
