@@ -111,18 +111,20 @@ module pho_regs_apb
     end
   end
 
-  // request capture
+  // request capture; address, data and strobes are read only in the states that follow a start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_write_p1 <= 1'b0;
-      request_addr_p1  <= '0;
-      request_data_p1  <= '0;
-      request_strb_p1  <= '0;
     end else if (request_start) begin
       request_write_p1 <= pwrite;
-      request_addr_p1  <= paddr;
-      request_data_p1  <= pwdata;
-      request_strb_p1  <= pstrb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_start) begin
+      request_addr_p1 <= paddr;
+      request_data_p1 <= pwdata;
+      request_strb_p1 <= pstrb;
     end
   end
 
@@ -286,15 +288,19 @@ module pho_regs_apb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decode_select_p2 <= '{bank: BANK_NONE, index: '0, offset: '0};
-      decode_write_p2  <= 1'b0;
-      decode_error_p2  <= 1'b0;
-      decode_holds_p2  <= 1'b0;
+      decode_write_p2 <= 1'b0;
+      decode_error_p2 <= 1'b0;
+      decode_holds_p2 <= 1'b0;
     end else if (decode_done) begin
+      decode_write_p2 <= request_write_p1;
+      decode_error_p2 <= decode_error_p1;
+      decode_holds_p2 <= decode_holds_p1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_done) begin
       decode_select_p2 <= decode_select_p1;
-      decode_write_p2  <= request_write_p1;
-      decode_error_p2  <= decode_error_p1;
-      decode_holds_p2  <= decode_holds_p1;
     end
   end
 

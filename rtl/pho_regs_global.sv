@@ -221,10 +221,9 @@ module pho_regs_global
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      global_apb_read_word_p2 <= '0;
-    end else if (apb_bank_read_enable_p1) begin
+  // read words are taken at every decode and returned only for the bank of that decode
+  always_ff @(posedge clk) begin
+    if (apb_bank_read_enable_p1) begin
       global_apb_read_word_p2 <= read_word;
     end
   end
