@@ -1,8 +1,3 @@
-// the APB decode with a model of the banks' read words, for the check of the bank index
-// an indexed bank's word is taken with its index and offset mixed in, so that a word read at
-// another index differs wherever it reaches prdata, and the other banks mix in the offset only,
-// because they have no index input; every bank word is registered at the read enable, as in the
-// banks, and the write select is shown only where a bank decodes it
 module pho_regs_apb_banks
   import pho_pkg::*;
   import pho_regs_pkg::*;
@@ -69,7 +64,9 @@ module pho_regs_apb_banks
       .capture_apb_draining   (capture_apb_draining)
   );
 
-  // bank read words
+  // bank read words, registered at the read enable as in the banks
+  // an indexed bank mixes its index and offset into the word, so that a word read at another
+  // index differs wherever it reaches prdata, and the other banks have no index input
   always_ff @(posedge clk) begin
     if (read_enable) begin
       for (int bank = 0; bank < NUM_READ_BANKS; bank++) begin
