@@ -52,7 +52,7 @@ module pho_destripe
   end
 
   // end of the last byte of the previous word, per lane
-  // bytes built from a carry that no valid word has loaded are marked invalid below
+  // a carry that no valid word has loaded reaches only lead bytes, which are marked invalid
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (deskew_destripe_word_s3[lane].valid) begin
@@ -160,7 +160,6 @@ module pho_destripe
       end
     end
 
-    // stream data, read only through the byte and word valid bits
     always_ff @(posedge clk) begin
       if (deskew_destripe_align_s3[g].word_valid) begin
         byte_phase_s4[g] <= deskew_destripe_align_s3[g].byte_phase;

@@ -118,7 +118,7 @@ module pho_dict_lookup_port
   end
 
   // the address loads in every cycle, because a hold mux would sit at the end of the hash
-  // the tables read it in every cycle too, and window_ok_s6 drops what they read without a window
+  // the tables read it in every cycle too, and window_ok_s6 drops a read without a window
   always_ff @(posedge clk) begin
     table_index_s5 <= table_index_s4;
   end

@@ -126,7 +126,6 @@ module pho_event_merge
     end
   end
 
-  // the UI count and the position derived from it travel with the word valid
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       ui_s4[g] <= deskew_merge_align_s3[g].first_lane_ui;

@@ -112,8 +112,9 @@ module pho_group_match
     end
   end
 
-  // active setup; the group picks the stream valid, and no hit is formed while live is low, so
-  // only these two take a reset
+  // active setup
+  // the group and live keep a reset, because the group selects the stream valid and no hit is
+  // formed while live is low
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_live  <= 1'b0;

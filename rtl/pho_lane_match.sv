@@ -71,7 +71,7 @@ module pho_lane_match
     end
   end
 
-  // active setup; a matcher forms no hit while live is low, so only live takes a reset
+  // active setup, of which only live takes a reset because no hit is formed while it is low
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_live <= '0;
@@ -93,7 +93,7 @@ module pho_lane_match
     end
   end
 
-  // three-word history; the count keeps unfilled words out of every compare
+  // three-word history, whose count keeps unfilled words out of every compare
   always_ff @(posedge clk) begin
     if (array_match_word_s5.valid) begin
       history_s6 <= {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};

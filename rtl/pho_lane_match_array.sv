@@ -46,7 +46,6 @@ module pho_lane_match_array
   end
 
   // aligned words wait here, so that the merge has no wide hit vectors to delay
-  // only the valid bits take a reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_s4 <= '0;

@@ -111,7 +111,7 @@ module pho_regs_apb
     end
   end
 
-  // request capture; address, data and strobes are read only in the states that follow a start
+  // request capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_write_p1 <= 1'b0;

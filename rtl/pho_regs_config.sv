@@ -254,7 +254,6 @@ module pho_regs_config
     end
   end
 
-  // read words are taken at every decode and returned only for the bank of that decode
   always_ff @(posedge clk) begin
     if (apb_bank_read_enable_p1) begin
       lane_apb_read_word_p2  <= lane_read_word;

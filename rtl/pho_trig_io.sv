@@ -101,7 +101,6 @@ module pho_trig_io
       end
     end
 
-    // the payload is read only with its valid, and the port registers keep their reset
     always_ff @(posedge clk) begin
       if (trigger_s16[k].valid) begin
         trigger_s17[k].offset    <= trigger_s16[k].offset;
