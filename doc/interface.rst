@@ -250,11 +250,13 @@ are all in the ``clk`` domain.
 Clock and reset
 ===============
 
-The block has one clock and one reset. A low level on ``rst_n`` resets all
-flops at once. The release is synchronized by two flops, so the internal reset
-ends at the second rising edge of ``clk`` that samples ``rst_n`` high. That
-edge is called R below. A release that falls close to an edge can move R by
-one cycle.
+The block has one clock and one reset. A low level on ``rst_n`` resets every
+control, status and configuration register at once. A register that holds data
+beside a valid bit can keep any value through reset, and no output, counter or
+state reads it while that bit is low. The release is synchronized by two flops,
+so the internal reset ends at the second rising edge of ``clk`` that samples
+``rst_n`` high. That edge is called R below. A release that falls close to an
+edge can move R by one cycle.
 
 .. list-table:: Ports while the internal reset is asserted (up to edge R)
    :header-rows: 1
