@@ -32,41 +32,45 @@ module pho_event_merge
   localparam int unsigned XTRIG_DEPTH = STAGE_EVENTS - STAGE_INGRESS;
   localparam int unsigned ANCHOR_DEPTH = STAGE_ALIGNED - STAGE_INGRESS;
 
-  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_first;
-  logic                [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_end;
-  logic                [        NUM_GROUPS-1:0][  MAX_LANES-1:0]              lane_member_s4;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s4;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s5;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s6;
-  logic                [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s7;
-  logic                [        ANCHOR_DEPTH:1]                               anchor_load;
-  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              anchor_ui;
-  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              ui_s4;
-  logic                [        NUM_GROUPS-1:0]                               word_valid_s4;
-  logic                [        NUM_GROUPS-1:0]                               lost_s4;
-  logic                [        NUM_GROUPS-1:0]                               lost_s5;
-  logic                [        NUM_GROUPS-1:0]                               lost_s6;
-  logic                [        NUM_GROUPS-1:0]                               lost_s7;
+  logic [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_first;
+  logic [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_end;
+  logic [        NUM_GROUPS-1:0][  MAX_LANES-1:0]              lane_member_s4;
+  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s4;
+  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s5;
+  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s6;
+  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s7;
+  logic [        ANCHOR_DEPTH:1]                               anchor_load;
+  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              anchor_ui;
+  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              ui_s4;
+  logic [        NUM_GROUPS-1:0]                               word_valid_s4;
+  logic [        NUM_GROUPS-1:0]                               lost_s4;
+  logic [        NUM_GROUPS-1:0]                               lost_s5;
+  logic [        NUM_GROUPS-1:0]                               lost_s6;
+  logic [        NUM_GROUPS-1:0]                               lost_s7;
   /* verilator lint_off UNUSEDSIGNAL */
   // the low part takes no borrow and the top part passes none on
-  logic                [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_s5;
-  logic                [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_borrowed_s5;
+  logic [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_s5;
+  logic [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_borrowed_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                [        NUM_GROUPS-1:0]                               word_valid_s5;
-  logic                [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s5;
-  pho_group_position_t [        NUM_GROUPS-1:0]                               position_s6;
-  pho_group_position_t [        NUM_GROUPS-1:0]                               position_s7;
-  logic                [         MAX_LANES-1:0]                               lane_lost_s4;
-  logic                [         MAX_LANES-1:0]                               lane_lost_s5;
-  logic                [         MAX_LANES-1:0]                               lane_lost_s6;
-  logic                [         MAX_LANES-1:0]                               lane_lost_s7;
-  logic                [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0]              group_hit_s7;
-  logic                [NUM_GROUP_MATCHERS-1:0][BYTE_HITS_W-1:0]              group_byte_hits_s7;
-  logic                [NUM_GROUP_MATCHERS-1:0][GROUP_IDX_W-1:0]              group_bound_s7;
-  logic                [NUM_GROUP_MATCHERS-1:0]                               group_lost_s7;
-  logic                                                                       dict_lost_s7;
-  logic                [    NUM_DICT_PORTS-1:0]                               dict_port_hit_s7;
-  logic                [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0]              xtrig_delay;
+  logic [        NUM_GROUPS-1:0]                               word_valid_s5;
+  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s5;
+  logic [        NUM_GROUPS-1:0]                               position_valid_s6;
+  logic [        NUM_GROUPS-1:0]                               position_valid_s7;
+  logic [        NUM_GROUPS-1:0]                               position_valid_s8;
+  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s6;
+  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s7;
+  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s8;
+  logic [         MAX_LANES-1:0]                               lane_lost_s4;
+  logic [         MAX_LANES-1:0]                               lane_lost_s5;
+  logic [         MAX_LANES-1:0]                               lane_lost_s6;
+  logic [         MAX_LANES-1:0]                               lane_lost_s7;
+  logic [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0]              group_hit_s7;
+  logic [NUM_GROUP_MATCHERS-1:0][BYTE_HITS_W-1:0]              group_byte_hits_s7;
+  logic [NUM_GROUP_MATCHERS-1:0][GROUP_IDX_W-1:0]              group_bound_s7;
+  logic [NUM_GROUP_MATCHERS-1:0]                               group_lost_s7;
+  logic                                                        dict_lost_s7;
+  logic [    NUM_DICT_PORTS-1:0]                               dict_port_hit_s7;
+  logic [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0]              xtrig_delay;
 
   // lanes of each group, taken from the group state rather than the enable bit because a refused
   // enable leaves the group disabled with a range that may overlap another group
@@ -172,23 +176,20 @@ module pho_event_merge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        position_s6[g].word_valid <= 1'b0;
-        position_s7[g].word_valid <= 1'b0;
-      end
+      position_valid_s6 <= '0;
+      position_valid_s7 <= '0;
+      position_valid_s8 <= '0;
     end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        position_s6[g].word_valid <= word_valid_s5[g];
-        position_s7[g].word_valid <= position_s6[g].word_valid;
-      end
+      position_valid_s6 <= word_valid_s5;
+      position_valid_s7 <= position_valid_s6;
+      position_valid_s8 <= position_valid_s7;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      position_s6[g].base_ui <= base_ui_s5[g];
-      position_s7[g].base_ui <= position_s6[g].base_ui;
-    end
+    base_ui_s6 <= base_ui_s5;
+    base_ui_s7 <= base_ui_s6;
+    base_ui_s8 <= base_ui_s7;
   end
 
   // lanes of a group that has lost alignment
@@ -297,25 +298,18 @@ module pho_event_merge
       merge_seq_events_s8.group_hit <= '0;
       merge_seq_events_s8.dict_hit  <= '0;
       merge_seq_events_s8.xtrig     <= '0;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        merge_seq_events_s8.position[g].word_valid <= 1'b0;
-      end
     end else begin
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
         merge_seq_events_s8.group_hit[m] <= group_lost_s7[m] ? '0 : group_hit_s7[m];
       end
       merge_seq_events_s8.dict_hit <= dict_lost_s7 ? '0 : dict_merge_hit_s7;
       merge_seq_events_s8.xtrig    <= xtrig_delay[XTRIG_DEPTH-1];
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        merge_seq_events_s8.position[g].word_valid <= position_s7[g].word_valid;
-      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      merge_seq_events_s8.position[g].base_ui <= position_s7[g].base_ui;
-    end
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_position
+    assign merge_seq_events_s8.position[g].word_valid = position_valid_s8[g];
+    assign merge_seq_events_s8.position[g].base_ui    = base_ui_s8[g];
   end
 
   // hit and suppressed counters
