@@ -1,11 +1,11 @@
 [gold]
-read_slang gold/rtl/pho_pkg.sv gold/rtl/pho_lane_match.sv --top pho_lane_match
+read_slang gold/rtl/pho_pkg.sv gold/rtl/pho_lane_match.sv gold/dv/equiv/match_paired.sv --top pho_lane_match_paired
 
 [gate]
-read_slang gate/rtl/pho_pkg.sv gate/rtl/pho_lane_match.sv --top pho_lane_match
+read_slang gate/rtl/pho_pkg.sv gate/rtl/pho_lane_match.sv gold/dv/equiv/match_paired.sv --top pho_lane_match_paired
 
 [script]
-hierarchy -top pho_lane_match
+hierarchy -top pho_lane_match_paired
 proc
 flatten
 opt_dff -nodffe -nosdff
