@@ -139,10 +139,8 @@ module pho_regs_match
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      match_apb_read_word_p2 <= '0;
-    end else if (apb_bank_read_enable_p1) begin
+  always_ff @(posedge clk) begin
+    if (apb_bank_read_enable_p1) begin
       match_apb_read_word_p2 <= read_word;
     end
   end
