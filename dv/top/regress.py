@@ -25,6 +25,9 @@ COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_
             "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost", "commit_armed",
             "dense_words", "offset_least", "four_advances", "xtrig", "dict_16", "dict_32", "dict_48",
             "dict_64", "slow_drains"]
+# printed but not required: a lane holds at most 14 unread words while its group searches (4 at
+# its marker hit and one for each of the 10 window cycles), so it cannot overflow there
+UNREACHABLE = {"overflow_search"}
 COUNTER_LINE = re.compile(r"^regress: counters (.*)$")
 
 # Runs the test runner with the C++ optimization of Verilator's models set to argv[1]. The
@@ -143,7 +146,7 @@ def main():
         print("regress: counter totals under %s over %d seeds" % (simulator, counted))
         for name in COUNTERS:
             print("  %-16s %d" % (name, totals[name]))
-            if totals[name] == 0:
+            if totals[name] == 0 and name not in UNREACHABLE:
                 missing.append("%s under %s" % (name, simulator))
     for item in missing:
         print("regress: counter %s is zero" % item)
