@@ -16,10 +16,22 @@ VERILATOR_OPTIONS = [
     "unique",
     "--x-initial",
     "unique",
-    # the reference model's classes take the C++ compiler an hour at -Os and minutes at -O0
-    "-MAKEFLAGS",
-    "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
+
+# the testbench tasks are inlined into one initial coroutine of several hundred thousand lines,
+# which the C++ compiler takes an hour to optimize, so the CI build compiles without optimization
+DEBUG_LEVELS = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
+
+# long seeds: the design and the runtime library optimized, the coroutine file and the
+# once-only code left unoptimized
+OPTIMIZED_LEVELS = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+
+
+def cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
 
 
 def source_arguments(sources, include_dirs, defines):
@@ -34,6 +46,7 @@ def source_arguments(sources, include_dirs, defines):
 class Poppy:
     name = "poppy"
     executable = "poppy"
+    build_weight = 0
 
     def build(self, sources, include_dirs, defines, top, work_dir, jobs):
         # elaborate alone first, so a build error is told apart from a failed run
@@ -59,10 +72,20 @@ class Poppy:
 class Verilator:
     name = "verilator"
     executable = "verilator"
+    build_weight = 1
+    reusable = True
+    levels = DEBUG_LEVELS
+    extra_options = []
+
+    def make_flags(self, top):
+        return [" ".join("%s=%s" % item for item in sorted(self.levels.items()))]
 
     def build(self, sources, include_dirs, defines, top, work_dir, jobs):
-        return [
-            "verilator", *VERILATOR_OPTIONS, "-j", str(jobs), "--top-module", top,
+        command = ["verilator", *VERILATOR_OPTIONS, *self.extra_options]
+        for flags in self.make_flags(top):
+            command += ["-MAKEFLAGS", flags]
+        return command + [
+            "--verilate-jobs", str(jobs), "--build-jobs", str(jobs), "--top-module", top,
             "-Mdir", os.path.join(work_dir, "obj"), "-o", "simulation",
         ] + source_arguments(sources, include_dirs, defines)
 
@@ -73,14 +96,24 @@ class Verilator:
         return command + ["+seed=%d" % seed] + list(plusargs)
 
 
+class VerilatorOptimized(Verilator):
+    """Verilator with the design optimized, for long runs such as make regress."""
+
+    name = "verilator-opt"
+    levels = OPTIMIZED_LEVELS
+
+    def make_flags(self, top):
+        # the first root file holds the initial coroutines, and make passes the command-line
+        # level to it unless the target's own setting is an override
+        return super().make_flags(top) + [
+            "--eval='V%s___024root__0.o: private override OPT_FAST=-O0'" % top]
+
+
 class VerilatorCoverage(Verilator):
     """Verilator with line, branch and covergroup counters, one data file a test."""
 
     name = "verilator-coverage"
-
-    def build(self, sources, include_dirs, defines, top, work_dir, jobs):
-        command = super().build(sources, include_dirs, defines, top, work_dir, jobs)
-        return command[:1] + ["--coverage-line", "--coverage-user"] + command[1:]
+    extra_options = ["--coverage-line", "--coverage-user"]
 
     def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
         # tests of one build differ by seed and plusargs, so those name the data file
@@ -93,5 +126,5 @@ class VerilatorCoverage(Verilator):
 
 
 SIMULATORS = {simulator.name: simulator
-              for simulator in (Poppy(), Verilator(), VerilatorCoverage())}
+              for simulator in (Poppy(), Verilator(), VerilatorOptimized(), VerilatorCoverage())}
 ORDER = [TEAM, "verilator"]
