@@ -1,5 +1,5 @@
 # line, branch and covergroup coverage of every test under the coverage build
-COVERAGE_JOBS ?= 3
+COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_ARGS ?=
 
 .PHONY: coverage coverage-report

@@ -117,7 +117,7 @@ def run_tests(out_dir, jobs, only, lists, timeout, build_timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", action="append", default=[], help="run only this test")
     parser.add_argument("--lists", nargs="+", help="test lists to run, default every one")
     parser.add_argument("--timeout", type=float, default=3600.0,

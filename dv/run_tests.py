@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import glob
+import hashlib
 import json
 import os
 import re
@@ -143,6 +144,42 @@ def key_dir(out_dir, simulator, test):
     return os.path.join(out_dir, simulator, label)
 
 
+def clear(work_dir, keep=()):
+    if not os.path.isdir(work_dir):
+        os.makedirs(work_dir)
+        return
+    for name in os.listdir(work_dir):
+        if name in keep:
+            continue
+        path = os.path.join(work_dir, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path)
+        else:
+            os.remove(path)
+
+
+def read_text(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        return None
+
+
+def build_stamp(command, sources, include_dirs):
+    digest = hashlib.sha256("\0".join(command).encode())
+    files = [shutil.which(command[0]) or command[0]] + list(sources)
+    for directory in include_dirs:
+        if os.path.isdir(directory):
+            files += sorted(os.path.join(directory, name) for name in os.listdir(directory))
+    for path in files:
+        if os.path.isfile(path):
+            digest.update(path.encode() + b"\0")
+            with open(path, "rb") as handle:
+                digest.update(hashlib.sha256(handle.read()).digest())
+    return digest.hexdigest()
+
+
 def show_lines(log_path, pattern):
     if not pattern or not os.path.exists(log_path):
         return
@@ -158,9 +195,11 @@ def main():
     parser.add_argument("--sim", action="append", choices=sorted(simulators.SIMULATORS),
                         help="simulator to run (repeatable, default every one)")
     parser.add_argument("--only", action="append", help="run only this test (repeatable)")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=simulators.cores())
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a test may run")
     parser.add_argument("--build-timeout", type=float, default=2700.0)
+    parser.add_argument("--rebuild", action="store_true",
+                        help="build every model again, even one whose command and files are unchanged")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("--rtl-root", help="folder whose rtl/ replaces the project's rtl/")
     parser.add_argument("--known-issues", default=os.path.join(ROOT, "dv", "known_issues.list"))
@@ -189,92 +228,129 @@ def main():
             if key not in builds:
                 builds[key] = test
     build_results = {}
-    build_jobs = max(1, min(4, args.jobs // max(1, len(builds))))
 
     def build(key):
         simulator = simulators.SIMULATORS[key[0]]
         test = builds[key]
         work_dir = key_dir(out_dir, simulator.name, test)
-        if os.path.isdir(work_dir):
-            shutil.rmtree(work_dir)
-        os.makedirs(work_dir)
         log_path = os.path.join(work_dir, "build.log")
         sources, include_dirs, defines = [], [], []
         try:
             expand_filelist(test.filelist, rtl_root, sources, include_dirs, defines)
         except (OSError, ValueError) as error:
+            clear(work_dir)
             with open(log_path, "w") as log:
                 log.write("%s\n" % error)
-            return key, ("build error", str(error), (sources, include_dirs, defines))
+            return "build error", str(error), None, 0.0
         absent = [source for source in sources if not os.path.exists(source)]
         if absent:
+            clear(work_dir)
             message = "missing source %s" % os.path.relpath(absent[0], ROOT)
             with open(log_path, "w") as log:
                 log.write(message + "\n")
-            return key, ("build error", message, (sources, include_dirs, defines))
+            return "build error", message, None, 0.0
         if shutil.which(simulator.executable) is None:
-            return key, ("build error", "%s is not installed" % simulator.executable, None)
-        command = simulator.build(sources, include_dirs, defines, test.top, work_dir, build_jobs)
-        status, timed_out, _ = run_command(command, log_path, args.build_timeout)
+            clear(work_dir)
+            return "build error", "%s is not installed" % simulator.executable, None, 0.0
+        command = simulator.build(sources, include_dirs, defines, test.top, work_dir, args.jobs)
+        inputs = (sources, include_dirs, defines)
+
+        # a model built from the same command and the same files is kept, with its build log
+        stamp = build_stamp(command, sources, include_dirs)
+        stamp_path = os.path.join(work_dir, "build.stamp")
+        if getattr(simulator, "reusable", False) and not args.rebuild and \
+                read_text(stamp_path) == stamp:
+            clear(work_dir, keep=("obj", "build.log", "build.stamp"))
+            return "built", "", inputs, 0.0
+        clear(work_dir)
+        status, timed_out, seconds = run_command(command, log_path, args.build_timeout)
         if timed_out:
-            return key, ("build error", "build timed out", None)
+            return "build error", "build timed out", None, seconds
         if status != 0:
-            return key, ("build error", last_error(log_path), None)
-        return key, ("built", "", (sources, include_dirs, defines))
+            return "build error", last_error(log_path), None, seconds
+        with open(stamp_path, "w") as handle:
+            handle.write(stamp)
+        return "built", "", inputs, seconds
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for key, result in pool.map(build, list(builds)):
-            build_results[key] = result
-
-    def run(item):
-        simulator, test = item
-        key = (simulator.name, test.filelist, test.top)
-        state, message, inputs = build_results[key]
+    def run(simulator, test):
+        state, message, inputs, _ = build_results[(simulator.name, test.filelist, test.top)]
         work_dir = key_dir(out_dir, simulator.name, test)
         log_path = os.path.join(work_dir, test.name + ".log")
         if state != "built":
-            return item, "build error", message, 0.0, os.path.join(work_dir, "build.log")
+            return "build error", message, 0.0, os.path.join(work_dir, "build.log")
         sources, include_dirs, defines = inputs
         command = simulator.run(sources, include_dirs, defines, test.top, work_dir, test.seed,
                                 test.plusargs, test.random_init)
         status, timed_out, seconds = run_command(command, log_path, args.timeout)
         if timed_out:
-            return item, "timeout", "no end after %.0f s" % args.timeout, seconds, log_path
+            return "timeout", "no end after %.0f s" % args.timeout, seconds, log_path
         with open(log_path, errors="replace") as handle:
             passed_line = any(line.strip() == PASS_LINE for line in handle)
         if status == 0 and passed_line:
-            return item, "pass", "", seconds, log_path
+            return "pass", "", seconds, log_path
         if status == 0:
-            return item, "fail", "exit 0 without %s" % PASS_LINE, seconds, log_path
-        return item, "fail", "exit %d: %s" % (status, last_error(log_path)), seconds, log_path
+            return "fail", "exit 0 without %s" % PASS_LINE, seconds, log_path
+        return "fail", "exit %d: %s" % (status, last_error(log_path)), seconds, log_path
 
-    items = [(simulator, test) for test in tests for simulator in chosen]
     passed = failed = 0
     known_failed = []
     known_passed = []
     records = []
+
+    def report(simulator, test, state, message, seconds, log_path):
+        nonlocal passed, failed
+        listed = known.get(test.name, known.get("%s@%s" % (test.name, simulator.name)))
+        records.append({"test": test.name, "simulator": simulator.name, "status": state,
+                        "message": message, "seconds": round(seconds, 2),
+                        "log": os.path.relpath(log_path, ROOT)})
+        label = "%-28s %-10s" % (test.name, simulator.name)
+        if state == "pass":
+            passed += 1
+            print("PASS   %s %6.1f s" % (label, seconds))
+            show_lines(log_path, args.show)
+            if listed is not None:
+                known_passed.append(label)
+        elif listed is not None:
+            known_failed.append("%s %s (%s)" % (label, state, listed))
+        else:
+            failed += 1
+            print("FAIL   %s %s: %s" % (label, state, message))
+            print("       log: %s" % os.path.relpath(log_path, ROOT))
+            show_lines(log_path, args.show)
+        sys.stdout.flush()
+
+    # the longest builds start first, and the tests of a build start as soon as it is built,
+    # so that the other builds and tests fill the cores while the top-level models compile
+    def weight(key):
+        sources = []
+        try:
+            expand_filelist(key[1], rtl_root, sources, [], [])
+        except (OSError, ValueError):
+            pass
+        return simulators.SIMULATORS[key[0]].build_weight, len(sources)
+
+    order = sorted(builds, key=weight, reverse=True)
+    pending = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for (simulator, test), state, message, seconds, log_path in pool.map(run, items):
-            listed = known.get(test.name, known.get("%s@%s" % (test.name, simulator.name)))
-            records.append({"test": test.name, "simulator": simulator.name, "status": state,
-                            "message": message, "seconds": round(seconds, 2),
-                            "log": os.path.relpath(log_path, ROOT)})
-            label = "%-28s %-10s" % (test.name, simulator.name)
-            if state == "pass":
-                passed += 1
-                print("PASS   %s %6.1f s" % (label, seconds))
-                show_lines(log_path, args.show)
-                if listed is not None:
-                    known_passed.append(label)
-            elif listed is not None:
-                known_failed.append("%s %s (%s)" % (label, state, listed))
-            else:
-                failed += 1
-                word = {"fail": "FAIL", "timeout": "FAIL", "build error": "FAIL"}[state]
-                print("%s   %s %s: %s" % (word, label, state, message))
-                print("       log: %s" % os.path.relpath(log_path, ROOT))
-                show_lines(log_path, args.show)
-            sys.stdout.flush()
+        for key in order:
+            pending[pool.submit(build, key)] = ("build", key)
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                if kind == "build":
+                    build_results[item] = future.result()
+                    state, _, _, seconds = build_results[item]
+                    if state == "built":
+                        print("BUILT  %-28s %-10s %6.1f s" % (item[2], item[0], seconds))
+                    for test in tests:
+                        if (test.filelist, test.top) == item[1:]:
+                            simulator = simulators.SIMULATORS[item[0]]
+                            pending[pool.submit(run, simulator, test)] = ("run",
+                                                                          (simulator, test))
+                else:
+                    report(*item, *future.result())
 
     for where, message in problems:
         failed += 1
