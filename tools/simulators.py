@@ -22,8 +22,8 @@ VERILATOR_OPTIONS = [
 # which the C++ compiler takes an hour to optimize, so the CI build compiles without optimization
 DEBUG_LEVELS = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
 
-# long seeds: the design and the runtime library optimized, the coroutine file and the
-# once-only code left unoptimized
+# long seeds: the design and the runtime library optimized, and the once-only code and the
+# initial coroutines (tools/verilator_cxx) left unoptimized
 OPTIMIZED_LEVELS = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
 
 
@@ -103,10 +103,8 @@ class VerilatorOptimized(Verilator):
     levels = OPTIMIZED_LEVELS
 
     def make_flags(self, top):
-        # the first root file holds the initial coroutines, and make passes the command-line
-        # level to it unless the target's own setting is an override
-        return super().make_flags(top) + [
-            "--eval='V%s___024root__0.o: private override OPT_FAST=-O0'" % top]
+        wrapper = os.path.join(os.path.dirname(os.path.abspath(__file__)), "verilator_cxx")
+        return super().make_flags(top) + ["OBJCACHE=%s" % wrapper]
 
 
 class VerilatorCoverage(Verilator):
