@@ -229,6 +229,11 @@ def main():
                 builds[key] = test
     build_results = {}
 
+    # the top-level models build side by side and each of their compile jobs takes about a
+    # gigabyte, so with several models each gets half the cores
+    compiled = sum(1 for key in builds if simulators.SIMULATORS[key[0]].build_weight > 0)
+    build_jobs = args.jobs if compiled < 2 else max(1, args.jobs // 2)
+
     def build(key):
         simulator = simulators.SIMULATORS[key[0]]
         test = builds[key]
@@ -252,7 +257,7 @@ def main():
         if shutil.which(simulator.executable) is None:
             clear(work_dir)
             return "build error", "%s is not installed" % simulator.executable, None, 0.0
-        command = simulator.build(sources, include_dirs, defines, test.top, work_dir, args.jobs)
+        command = simulator.build(sources, include_dirs, defines, test.top, work_dir, build_jobs)
         inputs = (sources, include_dirs, defines)
 
         # a model built from the same command and the same files is kept, with its build log
