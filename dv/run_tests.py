@@ -260,13 +260,15 @@ def main():
         command = simulator.build(sources, include_dirs, defines, test.top, work_dir, build_jobs)
         inputs = (sources, include_dirs, defines)
 
-        # a model built from the same command and the same files is kept, with its build log
-        stamp = build_stamp(command, sources, include_dirs)
+        # a model built from the same command and the same files is kept, with its build log,
+        # whatever number of jobs built it
+        stamp = build_stamp(simulator.build(sources, include_dirs, defines, test.top, work_dir, 1),
+                            sources, include_dirs)
         stamp_path = os.path.join(work_dir, "build.stamp")
         if getattr(simulator, "reusable", False) and not args.rebuild and \
                 read_text(stamp_path) == stamp:
             clear(work_dir, keep=("obj", "build.log", "build.stamp"))
-            return "built", "", inputs, 0.0
+            return "built", "", inputs, None
         clear(work_dir)
         status, timed_out, seconds = run_command(command, log_path, args.build_timeout)
         if timed_out:
@@ -347,7 +349,9 @@ def main():
                 if kind == "build":
                     build_results[item] = future.result()
                     state, _, _, seconds = build_results[item]
-                    if state == "built":
+                    if state == "built" and seconds is None:
+                        print("KEPT   %-28s %-10s" % (item[2], item[0]))
+                    elif state == "built":
                         print("BUILT  %-28s %-10s %6.1f s" % (item[2], item[0], seconds))
                     for test in tests:
                         if (test.filelist, test.top) == item[1:]:
