@@ -350,7 +350,7 @@ def main():
                     build_results[item] = future.result()
                     state, _, _, seconds = build_results[item]
                     if state == "built" and seconds is None:
-                        print("KEPT   %-28s %-10s" % (item[2], item[0]))
+                        print("KEPT   %-28s %s" % (item[2], item[0]))
                     elif state == "built":
                         print("BUILT  %-28s %-10s %6.1f s" % (item[2], item[0], seconds))
                     for test in tests:
