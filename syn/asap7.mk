@@ -24,3 +24,8 @@ asap7-platform:
 	@test -d "$(ASAP7_DIR)" || { echo "FLOW_HOME=$(FLOW_HOME) holds no platforms/asap7"; exit 1; }
 
 .PHONY: asap7-platform
+
+# flops with and without an asynchronous reset, and constant cells, as the synthesis report counts them
+ASAP7_RESET_FLOPS = DFFASRHQN*
+ASAP7_PLAIN_FLOPS = DFFHQ* DFFLQ*
+ASAP7_TIE_CELLS = TIEHI* TIELO*

@@ -20,3 +20,11 @@ UNIT_SOURCES_capture = rtl/pho_pkg.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/ph
 # the deskew unit alone takes its inputs from flops, as in the top (see its constraints)
 UNIT_SDC_deskew = syn/pho_deskew.sdc
 synth-unit-deskew: TRIG_SDC = $(UNIT_SDC_deskew)
+
+# blocks of the top that the 4-lane synthesis keeps with the ports of their text, so that the
+# equivalence check proves each alone and the top's own logic around them; those of
+# EQ_BLOCKS_LANES take the build's lane count
+EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_deskew_top pho_lane_match_array pho_group_match_top \
+  pho_dict_top pho_event_merge pho_seq_top pho_trig_io pho_regs pho_capture_top
+EQ_BLOCKS_LANES = pho_deskew_top pho_lane_match_array pho_group_match_top pho_event_merge pho_regs \
+  pho_capture_top
