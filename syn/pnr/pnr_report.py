@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Print the figures of a finished layout from the flow's reports, logs and metrics."""
 
+import argparse
+import fnmatch
 import json
 import os
 import re
@@ -49,25 +51,65 @@ def corner_figures(report_dir):
 def run_time(log_dir):
     seconds = 0.0
     steps = 0
+    peak_kb = 0
     for name in sorted(os.listdir(log_dir)):
         if not name.endswith(".log") or ".tmp." in name:
             continue
         with open(os.path.join(log_dir, name)) as handle:
             for line in handle:
-                match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", line)
+                match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+                                 r"Peak memory: (\d+)KB", line)
                 if match:
-                    hours, minutes, rest = match.groups()
+                    hours, minutes, rest, peak = match.groups()
                     seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+                    peak_kb = max(peak_kb, int(peak))
                     steps += 1
     if steps == 0:
         raise MissingFigure("no step times in %s" % log_dir)
-    return seconds, steps
+    return seconds, steps, peak_kb
+
+
+def whole_run(path):
+    # the time -v record of the flow's make call, which holds every step and the make itself
+    if not os.path.exists(path):
+        raise MissingFigure("no record of the whole run in %s" % path)
+    figures = {}
+    with open(path) as handle:
+        for line in handle:
+            key, _, value = line.strip().partition(": ")
+            figures[key] = value
+    if "Maximum resident set size (kbytes)" not in figures or \
+            "Elapsed (wall clock) time (h:mm:ss or m:ss)" not in figures:
+        raise MissingFigure("%s lacks the peak memory or the wall clock time" % path)
+    wall = [float(part) for part in figures["Elapsed (wall clock) time (h:mm:ss or m:ss)"].split(":")]
+    seconds = 0.0
+    for part in wall:
+        seconds = seconds * 60 + part
+    return seconds, int(figures["Maximum resident set size (kbytes)"])
+
+
+def tie_cells(netlist, patterns):
+    if not os.path.exists(netlist):
+        raise MissingFigure("no final netlist %s" % netlist)
+    count = 0
+    with open(netlist) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) >= 2 and any(fnmatch.fnmatchcase(words[0], pattern) for pattern in patterns):
+                count += 1
+    return count
 
 
 def main():
-    work, variant = sys.argv[1], sys.argv[2]
-    log_dir = os.path.join(work, "logs", variant)
-    report_dir = os.path.join(work, "reports", variant)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work")
+    parser.add_argument("variant")
+    parser.add_argument("--tie-cells", required=True, help="cell names or patterns of the constant cells")
+    parser.add_argument("--time", help="time -v record of the whole run")
+    args = parser.parse_args()
+    log_dir = os.path.join(args.work, "logs", args.variant)
+    report_dir = os.path.join(args.work, "reports", args.variant)
+    netlist = os.path.join(args.work, "results", args.variant, "6_final.v")
     try:
         corners = corner_figures(report_dir)
         final = read_metrics(log_dir, "6_report")
@@ -75,7 +117,8 @@ def main():
         drc_keys = [key for key in route if key.endswith("route__drc_errors")]
         if len(drc_keys) != 1:
             raise MissingFigure("5_2_route.json holds %d DRC counts" % len(drc_keys))
-        seconds, steps = run_time(log_dir)
+        seconds, steps, step_peak_kb = run_time(log_dir)
+        ties = tie_cells(netlist, args.tie_cells.split())
         unit = corners["unit"]
         lines = [
             "setup WC worst slack: %.2f %s" % (corners[("WC", "max", "worst slack")], unit),
@@ -85,9 +128,17 @@ def main():
             "utilization: %.1f %%" % (100 * metric(final, "finish__design__instance__utilization")),
             "standard cells (taps included, fill excluded): %d" % metric(final, "finish__design__instance__count__stdcell"),
             "macros: %d" % metric(final, "finish__design__instance__count__macros"),
+            "tie cells: %d" % ties,
             "routing DRC violations: %d" % route[drc_keys[0]],
-            "run time: %.1f min over %d steps" % (seconds / 60, steps),
+            "run time of the steps: %.1f min over %d steps" % (seconds / 60, steps),
+            "peak memory of a step: %.2f GB" % (step_peak_kb / 1024 / 1024),
         ]
+        if args.time:
+            wall, peak_kb = whole_run(args.time)
+            lines += [
+                "run time of the whole run: %.1f min" % (wall / 60),
+                "peak memory of the whole run: %.2f GB" % (peak_kb / 1024 / 1024),
+            ]
     except MissingFigure as error:
         print("pnr report: %s" % error)
         return 1
