@@ -32,13 +32,17 @@ elab-%:
 # keep their borders, so its state loop is built alone and times the same in every build.
 SYNTH_KEEP ?= pho_seq_*
 
+# $(7) names the blocks that keep their ports for the equivalence check by parts
 define run_synthesis
 	@rm -rf $(2) && mkdir -p $(2)
 	SYNTH_TOP="$(1)" SYNTH_OUT="$(2)" SYNTH_SOURCES="$(3)" SYNTH_PARAMS="$(4)" \
-	SYNTH_LIBS="$(5)" SYNTH_SDC="$(6)" SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" SYNTH_THREADS="$(NPROC)" \
+	SYNTH_LIBS="$(5)" SYNTH_SDC="$(6)" SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_BLOCKS="$(7)" \
+	SYNTH_DONT_USE="$(ASAP7_DONT_USE)" SYNTH_THREADS="$(NPROC)" \
 	  $(GATESYN) tools/synth.tcl > $(2)/synth.log 2>&1 || { tail -40 $(2)/synth.log; exit 1; }
 	@sed -n '/^==== worst slack/,/^==== area/p' $(2)/synth.log | sed '$$d' > $(2)/timing.rpt
-	@sed -n '/^==== worst slack/,/^==== worst path/p' $(2)/synth.log | sed '1d;$$d'
+	@$(PYTHON) tools/synth_summary.py $(2)/synth.log --reset-flops "$(ASAP7_RESET_FLOPS)" \
+	  --plain-flops "$(ASAP7_PLAIN_FLOPS)" --tie-cells "$(ASAP7_TIE_CELLS)" > $(2)/summary.rpt; \
+	  status=$$?; cat $(2)/summary.rpt; exit $$status
 	@echo "netlist $(2)/$(1).v, timing $(2)/timing.rpt, log $(2)/synth.log"
 endef
 
@@ -52,10 +56,10 @@ synth-trig-only-run: asap7-platform
 	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-trig-only,$(call read_filelist,$(FILELIST_trig_only)),$(PARAMS_trig_only),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
 
 synth-4lane-run: asap7-platform
-	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-4lane,$(call read_filelist,$(FILELIST_4lane)),$(PARAMS_4lane),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
+	$(call run_synthesis,$(TOP),$(BUILD_DIR)/synth-4lane,$(call read_filelist,$(FILELIST_4lane)),$(PARAMS_4lane),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC),$(EQ_BLOCKS))
 
 synth-unit-%: asap7-platform
-	$(call run_synthesis,$(UNIT_TOP_$*),$(BUILD_DIR)/synth-$*,$(UNIT_SOURCES_$*),,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
+	$(call run_synthesis,$(UNIT_TOP_$*),$(BUILD_DIR)/synth-$*,$(UNIT_SOURCES_$*),,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC),$(UNIT_BLOCKS_$*))
 
 .PHONY: synth-seq-run synth-run synth-trig-only-run synth-4lane-run
 
