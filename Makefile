@@ -33,7 +33,7 @@ include dv/coverage.mk
 include dv/formal/formal.mk
 include dv/top/regress.mk
 
-.PHONY: all lint format-check format elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
+.PHONY: all lint lint-wrappers format-check format elab test dict-placement drain-rate synth-seq synth synth-trig-only synth-4lane mutants \
   mutants-ci clean \
   $(addprefix synth-,$(UNITS_ALONE))
 
@@ -43,7 +43,12 @@ all: lint elab test
 FORMAT_FILES := $(wildcard rtl/*.sv rtl/checkers/*.sv rtl/macros/*.sv)
 VERIBLE_FORMAT ?= verible-verilog-format
 
-lint: format-check $(addprefix lint-,$(BUILDS))
+lint: format-check lint-wrappers $(addprefix lint-,$(BUILDS))
+
+# the gate-level wrapper is generated from the top's header, and the formal DMA wrapper copies the
+# capture top's instance
+lint-wrappers:
+	$(PYTHON) dv/gls/wrappers.py check
 
 format-check:
 	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "format: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
