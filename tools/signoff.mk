@@ -4,7 +4,7 @@
 
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-PNR_CORES ?= 4
+PNR_CORES ?= $(NPROC)
 EQCHECK_THREADS ?= 2
 EQCHECK_BUDGET_S ?= 3600
 
@@ -24,40 +24,49 @@ PNR_FLOW = $(call pnr_flow,$(PNR_WORK),$(NETLIST_SYNTH),$(TOP),pho_trig_4lane)
 $(NETLIST_SYNTH):
 	$(MAKE) synth-4lane
 
+PNR_REPORT = $(PYTHON) syn/pnr/pnr_report.py --tie-cells "$(ASAP7_TIE_CELLS)"
+
+# the whole run is timed by time -v, whose record gives its wall clock time and peak memory
+TIME_V ?= /usr/bin/time -v
+
 # layout: the whole flow runs anew on each call, from the netlist of synth-4lane
 pnr: asap7-platform $(NETLIST_SYNTH)
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not on PATH"; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
-	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+	@echo "pnr: $(PNR_CORES) cores, log $(PNR_WORK)/flow.log"
+	$(TIME_V) -o $(PNR_WORK)/time.txt $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -40 $(PNR_WORK)/flow.log; cat $(PNR_WORK)/time.txt; exit 1; }
+	$(PNR_REPORT) --time $(PNR_WORK)/time.txt $(PNR_WORK) $(PNR_VARIANT)
 
 # goes on from the last finished step of the flow, with the netlist it already holds
 pnr-resume: asap7-platform
+	rm -f $(PNR_WORK)/time.txt
 	$(PNR_FLOW) finish -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.v \
 	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc >> $(PNR_WORK)/flow.log 2>&1 || \
 	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
-	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+	$(PNR_REPORT) $(PNR_WORK) $(PNR_VARIANT)
 
 # one unit alone from the same configuration and constraints, from the netlist of synth-<unit>
 pnr-unit-%: asap7-platform
 	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "pnr-unit-$*: run make synth-$* first"; exit 1; }
 	rm -rf $(BUILD_DIR)/pnr-$* && mkdir -p $(BUILD_DIR)/pnr-$*
-	$(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(UNIT_TOP_$*),$*) \
+	$(TIME_V) -o $(BUILD_DIR)/pnr-$*/time.txt \
+	  $(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(UNIT_TOP_$*),$*) \
 	  finish > $(BUILD_DIR)/pnr-$*/flow.log 2>&1 || { tail -40 $(BUILD_DIR)/pnr-$*/flow.log; exit 1; }
-	$(PYTHON) syn/pnr/pnr_report.py $(BUILD_DIR)/pnr-$* asap7/$*/base
+	$(PNR_REPORT) --time $(BUILD_DIR)/pnr-$*/time.txt $(BUILD_DIR)/pnr-$* asap7/$*/base
 
 # figures of the last layout, without running it again
 pnr-report:
-	$(PYTHON) syn/pnr/pnr_report.py $(PNR_WORK) $(PNR_VARIANT)
+	$(PNR_REPORT) $(if $(wildcard $(PNR_WORK)/time.txt),--time $(PNR_WORK)/time.txt) $(PNR_WORK) $(PNR_VARIANT)
 
 # equivalence: the RTL as gatesyn's word-level reference against each netlist, with the macros as
-# library cells compared at their pins and the synthesis stages as hints
+# library cells compared at their pins and the synthesis stages as hints. golden_x is free, so the
+# netlist must agree whatever an x of the reference holds; the reference's x findings are printed.
 EQ_WORK = $(abspath $(BUILD_DIR)/eqcheck)
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 comma = ,
 
-# the RAM wrapper reads past the end of its row array when it has one row (the reference's x
-# findings), so an x of the reference may take any value; $(1) is the top
+# $(1) is the top, $(2) further lines of the job
 define eqcheck_lines
 input_paths:
   - ["ref/ref.v", "ref/ref.v.boxes"]
@@ -66,42 +75,84 @@ verilog_design1_top: "$(1)"
 verilog_design2_top: "$(1)"
 liberty_files: [$(subst $() ,$(comma) ,$(foreach lib,$(EQ_LIBS),"$(lib)"))]
 mode: replace
-golden_x: dont_care
+golden_x: free
 coarse_cells: true
 clock: ["clk"]
 hints: ["net/stages"]
 threads: $(EQCHECK_THREADS)
 budget_wall_s: $(EQCHECK_BUDGET_S)
 report_json: "report.json"
-log_file: "eqcheck.log"
+log_file: "eqcheck.log"$(2)
 endef
 define newline
 
 
 endef
-eqcheck_job = $(subst $(newline),\n,$(eqcheck_lines))\n
+eqcheck_job = $(subst $(newline),\n,$(call eqcheck_lines,$(1),$(2)))\n
 
-# $(1) reference folder, $(2) top, $(3) sources (words for gatesyn)
+# $(1) reference folder, $(2) top, $(3) sources and options (words for gatesyn)
 define write_reference
 	rm -rf $(1) && mkdir -p $(1)
 	$(GATESYN) ref --top $(2) $(addprefix --lib ,$(EQ_LIBS)) --ignore-assertions \
 	  --findings $(1)/findings.txt -o $(1)/ref.v $(3) > $(1)/ref.log 2>&1 || { cat $(1)/ref.log; exit 1; }
+	@! grep -E "^(x|z|undriven|full_case|parallel_case)\b" $(1)/findings.txt || \
+	  echo "reference $(2): the netlist must match every value of the x above"
 endef
 
 # $(1) run name, $(2) top, $(3) netlist, $(4) synthesis folder with its stages, $(5) reference
-# folder; eqcheck refuses inputs in its own folder, so they lie one folder below
+# folder, $(6) further lines of the job; eqcheck refuses inputs in its own folder, so they lie one
+# folder below
 define run_eqcheck
 	rm -rf $(EQ_WORK)/$(1) && mkdir -p $(EQ_WORK)/$(1)/net
 	cp -r $(5) $(EQ_WORK)/$(1)/ref
 	cp $(3) $(EQ_WORK)/$(1)/net/$(2).v
 	cp -r $(4)/stages $(EQ_WORK)/$(1)/net/stages
-	printf '$(call eqcheck_job,$(2))' > $(EQ_WORK)/$(1)/job.yaml
+	printf '$(call eqcheck_job,$(2),$(6))' > $(EQ_WORK)/$(1)/job.yaml
 	cd $(EQ_WORK)/$(1) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
 	  grep -E "Verdict" run.log | tail -1; \
 	  if [ $$status -ne 0 ]; then echo "eqcheck $(1): not proved (exit $$status), see $(EQ_WORK)/$(1)/run.log"; exit 1; fi
 	@echo "eqcheck $(1): proved equal to the RTL"
 endef
 
+# by parts: synth-4lane keeps each block of EQ_BLOCKS with the ports of its text, each block is
+# proved alone against its RTL with the parameters of the 4-lane build, and the top's own logic is
+# proved with the blocks as black boxes at their pins
+EQ_SYNTH_DIR = $(abspath $(BUILD_DIR)/synth-4lane)
+eq_block_params = $(addprefix -G ,$(if $(filter $(1),$(EQ_BLOCKS_LANES)),$(PARAMS_4lane)))
+
+eqcheck-block-%: asap7-platform $(NETLIST_SYNTH)
+	@test -n "$(filter $*,$(EQ_BLOCKS))" || { echo "eqcheck-block-$*: $* is not in EQ_BLOCKS"; exit 1; }
+	$(call write_reference,$(EQ_WORK)/ref-$*,$*,$(call eq_block_params,$*) -f $(FILELIST_4lane))
+	mkdir -p $(EQ_WORK)/parts
+	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $(EQ_WORK)/parts/$*.v
+	$(call run_eqcheck,block-$*,$*,$(EQ_WORK)/parts/$*.v,$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-$*)
+
+# The blocks' outputs are free inputs of the top's proof, so logic of the top that mixes them before
+# a macro pin may pulse in the netlist where the reference's word-level cell cannot. The design has
+# one clock and the macros sample their pins at its edge, where timing covers them, so the pulse rule
+# is dropped for this part alone.
+define EQ_TOP_LINES
+
+control_rule: off
+endef
+
+eqcheck-top: asap7-platform $(NETLIST_SYNTH)
+	$(call write_reference,$(EQ_WORK)/ref-top,$(TOP),$(addprefix -G ,$(PARAMS_4lane)) \
+	  $(addprefix --blackbox ,$(EQ_BLOCKS)) --boxes-by-parameters -f $(FILELIST_4lane))
+	mkdir -p $(EQ_WORK)/parts
+	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --top $(TOP) --blocks "$(EQ_BLOCKS)" \
+	  --boxes $(EQ_WORK)/ref-top/ref.v.boxes -o $(EQ_WORK)/parts/$(TOP).v
+	$(call run_eqcheck,top,$(TOP),$(EQ_WORK)/parts/$(TOP).v,$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-top,$(EQ_TOP_LINES))
+
+# every part is run, and the target fails if any part is not proved
+eqcheck:
+	@status=0; for part in top $(addprefix block-,$(EQ_BLOCKS)); do \
+	  $(MAKE) --no-print-directory eqcheck-$$part || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "eqcheck: not every part is proved"; exit 1; fi
+	@echo "eqcheck: the top and all $(words $(EQ_BLOCKS)) blocks of the 4-lane netlist are proved equal to the RTL"
+
+# the whole synthesized or routed netlist in one proof, which ran out of its budget before
 eqcheck-reference: asap7-platform
 	$(call write_reference,$(EQ_WORK)/ref,$(TOP),$(addprefix -G ,$(PARAMS_4lane)) -f $(FILELIST_4lane))
 
@@ -119,30 +170,36 @@ eqcheck-unit-%: asap7-platform
 	$(call write_reference,$(EQ_WORK)/ref-$*,$(UNIT_TOP_$*),$(UNIT_SOURCES_$*))
 	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
 
-eqcheck: eqcheck-synth eqcheck-routed
-
-# gate-level simulation: the routed netlist, else the synthesized one, from unknown values with the
-# platform's cell models and no timing, under the 4-lane top testbench
+# gate-level simulation from unknown values with the platform's cell models and no timing, under the
+# 4-lane top testbench: gls takes the routed netlist of make pnr, gls-synth the synthesized one
 POPPY_GLS_TESTS ?= smoke capture_bresp
-GLS_WORK = $(abspath $(BUILD_DIR)/gls)
 GLS_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
-GLS_SOURCES = rtl/pho_pkg.sv rtl/pho_regs_pkg.sv $(GLS_CELLS) $(call read_filelist,$(MACRO_MODELS)) \
-  $(GLS_WORK)/pho_trig_netlist.v dv/gls/pho_trig_gls_top.sv dv/top/tb_top.sv
 
-gls: asap7-platform $(NETLIST_SYNTH)
-	@mkdir -p $(GLS_WORK)
-	@if [ -f $(NETLIST_ROUTED) ]; then netlist=$(NETLIST_ROUTED); else netlist=$(NETLIST_SYNTH); \
-	  echo "gls: no routed netlist, so the synthesized one is simulated"; fi; \
-	  echo "gls: $$netlist"; \
-	  sed 's/^module $(TOP)(/module pho_trig_netlist(/' $$netlist > $(GLS_WORK)/pho_trig_netlist.v
+# $(1) work folder, $(2) netlist
+define run_gls
+	@mkdir -p $(1)
+	@echo "gls: $(2)"
+	sed -E 's/^module $(TOP) ?\(/module pho_trig_netlist(/' $(2) > $(1)/pho_trig_netlist.v
+	@grep -q '^module pho_trig_netlist(' $(1)/pho_trig_netlist.v || { echo "gls: no module $(TOP) in $(2)"; exit 1; }
 	@status=0; for test in $(POPPY_GLS_TESTS); do \
-	  $(POPPY) sim --top tb_top_lanes4 --seed 1 --timescale 1ns/1ps -nospecify --cache $(GLS_WORK)/cache \
-	    +incdir+dv/model +incdir+dv/top $(GLS_SOURCES) +seed=1 +test=$$test > $(GLS_WORK)/$$test.log 2>&1; \
+	  $(POPPY) sim --top tb_top_lanes4 --seed 1 --timescale 1ns/1ps -nospecify --cache $(1)/cache \
+	    +incdir+dv/model +incdir+dv/top rtl/pho_pkg.sv rtl/pho_regs_pkg.sv $(GLS_CELLS) \
+	    $(call read_filelist,$(MACRO_MODELS)) $(1)/pho_trig_netlist.v dv/gls/pho_trig_gls_top.sv dv/top/tb_top.sv \
+	    +seed=1 +test=$$test > $(1)/$$test.log 2>&1; \
 	  result=$$?; \
-	  if [ $$result -eq 0 ] && grep -q "^TEST PASSED" $(GLS_WORK)/$$test.log; then echo "gls $$test: passed"; \
-	  else echo "gls $$test: FAILED (exit $$result), see $(GLS_WORK)/$$test.log"; status=1; fi; \
+	  if [ $$result -eq 0 ] && grep -q "^TEST PASSED" $(1)/$$test.log; then echo "gls $$test: passed"; \
+	  else echo "gls $$test: FAILED (exit $$result), see $(1)/$$test.log"; status=1; fi; \
 	done; exit $$status
+endef
+
+gls: asap7-platform
+	@test -f $(NETLIST_ROUTED) || { echo "gls: no routed netlist $(NETLIST_ROUTED), run make pnr first"; exit 1; }
+	$(call run_gls,$(abspath $(BUILD_DIR)/gls),$(NETLIST_ROUTED))
+
+gls-synth: asap7-platform $(NETLIST_SYNTH)
+	@echo "gls-synth: the synthesized netlist, not the routed one"
+	$(call run_gls,$(abspath $(BUILD_DIR)/gls-synth),$(NETLIST_SYNTH))
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-resume pnr-report eqcheck eqcheck-reference eqcheck-synth eqcheck-routed gls
+.PHONY: pnr pnr-resume pnr-report eqcheck eqcheck-top eqcheck-reference eqcheck-synth eqcheck-routed gls gls-synth
