@@ -425,6 +425,7 @@ module pho_seq_top
   logic [                       1:0]                                  loop_top_chain_count_s15;
   logic [                       2:0][  OFFSET_W-1:0]                  loop_top_chain_offset_s15;
   logic                                                               loop_top_trigger_s15;
+  logic [           LEVEL_IDX_W-1:0]                                  loop_top_level;
 
   logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
 
@@ -569,9 +570,28 @@ module pho_seq_top
       .loop_top_chain_count_s15   (loop_top_chain_count_s15),
       .loop_top_chain_offset_s15  (loop_top_chain_offset_s15),
       .loop_top_trigger_s15       (loop_top_trigger_s15),
-      .loop_top_level             (seq_regs_level),
+      .loop_top_level             (loop_top_level),
       .loop_top_stopped           (seq_regs_stopped)
   );
+
+  // Keep the level that ends a single-shot run in a register of its own. When further advances of
+  // the word reach the trigger, the loop stops on the level that began the word, and a commit while
+  // stopped moves the loop to level 0, so neither is the level to read.
+  logic [LEVEL_IDX_W-1:0] trigger_level_s15;
+  logic [LEVEL_IDX_W-1:0] stop_level;
+
+  assign trigger_level_s15 = loop_top_level_s15 + LEVEL_IDX_W'(loop_top_chain_count_s15);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_level <= '0;
+    end else if (loop_top_trigger_s15) begin
+      stop_level <= trigger_level_s15;
+    end
+  end
+
+  assign seq_regs_level = !seq_regs_stopped ? loop_top_level :
+                          loop_top_trigger_s15 ? trigger_level_s15 : stop_level;
 
   // stage 16: one report per completed level, with its timestamp, and the trigger for capture
   always_ff @(posedge clk or negedge rst_n) begin

@@ -328,7 +328,7 @@ module tb_seq;
         fail($sformatf("cycle %0d: stopped status %b, expected %b", cycle, seq_tb_stopped,
                        model.armed && model.stopped));
       end
-      if (model.armed && !model.stopped && seq_tb_level !== LEVEL_IDX_W'(model.level)) begin
+      if (model.armed && seq_tb_level !== LEVEL_IDX_W'(model.level)) begin
         fail($sformatf("cycle %0d: level status %0d, expected %0d", cycle, seq_tb_level, model.level));
       end
     end

@@ -11,7 +11,9 @@ module pho_seq_checker
     input logic              [            2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
     input logic              [ NUM_LEVELS-1:0]               cfg_loop_final,
     input pho_level_report_t [ NUM_LEVELS-1:0]               seq_io_report_s16,
-    input logic                                              seq_capture_trigger_s16
+    input logic                                              seq_capture_trigger_s16,
+    input logic              [LEVEL_IDX_W-1:0]               seq_regs_level,
+    input logic                                              seq_regs_stopped
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -110,6 +112,29 @@ module pho_seq_checker
       loop_top_valid_s15 && loop_top_first_s15
   ));
 
+  // a single-shot stop reads the highest level completed in the trigger word, and holds it
+  logic                   stopped_q;
+  logic [LEVEL_IDX_W-1:0] level_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+      level_q   <= '0;
+    end else begin
+      stopped_q <= seq_regs_stopped;
+      level_q   <= seq_regs_level;
+    end
+  end
+
+  a_stop_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_regs_stopped && !stopped_q) |=>
+      seq_capture_trigger_s16 && (complete_s16 >> level_q) == NUM_LEVELS'(1));
+
+  a_stop_level_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_regs_stopped && stopped_q) |-> seq_regs_level == level_q);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -125,5 +150,7 @@ bind pho_seq_top pho_seq_checker u_seq_checker (
     .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
     .cfg_loop_final           (cfg_loop_final),
     .seq_io_report_s16        (seq_io_report_s16),
-    .seq_capture_trigger_s16  (seq_capture_trigger_s16)
+    .seq_capture_trigger_s16  (seq_capture_trigger_s16),
+    .seq_regs_level           (seq_regs_level),
+    .seq_regs_stopped         (seq_regs_stopped)
 );
