@@ -85,7 +85,10 @@ cycle W after the completion edge W, and ``armed`` is 1 from the arm cycle on
 and 0 from the disarm cycle on. A ``rearm`` written while ``armed`` is 0 gives
 no pulse. ``stopped`` and ``level`` show the sequencer's stopped flag and
 the level that will process the next reference cycle, after any pending
-restart. Both lag the reference cycle by the pipeline depth, so software reads
+restart. After a single-shot trigger, ``level`` reads the level whose
+completion was the trigger until the next arm, rearm or disarm, and a commit
+while stopped leaves it unchanged.
+Both lag the reference cycle by the pipeline depth, so software reads
 them as status, not as a timestamped record. ``commit_busy`` is 1 from cycle W of a commit through cycle
 W+19.
 

@@ -198,6 +198,14 @@ stopped after a single-shot trigger. ``seq_capture_trigger_s16`` is set in the
 report cycle (stage 16) of a word in which a final level completes, which is
 the trigger of the processing rules in the interface specification.
 
+While the sequencer is stopped, ``seq_regs_level`` reads the level that
+completed in the trigger word. The loop itself stops on the level that began
+that word and moves to level 0 at a commit, so the completed level is taken
+outside the loop from the stage 15 outputs (the loop's level plus the chain
+count) and held in a register loaded by the trigger. In the first stopped
+cycle the sum is read directly, so the level and ``seq_regs_stopped`` change
+together.
+
 Distances
 ---------
 
