@@ -2,7 +2,8 @@ module pho_deskew_fifo
   import pho_pkg::*;
 #(
     parameter int unsigned LEVEL_W   = 5,
-    parameter int unsigned CONSUME_W = 3
+    parameter int unsigned CONSUME_W = 3,
+    parameter int unsigned DEPTH     = FIFO_DEPTH
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -21,11 +22,11 @@ module pho_deskew_fifo
     output logic      [   WORD_W-1:0] fifo_shift_previous_s2
 );
 
-  // 16 unread words, the word before the head and the newest word, which is written a cycle
+  // unread words, the word before the head and the newest word, which is written a cycle
   // before its overflow is known
-  localparam int unsigned RING_DEPTH = FIFO_DEPTH + 2;
+  localparam int unsigned RING_DEPTH = DEPTH + 2;
   localparam int unsigned POINTER_W = $clog2(RING_DEPTH);
-  localparam int unsigned UNREAD_LIMIT = FIFO_DEPTH;
+  localparam int unsigned UNREAD_LIMIT = DEPTH;
   localparam int unsigned OVER_CHOICES = 4;
   localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
 

@@ -283,18 +283,6 @@ FAULTS = [
         "caught_by": ["a_head_word", "a_previous_word"],
     },
     {
-        "name": "fifo_hit_after_drop",
-        "proof": "deskew_fifo",
-        "file": "pho_deskew_fifo.sv",
-        "find": "kept_next = drop ? 3'd0 : kept_q;",
-        "replace": "kept_next = kept_q;",
-        "what": "a hit is allowed although one of the last four words was dropped",
-        "mode": "bmc",
-        "engine": "smtbmc yices",
-        "depth": 12,
-        "caught_by": "a_hit_words",
-    },
-    {
         "name": "trig_io_extra_stage",
         "proof": "latency_trig_io",
         "file": "pho_trig_io.sv",

@@ -29,7 +29,6 @@ module pho_deskew_fifo_formal
   logic               fifo_group_overflow_s2;
   logic [ WORD_W-1:0] fifo_shift_head_s2;
   logic [ WORD_W-1:0] fifo_shift_previous_s2;
-  logic               fifo_lane_intact_s2;
 
   pho_deskew_fifo #(
       .LEVEL_W  (LEVEL_W),
@@ -50,8 +49,7 @@ module pho_deskew_fifo_formal
       .fifo_group_level_s2   (fifo_group_level_s2),
       .fifo_group_overflow_s2(fifo_group_overflow_s2),
       .fifo_shift_head_s2    (fifo_shift_head_s2),
-      .fifo_shift_previous_s2(fifo_shift_previous_s2),
-      .fifo_lane_intact_s2   (fifo_lane_intact_s2)
+      .fifo_shift_previous_s2(fifo_shift_previous_s2)
   );
 
   // reset in the first cycle only
@@ -268,53 +266,6 @@ module pho_deskew_fifo_formal
       assert ((place_q < -MODEL_W'(1) && level_q > UNREAD_LIMIT - MODEL_W'(2) &&
                (consume_q == '0 || rewind_q || start_q || !keep_q)) ||
               u_fifo.storage_q[tracked_slot] == tracked_data_q);
-    end
-  end
-
-  // the last four words written since reset, for the check of the hit flag
-  localparam int unsigned RECENT = 4;
-
-  logic [WORD_W-1:0] recent_q   [RECENT];
-  logic [       2:0] recent_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recent_count_q <= '0;
-    end else if (ingress_fifo_word_s1.valid && recent_count_q != 3'(RECENT)) begin
-      recent_count_q <= recent_count_q + 3'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ingress_fifo_word_s1.valid) begin
-      recent_q[0] <= ingress_fifo_word_s1.data;
-      for (int index = 1; index < RECENT; index++) recent_q[index] <= recent_q[index-1];
-    end
-  end
-
-  // the words written since the last drop sit in order behind the write pointer, and a hit
-  // is allowed only while the four words it may need are among them
-  for (genvar index = 0; index < RECENT; index++) begin : g_recent
-    logic [POINTER_W-1:0] slot;
-    logic                 present;
-
-    assign slot = ring_index(MODEL_W'(u_fifo.write_q) - MODEL_W'(index + 1));
-    assign present = u_fifo.storage_q[slot] == recent_q[index] ||
-        (recent_count_q <= 3'(index));
-
-    always_comb begin
-      if (rst_n && INVARIANTS) begin
-        a_kept_in_order : assert (u_fifo.kept_q <= 3'(index) || present);
-      end
-      if (rst_n) begin
-        a_hit_words : assert (!fifo_lane_intact_s2 || present);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n && INVARIANTS) begin
-      a_kept_range : assert (u_fifo.kept_q <= 3'(RECENT));
     end
   end
 
