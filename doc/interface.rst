@@ -500,13 +500,6 @@ t_first to t_first+10. A lane that hits again keeps its first hit. The lock
 cycle t_lock is the cycle of the first hit of the last lane to hit. A one-lane
 group locks on its first hit.
 
-A hit does not count when the lane dropped its hit word or any of the three
-valid words before it (see `Deskew FIFO`_), and the lane then waits for its
-next marker instance. The FIFO stores no dropped word, so it holds the words
-before such a hit out of order and cannot place the lane's read pointer on
-them. This can only happen in a search that a realign command starts right
-after a held group overflowed.
-
 If some lane has not hit by the end of cycle t_first+10, ``error_event`` is set
 and a new search starts in cycle t_first+11.
 
