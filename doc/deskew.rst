@@ -165,6 +165,18 @@ cycle. The next word written therefore never lands on a word that will still
 be read. An overflow in any other state keeps the word, and the group clears
 the level in the same cycle.
 
+After a drop the entries before the newest word are older words of the lane,
+not the words received just before it. If a realign follows and a lane hits
+within three words of its last drop, the read pointer is still placed by its
+distance from the write pointer, so the hit word and every later word are read
+in order, but the word holding the marker's first bit and the word before it
+can be stale. No aligned word ever contains them. The first aligned word
+delivered begins after the reference lane's hit word, so every lane supplies
+bits that follow its own marker's last bit, which lie in its hit word or
+later. A hit therefore counts whatever the lane dropped before it, and
+``deskew_realign_drop`` checks such locks against the transmitter with a
+common gap in settle, when settle discards the fewest words.
+
 In SEARCH the first lane to hit holds at most 4 unread words at its hit (k = 2)
 and gains at most one word per cycle until the last lane hits, 10 cycles later
 at most, so it holds at most 14.
