@@ -717,6 +717,133 @@ module tb_deskew;
     end
   endtask
 
+  // received bit of lane l that carries transmitted bit tx, searched back over the last words
+  function automatic longint received_at(int unsigned l, longint tx);
+    longint last = longint'(phy.lanes[l].bit_tx.size()) - 1;
+    for (longint r = last; r >= 0 && r > last - 64 * 32; r--) begin
+      if (phy.lanes[l].bit_tx[r] == tx) return r;
+    end
+    return -1;
+  endfunction
+
+  // the marker's last bit lies in the lane's word `ahead` words after the next one it sends, or
+  // before it for a negative count
+  function automatic bit marker_end_ahead(int unsigned l, int ahead);
+    int unsigned k;
+    longint first = phy.lanes[l].tx_position() + 32 * ahead;
+    for (longint i = first; i < first + 32; i++) begin
+      if (phy.lanes[l].is_marker_ui(i, k) && k == phy.lanes[l].marker_len - 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a delivered word of group 0 against the transmitter: the reference lane's word is one of its
+  // received words, and every other lane holds the bits sent with it
+  function automatic void check_tx_word(int unsigned lanes, ref longint ref_word);
+    int unsigned ref_lane = align_s3[0].ref_lane;
+    longint tx;
+    if (ref_word < 0) begin
+      for (longint w = longint'(phy.lanes[ref_lane].words()) - 1;
+           w >= 0 && w >= longint'(phy.lanes[ref_lane].words()) - 24; w--) begin
+        if (phy.lanes[ref_lane].word_data[w] == aligned_word_s3[ref_lane].data) begin
+          ref_word = w;
+          break;
+        end
+      end
+      check(ref_word >= 0, $sformatf("reference lane %0d word %08h is none of its last received words",
+                                     ref_lane, aligned_word_s3[ref_lane].data));
+      if (ref_word < 0) return;
+    end else begin
+      ref_word++;
+      check(aligned_word_s3[ref_lane].data == phy.lanes[ref_lane].word_data[ref_word],
+            $sformatf("reference lane %0d data %08h, received word %0d is %08h", ref_lane,
+                      aligned_word_s3[ref_lane].data, ref_word, phy.lanes[ref_lane].word_data[ref_word]));
+    end
+    tx = phy.lanes[ref_lane].bit_tx[32 * ref_word];
+    for (int unsigned l = 0; l < lanes; l++) begin
+      longint r = received_at(l, tx);
+      bit [31:0] data;
+      check(r >= 0, $sformatf("lane %0d never received transmitted bit %0d", l, tx));
+      if (r < 0) continue;
+      for (int k = 0; k < 32; k++) data[k] = phy.lanes[l].rx_data_bit(r + k);
+      check(aligned_word_s3[l].valid && aligned_word_s3[l].data == data,
+            $sformatf("lane %0d aligned data %08h, transmitted with reference word %0d: %08h", l,
+                      aligned_word_s3[l].data, ref_word, data));
+    end
+  endfunction
+
+  // a held group whose lanes drop a word in every cycle is realigned a few words before a marker
+  // ends on a dropping lane, and a common gap follows the hit of the last lane, so that settle
+  // discards few words; the FIFO of a dropping lane holds stale words before its hit word, which
+  // must never reach an aligned word
+  task automatic test_realign_drop();
+    localparam int unsigned LANES_USED = 4;
+    localparam int unsigned PERIOD = 40;
+    bit [63:0] marker = random_marker();
+    int unsigned early_skew = $urandom_range(31);
+    phy.lanes[0].skew_ui = 200 + $urandom_range(56);
+    for (int l = 1; l < LANES_USED; l++) phy.lanes[l].skew_ui = early_skew;
+    phy_group(0, LANES_USED, marker, 64, PERIOD, 100, 0);
+    apply_reset(4);
+    run(3);
+    enable_group(0, make_group(0, LANES_USED, marker, 64, 0, 1'b0));
+    run_until_locked(0, 600);
+    run(50);
+
+    // the stopped lane loses words and its group drops words, which the bench's count of
+    // unread words leaves out, so the group is checked against the transmitter alone
+    loose[0]       = 1'b1;
+    loose_start[0] = cycle;
+    spurious[0]    = 1'b1;
+
+    for (int trial = 0; trial < 18; trial++) begin
+      int ahead = trial % 3 - 3;
+      int gap_after = (trial / 3) % 3 + 3;
+      int unsigned wait_cycles = 0;
+      longint ref_word = -1;
+      int words = 0;
+
+      // lane 0 stops, the others fill to 16 unread words and then drop every word until the
+      // realign, and lane 0 resumes right after it
+      phy.lanes[0].stopped = 1'b1;
+      run(40);
+      check(align_s3[0].state == ALIGN_LOCKED && align_s3[0].lost,
+            $sformatf("trial %0d: group 0 is not held lost before the realign", trial));
+      while (!marker_end_ahead(1, ahead)) begin
+        step();
+        if (++wait_cycles > 2 * PERIOD) $fatal(1, "%s: no marker on lane 1", test_name);
+      end
+      realign[0] = 1'b1;
+      step();
+      phy.lanes[0].stopped = 1'b0;
+
+      // all lanes pause once the marker of lane 0 is in
+      wait_cycles = 0;
+      while (!marker_end_ahead(0, -gap_after)) begin
+        step();
+        if (++wait_cycles > 2 * PERIOD) $fatal(1, "%s: no marker on lane 0", test_name);
+      end
+      phy.set_domain(0, LANES_USED, 0, 0, 0);
+      run(30);
+      phy.set_domain(0, LANES_USED, 0, 100, 0);
+
+      wait_cycles = 0;
+      while (words < 40) begin
+        step();
+        if (align_s3[0].state == ALIGN_LOCKED && align_s3[0].word_valid && !align_s3[0].lost) begin
+          check_tx_word(LANES_USED, ref_word);
+          words++;
+        end
+        if (++wait_cycles > 1000) begin
+          fail($sformatf("trial %0d: group 0 did not lock again", trial));
+          break;
+        end
+      end
+      $display("%s: trial %0d realigned %0d words before a marker end, gap %0d words after it, %0d words checked",
+               test_name, trial, -ahead, gap_after, words);
+    end
+  endtask
+
   // a restarted search whose last lane to hit stops right after its hit, so the others fill
   // during settle, where every cycle drains no word while the stopped lane holds one
   task automatic settle_fill(int unsigned g, int unsigned target, output longint resume_cycle);
@@ -1285,6 +1412,7 @@ module tb_deskew;
       "deskew_fifo_settle": test_fifo_state("settle");
       "deskew_fifo_search": test_fifo_search();
       "deskew_ingress_gap": test_ingress_gap();
+      "deskew_realign_drop": test_realign_drop();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
