@@ -119,59 +119,23 @@ module tb_deskew;
     for (int l = 0; l < LANES; l++) begin
       longint unread;
       if (!model.in_group(g, l)) continue;
-      unread = longint'(model.lane_words[l]) - pho_ref_align::floor_div(32 * n + model.lane_delta[l], 32);
+      unread = longint'(model.kept_words(l)) - pho_ref_align::floor_div(32 * n + model.lane_delta[l], 32);
       if (unread > most) most = int'(unread);
     end
     return most;
   endfunction
 
-  // a held group drops the word of a 17th unread word, so its lanes are checked against the
-  // words they keep: raw word indices dropped per lane, in order
+  // a held group drops the word of a 17th unread word; the model takes its aligned words from
+  // the words each lane keeps, and the drops are counted here per group
   bit          drop_check[GROUPS];
   bit          overflow_expected[GROUPS];
-  longint      dropped[LANES][$];
   int          drop_total[GROUPS];
 
-  function automatic longint kept_to_raw(int unsigned l, longint kept);
-    longint raw = kept;
-    foreach (dropped[l][i]) if (dropped[l][i] <= raw) raw++;
-    return raw;
-  endfunction
-
-  function automatic bit [31:0] kept_bits(int unsigned l, longint start);
-    bit [63:0] pair;
-    longint w = start >>> 5;
-    int unsigned shift = start & 31;
-    pair[31:0]  = phy.lanes[l].word_data[kept_to_raw(l, w)];
-    pair[63:32] = (shift != 0) ? phy.lanes[l].word_data[kept_to_raw(l, w + 1)] : 32'h0;
-    return 32'(pair >> shift);
-  endfunction
-
-  // unread words of every lane by the specification's count over the kept words, the drops of
-  // this cycle, and the aligned words that follow from the kept words
-  function automatic void follow_drops(ref expect_t e);
+  function automatic void count_drops();
     for (int g = 0; g < GROUPS; g++) begin
-      longint n;
-      bit held;
-      if (!drop_check[g]) continue;
-      if (model.align[g].state != ALIGN_LOCKED) begin
-        for (int l = 0; l < LANES; l++) if (model.in_group(g, l)) dropped[l].delete();
-        continue;
-      end
-      held = !group_cfg[g].auto_realign;
-      n = (model.word_index[g] >= 0) ? model.word_index[g] : model.next_word[g];
-      for (int l = 0; l < LANES; l++) begin
-        longint kept;
-        longint unread;
-        if (!model.in_group(g, l)) continue;
-        kept = longint'(model.lane_words[l]) - dropped[l].size();
-        unread = kept - pho_ref_align::floor_div(32 * n + model.lane_delta[l], 32);
-        if (held && model.lane_valid[l] && unread > FIFO_DEPTH) begin
-          dropped[l].push_back(longint'(model.lane_words[l]) - 1);
-          drop_total[g]++;
-        end
-        if (e.word[l].valid) e.word[l].data = kept_bits(l, 32 * n + model.lane_delta[l]);
-      end
+      int total = 0;
+      for (int l = 0; l < LANES; l++) if (model.in_group(g, l)) total += int'(model.dropped_count[l]);
+      drop_total[g] = total;
     end
   endfunction
 
@@ -331,7 +295,7 @@ module tb_deskew;
       for (int l = 0; l < LANES; l++) model.down_limit[l] = lane_cfg[l].down_limit;
       model.step(cycle);
       for (int l = 0; l < LANES; l++) e.word[l] = model.word[l];
-      follow_drops(e);
+      count_drops();
       for (int g = 0; g < GROUPS; g++) begin
         e.align[g] = model.align[g];
         state_seen[g][cycle] = model.align[g].state;
