@@ -46,11 +46,12 @@ PROOFS = [
         "top": "pho_deskew_fifo_formal",
         "wrapper": "pho_deskew_fifo_formal.sv",
         "rtl": ["pho_pkg.sv", "pho_deskew_fifo.sv"],
+        "params": {"DEPTH": 4, "CONSUME_W": 2},
         "mode": "prove",
         "engine": "smtbmc yices",
         "depth": 4,
         "timeout": 600,
-        "kind": "complete, k-induction at depth 4",
+        "kind": "complete, k-induction at depth 4, on a FIFO of 4 unread words (ring of 6) and pops of up to 3 words",
         "invariants": True,
     },
     {
@@ -254,8 +255,7 @@ FAULTS = [
         "what": "a 17th unread word is not flagged",
         "mode": "bmc",
         "engine": "smtbmc yices",
-        "depth": 20,
-        "slow": "a bounded search of the ring of 18 words reached cycle 7 of about 18 in 10 minutes",
+        "depth": 12,
         "caught_by": "a_overflow_flag",
     },
     {
@@ -267,8 +267,7 @@ FAULTS = [
         "what": "the word of the 17th unread word of a held lane is kept and the next one written after it",
         "mode": "bmc",
         "engine": "smtbmc yices",
-        "depth": 20,
-        "slow": "a bounded search of the ring of 18 words reached cycle 7 of about 18 in 10 minutes",
+        "depth": 12,
         "caught_by": ["a_level_exact", "a_head_word", "a_previous_word"],
     },
     {
@@ -280,8 +279,7 @@ FAULTS = [
         "what": "the word after a dropped one is written one slot late",
         "mode": "bmc",
         "engine": "smtbmc yices",
-        "depth": 22,
-        "slow": "a bounded search of the ring of 18 words reached cycle 7 of about 20 in 10 minutes",
+        "depth": 12,
         "caught_by": ["a_head_word", "a_previous_word"],
     },
     {

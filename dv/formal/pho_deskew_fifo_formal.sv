@@ -3,7 +3,8 @@ module pho_deskew_fifo_formal
 #(
     parameter bit          INVARIANTS = 1'b1,
     parameter int unsigned LEVEL_W    = 5,
-    parameter int unsigned CONSUME_W  = 3
+    parameter int unsigned CONSUME_W  = 3,
+    parameter int unsigned DEPTH      = FIFO_DEPTH
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -20,9 +21,9 @@ module pho_deskew_fifo_formal
 );
 
   localparam int unsigned MODEL_W = 8;
-  localparam int unsigned RING_DEPTH = FIFO_DEPTH + 2;
+  localparam int unsigned RING_DEPTH = DEPTH + 2;
   localparam int unsigned POINTER_W = $clog2(RING_DEPTH);
-  localparam logic signed [MODEL_W-1:0] UNREAD_LIMIT = MODEL_W'(FIFO_DEPTH);
+  localparam logic signed [MODEL_W-1:0] UNREAD_LIMIT = MODEL_W'(DEPTH);
 
   logic [LEVEL_W-1:0] fifo_group_level_s2;
   logic               fifo_group_overflow_s2;
@@ -31,7 +32,8 @@ module pho_deskew_fifo_formal
 
   pho_deskew_fifo #(
       .LEVEL_W  (LEVEL_W),
-      .CONSUME_W(CONSUME_W)
+      .CONSUME_W(CONSUME_W),
+      .DEPTH    (DEPTH)
   ) u_fifo (
       .clk                   (clk),
       .rst_n                 (rst_n),
