@@ -126,3 +126,5 @@ class VerilatorCoverage(Verilator):
 SIMULATORS = {simulator.name: simulator
               for simulator in (Poppy(), Verilator(), VerilatorOptimized(), VerilatorCoverage())}
 ORDER = [TEAM, "verilator"]
+# long runs such as the regression: the team simulator and the optimized Verilator build
+LONG_RUNS = [TEAM, "verilator-opt"]
