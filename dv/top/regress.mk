@@ -4,13 +4,10 @@ REGRESS_SEEDS ?= 200
 REGRESS_FIRST ?= 1000
 REGRESS_CYCLES ?= 6000
 REGRESS_JOBS ?= 2
-# C++ optimization of the Verilator models, so that the long seeds end within the time limit
-REGRESS_CXX_OPT ?= -O1
 REGRESS_ARGS ?=
 
 .PHONY: regress
 
 regress:
 	$(PYTHON) dv/top/regress.py --seeds $(REGRESS_SEEDS) --first $(REGRESS_FIRST) \
-	  --cycles $(REGRESS_CYCLES) --jobs $(REGRESS_JOBS) --out $(BUILD_DIR)/regress \
-	  --cxx-opt="$(REGRESS_CXX_OPT)" $(REGRESS_ARGS)
+	  --cycles $(REGRESS_CYCLES) --jobs $(REGRESS_JOBS) --out $(BUILD_DIR)/regress $(REGRESS_ARGS)

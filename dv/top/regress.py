@@ -9,6 +9,8 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+import simulators  # noqa: E402
 
 # knob sets, taken in turn by the seeds
 PROFILES = [
@@ -30,26 +32,6 @@ COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_
 UNREACHABLE = {"overflow_search"}
 COUNTER_LINE = re.compile(r"^regress: counters (.*)$")
 
-# Runs the test runner with the C++ optimization of Verilator's models set to argv[1]. The
-# simulator options are a list in tools/simulators.py, patched here in the runner's own process.
-LAUNCH = """
-import os, runpy, sys
-root = sys.argv[1]
-level = sys.argv[2]
-sys.path.insert(0, os.path.join(root, "tools"))
-import simulators
-flags = "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=%s" % (level, level)
-options = simulators.VERILATOR_OPTIONS
-if "-MAKEFLAGS" in options:
-    options[options.index("-MAKEFLAGS") + 1] = flags
-else:
-    options += ["-MAKEFLAGS", flags]
-runner = os.path.join(root, "dv", "run_tests.py")
-sys.argv = [runner] + sys.argv[3:]
-runpy.run_path(runner, run_name="__main__")
-"""
-
-
 def read_counters(log):
     try:
         with open(log, errors="replace") as handle:
@@ -68,12 +50,11 @@ def main():
     parser.add_argument("--seeds", type=int, default=200, help="number of seeds")
     parser.add_argument("--first", type=int, default=1000, help="first seed")
     parser.add_argument("--cycles", type=int, default=6000, help="traffic cycles of each run")
-    parser.add_argument("--sim", action="append", help="simulator (repeatable, default every one)")
+    parser.add_argument("--sim", action="append",
+                        help="simulator (repeatable, default the team simulator and optimized Verilator)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=3600.0, help="seconds a run may take")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "regress"))
-    parser.add_argument("--cxx-opt", default="-O1",
-                        help="C++ optimization of Verilator's models, empty to keep the runner's")
     args = parser.parse_args()
     if args.seeds < 1:
         sys.exit("regress: --seeds must be at least 1")
@@ -98,14 +79,10 @@ def main():
     results = os.path.join(out, "results.json")
     if os.path.exists(results):
         os.remove(results)
-    if args.cxx_opt:
-        command = [sys.executable, "-c", LAUNCH, ROOT, args.cxx_opt]
-    else:
-        command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py")]
-    command += ["--lists", listing,
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--lists", listing,
                "--out", out, "--jobs", str(args.jobs), "--timeout", str(args.timeout),
                "--results", results, "--show", "^regress: [0-9]+ groups"]
-    for simulator in args.sim or []:
+    for simulator in args.sim or simulators.LONG_RUNS:
         command += ["--sim", simulator]
     status = subprocess.run(command, cwd=ROOT).returncode
 
