@@ -266,9 +266,10 @@ class pho_ref_align;
     return (count < 0) ? 0 : int'(count);
   endfunction
 
-  // A lane over the FIFO limit loses its word of this cycle from the FIFO stream, which the
-  // aligned words are taken from. The word stays in the PHY record, because bit counts, marker
-  // hits and the lane's word count include it.
+  // Only a group held lost (LOCKED, auto_realign 0) keeps reading its stored words, so only
+  // there does the lane lose its word of this cycle from the FIFO stream. Everywhere else the
+  // stored words are discarded and the next search may need the word. The PHY record always
+  // keeps it, because bit counts, marker hits and the lane's word count include it.
   function bit overflow(int unsigned g, int unsigned l, int unsigned unread);
     if (unread > lane_unread_peak[l]) lane_unread_peak[l] = unread;
     if (unread <= pho_pkg::FIFO_DEPTH || !lane_valid[l]) begin
@@ -277,7 +278,7 @@ class pho_ref_align;
     end
     overflow_count[g]++;
     last_overflow_cycle[g] = phy.lanes[l].word_cycle[lane_words[l] - 1];
-    if (!keep_lost_word) begin
+    if (!keep_lost_word && state[g] == pho_pkg::ALIGN_LOCKED && !cfg[g].auto_realign) begin
       void'(kept_map[l].pop_back());
       dropped_count[l]++;
       lane_unread[l] = unread - 1;
