@@ -38,6 +38,8 @@ class pho_ref_align;
   longint      kept_marker[LANES];
   longint      ui_offset[GROUPS];
   int unsigned dropped_count[LANES];
+  longint      overflow_word[LANES];
+  longint      dropped_word[LANES];
   bit          keep_lost_word;
 
   // group state
@@ -118,6 +120,8 @@ class pho_ref_align;
       kept_map[l].delete();
       kept_marker[l]      = 0;
       dropped_count[l]    = 0;
+      overflow_word[l]    = -1;
+      dropped_word[l]     = -1;
     end
     keep_lost_word = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
@@ -278,9 +282,11 @@ class pho_ref_align;
     end
     overflow_count[g]++;
     last_overflow_cycle[g] = phy.lanes[l].word_cycle[lane_words[l] - 1];
+    overflow_word[l] = longint'(lane_words[l]) - 1;
     if (!keep_lost_word && state[g] == pho_pkg::ALIGN_LOCKED && !cfg[g].auto_realign) begin
       void'(kept_map[l].pop_back());
       dropped_count[l]++;
+      dropped_word[l] = longint'(lane_words[l]) - 1;
       lane_unread[l] = unread - 1;
     end
     if (verbose) $display("ref_align: group %0d lane %0d overflows with %0d unread words", g, l, unread);

@@ -1038,11 +1038,12 @@
         fail($sformatf("test: lane 0 held at most %0d unread words, wanted %0d", model.align.lane_unread_peak[0], target));
       end
       if (model.align.overflow_count[0] - overflows != want_overflows ||
-          model.align.dropped_count[0] - dropped != want_overflows ||
+          model.align.dropped_count[0] - dropped != (held_lost ? want_overflows : 0) ||
           model.align.loss_count[0] - losses != want_losses) begin
         fail($sformatf("model: %0d overflows, %0d lost words and %0d losses at %0d unread words, wanted %0d, %0d and %0d",
                        model.align.overflow_count[0] - overflows, model.align.dropped_count[0] - dropped,
-                       model.align.loss_count[0] - losses, target, want_overflows, want_overflows, want_losses));
+                       model.align.loss_count[0] - losses, target, want_overflows, held_lost ? want_overflows : 0,
+                       want_losses));
       end
       $display("%0d: %s: lane 1 held %0d cycles, %0d words lost, last overflow %0d, last loss %0d, state %0s, lost %0b",
                edge_count, what, held, model.align.dropped_count[0] - dropped, model.align.last_overflow_cycle[0],
@@ -1333,6 +1334,219 @@
     final_checks(4);
   endtask
 
+  // two lanes, lane 1 the later one, markers 100 words apart and no marker monitor, so that a
+  // marker forced between two PHY instances can be the one a search hits
+  task automatic plan_marker_setup(input bit auto_realign);
+    int unsigned skews[] = '{0, 192};
+    phy_group(0, 2, skews, 100, 0, 1600, 100);
+    apply_reset(4);
+    axi_port_checks = 1'b1;
+    memory_timing(100, 100, 0);
+    set_lane(0, 1'b0, 1'b0, 0);
+    set_lane(1, 1'b0, 1'b1, 0);
+    set_group(0, 0, 2, 64, 0, auto_realign);
+    enable_group(0, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h5, 64'h7, 8, 1'b0);
+    set_matcher(4, 64'h9, 64'hF, 8, 1'b0);
+    capture_levels(1, 1'b0);
+    command(CMD_COMMIT);
+    capture_settings(1'b1, 2000, CAPTURE_BASE);
+    wait_locked(0, 800);
+    wait_cycles(40);
+  endtask
+
+  // wait until no PHY marker lies between lane 1 and 1200 UI ahead of lane 0
+  task automatic plan_wait_clear();
+    forever begin
+      bit clear = 1'b1;
+      int unsigned k;
+      @(negedge clk);
+      for (longint i = phy.lanes[1].tx_position() - 64; i < phy.lanes[0].tx_position() + 1200; i++) begin
+        if (phy.lanes[0].is_marker_ui(i, k)) begin
+          clear = 1'b0;
+          break;
+        end
+      end
+      if (clear) break;
+    end
+  endtask
+
+  // lane 1 held until lane 0 holds 16 unread words, then both lanes held
+  task automatic plan_fill(input int unsigned limit, output int unsigned held);
+    held = 0;
+    phy.hold[1] = 1'b1;
+    @(negedge clk);
+    while (plan_next_unread() < int'(FIFO_DEPTH) && held < limit) begin
+      held++;
+      @(negedge clk);
+    end
+    phy.hold[0] = 1'b1;
+  endtask
+
+  // lane 0 held until lane 1 has sent as many words, which restores the PHY skew
+  task automatic plan_catch_up();
+    phy.hold[1] = 1'b0;
+    phy.hold[0] = 1'b1;
+    @(negedge clk);
+    while (phy.lanes[0].words() > phy.lanes[1].words()) @(negedge clk);
+    phy.hold[0] = 1'b0;
+  endtask
+
+  // the 64-bit marker forced on both lanes, its first bit `words` words past lane 0's next word
+  function automatic longint plan_force_marker(input int unsigned words, input int unsigned offset);
+    longint ui = phy.lanes[0].tx_position() + 32 * longint'(words) + offset;
+    phy.force_range(0, 2, ui, MARKER, 64);
+    return ui;
+  endfunction
+
+  // an overflow in SETTLE or in LOCKED with auto_realign, in a cycle whose lane 0 word holds the
+  // first bit of a forced marker or is the word before it, so that the search that follows
+  // hits that marker
+  task automatic test_plan_overflow_marker();
+    bit settles[4] = '{1'b1, 1'b1, 1'b0, 1'b0};
+    bit befores[4] = '{1'b0, 1'b1, 1'b0, 1'b1};
+    int unsigned offsets[4] = '{9, 20, 0, 27};
+    int unsigned reached = 0;
+    plan_marker_setup(1'b1);
+    plan_check_events(0, 4'b0000, "locked");
+    foreach (settles[round]) begin
+      int unsigned held;
+      int unsigned losses;
+      int unsigned errors;
+      int unsigned overflows;
+      int unsigned dropped;
+      longint word;
+      pho_align_state_e seen;
+      string what = $sformatf("overflow in %s, marker %s the overflow word at offset %0d",
+                              settles[round] ? "SETTLE" : "LOCKED", befores[round] ? "after" : "beginning in",
+                              offsets[round]);
+      capture_arm(CMD_ARM);
+      wait_cycles(20 + $urandom_range(20));
+      losses    = model.align.loss_count[0];
+      errors    = model.align.error_count[0];
+      overflows = model.align.overflow_count[0];
+      dropped   = model.align.dropped_count[0];
+      plan_wait_clear();
+      if (settles[round]) begin
+        realign_group(0);
+        while (model.align.state[0] != ALIGN_SETTLE) @(negedge clk);
+      end
+
+      // fill, then one lane 0 word into the full FIFO
+      plan_fill(24, held);
+      word = phy.lanes[0].words();
+      void'(plan_force_marker(befores[round], offsets[round]));
+      phy.hold[0] = 1'b0;
+      @(negedge clk);
+      phy.hold[0] = 1'b1;
+      @(negedge clk);
+      seen = model.align.align[0].state;
+      checks++;
+      if (model.align.overflow_count[0] != overflows + 1 || model.align.overflow_word[0] != word ||
+          seen != (settles[round] ? ALIGN_SETTLE : ALIGN_LOCKED)) begin
+        fail($sformatf("test: %s: %0d overflows, last on word %0d in %0s, wanted one on word %0d", what,
+                       model.align.overflow_count[0] - overflows, model.align.overflow_word[0], seen.name(), word));
+      end
+      if (model.align.dropped_count[0] != dropped) fail($sformatf("model: %s: the overflow word was dropped", what));
+      plan_catch_up();
+
+      wait_locked(0, 1500);
+      checks++;
+      if (pho_ref_align::floor_div(model.align.lane_marker[0], 32) == word + befores[round] &&
+          model.align.lock_count[0] > 0) begin
+        reached++;
+      end else begin
+        fail($sformatf("test: %s: lane 0 locked on a marker at bit %0d, overflow word %0d", what,
+                       model.align.lane_marker[0], word));
+      end
+      $display("%0d: %s: lane 1 held %0d cycles, overflow word %0d in %0s, new lock on lane 0 marker bit %0d (word %0d)",
+               edge_count, what, held, word, seen.name(), model.align.lane_marker[0],
+               pho_ref_align::floor_div(model.align.lane_marker[0], 32));
+      plan_unread_close(what, losses, errors);
+    end
+    checks++;
+    if (reached != 4) fail($sformatf("test: %0d of 4 rounds locked on the marker of the overflow word", reached));
+    capture_end_checks(4, 4);
+  endtask
+
+  // a group held lost drops words on lane 0, then a realign lands one or two valid lane 0 words
+  // after the last drop, with a marker forced so that its first word or the word before it is
+  // the last dropped word
+  task automatic test_plan_drop_realign();
+    int unsigned drops[3] = '{1, 2, 3};
+    int unsigned afters[3] = '{1, 2, 1};
+    bit befores[3] = '{1'b0, 1'b1, 1'b1};
+    int unsigned offsets[3] = '{11, 6, 30};
+    int unsigned reached = 0;
+    plan_marker_setup(1'b0);
+    plan_check_events(0, 4'b0000, "locked");
+    foreach (drops[round]) begin
+      int unsigned held;
+      int unsigned losses;
+      int unsigned errors;
+      int unsigned dropped;
+      longint last;
+      longint between;
+      string what = $sformatf("%0d dropped words, realign %0d words later, marker %s the last dropped word",
+                              drops[round], afters[round], befores[round] ? "after" : "beginning in");
+      capture_arm(CMD_ARM);
+      wait_cycles(20 + $urandom_range(20));
+      losses  = model.align.loss_count[0];
+      errors  = model.align.error_count[0];
+      dropped = model.align.dropped_count[0];
+      plan_wait_clear();
+
+      // drops, then lane 1 alone for a cycle so that the next lane 0 words find room
+      plan_fill(24, held);
+      last = phy.lanes[0].words() + drops[round] - 1;
+      void'(plan_force_marker(drops[round] - 1 + befores[round], offsets[round]));
+      phy.hold[0] = 1'b0;
+      repeat (drops[round]) @(negedge clk);
+      phy.hold[0] = 1'b1;
+      phy.hold[1] = 1'b0;
+      @(negedge clk);
+      phy.hold[0] = 1'b0;
+      repeat (afters[round]) @(negedge clk);
+      phy.hold[0] = 1'b1;
+      @(negedge clk);
+      checks++;
+      if (model.align.dropped_count[0] - dropped != drops[round] || model.align.dropped_word[0] != last ||
+          !model.align.lost[0]) begin
+        fail($sformatf("test: %s: %0d words dropped, the last %0d, lost %0b, wanted %0d up to word %0d", what,
+                       model.align.dropped_count[0] - dropped, model.align.dropped_word[0], model.align.lost[0],
+                       drops[round], last));
+      end
+
+      // realign while lane 0 is held, then the skew restored
+      realign_group(0);
+      while (model.align.state[0] != ALIGN_SEARCH) @(negedge clk);
+      between = longint'(phy.lanes[0].words()) - 1 - last;
+      checks++;
+      if (between != afters[round] || model.align.dropped_word[0] != last) begin
+        fail($sformatf("test: %s: %0d lane 0 words between the last drop and the realign", what, between));
+      end
+      while (phy.lanes[0].words() > phy.lanes[1].words()) @(negedge clk);
+      phy.hold[0] = 1'b0;
+
+      wait_locked(0, 1500);
+      checks++;
+      if (pho_ref_align::floor_div(model.align.lane_marker[0], 32) == last + befores[round]) begin
+        reached++;
+      end else begin
+        fail($sformatf("test: %s: lane 0 locked on a marker at bit %0d, last dropped word %0d", what,
+                       model.align.lane_marker[0], last));
+      end
+      $display("%0d: %s: lane 1 held %0d cycles, last dropped word %0d, realign after %0d words, new lock on lane 0 marker bit %0d (word %0d)",
+               edge_count, what, held, last, between, model.align.lane_marker[0],
+               pho_ref_align::floor_div(model.align.lane_marker[0], 32));
+      plan_unread_close(what, losses, errors);
+    end
+    checks++;
+    if (reached != 3) fail($sformatf("test: %0d of 3 rounds locked on the marker of a dropped word", reached));
+    capture_end_checks(3, 3);
+  endtask
+
   task automatic run_plan_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1359,6 +1573,8 @@
       "plan_unread_search": test_plan_unread_search();
       "plan_skew_extreme": test_plan_skew_extreme();
       "plan_gap_saturation": test_plan_gap_saturation();
+      "plan_overflow_marker": test_plan_overflow_marker();
+      "plan_drop_realign": test_plan_drop_realign();
       default: found = 1'b0;
     endcase
   endtask
