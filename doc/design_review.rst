@@ -96,8 +96,10 @@ fix now in the specification and the test or run that covers it.
      - The whole 4-lane block is laid out first. If it does not close, the
        layout runs unit by unit from one configuration and constraint file,
        and the README says which.
-     - ``make pnr`` (two attempts on the whole 4-lane block, both stopped
-       out of memory in global placement), then ``make pnr-unit-capture``
+     - ``make pnr`` (two attempts on the whole 4-lane block beside other
+       jobs, both stopped out of memory in global placement, and not yet run
+       alone on the machine), then ``make pnr-unit-capture`` (routed, hold
+       missed at the fast corner)
    * - 10
      - After a restart, the minimum distance was measured from the restart
        boundary, so an event early in the next word was dropped and a trigger
