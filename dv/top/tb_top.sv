@@ -10,6 +10,42 @@
 `include "pho_axi_mem.svh"
 `include "pho_top_phy.svh"
 
+// APB host requests, served by the edge process of tb_top
+interface pho_apb_request_if (
+  input logic clk
+);
+  timeunit 1ns;
+  timeprecision 100ps;
+
+  bit          valid;
+  bit          done;
+  bit          after_reset;
+  bit          write;
+  logic [15:0] addr;
+  logic [31:0] data;
+  logic [3:0]  strb;
+endinterface
+
+// The handshake waits live in a class because Verilator inlines a module task at every call
+// site and keeps a class method as one function. The members are static because a constructed
+// object would take a seed from the process that builds it and shift every test's random draws.
+class pho_apb_host;
+  static virtual pho_apb_request_if bus;
+
+  static task transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                input logic [3:0] strb, input bit after_reset);
+    while (bus.valid) @(posedge bus.clk);
+    bus.write       = write;
+    bus.addr        = addr;
+    bus.data        = data;
+    bus.strb        = strb;
+    bus.after_reset = after_reset;
+    bus.done        = 1'b0;
+    bus.valid       = 1'b1;
+    wait (bus.done);
+  endtask
+endclass
+
 module tb_top #(
   parameter int unsigned NUM_LANES = 16,
   parameter bit DICT_EN = 1'b1,
@@ -155,14 +191,8 @@ module tb_top #(
     APB_ACCESS
   } apb_phase_e;
 
-  apb_phase_e      apb_phase;
-  bit              request_valid;
-  bit              request_done;
-  bit              request_after_reset;
-  bit              request_write;
-  logic [15:0]     request_addr;
-  logic [31:0]     request_data;
-  logic [3:0]      request_strb;
+  apb_phase_e        apb_phase;
+  pho_apb_request_if apb_request (.clk(clk));
 
   // register images kept by the tests
   logic [31:0]     group_word[NUM_GROUPS];
@@ -398,24 +428,24 @@ module tb_top #(
 
     // APB host
     if (completed) begin
-      request_done  = 1'b1;
-      request_valid = 1'b0;
-      apb_phase     = APB_IDLE;
+      apb_request.done  = 1'b1;
+      apb_request.valid = 1'b0;
+      apb_phase         = APB_IDLE;
       psel    <= 1'b0;
       penable <= 1'b0;
     end else if (apb_phase == APB_SETUP) begin
       apb_phase = APB_ACCESS;
       penable <= 1'b1;
     end
-    if (apb_phase == APB_IDLE && request_valid && !request_done &&
-        (!request_after_reset || high_run == 2)) begin
+    if (apb_phase == APB_IDLE && apb_request.valid && !apb_request.done &&
+        (!apb_request.after_reset || high_run == 2)) begin
       apb_phase = APB_SETUP;
       psel    <= 1'b1;
       penable <= 1'b0;
-      pwrite  <= request_write;
-      paddr   <= request_addr;
-      pwdata  <= request_data;
-      pstrb   <= request_strb;
+      pwrite  <= apb_request.write;
+      paddr   <= apb_request.addr;
+      pwdata  <= apb_request.data;
+      pstrb   <= apb_request.strb;
       pprot   <= apb_random_pprot ? 3'($urandom()) : 3'd0;
     end
 
@@ -429,15 +459,7 @@ module tb_top #(
                               input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                               output longint setup_edge, output longint done_edge,
                               input bit after_reset = 1'b0);
-    while (request_valid) @(posedge clk);
-    request_write       = write;
-    request_addr        = addr;
-    request_data        = data;
-    request_strb        = strb;
-    request_after_reset = after_reset;
-    request_done        = 1'b0;
-    request_valid       = 1'b1;
-    wait (request_done);
+    pho_apb_host::transfer(write, addr, data, strb, after_reset);
     rdata      = apb_rdata;
     err        = apb_err;
     setup_edge = apb_setup_edge;
@@ -918,8 +940,9 @@ module tb_top #(
     apb_waits     = 0;
     reset_count   = 0;
     apb_phase     = APB_IDLE;
-    request_valid = 1'b0;
-    request_done  = 1'b0;
+    apb_request.valid = 1'b0;
+    apb_request.done  = 1'b0;
+    pho_apb_host::bus = apb_request;
     last_commit_edge = -1;
     commit_holds  = 0;
     record_seen   = 1'b0;
