@@ -27,13 +27,12 @@ interface pho_apb_request_if (
 endinterface
 
 // The handshake waits live in a class because Verilator inlines a module task at every call
-// site and keeps a class method as one function. The members are static because a constructed
-// object would take a seed from the process that builds it and shift every test's random draws.
+// site and keeps a class method as one function. The task is static and takes the interface as
+// an argument, because a constructed object would take a seed from the process that builds it
+// and shift every test's random draws, and Verilator 5.052 reads a static interface member as null.
 class pho_apb_host;
-  static virtual pho_apb_request_if bus;
-
-  static task transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                input logic [3:0] strb, input bit after_reset);
+  static task transfer(virtual pho_apb_request_if bus, input bit write, input logic [15:0] addr,
+                       input logic [31:0] data, input logic [3:0] strb, input bit after_reset);
     while (bus.valid) @(posedge bus.clk);
     bus.write       = write;
     bus.addr        = addr;
@@ -459,7 +458,7 @@ module tb_top #(
                               input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                               output longint setup_edge, output longint done_edge,
                               input bit after_reset = 1'b0);
-    pho_apb_host::transfer(write, addr, data, strb, after_reset);
+    pho_apb_host::transfer(apb_request, write, addr, data, strb, after_reset);
     rdata      = apb_rdata;
     err        = apb_err;
     setup_edge = apb_setup_edge;
@@ -942,7 +941,6 @@ module tb_top #(
     apb_phase     = APB_IDLE;
     apb_request.valid = 1'b0;
     apb_request.done  = 1'b0;
-    pho_apb_host::bus = apb_request;
     last_commit_edge = -1;
     commit_holds  = 0;
     record_seen   = 1'b0;
