@@ -203,24 +203,6 @@
     for (int i = 0; i < 6; i++) regress_dict_command();
   endtask
 
-  // the state of the drain after a failed capture check, for the report only
-  event regress_drain_dump;
-
-  if (CAPTURE_EN) begin : g_regress_dump
-    always @(regress_drain_dump) begin
-      $display("regress: drain state: buffer %0d, prefetch left %0d index %0d level %0d, DMA active %0b bursts to issue %0d, W bursts %0d beat %0d valid %0b, owed %0d outstanding %0d presented %0d",
-               u_dut.g_capture.u_capture.u_buffer.state_q,
-               u_dut.g_capture.u_capture.u_dma.u_prefetch.read_left_q,
-               u_dut.g_capture.u_capture.u_dma.u_prefetch.read_index_q,
-               u_dut.g_capture.u_capture.u_dma.u_prefetch.level_q,
-               u_dut.g_capture.u_capture.u_dma.active_q, u_dut.g_capture.u_capture.u_dma.aw_bursts_q,
-               u_dut.g_capture.u_capture.u_dma.w_bursts_q, u_dut.g_capture.u_capture.u_dma.w_beat_q,
-               u_dut.g_capture.u_capture.u_dma.w_valid_q, u_dut.g_capture.u_capture.u_dma.data_owed_q,
-               u_dut.g_capture.u_capture.u_dma.outstanding_q,
-               u_dut.g_capture.u_capture.u_dma.presented_q);
-    end
-  end
-
   // a finished capture is checked, then the next one armed with new settings; after a failed
   // check no capture follows, since the drain may still run
   task automatic regress_capture_turn(input bit rearm);
@@ -233,7 +215,6 @@
       if (regress_slow_memory) regress_slow_drains++;
       if (errors != errors_before) begin
         regress_overflow_report();
-        ->regress_drain_dump;
         regress_capture = 0;
         return;
       end
