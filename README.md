@@ -107,7 +107,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, a marker that begins in the dropped word is still seen by the marker search, and the read pointer, placed from the write pointer, lands one entry early. That lane then delivers its words one word late until the next loss (`top_plan_drop_realign`). The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not run in this version. The routed layout needs the machine to itself for about an hour, which this version's work did not leave, so the sign-off figures (setup at WC, hold at BC, DRC) are not known. The second hold repair with a raised buffer limit (`syn/pnr/hold_repair.tcl`), meant to clear the capture unit's 54.9 ps hold miss at BC, is untested. |
-| Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The layout estimate meets the clock in both (see Measured results). The default build was not synthesized in this version, because its run stopped when the machine's disk filled. |
+| Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make eqcheck` proves the netlist by blocks and the top with the blocks as black boxes, and no longer lets an X of the RTL take any value, but it was not run in this version. Capture, dictionary and insert engine alone were proved on the RTL before the reset changes. The deskew proof was stopped undecided after 14 minutes on a loaded machine. |
 | Gate-level simulation | `make gls` needs the routed netlist, and `make gls-synth` was not run in this version. The top outputs were checked to stay known after reset only at RTL, from unknown start values, in the smoke, 4-lane capture and capture tests. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read. The unit figures below are from the RTL before this version. |
@@ -128,9 +128,10 @@ Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. Eac
 figures. The slack before repair is timed on ideal clocks, with wire loads by fan-out and no
 buffering, so a net of high fan-out counts at its full load. The layout estimate adds wires, the
 clock tree and the buffers that placement inserts. Neither is sign-off, which is the routed layout
-at WC. The sequencer's modules keep their borders in every build. The whole-build figures were
-measured on the tree before the last sequencer status register and the FIFO depth parameter were
-merged, and figures marked "earlier RTL" come from before this version's changes.
+at WC. The sequencer's modules keep their borders in every build. The 4-lane and trigger-only figures
+were measured on the tree before the last sequencer status register and the FIFO depth parameter
+were merged, the default build on the tree that CI passed, and figures marked "earlier RTL" come
+from before this version's changes.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -141,8 +142,9 @@ merged, and figures marked "earlier RTL" come from before this version's changes
 | Size, 4-lane build | none | 592,410 cells, 92,043 registers (21,916 with reset, 70,127 without), 30 tie cells, 127,321.6 µm²; 12.1 minutes and 4.0 GB | `make synth-4lane` |
 | Setup slack, trigger-only build | 0 ps or more | before repair -88.4 ps (TNS -7,362.6 ps), missed in the sequencer loop; layout estimate met with 44 ps to spare | `make synth-trig-only` |
 | Size, trigger-only build | none | 950,835 cells, 115,454 registers (37,010 with reset, 78,444 without), 2 tie cells, 132,150.2 µm²; 15.2 minutes and 7.0 GB | `make synth-trig-only` |
-| Setup slack, default build | 0 ps or more | not measured in this version (the run stopped on a full disk); earlier RTL -131.1 ps before repair | `make synth` |
-| Reset flops | reset only what must be | 4-lane build 21,916 of 92,043 registers, where the earlier RTL reset every register (84,822 in the 4-lane build, about 83,000 reset flops in the default build); the earlier 4-lane floorplan held about 85,000 tie cells for their set pins | `make synth-4lane` |
+| Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
+| Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
+| Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043, where the earlier RTL reset every register (84,822 in the 4-lane build, about 83,000 reset flops in the default build); the earlier 4-lane floorplan held about 85,000 tie cells for their set pins | `make synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not run in this version | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
 | Equivalence, units alone | complete proof | capture, dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided | `make eqcheck-unit-capture`, `eqcheck-unit-dict`, `eqcheck-unit-dict-insert`, `eqcheck-unit-deskew` |
