@@ -144,7 +144,7 @@ from before this version's changes.
 | Size, trigger-only build | none | 950,835 cells, 115,454 registers (37,010 with reset, 78,444 without), 2 tie cells, 132,150.2 µm²; 15.2 minutes and 7.0 GB | `make synth-trig-only` |
 | Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
 | Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
-| Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043, where the earlier RTL reset every register (84,822 in the 4-lane build, about 83,000 reset flops in the default build); the earlier 4-lane floorplan held about 85,000 tie cells for their set pins | `make synth-4lane` |
+| Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043; the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not run in this version | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
 | Equivalence, units alone | complete proof | capture, dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided | `make eqcheck-unit-capture`, `eqcheck-unit-dict`, `eqcheck-unit-dict-insert`, `eqcheck-unit-deskew` |
