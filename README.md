@@ -105,7 +105,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 | Issue | Reason |
 |---|---|
-| Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, a marker that begins in the dropped word is still seen by the marker search, and the read pointer, placed from the write pointer, lands one entry early. That lane then delivers its words one word late until the next loss (`top_plan_drop_realign`). The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
+| Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not run in this version. The routed layout needs the machine to itself for about an hour, which this version's work did not leave, so the sign-off figures (setup at WC, hold at BC, DRC) are not known. The second hold repair with a raised buffer limit (`syn/pnr/hold_repair.tcl`), meant to clear the capture unit's 54.9 ps hold miss at BC, is untested. |
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make eqcheck` proves the netlist by blocks and the top with the blocks as black boxes, and no longer lets an X of the RTL take any value, but it was not run in this version. Capture, dictionary and insert engine alone were proved on the RTL before the reset changes. The deskew proof was stopped undecided after 14 minutes on a loaded machine. |
