@@ -117,6 +117,7 @@ module pho_deskew_group_ctrl
   logic             [        COUNT_W-1:0] base_q;
   logic             [     BASE_LOW_W-1:0] base_low_q;
   logic             [    BASE_HIGH_W-1:0] base_high_q;
+  logic             [    BASE_HIGH_W-1:0] base_high_next;
   logic             [                1:0] base_carry_q;
   logic             [       BASE_LOW_W:0] base_low_sum;
   logic             [         STEP_W-1:0] base_low_step;
@@ -349,6 +350,8 @@ module pho_deskew_group_ctrl
     base_low_sum = {1'b0, base_low_from} + {1'b0, BASE_LOW_W'(signed'(base_low_step))};
   end
 
+  assign base_high_next = base_high_q + BASE_HIGH_W'(signed'(base_carry_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_low_q      <= '0;
@@ -370,9 +373,9 @@ module pho_deskew_group_ctrl
       if (start_pending_q) begin
         base_high_q <= start_count_q[COUNT_W-1:BASE_LOW_W];
       end else begin
-        base_high_q <= base_high_q + BASE_HIGH_W'(signed'(base_carry_q));
+        base_high_q <= base_high_next;
       end
-      base_q          <= {base_high_q + BASE_HIGH_W'(signed'(base_carry_q)), base_low_q};
+      base_q          <= {base_high_next, base_low_q};
       step_q          <= lane_group_first_start_s2 ? '0 : base_step;
       step_previous_q <= step_q;
     end
