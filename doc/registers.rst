@@ -87,7 +87,9 @@ no pulse. ``stopped`` and ``level`` show the sequencer's stopped flag and
 the level that will process the next reference cycle, after any pending
 restart. After a single-shot trigger, ``level`` reads the level whose
 completion was the trigger until the next arm, rearm or disarm, and a commit
-while stopped leaves it unchanged.
+while stopped leaves it unchanged. While the block is disarmed, ``level``
+reads 0, the level that the next arm enters, whatever state the disarm came
+from.
 Both lag the reference cycle by the pipeline depth, so software reads
 them as status, not as a timestamped record. ``commit_busy`` is 1 from cycle W of a commit through cycle
 W+19.
