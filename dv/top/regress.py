@@ -19,14 +19,16 @@ PROFILES = [
     ("commands", ["+dict_percent=50", "+commit_percent=30", "+step_min=80", "+step_max=300"]),
 ]
 
-# stimulus that every seed takes: dictionary windows of every length, dense levels, stops in settle
-COMMON = ["+inject_percent=60", "+dense_percent=30", "+settle_stop_percent=4"]
+# stimulus that every seed takes: dictionary windows of every length, dense levels, stops in
+# settle, and groups held lost whose lanes drop words before a realign
+COMMON = ["+inject_percent=60", "+dense_percent=30", "+settle_stop_percent=4", "+drop_percent=8",
+          "+held_percent=40"]
 
 # counters of the mix's last line, each of which some seed must reach
 COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_command",
             "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost", "commit_armed",
             "dense_words", "offset_least", "four_advances", "xtrig", "dict_16", "dict_32", "dict_48",
-            "dict_64", "slow_drains"]
+            "dict_64", "slow_drains", "drop_realign_near", "drop_realign_late", "drop_marker"]
 # printed but not required: a lane holds at most 14 unread words while its group searches (4 at
 # its marker hit and one for each of the 10 window cycles), so it cannot overflow there
 UNREACHABLE = {"overflow_search"}
@@ -81,7 +83,7 @@ def main():
         os.remove(results)
     command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--lists", listing,
                "--out", out, "--jobs", str(args.jobs), "--timeout", str(args.timeout),
-               "--results", results, "--show", "^regress: [0-9]+ groups"]
+               "--results", results, "--show", "^regress: [0-9]+ (groups|drop steps)"]
     for simulator in args.sim or simulators.LONG_RUNS:
         command += ["--sim", simulator]
     status = subprocess.run(command, cwd=ROOT).returncode

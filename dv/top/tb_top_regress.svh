@@ -12,6 +12,8 @@
   int unsigned regress_inject_percent;
   int unsigned regress_dense_percent;
   int unsigned regress_settle_stop_percent;
+  int unsigned regress_drop_percent;
+  int unsigned regress_held_percent;
 
   // what the run did, printed at its end
   int unsigned regress_commits;
@@ -24,6 +26,15 @@
   int unsigned regress_settle_stops;
   int unsigned regress_slow_drains;
   bit          regress_slow_memory;
+  int unsigned regress_drop_steps;
+  int unsigned regress_drop_near;
+  int unsigned regress_drop_late;
+  int unsigned regress_drop_markers;
+  int unsigned regress_drop_distance[4];
+
+  // drops already counted at a realign, and a marker forced near the drops of a group
+  int unsigned regress_drops_seen[NUM_LANES];
+  longint      regress_marker_word[NUM_LANES];
 
   random_group_t regress_groups[$];
   int unsigned   regress_down_limit[NUM_GROUPS];
@@ -58,7 +69,9 @@
       group.first        = next_lane;
       group.period       = ($urandom_range(2) == 0) ? 0 : 20 + $urandom_range(10);
       group.marker_len   = 32 + $urandom_range(32);
-      group.auto_realign = $urandom_range(3) != 0;
+      // the held share draws once either way, so seeds without the knob keep their runs
+      group.auto_realign = (regress_held_percent != 0) ? $urandom_range(99) >= regress_held_percent :
+                                                         $urandom_range(3) != 0;
       regress_down_limit[g] = $urandom_range(1) ? 8 : 0;
       skews = new[group.count];
       foreach (skews[i]) skews[i] = $urandom_range(200);
@@ -181,7 +194,7 @@
     int unsigned waited = 0;
     if (regress_groups[g].count < 2 || model.align.state[g] == ALIGN_DISABLED) return;
     lane = regress_groups[g].first + $urandom_range(regress_groups[g].count - 1);
-    if (model.align.state[g] != ALIGN_SEARCH) realign_group(g);
+    if (model.align.state[g] != ALIGN_SEARCH) regress_realign_group(g);
     while (model.align.state[g] != ALIGN_SETTLE && waited < 200) begin
       @(posedge clk);
       waited++;
@@ -248,7 +261,125 @@
   task automatic regress_realign();
     foreach (regress_groups[g]) begin
       if (!regress_groups[g].auto_realign && model.align.state[g] == ALIGN_LOCKED && model.align.lost[g]) begin
-        realign_group(g);
+        regress_realign_group(g);
+      end
+    end
+  endtask
+
+  // words of lane l sampled after word `after` and before edge W
+  function automatic int unsigned regress_words_between(input int unsigned l, input longint after, input longint w);
+    int unsigned count = 0;
+    for (longint i = after + 1; i < longint'(phy.lanes[l].word_cycle.size()); i++) begin
+      if (phy.lanes[l].word_cycle[i] < w) count++;
+    end
+    return count;
+  endfunction
+
+  // A realign that follows drops is counted by the valid words between the last dropped word and
+  // the realign edge, the fewest over the lanes that dropped since the group's last realign.
+  task automatic regress_realign_group(input int unsigned g);
+    longint done_edge;
+    int unsigned first = regress_groups[g].first;
+    int unsigned fewest = 0;
+    bit dropped = 1'b0;
+    bit marker = 1'b0;
+    write_timed(16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g + 'h20), 32'h1, done_edge);
+    for (int unsigned l = first; l < first + regress_groups[g].count; l++) begin
+      longint last = model.align.dropped_word[l];
+      if (model.align.dropped_count[l] != regress_drops_seen[l] && last >= 0) begin
+        int unsigned between = regress_words_between(l, last, done_edge);
+        if (!dropped || between < fewest) fewest = between;
+        dropped = 1'b1;
+
+        // a forced marker whose hit word the search sees, with the drop among its three words before
+        if (regress_marker_word[l] >= 0 && last >= regress_marker_word[l] - 3 &&
+            last < regress_marker_word[l] && regress_marker_word[l] > last + between) begin
+          marker = 1'b1;
+        end
+      end
+      regress_drops_seen[l]  = model.align.dropped_count[l];
+      regress_marker_word[l] = -1;
+    end
+    if (!dropped) return;
+    if (fewest < 4) begin
+      regress_drop_near++;
+      regress_drop_distance[fewest]++;
+      if (marker) regress_drop_markers++;
+    end else begin
+      regress_drop_late++;
+    end
+  endtask
+
+  function automatic int unsigned regress_group_drops(input int unsigned g);
+    int unsigned total = 0;
+    for (int unsigned l = regress_groups[g].first; l < regress_groups[g].first + regress_groups[g].count; l++) begin
+      total += model.align.dropped_count[l];
+    end
+    return total;
+  endfunction
+
+  // The 64-bit marker forced on the lanes of a group that checks no period, its first bit two to
+  // five words past the next word of a running lane, about where a realign written now lands.
+  function automatic void regress_force_marker(input int unsigned g, input int unsigned stopped_lane);
+    int unsigned ahead = 2 + $urandom_range(3);
+    int unsigned offset = $urandom_range(31);
+    int unsigned length = model.align.marker_length(g);
+    int unsigned first = regress_groups[g].first;
+    longint ui = phy.lanes[first == stopped_lane ? first + 1 : first].tx_position() + 32 * ahead + offset;
+    phy.force_range(first, regress_groups[g].count, ui, MARKER, 64);
+    for (int unsigned l = first; l < first + regress_groups[g].count; l++) begin
+      longint next = phy.lanes[l].tx_position();
+      if (l == stopped_lane || ui + length - 1 < next) continue;
+      regress_marker_word[l] = longint'(phy.lanes[l].words()) + (ui + length - 1 - next) / 32;
+    end
+  endfunction
+
+  // A lane of a held group stops until the other lanes have dropped a few words, then a realign
+  // follows, either while they still drop or a few cycles after the lane comes back, or later.
+  task automatic regress_drop_realign();
+    int unsigned held[$];
+    int unsigned g;
+    int unsigned lane;
+    int unsigned start_drops;
+    int unsigned want = 1 + $urandom_range(4);
+    int unsigned waited = 0;
+    int unsigned pick = $urandom_range(9);
+    bit marker;
+    foreach (regress_groups[i]) begin
+      if (!regress_groups[i].auto_realign && regress_groups[i].count > 1 &&
+          model.align.state[i] == ALIGN_LOCKED) begin
+        held.push_back(i);
+      end
+    end
+    if (held.size() == 0) return;
+    g    = held[$urandom_range(held.size() - 1)];
+    lane = regress_groups[g].first + $urandom_range(regress_groups[g].count - 1);
+    start_drops = regress_group_drops(g);
+
+    phy.lanes[lane].stopped = 1'b1;
+    while (regress_group_drops(g) < start_drops + want && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (regress_group_drops(g) == start_drops) begin
+      phy.lanes[lane].stopped = 1'b0;
+      return;
+    end
+    regress_drop_steps++;
+    marker = regress_groups[g].period == 0 && $urandom_range(1);
+
+    // realign while dropping, soon after the lane returns, or much later
+    if (pick < 4) begin
+      if (marker) regress_force_marker(g, lane);
+      regress_realign_group(g);
+      wait_cycles($urandom_range(6));
+      phy.lanes[lane].stopped = 1'b0;
+    end else begin
+      phy.lanes[lane].stopped = 1'b0;
+      wait_cycles((pick < 8) ? $urandom_range(5) : 10 + $urandom_range(80));
+      if (model.align.state[g] == ALIGN_LOCKED && model.align.lost[g]) begin
+        if (marker && pick < 8) regress_force_marker(g, lane);
+        regress_realign_group(g);
       end
     end
   endtask
@@ -268,6 +399,17 @@
     regress_inject_percent = DICT_EN ? regress_knob("inject_percent", 0) : 0;
     regress_dense_percent  = regress_knob("dense_percent", 0);
     regress_settle_stop_percent = regress_knob("settle_stop_percent", 0);
+    regress_drop_percent   = regress_knob("drop_percent", 0);
+    regress_held_percent   = regress_knob("held_percent", 0);
+    regress_drop_steps     = 0;
+    regress_drop_near      = 0;
+    regress_drop_late      = 0;
+    regress_drop_markers   = 0;
+    regress_drop_distance  = '{0, 0, 0, 0};
+    for (int l = 0; l < NUM_LANES; l++) begin
+      regress_drops_seen[l]  = 0;
+      regress_marker_word[l] = -1;
+    end
     regress_injections     = 0;
     regress_dense_commits  = 0;
     regress_settle_stops   = 0;
@@ -333,7 +475,9 @@
       wait_cycles(step);
       elapsed += step;
       regress_capture_turn(1'b0);
-      if (pick < regress_dict_percent) begin
+      if (regress_drop_percent != 0 && $urandom_range(99) < regress_drop_percent) begin
+        regress_drop_realign();
+      end else if (pick < regress_dict_percent) begin
         regress_dict_command();
       end else if (pick < regress_dict_percent + regress_commit_percent) begin
         for (int i = 0; i < 1 + $urandom_range(2) && random_matchers.size() != 0; i++) begin
@@ -375,6 +519,9 @@
              regress_slips, regress_stops, regress_captures);
     $display("regress: %0d dictionary windows placed, %0d dense level commits, %0d stops in settle",
              regress_injections, regress_dense_commits, regress_settle_stops);
+    $display("regress: %0d drop steps, realigns after drops at 0 1 2 3 words %0d %0d %0d %0d, later %0d, %0d with a forced marker",
+             regress_drop_steps, regress_drop_distance[0], regress_drop_distance[1], regress_drop_distance[2],
+             regress_drop_distance[3], regress_drop_late, regress_drop_markers);
     regress_overflow_report();
     regress_counters();
     if (DICT_EN) begin
@@ -415,7 +562,8 @@
     string names[$] = '{"loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_command",
                         "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost",
                         "commit_armed", "dense_words", "offset_least", "four_advances", "xtrig",
-                        "dict_16", "dict_32", "dict_48", "dict_64", "slow_drains"};
+                        "dict_16", "dict_32", "dict_48", "dict_64", "slow_drains", "drop_realign_near",
+                        "drop_realign_late", "drop_marker"};
     longint unsigned values[$];
 
     foreach (model.offset_events[o]) if (model.offset_events[o] < offset_least) offset_least = model.offset_events[o];
@@ -424,7 +572,8 @@
                model.realign_commands, overflows[0], overflows[1], overflows[2], overflows[3],
                model.commits_armed, model.dense_words, offset_least, model.four_advances,
                model.xtrig_events, model.dict.length_hits[0], model.dict.length_hits[1],
-               model.dict.length_hits[2], model.dict.length_hits[3], regress_slow_drains};
+               model.dict.length_hits[2], model.dict.length_hits[3], regress_slow_drains,
+               regress_drop_near, regress_drop_late, regress_drop_markers};
     foreach (names[i]) line = {line, $sformatf(" %s=%0d", names[i], values[i])};
     $display("%s", line);
   endfunction
