@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into dv/mutants.tsv and run them against their tests."""
+"""Draw one-line RTL faults into dv/mutants.tsv and run them against their tests.
+
+run --checkers runs the rows of dv/checker_faults.tsv instead, each of which counts only when its
+test fails with a message that names the row's checker assertion.
+"""
 
 import argparse
 import concurrent.futures
@@ -18,6 +22,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 SEED_FILE = os.path.join(ROOT, "dv", "mutants.seed")
 WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test", "status"]
+CHECKER_TABLE = os.path.join(ROOT, "dv", "checker_faults.tsv")
+CHECKER_COLUMNS = ["id", "file", "line", "old", "new", "test", "assertion", "what"]
 sys.path.insert(0, os.path.join(ROOT, "tools"))
 import simulators  # noqa: E402
 
@@ -250,10 +256,10 @@ def row_changes_logic(row):
     return changes_logic(row["old"], reset)
 
 
-def read_table():
+def read_table(path=TABLE, columns=COLUMNS):
     rows = []
     header = []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         for line in handle:
             if line.startswith("#"):
                 header.append(line)
@@ -261,7 +267,7 @@ def read_table():
             if line.startswith("id\t") or not line.strip():
                 continue
             fields = line.rstrip("\n").split("\t")
-            rows.append(dict(zip(COLUMNS, fields)))
+            rows.append(dict(zip(columns, fields)))
     return header, rows
 
 
@@ -412,6 +418,25 @@ def apply_mutant(row, copy_root):
     return True
 
 
+def names_assertion(log, assertion):
+    """The report of a failure of the named assertion in the log, or None. The team simulator
+    gives the assertion's scope on the line after the failure, Verilator on the same line."""
+    pattern = re.compile(r"\b%s\b" % re.escape(assertion))
+    failure = re.compile(r"assert\w* fail|fail\w* assert", re.IGNORECASE)
+    try:
+        with open(log, errors="replace") as handle:
+            lines = [line.strip() for line in handle if not line.startswith("$ ")]
+    except OSError:
+        return None
+    for index, line in enumerate(lines):
+        if not failure.search(line):
+            continue
+        report = " ".join(lines[index:index + 2])
+        if pattern.search(report):
+            return report[:240]
+    return None
+
+
 def run_one(row, timeout):
     folder = os.path.join(WORK, row["id"])
     if os.path.isdir(folder):
@@ -434,6 +459,12 @@ def run_one(row, timeout):
     status = records[0]["status"]
     verdict = {"pass": "survived", "fail": "killed", "timeout": "timeout",
                "build error": "build error"}[status]
+    if verdict == "killed" and row.get("assertion"):
+        named = names_assertion(os.path.join(ROOT, records[0]["log"]), row["assertion"])
+        if named is None:
+            return row, "not named", "the test failed without a failure of %s (%s)" % (
+                row["assertion"], records[0]["message"])
+        return row, verdict, named
     return row, verdict, records[0]["message"]
 
 
@@ -465,7 +496,10 @@ def command_copy(args):
 
 
 def command_run(args):
-    _, rows = read_table()
+    if args.checkers:
+        _, rows = read_table(CHECKER_TABLE, CHECKER_COLUMNS)
+    else:
+        _, rows = read_table()
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids]
         missing = set(args.ids) - {row["id"] for row in chosen}
@@ -481,9 +515,16 @@ def command_run(args):
         futures = [pool.submit(run_one, row, args.timeout) for row in chosen]
         for future in futures:
             row, verdict, message = future.result()
-            label = "%s %-10s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"],
-                                            row["operator"])
-            if verdict == "killed":
+            if args.checkers:
+                label = "%s %s:%s (%s)" % (row["id"], row["file"], row["line"], row["what"])
+            else:
+                label = "%s %-10s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"],
+                                                row["operator"])
+            if verdict == "killed" and args.checkers:
+                killed += 1
+                print("CAUGHT    %s by %s in %s" % (label, row["assertion"], row["test"]))
+                print("          %s" % message)
+            elif verdict == "killed":
                 killed += 1
                 print("KILLED    %s by %s" % (label, row["test"]))
             elif row["id"] in known:
@@ -514,6 +555,8 @@ def main():
     run = commands.add_parser("run", help="run mutants on copies of rtl/")
     run.add_argument("ids", nargs="*")
     run.add_argument("--active", action="store_true", help="only rows whose status is active")
+    run.add_argument("--checkers", action="store_true",
+                     help="the rows of dv/checker_faults.tsv, each caught only by its assertion")
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run.add_argument("--timeout", type=float, default=300.0)
     args = parser.parse_args()
