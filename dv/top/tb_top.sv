@@ -926,6 +926,7 @@ module tb_top #(
   `include "tb_top_tests.svh"
   `include "tb_top_cover_tests.svh"
   `include "tb_top_regress.svh"
+  `include "tb_top_status.svh"
 
   initial begin
     errors        = 0;
