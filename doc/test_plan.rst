@@ -71,6 +71,17 @@ dictionary inserts and deletes, and every finished capture is checked and
 followed by the next. The knobs are plusargs (``cycles``, ``step_min``,
 ``step_max``, ``dict_percent``, ``commit_percent``, ``slip_percent``,
 ``stop_percent``, ``capture``), and the seeds take three knob sets in turn.
+With ``held_percent`` a group is drawn without auto realign at that rate, and
+``drop_percent`` gives the share of steps in which a lane of such a group stops
+until its other lanes drop words. A realign then lands while they still drop,
+a few cycles after the lane comes back or 10 to 90 cycles later, and in a
+group without a marker period the marker is sometimes forced on all its
+lanes about where the realign lands. Every realign of the mix that follows a
+drop is counted by the valid words between the lane's last dropped word and
+the realign edge, as ``drop_realign_near`` (0 to 3 words) or
+``drop_realign_late``, and ``drop_marker`` counts those whose forced marker
+has its hit word after the realign with the drop among the three words before
+it. ``make regress`` fails when no seed reaches one of these counters.
 Dictionary commands during traffic use IDs with bit 10 set, which no level
 selects, so that a lookup that may go either way during a command cannot
 change a trigger. A failing seed is kept as a named test in
@@ -160,6 +171,7 @@ Testbenches
        ``top_marker_phases``, ``top_timebase_slip``, ``top_reset_traffic``,
        ``top_first_window``, ``top_arm_timestamp``, ``top_random``,
        ``top_random_init``, ``top_restart_above_final``,
+       ``top_regress_stop_level``, ``top_status_disarm_level``,
        every ``top_group_`` test but ``top_group_lanes4``, every
        ``top_dict_`` test, every ``top_capture_`` test, every ``top_plan_``
        test
@@ -557,6 +569,12 @@ Sequencer
      - ``seq_gap_positions``, ``top_marker_phases``
    * - ``level`` and ``stopped`` status
      - every ``seq_`` test, ``regs_directed``
+   * - ``level`` after a single-shot trigger, through a commit while
+       stopped, after the disarm, and after a commit or rearm while disarmed
+     - ``top_status_disarm_level``, with trigger words begun at levels 0, 1
+       and 3, and ``top_regress_stop_level``. The level while disarmed is
+       compared with the model, because the register map gives no value of
+       its own.
    * - Reset in mid-traffic
      - ``seq_reset``
 
@@ -958,3 +976,76 @@ Cover bins not reached
 
 No bin has been read, because the top-level coverage build has not finished,
 and ``make coverage`` fails on the missing bins.
+
+Checker faults
+==============
+
+An assertion of a bound checker is shown to fire by a deliberate one-line bug
+in ``dv/checker_faults.tsv``. These are test bugs, applied only to a copy of
+``rtl/`` in ``build/mutants`` by ``dv/mutate.py run --checkers``, which
+``make mutants MUTANT_ARGS=--checkers`` runs. A row counts as caught only when
+its test fails and the log reports a failure of the row's assertion, so a
+failure that only the scoreboard sees does not count. Each test passes on the
+unchanged RTL. Under C001 the scoreboard passes, because no register read falls
+in the first stopped cycle, so only the assertion sees that fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 25 25
+
+   * - Row
+     - Fault
+     - Test
+     - Assertion
+   * - C001
+     - The first stopped cycle shows the level that began the trigger word in
+       place of the highest level completed in it.
+     - ``top_regress_stop_level``
+     - ``a_stop_level``
+   * - C002
+     - After the first stopped cycle the level follows the state loop in place
+       of the level held at the trigger.
+     - ``top_regress_stop_level``
+     - ``a_stop_level_held``
+
+Bounded and unproved results
+============================
+
+The proofs of ``make formal`` not listed here are complete on the design's
+own parameters. The following hold only within the bound or on the instance
+given, and simulation covers the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Result
+     - Bound
+     - Beyond the bound
+   * - A dictionary entry is never absent during relocation
+       (``dict_relocation``)
+     - Bounded model check of 24 cycles from reset, on a table of 4 entries
+       a half with at most 4 moves and commands to table 0 only. The design
+       has 256 entries a half, 32 moves and four tables. The unbounded engine
+       had not passed frame 4 after 10 minutes.
+     - ``top_dict_relocation``, ``top_dict_moves``, every ``dict_insert_``
+       test, ``dict_engine_random_6``, ``dict_engine_fill_7``
+   * - Deskew FIFO keeps every word, and drops exactly the word of the 17th
+       unread word of a held group (``deskew_fifo``)
+     - Complete by k-induction of depth 4, on an instance of 4 unread words
+       (a ring of 6) with pops of up to 3 words, not on the 16 unread words
+       of the design.
+     - ``pho_deskew_fifo_checker`` in every ``deskew_`` and ``top_`` test,
+       ``top_plan_fifo_16``, ``top_plan_fifo_17``
+   * - Merge stage delays (``latency_merge``)
+     - Complete by k-induction of depth 10, on a 4-lane instance.
+     - every ``merge_`` and ``top_`` test at 16 lanes
+   * - Equivalence of a sequencer mutant (``seq`` of ``dv/equiv``)
+     - Bounded model check of 14 cycles from reset; the induction step does
+       not finish. No row of ``dv/known_issues.list`` rests on it.
+     - none
+   * - Equivalence of a register file mutant on the whole unit (``regs`` of
+       ``dv/equiv``)
+     - Unproved: the unbounded check had not finished after 25 minutes. The
+       register mutants listed as equivalent are proved on smaller configs.
+     - none
