@@ -74,9 +74,9 @@ followed by the next. The knobs are plusargs (``cycles``, ``step_min``,
 With ``held_percent`` a group is drawn without auto realign at that rate, and
 ``drop_percent`` gives the share of steps in which a lane of such a group stops
 until its other lanes drop words. A realign then lands while they still drop,
-a few cycles after the lane comes back or 10 to 90 cycles later, and in a
-group without a marker period the marker is sometimes forced on all its
-lanes about where the realign lands. Every realign of the mix that follows a
+a few cycles after the lane comes back or 10 to 90 cycles later. Before the
+first two kinds, a group without a marker period also gets the marker forced
+on all its lanes about where the realign lands. Every realign of the mix that follows a
 drop is counted by the valid words between the lane's last dropped word and
 the realign edge, as ``drop_realign_near`` (0 to 3 words) or
 ``drop_realign_late``, and ``drop_marker`` counts those whose forced marker

@@ -281,6 +281,7 @@
     longint done_edge;
     int unsigned first = regress_groups[g].first;
     int unsigned fewest = 0;
+    int unsigned fewest_lane = 0;
     bit dropped = 1'b0;
     bit marker = 1'b0;
     write_timed(16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g + 'h20), 32'h1, done_edge);
@@ -288,7 +289,10 @@
       longint last = model.align.dropped_word[l];
       if (model.align.dropped_count[l] != regress_drops_seen[l] && last >= 0) begin
         int unsigned between = regress_words_between(l, last, done_edge);
-        if (!dropped || between < fewest) fewest = between;
+        if (!dropped || between < fewest) begin
+          fewest      = between;
+          fewest_lane = l;
+        end
         dropped = 1'b1;
 
         // a forced marker whose hit word the search sees, with the drop among its three words before
@@ -297,16 +301,22 @@
           marker = 1'b1;
         end
       end
+    end
+    if (dropped) begin
+      $display("regress: realign of group %0d at edge %0d, %0d words after the drop of lane %0d word %0d, forced marker hit word %0d%s",
+               g, done_edge, fewest, fewest_lane, model.align.dropped_word[fewest_lane],
+               regress_marker_word[fewest_lane], marker ? ", drop among the three words before it" : "");
+      if (fewest < 4) begin
+        regress_drop_near++;
+        regress_drop_distance[fewest]++;
+        if (marker) regress_drop_markers++;
+      end else begin
+        regress_drop_late++;
+      end
+    end
+    for (int unsigned l = first; l < first + regress_groups[g].count; l++) begin
       regress_drops_seen[l]  = model.align.dropped_count[l];
       regress_marker_word[l] = -1;
-    end
-    if (!dropped) return;
-    if (fewest < 4) begin
-      regress_drop_near++;
-      regress_drop_distance[fewest]++;
-      if (marker) regress_drop_markers++;
-    end else begin
-      regress_drop_late++;
     end
   endtask
 
@@ -318,10 +328,11 @@
     return total;
   endfunction
 
-  // The 64-bit marker forced on the lanes of a group that checks no period, its first bit two to
-  // five words past the next word of a running lane, about where a realign written now lands.
+  // The 64-bit marker forced on the lanes of a group that checks no period, its first bit one to
+  // three words past the next word of a running lane, so that its hit word lands at about the
+  // edge of a realign written now.
   function automatic void regress_force_marker(input int unsigned g, input int unsigned stopped_lane);
-    int unsigned ahead = 2 + $urandom_range(3);
+    int unsigned ahead = 1 + $urandom_range(2);
     int unsigned offset = $urandom_range(31);
     int unsigned length = model.align.marker_length(g);
     int unsigned first = regress_groups[g].first;
@@ -366,7 +377,7 @@
       return;
     end
     regress_drop_steps++;
-    marker = regress_groups[g].period == 0 && $urandom_range(1);
+    marker = regress_groups[g].period == 0;
 
     // realign while dropping, soon after the lane returns, or much later
     if (pick < 4) begin
