@@ -77,6 +77,7 @@ class pho_ref_align;
   int unsigned refused_count[GROUPS];
   int unsigned word_count[GROUPS];
   int unsigned overflow_count[GROUPS];
+  int unsigned ignored_hits[LANES];
   longint      last_loss_cycle[GROUPS];
   longint      last_overflow_cycle[GROUPS];
   bit          verbose;
@@ -96,7 +97,10 @@ class pho_ref_align;
       last_loss_cycle[g] = -1;
       last_overflow_cycle[g] = -1;
     end
-    for (int l = 0; l < LANES; l++) down_limit[l] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      down_limit[l]   = 0;
+      ignored_hits[l] = 0;
+    end
     reset();
   endfunction
 
@@ -245,6 +249,13 @@ class pho_ref_align;
     return found;
   endfunction
 
+  // The read pointer is placed by counting stored words back from the hit, so a hit counts only
+  // when the lane kept its hit word w and the three valid words before it.
+  function bit hit_words_kept(int unsigned l, longint w);
+    longint from = (w < 3) ? 0 : w - 3;
+    return longint'(kept_before(l, w + 1)) - longint'(kept_before(l, from)) == w + 1 - from;
+  endfunction
+
   function void start_search(int unsigned g);
     state[g]       = pho_pkg::ALIGN_SEARCH;
     window_open[g] = 1'b0;
@@ -350,6 +361,11 @@ class pho_ref_align;
       if (!in_group(g, l)) continue;
       if (lane_valid[l] && !lane_hit[l]) begin
         longint first = find_hit(g, l);
+        if (first >= 0 && !hit_words_kept(l, longint'(lane_words[l]) - 1)) begin
+          if (verbose) $display("ref_align: group %0d lane %0d hit at %0d ignored after a dropped word", g, l, t);
+          ignored_hits[l]++;
+          first = -1;
+        end
         if (first >= 0) begin
           lane_hit[l]    = 1'b1;
           lane_marker[l] = first;
@@ -445,8 +461,8 @@ class pho_ref_align;
       if (!in_group(g, l)) continue;
       marker_word = floor_div(lane_marker[l], 32);
       kept_marker[l] = 32 * longint'(kept_before(l, marker_word)) + (lane_marker[l] & 31);
-      if (verbose && kept_before(l, marker_word + 1) == kept_before(l, marker_word)) begin
-        $display("ref_align: group %0d lane %0d marker starts in a lost word", g, l);
+      if (kept_before(l, marker_word + 1) == kept_before(l, marker_word)) begin
+        $fatal(1, "ref_align: group %0d lane %0d locked on a marker that starts in a dropped word", g, l);
       end
     end
     for (int l = 0; l < LANES; l++) begin
