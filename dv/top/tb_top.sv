@@ -923,6 +923,7 @@ module tb_top #(
   `include "tb_top_dict.svh"
   `include "tb_top_capture.svh"
   `include "tb_top_plan.svh"
+  `include "tb_top_drop.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_cover_tests.svh"
   `include "tb_top_regress.svh"
@@ -978,7 +979,11 @@ module tb_top #(
     #0.5 rst_n = 1'b0;
     @(negedge clk);
     $asserton(0, u_dut);
-    run_test(test_name);
+    begin
+      bit found;
+      run_drop_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
 
     if (errors == 0 && checks != 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
