@@ -808,6 +808,142 @@ module tb_deskew;
     end
   endtask
 
+  // no marker instance between lane 1 and 1200 UI ahead of lane 0
+  function automatic bit markers_clear();
+    int unsigned k;
+    for (longint i = phy.lanes[1].tx_position() - 64; i < phy.lanes[0].tx_position() + 1200; i++) begin
+      if (phy.lanes[0].is_marker_ui(i, k)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // placements of the marker around the last dropped word d: first bit in d, last bit in d, first
+  // bit in d+1, and first bit in d+2 at offsets 0 and 1, whose hit words are d+3 (the last that
+  // the drop refuses) and d+4
+  function automatic longint drop_marker_first(int unsigned placement, int unsigned between, longint last);
+    int unsigned begins[4] = '{0, 11, 31, 20};
+    int unsigned ends[4] = '{31, 0, 17, 9};
+    int unsigned afters[4] = '{0, 6, 30, 1};
+    case (placement)
+      0: return 32 * last + begins[between];
+      1: return 32 * last + ends[between] - 63;
+      2: return 32 * (last + 1) + afters[between];
+      3: return 32 * (last + 2);
+      default: return 32 * (last + 2) + 1;
+    endcase
+  endfunction
+
+  // a held group of lanes 0 and 1 drops lane 0 words, and a realign follows the last dropped word
+  // d after `between` more lane 0 words, with a marker placed around d. Each lane is its own gap
+  // domain, so that a rate of 0 holds a lane without losing its bits.
+  task automatic test_drop_realign(int unsigned between);
+    localparam int unsigned PERIOD = 100;
+    localparam int unsigned PLACEMENTS = 5;
+    bit [63:0] marker = random_marker();
+    int unsigned refused_rounds = 0;
+    int unsigned counted_rounds = 0;
+    phy.lanes[0].skew_ui = 0;
+    phy.lanes[1].skew_ui = 96 + $urandom_range(96);
+    for (int l = 0; l < 2; l++) begin
+      phy.lanes[l].invert    = $urandom_range(1);
+      lane_cfg[l].invert     = phy.lanes[l].invert;
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].msb_first  = phy.lanes[l].msb_first;
+      phy.set_domain(l, 1, l, 100, 0);
+    end
+    phy.set_marker(0, 2, marker, 64, PERIOD, 2048 + $urandom_range(32 * PERIOD));
+    apply_reset(4);
+    run(3);
+    enable_group(0, make_group(0, 2, marker, 64, 0, 1'b0));
+    run_until_locked(0, 600);
+    run(50);
+
+    for (int unsigned placement = 0; placement < PLACEMENTS; placement++) begin
+      int unsigned drops = 1 + (between + placement) % 2;
+      int unsigned dropped = model.dropped_count[0];
+      int unsigned ignored = model.ignored_hits[0];
+      int unsigned margin;
+      int unsigned wait_count = 0;
+      longint next_word;
+      longint last;
+      longint first;
+      longint hit_word;
+      bit in_search;
+      bit refused;
+      string what;
+
+      while (!markers_clear()) begin
+        step();
+        if (++wait_count > 8 * PERIOD) $fatal(1, "%s: the marker never clears", test_name);
+      end
+
+      // lane 1 held until lane 0 holds 13 or 14 unread words, then both held
+      phy.domain_rate[1] = 0;
+      slipped[0] = 1'b1;
+      wait_count = 0;
+      while (model.lane_unread[0] < FIFO_DEPTH - 3) begin
+        step();
+        if (++wait_count > 40) $fatal(1, "%s: lane 0 never fills", test_name);
+      end
+      phy.domain_rate[0] = 0;
+      run(2);
+      margin = FIFO_DEPTH - model.lane_unread[0];
+      if (margin < 2 || margin > 4) $fatal(1, "%s: lane 0 held at %0d unread words", test_name, model.lane_unread[0]);
+
+      // the marker placed before its words are sent
+      next_word = phy.lanes[0].words();
+      last      = next_word + margin + drops - 1;
+      first     = drop_marker_first(placement, between, last);
+      hit_word  = pho_ref_align::floor_div(first + 63, 32);
+      in_search = hit_word > last + between;
+      refused   = in_search && hit_word <= last + 3;
+      what = $sformatf("%0d dropped, realign %0d words later, marker at bit %0d of d, hit word d+%0d%s", drops,
+                       between, first - 32 * last, hit_word - last,
+                       !in_search ? " before the search" : refused ? " refused" : " counted");
+      phy.set_marker(0, 2, marker, 64, PERIOD, phy.lanes[0].tx_position() + first - 32 * next_word);
+
+      // words up to 16 unread kept, then the drops, lane 1 alone for a word, then lane 0 again
+      phy.domain_rate[0] = 100;
+      run(margin + drops);
+      phy.domain_rate[0] = 0;
+      phy.domain_rate[1] = 100;
+      step();
+      if (between != 0) begin
+        phy.domain_rate[0] = 100;
+        run(between);
+        phy.domain_rate[0] = 0;
+      end
+      step();
+      check(model.dropped_count[0] - dropped == drops && model.dropped_word[0] == last && model.lost[0],
+            $sformatf("stimulus: %s: %0d words dropped, the last %0d, lost %0b, wanted %0d up to word %0d", what,
+                      model.dropped_count[0] - dropped, model.dropped_word[0], model.lost[0], drops, last));
+
+      // realign while lane 0 is held, then the skew restored
+      realign[0] = 1'b1;
+      run(2);
+      check(model.state[0] == ALIGN_SEARCH && longint'(phy.lanes[0].words()) - 1 - last == between,
+            $sformatf("stimulus: %s: %0d lane 0 words between the last drop and the realign", what,
+                      longint'(phy.lanes[0].words()) - 1 - last));
+      while (phy.lanes[0].words() > phy.lanes[1].words()) step();
+      phy.domain_rate[0] = 100;
+
+      run_until_locked(0, 1500);
+      check(model.ignored_hits[0] - ignored == int'(refused),
+            $sformatf("%s: %0d lane 0 hits ignored", what, model.ignored_hits[0] - ignored));
+      check((model.lane_marker[0] == first) == (in_search && !refused),
+            $sformatf("%s: lane 0 locked on the marker at bit %0d, the placed one is at %0d", what,
+                      model.lane_marker[0], first));
+      if (refused) refused_rounds++;
+      if (in_search && !refused) counted_rounds++;
+      $display("%s: %s, last dropped word %0d, lock on lane 0 marker bit %0d, %0d errors", test_name, what, last,
+               model.lane_marker[0], model.error_count[0]);
+      run(100);
+    end
+    check(counted_rounds > 0 && (between == 3 || refused_rounds > 0),
+          $sformatf("stimulus: %0d rounds with a refused hit and %0d with a counted one", refused_rounds,
+                    counted_rounds));
+  endtask
+
   // a restarted search whose last lane to hit stops right after its hit, so the others fill
   // during settle, where every cycle drains no word while the stopped lane holds one
   task automatic settle_fill(int unsigned g, int unsigned target, output longint resume_cycle);
@@ -1377,6 +1513,10 @@ module tb_deskew;
       "deskew_fifo_search": test_fifo_search();
       "deskew_ingress_gap": test_ingress_gap();
       "deskew_realign_drop": test_realign_drop();
+      "deskew_drop_realign_0": test_drop_realign(0);
+      "deskew_drop_realign_1": test_drop_realign(1);
+      "deskew_drop_realign_2": test_drop_realign(2);
+      "deskew_drop_realign_3": test_drop_realign(3);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
