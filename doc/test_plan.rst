@@ -319,6 +319,23 @@ Groups and alignment
        by a bit slip first), each with 15, 16, 17 and 18 unread words and
        with the 17th word in a cycle with and without a delivered word. The
        captured words around the overflow are compared.
+   * - A marker hit does not count when the lane dropped its hit word or one
+       of the three valid words before it, and the lane waits for a later
+       hit
+     - ``top_drop_realign_0`` to ``top_drop_realign_3`` and
+       ``deskew_drop_realign_0`` to ``deskew_drop_realign_3``, with 0 to 3
+       lane words between the last dropped word d and the realign. Each test
+       places the marker with its first bit in d, with its last bit in d,
+       with its first bit in d+1, and with its first bit in d+2 so that the
+       hit lies in d+3 (the last word that the drop refuses) or in d+4. The
+       test works out from the rule whether each hit falls in the search and
+       whether it counts, and requires the model to ignore exactly the
+       refused hits and to lock on the placed marker only when its hit
+       counts. With 3 words between, every hit of the search lies in d+4 or
+       later, so those tests show that the rule refuses no more than it
+       must. The top-level tests compare the captured words, the triggers
+       and the hit and suppressed counters with the model, and the deskew
+       tests compare every aligned word, flag, status value and skew report.
    * - FIFO overflow in SEARCH or SETTLE is an alignment error
      - ``top_plan_settle_overflow`` and ``top_plan_unread_settle`` in SETTLE,
        with 15, 16, 17 and 18 unread words. In SEARCH a lane holds at most 14
