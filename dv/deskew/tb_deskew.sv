@@ -900,6 +900,7 @@ module tb_deskew;
       what = $sformatf("%0d dropped, realign %0d words later, marker at bit %0d of d, hit word d+%0d%s", drops,
                        between, first - 32 * last, hit_word - last,
                        !in_search ? " before the search" : refused ? " refused" : " counted");
+      $display("%s: cycle %0d: %s, last dropped word %0d", test_name, cycle, what, last);
       phy.set_marker(0, 2, marker, 64, PERIOD, phy.lanes[0].tx_position() + first - 32 * next_word);
 
       // words up to 16 unread kept, then the drops, lane 1 alone for a word, then lane 0 again
@@ -935,7 +936,7 @@ module tb_deskew;
                       model.lane_marker[0], first));
       if (refused) refused_rounds++;
       if (in_search && !refused) counted_rounds++;
-      $display("%s: %s, last dropped word %0d, lock on lane 0 marker bit %0d, %0d errors", test_name, what, last,
+      $display("%s: cycle %0d: lock on lane 0 marker bit %0d, %0d alignment errors so far", test_name, cycle,
                model.lane_marker[0], model.error_count[0]);
       run(100);
     end
