@@ -870,6 +870,7 @@ module tb_deskew;
       longint hit_word;
       bit in_search;
       bit refused;
+      string outcome;
       string what;
 
       while (!markers_clear()) begin
@@ -897,9 +898,11 @@ module tb_deskew;
       hit_word  = pho_ref_align::floor_div(first + 63, 32);
       in_search = hit_word > last + between;
       refused   = in_search && hit_word <= last + 3;
-      what = $sformatf("%0d dropped, realign %0d words later, marker at bit %0d of d, hit word d+%0d%s", drops,
-                       between, first - 32 * last, hit_word - last,
-                       !in_search ? " before the search" : refused ? " refused" : " counted");
+      if (!in_search) outcome = "before the search";
+      else if (refused) outcome = "refused";
+      else outcome = "counted";
+      what = $sformatf("%0d dropped, realign %0d words later, marker at bit %0d of d, hit word d+%0d %s", drops,
+                       between, first - 32 * last, hit_word - last, outcome);
       $display("%s: cycle %0d: %s, last dropped word %0d", test_name, cycle, what, last);
       phy.set_marker(0, 2, marker, 64, PERIOD, phy.lanes[0].tx_position() + first - 32 * next_word);
 

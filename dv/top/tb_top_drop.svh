@@ -63,6 +63,7 @@
       longint seen_between;
       bit in_search;
       bit refused;
+      string outcome;
       string what;
 
       // counters cleared, so that a round that fails leaves the next one its own counts
@@ -82,9 +83,11 @@
       hit_word  = pho_ref_align::floor_div(first + 63, 32);
       in_search = hit_word > last + between;
       refused   = in_search && hit_word <= last + 3;
-      what = $sformatf("%0d dropped, realign %0d words later, marker %s (bit %0d of d), hit word d+%0d%s",
-                       drops, between, drop_marker_name(placement), first - 32 * last, hit_word - last,
-                       !in_search ? " before the search" : refused ? " refused" : " counted");
+      if (!in_search) outcome = "before the search";
+      else if (refused) outcome = "refused";
+      else outcome = "counted";
+      what = $sformatf("%0d dropped, realign %0d words later, marker %s (bit %0d of d), hit word d+%0d %s",
+                       drops, between, drop_marker_name(placement), first - 32 * last, hit_word - last, outcome);
       phy.force_range(0, 2, next_ui + first - 32 * next_word, MARKER, 64);
 
       // words up to 16 unread kept, then the drops, then lane 1 alone for a word and lane 0 again
