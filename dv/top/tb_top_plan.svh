@@ -1486,6 +1486,7 @@
       int unsigned losses;
       int unsigned errors;
       int unsigned dropped;
+      int unsigned ignored;
       longint last;
       longint between;
       string what = $sformatf("%0d dropped words, realign %0d words later, marker %s the last dropped word",
@@ -1519,6 +1520,7 @@
       end
 
       // realign while lane 0 is held, then the skew restored
+      ignored = model.align.ignored_hits[0];
       realign_group(0);
       while (model.align.state[0] != ALIGN_SEARCH) @(negedge clk);
       between = longint'(phy.lanes[0].words()) - 1 - last;
@@ -1531,11 +1533,12 @@
 
       wait_locked(0, 1500);
       checks++;
-      if (pho_ref_align::floor_div(model.align.lane_marker[0], 32) == last + befores[round]) begin
+      if (model.align.ignored_hits[0] != ignored &&
+          pho_ref_align::floor_div(model.align.lane_marker[0], 32) > last + befores[round]) begin
         reached++;
       end else begin
-        fail($sformatf("test: %s: lane 0 locked on a marker at bit %0d, last dropped word %0d", what,
-                       model.align.lane_marker[0], last));
+        fail($sformatf("test: %s: lane 0 locked on a marker at bit %0d after %0d ignored hits, last dropped word %0d",
+                       what, model.align.lane_marker[0], model.align.ignored_hits[0] - ignored, last));
       end
       $display("%0d: %s: lane 1 held %0d cycles, last dropped word %0d, realign after %0d words, new lock on lane 0 marker bit %0d (word %0d)",
                edge_count, what, held, last, between, model.align.lane_marker[0],
@@ -1543,7 +1546,10 @@
       plan_unread_close(what, losses, errors);
     end
     checks++;
-    if (reached != 3) fail($sformatf("test: %0d of 3 rounds locked on the marker of a dropped word", reached));
+    if (reached != 3) begin
+      fail($sformatf("test: %0d of 3 rounds passed over the marker of a dropped word and locked on a later one",
+                     reached));
+    end
     capture_end_checks(3, 3);
   endtask
 
