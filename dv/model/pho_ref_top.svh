@@ -579,7 +579,7 @@ class pho_ref_top;
     return skew_snapshot[slot(c)][l];
   endfunction
 
-  // level for the next reference cycle, after any pending restart
+  // level for the next reference cycle, after any pending restart, and 0 while disarmed
   function int unsigned level_at(longint c);
     if (c < first_cycle || !in_history(c)) return 0;
     return level_snapshot[slot(c)];
@@ -749,7 +749,9 @@ class pho_ref_top;
     seq.set_shadow(level_shadow, seq_shadow, match_shadow);
     seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
              cmd_rearm, cmd_commit);
-    level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
+    // disarmed reads level 0
+    if (!seq.armed) level_snapshot[slot(t)] = 0;
+    else level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
     tally_events();
     capture.step(t, align, acquire, cmd_disarm, final_completion());
 
