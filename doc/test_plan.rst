@@ -589,9 +589,10 @@ Sequencer
    * - ``level`` after a single-shot trigger, through a commit while
        stopped, after the disarm, and after a commit or rearm while disarmed
      - ``top_status_disarm_level``, with trigger words begun at levels 0, 1
-       and 3, and ``top_regress_stop_level``. The level while disarmed is
-       compared with the model, because the register map gives no value of
-       its own.
+       and 3, and ``top_regress_stop_level``
+   * - ``level`` 0 after reset and while disarmed after a disarm from a
+       running level
+     - ``top_status_disarm_running``, from levels 1, 2 and 3
    * - Reset in mid-traffic
      - ``seq_reset``
 

@@ -58,6 +58,7 @@ module pho_seq_loop
     output logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
     output logic loop_top_trigger_s15,
     output logic [LEVEL_IDX_W-1:0] loop_top_level,
+    output logic loop_top_armed,
     output logic loop_top_stopped
 );
 
@@ -429,6 +430,7 @@ module pho_seq_loop
   assign loop_reduce_carried         = window.carried;
   assign loop_reduce_fresh_count     = fresh_count;
   assign loop_top_level              = loop_level;
+  assign loop_top_armed              = loop_armed;
   assign loop_top_stopped            = loop_armed && loop_stopped;
 
 endmodule

@@ -426,6 +426,7 @@ module pho_seq_top
   logic [                       2:0][  OFFSET_W-1:0]                  loop_top_chain_offset_s15;
   logic                                                               loop_top_trigger_s15;
   logic [           LEVEL_IDX_W-1:0]                                  loop_top_level;
+  logic                                                               loop_top_armed;
 
   logic [POSITION_LAST:STAGE_EVENTS][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] position_base;
 
@@ -571,6 +572,7 @@ module pho_seq_top
       .loop_top_chain_offset_s15  (loop_top_chain_offset_s15),
       .loop_top_trigger_s15       (loop_top_trigger_s15),
       .loop_top_level             (loop_top_level),
+      .loop_top_armed             (loop_top_armed),
       .loop_top_stopped           (seq_regs_stopped)
   );
 
@@ -590,7 +592,8 @@ module pho_seq_top
     end
   end
 
-  assign seq_regs_level = !seq_regs_stopped ? loop_top_level :
+  assign seq_regs_level = !loop_top_armed ? '0 :
+                          !seq_regs_stopped ? loop_top_level :
                           loop_top_trigger_s15 ? trigger_level_s15 : stop_level;
 
   // stage 16: one report per completed level, with its timestamp, and the trigger for capture
