@@ -63,8 +63,8 @@ FIFO start and head selection
 
 Every valid word is written into the lane's FIFO, whatever the group state,
 and only a word dropped by an overflow is given back (see `FIFO ring`_).
-On the lane's first hit of a search the read pointer is placed on the word
-holding the marker's first bit, k+1 words back. The word before it is still
+On the lane's first counted hit of a search the read pointer is placed on the
+word holding the marker's first bit, k+1 words back. The word before it is still
 in the FIFO and serves as the previous word of the first shift. The FIFO level
 is the number of words from the read pointer to the newest word.
 
@@ -166,16 +166,18 @@ be read. An overflow in any other state keeps the word, and the group clears
 the level in the same cycle.
 
 After a drop the entries before the newest word are older words of the lane,
-not the words received just before it. If a realign follows and a lane hits
-within three words of its last drop, the read pointer is still placed by its
-distance from the write pointer, so the hit word and every later word are read
-in order, but the word holding the marker's first bit and the word before it
-can be stale. No aligned word ever contains them. The first aligned word
-delivered begins after the reference lane's hit word, so every lane supplies
-bits that follow its own marker's last bit, which lie in its hit word or
-later. A hit therefore counts whatever the lane dropped before it, and
-``deskew_realign_drop`` checks such locks against the transmitter with a
-common gap in settle, when settle discards the fewest words.
+not the words received just before it. A marker hit is therefore not counted
+when the lane dropped one of the three valid words before its hit word. The
+lane control shifts in a drop flag with every valid word, keeps the flags of
+the last three, and masks the hit while any of them is set. The hit word itself
+is never dropped, because a lane drops only while its group is LOCKED and
+counts hits only while the group searches. The entries from the word before
+the marker's first bit to the hit word of a counted hit are therefore the
+lane's own words in order. A lane whose hit is masked waits for a later hit,
+usually the next marker instance, so a realign within four words of a drop
+locks later, or ends in an alignment error when the search window closes
+first. The flags are registers, so the mask adds one gate to the hit logic of
+stage 2 and moves no decision to another cycle.
 
 In SEARCH the first lane to hit holds at most 4 unread words at its hit (k = 2)
 and gains at most one word per cycle until the last lane hits, 10 cycles later
@@ -223,4 +225,9 @@ Bound checker
 overflow is reported as a loss or an error, that no FIFO overflows while
 searching, that no pop takes a word that is not held, that all lanes of a
 group pop together, that a locked group pops at most one word per cycle, and
-that the states and flags of the aligned stream are consistent.
+that the states and flags of the aligned stream are consistent. It keeps its
+own drop flags of each lane's last three valid words and asserts that only
+the overflowing word of a held group is dropped, that no word is dropped while
+the group searches, that a counted hit has no dropped word among its hit word
+and the three valid words before it, and that every other marker hit of a
+searching lane counts.

@@ -18,6 +18,7 @@ module pho_deskew_fifo
     input  logic                      rank_fifo_split,
     output logic      [  LEVEL_W-1:0] fifo_group_level_s2,
     output logic                      fifo_group_overflow_s2,
+    output logic                      fifo_lane_drop_s2,
     output logic      [   WORD_W-1:0] fifo_shift_head_s2,
     output logic      [   WORD_W-1:0] fifo_shift_previous_s2
 );
@@ -158,6 +159,8 @@ module pho_deskew_fifo
   end
 
   assign fifo_group_level_s2 = level_q;
+  assign fifo_lane_drop_s2   = drop;
+
   // read by compare, so that no index past the ring is left to the tools
   always_comb begin
     fifo_shift_head_s2     = '0;

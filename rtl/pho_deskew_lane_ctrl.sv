@@ -10,6 +10,7 @@ module pho_deskew_lane_ctrl
     input  logic                       group_lane_fresh_s2,
     input  logic                       group_lane_keep_s2,
     input  logic                       group_lane_clear_s2,
+    input  logic                       fifo_lane_drop_s2,
     input  logic [         WORD_W-1:0] search_lane_hit_s2,
     input  logic                       search_lane_any_s2,
     input  logic [       OFFSET_W-1:0] search_lane_end_s2,
@@ -24,7 +25,11 @@ module pho_deskew_lane_ctrl
     output logic [                1:0] lane_rank_back
 );
 
+  localparam int unsigned DROP_HISTORY = 3;
+
   logic                       hit_q;
+  logic [   DROP_HISTORY-1:0] drop_history_q;
+  logic                       drop_recent;
   logic                       hit_seen;
   logic                       hit_new;
   logic                       hit_next;
@@ -34,9 +39,15 @@ module pho_deskew_lane_ctrl
   logic [MARKER_PERIOD_W-1:0] monitor_q;
   logic                       monitor_due;
 
+  // a hit counts only when none of the three valid words before it was dropped, so that the
+  // stored words back from the hit word are the lane's own words in order. The hit word itself is
+  // never dropped, because only a locked group drops.
+  assign drop_recent = |drop_history_q;
+
   // first hit of the current search
   assign hit_seen = hit_q && !group_lane_fresh_s2;
-  assign hit_new = cfg_lane_member_s2 && group_lane_search_s2 && search_lane_any_s2 && !hit_seen;
+  assign hit_new = cfg_lane_member_s2 && group_lane_search_s2 && search_lane_any_s2 &&
+      !drop_recent && !hit_seen;
   assign lane_group_hit_s2 = hit_seen || hit_new;
 
   always_comb begin
@@ -56,13 +67,17 @@ module pho_deskew_lane_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_q     <= 1'b0;
-      end_q     <= '0;
-      phase_q   <= '0;
-      back_q    <= '0;
-      monitor_q <= '0;
+      hit_q          <= 1'b0;
+      drop_history_q <= '0;
+      end_q          <= '0;
+      phase_q        <= '0;
+      back_q         <= '0;
+      monitor_q      <= '0;
     end else begin
       hit_q <= hit_next;
+      if (ingress_lane_valid_s2) begin
+        drop_history_q <= {drop_history_q[DROP_HISTORY-2:0], fifo_lane_drop_s2};
+      end
       if (hit_new) begin
         end_q     <= search_lane_end_s2;
         phase_q   <= search_lane_phase_s2;

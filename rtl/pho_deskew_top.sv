@@ -56,6 +56,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0]                      ingress_down_s2;
   logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_q;
   logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_next;
+  logic      [ NUM_LANES-1:0]                      search_lane_any_s2;
   logic      [ NUM_LANES-1:0]                      lane_group_hit_s2;
   logic      [ NUM_LANES-1:0]                      lane_group_mismatch_s2;
   logic      [ NUM_LANES-1:0]                      lane_fifo_start_s2;
@@ -65,6 +66,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0][                1:0] lane_rank_back;
   logic      [ NUM_LANES-1:0][        LEVEL_W-1:0] fifo_group_level_s2;
   logic      [ NUM_LANES-1:0]                      fifo_group_overflow_s2;
+  logic      [ NUM_LANES-1:0]                      fifo_lane_drop_s2;
   logic      [ NUM_LANES-1:0][    CONSUME_MAX-1:0] fifo_group_ready_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_head_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_s2;
@@ -202,7 +204,6 @@ module pho_deskew_top
     logic [     NUM_GROUPS-1:0] select_s2;
     logic                       member_s2;
     logic [         WORD_W-1:0] hit_s2;
-    logic                       any_s2;
     logic [       OFFSET_W-1:0] end_s2;
     logic [       OFFSET_W-1:0] phase_s2;
     logic [                1:0] back_s2;
@@ -264,7 +265,7 @@ module pho_deskew_top
         .cfg_search_reach_two  (cfg_group_reach_two[group_s1]),
         .cfg_search_len        (marker_len_s2),
         .search_lane_hit_s2    (hit_s2),
-        .search_lane_any_s2    (any_s2),
+        .search_lane_any_s2    (search_lane_any_s2[lane]),
         .search_lane_end_s2    (end_s2),
         .search_lane_phase_s2  (phase_s2),
         .search_lane_back_s2   (back_s2)
@@ -280,8 +281,9 @@ module pho_deskew_top
         .group_lane_fresh_s2   (fresh_s2),
         .group_lane_keep_s2    (keep_s2),
         .group_lane_clear_s2   (clear_s2),
+        .fifo_lane_drop_s2     (fifo_lane_drop_s2[lane]),
         .search_lane_hit_s2    (hit_s2),
-        .search_lane_any_s2    (any_s2),
+        .search_lane_any_s2    (search_lane_any_s2[lane]),
         .search_lane_end_s2    (end_s2),
         .search_lane_phase_s2  (phase_s2),
         .search_lane_back_s2   (back_s2),
@@ -318,6 +320,7 @@ module pho_deskew_top
         .rank_fifo_split       (lane_split_s2[lane]),
         .fifo_group_level_s2   (fifo_group_level_s2[lane]),
         .fifo_group_overflow_s2(fifo_group_overflow_s2[lane]),
+        .fifo_lane_drop_s2     (fifo_lane_drop_s2[lane]),
         .fifo_shift_head_s2    (fifo_shift_head_s2[lane]),
         .fifo_shift_previous_s2(fifo_shift_previous_s2[lane])
     );

@@ -48,6 +48,7 @@ module pho_deskew_fifo_formal
       .rank_fifo_split       (rank_fifo_split),
       .fifo_group_level_s2   (fifo_group_level_s2),
       .fifo_group_overflow_s2(fifo_group_overflow_s2),
+      .fifo_lane_drop_s2     (),
       .fifo_shift_head_s2    (fifo_shift_head_s2),
       .fifo_shift_previous_s2(fifo_shift_previous_s2)
   );

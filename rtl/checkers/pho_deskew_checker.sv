@@ -15,6 +15,12 @@ module pho_deskew_checker
     input logic              [ NUM_LANES-1:0][  CONSUME_W-1:0] lane_consume,
     input logic              [ NUM_LANES-1:0]                  lane_rewind,
     input logic              [ NUM_LANES-1:0]                  lane_adjust,
+    input logic              [ NUM_LANES-1:0]                  lane_valid,
+    input logic              [ NUM_LANES-1:0]                  lane_hold,
+    input logic              [ NUM_LANES-1:0]                  lane_drop,
+    input logic              [ NUM_LANES-1:0]                  lane_marker,
+    input logic              [ NUM_LANES-1:0]                  lane_hit,
+    input logic              [ NUM_LANES-1:0]                  lane_start,
     input logic              [NUM_GROUPS-1:0][  CONSUME_W-1:0] group_consume,
     input logic              [NUM_GROUPS-1:0]                  group_search,
     input logic              [NUM_GROUPS-1:0]                  group_fresh,
@@ -31,10 +37,26 @@ module pho_deskew_checker
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned LEVEL_CAP = FIFO_DEPTH + 1;
+  localparam int unsigned SPAN_BEFORE = 3;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic [LEVEL_W:0] held;
-    assign held = (LEVEL_W + 1)'(lane_level[lane]) + (LEVEL_W + 1)'(lane_rewind[lane]);
+    logic [      LEVEL_W:0] held;
+    logic                   dropping;
+    logic [SPAN_BEFORE-1:0] dropped_q;
+    logic                   span_clean;
+    assign held       = (LEVEL_W + 1)'(lane_level[lane]) + (LEVEL_W + 1)'(lane_rewind[lane]);
+
+    // drops of the lane's last three valid words, and of the word of this cycle
+    assign dropping   = lane_overflow[lane] && lane_hold[lane] && lane_valid[lane];
+    assign span_clean = !dropping && (dropped_q == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dropped_q <= '0;
+      end else if (lane_valid[lane]) begin
+        dropped_q <= {dropped_q[SPAN_BEFORE-2:0], dropping};
+      end
+    end
 
     // a word that does not fit is a loss or an alignment error of the group
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,6 +93,29 @@ module pho_deskew_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) lane_level[lane] <= LEVEL_W'(LEVEL_CAP))
     else $error("lane %0d: FIFO level out of range", lane);
+
+    // only the overflowing word of a held group is dropped, and never while the group searches
+    assert property (@(posedge clk) disable iff (!rst_n) lane_drop[lane] == dropping)
+    else $error("lane %0d: FIFO drop without an overflow of a held group", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_member[lane] && group_search[lane_group[lane]] |-> !dropping)
+    else $error("lane %0d: word dropped while its group searches", lane);
+
+    // a counted hit is a marker hit of a searching group with no dropped word among its hit word
+    // and the three valid words before it, and every such hit counts
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_start[lane] |->
+        lane_member[lane] && group_search[lane_group[lane]] && lane_marker[lane] && span_clean)
+    else $error("lane %0d: marker hit counted after a dropped word", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_member[lane] && group_search[lane_group[lane]] && lane_marker[lane] && span_clean
+        |-> lane_hit[lane])
+    else $error("lane %0d: marker hit not counted", lane);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+        lane_member[lane] && group_search[lane_group[lane]] && lane_marker[lane] && !span_clean);
   end
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
@@ -135,6 +180,12 @@ bind pho_deskew_top pho_deskew_checker #(
     .lane_consume (lane_consume_s2),
     .lane_rewind  (lane_rewind_s2),
     .lane_adjust  (lane_adjust_s2),
+    .lane_valid   (ingress_valid_s2),
+    .lane_hold    (lane_hold_s2),
+    .lane_drop    (fifo_lane_drop_s2),
+    .lane_marker  (search_lane_any_s2),
+    .lane_hit     (lane_group_hit_s2),
+    .lane_start   (lane_fifo_start_s2),
     .group_consume(group_fifo_consume_s2),
     .group_search (group_lane_search_s2),
     .group_fresh  (group_lane_fresh_s2),

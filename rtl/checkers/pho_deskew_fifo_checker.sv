@@ -17,6 +17,7 @@ module pho_deskew_fifo_checker
     input logic                      rank_fifo_split,
     input logic      [  LEVEL_W-1:0] fifo_group_level_s2,
     input logic                      fifo_group_overflow_s2,
+    input logic                      fifo_lane_drop_s2,
     input logic      [   WORD_W-1:0] fifo_shift_head_s2,
     input logic      [   WORD_W-1:0] fifo_shift_previous_s2
 );
@@ -124,6 +125,11 @@ module pho_deskew_fifo_checker
       placed_q && !overflowed_q |-> fifo_group_overflow_s2 == overflow_now)
   else $error("FIFO overflow flag differs from the unread words");
 
+  a_fifo_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      placed_q && !overflowed_q |-> fifo_lane_drop_s2 == drop_now)
+  else $error("FIFO drop flag differs from the dropped word");
+
   a_fifo_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_known |-> fifo_shift_head_s2 == written_q[head_count])
@@ -155,6 +161,7 @@ bind pho_deskew_fifo pho_deskew_fifo_checker #(
     .rank_fifo_split       (rank_fifo_split),
     .fifo_group_level_s2   (fifo_group_level_s2),
     .fifo_group_overflow_s2(fifo_group_overflow_s2),
+    .fifo_lane_drop_s2     (fifo_lane_drop_s2),
     .fifo_shift_head_s2    (fifo_shift_head_s2),
     .fifo_shift_previous_s2(fifo_shift_previous_s2)
 );
