@@ -37,6 +37,14 @@ group flags and ``first_lane_ui`` leave the same register at edge T+3.
      - Hit processing, search window, settle scoring, pop decision, FIFO read,
        shift, marker monitor, loss detection, ``first_lane_ui``.
 
+A few inputs of the stage 2 decisions are prepared a cycle ahead, because they
+select wide logic. The state that a group sees is registered with the enable,
+grant and realign of its cycle already applied, so that only the limit check of
+the lock follows the register, and each lane registers whether its group is
+locked in the next cycle, which sets its adjust. The lanes of a group whose
+enable is granted are added to the lane membership after the stage 1 register,
+because the grant waits for the overlap checks of the lower groups.
+
 Lane ingress
 ------------
 
@@ -90,6 +98,10 @@ of these words is written, which gives the fixed latency. In SETTLE the group
 drains every complete word in one step, up to 7 words, so no backlog is left
 when the stream starts. While locked at most one word can be complete per
 cycle.
+
+Each lane offers its ready flags three times: before lock, once locked with its
+adjust, and with the word that a rewind gives back. The group combines its
+lanes for each case and picks one by its state and rewind, which arrive late.
 
 Reference lane, skew and the first word
 ---------------------------------------

@@ -46,8 +46,11 @@ module pho_deskew_cfg
   logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_new;
   logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_held_q;
   logic [NUM_GROUPS-1:0]                    range_outside;
-  logic [ NUM_LANES-1:0]                    member_next;
-  logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] group_next;
+  logic [ NUM_LANES-1:0]                    kept_member_next;
+  logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] kept_group_next;
+  logic [ NUM_LANES-1:0]                    kept_member_q;
+  logic [ NUM_LANES-1:0][  GROUP_IDX_W-1:0] kept_group_q;
+  logic [NUM_GROUPS-1:0][    NUM_LANES-1:0] range_new_q;
 
   function automatic logic [PATTERN_W-1:0] reverse_bits(input logic [PATTERN_W-1:0] value);
     for (int index = 0; index < PATTERN_W; index++) begin
@@ -137,23 +140,32 @@ module pho_deskew_cfg
   end
 
   // lane membership of the next reference cycle
-  // both lane ranges are decoded ahead and the grant only picks one, because the grant waits
-  // for the overlap checks of the lower groups
+  // the lanes of groups that stay enabled are registered, and those of a granted group are
+  // added after the register, because the grant waits for the overlap checks of the lower
+  // groups. A granted group was not active, and the refusal checks keep the ranges of enabled
+  // groups apart, so at most one group holds a lane.
   always_comb begin
-    logic [NUM_GROUPS-1:0][NUM_LANES-1:0] in_range;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        in_range[group][lane] = enable_now[group] &&
-            (accept[group] ? range_new[group][lane] : active_q[group] && range_held_q[group][lane]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      kept_member_next[lane] = 1'b0;
+      kept_group_next[lane]  = '0;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        logic kept;
+        kept = enable_now[group] && active_q[group] && range_held_q[group][lane];
+        kept_member_next[lane] |= kept;
+        kept_group_next[lane] |= {GROUP_IDX_W{kept}} & GROUP_IDX_W'(group);
       end
     end
-    // the refusal checks keep the ranges of enabled groups apart, so at most one group holds a lane
+  end
+
+  always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      member_next[lane] = 1'b0;
-      group_next[lane]  = '0;
+      cfg_lane_member_s1[lane] = kept_member_q[lane];
+      cfg_lane_group_s1[lane]  = kept_group_q[lane];
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        member_next[lane] |= in_range[group][lane];
-        group_next[lane] |= {GROUP_IDX_W{in_range[group][lane]}} & GROUP_IDX_W'(group);
+        logic joining;
+        joining = cfg_group_accept_s1[group] && range_new_q[group][lane];
+        cfg_lane_member_s1[lane] |= joining;
+        cfg_lane_group_s1[lane] |= {GROUP_IDX_W{joining}} & GROUP_IDX_W'(group);
       end
     end
   end
@@ -167,8 +179,8 @@ module pho_deskew_cfg
       cfg_group_first_live_s1   <= '0;
       cfg_group_period_refused  <= '0;
       cfg_group_overlap_refused <= '0;
-      cfg_lane_member_s1        <= '0;
-      cfg_lane_group_s1         <= '0;
+      kept_member_q             <= '0;
+      kept_group_q              <= '0;
     end else begin
       enable_last_q             <= enable_now;
       active_q                  <= active_next;
@@ -176,10 +188,19 @@ module pho_deskew_cfg
       cfg_group_realign_s1      <= regs_deskew_realign & active_q & enable_now;
       cfg_group_period_refused  <= rising & ~overlap & period_bad;
       cfg_group_overlap_refused <= rising & overlap;
-      cfg_lane_member_s1        <= member_next;
-      cfg_lane_group_s1         <= group_next;
+      kept_member_q             <= kept_member_next;
+      kept_group_q              <= kept_group_next;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         cfg_group_first_live_s1[group] <= regs_deskew_group_cfg[group].first_lane;
+      end
+    end
+  end
+
+  // read only with the grant that a rising enable gives
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (rising[group]) begin
+        range_new_q[group] <= range_new[group];
       end
     end
   end

@@ -8,6 +8,9 @@ module pho_deskew_group_ctrl
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
+    input  logic                                                        cfg_group_active_s1,
+    input  logic                                                        cfg_group_accept_s1,
+    input  logic                                                        cfg_group_realign_s1,
     input  logic                                                        cfg_group_active_s2,
     input  logic                                                        cfg_group_accept_s2,
     input  logic                                                        cfg_group_realign_s2,
@@ -21,6 +24,8 @@ module pho_deskew_group_ctrl
     input  logic              [      NUM_LANES-1:0]                     ingress_group_down_s2,
     input  logic              [      NUM_LANES-1:0]                     fifo_group_overflow_s2,
     input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_ready_s2,
+    input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_adjusted_s2,
+    input  logic              [      NUM_LANES-1:0][(1<<CONSUME_W)-2:0] fifo_group_rewound_s2,
     input  logic                                                        lane_group_first_start_s2,
     input  logic              [                1:0]                     lane_group_first_back_s2,
     input  logic              [        COUNT_W-1:0]                     lane_group_first_count_s2,
@@ -35,7 +40,7 @@ module pho_deskew_group_ctrl
     output logic                                                        group_lane_fresh_s2,
     output logic                                                        group_lane_keep_s2,
     output logic                                                        group_lane_clear_s2,
-    output logic                                                        group_lane_locked,
+    output logic                                                        group_lane_locked_s1,
     output logic                                                        group_fifo_hold_s2,
     output logic              [      CONSUME_W-1:0]                     group_fifo_consume_s2,
     output logic                                                        group_fifo_rewind_s2,
@@ -60,14 +65,19 @@ module pho_deskew_group_ctrl
   localparam int unsigned BASE_LOW_W = 8;
   localparam int unsigned BASE_HIGH_W = COUNT_W - BASE_LOW_W;
   localparam int unsigned SMALL_W = ((LEAD_W + 1) > CORRECTION_W) ? LEAD_W + 1 : CORRECTION_W;
+  localparam int unsigned MONITOR_LOW_W = CONSUME_W + 1;
 
   pho_align_state_e                       state_q;
+  pho_align_state_e                       state_live_q;
+  pho_align_state_e                       state_live_next;
   pho_align_state_e                       state_now;
   pho_align_state_e                       state_next;
   logic                                   window_open_q;
   logic             [       WINDOW_W-1:0] window_count_q;
   logic             [       SETTLE_W-1:0] settle_count_q;
   logic                                   check_q;
+  logic                                   check_live_q;
+  logic                                   check_live_next;
   logic                                   first_q;
   logic                                   lost_q;
   logic                                   pending_q;
@@ -101,7 +111,7 @@ module pho_deskew_group_ctrl
   logic                                   pop_ready;
   logic                                   pop;
   logic signed      [       ADJUST_W-1:0] monitor_adjust;
-  logic signed      [       ADJUST_W-1:0] monitor_adjust_step;
+  logic             [MARKER_PERIOD_W-1:0] monitor_base;
   logic                                   monitor_zero;
   logic             [MARKER_PERIOD_W-1:0] monitor_stepped;
   logic                                   check_pop;
@@ -135,18 +145,37 @@ module pho_deskew_group_ctrl
   logic                                   loss_event_q;
   logic                                   error_event_q;
 
+  // a step of one up or down as flips of the bits whose lower bits are all ones or all zeros
+  // the prefixes are formed in doubling spans, which keeps a carry chain off the wide counts
+  function automatic logic [TIMESTAMP_W-1:0] step_one(input logic [TIMESTAMP_W-1:0] value,
+                                                      input logic up, input logic down);
+    logic [TIMESTAMP_W-1:0] ones;
+    logic [TIMESTAMP_W-1:0] zeros;
+    ones  = {value[TIMESTAMP_W-2:0], 1'b1};
+    zeros = {~value[TIMESTAMP_W-2:0], 1'b1};
+    for (int span = 1; span < TIMESTAMP_W; span = span * 2) begin
+      ones  = ones & ((ones << span) | ((TIMESTAMP_W'(1) << span) - TIMESTAMP_W'(1)));
+      zeros = zeros & ((zeros << span) | ((TIMESTAMP_W'(1) << span) - TIMESTAMP_W'(1)));
+    end
+    return value ^ (({TIMESTAMP_W{up}} & ones) | ({TIMESTAMP_W{down}} & zeros));
+  endfunction
+
   // a wide count plus a small signed value, with the upper part chosen by the low carry
   function automatic logic [TIMESTAMP_W-1:0] add_small(input logic [TIMESTAMP_W-1:0] wide,
                                                        input logic [SMALL_W-1:0] offset);
     logic [              SMALL_W:0] low;
     logic [TIMESTAMP_W-SMALL_W-1:0] high;
-    low  = {1'b0, wide[SMALL_W-1:0]} + {1'b0, offset};
-    high = wide[TIMESTAMP_W-1:SMALL_W];
+    logic [TIMESTAMP_W-SMALL_W-1:0] high_up;
+    logic [TIMESTAMP_W-SMALL_W-1:0] high_down;
+    low       = {1'b0, wide[SMALL_W-1:0]} + {1'b0, offset};
+    high      = wide[TIMESTAMP_W-1:SMALL_W];
+    high_up   = (TIMESTAMP_W - SMALL_W)'(step_one(TIMESTAMP_W'(high), 1'b1, 1'b0));
+    high_down = (TIMESTAMP_W - SMALL_W)'(step_one(TIMESTAMP_W'(high), 1'b0, 1'b1));
     unique case ({
       offset[SMALL_W-1], low[SMALL_W]
     })
-      2'b01:   high = high + 1'b1;
-      2'b10:   high = high - 1'b1;
+      2'b01:   high = high_up;
+      2'b10:   high = high_down;
       default: high = wide[TIMESTAMP_W-1:SMALL_W];
     endcase
     return {high, low[SMALL_W-1:0]};
@@ -156,36 +185,54 @@ module pho_deskew_group_ctrl
   assign restart = cfg_group_active_s2 && (cfg_group_accept_s2 ||
       (cfg_group_realign_s2 && (state_q != ALIGN_DISABLED)) || (check_q && rank_group_limit_fail));
 
+  // the enable, grant and realign of the cycle are applied a cycle ahead from their stage 1
+  // copies, so that only the limit check of the lock is left after the register; check_q is
+  // set only with the next state LOCKED
   always_comb begin
-    if (!cfg_group_active_s2) begin
-      state_now = ALIGN_DISABLED;
-    end else if (restart) begin
+    if (check_q && rank_group_limit_fail && (state_live_q == ALIGN_LOCKED)) begin
       state_now = ALIGN_SEARCH;
     end else begin
-      state_now = state_q;
+      state_now = state_live_q;
     end
   end
 
-  assign searching = state_now == ALIGN_SEARCH;
-  assign settling = state_now == ALIGN_SETTLE;
-  assign locked_now = state_now == ALIGN_LOCKED;
+  assign searching   = state_now == ALIGN_SEARCH;
+  assign settling    = state_now == ALIGN_SETTLE;
+  assign locked_now  = state_now == ALIGN_LOCKED;
   // check_q is only set on the way into LOCKED, so the flops give the first locked cycle directly
-  assign checking    = check_q && cfg_group_active_s2 && !cfg_group_accept_s2 &&
-      !cfg_group_realign_s2 && !rank_group_limit_fail;
-  assign rewind = checking && rank_group_rewind;
+  // check_live_q is check_q with the settings of the same cycle, registered from their stage 1
+  // copies, because the rewind is on the path of the head read and check_q drives many selects
+  assign checking    = check_live_q && !rank_group_limit_fail;
+  assign rewind      = checking && rank_group_rewind;
   assign window_open = window_open_q && !restart;
 
   // marker hits of the search
-  assign all_hit = (&(lane_group_hit_s2 | ~cfg_group_member_s2)) && (|cfg_group_member_s2);
-  assign any_hit = |(lane_group_hit_s2 & cfg_group_member_s2);
+  assign all_hit     = (&(lane_group_hit_s2 | ~cfg_group_member_s2)) && (|cfg_group_member_s2);
+  assign any_hit     = |(lane_group_hit_s2 & cfg_group_member_s2);
 
   // pop when every lane holds the word it needs
+  // a lane applies its adjust only while locked, and the rewind follows the lock, so the lanes
+  // are combined for each case first and the late state and rewind only pick one
   always_comb begin
-    ready_all = '1;
+    logic [CONSUME_MAX-1:0] ready_plain;
+    logic [CONSUME_MAX-1:0] ready_adjust;
+    logic [CONSUME_MAX-1:0] ready_rewind;
+    ready_plain  = '1;
+    ready_adjust = '1;
+    ready_rewind = '1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (cfg_group_member_s2[lane]) begin
-        ready_all &= fifo_group_ready_s2[lane];
+        ready_plain &= fifo_group_ready_s2[lane];
+        ready_adjust &= fifo_group_adjusted_s2[lane];
+        ready_rewind &= fifo_group_rewound_s2[lane];
       end
+    end
+    if (rewind) begin
+      ready_all = ready_rewind;
+    end else if (state_q == ALIGN_LOCKED) begin
+      ready_all = ready_adjust;
+    end else begin
+      ready_all = ready_plain;
     end
     consume_ready = '0;
     for (int count = 0; count < CONSUME_MAX; count++) begin
@@ -204,12 +251,23 @@ module pho_deskew_group_ctrl
   // is an equality with the negated adjustment and the wide add stays off the check path
   assign monitor_adjust = ADJUST_W'(rank_group_back) + ADJUST_W'(rank_group_rewind) -
       ADJUST_W'(consumed_q);
-  assign monitor_adjust_step = monitor_adjust - ADJUST_W'(consume);
   assign monitor_zero = check_q ?
       (cfg_group_period == MARKER_PERIOD_W'(-monitor_adjust)) : (monitor_q == '0);
-  assign monitor_stepped = check_q ?
-      cfg_group_period + MARKER_PERIOD_W'(monitor_adjust_step) :
-      monitor_q - MARKER_PERIOD_W'(consume);
+  // the stepped count is used only while locked, where the pop count is not gated by the state
+  // the late pop count is taken from the low bits only, and their borrow picks the upper part
+  assign monitor_base = check_q ? cfg_group_period + MARKER_PERIOD_W'(monitor_adjust) : monitor_q;
+
+  always_comb begin
+    logic [MONITOR_LOW_W:0] low;
+    logic [TIMESTAMP_W-1:0] high_down;
+    low = {1'b0, monitor_base[MONITOR_LOW_W-1:0]} - (MONITOR_LOW_W + 1)'(consume_ready);
+    high_down = step_one(TIMESTAMP_W'(monitor_base[MARKER_PERIOD_W-1:MONITOR_LOW_W]), 1'b0, 1'b1);
+    monitor_stepped = {
+      low[MONITOR_LOW_W] ? high_down[MARKER_PERIOD_W-MONITOR_LOW_W-1:0] :
+          monitor_base[MARKER_PERIOD_W-1:MONITOR_LOW_W],
+      low[MONITOR_LOW_W-1:0]
+    };
+  end
   assign check_pop = pop_ready && (cfg_group_period != '0) && monitor_zero;
   assign mismatch_any = |(lane_group_mismatch_s2 & cfg_group_member_s2);
   assign down_any = |(ingress_group_down_s2 & cfg_group_member_s2);
@@ -285,13 +343,31 @@ module pho_deskew_group_ctrl
     endcase
   end
 
+  // state and check flag of the next cycle with its stage 1 settings applied
+  assign check_live_next = check_next && cfg_group_active_s1 && !cfg_group_accept_s1 &&
+      !cfg_group_realign_s1;
+
+  always_comb begin
+    logic restart_next;
+    restart_next = cfg_group_accept_s1 || (cfg_group_realign_s1 && (state_next != ALIGN_DISABLED));
+    if (!cfg_group_active_s1) begin
+      state_live_next = ALIGN_DISABLED;
+    end else if (restart_next) begin
+      state_live_next = ALIGN_SEARCH;
+    end else begin
+      state_live_next = state_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= ALIGN_DISABLED;
+      state_live_q   <= ALIGN_DISABLED;
       window_open_q  <= 1'b0;
       window_count_q <= '0;
       settle_count_q <= '0;
       check_q        <= 1'b0;
+      check_live_q   <= 1'b0;
       first_q        <= 1'b0;
       lost_q         <= 1'b0;
       pending_q      <= 1'b0;
@@ -301,10 +377,12 @@ module pho_deskew_group_ctrl
       ref_lane_q     <= '0;
     end else begin
       state_q        <= state_next;
+      state_live_q   <= state_live_next;
       window_open_q  <= window_open_next;
       window_count_q <= window_count_next;
       settle_count_q <= settle_count_next;
       check_q        <= check_next;
+      check_live_q   <= check_live_next;
       first_q        <= first_next;
       lost_q         <= lost_next;
       pending_q      <= pending_next;
@@ -350,7 +428,9 @@ module pho_deskew_group_ctrl
     base_low_sum = {1'b0, base_low_from} + {1'b0, BASE_LOW_W'(signed'(base_low_step))};
   end
 
-  assign base_high_next = base_high_q + BASE_HIGH_W'(signed'(base_carry_q));
+  assign base_high_next = BASE_HIGH_W'(step_one(
+      TIMESTAMP_W'(base_high_q), base_carry_q == 2'b01, base_carry_q == 2'b11
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,7 +494,7 @@ module pho_deskew_group_ctrl
   assign group_lane_fresh_s2 = restart;
   assign group_lane_keep_s2 = (settling || locked_now) && !clear;
   assign group_lane_clear_s2 = clear;
-  assign group_lane_locked = state_q == ALIGN_LOCKED;
+  assign group_lane_locked_s1 = state_next == ALIGN_LOCKED;
   // a held group goes on reading its stored words, so an overflowing word is dropped
   assign group_fifo_hold_s2 = locked_now && !cfg_group_auto_realign;
   assign group_fifo_consume_s2 = consume;

@@ -55,6 +55,7 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0]                      ingress_valid_s2;
   logic      [ NUM_LANES-1:0]                      ingress_down_s2;
   logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_q;
+  logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_step;
   logic      [ NUM_LANES-1:0][        COUNT_W-1:0] ingress_count_next;
   logic      [ NUM_LANES-1:0]                      search_lane_any_s2;
   logic      [ NUM_LANES-1:0]                      lane_group_hit_s2;
@@ -68,6 +69,8 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0]                      fifo_group_overflow_s2;
   logic      [ NUM_LANES-1:0]                      fifo_lane_drop_s2;
   logic      [ NUM_LANES-1:0][    CONSUME_MAX-1:0] fifo_group_ready_s2;
+  logic      [ NUM_LANES-1:0][    CONSUME_MAX-1:0] fifo_group_adjusted_s2;
+  logic      [ NUM_LANES-1:0][    CONSUME_MAX-1:0] fifo_group_rewound_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_head_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_s2;
   logic      [ NUM_LANES-1:0][      CONSUME_W-1:0] lane_consume_s2;
@@ -96,7 +99,8 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0]                      group_lane_fresh_s2;
   logic      [NUM_GROUPS-1:0]                      group_lane_keep_s2;
   logic      [NUM_GROUPS-1:0]                      group_lane_clear_s2;
-  logic      [NUM_GROUPS-1:0]                      group_lane_locked;
+  logic      [NUM_GROUPS-1:0]                      group_lane_locked_s1;
+  logic      [ NUM_LANES-1:0]                      lane_locked_s2;
   logic      [NUM_GROUPS-1:0]                      group_fifo_hold_s2;
   logic      [NUM_GROUPS-1:0][      CONSUME_W-1:0] group_fifo_consume_s2;
   logic      [NUM_GROUPS-1:0]                      group_fifo_rewind_s2;
@@ -156,6 +160,7 @@ module pho_deskew_top
       ingress_down_s2      <= '0;
       ingress_count_q      <= '0;
       ingress_valid_s1     <= '0;
+      lane_locked_s2       <= '0;
     end else begin
       cfg_group_active_s2  <= cfg_group_active_s1;
       cfg_group_accept_s2  <= cfg_group_accept_s1;
@@ -169,13 +174,19 @@ module pho_deskew_top
               (cfg_lane_group_s1[lane] == GROUP_IDX_W'(group));
         end
       end
+      // member of a group that is locked in the next reference cycle, registered ahead because
+      // the lane's adjust selects its head word
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_locked_s2[lane] <= cfg_lane_member_s1[lane] &&
+            group_lane_locked_s1[cfg_lane_group_s1[lane]];
+      end
       ingress_down_s1 <= ingress_deskew_down_s0;
       ingress_down_s2 <= ingress_down_s1;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         ingress_valid_s1[lane] <= ingress_deskew_word_s0[lane].valid;
         ingress_valid_s2[lane] <= ingress_valid_s1[lane];
         if (ingress_valid_s1[lane]) begin
-          ingress_count_q[lane] <= ingress_count_next[lane];
+          ingress_count_q[lane] <= ingress_count_step[lane];
         end
       end
     end
@@ -194,7 +205,15 @@ module pho_deskew_top
       ingress_valid_s0[lane]      = ingress_deskew_word_s0[lane].valid;
       ingress_word_s1[lane].valid = ingress_valid_s1[lane];
       ingress_word_s1[lane].data  = ingress_data_s1[lane];
-      ingress_count_next[lane]    = ingress_count_q[lane] + COUNT_W'(ingress_valid_s1[lane]);
+    end
+  end
+
+  // the valid flag only picks the stepped count, so that it stays out of the carry chain
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ingress_count_step[lane] = ingress_count_q[lane] + COUNT_W'(1);
+      ingress_count_next[lane] = ingress_valid_s1[lane] ? ingress_count_step[lane] :
+          ingress_count_q[lane];
     end
   end
 
@@ -217,7 +236,6 @@ module pho_deskew_top
     logic                       hold_s2;
     logic [      CONSUME_W-1:0] consume_s2;
     logic                       rewind_s2;
-    logic                       locked_s2;
     logic                       shift_valid_s2;
     logic                       shift_first_s2;
 
@@ -236,7 +254,6 @@ module pho_deskew_top
       hold_s2        = '0;
       consume_s2     = '0;
       rewind_s2      = '0;
-      locked_s2      = '0;
       shift_valid_s2 = '0;
       shift_first_s2 = '0;
       for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -249,7 +266,6 @@ module pho_deskew_top
         hold_s2 |= select_s2[group] && group_fifo_hold_s2[group];
         consume_s2 |= {CONSUME_W{select_s2[group]}} & group_fifo_consume_s2[group];
         rewind_s2 |= select_s2[group] && group_fifo_rewind_s2[group];
-        locked_s2 |= select_s2[group] && group_lane_locked[group];
         shift_valid_s2 |= select_s2[group] && group_shift_valid_s2[group];
         shift_first_s2 |= select_s2[group] && group_shift_first_s2[group];
       end
@@ -299,9 +315,9 @@ module pho_deskew_top
     assign lane_consume_s2[lane] = member_s2 ? consume_s2 : '0;
     assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
     assign lane_hold_s2[lane]    = member_s2 && hold_s2;
-    assign lane_adjust_s2[lane]  = member_s2 && locked_s2 && rank_lane_adjust[lane];
+    assign lane_adjust_s2[lane]  = lane_locked_s2[lane] && rank_lane_adjust[lane];
     // before lock the word before the read pointer is kept for the first shift
-    assign lane_split_s2[lane]   = !(member_s2 && locked_s2) || rank_lane_split[lane];
+    assign lane_split_s2[lane]   = !lane_locked_s2[lane] || rank_lane_split[lane];
 
     pho_deskew_fifo #(
         .LEVEL_W  (LEVEL_W),
@@ -325,20 +341,19 @@ module pho_deskew_top
         .fifo_shift_previous_s2(fifo_shift_previous_s2[lane])
     );
 
-    // words held beyond the one each pop needs, level thresholds first and the late rewind and
-    // adjust only pick among them
+    // words held beyond the one each pop needs before lock, once locked with the lane's adjust,
+    // and with the word that a rewind gives back. The group combines its lanes for each case,
+    // and its late state and rewind pick one.
     always_comb begin
       for (int count = 0; count <= CONSUME_MAX + 1; count++) begin
         level_at_least[count] = fifo_group_level_s2[lane] >= LEVEL_W'(count);
       end
       for (int count = 0; count < CONSUME_MAX; count++) begin
-        unique case ({
-          lane_rewind_s2[lane], lane_adjust_s2[lane]
-        })
-          2'b10:   fifo_group_ready_s2[lane][count] = level_at_least[count];
-          2'b01:   fifo_group_ready_s2[lane][count] = level_at_least[count+2];
-          default: fifo_group_ready_s2[lane][count] = level_at_least[count+1];
-        endcase
+        fifo_group_ready_s2[lane][count] = level_at_least[count+1];
+        fifo_group_adjusted_s2[lane][count] = rank_lane_adjust[lane] ?
+            level_at_least[count+2] : level_at_least[count+1];
+        fifo_group_rewound_s2[lane][count] = rank_lane_adjust[lane] ?
+            level_at_least[count+1] : level_at_least[count];
       end
     end
 
@@ -442,6 +457,9 @@ module pho_deskew_top
     ) u_group_ctrl (
         .clk                      (clk),
         .rst_n                    (rst_n),
+        .cfg_group_active_s1      (cfg_group_active_s1[group]),
+        .cfg_group_accept_s1      (cfg_group_accept_s1[group]),
+        .cfg_group_realign_s1     (cfg_group_realign_s1[group]),
         .cfg_group_active_s2      (cfg_group_active_s2[group]),
         .cfg_group_accept_s2      (cfg_group_accept_s2[group]),
         .cfg_group_realign_s2     (cfg_group_realign_s2[group]),
@@ -455,6 +473,8 @@ module pho_deskew_top
         .ingress_group_down_s2    (ingress_down_s2),
         .fifo_group_overflow_s2   (fifo_group_overflow_s2),
         .fifo_group_ready_s2      (fifo_group_ready_s2),
+        .fifo_group_adjusted_s2   (fifo_group_adjusted_s2),
+        .fifo_group_rewound_s2    (fifo_group_rewound_s2),
         .lane_group_first_start_s2(group_first_start_s2[group]),
         .lane_group_first_back_s2 (group_first_back_s2[group]),
         .lane_group_first_count_s2(group_first_count_s2[group]),
@@ -469,7 +489,7 @@ module pho_deskew_top
         .group_lane_fresh_s2      (group_lane_fresh_s2[group]),
         .group_lane_keep_s2       (group_lane_keep_s2[group]),
         .group_lane_clear_s2      (group_lane_clear_s2[group]),
-        .group_lane_locked        (group_lane_locked[group]),
+        .group_lane_locked_s1     (group_lane_locked_s1[group]),
         .group_fifo_hold_s2       (group_fifo_hold_s2[group]),
         .group_fifo_consume_s2    (group_fifo_consume_s2[group]),
         .group_fifo_rewind_s2     (group_fifo_rewind_s2[group]),
