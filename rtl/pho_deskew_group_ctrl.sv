@@ -258,15 +258,13 @@ module pho_deskew_group_ctrl
   assign monitor_base = check_q ? cfg_group_period + MARKER_PERIOD_W'(monitor_adjust) : monitor_q;
 
   always_comb begin
-    logic [MONITOR_LOW_W:0] low;
-    logic [TIMESTAMP_W-1:0] high_down;
-    low = {1'b0, monitor_base[MONITOR_LOW_W-1:0]} - (MONITOR_LOW_W + 1)'(consume_ready);
-    high_down = step_one(TIMESTAMP_W'(monitor_base[MARKER_PERIOD_W-1:MONITOR_LOW_W]), 1'b0, 1'b1);
-    monitor_stepped = {
-      low[MONITOR_LOW_W] ? high_down[MARKER_PERIOD_W-MONITOR_LOW_W-1:0] :
-          monitor_base[MARKER_PERIOD_W-1:MONITOR_LOW_W],
-      low[MONITOR_LOW_W-1:0]
-    };
+    logic [                  MONITOR_LOW_W:0] low;
+    logic [MARKER_PERIOD_W-MONITOR_LOW_W-1:0] high;
+    logic [MARKER_PERIOD_W-MONITOR_LOW_W-1:0] high_down;
+    low             = {1'b0, monitor_base[MONITOR_LOW_W-1:0]} - (MONITOR_LOW_W + 1)'(consume_ready);
+    high            = monitor_base[MARKER_PERIOD_W-1:MONITOR_LOW_W];
+    high_down       = (MARKER_PERIOD_W - MONITOR_LOW_W)'(step_one(TIMESTAMP_W'(high), 1'b0, 1'b1));
+    monitor_stepped = {low[MONITOR_LOW_W] ? high_down : high, low[MONITOR_LOW_W-1:0]};
   end
   assign check_pop = pop_ready && (cfg_group_period != '0) && monitor_zero;
   assign mismatch_any = |(lane_group_mismatch_s2 & cfg_group_member_s2);
