@@ -502,15 +502,16 @@ t_first to t_first+10. A lane that hits again keeps its first hit. The lock
 cycle t_lock is the cycle of the first hit of the last lane to hit. A one-lane
 group locks on its first hit.
 
-A hit does not count when the lane dropped its hit word or any of the three
-valid words before it (see `Deskew FIFO`_). Those four words are the most that
-the lane's FIFO must hold from the word before the marker's first bit, and the
-read pointer is placed by counting stored words back from the hit, so a
-dropped word among them would deliver every aligned word of the lane one word
-late. The lane waits for a later hit instead, usually the next marker
-instance, and the group locks later. A drop happens only in a held group, so
-this affects only a search that a realign command starts within four words of
-a drop.
+A hit does not count when the lane dropped any of the three valid words
+before its hit word (see `Deskew FIFO`_). With the hit word, these are the
+most that the lane's FIFO must hold from the word before the marker's first
+bit, and the FIFO stores no dropped word, so the rule keeps every counted hit
+on words that the lane stored in order. The hit word itself is never dropped,
+because a group drops words only while it is held and a search starts in the
+cycle of its realign. The lane waits for a later hit instead, usually the
+next marker instance, and the group locks later, or the attempt ends with
+``error_event`` when the search window closes first. This affects only a
+search that a realign command starts within three valid words after a drop.
 
 If some lane has not hit by the end of cycle t_first+10, ``error_event`` is set
 and a new search starts in cycle t_first+11.
