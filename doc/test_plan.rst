@@ -54,6 +54,17 @@ cycles (about 500 ns) after the last beat of its burst, and can return SLVERR,
 DECERR and responses that match no burst. It records every beat and counts
 every protocol violation, including more than 32 bursts outstanding.
 
+The stimulus, the checks and the tests of the top-level testbench are methods
+of the class ``pho_top_tests``, declared inside ``tb_top``, because Verilator
+inlines a module task at every call site and keeps a class method as one
+function. A new test is a task in a ``tb_top_*.svh`` file that is included in
+that class, with a line in ``run_test`` that calls it under its ``+test``
+name. An initial or always block cannot stand in a class, so a monitor and the
+state it writes are declared in ``tb_top.sv``, after the block that calls
+``run_test``. The team simulator seeds each process by its position in the
+module, and a process declared earlier would change the random draws of every
+test.
+
 Bound checker modules (``dv/checkers.f``) carry the assertions of each unit
 and are bound in every simulation that contains the unit. Mutants drawn into
 ``dv/mutants.tsv`` are one-line faults applied to copies of the RTL, and each

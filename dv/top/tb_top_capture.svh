@@ -1,91 +1,9 @@
   // capture and DMA
   localparam logic [63:0] CAPTURE_BASE = 64'h0000_004A_5C37_0000;
   localparam int unsigned CAPTURE_WAIT_LIMIT = 30000;
-  localparam int unsigned AXI_FAULT_REPORTS = 6;
   localparam int unsigned DRAIN_RATE_PERCENT = 90;
   localparam int unsigned DRAIN_WAIT_SLACK = 4000;
   localparam logic [31:0] IRQ_DRAIN_BITS = 32'h0000_C000;
-
-  pho_axi_mem  axi_mem;
-  longint      axi_edge;
-  bit          axi_port_checks;
-  int unsigned axi_port_faults;
-  int unsigned axi_errors_passed;
-  int unsigned captures_checked;
-
-  initial begin
-    axi_mem           = new();
-    axi_edge          = 0;
-    axi_port_checks   = 1'b0;
-    axi_port_faults   = 0;
-    axi_errors_passed = 0;
-    captures_checked  = 0;
-    m_axi_awready     = 1'b0;
-    m_axi_wready      = 1'b0;
-    m_axi_bvalid      = 1'b0;
-    m_axi_bid         = '0;
-    m_axi_bresp       = '0;
-  end
-
-  // memory side, reset together with the block
-  always @(posedge clk) begin
-    axi_edge++;
-    if (!rst_n) begin
-      axi_mem.reset();
-    end else begin
-      axi_mem.step(axi_edge, m_axi_awvalid === 1'b1, m_axi_awid, 64'(m_axi_awaddr), m_axi_awlen,
-                   m_axi_awsize, m_axi_awburst, m_axi_awlock === 1'b1, m_axi_awcache, m_axi_awprot,
-                   m_axi_wvalid === 1'b1, m_axi_wdata, m_axi_wstrb, m_axi_wlast === 1'b1,
-                   m_axi_bready === 1'b1);
-    end
-    m_axi_awready <= axi_mem.awready;
-    m_axi_wready  <= axi_mem.wready;
-    m_axi_bvalid  <= axi_mem.bvalid;
-    m_axi_bid     <= axi_mem.bid;
-    m_axi_bresp   <= axi_mem.bresp;
-  end
-
-  // responses reach the model between edges, so that no write of the same edge races them
-  always @(negedge clk) begin
-    if (model != null) begin
-      while (axi_errors_passed < axi_mem.error_responses) begin
-        model.capture.error_response();
-        axi_errors_passed++;
-      end
-      if (model.capture.state == CAPTURE_DRAINING && axi_mem.done(model.capture.total_bursts())) begin
-        model.capture.drain_finished(axi_mem.last_b_edge);
-      end
-      if (axi_port_checks) check_axi_ports();
-    end
-  end
-
-  function automatic void axi_fault(input string message);
-    axi_port_faults++;
-    if (axi_port_faults <= AXI_FAULT_REPORTS) fail(message);
-    else errors++;
-  endfunction
-
-  // the AXI outputs in reset and in a build without capture, and bready out of reset
-  function automatic void check_axi_ports();
-    bit idle;
-    if (!powered) return;
-    // reset asserted at this falling edge: the outputs may change in this time step
-    if (!rst_n && high_run >= 2) return;
-    idle = m_axi_awvalid === 1'b0 && m_axi_wvalid === 1'b0 && m_axi_bready === 1'b0 &&
-           m_axi_awid === '0 && m_axi_awaddr === '0 && m_axi_awlen === '0 && m_axi_awsize === '0 &&
-           m_axi_awburst === '0 && m_axi_awlock === 1'b0 && m_axi_awcache === '0 &&
-           m_axi_awprot === '0 && m_axi_wdata === '0 && m_axi_wstrb === '0 && m_axi_wlast === 1'b0;
-    checks++;
-    if (high_run < 2 || !CAPTURE_EN) begin
-      if (!idle) begin
-        axi_fault($sformatf("AXI outputs not idle (%s): awvalid %0b wvalid %0b bready %0b awaddr %0h wstrb %04h",
-                            (high_run < 2) ? "in reset" : "capture not built", m_axi_awvalid,
-                            m_axi_wvalid, m_axi_bready, m_axi_awaddr, m_axi_wstrb));
-      end
-    end else if (high_run >= 3 && m_axi_bready !== 1'b1) begin
-      axi_fault("m_axi_bready low out of reset");
-    end
-  endfunction
 
   // register access
   task automatic capture_read(input logic [15:0] addr, output logic [31:0] data);

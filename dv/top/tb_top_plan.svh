@@ -1,15 +1,3 @@
-  // test plan points seen at the ports
-  logic [MAX_LANES-1:0] plan_down_log[longint];
-
-  // lane down flags of each reference cycle, once the model has stepped it
-  always @(negedge clk) begin
-    if (model != null && high_run >= 3) begin
-      logic [MAX_LANES-1:0] down;
-      for (int l = 0; l < MAX_LANES; l++) down[l] = model.align.lane_down[l];
-      plan_down_log[model.cycle] = down;
-    end
-  end
-
   // LANE_STATUS.down against the model over the read window; returns the value read
   task automatic plan_read_down(input int unsigned lane, input int unsigned slack, output bit down);
     logic [31:0] data;
