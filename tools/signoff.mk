@@ -62,7 +62,7 @@ pnr-report:
 # equivalence: the RTL as gatesyn's word-level reference against each netlist, with the macros as
 # library cells compared at their pins and the synthesis stages as hints. golden_x is free, so the
 # netlist must agree whatever an x of the reference holds; the reference's x findings are printed.
-EQ_WORK = $(abspath $(BUILD_DIR)/eqcheck)
+EQ_WORK = $(abspath $(BUILD_DIR)/equiv)
 EQ_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 comma = ,
 
@@ -110,8 +110,8 @@ define run_eqcheck
 	printf '$(call eqcheck_job,$(2),$(6))' > $(EQ_WORK)/$(1)/job.yaml
 	cd $(EQ_WORK)/$(1) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
 	  grep -E "Verdict" run.log | tail -1; \
-	  if [ $$status -ne 0 ]; then echo "eqcheck $(1): not proved (exit $$status), see $(EQ_WORK)/$(1)/run.log"; exit 1; fi
-	@echo "eqcheck $(1): proved equal to the RTL"
+	  if [ $$status -ne 0 ]; then echo "equiv $(1): not proved (exit $$status), see $(EQ_WORK)/$(1)/run.log"; exit 1; fi
+	@echo "equiv $(1): proved equal to the RTL"
 endef
 
 # by parts: synth-4lane keeps each block of EQ_BLOCKS with the ports of its text, each block is
@@ -120,8 +120,8 @@ endef
 EQ_SYNTH_DIR = $(abspath $(BUILD_DIR)/synth-4lane)
 eq_block_params = $(addprefix -G ,$(if $(filter $(1),$(EQ_BLOCKS_LANES)),$(PARAMS_4lane)))
 
-eqcheck-block-%: asap7-platform $(NETLIST_SYNTH)
-	@test -n "$(filter $*,$(EQ_BLOCKS))" || { echo "eqcheck-block-$*: $* is not in EQ_BLOCKS"; exit 1; }
+equiv-block-%: asap7-platform $(NETLIST_SYNTH)
+	@test -n "$(filter $*,$(EQ_BLOCKS))" || { echo "equiv-block-$*: $* is not in EQ_BLOCKS"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$*,$(call eq_block_params,$*) -f $(FILELIST_4lane))
 	mkdir -p $(EQ_WORK)/parts
 	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $(EQ_WORK)/parts/$*.v
@@ -136,7 +136,7 @@ define EQ_TOP_LINES
 control_rule: off
 endef
 
-eqcheck-top: asap7-platform $(NETLIST_SYNTH)
+equiv-top: asap7-platform $(NETLIST_SYNTH)
 	$(call write_reference,$(EQ_WORK)/ref-top,$(TOP),$(addprefix -G ,$(PARAMS_4lane)) \
 	  $(addprefix --blackbox ,$(EQ_BLOCKS)) --boxes-by-parameters -f $(FILELIST_4lane))
 	mkdir -p $(EQ_WORK)/parts
@@ -145,28 +145,28 @@ eqcheck-top: asap7-platform $(NETLIST_SYNTH)
 	$(call run_eqcheck,top,$(TOP),$(EQ_WORK)/parts/$(TOP).v,$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-top,$(EQ_TOP_LINES))
 
 # every part is run, and the target fails if any part is not proved
-eqcheck:
+equiv:
 	@status=0; for part in top $(addprefix block-,$(EQ_BLOCKS)); do \
-	  $(MAKE) --no-print-directory eqcheck-$$part || status=1; \
+	  $(MAKE) --no-print-directory equiv-$$part || status=1; \
 	done; \
-	if [ $$status -ne 0 ]; then echo "eqcheck: not every part is proved"; exit 1; fi
-	@echo "eqcheck: the top and all $(words $(EQ_BLOCKS)) blocks of the 4-lane netlist are proved equal to the RTL"
+	if [ $$status -ne 0 ]; then echo "equiv: not every part is proved"; exit 1; fi
+	@echo "equiv: the top and all $(words $(EQ_BLOCKS)) blocks of the 4-lane netlist are proved equal to the RTL"
 
 # the whole synthesized or routed netlist in one proof, which ran out of its budget before
-eqcheck-reference: asap7-platform
+equiv-reference: asap7-platform
 	$(call write_reference,$(EQ_WORK)/ref,$(TOP),$(addprefix -G ,$(PARAMS_4lane)) -f $(FILELIST_4lane))
 
-eqcheck-synth: eqcheck-reference $(NETLIST_SYNTH)
+equiv-synth: equiv-reference $(NETLIST_SYNTH)
 	$(call run_eqcheck,synth,$(TOP),$(NETLIST_SYNTH),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
 
 # the routed netlist keeps the registers of the synthesized one, so the same stages guide it
-eqcheck-routed: eqcheck-reference
-	@test -f $(NETLIST_ROUTED) || { echo "eqcheck-routed: no routed netlist, run make pnr first"; exit 1; }
+equiv-routed: equiv-reference
+	@test -f $(NETLIST_ROUTED) || { echo "equiv-routed: no routed netlist, run make pnr first"; exit 1; }
 	$(call run_eqcheck,routed,$(TOP),$(NETLIST_ROUTED),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
 
 # one unit alone, against the netlist of synth-<unit>
-eqcheck-unit-%: asap7-platform
-	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "eqcheck-unit-$*: run make synth-$* first"; exit 1; }
+equiv-unit-%: asap7-platform
+	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "equiv-unit-$*: run make synth-$* first"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$(UNIT_TOP_$*),$(UNIT_SOURCES_$*))
 	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
 
@@ -202,4 +202,4 @@ gls-synth: asap7-platform $(NETLIST_SYNTH)
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-resume pnr-report eqcheck eqcheck-top eqcheck-reference eqcheck-synth eqcheck-routed gls gls-synth
+.PHONY: pnr pnr-resume pnr-report equiv equiv-top equiv-reference equiv-synth equiv-routed gls gls-synth
