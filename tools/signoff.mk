@@ -99,6 +99,22 @@ define write_reference
 	  echo "reference $(2): the netlist must match every value of the x above"
 endef
 
+# $(1) job folder, $(2) run name, $(3) what a pass proves. Only exit 0 passes: exit 2 ends a run
+# with no answer, which proves nothing. Time and peak memory come from time -v.
+define eqcheck_verdict
+	cd $(1) && $(TIME_V) -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  grep -E "Verdict" run.log | tail -1; \
+	  awk -F': ' '/Elapsed/ {wall = $$2} /Maximum resident/ {peak = $$2 / 1048576} \
+	    END {printf "equiv $(2): %s wall clock, peak %.1f GB\n", wall, peak}' time.txt; \
+	  case $$status in \
+	    0) echo "equiv $(2): proved, $(3)";; \
+	    1) echo "equiv $(2): FAILED, the netlists differ, see $(1)/run.log";; \
+	    2) echo "equiv $(2): FAILED, no answer (exit 2), so nothing is proved, see $(1)/run.log";; \
+	    *) echo "equiv $(2): FAILED, refused or not run (exit $$status), see $(1)/run.log";; \
+	  esac; \
+	  exit $$status
+endef
+
 # $(1) run name, $(2) top, $(3) netlist, $(4) synthesis folder with its stages, $(5) reference
 # folder, $(6) further lines of the job; eqcheck refuses inputs in its own folder, so they lie one
 # folder below
@@ -108,10 +124,7 @@ define run_eqcheck
 	cp $(3) $(EQ_WORK)/$(1)/net/$(2).v
 	cp -r $(4)/stages $(EQ_WORK)/$(1)/net/stages
 	printf '$(call eqcheck_job,$(2),$(6))' > $(EQ_WORK)/$(1)/job.yaml
-	cd $(EQ_WORK)/$(1) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
-	  grep -E "Verdict" run.log | tail -1; \
-	  if [ $$status -ne 0 ]; then echo "equiv $(1): not proved (exit $$status), see $(EQ_WORK)/$(1)/run.log"; exit 1; fi
-	@echo "equiv $(1): proved equal to the RTL"
+	@$(call eqcheck_verdict,$(EQ_WORK)/$(1),$(1),equal to the RTL)
 endef
 
 # by parts: synth-4lane keeps each block of EQ_BLOCKS with the ports of its text, each block is
@@ -152,23 +165,76 @@ equiv:
 	if [ $$status -ne 0 ]; then echo "equiv: not every part is proved"; exit 1; fi
 	@echo "equiv: the top and all $(words $(EQ_BLOCKS)) blocks of the 4-lane netlist are proved equal to the RTL"
 
-# the whole synthesized or routed netlist in one proof, which ran out of its budget before
+# the whole synthesized netlist in one proof, which ran out of its budget before
 equiv-reference: asap7-platform
 	$(call write_reference,$(EQ_WORK)/ref,$(TOP),$(addprefix -G ,$(PARAMS_4lane)) -f $(FILELIST_4lane))
 
 equiv-synth: equiv-reference $(NETLIST_SYNTH)
 	$(call run_eqcheck,synth,$(TOP),$(NETLIST_SYNTH),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
 
-# the routed netlist keeps the registers of the synthesized one, so the same stages guide it
-equiv-routed: equiv-reference
-	@test -f $(NETLIST_ROUTED) || { echo "equiv-routed: no routed netlist, run make pnr first"; exit 1; }
-	$(call run_eqcheck,routed,$(TOP),$(NETLIST_ROUTED),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
+# The routed netlist is proved against the netlist that the layout read, register by register from
+# the first clock (mode strict), and that netlist against the RTL by parts. The layout keeps every
+# register and only resizes, buffers and rebuilds the logic between them. Against the word-level
+# reference the control rule found no partner of the reset synchronizer's flops, which the
+# synthesized netlist has, so the rule stays on here and checks the clock and reset trees.
+define layout_lines
+input_paths: ["net/synth.v", "net/routed.v"]
+verilog_design1_top: "$(1)"
+verilog_design2_top: "$(1)"
+liberty_files: [$(subst $() ,$(comma) ,$(foreach lib,$(EQ_LIBS),"$(lib)"))]
+mode: strict
+registers: paired
+clock: ["clk"]
+threads: $(EQCHECK_THREADS)
+budget_wall_s: $(EQCHECK_BUDGET_S)
+report_json: "report.json"
+log_file: "eqcheck.log"
+endef
+layout_job = $(subst $(newline),\n,$(call layout_lines,$(1)))\n
+
+# $(1) run name, $(2) top, $(3) results folder of the layout, $(4) netlist that the proof against
+# the RTL covers, which must be the one that the layout read
+define run_layout_proof
+	@test -f $(3)/6_final.v || { echo "equiv $(1): FAILED, no routed netlist in $(3)"; exit 1; }
+	@cmp -s $(3)/1_2_yosys.v $(4) || \
+	  { echo "equiv $(1): FAILED, the layout in $(3) was not made from $(4)"; exit 1; }
+	rm -rf $(EQ_WORK)/$(1) && mkdir -p $(EQ_WORK)/$(1)/net
+	cp $(3)/1_2_yosys.v $(EQ_WORK)/$(1)/net/synth.v
+	cp $(3)/6_final.v $(EQ_WORK)/$(1)/net/routed.v
+	printf '$(call layout_job,$(2))' > $(EQ_WORK)/$(1)/job.yaml
+	@$(call eqcheck_verdict,$(EQ_WORK)/$(1),$(1),equal to the synthesized netlist)
+endef
+
+PNR_RESULTS = $(PNR_WORK)/results/$(PNR_VARIANT)
+pnr_unit_results = $(abspath $(BUILD_DIR)/pnr-$(1)/results/asap7/$(1)/base)
+unit_netlist = $(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v)
+
+equiv-layout: asap7-platform
+	$(call run_layout_proof,layout,$(TOP),$(PNR_RESULTS),$(NETLIST_SYNTH))
+
+equiv-layout-unit-%: asap7-platform
+	$(call run_layout_proof,layout-unit-$*,$(UNIT_TOP_$*),$(call pnr_unit_results,$*),$(call unit_netlist,$*))
+
+# both halves run, and the target fails unless both are proved
+equiv-routed:
+	@status=0; \
+	  $(MAKE) --no-print-directory equiv-layout || status=1; \
+	  $(MAKE) --no-print-directory equiv || status=1; \
+	  if [ $$status -ne 0 ]; then echo "equiv-routed: FAILED, the routed netlist is not proved equal to the RTL"; exit 1; fi
+	@echo "equiv-routed: the routed netlist is proved equal to the synthesized one, and that to the RTL by parts"
+
+equiv-routed-unit-%:
+	@status=0; \
+	  $(MAKE) --no-print-directory equiv-layout-unit-$* || status=1; \
+	  $(MAKE) --no-print-directory equiv-unit-$* || status=1; \
+	  if [ $$status -ne 0 ]; then echo "equiv-routed-unit-$*: FAILED, the routed unit is not proved equal to its RTL"; exit 1; fi
+	@echo "equiv-routed-unit-$*: the routed unit is proved equal to its synthesized netlist, and that to its RTL"
 
 # one unit alone, against the netlist of synth-<unit>
 equiv-unit-%: asap7-platform
-	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "equiv-unit-$*: run make synth-$* first"; exit 1; }
+	@test -f $(call unit_netlist,$*) || { echo "equiv-unit-$*: run make synth-$* first"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$(UNIT_TOP_$*),$(UNIT_SOURCES_$*))
-	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
+	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(call unit_netlist,$*),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
 
 # gate-level simulation from unknown values with the platform's cell models and no timing, under the
 # 4-lane top testbench: gls takes the routed netlist of make pnr, gls-synth the synthesized one
@@ -202,4 +268,5 @@ gls-synth: asap7-platform $(NETLIST_SYNTH)
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-resume pnr-report equiv equiv-top equiv-reference equiv-synth equiv-routed gls gls-synth
+.PHONY: pnr pnr-resume pnr-report equiv equiv-top equiv-reference equiv-synth equiv-layout equiv-routed gls \
+  gls-synth
