@@ -203,6 +203,9 @@ define run_layout_proof
 	cp $(3)/6_final.v $(EQ_WORK)/$(1)/net/routed.v
 	printf '$(call layout_job,$(2))' > $(EQ_WORK)/$(1)/job.yaml
 	@$(call eqcheck_verdict,$(EQ_WORK)/$(1),$(1),equal to the synthesized netlist)
+	@$(PYTHON) -c 'import json, sys; r = json.load(open(sys.argv[1]))["registers"]; \
+	  print("equiv $(1): %d registers paired, %d of the synthesized netlist and %d of the routed one unpaired" \
+	  % (r["paired"], r["unpaired"][0], r["unpaired"][1]))' $(EQ_WORK)/$(1)/report.json
 endef
 
 PNR_RESULTS = $(PNR_WORK)/results/$(PNR_VARIANT)
