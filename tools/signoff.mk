@@ -100,12 +100,15 @@ define write_reference
 endef
 
 # $(1) job folder, $(2) run name, $(3) what a pass proves. Only exit 0 passes: exit 2 ends a run
-# with no answer, which proves nothing. Time and peak memory come from time -v.
+# with no answer, which proves nothing. The checker runs beside the search in a process of its own,
+# so time -v gives only the largest process, and the report the peak of all.
 define eqcheck_verdict
 	cd $(1) && $(TIME_V) -o time.txt $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
 	  grep -E "Verdict" run.log | tail -1; \
-	  awk -F': ' '/Elapsed/ {wall = $$2} /Maximum resident/ {peak = $$2 / 1048576} \
-	    END {printf "equiv $(2): %s wall clock, peak %.1f GB\n", wall, peak}' time.txt; \
+	  awk -F': ' '/Elapsed/ {wall = $$2} /Maximum resident/ {largest = $$2 / 1048576} \
+	    match($$0, /"peak_rss_mb": *[0-9]+/) {total = substr($$0, RSTART + 14, RLENGTH - 14) / 1024} \
+	    END {printf "equiv $(2): %s wall clock, peak %.1f GB over its processes, %.1f GB the largest\n", \
+	      wall, total, largest}' time.txt $$(ls report.json 2>/dev/null); \
 	  case $$status in \
 	    0) echo "equiv $(2): proved, $(3)";; \
 	    1) echo "equiv $(2): FAILED, the netlists differ, see $(1)/run.log";; \
