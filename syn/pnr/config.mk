@@ -17,13 +17,22 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
+
+# macros in back-to-back pairs with their pins toward channels of rows (see the script), and rows
+# kept 2 um off every macro edge for the ways into the pins
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
 export MACRO_PLACE_HALO = 2 2
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
 
 # floorplan
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# no ports on the edges beside the dictionary's macros, whose logic has no port
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:0-200
 
 # the synchronized reset has no buffer tree until placement repairs it, so recovery and
 # removal are left out of the steps before that

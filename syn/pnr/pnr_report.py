@@ -69,23 +69,35 @@ def run_time(log_dir):
     return seconds, steps, peak_kb
 
 
-def whole_run(path):
-    # the time -v record of the flow's make call, which holds every step and the make itself
-    if not os.path.exists(path):
-        raise MissingFigure("no record of the whole run in %s" % path)
-    figures = {}
-    with open(path) as handle:
-        for line in handle:
-            key, _, value = line.strip().partition(": ")
-            figures[key] = value
-    if "Maximum resident set size (kbytes)" not in figures or \
-            "Elapsed (wall clock) time (h:mm:ss or m:ss)" not in figures:
-        raise MissingFigure("%s lacks the peak memory or the wall clock time" % path)
-    wall = [float(part) for part in figures["Elapsed (wall clock) time (h:mm:ss or m:ss)"].split(":")]
+def whole_run(paths):
+    # the time -v records of the flow's make calls, which hold every step and the make itself
     seconds = 0.0
-    for part in wall:
-        seconds = seconds * 60 + part
-    return seconds, int(figures["Maximum resident set size (kbytes)"])
+    peak_kb = 0
+    for path in paths:
+        if not os.path.exists(path):
+            raise MissingFigure("no record of the whole run in %s" % path)
+        figures = {}
+        with open(path) as handle:
+            for line in handle:
+                key, _, value = line.strip().partition(": ")
+                figures[key] = value
+        if "Maximum resident set size (kbytes)" not in figures or \
+                "Elapsed (wall clock) time (h:mm:ss or m:ss)" not in figures:
+            raise MissingFigure("%s lacks the peak memory or the wall clock time" % path)
+        wall = 0.0
+        for part in figures["Elapsed (wall clock) time (h:mm:ss or m:ss)"].split(":"):
+            wall = wall * 60 + float(part)
+        seconds += wall
+        peak_kb = max(peak_kb, int(figures["Maximum resident set size (kbytes)"]))
+    return seconds, peak_kb
+
+
+def route_violations(log_dir):
+    route = read_metrics(log_dir, "5_2_route")
+    drc_keys = [key for key in route if key.endswith("route__drc_errors")]
+    if len(drc_keys) != 1:
+        raise MissingFigure("5_2_route.json holds %d DRC counts" % len(drc_keys))
+    return route[drc_keys[0]]
 
 
 def tie_cells(netlist, patterns):
@@ -104,19 +116,32 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work")
     parser.add_argument("variant")
-    parser.add_argument("--tie-cells", required=True, help="cell names or patterns of the constant cells")
-    parser.add_argument("--time", help="time -v record of the whole run")
+    parser.add_argument("--tie-cells", help="cell names or patterns of the constant cells")
+    parser.add_argument("--time", action="append", default=[], help="time -v record of a part of the run")
+    parser.add_argument("--route-only", action="store_true",
+                        help="only the violations that the router left, failing on any")
     args = parser.parse_args()
     log_dir = os.path.join(args.work, "logs", args.variant)
+    if args.route_only:
+        try:
+            violations = route_violations(log_dir)
+        except MissingFigure as error:
+            print("pnr route: %s" % error)
+            return 1
+        if violations:
+            print("pnr route: the router left %d DRC violations, so the layout is not finished "
+                  "(report %s)" % (violations, os.path.join(args.work, "reports", args.variant, "5_route_drc.rpt")))
+            return 1
+        print("pnr route: every net routed with 0 DRC violations")
+        return 0
+    if not args.tie_cells:
+        parser.error("--tie-cells is required for the figures")
     report_dir = os.path.join(args.work, "reports", args.variant)
     netlist = os.path.join(args.work, "results", args.variant, "6_final.v")
     try:
         corners = corner_figures(report_dir)
         final = read_metrics(log_dir, "6_report")
-        route = read_metrics(log_dir, "5_2_route")
-        drc_keys = [key for key in route if key.endswith("route__drc_errors")]
-        if len(drc_keys) != 1:
-            raise MissingFigure("5_2_route.json holds %d DRC counts" % len(drc_keys))
+        violations = route_violations(log_dir)
         seconds, steps, step_peak_kb = run_time(log_dir)
         ties = tie_cells(netlist, args.tie_cells.split())
         unit = corners["unit"]
@@ -129,7 +154,7 @@ def main():
             "standard cells (taps included, fill excluded): %d" % metric(final, "finish__design__instance__count__stdcell"),
             "macros: %d" % metric(final, "finish__design__instance__count__macros"),
             "tie cells: %d" % ties,
-            "routing DRC violations: %d" % route[drc_keys[0]],
+            "routing DRC violations: %d" % violations,
             "run time of the steps: %.1f min over %d steps" % (seconds / 60, steps),
             "peak memory of a step: %.2f GB" % (step_peak_kb / 1024 / 1024),
         ]

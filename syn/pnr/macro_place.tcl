@@ -1,0 +1,126 @@
+# Every RAM macro has all of its signal pins on M4 along its left edge, so the macros are placed in
+# back-to-back pairs (R0 with pins to the left, MY with pins to the right). Each pin edge faces a
+# channel with rows for its own logic, and the edges without pins abut.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_lx [expr {double([$core xMin]) / $dbu}]
+set core_ly [expr {double([$core yMin]) / $dbu}]
+set core_ux [expr {double([$core xMax]) / $dbu}]
+set core_uy [expr {double([$core yMax]) / $dbu}]
+
+# M4 tracks repeat every 0.048 um from the die origin and the pins sit 0.144 um apart, so a
+# macro whose lower edge lies on this grid has every pin centred on a track
+set grid 0.048
+proc on_grid {value} {
+  return [expr {round($value / $::grid) * $::grid}]
+}
+
+# channel widths, from pair to pair and between the rows of blocks
+set margin 19.2
+set pair_pitch 37.8
+set block_gap 16.8
+set capture_gap 9.6
+
+proc place {name x y orientation} {
+  place_macro -macro_name $name -location [list $x [on_grid $y]] -orientation $orientation -exact
+}
+
+# a stack of macros from the bottom up, turned toward the channel on its pin side
+proc place_stack {names x y height orientation} {
+  foreach name $names {
+    place $name $x $y $orientation
+    set y [expr {$y + $height}]
+  }
+}
+
+# five pairs of stacks from the left, each pair's left stack facing left
+proc place_pairs {stacks x y width height} {
+  set index 0
+  foreach stack $stacks {
+    set pair [expr {$index / 2}]
+    set left [on_grid [expr {$x + $pair * $::pair_pitch}]]
+    if {$index % 2 == 0} {
+      place_stack $stack $left $y $height R0
+    } else {
+      place_stack $stack [expr {$left + $width}] $y $height MY
+    }
+    incr index
+  }
+}
+
+proc master_size {master_name} {
+  set master [[ord::get_db] findMaster $master_name]
+  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
+  return [list [expr {double([$master getWidth]) / $dbu}] [expr {double([$master getHeight]) / $dbu}]]
+}
+
+# index of a generate loop in an instance name, whose brackets may be escaped
+proc loop_index {name loop} {
+  if {![regexp "$loop\\\\?\\\[(\\d+)\\\\?\\\]" $name -> index]} {
+    error "macro $name has no index of $loop"
+  }
+  return $index
+}
+
+# sort the macros by what they hold
+set lookup [dict create]
+set insert [dict create]
+set capture {}
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  set name [$inst getName]
+  if {$master == "fakeregfile_128x64"} {
+    set key [lmap loop {g_port g_table g_half g_column} {loop_index $name $loop}]
+    dict lappend lookup $key [list [loop_index $name g_row] $name]
+  } elseif {$master == "fakeram7_256x32"} {
+    dict set insert [lmap loop {g_table g_half g_column} {loop_index $name $loop}] $name
+  } elseif {$master == "fakeram7_2048x39"} {
+    lappend capture [list [loop_index $name g_column] $name]
+  }
+}
+
+# Dictionary lookup tables: one block of ten stacks per port, the two rows of a half in one stack.
+# The halves of a table face the same channel, where their compare logic and write registers go.
+# The 64-bit table takes the two inner channels, and the halves of the 48-bit table face out.
+set lookup_order {
+  {2 0 0} {0 0 0} {0 1 0} {1 0 0} {1 1 0} {3 0 0} {3 0 1} {3 1 0} {3 1 1} {2 1 0}
+}
+lassign [master_size fakeregfile_128x64] lookup_width lookup_height
+set lookup_block_height [expr {2 * $lookup_height}]
+set x [expr {$core_lx + $margin}]
+set y [expr {$core_ly + $margin}]
+foreach port {0 1 2 3} {
+  set stacks {}
+  foreach key $lookup_order {
+    set rows [lsort -index 0 -integer [dict get $lookup "$port $key"]]
+    lappend stacks [lmap entry $rows {lindex $entry 1}]
+  }
+  place_pairs $stacks $x $y $lookup_width $lookup_height
+  set y [expr {$y + $lookup_block_height + $block_gap}]
+}
+
+# Insert engine tables above the lookup blocks, in stacks of two of the same table
+set insert_order {
+  {{0 0 0} {0 1 0}} {{1 0 0} {1 0 1}} {{1 1 0} {1 1 1}} {{2 0 0} {2 0 1}}
+  {{2 1 0} {2 1 1}} {{3 0 0} {3 0 1}} {{3 0 2} {3 1 2}} {{3 1 0} {3 1 1}}
+}
+lassign [master_size fakeram7_256x32] insert_width insert_height
+set stacks {}
+foreach stack $insert_order {
+  lappend stacks [lmap key $stack {dict get $insert $key}]
+}
+place_pairs $stacks $x $y $insert_width $insert_height
+
+# Capture buffer in the upper right corner, in a row facing left, with the pins of each macro
+# toward the channel on its left
+lassign [master_size fakeram7_2048x39] capture_width capture_height
+set capture [lsort -index 0 -integer $capture]
+set count [llength $capture]
+set x [expr {$core_ux - $margin - $count * $capture_width - ($count - 1) * $capture_gap}]
+set y [expr {$core_uy - $margin - $capture_height}]
+foreach entry $capture {
+  place [lindex $entry 1] [on_grid $x] $y R0
+  set x [expr {$x + $capture_width + $capture_gap}]
+}
