@@ -25,39 +25,48 @@ $(NETLIST_SYNTH):
 	$(MAKE) synth-4lane
 
 PNR_REPORT = $(PYTHON) syn/pnr/pnr_report.py --tie-cells "$(ASAP7_TIE_CELLS)"
+PNR_ROUTE_CHECK = $(PYTHON) syn/pnr/pnr_report.py --route-only
 
-# the whole run is timed by time -v, whose record gives its wall clock time and peak memory
+# each part of a run is timed by time -v, whose records give the wall clock time and peak memory
 TIME_V ?= /usr/bin/time -v
+
+# $(1) work folder, $(2) flow call, $(3) run name. The flow stops after the detailed route, and
+# the final steps run only when the router left no violation.
+define pnr_run
+	$(TIME_V) -o $(1)/time_route.txt $(2) 5_2_route >> $(1)/flow.log 2>&1 || \
+	  { tail -40 $(1)/flow.log; cat $(1)/time_route.txt; exit 1; }
+	@$(PNR_ROUTE_CHECK) $(1) asap7/$(3)/base
+	$(TIME_V) -o $(1)/time_finish.txt $(2) finish >> $(1)/flow.log 2>&1 || \
+	  { tail -40 $(1)/flow.log; cat $(1)/time_finish.txt; exit 1; }
+	$(PNR_REPORT) --time $(1)/time_route.txt --time $(1)/time_finish.txt $(1) asap7/$(3)/base
+endef
 
 # layout: the whole flow runs anew on each call, from the netlist of synth-4lane
 pnr: asap7-platform $(NETLIST_SYNTH)
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not on PATH"; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
 	@echo "pnr: $(PNR_CORES) cores, log $(PNR_WORK)/flow.log"
-	$(TIME_V) -o $(PNR_WORK)/time.txt $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
-	  { tail -40 $(PNR_WORK)/flow.log; cat $(PNR_WORK)/time.txt; exit 1; }
-	$(PNR_REPORT) --time $(PNR_WORK)/time.txt $(PNR_WORK) $(PNR_VARIANT)
+	$(call pnr_run,$(PNR_WORK),$(PNR_FLOW),pho_trig_4lane)
 
-# goes on from the last finished step of the flow, with the netlist it already holds
+# goes on from the last finished step of the flow, with the netlist it already holds; the times
+# cover only the steps that ran again
 pnr-resume: asap7-platform
-	rm -f $(PNR_WORK)/time.txt
-	$(PNR_FLOW) finish -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.v \
-	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc >> $(PNR_WORK)/flow.log 2>&1 || \
-	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
-	$(PNR_REPORT) $(PNR_WORK) $(PNR_VARIANT)
+	rm -f $(PNR_WORK)/time_route.txt $(PNR_WORK)/time_finish.txt
+	$(call pnr_run,$(PNR_WORK),$(PNR_FLOW) -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.v \
+	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc,pho_trig_4lane)
 
 # one unit alone from the same configuration and constraints, from the netlist of synth-<unit>
+pnr_unit_flow = $(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$(1)),$(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v),$(UNIT_TOP_$(1)),$(1))
+
 pnr-unit-%: asap7-platform
 	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "pnr-unit-$*: run make synth-$* first"; exit 1; }
 	rm -rf $(BUILD_DIR)/pnr-$* && mkdir -p $(BUILD_DIR)/pnr-$*
-	$(TIME_V) -o $(BUILD_DIR)/pnr-$*/time.txt \
-	  $(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$*),$(abspath $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v),$(UNIT_TOP_$*),$*) \
-	  finish > $(BUILD_DIR)/pnr-$*/flow.log 2>&1 || { tail -40 $(BUILD_DIR)/pnr-$*/flow.log; exit 1; }
-	$(PNR_REPORT) --time $(BUILD_DIR)/pnr-$*/time.txt $(BUILD_DIR)/pnr-$* asap7/$*/base
+	$(call pnr_run,$(abspath $(BUILD_DIR)/pnr-$*),$(call pnr_unit_flow,$*),$*)
 
 # figures of the last layout, without running it again
 pnr-report:
-	$(PNR_REPORT) $(if $(wildcard $(PNR_WORK)/time.txt),--time $(PNR_WORK)/time.txt) $(PNR_WORK) $(PNR_VARIANT)
+	$(PNR_REPORT) $(foreach part,route finish,$(if $(wildcard $(PNR_WORK)/time_$(part).txt),--time \
+	  $(PNR_WORK)/time_$(part).txt)) $(PNR_WORK) $(PNR_VARIANT)
 
 # equivalence: the RTL as gatesyn's word-level reference against each netlist, with the macros as
 # library cells compared at their pins and the synthesis stages as hints. golden_x is free, so the
