@@ -17,11 +17,21 @@ proc on_grid {value} {
   return [expr {round($value / $::grid) * $::grid}]
 }
 
+# The grid's M5 stripe pairs repeat every 5.4 um and lie 0.43 to 0.75 um into each period from
+# the core edge. Pitches of whole periods keep every pin edge near the middle between two pairs,
+# so no supply via lands beside the pins and the pins keep the M5 tracks next to them.
+set stripe_pitch 5.4
+set stripe_middle 3.29
+proc between_stripes {x} {
+  set offset [expr {$x - $::core_lx - $::stripe_middle}]
+  return [expr {$::core_lx + $::stripe_middle + floor($offset / $::stripe_pitch) * $::stripe_pitch}]
+}
+
 # channel widths, from pair to pair and between the rows of blocks
 set margin 19.2
-set pair_pitch 37.8
+set pair_pitch [expr {7 * $stripe_pitch}]
 set block_gap 16.8
-set capture_gap 9.6
+set capture_pitch [expr {6 * $stripe_pitch}]
 
 proc place {name x y orientation} {
   place_macro -macro_name $name -location [list $x [on_grid $y]] -orientation $orientation -exact
@@ -118,9 +128,9 @@ place_pairs $stacks $x $y $insert_width $insert_height
 lassign [master_size fakeram7_2048x39] capture_width capture_height
 set capture [lsort -index 0 -integer $capture]
 set count [llength $capture]
-set x [expr {$core_ux - $margin - $count * $capture_width - ($count - 1) * $capture_gap}]
+set x [between_stripes [expr {$core_ux - $margin - $capture_width - ($count - 1) * $capture_pitch}]]
 set y [expr {$core_uy - $margin - $capture_height}]
 foreach entry $capture {
   place [lindex $entry 1] [on_grid $x] $y R0
-  set x [expr {$x + $capture_width + $capture_gap}]
+  set x [expr {$x + $capture_pitch}]
 }
