@@ -10,12 +10,19 @@ set core_ly [expr {double([$core yMin]) / $dbu}]
 set core_ux [expr {double([$core xMax]) / $dbu}]
 set core_uy [expr {double([$core yMax]) / $dbu}]
 
-# M4 tracks repeat every 0.048 um from the die origin and the pins sit 0.144 um apart, so a
-# macro whose lower edge lies on this grid has every pin centred on a track
+# M4 and M5 tracks repeat every 0.048 um from the die origin and the pins sit 0.144 um apart, so
+# a macro whose lower edge lies on this grid has every pin centred on an M4 track
 set grid 0.048
 proc on_grid {value} {
   return [expr {round($value / $::grid) * $::grid}]
 }
+
+# The register file's pins are 24 nm squares 24 nm from the ends of its own M4 supply pins. Where
+# an M5 track crosses a pin 4 to 12 nm inside its outer edge, the router enters it with a via whose
+# M4 enclosure breaks the spacing to those supply pins and to the obstruction. Set 14 nm past the
+# grid, the nearest track lies 2 nm outside R0 pins and 18 nm inside MY pins, and a pair of stacks
+# alone routed clean at every offset from 12 to 16 nm.
+set regfile_phase 0.014
 
 # The grid's M5 stripe pairs repeat every 5.4 um and lie 0.43 to 0.75 um into each period from
 # the core edge. Pitches of whole periods keep every pin edge near the middle between two pairs,
@@ -27,10 +34,11 @@ proc between_stripes {x} {
   return [expr {$::core_lx + $::stripe_middle + floor($offset / $::stripe_pitch) * $::stripe_pitch}]
 }
 
-# channel widths, from pair to pair and between the rows of blocks
+# channel widths from pair to pair; the stacked macros keep a gap so that the lowest pin of the
+# upper one keeps its spacing to the obstruction of the lower one
 set margin 19.2
 set pair_pitch [expr {7 * $stripe_pitch}]
-set block_gap 16.8
+set stack_gap 0.96
 set capture_pitch [expr {6 * $stripe_pitch}]
 
 proc place {name x y orientation} {
@@ -41,16 +49,20 @@ proc place {name x y orientation} {
 proc place_stack {names x y height orientation} {
   foreach name $names {
     place $name $x $y $orientation
-    set y [expr {$y + $height}]
+    set y [expr {$y + $height + $::stack_gap}]
   }
 }
 
-# five pairs of stacks from the left, each pair's left stack facing left
-proc place_pairs {stacks x y width height} {
+proc stack_height {count height} {
+  return [expr {$count * $height + ($count - 1) * $::stack_gap}]
+}
+
+# pairs of stacks from the left, each pair's left stack facing left
+proc place_pairs {stacks x y width height phase} {
   set index 0
   foreach stack $stacks {
     set pair [expr {$index / 2}]
-    set left [on_grid [expr {$x + $pair * $::pair_pitch}]]
+    set left [expr {[on_grid [expr {$x + $pair * $::pair_pitch}]] + $phase}]
     if {$index % 2 == 0} {
       place_stack $stack $left $y $height R0
     } else {
@@ -98,16 +110,29 @@ set lookup_order {
   {2 0 0} {0 0 0} {0 1 0} {1 0 0} {1 1 0} {3 0 0} {3 0 1} {3 1 0} {3 1 1} {2 1 0}
 }
 lassign [master_size fakeregfile_128x64] lookup_width lookup_height
-set lookup_block_height [expr {2 * $lookup_height}]
+lassign [master_size fakeram7_256x32] insert_width insert_height
+set lookup_block_height [stack_height 2 $lookup_height]
+set insert_block_height [stack_height 2 $insert_height]
+
+# The blocks fill the left edge from bottom to top with equal gaps of rows between them. Logic
+# left in a pocket above the column wired across its upper blocks and crowded them.
+set ports [lsort -unique [lmap key [dict keys $lookup] {lindex $key 0}]]
+set free [expr {$core_uy - $core_ly - 2 * $margin - [llength $ports] * $lookup_block_height \
+  - $insert_block_height}]
+set block_gap [expr {floor($free / [llength $ports] / $grid) * $grid}]
+if {$block_gap < $margin} {
+  error "the lookup and insert macros need [expr {[llength $ports] * ($margin - $block_gap)}] um more core height"
+}
+
 set x [expr {$core_lx + $margin}]
 set y [expr {$core_ly + $margin}]
-foreach port {0 1 2 3} {
+foreach port $ports {
   set stacks {}
   foreach key $lookup_order {
     set rows [lsort -index 0 -integer [dict get $lookup "$port $key"]]
     lappend stacks [lmap entry $rows {lindex $entry 1}]
   }
-  place_pairs $stacks $x $y $lookup_width $lookup_height
+  place_pairs $stacks $x $y $lookup_width $lookup_height $regfile_phase
   set y [expr {$y + $lookup_block_height + $block_gap}]
 }
 
@@ -116,12 +141,11 @@ set insert_order {
   {{0 0 0} {0 1 0}} {{1 0 0} {1 0 1}} {{1 1 0} {1 1 1}} {{2 0 0} {2 0 1}}
   {{2 1 0} {2 1 1}} {{3 0 0} {3 0 1}} {{3 0 2} {3 1 2}} {{3 1 0} {3 1 1}}
 }
-lassign [master_size fakeram7_256x32] insert_width insert_height
 set stacks {}
 foreach stack $insert_order {
   lappend stacks [lmap key $stack {dict get $insert $key}]
 }
-place_pairs $stacks $x $y $insert_width $insert_height
+place_pairs $stacks $x $y $insert_width $insert_height 0
 
 # Capture buffer in the upper right corner, in a row facing left, with the pins of each macro
 # toward the channel on its left
