@@ -31,10 +31,11 @@ PNR_ROUTE_CHECK = $(PYTHON) syn/pnr/pnr_report.py --route-only
 TIME_V ?= /usr/bin/time -v
 
 # $(1) work folder, $(2) flow call, $(3) run name. The flow stops after the detailed route, and
-# the final steps run only when the router left no violation.
+# the final steps run only when the router left no violation. The flow's route step itself fails
+# when violations leave nets open, and the check then names the count as well.
 define pnr_run
 	$(TIME_V) -o $(1)/time_route.txt $(2) 5_2_route >> $(1)/flow.log 2>&1 || \
-	  { tail -40 $(1)/flow.log; cat $(1)/time_route.txt; exit 1; }
+	  { cat $(1)/time_route.txt; tail -40 $(1)/flow.log; $(PNR_ROUTE_CHECK) $(1) asap7/$(3)/base; exit 1; }
 	@$(PNR_ROUTE_CHECK) $(1) asap7/$(3)/base
 	$(TIME_V) -o $(1)/time_finish.txt $(2) finish >> $(1)/flow.log 2>&1 || \
 	  { tail -40 $(1)/flow.log; cat $(1)/time_finish.txt; exit 1; }
