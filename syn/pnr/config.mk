@@ -25,10 +25,16 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
-# floorplan
+# floorplan; the dictionary alone keeps the die of the 4-lane build, whose left edge its macros
+# fill from bottom to top
+ifeq ($(DESIGN_NAME),pho_dict_top)
+export DIE_AREA = 0 0 531.963 531.963
+export CORE_AREA = 2.052 2.16 529.956 529.74
+else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY = 0.60
 
 # no ports on the edges beside the dictionary's macros, whose logic has no port

@@ -1,6 +1,6 @@
 # Every RAM macro has all of its signal pins on M4 along its left edge, so the macros are placed in
 # back-to-back pairs (R0 with pins to the left, MY with pins to the right). Each pin edge faces a
-# channel with rows for its own logic, and the edges without pins abut.
+# channel with rows for its own logic, and the edges without pins sit together.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -18,11 +18,14 @@ proc on_grid {value} {
 }
 
 # The register file's pins are 24 nm squares 24 nm from the ends of its own M4 supply pins. Where
-# an M5 track crosses a pin 4 to 12 nm inside its outer edge, the router enters it with a via whose
-# M4 enclosure breaks the spacing to those supply pins and to the obstruction. Set 14 nm past the
-# grid, the nearest track lies 2 nm outside R0 pins and 18 nm inside MY pins, and a pair of stacks
-# alone routed clean at every offset from 12 to 16 nm.
-set regfile_phase 0.014
+# an M5 track crosses a pin, the router may enter it with a via whose M4 enclosure breaks the
+# spacing to those supply pins and to the obstruction. Each register file therefore sits so that
+# the nearest M5 track lies 6 nm outside its pin edge (18 nm past the grid for R0), and the MY
+# macro of a pair sits 20 nm off its R0 neighbour for the same. A pair of stacks with the
+# layout's tie cells routed clean with the track 2 to 10 nm outside both edges, and not with a
+# track inside the pins.
+set regfile_phase 0.018
+set regfile_pair_gap 0.020
 
 # The grid's M5 stripe pairs repeat every 5.4 um and lie 0.43 to 0.75 um into each period from
 # the core edge. Pitches of whole periods keep every pin edge near the middle between two pairs,
@@ -58,7 +61,7 @@ proc stack_height {count height} {
 }
 
 # pairs of stacks from the left, each pair's left stack facing left
-proc place_pairs {stacks x y width height phase} {
+proc place_pairs {stacks x y width height phase pair_gap} {
   set index 0
   foreach stack $stacks {
     set pair [expr {$index / 2}]
@@ -66,7 +69,7 @@ proc place_pairs {stacks x y width height phase} {
     if {$index % 2 == 0} {
       place_stack $stack $left $y $height R0
     } else {
-      place_stack $stack [expr {$left + $width}] $y $height MY
+      place_stack $stack [expr {$left + $width + $pair_gap}] $y $height MY
     }
     incr index
   }
@@ -109,19 +112,28 @@ foreach inst [$block getInsts] {
 set lookup_order {
   {2 0 0} {0 0 0} {0 1 0} {1 0 0} {1 1 0} {3 0 0} {3 0 1} {3 1 0} {3 1 1} {2 1 0}
 }
-lassign [master_size fakeregfile_128x64] lookup_width lookup_height
-lassign [master_size fakeram7_256x32] insert_width insert_height
-set lookup_block_height [stack_height 2 $lookup_height]
-set insert_block_height [stack_height 2 $insert_height]
+set ports [lsort -unique [lmap key [dict keys $lookup] {lindex $key 0}]]
+set blocks [llength $ports]
+set used [expr {2 * $margin}]
+if {$blocks > 0} {
+  lassign [master_size fakeregfile_128x64] lookup_width lookup_height
+  set lookup_block_height [stack_height 2 $lookup_height]
+  set used [expr {$used + $blocks * $lookup_block_height}]
+}
+if {[dict size $insert] > 0} {
+  lassign [master_size fakeram7_256x32] insert_width insert_height
+  set insert_block_height [stack_height 2 $insert_height]
+  set used [expr {$used + $insert_block_height}]
+}
 
 # The blocks fill the left edge from bottom to top with equal gaps of rows between them. Logic
 # left in a pocket above the column wired across its upper blocks and crowded them.
-set ports [lsort -unique [lmap key [dict keys $lookup] {lindex $key 0}]]
-set free [expr {$core_uy - $core_ly - 2 * $margin - [llength $ports] * $lookup_block_height \
-  - $insert_block_height}]
-set block_gap [expr {floor($free / [llength $ports] / $grid) * $grid}]
-if {$block_gap < $margin} {
-  error "the lookup and insert macros need [expr {[llength $ports] * ($margin - $block_gap)}] um more core height"
+set block_gap 0
+if {$blocks > 0} {
+  set block_gap [expr {floor(($core_uy - $core_ly - $used) / $blocks / $grid) * $grid}]
+  if {$block_gap < $margin} {
+    error "the lookup and insert macros need [expr {$blocks * ($margin - $block_gap)}] um more core height"
+  }
 }
 
 set x [expr {$core_lx + $margin}]
@@ -132,29 +144,34 @@ foreach port $ports {
     set rows [lsort -index 0 -integer [dict get $lookup "$port $key"]]
     lappend stacks [lmap entry $rows {lindex $entry 1}]
   }
-  place_pairs $stacks $x $y $lookup_width $lookup_height $regfile_phase
+  place_pairs $stacks $x $y $lookup_width $lookup_height $regfile_phase $regfile_pair_gap
   set y [expr {$y + $lookup_block_height + $block_gap}]
 }
 
-# Insert engine tables above the lookup blocks, in stacks of two of the same table
+# Insert engine tables above the lookup blocks, in stacks of two of the same table. Their pins lie
+# under their M4 obstruction, so the router enters them on M4 wherever the tracks fall.
 set insert_order {
   {{0 0 0} {0 1 0}} {{1 0 0} {1 0 1}} {{1 1 0} {1 1 1}} {{2 0 0} {2 0 1}}
   {{2 1 0} {2 1 1}} {{3 0 0} {3 0 1}} {{3 0 2} {3 1 2}} {{3 1 0} {3 1 1}}
 }
-set stacks {}
-foreach stack $insert_order {
-  lappend stacks [lmap key $stack {dict get $insert $key}]
+if {[dict size $insert] > 0} {
+  set stacks {}
+  foreach stack $insert_order {
+    lappend stacks [lmap key $stack {dict get $insert $key}]
+  }
+  place_pairs $stacks $x $y $insert_width $insert_height 0 0
 }
-place_pairs $stacks $x $y $insert_width $insert_height 0
 
 # Capture buffer in the upper right corner, in a row facing left, with the pins of each macro
 # toward the channel on its left
-lassign [master_size fakeram7_2048x39] capture_width capture_height
-set capture [lsort -index 0 -integer $capture]
-set count [llength $capture]
-set x [between_stripes [expr {$core_ux - $margin - $capture_width - ($count - 1) * $capture_pitch}]]
-set y [expr {$core_uy - $margin - $capture_height}]
-foreach entry $capture {
-  place [lindex $entry 1] [on_grid $x] $y R0
-  set x [expr {$x + $capture_pitch}]
+if {[llength $capture] > 0} {
+  lassign [master_size fakeram7_2048x39] capture_width capture_height
+  set capture [lsort -index 0 -integer $capture]
+  set count [llength $capture]
+  set x [between_stripes [expr {$core_ux - $margin - $capture_width - ($count - 1) * $capture_pitch}]]
+  set y [expr {$core_uy - $margin - $capture_height}]
+  foreach entry $capture {
+    place [lindex $entry 1] [on_grid $x] $y R0
+    set x [expr {$x + $capture_pitch}]
+  }
 }
