@@ -79,7 +79,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make synth-seq` | the sequencer alone at the slow corner, report in `build/synth-seq/` |
 | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/` |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/`; every synthesis target prints the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
-| `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports |
+| `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports; it stops after the detailed route, naming the count, when the router leaves violations |
 | `make pnr-resume`, `pnr-report` | the layout continued from its last finished step, and the figures of the last layout alone |
 | `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints |
 | `make eqcheck` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`eqcheck-block-<module>`) and the top's own logic with the blocks as black boxes (`eqcheck-top`), macros compared at their pins; `eqcheck-synth` and `eqcheck-routed` prove whole netlists, `eqcheck-unit-<unit>` one unit's own netlist |
@@ -106,7 +106,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
-| 4-lane layout | Not run in this version. The routed layout needs the machine to itself for about an hour, which this version's work did not leave, so the sign-off figures (setup at WC, hold at BC, DRC) are not known. The second hold repair with a raised buffer limit (`syn/pnr/hold_repair.tcl`), meant to clear the capture unit's 54.9 ps hold miss at BC, is untested. |
+| 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make eqcheck` proves the netlist by blocks and the top with the blocks as black boxes, and no longer lets an X of the RTL take any value, but it was not run in this version. Capture, dictionary and insert engine alone were proved on the RTL before the reset changes. The deskew proof was stopped undecided after 14 minutes on a loaded machine. |
 | Gate-level simulation | `make gls` needs the routed netlist, and `make gls-synth` was not run in this version. The top outputs were checked to stay known after reset only at RTL, from unknown start values, in the smoke, 4-lane capture and capture tests. |
@@ -146,7 +146,7 @@ from before this version's changes.
 | Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
 | Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
 | Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043; the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
-| Layout of the 4-lane build | routed, no DRC, no negative slack | not run in this version | `make pnr` |
+| Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed): the router left 6,541 violations in the second run, 4,699 of them on M4 and 918 V3 cut spacings, almost all at the pins of the MY register files, after 40.9 minutes and 10.5 GB; 24,824 in the first run (22,653 on M4), after 51.0 minutes and 10.5 GB. At global route the second run met setup at WC with 89.0 ps to spare and no TNS, with an overflow of 637 tracks (1,233 in the first) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
 | Equivalence, units alone | complete proof | capture, dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided | `make eqcheck-unit-capture`, `eqcheck-unit-dict`, `eqcheck-unit-dict-insert`, `eqcheck-unit-deskew` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
@@ -160,7 +160,7 @@ from before this version's changes.
 ## Changes
 
 This version is not a release: the known issues above include wrong aligned data in one lane
-after a realign right after a dropped word, the 4-lane layout has not been run, and the
+after a realign right after a dropped word, the 4-lane layout does not route, and the
 equivalence, gate-level and coverage targets have not been run on this version.
 
 Changes since the previous version:
@@ -184,7 +184,10 @@ Changes since the previous version:
 - The regression mix adds dictionary windows of every length, dense levels and stops in settle,
   and prints counters of what it reached.
 - Every synthesis target prints the layout estimate and the flop and tie-cell counts. The layout
-  runs on all cores and records its memory and run time. Equivalence of the 4-lane netlist is
+  runs on all cores and records its memory and run time, and it stops after the detailed route
+  when the router leaves violations. Its RAM macros are placed by `syn/pnr/macro_place.tcl`, in
+  back-to-back pairs with their pins toward channels of rows, the dictionary's along the left
+  edge, and the register files set off the M5 track grid. Equivalence of the 4-lane netlist is
   proved by parts, and the gate-level wrapper is generated and checked in lint.
 - Verilator builds use parallel verilation and build jobs, the runner starts each build's tests
   as soon as the build ends, and the testbench's APB host runs in a class method.
