@@ -1,4 +1,5 @@
 +incdir+dv/model
++incdir+dv/deskew
 rtl/pho_pkg.sv
 rtl/pho_lane_ingress.sv
 rtl/pho_deskew_cfg.sv

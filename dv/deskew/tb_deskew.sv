@@ -444,6 +444,8 @@ module tb_deskew;
 
   // tests
 
+  `include "tb_deskew_cover.svh"
+
   // a stopped lane without down detection fills the FIFOs of the others
   localparam int stop_delay = 1;
 
@@ -1369,6 +1371,8 @@ module tb_deskew;
       "deskew_reset":   test_reset();
       "deskew_markers": test_markers();
       "deskew_overflow": test_overflow();
+      "deskew_drop_gap": test_drop_gap();
+      "deskew_enable_pair": test_enable_pair();
       "deskew_fifo_16": test_fifo_limit(FIFO_DEPTH);
       "deskew_fifo_17": test_fifo_limit(FIFO_DEPTH + 1);
       "deskew_fifo_locked": test_fifo_state("locked");

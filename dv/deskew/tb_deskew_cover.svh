@@ -1,0 +1,107 @@
+  // a held group whose fullest lanes drop words while another lane is stopped, in a gap domain,
+  // so that some drops meet a cycle without a valid word; words are checked against the words
+  // each lane keeps
+  task automatic test_drop_gap();
+    bit [63:0] marker[GROUPS];
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < 8; l++) begin
+      phy.lanes[l].skew_ui = (l % 4 == 1) ? 0 : 160 + $urandom_range(96);
+    end
+    phy_group(0, 4, marker[0], 64, 20, 70, 0);
+    phy_group(4, 4, marker[1], 64, 20, 55, 0);
+    apply_reset(4);
+    run(3);
+    enable_group(0, make_group(0, 4, marker[0], 64, 0, 1'b0));
+    enable_group(1, make_group(4, 4, marker[1], 64, 0, 1'b0));
+    run_until_locked(0, 1000);
+    run_until_locked(1, 1000);
+    run(50);
+
+    for (int g = 0; g < 2; g++) begin
+      int unsigned stopped_lane = model.ref_lane[g];
+      int unsigned dropped_last[LANES];
+      bit dropped_before[LANES];
+      int drops_before = drop_total[g];
+      int drop_then_gap = 0;
+      drop_check[g] = 1'b1;
+      overflow_expected[g] = 1'b1;
+      loose[g] = 1'b1;
+      loose_start[g] = cycle;
+      loose_loss_seen[g] = -1;
+      loose_lost_seen[g] = -1;
+      slipped[g] = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        dropped_last[l] = model.dropped_count[l];
+        dropped_before[l] = 1'b0;
+      end
+      phy.lanes[stopped_lane].stopped = 1'b1;
+
+      // count the drops of one evaluated cycle that the next one follows without a word
+      for (int c = 0; c < 80; c++) begin
+        step();
+        for (int l = 0; l < LANES; l++) begin
+          if (!model.in_group(g, l)) continue;
+          if (dropped_before[l] && !model.lane_valid[l]) drop_then_gap++;
+          dropped_before[l] = model.dropped_count[l] != dropped_last[l];
+          dropped_last[l] = model.dropped_count[l];
+        end
+      end
+      phy.lanes[stopped_lane].stopped = 1'b0;
+      run(200);
+      check(drop_total[g] > drops_before && drop_then_gap > 0,
+            $sformatf("stimulus: group %0d dropped %0d words, %0d of them before a gap", g,
+                      drop_total[g] - drops_before, drop_then_gap));
+      $display("%s: group %0d dropped %0d words, %0d of them before a gap", test_name, g,
+               drop_total[g] - drops_before, drop_then_gap);
+
+      realign[g] = 1'b1;
+      overflow_expected[g] = 1'b0;
+      loose[g] = 1'b0;
+      loose_end[g] = cycle;
+      loose_skew_end[g] = -1;
+      run_until_locked(g, 1000);
+      run(100);
+    end
+  endtask
+
+  // groups enabled in one cycle: a range that overlaps a lower group enabled in the same cycle
+  // is refused, and one that does not is granted
+  task automatic test_enable_pair();
+    bit [63:0] marker[GROUPS];
+    int unsigned refused_before[GROUPS];
+    for (int g = 0; g < GROUPS; g++) marker[g] = random_marker();
+    for (int l = 0; l < 16; l++) phy.lanes[l].skew_ui = $urandom_range(200);
+    phy_group(0, 8, marker[0], 64, 20, 100, 0);
+    phy_group(8, 8, marker[2], 64, 24, 100, 0);
+    apply_reset(4);
+    run(3);
+
+    // groups 0 and 1 overlap on lanes 4 to 7, groups 2 and 3 do not touch
+    foreach (refused_before[g]) refused_before[g] = model.refused_count[g];
+    enable_group(0, make_group(0, 8, marker[0], 64, 20, 1'b1));
+    enable_group(1, make_group(4, 8, marker[0], 64, 20, 1'b1));
+    enable_group(2, make_group(8, 4, marker[2], 64, 24, 1'b1));
+    enable_group(3, make_group(12, 4, marker[2], 64, 24, 1'b1));
+    run_until_locked(0, 1000);
+    run_until_locked(2, 1000);
+    run_until_locked(3, 1000);
+    check(model.state[1] == ALIGN_DISABLED && model.refused_count[1] == refused_before[1] + 1 &&
+          model.refused_count[0] == refused_before[0] && model.refused_count[2] == refused_before[2] &&
+          model.refused_count[3] == refused_before[3],
+          $sformatf("stimulus: group 1 %s after %0d refusals", model.state[1].name(),
+                    model.refused_count[1] - refused_before[1]));
+    run(100);
+
+    // the same pair the other way round: the lower group takes the range, the upper is refused
+    for (int g = 0; g < GROUPS; g++) disable_group(g);
+    run(4);
+    foreach (refused_before[g]) refused_before[g] = model.refused_count[g];
+    enable_group(2, make_group(4, 4, marker[0], 64, 20, 1'b1));
+    enable_group(3, make_group(0, 6, marker[0], 64, 20, 1'b1));
+    run_until_locked(2, 1000);
+    check(model.state[3] == ALIGN_DISABLED && model.refused_count[3] == refused_before[3] + 1 &&
+          model.refused_count[2] == refused_before[2],
+          $sformatf("stimulus: group 3 %s after %0d refusals", model.state[3].name(),
+                    model.refused_count[3] - refused_before[3]));
+    run(100);
+  endtask
