@@ -919,16 +919,48 @@ Coverage exclusions
 -------------------
 
 Each row excludes the lines of a file that contain its source text. A source
-text that begins with ``function`` excludes the whole function.
+text that begins with ``function`` excludes the whole function, one that ends
+in ``begin`` excludes the block it opens, and ``A ... B`` stands for the first
+line holding B after a line holding A. A row either removes logic that no
+build can reach or an ``if`` arm that is reached but that Verilator does not
+count. Verilator 5.052 never counts an ``if`` arm whose only statement is a
+``return`` (a function of ten calls that returns early in three of them shows
+the arm at 0). Such an arm is shown to be reached because its ``else`` arm
+counts fewer passes than reach the ``if``.
 
-==========================  ================================  ==========================================
-File                        Source text                       Reason
-==========================  ================================  ==========================================
-``rtl/pho_dict_hash.sv``    ``function automatic masks_t``    The mask functions only set the
-                                                              localparams of the XOR trees. They run at
-                                                              elaboration and have no counters at run
-                                                              time.
-==========================  ================================  ==========================================
+===================================  ======================================================  ==========================================
+File                                 Source text                                             Reason
+===================================  ======================================================  ==========================================
+``rtl/pho_dict_hash.sv``             ``function automatic masks_t``                          The mask functions only set the
+                                                                                             localparams of the XOR trees. They run at
+                                                                                             elaboration and have no counters at run
+                                                                                             time.
+``rtl/pho_regs_apb.sv``              ``APB_RESPOND: begin ... default: begin``               The state is a 2-bit enum whose four
+                                                                                             values all have their own arm.
+``rtl/pho_dict_insert.sv``           ``STATE_RETIRE: begin ... default: begin``              The state is a 3-bit enum whose eight
+                                                                                             values all have their own arm.
+``rtl/pho_event_merge_counters.sv``  ``if (lane < NUM_LANES)``                               Every build has an even lane count, so
+                                                                                             each lane pair is whole and the condition
+                                                                                             always holds.
+``rtl/pho_deskew_group_ctrl.sv``     ``consumed_q : consumed_q + CONSUMED_W'(consume)``      The clamp needs more than 56 words
+                                                                                             consumed in SETTLE. The count starts at 0
+                                                                                             on entry, a searching lane holds at most
+                                                                                             14 unread words and SETTLE lasts 16 cycles
+                                                                                             of at most one word, so it stays at 30 or
+                                                                                             below.
+``rtl/pho_seq_distance.sv``          ``at_least(distance[NEAR_W-1:0], over))``               Reached but not counted (a lone
+                                                                                             ``return``).
+``rtl/pho_seq_distance.sv``          ``return LEFT_W'(signed'(63));``                        Reached but not counted (a lone
+                                                                                             ``return``).
+``rtl/pho_seq_reduce.sv``            ``if (left <= 0) return '0;``                           Reached but not counted (a lone
+                                                                                             ``return``).
+``rtl/pho_seq_reduce.sv``            ``left >= LEFT_W'(signed'(WORD_W))) return FULL;``      Reached but not counted (a lone
+                                                                                             ``return``).
+``rtl/pho_seq_reduce.sv``            ``if (left < 0) return '0;``                            Reached but not counted (a lone
+                                                                                             ``return``).
+``rtl/pho_seq_reduce.sv``            ``left >= LEFT_W'(signed'(WORD_W - 1))) return FULL;``  Reached but not counted (a lone
+                                                                                             ``return``).
+===================================  ======================================================  ==========================================
 
 Coverage shortfalls
 -------------------
