@@ -848,18 +848,29 @@ Coverage
 
 ``make coverage`` builds every testbench once with Verilator's line, branch
 and covergroup counters, runs every test of ``dv/*/tests.list`` from that
-build and merges the data files with ``verilator_coverage``. A line or branch
-of a module counts as reached when any instance in any build reached it. The
-figures are given per unit, with the units and their files as in
-``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit (the
-package and ``pho_trig_top``) form the unit ``top``. Bound checkers and the
-macro models are not counted, and the top-level testbench keeps its own and
-the model's code out of the counts with ``coverage_off`` comments. Verilator
-counts the statements of procedural blocks and the arms of ``if`` and
-``case`` statements, so continuous assignments carry no line counter. Logic
-that a build parameter removes is not elaborated in that build and has no
-counters there. The target is 90% of the lines and 90% of the branches in
-every unit.
+build and merges the data files with ``verilator_coverage``. The three
+top-level testbenches are built first, one after another with every job, and
+the make variable ``COVERAGE_LOCK`` names a lock file that is held while they
+build, so that on a shared machine they wait for other large jobs. The runner
+then keeps those builds, builds the unit testbenches and runs the tests side
+by side. Only the data files of the tests of the run are merged. A build or
+test that fails or does not end in its time limit fails the run, and so does
+a passing test without its data file. A failing test of
+``dv/known_issues.list`` is reported, and its data is missing from the
+figures.
+
+A line or branch of a module counts as reached when any instance in any
+build reached it. The figures are given per unit, with the units and their
+files as in ``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit
+(the package and ``pho_trig_top``) form the unit ``top``. Bound checkers and
+the macro models are not counted, and the top-level testbench keeps its own
+and the model's code out of the counts with ``coverage_off`` comments.
+Verilator counts the statements of procedural blocks as lines, and the arms
+of ``if`` statements and of the conditional operator in procedural code as
+branches. Continuous assignments carry no counter, and case items are
+counted as lines only. Logic that a build parameter removes is not
+elaborated in that build and has no counters there. The target is 90% of the
+lines and 90% of the branches in every unit.
 
 The covergroups of the top-level testbench (``tb_top_cover.svh``) are sampled
 after the model's update of each cycle, from the model, the PHY lane models
