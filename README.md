@@ -84,7 +84,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints |
 | `make eqcheck` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`eqcheck-block-<module>`) and the top's own logic with the blocks as black boxes (`eqcheck-top`), macros compared at their pins; `eqcheck-synth` and `eqcheck-routed` prove whole netlists, `eqcheck-unit-<unit>` one unit's own netlist |
 | `make gls` | the smoke and a capture test of the 4-lane testbench on the routed netlist of `make pnr`, from unknown values, failing on any unknown output after reset or when there is no routed netlist; `gls-synth` runs the same on the synthesized netlist |
-| `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90% or on an empty bin not listed in `doc/test_plan.rst`; `coverage-report` prints the figures of the last run |
+| `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90%, on an empty bin not listed in `doc/test_plan.rst` or on a build or test that does not finish; the top-level testbenches build first, one at a time, holding the lock file named by `COVERAGE_LOCK` if it is set; `coverage-report` prints the figures of the last run |
 | `make formal` | the formal proofs in `dv/formal/`, each followed by the planted faults it must catch (on copies in `build/formal/`), ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants.tsv` on a copy of the RTL |
 | `make regress` | the top-level random mix at 200 seeds under the team simulator and an optimized Verilator build, printing each seed's result and the totals of the mix's counters, and failing on a counter that no seed reached; the failing seeds found so far are kept in `dv/top/long_tests.list` |
@@ -110,7 +110,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make eqcheck` proves the netlist by blocks and the top with the blocks as black boxes, and no longer lets an X of the RTL take any value, but it was not run in this version. Capture, dictionary and insert engine alone were proved on the RTL before the reset changes. The deskew proof was stopped undecided after 14 minutes on a loaded machine. |
 | Gate-level simulation | `make gls` needs the routed netlist, and `make gls-synth` was not run in this version. The top outputs were checked to stay known after reset only at RTL, from unknown start values, in the smoke, 4-lane capture and capture tests. |
-| Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read. The unit figures below are from the RTL before this version. |
+| Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
 | Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | CI time | 39.8 minutes on 8 cores, over the 30-minute aim, and not measured on 2 cores, where an estimate from processor times gives 95 to 100 minutes. Each top-level testbench took Verilator 30 to 32 minutes to build, three side by side, almost all of it in single-threaded verilation. Verilator inlines the testbench's tasks at every call site into one coroutine. The APB host's waits now run in a class method, which Verilator does not inline, but the other tasks are still inlined and the build time did not fall. |
@@ -153,7 +153,7 @@ from before this version's changes.
 | Dictionary placement at 40% occupancy | 99% or more per table | earlier RTL: 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table | `make dict-placement` |
 | Drain rate, W beats over cycles with WREADY | 90% or more | earlier RTL: 97.84% with 32 bursts outstanding at the peak | `make drain-rate` |
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
-| Line and branch coverage, unit benches | 90% or more per unit | earlier RTL: lines 100% in most units, 85.7% in lane ingress (missed, whose gap counter saturation is now reached by `deskew_ingress_gap` and `top_plan_gap_saturation`); top level not measured | `make coverage` |
+| Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (85 tests, 6.6 minutes on 4 jobs), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except deskew 148 of 150 (98.7%, a clamp that only the 4-lane build can reach) and capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
 | CI on a clean clone | passes, under 30 minutes on 8 cores and 100 on 2 | passed, 364 checks and 0 failures (lint, elab, both simulators, 44 active mutants), in 39.8 minutes on 8 cores with nothing else running, on a clean clone of the tree before this README (missed: the three top-level Verilator builds took 30 to 32 minutes each, side by side); not measured on 2 cores | `.ci/run` |
 
 ## Changes
