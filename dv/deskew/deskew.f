@@ -13,3 +13,4 @@ rtl/pho_deskew_top.sv
 rtl/checkers/pho_deskew_checker.sv
 rtl/checkers/pho_deskew_fifo_checker.sv
 dv/deskew/tb_deskew.sv
+dv/deskew/tb_deskew_lanes4.sv

@@ -3,11 +3,12 @@ package pho_deskew_tb_pkg;
   `include "pho_ref_align.svh"
 endpackage
 
-module tb_deskew;
+module tb_deskew #(
+    parameter int unsigned LANES = pho_pkg::MAX_LANES
+);
   import pho_pkg::*;
   import pho_deskew_tb_pkg::*;
 
-  localparam int unsigned LANES = MAX_LANES;
   localparam int unsigned GROUPS = NUM_GROUPS;
   localparam int unsigned STATUS_SLACK = 6;
   localparam int unsigned MAX_REPORTS = 40;
@@ -336,13 +337,13 @@ module tb_deskew;
   end
 
   always @(negedge clk) begin
-    logic [LANES-1:0][31:0] data;
-    logic [LANES-1:0] valid;
+    logic [MAX_LANES-1:0][31:0] data;
+    logic [MAX_LANES-1:0] valid;
     if (running) begin
       evaluate();
       phy.drive(cycle + 1, rst_n, data, valid);
-      phy_data  <= data;
-      phy_valid <= valid;
+      phy_data  <= data[LANES-1:0];
+      phy_valid <= valid[LANES-1:0];
     end
   end
 
@@ -1513,6 +1514,7 @@ module tb_deskew;
       "deskew_overflow": test_overflow();
       "deskew_drop_gap": test_drop_gap();
       "deskew_enable_pair": test_enable_pair();
+      "deskew_lanes4": test_lanes4_outside();
       "deskew_fifo_16": test_fifo_limit(FIFO_DEPTH);
       "deskew_fifo_17": test_fifo_limit(FIFO_DEPTH + 1);
       "deskew_fifo_locked": test_fifo_state("locked");

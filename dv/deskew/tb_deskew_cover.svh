@@ -105,3 +105,41 @@
                     model.refused_count[3] - refused_before[3]));
     run(100);
   endtask
+
+  // a 4-lane instance, in which the lanes outside every group point to group 0 while group 0
+  // holds a first lane past the last lane: group 1 aligns lanes 0 and 1, group 0's enable is
+  // refused, and group 0 then aligns lanes 2 and 3
+  task automatic test_lanes4_outside();
+    bit [63:0] marker = random_marker();
+    int unsigned refused_before;
+    if (LANES != 4) $fatal(1, "%s: needs the 4-lane instance, not %0d lanes", test_name, LANES);
+    for (int l = 0; l < 4; l++) phy.lanes[l].skew_ui = $urandom_range(200);
+    phy_group(0, 4, marker, 64, 20, 90, 0);
+
+    // lanes past the last one sample no word, so a group whose first lane is one of them
+    // counts no UI while it is disabled
+    for (int l = LANES; l < MAX_LANES; l++) phy.lanes[l].stopped = 1'b1;
+    apply_reset(4);
+    group_cfg[0] = make_group(12, 4, marker, 64, 20, 1'b1);
+    group_cfg[2] = make_group(6, 2, marker, 64, 20, 1'b1);
+    group_cfg[3] = make_group(15, 1, marker, 64, 20, 1'b1);
+    run(3);
+    enable_group(1, make_group(0, 2, marker, 64, 20, 1'b1));
+    run_until_locked(1, 1000);
+    run(200);
+
+    refused_before = model.refused_count[0];
+    enable_group(0, group_cfg[0]);
+    run(20);
+    check(model.state[0] == ALIGN_DISABLED && model.refused_count[0] == refused_before + 1,
+          $sformatf("stimulus: group 0 with first lane 12 %s after %0d refusals",
+                    model.state[0].name(), model.refused_count[0] - refused_before));
+    disable_group(0);
+    run(2);
+    enable_group(0, make_group(2, 2, marker, 64, 20, 1'b1));
+    run_until_locked(0, 1000);
+    run(200);
+    check(model.lock_count[0] == 1 && model.lock_count[1] == 1 && model.loss_count[1] == 0,
+          $sformatf("stimulus: locks %0d and %0d, %0d losses of group 1", model.lock_count[0],
+                    model.lock_count[1], model.loss_count[1]));
+  endtask
