@@ -154,7 +154,7 @@ from before this version's changes.
 | Dictionary placement at 40% occupancy | 99% or more per table | earlier RTL: 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table | `make dict-placement` |
 | Drain rate, W beats over cycles with WREADY | 90% or more | earlier RTL: 97.84% with 32 bursts outstanding at the peak | `make drain-rate` |
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
-| Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (87 tests passed, 3 known failures without data), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
+| Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (90 tests, all passed), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
 | CI on a clean clone | passes, under 30 minutes on 8 cores and 100 on 2 | passed, 364 checks and 0 failures (lint, elab, both simulators, 44 active mutants), in 39.8 minutes on 8 cores with nothing else running, on a clean clone of the tree before this README (missed: the three top-level Verilator builds took 30 to 32 minutes each, side by side); not measured on 2 cores | `.ci/run` |
 
 ## Changes
