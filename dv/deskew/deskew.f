@@ -1,4 +1,5 @@
 +incdir+dv/model
++incdir+dv/deskew
 rtl/pho_pkg.sv
 rtl/pho_lane_ingress.sv
 rtl/pho_deskew_cfg.sv
@@ -12,3 +13,4 @@ rtl/pho_deskew_top.sv
 rtl/checkers/pho_deskew_checker.sv
 rtl/checkers/pho_deskew_fifo_checker.sv
 dv/deskew/tb_deskew.sv
+dv/deskew/tb_deskew_lanes4.sv

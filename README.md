@@ -85,7 +85,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
 | `make equiv-routed` | the routed netlist of `make pnr` proved equal, register by register, to the netlist that the layout read (`equiv-layout`), and that netlist proved equal to the RTL by `make equiv`; it fails unless the layout read the netlist of `synth-4lane` and both proofs pass. `equiv-routed-unit-<unit>` does the same for the layout of `pnr-unit-<unit>` |
 | `make gls` | the smoke and a capture test of the 4-lane testbench on the routed netlist of `make pnr`, from unknown values, failing on any unknown output after reset or when there is no routed netlist; `gls-synth` runs the same on the synthesized netlist |
-| `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90% or on an empty bin not listed in `doc/test_plan.rst`; `coverage-report` prints the figures of the last run |
+| `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90%, on an empty bin not listed in `doc/test_plan.rst` or on a build or test that does not finish; the top-level testbenches build first, one at a time, holding the lock file named by `COVERAGE_LOCK` if it is set; `coverage-report` prints the figures of the last run |
 | `make formal` | the formal proofs in `dv/formal/`, each followed by the planted faults it must catch (on copies in `build/formal/`), ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants.tsv` on a copy of the RTL |
 | `make regress` | the top-level random mix at 200 seeds under the team simulator and an optimized Verilator build, printing each seed's result and the totals of the mix's counters, and failing on a counter that no seed reached; the failing seeds found so far are kept in `dv/top/long_tests.list` |
@@ -111,7 +111,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
-| Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read. The unit figures below are from the RTL before this version. |
+| Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
 | Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
@@ -159,7 +159,7 @@ from before this version's changes.
 | Dictionary placement at 40% occupancy | 99% or more per table | earlier RTL: 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table | `make dict-placement` |
 | Drain rate, W beats over cycles with WREADY | 90% or more | earlier RTL: 97.84% with 32 bursts outstanding at the peak | `make drain-rate` |
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
-| Line and branch coverage, unit benches | 90% or more per unit | earlier RTL: lines 100% in most units, 85.7% in lane ingress (missed, whose gap counter saturation is now reached by `deskew_ingress_gap` and `top_plan_gap_saturation`); top level not measured | `make coverage` |
+| Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (90 tests, all passed), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
 | CI on a clean clone | passes, under 30 minutes on 8 cores and 100 on 2 | passed, 364 checks and 0 failures (lint, elab, both simulators, 44 active mutants), in 39.8 minutes on 8 cores with nothing else running, on a clean clone of the tree before this README (missed: the three top-level Verilator builds took 30 to 32 minutes each, side by side); not measured on 2 cores | `.ci/run` |
 
 ## Changes
