@@ -106,7 +106,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 | Issue | Reason |
 |---|---|
-| Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
@@ -116,7 +115,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
 | CI time | 39.8 minutes on 8 cores, over the 30-minute aim, and not measured on 2 cores, where an estimate from processor times gives 95 to 100 minutes. Each top-level testbench took Verilator 30 to 32 minutes to build, three side by side, almost all of it in single-threaded verilation. Verilator inlines the testbench's tasks at every call site into one coroutine. The APB host's waits now run in a class method, which Verilator does not inline, but the other tasks are still inlined and the build time did not fall. |
-| Sequencer level after a disarm | `top_status_disarm_level` fails: after a disarm from STOPPED the design reads `STATUS.level` 0, also when the trigger word began at level 3, while the model keeps the level of the trigger (3). The register map holds the stopped level only until the disarm and does not say which level a disarmed sequencer shows, so the rule is open. The reads while stopped agree. The checker assertions `a_stop_level` and `a_stop_level_held` fire on the planted faults C001 and C002 (`make mutants MUTANT_ARGS=--checkers`), and C001 is caught by its assertion alone. |
 | Skew report saturation | The report saturates at -512 and 511, but 511 is the largest skew a settle can measure without an overflow, and -512 cannot occur because the lane that falls behind becomes the reference lane, so the clamp itself is never exercised (`top_plan_skew_extreme` reads 511). |
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words. `top_plan_unread_search` reaches 14, and the regression prints its search overflow count without requiring it. |
 | Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a given bit on the latest lane can be one cycle earlier than that reference cycle. |
@@ -175,6 +173,14 @@ Changes since the previous version:
   every other state the word is kept for the search that follows. The specification, the model
   and the FIFO proof follow this rule, and the FIFO depth is a parameter for the proof.
 - After a single-shot trigger `STATUS.level` reads the level whose completion was the trigger.
+- A marker hit counts only when the lane kept its hit word and the three valid words before it.
+  After a group held lost drops words, a realign that follows skips a marker in or next to a
+  dropped word and locks on a later one, so every aligned word stays in order. The deskew unit
+  keeps a drop history of three words a lane, and the specification, the model, the deskew bench
+  and the top-level tests (`top_drop_realign_0` to `top_drop_realign_3`) follow this rule.
+- While the sequencer is disarmed, `STATUS.level` reads 0, whatever state the disarm came from.
+- The top-level testbench keeps its tests, stimulus and checks as methods of one class, which
+  Verilator builds without inlining them at every call site.
 - The deskew first-lane UI count adds in an 8-bit low part whose carry reaches the high part a
   cycle later, and the sequencer takes its distance differences in parts one or two cycles ahead.
 - Registers that hold wide data or precomputed values take no reset in every unit, and the
