@@ -18,9 +18,11 @@ VERILATOR_OPTIONS = [
     "unique",
 ]
 
-# the testbench tasks are inlined into one initial coroutine of several hundred thousand lines,
-# which the C++ compiler takes an hour to optimize, so the CI build compiles without optimization
+# unit benches inline their tasks into one initial coroutine, so they compile at -O0
 DEBUG_LEVELS = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
+# tb_top on 2 cores: -O1 builds in 9.4 CPU minutes, and its tests take 5.1 minutes, not 20.2
+TOP_LEVELS = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
+TOP_BENCHES = ("tb_top", "tb_top_lanes4", "tb_top_trig_only")
 
 # long seeds: the design and the runtime library optimized, and the once-only code and the
 # initial coroutines (tools/verilator_cxx) left unoptimized
@@ -75,10 +77,12 @@ class Verilator:
     build_weight = 1
     reusable = True
     levels = DEBUG_LEVELS
+    top_levels = TOP_LEVELS
     extra_options = []
 
     def make_flags(self, top):
-        return [" ".join("%s=%s" % item for item in sorted(self.levels.items()))]
+        levels = self.top_levels if top in TOP_BENCHES else self.levels
+        return [" ".join("%s=%s" % item for item in sorted(levels.items()))]
 
     def build(self, sources, include_dirs, defines, top, work_dir, jobs):
         command = ["verilator", *VERILATOR_OPTIONS, *self.extra_options]
@@ -101,6 +105,7 @@ class VerilatorOptimized(Verilator):
 
     name = "verilator-opt"
     levels = OPTIMIZED_LEVELS
+    top_levels = OPTIMIZED_LEVELS
 
     def make_flags(self, top):
         wrapper = os.path.join(os.path.dirname(os.path.abspath(__file__)), "verilator_cxx")
@@ -111,6 +116,7 @@ class VerilatorCoverage(Verilator):
     """Verilator with line, branch and covergroup counters, one data file a test."""
 
     name = "verilator-coverage"
+    top_levels = DEBUG_LEVELS
     extra_options = ["--coverage-line", "--coverage-user"]
 
     def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
