@@ -162,7 +162,7 @@ from before this version's changes.
 | Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (90 tests, all passed), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
 | Build time, top-level Verilator testbenches | none | before the tests became class methods: 30 to 32 minutes each on 8 cores, three side by side, and 23.5 (`tb_top`) and 20.5 minutes (`tb_top_lanes4`) side by side on 2 cores. Commit 19fd911 at -O0: `tb_top` alone in 3.1 minutes on 2 cores, its largest process at 1.2 GB, and in CI on 2 cores, one build job each, `tb_top` in 5.4, `tb_top_trig_only` in 4.8 and `tb_top_lanes4` in 3.3 minutes. At -O1 `tb_top` took 9.4 minutes of processor time (13.8 minutes on the six shared cores) and 3.1 GB over its processes with two build jobs | `make test` |
 | Run time of the `tb_top` tests under Verilator | none | commit 19fd911, 75 tests, two at a time: at -O0 20.2 minutes on 2 cores of their own, at -O1 5.1 minutes on the six cores shared with other jobs (5.9 minutes of processor time) | `make test` (`dv/top`) |
-| CI on a clean clone | passes, under 30 minutes on 8 cores and 60 on 2 | 2 cores, commit 19fd911 with the top-level benches at -O0: lint and elab passed in 2.1 minutes and `make test` passed 346 tests with 0 failures in 60.7 minutes, and the run was stopped after 65.6 minutes in `make mutants-ci`, with 23 of its 44 rows done and every one killed or known (missed). It was stopped when its processes passed 4.8 GB, because the mutation script started a job for each of the machine's 8 cores, and the team simulator takes about 2.5 GB to compile a top-level bench with a planted fault. Other jobs ran on the other six cores throughout. 8 cores: **to be measured** on a quiet machine (the last figure, 39.8 minutes, is from before the testbench restructure) | `.ci/run` |
+| CI on a clean clone | passes, under 30 minutes on 8 cores and 60 on 2 | 2 cores, commit 19fd911 with the top-level benches at -O0: lint and elab passed in 2.1 minutes and `make test` passed 346 tests with 0 failures in 60.7 minutes, and the run was stopped after 65.6 minutes in `make mutants-ci`, with 23 of its 44 rows done and every one killed or known (missed). It was stopped when its processes passed 4.8 GB, because the mutation script started a job for each of the machine's 8 cores. With 2 jobs the same step also passed 4.8 GB once the rows that run `top_smoke` began. Other jobs ran on the other six cores throughout. 8 cores: **to be measured** on a quiet machine (the last figure, 39.8 minutes, is from before the testbench restructure) | `.ci/run` |
 
 ## Changes
 
