@@ -20,7 +20,7 @@ VERILATOR_OPTIONS = [
 
 # unit benches inline their tasks into one initial coroutine, so they compile at -O0
 DEBUG_LEVELS = {"OPT_FAST": "-O0", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O0"}
-# tb_top on 2 cores: -O1 builds in 9.4 CPU minutes, and its tests take 5.1 minutes, not 20.2
+# tb_top on 2 cores: -O1 builds in 9.4 CPU minutes, and its tests take 2.6 minutes, not 20.2
 TOP_LEVELS = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 TOP_BENCHES = ("tb_top", "tb_top_lanes4", "tb_top_trig_only")
 
