@@ -229,8 +229,8 @@ def main():
                 builds[key] = test
     build_results = {}
 
-    # the top-level models build side by side and each of their compile jobs takes about a
-    # gigabyte, so with several models each gets half the cores
+    # the top-level models build side by side and each of their compile jobs takes up to 2 GB at
+    # -O1, so with several models each gets half the cores
     compiled = sum(1 for key in builds if simulators.SIMULATORS[key[0]].build_weight > 0)
     build_jobs = args.jobs if compiled < 2 else max(1, args.jobs // 2)
 
