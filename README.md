@@ -115,7 +115,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
-| CI time | On 2 cores `.ci/run` takes over 60 minutes at commit 19fd911, whose top-level testbenches built at -O0. `make test` alone took 60.7 minutes there, and its jobs add up to 121 minutes on the two cores: 30.6 minutes of Verilator builds (13.5 of them the three top-level benches), 50.0 minutes of Verilator tests (42.4 of them top-level) and 40.6 minutes of tests under the team simulator (36.6 of them top-level). The top-level benches now build at -O1, where the tests of `tb_top` run 7.8 times faster, and CI runs lint and elab with a job per core and the mutants with as many jobs as it has cores. These changes have not yet been measured in a whole CI run. On 8 cores the figure of this version is to be measured on a quiet machine. |
+| CI time | On 2 cores `.ci/run` takes over 60 minutes at commit 19fd911, whose top-level testbenches built at -O0. `make test` alone took 60.7 minutes there, and its jobs add up to 121 minutes on the two cores: 30.6 minutes of Verilator builds (13.5 of them the three top-level benches), 50.0 minutes of Verilator tests (42.4 of them top-level) and 40.6 minutes of tests under the team simulator (36.6 of them top-level). The top-level benches now build at -O1, where the tests of `tb_top` run 7.8 times faster, and CI runs lint and elab with a job per core and the mutants with as many jobs as it has cores. Lint and elab alone then took 1.2 minutes on the same 2 cores, but the other changes have not yet been measured in a whole CI run. On 8 cores the figure of this version is to be measured on a quiet machine. |
 | Sequencer level after a disarm | `top_status_disarm_level` fails: after a disarm from STOPPED the design reads `STATUS.level` 0, also when the trigger word began at level 3, while the model keeps the level of the trigger (3). The register map holds the stopped level only until the disarm and does not say which level a disarmed sequencer shows, so the rule is open. The reads while stopped agree. The checker assertions `a_stop_level` and `a_stop_level_held` fire on the planted faults C001 and C002 (`make mutants MUTANT_ARGS=--checkers`), and C001 is caught by its assertion alone. |
 | Skew report saturation | The report saturates at -512 and 511, but 511 is the largest skew a settle can measure without an overflow, and -512 cannot occur because the lane that falls behind becomes the reference lane, so the clamp itself is never exercised (`top_plan_skew_extreme` reads 511). |
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words. `top_plan_unread_search` reaches 14, and the regression prints its search overflow count without requiring it. |
