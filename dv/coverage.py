@@ -11,6 +11,7 @@ from the coverage tables of doc/test_plan.rst.
 import argparse
 import collections
 import fcntl
+import glob
 import json
 import os
 import re
@@ -106,6 +107,23 @@ def unit_of(path):
         if path in mutate.unit_files(unit):
             return unit
     return OTHER_UNIT
+
+
+def unit_sources(unit):
+    if unit != OTHER_UNIT:
+        return mutate.unit_files(unit)
+    found = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "*.sv")))
+    return [path for path in found if unit_of(path) == OTHER_UNIT]
+
+
+def procedural(path):
+    """Whether a source holds code that Verilator counts: a process, function or task."""
+    with open(os.path.join(ROOT, path)) as handle:
+        text = handle.read()
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", " ", text)
+    return re.search(r"\b(always|always_ff|always_comb|always_latch|initial|final|function|task)\b",
+                     text) is not None
 
 
 def build_heavy(out_dir, tests, jobs, timeout, lock):
@@ -412,6 +430,12 @@ def main():
     failed_units = []
     for unit, (total, hit, branch_total, branch_hit) in per_unit.items():
         if total == 0 and branch_total == 0:
+            # instances and continuous assignments alone carry no line or branch counter
+            counted = [path for path in unit_sources(unit) if procedural(path)]
+            if unit_sources(unit) and not counted:
+                print("%-12s %18s %18s  none to count (%s)" % (
+                    unit, "-", "-", ", ".join(unit_sources(unit))))
+                continue
             problems.append("unit %s has no coverage points" % unit)
             print("%-12s %18s %18s  FAIL no points" % (unit, "-", "-"))
             continue
