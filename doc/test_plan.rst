@@ -909,7 +909,11 @@ figures.
 A line or branch of a module counts as reached when any instance in any
 build reached it. The figures are given per unit, with the units and their
 files as in ``dv/mutate.py``, and the files of ``rtl/`` that belong to no unit
-(the package and ``pho_trig_top``) form the unit ``top``. Bound checkers and
+(the package and ``pho_trig_top``) form the unit ``top``. These two files hold
+only declarations, instances and continuous assignments, so no build gives them
+a counter, and the run prints the unit with nothing to count. A unit without
+counters fails the run when one of its files holds a process, function or
+task. Bound checkers and
 the macro models are not counted, and the top-level testbench keeps its own
 and the model's code out of the counts with ``coverage_off`` comments.
 Verilator counts the statements of procedural blocks as lines, and the arms
@@ -944,7 +948,9 @@ fails the run unless it is listed below with its reason.
      - Trigger entry with fewer entries before it than the pre-trigger depth,
        written as the first entry after the circular buffer wraps, or with
        the entries held before it spanning the wrap. The buffer position
-       counts every entry written since reset.
+       counts every entry written since reset. The RTL restarts the write
+       index at every arm, so this position is not the RAM index (see
+       `Cover bins not reached`_).
    * - ``cg_commit_trigger``
      - A commit in a reference cycle whose completion pulses an output.
    * - ``cg_armed_loss``
@@ -1023,31 +1029,33 @@ File                                 Source text                                
 Coverage shortfalls
 -------------------
 
-The only complete run so far covers the unit testbenches, on the RTL before
-the integration of the group matcher, dictionary and capture changes of the
-same day. The top-level coverage build did not finish on the shared machine
-within 45 minutes, so the units without a testbench of their own have no
-counters yet, and no covergroup bin has been read. The figures of that run are
-in the README.
-
-==============  =============================================================
-Unit            Reason
-==============  =============================================================
-``ingress``     85.7% of lines. The saturation of the gap counter needs a lane
-                without a valid word for 511 cycles. No unit test holds a lane
-                idle that long. ``top_plan_gap_saturation`` reaches it at the
-                top level, whose coverage is not measured yet.
-``sync_reset``  No counters. The reset synchronizer is instantiated only in the
-                top-level builds.
-``top``         No counters. ``pho_trig_top`` is instantiated only in the
-                top-level builds.
-==============  =============================================================
+No unit is below the target in the run given in the README, so no unit is
+listed here. A unit below 90% of its lines or branches is listed with its
+reason, and the run reports it without failing.
 
 Cover bins not reached
 ----------------------
 
-No bin has been read, because the top-level coverage build has not finished,
-and ``make coverage`` fails on the missing bins.
+Each row is a bin that no test can fill, with the reason. A listed bin that a
+later run reaches is reported as a note.
+
+======================================================  ============================================
+Bin                                                     Reason
+======================================================  ============================================
+``cg_capture_trigger.cp_short_at_wrap.wrap_in_window``  The RTL cannot reach it. Every arm and rearm
+                                                        sets the buffer's write index to 0
+                                                        (``writes_q`` in ``pho_capture_buffer``), so
+                                                        a trigger entry with fewer than D entries
+                                                        before it is written below index D, at most
+                                                        2,031, and the entries held before it never
+                                                        span the end of the RAM. The bin counts
+                                                        positions from every entry written since
+                                                        reset, which the RAM index does not follow.
+                                                        For the same reason the trigger that fills
+                                                        ``first_after_wrap`` in ``top_capture_wrap``
+                                                        lies at index 2,015 of the RAM, not at its
+                                                        wrap.
+======================================================  ============================================
 
 Checker faults
 ==============
