@@ -1051,10 +1051,10 @@ Bin                                                     Reason
                                                         span the end of the RAM. The bin counts
                                                         positions from every entry written since
                                                         reset, which the RAM index does not follow.
-                                                        For the same reason the trigger that fills
+                                                        For the same reason the triggers that fill
                                                         ``first_after_wrap`` in ``top_capture_wrap``
-                                                        lies at index 2,015 of the RAM, not at its
-                                                        wrap.
+                                                        and ``top_lanes4_capture_wrap`` lie at index
+                                                        2,015 of the RAM, not at its wrap.
 ======================================================  ============================================
 
 Checker faults

@@ -111,7 +111,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
-| Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
+| Trigger at the capture buffer wrap | The test plan asks for a trigger with fewer entries before it than the pre-trigger depth at the wrap of the buffer, but the RTL cannot produce one. Every arm and rearm starts the buffer's write index at 0, so such a trigger entry is written below index D and the entries before it never span the end of the RAM. `top_capture_wrap`, which the test plan names for this case, places its trigger at RAM index 2,015. The cover bin of the case counts positions from every entry written since reset, which the RAM index does not follow, so `wrap_in_window` is listed as unreachable in `doc/test_plan.rst`. |
 | Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
@@ -159,14 +159,38 @@ from before this version's changes.
 | Dictionary placement at 40% occupancy | 99% or more per table | earlier RTL: 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table | `make dict-placement` |
 | Drain rate, W beats over cycles with WREADY | 90% or more | earlier RTL: 97.84% with 32 bursts outstanding at the peak | `make drain-rate` |
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
-| Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (90 tests, all passed), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
+| Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 173 tests of the three top-level testbenches and the unit benches, all passed, in 15.9 minutes with the top-level builds kept; `pho_trig_top` and the package hold no procedural code, so nothing there is counted (figures per unit below, commit 6f00fb9) | `make coverage` |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable in the RTL (commit 6f00fb9) | `make coverage` |
+| Coverage build of the top-level testbenches | none | 11.8 minutes for the default build, 5.9 for the 4-lane and 8.4 for the trigger-only, one after another with 6 jobs; the trigger-only build peaked at 4.2 GB over its processes, and no process of the three builds passed 1.2 GB (sources of commit 6f00fb9) | `make coverage` |
 | CI on a clean clone | passes, under 30 minutes on 8 cores and 100 on 2 | passed, 364 checks and 0 failures (lint, elab, both simulators, 44 active mutants), in 39.8 minutes on 8 cores with nothing else running, on a clean clone of the tree before this README (missed: the three top-level Verilator builds took 30 to 32 minutes each, side by side); not measured on 2 cores | `.ci/run` |
+
+The line and branch figures of `make coverage` per unit, measured on commit 6f00fb9 with every test
+of `dv/*/tests.list` (default, 4-lane and trigger-only top-level testbenches and the unit benches), are
+these. The unit `top` holds `pho_trig_top` and the package.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| sync_reset | 1/1 | 2/2 |
+| ram | 5/5 | 12/12 |
+| ingress | 14/14 | 6/6 |
+| deskew | 468/468 | 162/162 |
+| match | 64/64 | 24/24 |
+| merge | 122/122 | 58/58 |
+| seq | 891/891 | 272/272 |
+| trig_io | 31/31 | 16/16 |
+| regs | 427/427 | 158/158 |
+| group | 111/111 | 34/34 |
+| dict | 20/20 | 30/30 |
+| dict_insert | 105/105 | 70/70 |
+| capture | 96/96 | 57/58 (98.3%) |
+| axi_dma | 74/74 | 78/78 |
+| top | none to count | none to count |
 
 ## Changes
 
 This version is not a release: the known issues above include wrong aligned data in one lane
 after a realign right after a dropped word, the 4-lane layout does not route, and the
-equivalence, gate-level and coverage targets have not been run on this version.
+equivalence and gate-level targets have not been run on this version.
 
 Changes since the previous version:
 
@@ -194,5 +218,8 @@ Changes since the previous version:
   back-to-back pairs with their pins toward channels of rows, the dictionary's along the left
   edge, and the register files set off the M5 track grid. Equivalence of the 4-lane netlist is
   proved by parts, and the gate-level wrapper is generated and checked in lint.
+- `make coverage` has run to its end with the top-level testbenches. A unit whose files hold only
+  instances and continuous assignments is reported with nothing to count, and the one cover bin that
+  the RTL cannot reach is listed with its reason in the test plan.
 - Verilator builds use parallel verilation and build jobs, the runner starts each build's tests
   as soon as the build ends, and the testbench's APB host runs in a class method.
