@@ -722,6 +722,30 @@
     capture_end_checks(1, 1);
   endtask
 
+  // every arm restarts the RAM at index 0, so the 2,048th entry after arm is the first one
+  // written over, and it is the trigger entry here with the whole depth before it
+  task automatic test_capture_ram_wrap();
+    int unsigned triggers[3] = '{2048, 2047, 2048};
+    int unsigned depths[3] = '{2032, 2032, 0};
+    capture_dense_setup(100, 100, 16);
+
+    for (int c = 0; c < 3; c++) begin
+      string what = $sformatf("trigger after %0d entries, depth %0d", triggers[c], depths[c]);
+      capture_settings(1'b1, depths[c], CAPTURE_BASE);
+      capture_arm(CMD_ARM);
+      capture_trigger_after(triggers[c]);
+      capture_check(what, 0);
+      checks++;
+      if (model.capture.count != 2048 || !model.capture.held[depths[c]].trigger ||
+          model.capture.entries_before != triggers[c]) begin
+        fail($sformatf("model: %s holds %0d records, %0d entries before the trigger", what,
+                       model.capture.count, model.capture.entries_before));
+      end
+      clear_irq_drain(what);
+    end
+    capture_end_checks(3, 3);
+  endtask
+
   // no capture or dictionary: idle AXI outputs, error responses from both windows, triggers as usual
   task automatic test_trig_only();
     logic [15:0] windows[10] = '{pho_ref_capture::REG_CONFIG, pho_ref_capture::REG_DEPTH,
@@ -775,6 +799,7 @@
       "capture_bresp": test_capture_bresp();
       "capture_reset_drain": test_capture_reset_drain();
       "capture_rate": test_capture_rate();
+      "capture_ram_wrap": test_capture_ram_wrap();
       "trig_only": test_trig_only();
       default: found = 1'b0;
     endcase
