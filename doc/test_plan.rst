@@ -950,7 +950,10 @@ fails the run unless it is listed below with its reason.
        the entries held before it spanning the wrap. The buffer position
        counts every entry written since reset. The RTL restarts the write
        index at every arm, so this position is not the RAM index (see
-       `Cover bins not reached`_).
+       `Cover bins not reached`_). ``top_capture_ram_wrap`` places trigger
+       entries at the last RAM index and at index 0 after the RAM wraps
+       within one capture, with D of 2,032 and of 0, and checks the drained
+       records against the model.
    * - ``cg_commit_trigger``
      - A commit in a reference cycle whose completion pulses an output.
    * - ``cg_armed_loss``
