@@ -722,8 +722,8 @@
     capture_end_checks(1, 1);
   endtask
 
-  // every arm restarts the RAM at index 0, so the 2,048th entry after arm is the first one
-  // written over, and it is the trigger entry here with the whole depth before it
+  // every arm restarts the RAM at index 0, so a trigger entry with 2,048 entries before it is
+  // the first one written over, and one with 2,047 before it fills the last index
   task automatic test_capture_ram_wrap();
     int unsigned triggers[3] = '{2048, 2047, 2048};
     int unsigned depths[3] = '{2032, 2032, 0};
