@@ -2,27 +2,35 @@
 """Run the top-level random mix at many seeds under every simulator, and list each seed's result."""
 
 import argparse
+import fcntl
 import json
 import os
 import re
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
 import simulators  # noqa: E402
-
-# knob sets, taken in turn by the seeds
-PROFILES = [
-    ("mixed", []),
-    ("lanes", ["+slip_percent=30", "+stop_percent=25"]),
-    ("commands", ["+dict_percent=50", "+commit_percent=30", "+step_min=80", "+step_max=300"]),
-]
 
 # stimulus that every seed takes: dictionary windows of every length, dense levels, stops in
 # settle, and groups held lost whose lanes drop words before a realign
-COMMON = ["+inject_percent=60", "+dense_percent=30", "+settle_stop_percent=4", "+drop_percent=8",
-          "+held_percent=40"]
+COMMON = {"inject_percent": 60, "dense_percent": 30, "settle_stop_percent": 4, "drop_percent": 8,
+          "held_percent": 40}
+
+# knob sets, taken in turn by the seeds, each over the common knobs
+PROFILES = [
+    ("mixed", {}),
+    ("lanes", {"slip_percent": 30, "stop_percent": 25}),
+    ("commands", {"dict_percent": 50, "commit_percent": 30, "step_min": 80, "step_max": 300}),
+    # a forced marker near a drop needs a held group without a marker period, a third of the
+    # groups, and an overflow in SETTLE needs a stop in the settle of a realign
+    ("holds", {"drop_percent": 40, "held_percent": 80, "settle_stop_percent": 30}),
+]
 
 # counters of the mix's last line, each of which some seed must reach
 COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_command",
@@ -33,6 +41,89 @@ COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_
 # its marker hit and one for each of the 10 window cycles), so it cannot overflow there
 UNREACHABLE = {"overflow_search"}
 COUNTER_LINE = re.compile(r"^regress: counters (.*)$")
+
+FILELIST = "dv/top/top.f"
+TOP = "tb_top"
+
+
+def tree_memory(root):
+    """Resident kilobytes of a process and all its descendants, from /proc."""
+    parents, sizes = {}, {}
+    for name in os.listdir("/proc"):
+        if not name.isdigit():
+            continue
+        try:
+            with open("/proc/%s/stat" % name) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            with open("/proc/%s/statm" % name) as handle:
+                pages = int(handle.read().split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        parents[int(name)] = int(fields[1])
+        sizes[int(name)] = pages * os.sysconf("SC_PAGE_SIZE") // 1024
+    total = 0
+    for pid, size in sizes.items():
+        node, depth = pid, 0
+        while node and depth < 64:
+            if node == root:
+                total += size
+                break
+            node, depth = parents.get(node, 0), depth + 1
+    return total
+
+
+def build_locked(out, jobs, timeout, lock):
+    """Build the compiled models of the run while holding the lock file, measuring the build's
+    wall time and the peak memory of its processes together. A model whose command and files
+    are unchanged is kept without taking the lock. Returns the problems, none when built."""
+    problems = []
+    for name in simulators.LONG_RUNS:
+        simulator = simulators.SIMULATORS[name]
+        if simulator.build_weight == 0:
+            continue
+        test = run_tests.Test("build", FILELIST, TOP, 0, [], None, "")
+        work_dir = run_tests.key_dir(out, simulator.name, test)
+        log_path = os.path.join(work_dir, "build.log")
+        sources, include_dirs, defines = [], [], []
+        run_tests.expand_filelist(FILELIST, None, sources, include_dirs, defines)
+        stamp = run_tests.build_stamp(simulator.build(sources, include_dirs, defines, TOP, work_dir, 1),
+                                      sources, include_dirs)
+        stamp_path = os.path.join(work_dir, "build.stamp")
+        if run_tests.read_text(stamp_path) == stamp:
+            print("regress: %s model kept from an earlier build" % simulator.name)
+            continue
+        with open(lock, "a") as handle:
+            print("regress: waiting for %s" % lock)
+            sys.stdout.flush()
+            start = time.time()
+            fcntl.flock(handle, fcntl.LOCK_EX)
+            print("regress: holding %s after %.0f s" % (lock, time.time() - start))
+            sys.stdout.flush()
+            run_tests.clear(work_dir)
+            command = simulator.build(sources, include_dirs, defines, TOP, work_dir, jobs)
+            peak = [0]
+            done = threading.Event()
+
+            # the build's compile jobs run in a session of their own, so their memory is summed
+            # from the process tree of this script
+            def watch():
+                while not done.wait(2.0):
+                    peak[0] = max(peak[0], tree_memory(os.getpid()))
+            watcher = threading.Thread(target=watch, daemon=True)
+            watcher.start()
+            status, timed_out, seconds = run_tests.run_command(command, log_path, timeout)
+            done.set()
+            watcher.join()
+        print("regress: %s build %s in %.1f minutes, peak %.2f GB over its processes, log %s" % (
+            simulator.name, "timed out" if timed_out else "ended with status %d" % status,
+            seconds / 60.0, peak[0] / 1048576.0, os.path.relpath(log_path, ROOT)))
+        sys.stdout.flush()
+        if timed_out or status != 0:
+            problems.append("%s build failed: %s" % (simulator.name, run_tests.last_error(log_path)))
+            continue
+        with open(stamp_path, "w") as handle:
+            handle.write(stamp)
+    return problems
 
 def read_counters(log):
     try:
@@ -56,11 +147,14 @@ def main():
                         help="simulator (repeatable, default the team simulator and optimized Verilator)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=3600.0, help="seconds a run may take")
+    parser.add_argument("--build-timeout", type=float, default=7200.0)
+    parser.add_argument("--lock", help="lock file held while the compiled models build")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "regress"))
     args = parser.parse_args()
     if args.seeds < 1:
         sys.exit("regress: --seeds must be at least 1")
 
+    began = time.time()
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
     listing = os.path.join(out, "regress.list")
@@ -72,8 +166,10 @@ def main():
         for seed in seeds:
             name, knobs = PROFILES[seed % len(PROFILES)]
             profile_of["regress_%d" % seed] = name
-            handle.write("regress_%d dv/top/top.f tb_top %d +test=regress +cycles=%d +cycle_limit=%d %s\n"
-                         % (seed, seed, args.cycles, limit, " ".join(COMMON + knobs)))
+            merged = dict(COMMON, **knobs)
+            handle.write("regress_%d %s %s %d +test=regress +cycles=%d +cycle_limit=%d %s\n"
+                         % (seed, FILELIST, TOP, seed, args.cycles, limit,
+                            " ".join("+%s=%d" % item for item in merged.items())))
     print("regress: seeds %d to %d, %d traffic cycles each, list %s" %
           (seeds[0], seeds[-1], args.cycles, os.path.relpath(listing, ROOT)))
     sys.stdout.flush()
@@ -81,8 +177,16 @@ def main():
     results = os.path.join(out, "results.json")
     if os.path.exists(results):
         os.remove(results)
+    if args.lock and not args.sim:
+        problems = build_locked(out, args.jobs, args.build_timeout, args.lock)
+        if problems:
+            for problem in problems:
+                print("regress: %s" % problem)
+            print("0 passed, 1 failed")
+            return 1
     command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--lists", listing,
                "--out", out, "--jobs", str(args.jobs), "--timeout", str(args.timeout),
+               "--build-timeout", str(args.build_timeout),
                "--results", results, "--show", "^regress: [0-9]+ (groups|drop steps)"]
     for simulator in args.sim or simulators.LONG_RUNS:
         command += ["--sim", simulator]
@@ -130,6 +234,12 @@ def main():
     for item in missing:
         print("regress: counter %s is zero" % item)
 
+    for simulator in sorted(set(record["simulator"] for record in records)):
+        own = [record for record in records if record["simulator"] == simulator]
+        print("regress: %s %d passed, %d failed" % (
+            simulator, sum(1 for record in own if record["status"] == "pass"),
+            sum(1 for record in own if record["status"] != "pass")))
+    print("regress: wall time %.1f minutes" % ((time.time() - began) / 60.0))
     passed = sum(1 for record in records if record["status"] == "pass")
     print("%d passed, %d failed" % (passed, len(records) - passed))
     return 1 if failing or status or missing else 0
