@@ -81,7 +81,7 @@ traffic then takes random slips, stopped lanes, commits, counter clears and
 dictionary inserts and deletes, and every finished capture is checked and
 followed by the next. The knobs are plusargs (``cycles``, ``step_min``,
 ``step_max``, ``dict_percent``, ``commit_percent``, ``slip_percent``,
-``stop_percent``, ``capture``), and the seeds take three knob sets in turn.
+``stop_percent``, ``capture``), and the seeds take four knob sets in turn.
 With ``held_percent`` a group is drawn without auto realign at that rate, and
 ``drop_percent`` gives the share of steps in which a lane of such a group stops
 until its other lanes drop words. A realign then lands while they still drop,
@@ -92,12 +92,18 @@ drop is counted by the valid words between the lane's last dropped word and
 the realign edge, as ``drop_realign_near`` (0 to 3 words) or
 ``drop_realign_late``, and ``drop_marker`` counts those whose forced marker
 has its hit word after the realign with the drop among the three words before
-it. ``make regress`` fails when no seed reaches one of these counters.
+it. The fourth knob set raises ``drop_percent`` to 40, ``held_percent`` to 80
+and ``settle_stop_percent`` to 30, because a forced marker needs a held group
+without a marker period (a third of the groups) and an overflow in SETTLE needs
+a lane stopped in the settle of a realign. ``make regress`` fails when no seed
+reaches one of these counters, except the overflow in SEARCH, which cannot
+occur because a searching lane holds at most 14 unread words.
 Dictionary commands during traffic use IDs with bit 10 set, which no level
 selects, so that a lookup that may go either way during a command cannot
 change a trigger. A failing seed is kept as a named test in
-``dv/top/tests.list`` and listed in ``dv/known_issues.list`` until it is
-fixed.
+``dv/top/long_tests.list`` and listed in ``dv/known_issues.list`` until it is
+fixed. The optimized Verilator model is built before the seeds start, holding
+the lock file named by ``REGRESS_LOCK`` if it is set.
 
 Testbenches
 ===========
