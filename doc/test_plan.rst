@@ -647,9 +647,13 @@ Capture and DMA
        ``top_capture_wrap``, ``top_capture_commit``, ``top_capture_slip``
    * - 2,048 - D entries from the trigger entry on, ``capture_count``
      - every ``capture_`` test, ``top_capture_depth``
-   * - Trigger at buffer wrap with fewer entries than the pre-trigger depth
-     - ``top_capture_wrap``, and ``capture_short`` and
-       ``top_capture_basic`` for fewer entries away from the wrap
+   * - Trigger with fewer entries before it than the pre-trigger depth, whose
+       window of D entries would reach back past RAM index 0 to the end of
+       the RAM, and trigger entries at the last RAM index and at index 0
+     - ``capture_short``, ``top_capture_basic``, ``top_capture_wrap``,
+       ``top_capture_ram_wrap``. Every arm and rearm starts writing at RAM
+       index 0, so a capture with fewer than D entries before its trigger
+       never wraps the RAM itself.
    * - Largest pre-trigger depth of 2,032, a larger value refused
      - ``capture_basic``, ``capture_short``, ``capture_errors``,
        ``top_capture_depth``, ``top_capture_registers``
@@ -835,7 +839,8 @@ cases.
    * - Four level advances in one word, a distance bound met to the UI
      - ``seq_four_advances``, ``top_four_advances``
    * - Trigger at buffer wrap with less data than the pre-trigger depth
-     - ``top_capture_wrap``
+     - ``capture_short``, ``top_capture_wrap`` and ``top_capture_ram_wrap``,
+       as given under Capture and DMA
    * - Commit in the cycle of a trigger
      - ``top_commit_trigger``
    * - Bit slip on one lane of an armed group

@@ -453,7 +453,7 @@
   endtask
 
   // triggers in the arm cycle and the cycle after it, then a trigger with fewer entries than the
-  // depth that falls on entry 2,048 when the buffer writes on from where the last capture stopped
+  // depth on the 2,048th entry written since reset
   task automatic test_capture_wrap();
     longint arm_edge;
     int unsigned written = 0;
