@@ -423,14 +423,16 @@ class pho_ref_align;
       if (overflow(g, l, unread)) overflowed = 1'b1;
       if (lane_unread[l] < fewest) fewest = lane_unread[l];
     end
-    if (overflowed) begin
+    if (overflowed && t != lock_cycle[g] + pho_pkg::SETTLE_CYCLES) begin
       error_event[g] = 1'b1;
       error_count[g]++;
       start_search(g);
       return;
     end
-    for (int l = 0; l < LANES; l++) begin
-      if (in_group(g, l)) lane_discarded[l] += (fewest == 0) ? 0 : ((fewest - 1 < 7) ? fewest - 1 : 7);
+    if (!overflowed) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (in_group(g, l)) lane_discarded[l] += (fewest == 0) ? 0 : ((fewest - 1 < 7) ? fewest - 1 : 7);
+      end
     end
 
     for (int l = 0; l < LANES; l++) begin
@@ -454,6 +456,23 @@ class pho_ref_align;
     best = cfg[g].first_lane;
     for (int l = 0; l < LANES; l++) begin
       if (in_group(g, l) && lane_points[l] > lane_points[best]) best = l;
+    end
+
+    // An overflow in t_end fails the attempt, but the skew registers and the first lane's
+    // lead still take the skews of t_end, which are reported at each t_end, passed or failed.
+    if (overflowed) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (!in_group(g, l)) continue;
+        lane_skew[l] = bits_since_marker(l) - bits_since_marker(best);
+        skew_reg[l]  = (lane_skew[l] > 511) ? 511 : (lane_skew[l] < -512) ? -512 : lane_skew[l];
+      end
+      lead_next[g]     = lane_skew[cfg[g].first_lane];
+      skew_measured[g] = 1'b1;
+      error_event[g]   = 1'b1;
+      error_count[g]++;
+      if (verbose) $display("ref_align: group %0d overflow at the end of settle %0d, skews measured", g, t);
+      start_search(g);
+      return;
     end
     ref_lane[g]   = best;
     for (int l = 0; l < LANES; l++) begin
