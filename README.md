@@ -88,7 +88,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90%, on an empty bin not listed in `doc/test_plan.rst` or on a build or test that does not finish; the top-level testbenches build first, one at a time, holding the lock file named by `COVERAGE_LOCK` if it is set; `coverage-report` prints the figures of the last run |
 | `make formal` | the formal proofs in `dv/formal/`, each followed by the planted faults it must catch (on copies in `build/formal/`), ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants.tsv` on a copy of the RTL |
-| `make regress` | the top-level random mix at 200 seeds under the team simulator and an optimized Verilator build, printing each seed's result and the totals of the mix's counters, and failing on a counter that no seed reached; the failing seeds found so far are kept in `dv/top/long_tests.list` |
+| `make regress` | the top-level random mix at 200 seeds under the team simulator and an optimized Verilator build, printing each seed's result and the totals of the mix's counters, and failing on a counter that no seed reached; the failing seeds found so far are kept in `dv/top/long_tests.list`. The optimized model builds first, holding the lock file named by `REGRESS_LOCK` if it is set, and `REGRESS_ARGS=--report-only` reports a stopped run from its seed logs |
 | `.ci/run` | CI: lint, elab, test and the active mutants |
 
 A line of a `tests.list` reads `NAME FILELIST TOP SEED [+plusarg ...]`. A test passes when it
@@ -112,7 +112,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
-| Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
+| Regression | `make regress` ran once on commit 0a7c99b, in two parts so that the optimized Verilator model could build alone under a lock. The team simulator ran all 200 seeds, and the Verilator part was stopped after 97 seeds for lack of time (see Measured results). Seed 1071 failed under the team simulator because the model was wrong. A lane overflowed in the last settle cycle (t_end) while another lane was stopped, and the design took the first lane's skew of that t_end as its lead, so the timestamps of the following search were 392 UI below the model's. The specification updates the skew report at each t_end whether the attempt passed or failed, and the model now measures the skews at t_end also when an overflow ends the attempt there. The specification does not name this case, and the test plan's row of the skew clamp notes it. With the fixed model `top_regress_1071` passes under the team simulator, and it has not been run under Verilator, which needs a new optimized build. Seed 1078 failed under Verilator with a trigger of output 0 at edge 74152 that the model did not expect (`top_regress_1078`, listed in `dv/known_issues.list`). The same seed passed under the team simulator, whose random draws differ, and its cause has not been found. Seeds 1000 and 1008, which failed under Verilator on an earlier mix, pass under the optimized Verilator build with their named lines, and `top_regress_drop_3004` passes under the team simulator with the fixed model. Every counter was reached under both simulators except the overflow in SEARCH, which cannot occur. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
 | CI time | 39.8 minutes on 8 cores, over the 30-minute aim, and not measured on 2 cores, where an estimate from processor times gives 95 to 100 minutes. Each top-level testbench took Verilator 30 to 32 minutes to build, three side by side, almost all of it in single-threaded verilation. Verilator inlines the testbench's tasks at every call site into one coroutine. The APB host's waits now run in a class method, which Verilator does not inline, but the other tasks are still inlined and the build time did not fall. |
@@ -161,6 +161,36 @@ from before this version's changes.
 | Latency of every trigger in every test | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test | `make test` (`dv/top`) |
 | Line and branch coverage, unit benches | 90% or more per unit | unit benches alone (90 tests, all passed), after the exclusions of `doc/test_plan.rst`: lines 100% in every unit; branches 100% except capture 57 of 58 (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); top level not measured | `make coverage` with `COVERAGE_ARGS` giving `--lists` of the unit benches |
 | CI on a clean clone | passes, under 30 minutes on 8 cores and 100 on 2 | passed, 364 checks and 0 failures (lint, elab, both simulators, 44 active mutants), in 39.8 minutes on 8 cores with nothing else running, on a clean clone of the tree before this README (missed: the three top-level Verilator builds took 30 to 32 minutes each, side by side); not measured on 2 cores | `.ci/run` |
+| Random regression, team simulator | every seed passes, every counter reached | 199 of 200 seeds passed (1000 to 1199), seed 1071 failed on a model error fixed since; every counter reached (see below); 118.7 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
+| Random regression, optimized Verilator build | every seed passes, every counter reached | stopped after 97 of 200 seeds (1000 to 1095 and 1097), 96 passed and seed 1078 failed (see Known issues); every counter reached (see below); 75.8 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
+| Optimized Verilator build of the top-level testbench | none | 16.0 minutes with 3 build jobs, a peak of 3.3 GB over its processes and 1.2 GB in the largest compile, so it needs the medium lock; the testbench class, which the compiler wrapper leaves at -O2, took about 13 minutes alone (commit 0a7c99b) | `make regress` |
+
+The counter totals of that `make regress` run are below, over the seeds that printed them (200 under the team simulator with the failed seed 1071, and 96 under Verilator, where seed 1078 stopped at its first error). The overflow in SEARCH is printed but not required.
+
+| Counter | Team simulator | Optimized Verilator |
+|---|---|---|
+| `loss_slip` | 424 | 208 |
+| `loss_stop` | 406 | 190 |
+| `loss_overflow` | 330 | 174 |
+| `realign_auto` | 423 | 236 |
+| `realign_command` | 737 | 336 |
+| `overflow_locked` | 567 | 285 |
+| `overflow_search` | 0 | 0 |
+| `overflow_settle` | 28 | 6 |
+| `overflow_lost` | 12,432 | 6,255 |
+| `commit_armed` | 800 | 393 |
+| `dense_words` | 10,413,441 | 4,562,959 |
+| `offset_least` | 43,382,249 | 18,697,638 |
+| `four_advances` | 2,284,254 | 845,564 |
+| `xtrig` | 6,473,446 | 2,871,102 |
+| `dict_16` | 4,538 | 1,903 |
+| `dict_32` | 197 | 97 |
+| `dict_48` | 226 | 70 |
+| `dict_64` | 199 | 75 |
+| `slow_drains` | 696 | 278 |
+| `drop_realign_near` | 406 | 201 |
+| `drop_realign_late` | 135 | 50 |
+| `drop_marker` | 66 | 32 |
 
 ## Changes
 
