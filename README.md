@@ -218,6 +218,9 @@ Changes since the previous version:
   regression's failing seeds in `dv/top/long_tests.list`.
 - The regression mix adds dictionary windows of every length, dense levels and stops in settle,
   and prints counters of what it reached.
+- The regression takes a fourth knob set with more drops, held groups and stops in settle, builds
+  its optimized Verilator model under an optional lock, and prints each simulator's totals and its
+  wall time. The alignment model measures the skews at t_end also when a lane overflows there.
 - Every synthesis target prints the layout estimate and the flop and tie-cell counts. The layout
   runs on all cores and records its memory and run time, and it stops after the detailed route
   when the router leaves violations. Its RAM macros are placed by `syn/pnr/macro_place.tcl`, in
