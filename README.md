@@ -88,7 +88,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90%, on an empty bin not listed in `doc/test_plan.rst` or on a build or test that does not finish; the top-level testbenches build first, one at a time, holding the lock file named by `COVERAGE_LOCK` if it is set; `coverage-report` prints the figures of the last run |
 | `make formal` | the formal proofs in `dv/formal/`, each followed by the planted faults it must catch (on copies in `build/formal/`), ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants.tsv` on a copy of the RTL |
-| `make regress` | the top-level random mix at 200 seeds under the team simulator and an optimized Verilator build, printing each seed's result and the totals of the mix's counters, and failing on a counter that no seed reached; the failing seeds found so far are kept in `dv/top/long_tests.list` |
+| `make regress` | the top-level random mix at 200 seeds under the team simulator and an optimized Verilator build, printing each seed's result and the totals of the mix's counters, and failing on a counter that no seed reached; the failing seeds found so far are kept in `dv/top/long_tests.list`. The optimized model builds first, holding the lock file named by `REGRESS_LOCK` if it is set, and `REGRESS_ARGS=--report-only` reports a stopped run from its seed logs |
 | `.ci/run` | CI: lint, elab, test and the active mutants |
 
 A line of a `tests.list` reads `NAME FILELIST TOP SEED [+plusarg ...]`. A test passes when it
@@ -111,7 +111,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Capture cover bin at the wrap | The cover point `cg_capture_trigger.cp_short_at_wrap` counts entry positions from every entry written since reset, not the RAM index, which every arm and rearm starts at 0. Its bin `first_after_wrap` was therefore reached by triggers at RAM index 2,015 (`top_capture_wrap`), and `wrap_in_window` (a capture with fewer than D entries before its trigger that wraps the RAM) cannot occur and is listed as unreachable in `doc/test_plan.rst`. Trigger entries at RAM indices 2,047 and 0 are placed by `top_capture_ram_wrap`, whose data is not in the coverage figures, which were measured before it was added (commit 6f00fb9). |
-| Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
+| Regression | `make regress` ran once on commit 0a7c99b, in two parts so that the optimized Verilator model could build alone under a lock. The team simulator ran all 200 seeds, and the Verilator part was stopped after 97 seeds for lack of time (see Measured results). Seed 1071 failed under the team simulator because the model was wrong. A lane overflowed in the last settle cycle (t_end) while another lane was stopped, and the design took the first lane's skew of that t_end as its lead, so the timestamps of the following search were 392 UI below the model's. The specification updates the skew report at each t_end whether the attempt passed or failed, and the model now measures the skews at t_end also when an overflow ends the attempt there. The specification does not name this case, and the test plan's row of the skew clamp notes it. With the fixed model `top_regress_1071` passes under the team simulator, and it has not been run under Verilator, which needs a new optimized build. Seed 1078 failed under Verilator with a trigger of output 0 at edge 74152 that the model did not expect (`top_regress_1078`, listed in `dv/known_issues.list`). Its event falls in the first LOCKED cycle of a group that was held lost and then realigned. The same seed passed under the team simulator, whose random draws differ, and its cause has not been found. Seeds 1000 and 1008, which failed under Verilator on an earlier mix, pass under the optimized Verilator build with their named lines, and `top_regress_drop_3004` passes under the team simulator with the fixed model. Every counter was reached under both simulators except the overflow in SEARCH, which cannot occur. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
 | CI time | On 2 cores `.ci/run` takes over 60 minutes at commit 19fd911, whose top-level testbenches built at -O0. `make test` alone took 60.7 minutes there, and its jobs add up to 121 minutes on the two cores: 30.6 minutes of Verilator builds (13.5 of them the three top-level benches), 50.0 minutes of Verilator tests (42.4 of them top-level) and 40.6 minutes of tests under the team simulator (36.6 of them top-level). The top-level benches now build at -O1, where the tests of `tb_top` run 7.8 times faster, and CI runs lint and elab with a job per core and the mutants with as many jobs as it has cores. Lint and elab alone then took 1.2 minutes on the same 2 cores, but the other changes have not yet been measured in a whole CI run. On 8 cores the figure of this version is to be measured on a quiet machine. |
@@ -163,6 +163,9 @@ from before this version's changes.
 | Build time, top-level Verilator testbenches | none | before the tests became class methods: 30 to 32 minutes each on 8 cores, three side by side, and 23.5 (`tb_top`) and 20.5 minutes (`tb_top_lanes4`) side by side on 2 cores. Commit 19fd911 at -O0: `tb_top` alone in 3.1 minutes on 2 cores, its largest process at 1.2 GB, and in CI on 2 cores, one build job each, `tb_top` in 5.4, `tb_top_trig_only` in 4.8 and `tb_top_lanes4` in 3.3 minutes. At -O1 `tb_top` took 9.4 minutes of processor time (13.8 minutes on the six shared cores) and 3.1 GB over its processes with two build jobs | `make test` |
 | Run time of the `tb_top` tests under Verilator | none | commit 19fd911, 75 tests, two at a time on 2 cores of their own: 20.2 minutes at -O0 and 2.6 minutes at -O1, where the tests together ran 7.8 times faster. With the build, `tb_top` at -O0 took 23.4 minutes, and at -O1 at most 12.0, its build's processor time added to the tests | `make test` (`dv/top`) |
 | CI on a clean clone | passes, under 30 minutes on 8 cores and 60 on 2 | 2 cores, commit 19fd911 with the top-level benches at -O0: lint and elab passed in 2.1 minutes and `make test` passed 346 tests with 0 failures in 60.7 minutes, and the run was stopped after 65.6 minutes in `make mutants-ci`, with 23 of its 44 rows done and every one killed or known (missed). It was stopped when its processes passed 4.8 GB, because the mutation script started a job for each of the machine's 8 cores. With 2 jobs the same step also passed 4.8 GB once the rows that run `top_smoke` began. Other jobs ran on the other six cores throughout. 8 cores: **to be measured** on a quiet machine (the last figure, 39.8 minutes, is from before the testbench restructure) | `.ci/run` |
+| Random regression, team simulator | every seed passes, every counter reached | 199 of 200 seeds passed (1000 to 1199), seed 1071 failed on a model error fixed since; every counter reached (see below); 118.7 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
+| Random regression, optimized Verilator build | every seed passes, every counter reached | stopped after 97 of 200 seeds (1000 to 1095 and 1097), 96 passed and seed 1078 failed (see Known issues); every counter reached (see below); 75.8 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
+| Optimized Verilator build of the top-level testbench | none | 16.0 minutes with 3 build jobs, a peak of 3.3 GB over its processes and 1.2 GB in the largest compile, so it needs the medium lock; the testbench class, which the compiler wrapper leaves at -O2, took about 13 minutes alone (commit 0a7c99b) | `make regress` |
 
 The line and branch figures of `make coverage` per unit, measured on commit 6f00fb9 with every test
 of `dv/*/tests.list` (default, 4-lane and trigger-only top-level testbenches and the unit benches), are
@@ -185,6 +188,33 @@ these. The unit `top` holds `pho_trig_top` and the package.
 | capture | 96/96 | 57/58 (98.3%) |
 | axi_dma | 74/74 | 78/78 |
 | top | none to count | none to count |
+
+The counter totals of the `make regress` run in the table above are these, over the seeds that printed them (200 under the team simulator with the failed seed 1071, and 96 under Verilator, where seed 1078 stopped at its first error). The overflow in SEARCH is printed but not required.
+
+| Counter | Team simulator | Optimized Verilator |
+|---|---|---|
+| `loss_slip` | 424 | 208 |
+| `loss_stop` | 406 | 190 |
+| `loss_overflow` | 330 | 174 |
+| `realign_auto` | 423 | 236 |
+| `realign_command` | 737 | 336 |
+| `overflow_locked` | 567 | 285 |
+| `overflow_search` | 0 | 0 |
+| `overflow_settle` | 28 | 6 |
+| `overflow_lost` | 12,432 | 6,255 |
+| `commit_armed` | 800 | 393 |
+| `dense_words` | 10,413,441 | 4,562,959 |
+| `offset_least` | 43,382,249 | 18,697,638 |
+| `four_advances` | 2,284,254 | 845,564 |
+| `xtrig` | 6,473,446 | 2,871,102 |
+| `dict_16` | 4,538 | 1,903 |
+| `dict_32` | 197 | 97 |
+| `dict_48` | 226 | 70 |
+| `dict_64` | 199 | 75 |
+| `slow_drains` | 696 | 278 |
+| `drop_realign_near` | 406 | 201 |
+| `drop_realign_late` | 135 | 50 |
+| `drop_marker` | 66 | 32 |
 
 ## Changes
 
@@ -220,6 +250,9 @@ Changes since the previous version:
   regression's failing seeds in `dv/top/long_tests.list`.
 - The regression mix adds dictionary windows of every length, dense levels and stops in settle,
   and prints counters of what it reached.
+- The regression takes a fourth knob set with more drops, held groups and stops in settle, builds
+  its optimized Verilator model under an optional lock, and prints each simulator's totals and its
+  wall time. The alignment model measures the skews at t_end also when a lane overflows there.
 - Every synthesis target prints the layout estimate and the flop and tie-cell counts. The layout
   runs on all cores and records its memory and run time, and it stops after the detailed route
   when the router leaves violations. Its RAM macros are placed by `syn/pnr/macro_place.tcl`, in
