@@ -49,21 +49,27 @@ def corner_figures(report_dir):
 
 
 def run_time(log_dir):
+    # every finished step writes one log ending in its time record; a log of a step that stopped
+    # early keeps the .tmp name
     seconds = 0.0
     steps = 0
     peak_kb = 0
     for name in sorted(os.listdir(log_dir)):
         if not name.endswith(".log") or ".tmp." in name:
             continue
+        records = []
         with open(os.path.join(log_dir, name)) as handle:
             for line in handle:
                 match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                                  r"Peak memory: (\d+)KB", line)
                 if match:
-                    hours, minutes, rest, peak = match.groups()
-                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
-                    peak_kb = max(peak_kb, int(peak))
-                    steps += 1
+                    records.append(match.groups())
+        if len(records) != 1:
+            raise MissingFigure("%s holds %d time records, not one" % (name, len(records)))
+        hours, minutes, rest, peak = records[0]
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+        peak_kb = max(peak_kb, int(peak))
+        steps += 1
     if steps == 0:
         raise MissingFigure("no step times in %s" % log_dir)
     return seconds, steps, peak_kb
@@ -100,6 +106,104 @@ def route_violations(log_dir):
     return route[drc_keys[0]]
 
 
+def violation_layers(report):
+    # the router's report gives each violation as a type line, its sources and a box on a layer
+    if not os.path.exists(report):
+        raise MissingFigure("no DRC report %s" % report)
+    layers = {}
+    types = 0
+    with open(report) as handle:
+        for line in handle:
+            if line.startswith("violation type:"):
+                types += 1
+            match = re.search(r"\bon Layer (\S+)", line)
+            if match:
+                layers[match.group(1)] = layers.get(match.group(1), 0) + 1
+    if types != sum(layers.values()):
+        raise MissingFigure("%s gives %d violations but %d layers" % (report, types, sum(layers.values())))
+    return layers
+
+
+def global_route(log_dir):
+    grt = read_metrics(log_dir, "5_1_grt")
+    unit = metric(read_metrics(log_dir, "2_1_floorplan"), "run__flow__platform__time_units")
+    if unit != "1ps":
+        raise MissingFigure("2_1_floorplan.json gives times in %s, not ps" % unit)
+    return "global route: setup WC worst slack %.2f ps, total negative slack %.2f ps, hold worst slack %.2f ps" % (
+        metric(grt, "globalroute__timing__setup__ws"), metric(grt, "globalroute__timing__setup__tns"),
+        metric(grt, "globalroute__timing__hold__ws"))
+
+
+def check_route(work, variant, times):
+    # Exit 1 when the router left violations, named with their count on the last line, and 2 when
+    # a figure is missing. A route step that fails on open nets may end before it writes its
+    # metrics, and the count is then taken from the router's report.
+    log_dir = os.path.join(work, "logs", variant)
+    report = os.path.join(work, "reports", variant, "5_route_drc.rpt")
+    lines = []
+    missing = False
+
+    try:
+        lines.append(global_route(log_dir))
+    except MissingFigure as error:
+        lines.append("pnr route: %s" % error)
+        missing = True
+    if times:
+        try:
+            wall, peak_kb = whole_run(times)
+            lines.append("run time to the detailed route: %.1f min, peak memory %.2f GB"
+                         % (wall / 60, peak_kb / 1024 / 1024))
+        except MissingFigure as error:
+            lines.append("pnr route: %s" % error)
+            missing = True
+
+    layers = None
+    layer_error = ""
+    try:
+        layers = violation_layers(report)
+    except MissingFigure as error:
+        layer_error = str(error)
+    source = "metrics"
+    try:
+        violations = route_violations(log_dir)
+    except MissingFigure as error:
+        if layers is None:
+            lines.append("pnr route: FAILED, no count of violations (%s, %s)" % (error, layer_error))
+            print("\n".join(lines))
+            return 2
+        # an empty report is also what a router that stopped early leaves, so it counts nothing
+        global_routes = os.path.join(work, "results", variant, "5_1_grt.odb")
+        if not os.path.exists(global_routes) or os.path.getmtime(report) < os.path.getmtime(global_routes):
+            lines.append("pnr route: FAILED, no count of violations (%s, and %s is older than the global route)"
+                         % (error, report))
+            print("\n".join(lines))
+            return 2
+        if not layers:
+            lines.append("pnr route: FAILED, no count of violations (%s, and %s lists none)" % (error, report))
+            print("\n".join(lines))
+            return 2
+        violations = sum(layers.values())
+        source = "report, as the route step wrote no metrics"
+    print("\n".join(lines))
+
+    if violations:
+        if layers is None:
+            by_layer = "layers not known: %s" % layer_error
+        elif sum(layers.values()) != violations:
+            by_layer = "the report lists %d" % sum(layers.values())
+        else:
+            by_layer = ", ".join("%d on %s" % (layers[layer], layer)
+                                 for layer in sorted(layers, key=lambda layer: -layers[layer]))
+        print("pnr route: FAILED, the router left %d DRC violations (%s, count from the %s), see %s"
+              % (violations, by_layer, source, report))
+        return 1
+    if missing:
+        print("pnr route: FAILED, 0 DRC violations, but a figure above is missing")
+        return 2
+    print("pnr route: every net routed with 0 DRC violations")
+    return 0
+
+
 def tie_cells(netlist, patterns):
     if not os.path.exists(netlist):
         raise MissingFigure("no final netlist %s" % netlist)
@@ -119,21 +223,11 @@ def main():
     parser.add_argument("--tie-cells", help="cell names or patterns of the constant cells")
     parser.add_argument("--time", action="append", default=[], help="time -v record of a part of the run")
     parser.add_argument("--route-only", action="store_true",
-                        help="only the violations that the router left, failing on any")
+                        help="only the global route and the violations that the router left, failing on any")
     args = parser.parse_args()
-    log_dir = os.path.join(args.work, "logs", args.variant)
     if args.route_only:
-        try:
-            violations = route_violations(log_dir)
-        except MissingFigure as error:
-            print("pnr route: %s" % error)
-            return 1
-        if violations:
-            print("pnr route: the router left %d DRC violations, so the layout is not finished "
-                  "(report %s)" % (violations, os.path.join(args.work, "reports", args.variant, "5_route_drc.rpt")))
-            return 1
-        print("pnr route: every net routed with 0 DRC violations")
-        return 0
+        return check_route(args.work, args.variant, args.time)
+    log_dir = os.path.join(args.work, "logs", args.variant)
     if not args.tie_cells:
         parser.error("--tie-cells is required for the figures")
     report_dir = os.path.join(args.work, "reports", args.variant)
