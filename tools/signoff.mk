@@ -32,11 +32,14 @@ TIME_V ?= /usr/bin/time -v
 
 # $(1) work folder, $(2) flow call, $(3) run name. The flow stops after the detailed route, and
 # the final steps run only when the router left no violation. The flow's route step itself fails
-# when violations leave nets open, and the check then names the count as well.
+# when violations leave nets open. The check ends in one line naming the count (exit 1), and the
+# tail of the log is shown only when it found no count or the step failed for another reason.
 define pnr_run
 	$(TIME_V) -o $(1)/time_route.txt $(2) 5_2_route >> $(1)/flow.log 2>&1 || \
-	  { cat $(1)/time_route.txt; tail -40 $(1)/flow.log; $(PNR_ROUTE_CHECK) $(1) asap7/$(3)/base; exit 1; }
-	@$(PNR_ROUTE_CHECK) $(1) asap7/$(3)/base
+	  { $(PNR_ROUTE_CHECK) --time $(1)/time_route.txt $(1) asap7/$(3)/base; \
+	    [ $$? -eq 1 ] || { tail -40 $(1)/flow.log; echo "pnr: the flow failed before or in the detailed route, see $(1)/flow.log"; }; \
+	    exit 1; }
+	@$(PNR_ROUTE_CHECK) --time $(1)/time_route.txt $(1) asap7/$(3)/base
 	$(TIME_V) -o $(1)/time_finish.txt $(2) finish >> $(1)/flow.log 2>&1 || \
 	  { tail -40 $(1)/flow.log; cat $(1)/time_finish.txt; exit 1; }
 	$(PNR_REPORT) --time $(1)/time_route.txt --time $(1)/time_finish.txt $(1) asap7/$(3)/base
