@@ -79,7 +79,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make synth-seq` | the sequencer alone at the slow corner, report in `build/synth-seq/` |
 | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/` |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/`; every synthesis target prints the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
-| `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports; it stops after the detailed route, naming the count, when the router leaves violations |
+| `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports; after the detailed route it prints the setup and hold slack at the global route, and when the router leaves violations it stops on one line naming their count and layers |
 | `make pnr-resume`, `pnr-report` | the layout continued from its last finished step, and the figures of the last layout alone |
 | `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
@@ -107,10 +107,10 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
-| 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
+| 4-lane layout | Not routed. `make pnr` ran three times on this version's RTL, and every time the router ended its five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins, which are 96 nm wide. The first two runs had M5 tracks crossing the pins of all the register files or of the MY ones. In the third run `syn/pnr/macro_place.tcl` kept the nearest M5 track 6 nm outside the pin edge of every register file, and the router came down from 7,564 violations after its sixth pass to 136 at the end. All 136 lie at register files, 134 of them within 1 µm of the pin edges of MY macros in two stack columns (pins facing right at x = 75.8 µm and 151.35 µm, table 1 half 0 and table 3 half 1 of every port). There the ways into the pins are hemmed in by the macros' obstructions and the supply stripes, and 35 of the violations involve the VDD or VSS stripes. The run needed 130 minutes to the end of the detailed route, so no further run fitted, and no new floorplan has been tried. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found one endpoint left in the third run and met hold at the clock tree with 2,342 more buffers. |
 | Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
-| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
-| Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
+| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because no 4-lane layout has finished its detailed route. An earlier netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
+| Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist, which no layout has produced, and has not been run. An earlier netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
 | Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
@@ -147,13 +147,13 @@ from before this version's changes.
 | Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
 | Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
 | Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043; the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
-| Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed): the router left 6,541 violations in the second run, 4,699 of them on M4 and 918 V3 cut spacings, almost all at the pins of the MY register files, after 40.9 minutes and 10.5 GB; 24,824 in the first run (22,653 on M4), after 51.0 minutes and 10.5 GB. At global route the second run met setup at WC with 89.0 ps to spare and no TNS, with an overflow of 637 tracks (1,233 in the first) | `make pnr` |
+| Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed). Third run, on the tree of commit 19fd911 from its own `synth-4lane` netlist (593,135 cells): the router left 136 violations (105 on M4, 13 on M5, 9 on V5, 8 on V4, 1 on V6; 61 metal spacing, 37 end of line, 18 cut spacing, 15 shorts), 134 of them at the pin edges of MY register files, after 95,946 in the first pass and 7,564 in the sixth. At global route it met setup at WC with 94.2 ps to spare and no TNS and hold with 1.6 ps, at 49.7% utilization with 801,154 cells and 101 macros, and an overflow of 808 tracks, most on M6. It took 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, after 4.4 minutes of synthesis. The final steps did not run, so there is no routed timing. Earlier runs left 6,541 violations (second run of this RTL, M5 tracks inside the MY pins), 24,824 (first run of this RTL) and 8,216 (an earlier tree, with the register files packed in the lower left) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
 | Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
-| Equivalence, routed netlist | complete proof | 4-lane not yet run; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
+| Equivalence, routed netlist | complete proof | 4-lane not run, because the layout did not route; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers at latency 18, in 1.3 minutes at 1.7 GB (commit 73ccb89) | `make gls-synth` |
-| Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not yet run | `make gls` |
+| Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not run, because the layout did not route | `make gls` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
 | Mutants | every active row killed | 46 rows; every active row killed, and M011, M012, M015 and M028 proved equivalent without bound; none waived. M004, M006, M007, M014 and M025 left the table because the reset lines they changed are gone, and M055 and M056 were drawn for the merge and the capture buffer | `make mutants-ci` |
 | Dictionary placement at 40% occupancy | 99% or more per table | earlier RTL: 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table | `make dict-placement` |
@@ -192,7 +192,7 @@ Changes since the previous version:
   runs on all cores and records its memory and run time, and it stops after the detailed route
   when the router leaves violations. Its RAM macros are placed by `syn/pnr/macro_place.tcl`, in
   back-to-back pairs with their pins toward channels of rows, the dictionary's along the left
-  edge, and the register files set off the M5 track grid. Equivalence of the 4-lane netlist is
+  edge, and every register file placed with the nearest M5 track outside its pin edge. Equivalence of the 4-lane netlist is
   proved by parts, and the gate-level wrapper is generated and checked in lint.
 - Verilator builds use parallel verilation and build jobs, the runner starts each build's tests
   as soon as the build ends, and the testbench's APB host runs in a class method.
