@@ -147,7 +147,7 @@ from before this version's changes.
 | Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
 | Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
 | Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043; the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
-| Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed). Third run, on the tree of commit 19fd911 from its own `synth-4lane` netlist (593,135 cells): the router left 136 violations (105 on M4, 13 on M5, 9 on V5, 8 on V4, 1 on V6; 61 metal spacing, 37 end of line, 18 cut spacing, 15 shorts), 134 of them at the pin edges of MY register files, after 95,946 in the first pass and 7,564 in the sixth. At global route it met setup at WC with 94.2 ps to spare and no TNS and hold with 1.6 ps, at 49.7% utilization with 801,154 cells and 101 macros, and an overflow of 808 tracks, most on M6. It took 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, after 4.4 minutes of synthesis. The final steps did not run, so there is no routed timing. Earlier runs left 6,541 violations (second run of this RTL, M5 tracks inside the MY pins), 24,824 (first run of this RTL) and 8,216 (an earlier tree, with the register files packed in the lower left) | `make pnr` |
+| Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed). Third run, on the tree of commit 19fd911 from its own `synth-4lane` netlist (593,135 cells): the router left 136 violations (105 on M4, 13 on M5, 9 on V5, 8 on V4, 1 on V6; 61 metal spacing, 37 end of line, 18 cut spacing, 15 shorts), 134 of them at the pin edges of MY register files, after 95,946 in the first pass and 7,564 in the sixth. At global route it met setup at WC with 94.2 ps to spare and no TNS and hold with 1.6 ps, at 49.7% utilization with 801,154 cells and 101 macros, and an overflow of 808 tracks after the repairs of that step (1,108 before them, 909 of those on M6). It took 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, after 4.4 minutes of synthesis. The final steps did not run, so there is no routed timing. Earlier runs left 6,541 violations (second run of this RTL, M5 tracks inside the MY pins), 24,824 (first run of this RTL) and 8,216 (an earlier tree, with the register files packed in the lower left) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
 | Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
