@@ -108,7 +108,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
-| Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
+| Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
@@ -140,8 +140,8 @@ from before this version's changes.
 | Setup slack, sequencer alone | 0 ps or more | +64.4 ps before repair (TNS 0), worst path `loop_level_hot_reduce[5]` to `loop_window[36]`; layout estimate met with 50 ps to spare (before the status register) | `make synth-seq` |
 | Size, sequencer alone | none | 339,031 cells, 55,825 registers (7,172 with reset, 48,653 without), 46,304.5 µm², before the status register | `make synth-seq` |
 | Setup slack, units alone | 0 ps or more | before repair: deskew +9.8 ps (18,488 registers, 6,404 with reset), group matchers +55.5 ps (1,177 of 4,853 registers with reset), dictionary with insert engine +117.9 ps (319 of 4,273 with reset), capture and DMA +124.8 ps (501 of 2,552 with reset); earlier RTL: insert engine +354.4 ps, layout estimate met with 83 ps to spare | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-capture`, `synth-dict-insert` |
-| Setup slack, 4-lane build | 0 ps or more | before repair -909.0 ps (TNS -325,203 ps), missed on unbuffered configuration nets; layout estimate met with 13 ps to spare | `make synth-4lane` |
-| Size, 4-lane build | none | 592,410 cells, 92,043 registers (21,916 with reset, 70,127 without), 30 tie cells, 127,321.6 µm²; 12.1 minutes and 4.0 GB | `make synth-4lane` |
+| Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -436,249.0 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare (commit 19fd911) | `make synth-4lane` |
+| Size, 4-lane build | none | 593,135 cells, 92,090 registers (21,947 with reset, 70,143 without), 30 tie cells, 127,364.8 µm²; 4.4 minutes and 3.4 GB (commit 19fd911) | `make synth-4lane` |
 | Setup slack, trigger-only build | 0 ps or more | before repair -88.4 ps (TNS -7,362.6 ps), missed in the sequencer loop; layout estimate met with 44 ps to spare | `make synth-trig-only` |
 | Size, trigger-only build | none | 950,835 cells, 115,454 registers (37,010 with reset, 78,444 without), 2 tie cells, 132,150.2 µm²; 15.2 minutes and 7.0 GB | `make synth-trig-only` |
 | Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
@@ -152,7 +152,7 @@ from before this version's changes.
 | Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
 | Equivalence, routed netlist | complete proof | 4-lane not yet run; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers at latency 18, in 1.3 minutes at 1.7 GB (commit 73ccb89) | `make gls-synth` |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 2.1 minutes at 1.7 GB on a loaded machine (commit 19fd911) | `make gls-synth` |
 | Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not yet run | `make gls` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
 | Mutants | every active row killed | 46 rows; every active row killed, and M011, M012, M015 and M028 proved equivalent without bound; none waived. M004, M006, M007, M014 and M025 left the table because the reset lines they changed are gone, and M055 and M056 were drawn for the merge and the capture buffer | `make mutants-ci` |
