@@ -137,8 +137,8 @@ from before this version's changes.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Setup slack, sequencer alone | 0 ps or more | +64.4 ps before repair (TNS 0), worst path `loop_level_hot_reduce[5]` to `loop_window[36]`; layout estimate met with 50 ps to spare (before the status register) | `make synth-seq` |
-| Size, sequencer alone | none | 339,031 cells, 55,825 registers (7,172 with reset, 48,653 without), 46,304.5 µm², before the status register | `make synth-seq` |
+| Setup slack, sequencer alone | 0 ps or more | +17.5 ps before repair (TNS 0), worst path `u_next/next_loop_fresh_exact_s14[128]` through `u_reduce` to `u_loop/loop_window[9]`, 27 cells deep, with an inverter of 42 loads at its start and a buffer of 42 loads in `u_reduce`; layout estimate met with 65 ps to spare (commit 19fd911) | `make synth-seq` |
+| Size, sequencer alone | none | 338,781 cells, 55,828 registers (7,175 with reset, 48,653 without), 1 tie cell, 46,306.8 µm²; 1.9 minutes and 3.1 GB (commit 19fd911) | `make synth-seq` |
 | Setup slack, units alone | 0 ps or more | deskew on commit 19fd911: +14.8 ps before repair (TNS 0), 170,606 cells, 18,628 registers (6,480 with reset, 12,148 without), 1 tie cell, 23,042.8 µm², layout estimate met with 58 ps to spare, in 2.8 minutes at 1.3 GB; its worst path runs from `cfg_lane_group_s2[5]` (21 loads) through a carry chain of 10 full adders into `u_rank.lead_if_ref_q[32]`, 21 cells deep. Not rerun on this tree, before repair: group matchers +55.5 ps (1,177 of 4,853 registers with reset), dictionary with insert engine +117.9 ps (319 of 4,273 with reset), capture and DMA +124.8 ps (501 of 2,552 with reset); earlier RTL: insert engine +354.4 ps, layout estimate met with 83 ps to spare | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-capture`, `synth-dict-insert` |
 | Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -436,249.0 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare (commit 19fd911) | `make synth-4lane` |
 | Size, 4-lane build | none | 593,135 cells, 92,090 registers (21,947 with reset, 70,143 without), 30 tie cells, 127,364.8 µm²; 4.4 minutes and 3.4 GB (commit 19fd911) | `make synth-4lane` |
