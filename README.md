@@ -108,7 +108,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
-| Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
+| Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL, and has not been run on this version, because the shared slot for such runs did not come free in time. The deskew block of the 4-lane netlist was proved in 2.2 minutes as part of `make equiv`. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
@@ -130,23 +130,23 @@ Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. Eac
 figures. The slack before repair is timed on ideal clocks, with wire loads by fan-out and no
 buffering, so a net of high fan-out counts at its full load. The layout estimate adds wires, the
 clock tree and the buffers that placement inserts. Neither is sign-off, which is the routed layout
-at WC. The sequencer's modules keep their borders in every build. The 4-lane build, the sequencer and the
-deskew unit were measured on commit 19fd911, the trigger-only build on the tree before the last
-sequencer status register and the FIFO depth parameter were merged, the default build on the tree
-that CI passed, and figures marked "earlier RTL" come from before this version's changes.
+at WC. The sequencer's modules keep their borders in every build. The default and 4-lane builds, the sequencer
+and every unit were measured on commit 19fd911, the trigger-only build on the tree before the last
+sequencer status register and the FIFO depth parameter were merged, and figures marked "earlier RTL" come from before this version's changes.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Setup slack, sequencer alone | 0 ps or more | +17.5 ps before repair (TNS 0), worst path `u_next/next_loop_fresh_exact_s14[128]` through `u_reduce` to `u_loop/loop_window[9]`, 27 cells deep, with an inverter of 42 loads at its start and a buffer of 42 loads in `u_reduce`; layout estimate met with 65 ps to spare (commit 19fd911) | `make synth-seq` |
 | Size, sequencer alone | none | 338,781 cells, 55,828 registers (7,175 with reset, 48,653 without), 1 tie cell, 46,306.8 µm²; 1.9 minutes and 3.1 GB (commit 19fd911) | `make synth-seq` |
-| Setup slack, units alone | 0 ps or more | deskew on commit 19fd911: +14.8 ps before repair (TNS 0), 170,606 cells, 18,628 registers (6,480 with reset, 12,148 without), 1 tie cell, 23,042.8 µm², layout estimate met with 58 ps to spare, in 2.8 minutes at 1.3 GB; its worst path runs from `cfg_lane_group_s2[5]` (21 loads) through a carry chain of 10 full adders into `u_rank.lead_if_ref_q[32]`, 21 cells deep. Not rerun on this tree, before repair: group matchers +55.5 ps (1,177 of 4,853 registers with reset), dictionary with insert engine +117.9 ps (319 of 4,273 with reset), capture and DMA +124.8 ps (501 of 2,552 with reset); earlier RTL: insert engine +354.4 ps, layout estimate met with 83 ps to spare | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-capture`, `synth-dict-insert` |
+| Setup slack, units alone | 0 ps or more | before repair, all with TNS 0: deskew +14.8 ps, group matchers +55.5 ps, dictionary with insert engine +28.0 ps, insert engine alone +187.6 ps, capture and DMA +124.8 ps. The layout estimate meets the clock in every unit, with 58, 155, 33, 16 and 230 ps to spare. The worst deskew path runs from `cfg_lane_group_s2[5]` (21 loads) through a carry chain of 10 full adders into `u_rank.lead_if_ref_q[32]`, 21 cells deep (commit 19fd911) | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` |
+| Size, units alone | none | deskew 170,606 cells, 18,628 registers (6,480 with reset, 12,148 without), 1 tie cell, 23,042.8 µm², 2.8 minutes at 1.3 GB; group matchers 105,227 cells, 4,853 registers (1,177 with reset), 1 tie cell, 14,042.0 µm², 24 s at 0.8 GB; dictionary with insert engine 20,858 cells, 4,273 registers (226 with reset), 2 tie cells, 30,633.1 µm², 7 s at 0.3 GB; insert engine alone 10,402 cells, 3,073 registers (81 with reset), 2 tie cells, 7,171.7 µm², 3 s at 0.2 GB; capture and DMA 8,702 cells, 2,552 registers (501 with reset), 2 tie cells, 54,985.3 µm², 2 s at 0.1 GB (commit 19fd911) | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` |
 | Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -436,249.0 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare (commit 19fd911) | `make synth-4lane` |
 | Size, 4-lane build | none | 593,135 cells, 92,090 registers (21,947 with reset, 70,143 without), 30 tie cells, 127,364.8 µm²; 4.4 minutes and 3.4 GB (commit 19fd911) | `make synth-4lane` |
 | Setup slack, trigger-only build | 0 ps or more | before repair -88.4 ps (TNS -7,362.6 ps), missed in the sequencer loop; layout estimate met with 44 ps to spare | `make synth-trig-only` |
 | Size, trigger-only build | none | 950,835 cells, 115,454 registers (37,010 with reset, 78,444 without), 2 tie cells, 132,150.2 µm²; 15.2 minutes and 7.0 GB | `make synth-trig-only` |
-| Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
-| Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
-| Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,947 of 92,090 (commit 19fd911); the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
+| Setup slack, default build | 0 ps or more | before repair -188.1 ps (TNS -156,620.9 ps), missed in the deskew unit (`u_deskew.g_group[3].u_group_ctrl.check_q` to `u_deskew.g_lane[4].u_fifo.storage_q[7][15]`, see Known issues); layout estimate met with 6 ps to spare (commit 19fd911) | `make synth` |
+| Size, default build | none | 997,153 cells, 123,614 registers (38,940 with reset, 84,674 without), 2 tie cells, 219,737.5 µm²; 5.9 minutes and 6.8 GB (commit 19fd911) | `make synth` |
+| Reset flops | reset only what must be | default build 38,940 of 123,614 registers, 4-lane build 21,947 of 92,090 (commit 19fd911); the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed): the router left 6,541 violations in the second run, 4,699 of them on M4 and 918 V3 cut spacings, almost all at the pins of the MY register files, after 40.9 minutes and 10.5 GB; 24,824 in the first run (22,653 on M4), after 51.0 minutes and 10.5 GB. At global route the second run met setup at WC with 89.0 ps to spare and no TNS, with an overflow of 637 tracks (1,233 in the first) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
 | Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided after 14 minutes (earlier RTL), not run on this version | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
