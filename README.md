@@ -108,7 +108,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
-| Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
+| Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL, and has not been run on this version, because the shared slot for such runs did not come free in time. The deskew block of the 4-lane netlist was proved in 2.2 minutes as part of `make equiv`. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
