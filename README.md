@@ -130,9 +130,10 @@ Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. Eac
 figures. The slack before repair is timed on ideal clocks, with wire loads by fan-out and no
 buffering, so a net of high fan-out counts at its full load. The layout estimate adds wires, the
 clock tree and the buffers that placement inserts. Neither is sign-off, which is the routed layout
-at WC. The sequencer's modules keep their borders in every build. The default and 4-lane builds, the sequencer
-and every unit were measured on commit 19fd911, the trigger-only build on the tree before the last
-sequencer status register and the FIFO depth parameter were merged, and figures marked "earlier RTL" come from before this version's changes.
+at WC. The sequencer's modules keep their borders in every build. The default and 4-lane builds,
+the sequencer and every unit were measured on commit 19fd911, the trigger-only build on the tree
+before the last sequencer status register and the FIFO depth parameter were merged, and figures
+marked "earlier RTL" come from before this version's changes.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
