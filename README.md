@@ -109,7 +109,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Realign right after a dropped word | When a group held lost drops a word on a lane and a realign follows within two words, and the new search locks on a marker that begins in the dropped word, that lane delivers its words one word later than the model until the next loss (`top_plan_drop_realign`). The likely cause, by reading, not yet traced, is that the marker search sees the dropped word while the read pointer is placed from the write pointer, which skipped it. The specification gives no rule for this case yet. A rule that ignores a marker hit whose words include a dropped word was tried in the deskew unit and taken back before this test existed, because it delays the lock. |
 | 4-lane layout | Not routed. `make pnr` ran twice on this version's RTL, and both times the router stopped after five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins. Where an M5 track crosses a pin, the router enters it with a via whose M4 enclosure breaks the spacing to those supply pins. The second run set the R0 macros off the tracks and left 4,681 M4 and 913 V3 violations at the MY macros alone, whose pins still had a track inside them. `syn/pnr/macro_place.tcl` now keeps the nearest M5 track 6 nm outside the pin edge of every register file. A pair of stacks laid out alone with the layout's tie cells routed clean that way, but the whole block has not been laid out with it since. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found no violation left in either run. |
 | Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
-| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL, and has not been run on this version, because the shared slot for such runs did not come free in time. The deskew block of the 4-lane netlist was proved in 2.2 minutes as part of `make equiv`. |
+| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because the 4-lane layout has not yet finished its detailed route. Its netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes), which stopped undecided on earlier RTL, was proved on this version in 2.3 minutes. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist and has not been run on it. Its netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Coverage | `make coverage` was not run at the top level, so no covergroup bin has been read and the reset synchronizer and `pho_trig_top` have no figures. The unit benches alone reach the target in every other unit. |
 | Regression | Before this version's fixes `make regress` ran 105 of its seeds under the team simulator, and every failure came from two causes that are now fixed (the deskew FIFO overflow and the sequencer level after a single-shot stop). The failing seeds are kept in `dv/top/long_tests.list` and pass under the team simulator. The 200 seeds per simulator have not been run since, and the optimized Verilator build has not yet built the top-level testbench. The mix now stops a lane of a group held lost until its other lanes drop words and then realigns the group, and counts those realigns by the words since the last drop. Six seeds of `make regress` (1010 to 1015, team simulator) passed and reached 10 realigns within 3 words of a drop and 2 later ones, but no forced marker near a drop (`drop_marker`, which needs a held group without a marker period) and no overflow in SETTLE, so that run fails on those two counters. Four seeds with a higher drop share reached `drop_marker` 5 times, and one of them fails on the search rule after a drop (`top_regress_drop_3004` in `dv/top/long_tests.list`), as such seeds will until the design and the model follow that rule. |
@@ -150,7 +150,7 @@ marked "earlier RTL" come from before this version's changes.
 | Reset flops | reset only what must be | default build 38,940 of 123,614 registers, 4-lane build 21,947 of 92,090 (commit 19fd911); the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed): the router left 6,541 violations in the second run, 4,699 of them on M4 and 918 V3 cut spacings, almost all at the pins of the MY register files, after 40.9 minutes and 10.5 GB; 24,824 in the first run (22,653 on M4), after 51.0 minutes and 10.5 GB. At global route the second run met setup at WC with 89.0 ps to spare and no TNS, with an overflow of 637 tracks (1,233 in the first) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
-| Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided after 14 minutes (earlier RTL), not run on this version | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
+| Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911); on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 29.7 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 15.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone), then the group matchers in 4.5 minutes and the deskew unit in 2.2 minutes (commit 19fd911) | `make equiv` |
 | Equivalence, routed netlist | complete proof | 4-lane not yet run; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 2.1 minutes at 1.7 GB on a loaded machine (commit 19fd911) | `make gls-synth` |
