@@ -107,8 +107,8 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | 4-lane layout | Not routed. `make pnr` ran three times on this version's RTL, and every time the router ended its five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins, which are 96 nm wide. The first two runs had M5 tracks crossing the pins of all the register files or of the MY ones. In the third run `syn/pnr/macro_place.tcl` kept the nearest M5 track 6 nm outside the pin edge of every register file, and the router came down from 7,564 violations after its sixth pass to 136 at the end. All 136 lie at register files, 134 of them within 1 µm of the pin edges of MY macros in two stack columns (pins facing right at x = 75.8 µm and 151.35 µm, table 1 half 0 and table 3 half 1 of every port). There the ways into the pins are hemmed in by the macros' obstructions and the supply stripes, and 35 of the violations involve the VDD or VSS stripes. The run needed 130 minutes to the end of the detailed route, so no further run fitted, and no new floorplan has been tried. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found one endpoint left in the third run and met hold at the clock tree with 2,342 more buffers. |
-| Timing before repair, whole builds | The 4-lane build misses by 909.0 ps before repair, on configuration nets of 131 and 141 loads driven by single inverters (register file into the deskew setup). Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build misses by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 86.4 ps before repair, also in the sequencer loop. The layout estimate meets the clock in all three (see Measured results). |
-| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because no 4-lane layout has finished its detailed route. An earlier netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`) was stopped undecided after 14 minutes on a loaded machine, on earlier RTL. |
+| Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
+| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because no 4-lane layout has finished its detailed route. An earlier netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes), which stopped undecided on earlier RTL, was proved on this version in 2.3 minutes. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist, which no layout has produced, and has not been run. An earlier netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
 | Capture cover bin at the wrap | The cover point `cg_capture_trigger.cp_short_at_wrap` counts entry positions from every entry written since reset, not the RAM index, which every arm and rearm starts at 0. Its bin `first_after_wrap` was therefore reached by triggers at RAM index 2,015 (`top_capture_wrap`), and `wrap_in_window` (a capture with fewer than D entries before its trigger that wraps the RAM) cannot occur and is listed as unreachable in `doc/test_plan.rst`. Trigger entries at RAM indices 2,047 and 0 are placed by `top_capture_ram_wrap`, whose data is not in the coverage figures, which were measured before it was added (commit 6f00fb9). |
 | Regression | `make regress` ran once on commit 0a7c99b, in two parts so that the optimized Verilator model could build alone under a lock. The team simulator ran all 200 seeds, and the Verilator part was stopped after 97 seeds for lack of time (see Measured results). Seed 1071 failed under the team simulator because the model was wrong. A lane overflowed in the last settle cycle (t_end) while another lane was stopped, and the design took the first lane's skew of that t_end as its lead, so the timestamps of the following search were 392 UI below the model's. The specification updates the skew report at each t_end whether the attempt passed or failed, and the model now measures the skews at t_end also when an overflow ends the attempt there. The specification does not name this case, and the test plan's row of the skew clamp notes it. With the fixed model `top_regress_1071` passes under the team simulator, and it has not been run under Verilator, which needs a new optimized build. Seed 1078 failed under Verilator with a trigger of output 0 at edge 74152 that the model did not expect (`top_regress_1078`, listed in `dv/known_issues.list`). Its event falls in the first LOCKED cycle of a group that was held lost and then realigned. The same seed passed under the team simulator, whose random draws differ, and its cause has not been found. Seeds 1000 and 1008, which failed under Verilator on an earlier mix, pass under the optimized Verilator build with their named lines, and `top_regress_drop_3004` passes under the team simulator with the fixed model. Every counter was reached under both simulators except the overflow in SEARCH, which cannot occur. |
@@ -128,29 +128,30 @@ Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. Eac
 figures. The slack before repair is timed on ideal clocks, with wire loads by fan-out and no
 buffering, so a net of high fan-out counts at its full load. The layout estimate adds wires, the
 clock tree and the buffers that placement inserts. Neither is sign-off, which is the routed layout
-at WC. The sequencer's modules keep their borders in every build. The 4-lane and trigger-only figures
-were measured on the tree before the last sequencer status register and the FIFO depth parameter
-were merged, the default build on the tree that CI passed, and figures marked "earlier RTL" come
-from before this version's changes.
+at WC. The sequencer's modules keep their borders in every build. The default and 4-lane builds,
+the sequencer and every unit were measured on commit 19fd911, the trigger-only build on the tree
+before the last sequencer status register and the FIFO depth parameter were merged, and figures
+marked "earlier RTL" come from before this version's changes.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Setup slack, sequencer alone | 0 ps or more | +64.4 ps before repair (TNS 0), worst path `loop_level_hot_reduce[5]` to `loop_window[36]`; layout estimate met with 50 ps to spare (before the status register) | `make synth-seq` |
-| Size, sequencer alone | none | 339,031 cells, 55,825 registers (7,172 with reset, 48,653 without), 46,304.5 µm², before the status register | `make synth-seq` |
-| Setup slack, units alone | 0 ps or more | before repair: deskew +9.8 ps (18,488 registers, 6,404 with reset), group matchers +55.5 ps (1,177 of 4,853 registers with reset), dictionary with insert engine +117.9 ps (319 of 4,273 with reset), capture and DMA +124.8 ps (501 of 2,552 with reset); earlier RTL: insert engine +354.4 ps, layout estimate met with 83 ps to spare | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-capture`, `synth-dict-insert` |
-| Setup slack, 4-lane build | 0 ps or more | before repair -909.0 ps (TNS -325,203 ps), missed on unbuffered configuration nets; layout estimate met with 13 ps to spare | `make synth-4lane` |
-| Size, 4-lane build | none | 592,410 cells, 92,043 registers (21,916 with reset, 70,127 without), 30 tie cells, 127,321.6 µm²; 12.1 minutes and 4.0 GB | `make synth-4lane` |
+| Setup slack, sequencer alone | 0 ps or more | +17.5 ps before repair (TNS 0), worst path `u_next/next_loop_fresh_exact_s14[128]` through `u_reduce` to `u_loop/loop_window[9]`, 27 cells deep, with an inverter of 42 loads at its start and a buffer of 42 loads in `u_reduce`; layout estimate met with 65 ps to spare (commit 19fd911) | `make synth-seq` |
+| Size, sequencer alone | none | 338,781 cells, 55,828 registers (7,175 with reset, 48,653 without), 1 tie cell, 46,306.8 µm²; 1.9 minutes and 3.1 GB (commit 19fd911) | `make synth-seq` |
+| Setup slack, units alone | 0 ps or more | before repair, all with TNS 0: deskew +14.8 ps, group matchers +55.5 ps, dictionary with insert engine +28.0 ps, insert engine alone +187.6 ps, capture and DMA +124.8 ps. The layout estimate meets the clock in every unit, with 58, 155, 33, 16 and 230 ps to spare. The worst deskew path runs from `cfg_lane_group_s2[5]` (21 loads) through a carry chain of 10 full adders into `u_rank.lead_if_ref_q[32]`, 21 cells deep (commit 19fd911) | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` |
+| Size, units alone | none | deskew 170,606 cells, 18,628 registers (6,480 with reset, 12,148 without), 1 tie cell, 23,042.8 µm², 2.8 minutes at 1.3 GB; group matchers 105,227 cells, 4,853 registers (1,177 with reset), 1 tie cell, 14,042.0 µm², 24 s at 0.8 GB; dictionary with insert engine 20,858 cells, 4,273 registers (226 with reset), 2 tie cells, 30,633.1 µm², 7 s at 0.3 GB; insert engine alone 10,402 cells, 3,073 registers (81 with reset), 2 tie cells, 7,171.7 µm², 3 s at 0.2 GB; capture and DMA 8,702 cells, 2,552 registers (501 with reset), 2 tie cells, 54,985.3 µm², 2 s at 0.1 GB (commit 19fd911) | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` |
+| Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -436,249.0 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare (commit 19fd911) | `make synth-4lane` |
+| Size, 4-lane build | none | 593,135 cells, 92,090 registers (21,947 with reset, 70,143 without), 30 tie cells, 127,364.8 µm²; 4.4 minutes and 3.4 GB (commit 19fd911) | `make synth-4lane` |
 | Setup slack, trigger-only build | 0 ps or more | before repair -88.4 ps (TNS -7,362.6 ps), missed in the sequencer loop; layout estimate met with 44 ps to spare | `make synth-trig-only` |
 | Size, trigger-only build | none | 950,835 cells, 115,454 registers (37,010 with reset, 78,444 without), 2 tie cells, 132,150.2 µm²; 15.2 minutes and 7.0 GB | `make synth-trig-only` |
-| Setup slack, default build | 0 ps or more | before repair -86.4 ps (TNS -2,306.3 ps), missed in the sequencer loop (`u_seq/level_valid_s15` to `u_seq/u_loop/loop_window`); layout estimate met with 31 ps to spare | `make synth` |
-| Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
-| Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043; the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
+| Setup slack, default build | 0 ps or more | before repair -188.1 ps (TNS -156,620.9 ps), missed in the deskew unit (`u_deskew.g_group[3].u_group_ctrl.check_q` to `u_deskew.g_lane[4].u_fifo.storage_q[7][15]`, see Known issues); layout estimate met with 6 ps to spare (commit 19fd911) | `make synth` |
+| Size, default build | none | 997,153 cells, 123,614 registers (38,940 with reset, 84,674 without), 2 tie cells, 219,737.5 µm²; 5.9 minutes and 6.8 GB (commit 19fd911) | `make synth` |
+| Reset flops | reset only what must be | default build 38,940 of 123,614 registers, 4-lane build 21,947 of 92,090 (commit 19fd911); the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed). Third run, on the tree of commit 19fd911 from its own `synth-4lane` netlist (593,135 cells): the router left 136 violations (105 on M4, 13 on M5, 9 on V5, 8 on V4, 1 on V6; 61 metal spacing, 37 end of line, 18 cut spacing, 15 shorts), 134 of them at the pin edges of MY register files, after 95,946 in the first pass and 7,564 in the sixth. At global route it met setup at WC with 94.2 ps to spare and no TNS and hold with 1.6 ps, at 49.7% utilization with 801,154 cells and 101 macros, and an overflow of 808 tracks after the repairs of that step (1,108 before them, 909 of those on M6). It took 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, after 4.4 minutes of synthesis. The final steps did not run, so there is no routed timing. Earlier runs left 6,541 violations (second run of this RTL, M5 tracks inside the MY pins), 24,824 (first run of this RTL) and 8,216 (an earlier tree, with the register files packed in the lower left) | `make pnr` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
-| Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
-| Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
+| Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911); on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
+| Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 29.7 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 15.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone), then the group matchers in 4.5 minutes and the deskew unit in 2.2 minutes (commit 19fd911) | `make equiv` |
 | Equivalence, routed netlist | complete proof | 4-lane not run, because the layout did not route; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers at latency 18, in 1.3 minutes at 1.7 GB (commit 73ccb89) | `make gls-synth` |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 2.1 minutes at 1.7 GB on a loaded machine (commit 19fd911) | `make gls-synth` |
 | Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not run, because the layout did not route | `make gls` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
 | Mutants | every active row killed | 46 rows; every active row killed, and M011, M012, M015 and M028 proved equivalent without bound; none waived. M004, M006, M007, M014 and M025 left the table because the reset lines they changed are gone, and M055 and M056 were drawn for the merge and the capture buffer | `make mutants-ci` |
