@@ -1,6 +1,6 @@
 # units synthesized alone at the slow corner before integration, with the top's constraints
 # unless a unit names its own
-UNITS_ALONE := deskew group dict dict-insert capture
+UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset
 
 UNIT_TOP_deskew = pho_deskew_top
 UNIT_SOURCES_deskew = rtl/pho_pkg.sv $(sort $(wildcard rtl/pho_deskew_*.sv))
@@ -16,6 +16,29 @@ UNIT_SOURCES_dict-insert = rtl/pho_pkg.sv rtl/pho_ram_1p.sv rtl/pho_dict_hash.sv
 
 UNIT_TOP_capture = pho_capture_top
 UNIT_SOURCES_capture = rtl/pho_pkg.sv rtl/pho_ram_1p.sv $(sort $(wildcard rtl/pho_capture*.sv)) $(sort $(wildcard rtl/pho_axi_dma*.sv))
+
+UNIT_TOP_ingress = pho_lane_ingress
+UNIT_SOURCES_ingress = rtl/pho_pkg.sv rtl/pho_lane_ingress.sv
+
+UNIT_TOP_lane-match = pho_lane_match_array
+UNIT_SOURCES_lane-match = rtl/pho_pkg.sv rtl/pho_lane_match_array.sv rtl/pho_lane_match.sv
+
+UNIT_TOP_merge = pho_event_merge
+UNIT_SOURCES_merge = rtl/pho_pkg.sv $(sort $(wildcard rtl/pho_event_merge*.sv))
+
+UNIT_TOP_regs = pho_regs
+UNIT_SOURCES_regs = rtl/pho_pkg.sv rtl/pho_regs_pkg.sv $(sort $(filter-out rtl/pho_regs_pkg.sv,$(wildcard rtl/pho_regs_*.sv))) rtl/pho_regs.sv
+
+UNIT_TOP_trig-io = pho_trig_io
+UNIT_SOURCES_trig-io = rtl/pho_pkg.sv rtl/pho_trig_io.sv
+
+UNIT_TOP_sync-reset = pho_sync_reset
+UNIT_SOURCES_sync-reset = rtl/pho_sync_reset.sv
+
+# the sequencer takes its netlist from synth-seq, which has its own constraints, and is laid out
+# and proved as a unit
+UNIT_TOP_seq = $(SEQ_TOP)
+UNIT_SOURCES_seq = $(SEQ_SOURCES)
 
 # the deskew unit alone takes its inputs from flops, as in the top (see its constraints)
 UNIT_SDC_deskew = syn/pho_deskew.sdc
