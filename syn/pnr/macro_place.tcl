@@ -41,6 +41,13 @@ proc between_stripes {x} {
 # upper one keeps its spacing to the obstruction of the lower one
 set margin 19.2
 set pair_pitch [expr {7 * $stripe_pitch}]
+
+# The dictionary laid out alone keeps the whole die of the 4-lane build, so its channels are
+# widened to ten stripe periods to spread the wires that left M4 and V4 violations at the pin edges
+# of the register files. The 4-lane build keeps seven.
+if {$::env(DESIGN_NAME) == "pho_dict_top"} {
+  set pair_pitch [expr {10 * $stripe_pitch}]
+}
 set stack_gap 0.96
 set capture_pitch [expr {6 * $stripe_pitch}]
 
