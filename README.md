@@ -77,11 +77,11 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make dict-placement` | the dictionary placement test alone, printing the share placed per table and every miss |
 | `make drain-rate` | the capture drain-rate test alone, printing the measured rate |
 | `make synth-seq` | the sequencer alone at the slow corner, report in `build/synth-seq/` |
-| `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/` |
+| `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/`; `synth-ingress`, `synth-lane-match`, `synth-merge`, `synth-regs`, `synth-trig-io` and `synth-sync-reset` do the same for the other blocks of the top |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/`; every synthesis target prints the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
 | `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports; it stops after the detailed route, naming the count, when the router leaves violations |
 | `make pnr-resume`, `pnr-report` | the layout continued from its last finished step, and the figures of the last layout alone |
-| `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints |
+| `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints, from the netlist of `synth-<unit>` (`pnr-unit-seq` from that of `synth-seq`) |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
 | `make equiv-routed` | the routed netlist of `make pnr` proved equal, register by register, to the netlist that the layout read (`equiv-layout`), and that netlist proved equal to the RTL by `make equiv`; it fails unless the layout read the netlist of `synth-4lane` and both proofs pass. `equiv-routed-unit-<unit>` does the same for the layout of `pnr-unit-<unit>` |
 | `make gls` | the smoke and a capture test of the 4-lane testbench on the routed netlist of `make pnr`, from unknown values, failing on any unknown output after reset or when there is no routed netlist; `gls-synth` runs the same on the synthesized netlist |
@@ -135,6 +135,15 @@ were measured on the tree before the last sequencer status register and the FIFO
 were merged, the default build on the tree that CI passed, and figures marked "earlier RTL" come
 from before this version's changes.
 
+The 4-lane build is past 40,000 cells and does not route whole, so it is laid out unit by unit,
+every unit from the configuration in `syn/pnr/config.mk` and the constraints in
+`syn/pnr/pho_trig.sdc`. The units are the deskew (`deskew`), the group matchers (`group`), the
+dictionary with its insert engine (`dict`, on the die of the 4-lane build), the insert engine alone
+(`dict-insert`), the capture buffer with its DMA (`capture`) and the sequencer (`seq`). A unit takes
+the parameters of its own text, so the deskew, group matchers and capture buffer have 16 lanes. The
+lane ingress, lane matchers, event merge, register file, trigger I/O and reset synchronizer have no
+layout of their own, and their synthesis alone has not been run, so their sizes are not measured.
+
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Setup slack, sequencer alone | 0 ps or more | +64.4 ps before repair (TNS 0), worst path `loop_level_hot_reduce[5]` to `loop_window[36]`; layout estimate met with 50 ps to spare (before the status register) | `make synth-seq` |
@@ -148,7 +157,9 @@ from before this version's changes.
 | Size, default build | none | 995,111 cells, 123,474 registers (38,864 with reset, 84,610 without), 2 tie cells, 219,630.1 µm²; 3.9 minutes and 7.6 GB | `make synth` |
 | Reset flops | reset only what must be | default build 38,864 of 123,474 registers, 4-lane build 21,916 of 92,043; the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed): the router left 6,541 violations in the second run, 4,699 of them on M4 and 918 V3 cut spacings, almost all at the pins of the MY register files, after 40.9 minutes and 10.5 GB; 24,824 in the first run (22,653 on M4), after 51.0 minutes and 10.5 GB. At global route the second run met setup at WC with 89.0 ps to spare and no TNS, with an overflow of 637 tracks (1,233 in the first) | `make pnr` |
-| Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
+| Layout of the dictionary alone, on the 4-lane die | routed, no DRC, no negative slack | not routed (missed): the router left 1,957 violations after four rounds (453 V4 cut spacings, 284 M4 spacings, 417 end-of-line rules on M4 and M5, 64 M4 shorts), nearly all at the pin edges of the register files that face the busiest channels; 71,740 cells with taps and 1,273 hold buffers at global route, core 278,512 µm² at 12.0% utilization; at global route setup +105.4 ps with no TNS and hold +1.3 ps; 14.2 minutes, 2.0 GB (commit 11b00fa). The rerun with channels widened from seven to ten stripe periods (commit f15523e) is listed under Known issues | `make pnr-unit-dict` |
+| Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC; not run on this version's RTL with the hold repair after the clock tree | `make pnr-unit-capture` |
+| Layout of the insert engine, group matchers, deskew and sequencer alone | routed, no DRC, no negative slack | not run on this version's RTL | `make pnr-unit-dict-insert`, `pnr-unit-group`, `pnr-unit-deskew`, `pnr-unit-seq` |
 | Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
 | Equivalence, routed netlist | complete proof | 4-lane not yet run; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
