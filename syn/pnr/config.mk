@@ -30,6 +30,12 @@ export MACRO_ROWS_HALO_Y = 2
 ifeq ($(DESIGN_NAME),pho_dict_top)
 export DIE_AREA = 0 0 531.963 531.963
 export CORE_AREA = 2.052 2.16 529.956 529.74
+else ifeq ($(DESIGN_NAME),pho_capture_top)
+# the capture unit alone has 16 lanes, whose 16 buffer macros stand in one row under the top edge,
+# so its core is wide and low
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 0.4
+export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
