@@ -162,7 +162,7 @@ layout of their own, and their synthesis alone has not been run, so their sizes 
 | Layout of the insert engine, group matchers, deskew and sequencer alone | routed, no DRC, no negative slack | not run on this version's RTL | `make pnr-unit-dict-insert`, `pnr-unit-group`, `pnr-unit-deskew`, `pnr-unit-seq` |
 | Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
-| Equivalence, routed netlist | complete proof | 4-lane not yet run. Dictionary alone proved: its routed netlist equal to its synthesized netlist register by register (4,273 registers paired, none left) in 2.6 s at 0.2 GB, and that netlist equal to its RTL in 13.8 s at 0.7 GB with its 96 macros compared at their pins (commit 56906fd). Capture unit alone, earlier RTL: 2,552 registers paired in 10 s at 0.2 GB, and its netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-dict`, `equiv-routed-unit-capture` |
+| Equivalence, routed netlist | complete proof | 4-lane not yet run. Dictionary alone proved: its routed netlist equal to its synthesized netlist register by register (4,273 registers paired, none left) in 2.6 s at 0.2 GB, and that netlist equal to its RTL in 13.8 s at 0.7 GB with its 96 macros compared at their pins (commit 56906fd). Capture unit alone proved: 2,552 registers paired, none left, in 1.3 s at 0.2 GB, and its netlist equal to its RTL in 4.5 s at 0.3 GB (commit cabd8f6) | `make equiv-routed`, `equiv-routed-unit-dict`, `equiv-routed-unit-capture` |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers at latency 18, in 1.3 minutes at 1.7 GB (commit 73ccb89) | `make gls-synth` |
 | Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not yet run | `make gls` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
