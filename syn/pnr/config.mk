@@ -36,6 +36,12 @@ else ifeq ($(DESIGN_NAME),pho_capture_top)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 0.4
 export CORE_MARGIN = 2
+else ifeq ($(DESIGN_NAME),pho_dict_insert)
+# the insert engine alone is little more than its four pairs of table stacks, which need a core
+# about 180 um wide and 125 um high
+export CORE_UTILIZATION = 25
+export CORE_ASPECT_RATIO = 0.7
+export CORE_MARGIN = 2
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
