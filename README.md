@@ -160,7 +160,7 @@ layout of their own, and their synthesis alone has not been run, so their sizes 
 | Layout of the dictionary alone, on the 4-lane die | routed, no DRC, no negative slack | met with the channels between register file pairs widened to ten stripe periods (commit f15523e): every net routed with 0 routing DRC, setup at WC +63.8 ps (TNS 0), hold at BC +2.4 ps; 72,801 cells with taps, 96 macros, 7,089 tie cells, core 278,512 µm² at 12.1% utilization; 15.1 minutes, 2.0 GB. The first run, at seven periods as in the 4-lane build (commit 11b00fa), was not routed: the router left 1,957 violations after four rounds (453 V4 cut spacings, 284 M4 spacings, 417 end-of-line rules on M4 and M5, 64 M4 shorts), nearly all at the pin edges of the register files facing the busiest channels, after 14.2 minutes at 2.0 GB | `make pnr-unit-dict` |
 | Layout of the capture unit alone | routed, no DRC, no negative slack | met with a wide, low core for its 16 buffer macros in one row (commit f435d3d): every net routed with 0 routing DRC, setup at WC +429.4 ps (TNS 0), hold at BC +6.5 ps after the hold repair (3,413 hold buffers at global route); 45,797 cells with taps, 16 macros, 148 tie cells, core 138,669 µm² at 41.3% utilization; 3.8 minutes, 0.9 GB. The first run on the square core (commit 5991ade) stopped at macro placement, because the row of 16 macros is wider than that core. Earlier RTL: hold at BC -54.9 ps before the hold repair existed | `make pnr-unit-capture` |
 | Layout of the insert engine alone | routed, no DRC, no negative slack | met with a core of 25% utilization and aspect 0.7 for its four pairs of table stacks (commit cf497bd): every net routed with 0 routing DRC, setup at WC +530.3 ps (TNS 0), hold at BC +19.3 ps; 17,211 cells with taps, 16 macros, 114 tie cells, core 29,076 µm² at 26.2% utilization; 3.0 minutes, 0.5 GB. The first run on the square core stopped at macro placement, because the pairs are wider than that core | `make pnr-unit-dict-insert` |
-| Layout of the group matchers, deskew and sequencer alone | routed, no DRC, no negative slack | not run on this version's RTL, because the runs above waited most of their time for the machine's shared slot for jobs of 2 to 5 GB. Their synthesis alone on this version's RTL gives the layout estimates of 105,227 cells for the group matchers and 170,606 for the deskew (the RTL of commit 19fd911, unchanged on this branch), and 339,031 for the sequencer before its status register | `make pnr-unit-group`, `pnr-unit-deskew`, `pnr-unit-seq` |
+| Layout of the group matchers, deskew and sequencer alone | routed, no DRC, no negative slack | not finished. The group matchers' layout (commit 47ec053) reached global route with 154,346 cells at 57.4% standard cell utilization, setup +215.2 ps and hold +0.05 ps, and was stopped for time during the detailed route, whose first round left 41,881 violations. The deskew and sequencer were not laid out, because the runs above waited most of their time for the machine's shared slot for jobs of 2 to 5 GB. Their synthesis alone on this version's RTL gives the layout estimates of 105,227 cells for the group matchers and 170,606 for the deskew (the RTL of commit 19fd911, unchanged on this branch), and 339,031 for the sequencer before its status register | `make pnr-unit-group`, `pnr-unit-deskew`, `pnr-unit-seq` |
 | Equivalence, units alone | complete proof | dictionary with insert engine proved equal to its RTL in 13.8 s at 0.7 GB, insert engine alone in 6.4 s at 0.5 GB and capture in 4.5 s at 0.3 GB, each as the second half of its routed proof below; deskew undecided (earlier RTL) | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 27.9 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 9.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone) (commit 73ccb89) | `make equiv` |
 | Equivalence, routed netlist | complete proof | 4-lane not yet run. Dictionary alone proved: its routed netlist equal to its synthesized netlist register by register (4,273 registers paired, none left) in 2.6 s at 0.2 GB, and that netlist equal to its RTL in 13.8 s at 0.7 GB with its 96 macros compared at their pins (commit 56906fd). Insert engine alone proved: 3,073 registers paired, none left, in 1.2 s at 0.2 GB, and its netlist equal to its RTL in 6.4 s at 0.5 GB with its 16 macros compared at their pins (commit cf497bd). Capture unit alone proved: 2,552 registers paired, none left, in 1.3 s at 0.2 GB, and its netlist equal to its RTL in 4.5 s at 0.3 GB (commit cabd8f6) | `make equiv-routed`, `equiv-routed-unit-dict`, `equiv-routed-unit-dict-insert`, `equiv-routed-unit-capture` |
