@@ -77,11 +77,11 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make dict-placement` | the dictionary placement test alone, printing the share placed per table and every miss |
 | `make drain-rate` | the capture drain-rate test alone, printing the measured rate |
 | `make synth-seq` | the sequencer alone at the slow corner, report in `build/synth-seq/` |
-| `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/` |
+| `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/`; `synth-ingress`, `synth-lane-match`, `synth-merge`, `synth-regs`, `synth-trig-io` and `synth-sync-reset` do the same for the other blocks of the top |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/`; every synthesis target prints the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
 | `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports; after the detailed route it prints the setup and hold slack at the global route, and when the router leaves violations it stops on one line naming their count and layers |
 | `make pnr-resume`, `pnr-report` | the layout continued from its last finished step, and the figures of the last layout alone |
-| `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints |
+| `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints, from the netlist of `synth-<unit>` (`pnr-unit-seq` from that of `synth-seq`) |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
 | `make equiv-routed` | the routed netlist of `make pnr` proved equal, register by register, to the netlist that the layout read (`equiv-layout`), and that netlist proved equal to the RTL by `make equiv`; it fails unless the layout read the netlist of `synth-4lane` and both proofs pass. `equiv-routed-unit-<unit>` does the same for the layout of `pnr-unit-<unit>` |
 | `make gls` | the smoke and a capture test of the 4-lane testbench on the routed netlist of `make pnr`, from unknown values, failing on any unknown output after reset or when there is no routed netlist; `gls-synth` runs the same on the synthesized netlist |
@@ -133,6 +133,15 @@ the sequencer and every unit were measured on commit 19fd911, the trigger-only b
 before the last sequencer status register and the FIFO depth parameter were merged, and figures
 marked "earlier RTL" come from before this version's changes.
 
+The 4-lane build is past 40,000 cells and does not route whole, so it is laid out unit by unit,
+every unit from the configuration in `syn/pnr/config.mk` and the constraints in
+`syn/pnr/pho_trig.sdc`. The units are the deskew (`deskew`), the group matchers (`group`), the
+dictionary with its insert engine (`dict`, on the die of the 4-lane build), the insert engine alone
+(`dict-insert`), the capture buffer with its DMA (`capture`) and the sequencer (`seq`). A unit takes
+the parameters of its own text, so the deskew, group matchers and capture buffer have 16 lanes. The
+lane ingress, lane matchers, event merge, register file, trigger I/O and reset synchronizer have no
+layout of their own, and their synthesis alone has not been run, so their sizes are not measured.
+
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Setup slack, sequencer alone | 0 ps or more | +17.5 ps before repair (TNS 0), worst path `u_next/next_loop_fresh_exact_s14[128]` through `u_reduce` to `u_loop/loop_window[9]`, 27 cells deep, with an inverter of 42 loads at its start and a buffer of 42 loads in `u_reduce`; layout estimate met with 65 ps to spare (commit 19fd911) | `make synth-seq` |
@@ -147,10 +156,13 @@ marked "earlier RTL" come from before this version's changes.
 | Size, default build | none | 997,153 cells, 123,614 registers (38,940 with reset, 84,674 without), 2 tie cells, 219,737.5 µm²; 5.9 minutes and 6.8 GB (commit 19fd911) | `make synth` |
 | Reset flops | reset only what must be | default build 38,940 of 123,614 registers, 4-lane build 21,947 of 92,090 (commit 19fd911); the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
 | Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed). Third run, on the tree of commit 19fd911 from its own `synth-4lane` netlist (593,135 cells): the router left 136 violations (105 on M4, 13 on M5, 9 on V5, 8 on V4, 1 on V6; 61 metal spacing, 37 end of line, 18 cut spacing, 15 shorts), 134 of them at the pin edges of MY register files, after 95,946 in the first pass and 7,564 in the sixth. At global route it met setup at WC with 94.2 ps to spare and no TNS and hold with 1.6 ps, at 49.7% utilization with 801,154 cells and 101 macros, and an overflow of 808 tracks after the repairs of that step (1,108 before them, 909 of those on M6). It took 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, after 4.4 minutes of synthesis. The final steps did not run, so there is no routed timing. Earlier runs left 6,541 violations (second run of this RTL, M5 tracks inside the MY pins), 24,824 (first run of this RTL) and 8,216 (an earlier tree, with the register files packed in the lower left) | `make pnr` |
-| Layout of the capture unit alone | routed, no DRC, no negative slack | earlier RTL: setup at WC +308.3 ps, hold at BC -54.9 ps (missed), 0 routing DRC | `make pnr-unit-capture` |
-| Equivalence, units alone | complete proof | capture proved equal to its RTL in 23 s at 0.3 GB (commit 73ccb89); dictionary and insert engine proved equal to their RTL with no freedom for X (earlier RTL); deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911); on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
+| Layout of the dictionary alone, on the 4-lane die | routed, no DRC, no negative slack | met with the channels between register file pairs widened to ten stripe periods (commit f15523e): every net routed with 0 routing DRC, setup at WC +63.8 ps (TNS 0), hold at BC +2.4 ps; 72,801 cells with taps, 96 macros, 7,089 tie cells, core 278,512 µm² at 12.1% utilization; 15.1 minutes, 2.0 GB. The first run, at seven periods as in the 4-lane build (commit 11b00fa), was not routed: the router left 1,957 violations after four rounds (453 V4 cut spacings, 284 M4 spacings, 417 end-of-line rules on M4 and M5, 64 M4 shorts), nearly all at the pin edges of the register files facing the busiest channels, after 14.2 minutes at 2.0 GB | `make pnr-unit-dict` |
+| Layout of the capture unit alone | routed, no DRC, no negative slack | met with a wide, low core for its 16 buffer macros in one row (commit f435d3d): every net routed with 0 routing DRC, setup at WC +429.4 ps (TNS 0), hold at BC +6.5 ps after the hold repair (3,413 hold buffers at global route); 45,797 cells with taps, 16 macros, 148 tie cells, core 138,669 µm² at 41.3% utilization; 3.8 minutes, 0.9 GB. The first run on the square core (commit 5991ade) stopped at macro placement, because the row of 16 macros is wider than that core. Earlier RTL: hold at BC -54.9 ps before the hold repair existed | `make pnr-unit-capture` |
+| Layout of the insert engine alone | routed, no DRC, no negative slack | met with a core of 25% utilization and aspect 0.7 for its four pairs of table stacks (commit cf497bd): every net routed with 0 routing DRC, setup at WC +530.3 ps (TNS 0), hold at BC +19.3 ps; 17,211 cells with taps, 16 macros, 114 tie cells, core 29,076 µm² at 26.2% utilization; 3.0 minutes, 0.5 GB. The first run on the square core stopped at macro placement, because the pairs are wider than that core | `make pnr-unit-dict-insert` |
+| Layout of the group matchers, deskew and sequencer alone | routed, no DRC, no negative slack | not finished. The group matchers' layout (commit 47ec053) reached global route with 154,346 cells at 57.4% standard cell utilization, setup +215.2 ps and hold +0.05 ps, and was stopped for time during the detailed route, whose first round left 41,881 violations. The deskew and sequencer were not laid out, because the runs above waited most of their time for the machine's shared slot for jobs of 2 to 5 GB. Their synthesis alone on this version's RTL gives the layout estimates of 105,227 cells for the group matchers and 170,606 for the deskew (the RTL of commit 19fd911, unchanged on this branch), and 339,031 for the sequencer before its status register | `make pnr-unit-group`, `pnr-unit-deskew`, `pnr-unit-seq` |
+| Equivalence, units alone | complete proof | dictionary with insert engine proved equal to its RTL in 13.8 s at 0.7 GB, insert engine alone in 6.4 s at 0.5 GB and capture in 4.5 s at 0.3 GB, each as the second half of its routed proof below; deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911), where on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 29.7 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 15.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone), then the group matchers in 4.5 minutes and the deskew unit in 2.2 minutes (commit 19fd911) | `make equiv` |
-| Equivalence, routed netlist | complete proof | 4-lane not run, because the layout did not route; capture unit alone proved, its routed netlist equal to its synthesized netlist register by register (2,552 registers paired) in 10 s at 0.2 GB, and that netlist equal to its RTL in 23 s at 0.3 GB (commit 73ccb89) | `make equiv-routed`, `equiv-routed-unit-capture` |
+| Equivalence, routed netlist | complete proof | 4-lane not run, because the layout did not route. Dictionary alone proved: its routed netlist equal to its synthesized netlist register by register (4,273 registers paired, none left) in 2.6 s at 0.2 GB, and that netlist equal to its RTL in 13.8 s at 0.7 GB with its 96 macros compared at their pins (commit 56906fd). Insert engine alone proved: 3,073 registers paired, none left, in 1.2 s at 0.2 GB, and its netlist equal to its RTL in 6.4 s at 0.5 GB with its 16 macros compared at their pins (commit cf497bd). Capture unit alone proved: 2,552 registers paired, none left, in 1.3 s at 0.2 GB, and its netlist equal to its RTL in 4.5 s at 0.3 GB (commit cabd8f6) | `make equiv-routed`, `equiv-routed-unit-dict`, `equiv-routed-unit-dict-insert`, `equiv-routed-unit-capture` |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 2.1 minutes at 1.7 GB on a loaded machine (commit 19fd911) | `make gls-synth` |
 | Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not run, because the layout did not route | `make gls` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
