@@ -107,6 +107,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | 4-lane layout | Not routed. `make pnr` ran three times on this version's RTL, and every time the router ended its five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins, which are 96 nm wide. The first two runs had M5 tracks crossing the pins of all the register files or of the MY ones. In the third run `syn/pnr/macro_place.tcl` kept the nearest M5 track 6 nm outside the pin edge of every register file, and the router came down from 7,564 violations after its sixth pass to 136 at the end. All 136 lie at register files, 134 of them within 1 µm of the pin edges of MY macros in two stack columns (pins facing right at x = 75.8 µm and 151.35 µm, table 1 half 0 and table 3 half 1 of every port). There the ways into the pins are hemmed in by the macros' obstructions and the supply stripes, and 35 of the violations involve the VDD or VSS stripes. The run needed 130 minutes to the end of the detailed route, so no further run fitted, and no new floorplan has been tried. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found one endpoint left in the third run and met hold at the clock tree with 2,342 more buffers. |
+| Layout unit by unit | Incomplete. The dictionary (on the 4-lane die), the insert engine and the capture buffer were laid out alone and met every target, with their routed netlists proved equal to their RTL. The group matchers' layout was stopped in its detailed route for lack of time, after a first round that left 41,881 violations, so it is not a counted miss. The deskew unit and the sequencer were not laid out, and the lane ingress, lane matchers, event merge, register file, trigger I/O and reset synchronizer have no layout of their own. |
 | Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because no 4-lane layout has finished its detailed route. An earlier netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes), which stopped undecided on earlier RTL, was proved on this version in 2.3 minutes. |
 | Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist, which no layout has produced, and has not been run. An earlier netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
