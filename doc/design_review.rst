@@ -96,10 +96,13 @@ fix now in the specification and the test or run that covers it.
      - The whole 4-lane block is laid out first. If it does not close, the
        layout runs unit by unit from one configuration and constraint file,
        and the README says which.
-     - ``make pnr`` (two attempts on the whole 4-lane block beside other
-       jobs, both stopped out of memory in global placement, and not yet run
-       alone on the machine), then ``make pnr-unit-capture`` (routed, hold
-       missed at the fast corner)
+     - ``make pnr`` (the whole 4-lane block reaches the detailed route with
+       setup and hold met at global route, but the router leaves violations
+       at the pins of the dictionary's register files, 136 in the last run),
+       then ``make pnr-unit-dict``, ``pnr-unit-dict-insert`` and
+       ``pnr-unit-capture`` (each routed with no violation and no negative
+       slack at either corner). The group matchers, deskew and sequencer are
+       not yet laid out alone.
    * - 10
      - After a restart, the minimum distance was measured from the restart
        boundary, so an event early in the next word was dropped and a trigger
