@@ -115,7 +115,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Regression | `make regress` ran once on commit 0a7c99b, in two parts so that the optimized Verilator model could build alone under a lock. The team simulator ran all 200 seeds, and the Verilator part was stopped after 97 seeds for lack of time (see Measured results). Seed 1071 failed under the team simulator because the model was wrong. A lane overflowed in the last settle cycle (t_end) while another lane was stopped, and the design took the first lane's skew of that t_end as its lead, so the timestamps of the following search were 392 UI below the model's. The specification updates the skew report at each t_end whether the attempt passed or failed, and the model now measures the skews at t_end also when an overflow ends the attempt there. The specification does not name this case, and the test plan's row of the skew clamp notes it. With the fixed model `top_regress_1071` passes under the team simulator, and it has not been run under Verilator, which needs a new optimized build. Seed 1078 failed under Verilator with a trigger of output 0 at edge 74152 that the model did not expect (`top_regress_1078`, listed in `dv/known_issues.list`). Its event falls in the first LOCKED cycle of a group that was held lost and then realigned. The seed fails the same way under the `make test` build of Verilator. A trace of the event merge shows that the completion at offset 17 of that first word comes from no lane, group or dictionary hit of group 0, and that the group's base UI, which had reached 59,136 while the group settled, stepped back by one UI to 59,135 with the first word after the relock. The specification lets a position step back at a relock and takes the negative distance as a very large unsigned one. A distance or timeout of the sequencer across that step is therefore the likely place, but the cause has not been traced and it is not known whether the design or the model is wrong. The same seed passed under the team simulator, whose random draws differ. Seeds 1000 and 1008, which failed under Verilator on an earlier mix, pass under the optimized Verilator build with their named lines, and `top_regress_drop_3004` passes under the team simulator with the fixed model. Every counter was reached under both simulators except the overflow in SEARCH, which cannot occur. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete (k-induction of depth 4) on an instance of 4 unread words with pops of up to 3 words, not on the design's 16 unread words. The merge delay proof is complete (k-induction of depth 10) on 4 lanes, not 16. Mutant equivalence of the sequencer is bounded at 14 cycles from reset, and the unbounded check of the whole register file had not finished after 25 minutes. The test plan lists each with the tests that cover the rest. |
-| CI time | On 2 cores `.ci/run` takes over 60 minutes at commit 19fd911, whose top-level testbenches built at -O0. `make test` alone took 60.7 minutes there, and its jobs add up to 121 minutes on the two cores: 30.6 minutes of Verilator builds (13.5 of them the three top-level benches), 50.0 minutes of Verilator tests (42.4 of them top-level) and 40.6 minutes of tests under the team simulator (36.6 of them top-level). The top-level benches now build at -O1, where the tests of `tb_top` run 7.8 times faster, and CI runs lint and elab with a job per core and the mutants with as many jobs as it has cores. Lint and elab alone then took 1.2 minutes on the same 2 cores, but the other changes have not yet been measured in a whole CI run. On 8 cores the figure of this version is to be measured on a quiet machine. |
+| Top-level testbench build time at -O1 | At -O0 `tb_top` builds in 3.1 minutes alone on 2 cores, and the three took 5.4, 4.8 and 3.3 minutes side by side in CI on 2 cores, but `make test` builds the three at -O1, because their tests then run 7.8 times faster and CI ends sooner. At -O1 they took 5.9 to 9.3 minutes side by side in CI, on 8 cores and on 2, over the 5-minute aim. |
 | Skew report saturation | The report saturates at -512 and 511, but 511 is the largest skew a settle can measure without an overflow, and -512 cannot occur because the lane that falls behind becomes the reference lane, so the clamp itself is never exercised (`top_plan_skew_extreme` reads 511). The skews are also measured when an overflow ends a settle at t_end (seed 1071), and whether the clamp can be reached that way has not been checked. |
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words. `top_plan_unread_search` reaches 14, and the regression prints its search overflow count without requiring it. |
 | Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a given bit on the latest lane can be one cycle earlier than that reference cycle. |
@@ -174,9 +174,9 @@ layout of their own, and their synthesis alone has not been run, so their sizes 
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 173 tests of the three top-level testbenches and the unit benches, all passed, in 15.9 minutes with the top-level builds kept; `pho_trig_top` and the package hold no procedural code, so nothing there is counted (figures per unit below, commit 6f00fb9) | `make coverage` |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable in the RTL (commit 6f00fb9) | `make coverage` |
 | Coverage build of the top-level testbenches | none | 11.8 minutes for the default build, 5.9 for the 4-lane and 8.4 for the trigger-only, one after another with 6 jobs; the trigger-only build peaked at 4.2 GB over its processes, and no process of the three builds passed 1.2 GB (sources of commit 6f00fb9) | `make coverage` |
-| Build time, top-level Verilator testbenches | none | before the tests became class methods: 30 to 32 minutes each on 8 cores, three side by side, and 23.5 (`tb_top`) and 20.5 minutes (`tb_top_lanes4`) side by side on 2 cores. Commit 19fd911 at -O0: `tb_top` alone in 3.1 minutes on 2 cores, its largest process at 1.2 GB, and in CI on 2 cores, one build job each, `tb_top` in 5.4, `tb_top_trig_only` in 4.8 and `tb_top_lanes4` in 3.3 minutes. At -O1 `tb_top` took 9.4 minutes of processor time (13.8 minutes on six cores shared with other jobs) and 3.1 GB over its processes with two build jobs | `make test` |
+| Build time, top-level Verilator testbenches | none | before the tests became class methods: 30 to 32 minutes each on 8 cores, three side by side, and 23.5 (`tb_top`) and 20.5 minutes (`tb_top_lanes4`) side by side on 2 cores. Commit 19fd911 at -O0: `tb_top` alone in 3.1 minutes on 2 cores, its largest process at 1.2 GB, and in CI on 2 cores, one build job each, `tb_top` in 5.4, `tb_top_trig_only` in 4.8 and `tb_top_lanes4` in 3.3 minutes. At -O1 `tb_top` took 9.4 minutes of processor time (13.8 minutes on six cores shared with other jobs) and 3.1 GB over its processes with two build jobs; in `.ci/run` at -O1, side by side with the unit benches, `tb_top` took 9.3 minutes, `tb_top_trig_only` 9.2 and `tb_top_lanes4` 5.9 on 8 cores (commit a688046), and 9.2, 8.8 and 5.9 on 2 cores (commit 6a61fb2) | `make test`, `.ci/run` |
 | Run time of the `tb_top` tests under Verilator | none | commit 19fd911, 75 tests, two at a time on 2 cores of their own: 20.2 minutes at -O0 and 2.6 minutes at -O1, where the tests together ran 7.8 times faster. With the build, `tb_top` at -O0 took 23.4 minutes, and at -O1 at most 12.0, its build's processor time added to the tests | `make test` (`dv/top`) |
-| CI on a clean clone | passes, under 30 minutes on 8 cores and 60 on 2 | 2 cores, commit 19fd911 with the top-level benches at -O0: lint and elab passed in 2.1 minutes and `make test` passed 346 tests with 0 failures in 60.7 minutes, and the run was stopped after 65.6 minutes in `make mutants-ci`, with 23 of its 44 rows done and every one killed or known (missed). It was stopped when its processes passed 4.8 GB, because the mutation script started a job for each of the machine's 8 cores. With 2 jobs the same step also passed 4.8 GB once the rows that run `top_smoke` began. Other jobs ran on the other six cores throughout. 8 cores: **to be measured** on a quiet machine (the last figure, 39.8 minutes, is from before the testbench restructure) | `.ci/run` |
+| CI on a clean clone | passes, under 30 minutes on 8 cores and 60 on 2 | passed, 394 checks and 0 failures (lint, elab, 348 test runs under the two simulators, 44 active mutants): 15.6 minutes on 8 cores with nothing else running (commit a688046, `make test` ended after 14.0 minutes), and 50.4 minutes on 2 cores (`taskset -c 0,1`, so that nproc gives 2) while other jobs ran on the other six cores (commit 6a61fb2, the same tests, `make test` ended after 47.5 minutes); peak 6.0 GB in its largest process. Before the testbench restructure it took 39.8 minutes on 8 cores and 75.2 on 2 | `.ci/run` |
 | Random regression, team simulator | every seed passes, every counter reached | 199 of 200 seeds passed (1000 to 1199), seed 1071 failed on a model error fixed since; every counter reached (see below); 118.7 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
 | Random regression, optimized Verilator build | every seed passes, every counter reached | stopped after 97 of 200 seeds (1000 to 1095 and 1097), 96 passed and seed 1078 failed (see Known issues); every counter reached (see below); 75.8 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
 | Optimized Verilator build of the top-level testbench | none | 16.0 minutes with 3 build jobs, a peak of 3.3 GB over its processes and 1.2 GB in the largest compile; the testbench class, which the compiler wrapper leaves at -O2, took about 13 minutes alone (commit 0a7c99b) | `make regress` |
