@@ -407,6 +407,21 @@ class pho_ref_align;
     return 32 * longint'(lane_words[l]) - lane_marker[l];
   endfunction
 
+  // skews of t_end against the reference lane, the skew registers and the first lane's lead;
+  // returns whether a skew is past the limit
+  function bit measure_skews(int unsigned g, int unsigned best);
+    bit too_far = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (!in_group(g, l)) continue;
+      lane_skew[l] = bits_since_marker(l) - bits_since_marker(best);
+      skew_reg[l]  = (lane_skew[l] > 511) ? 511 : (lane_skew[l] < -512) ? -512 : lane_skew[l];
+      if (lane_skew[l] > SKEW_MAX || lane_skew[l] < -SKEW_MAX) too_far = 1'b1;
+    end
+    lead_next[g]     = lane_skew[cfg[g].first_lane];
+    skew_measured[g] = 1'b1;
+    return too_far;
+  endfunction
+
   function void settle(int unsigned g, longint t);
     longint low = 0;
     bit first = 1'b1;
@@ -461,13 +476,7 @@ class pho_ref_align;
     // An overflow in t_end fails the attempt, but the skew registers and the first lane's
     // lead still take the skews of t_end, which are reported at each t_end, passed or failed.
     if (overflowed) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (!in_group(g, l)) continue;
-        lane_skew[l] = bits_since_marker(l) - bits_since_marker(best);
-        skew_reg[l]  = (lane_skew[l] > 511) ? 511 : (lane_skew[l] < -512) ? -512 : lane_skew[l];
-      end
-      lead_next[g]     = lane_skew[cfg[g].first_lane];
-      skew_measured[g] = 1'b1;
+      void'(measure_skews(g, best));
       error_event[g]   = 1'b1;
       error_count[g]++;
       if (verbose) $display("ref_align: group %0d overflow at the end of settle %0d, skews measured", g, t);
@@ -490,14 +499,7 @@ class pho_ref_align;
     ref_marker[g] = kept_marker[best];
     ui_offset[g]  = lane_marker[cfg[g].first_lane] - kept_marker[cfg[g].first_lane];
     byte_phase[g] = lane_marker[best] & 31;
-    skew_measured[g] = 1'b1;
-    for (int l = 0; l < LANES; l++) begin
-      if (!in_group(g, l)) continue;
-      lane_skew[l]  = bits_since_marker(l) - bits_since_marker(best);
-      skew_reg[l]   = (lane_skew[l] > 511) ? 511 : (lane_skew[l] < -512) ? -512 : lane_skew[l];
-      if (lane_skew[l] > SKEW_MAX || lane_skew[l] < -SKEW_MAX) too_far = 1'b1;
-    end
-    lead_next[g] = lane_skew[cfg[g].first_lane];
+    too_far = measure_skews(g, best);
     if (too_far) begin
       error_event[g] = 1'b1;
       error_count[g]++;
