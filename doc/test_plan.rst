@@ -116,22 +116,25 @@ Testbenches
      - Unit under test
      - Reference
      - Tests
-   * - ``tb_deskew``
+   * - ``tb_deskew``, ``tb_deskew_lanes4``
      - ``pho_lane_ingress``, ``pho_deskew_top``
      - ``pho_ref_align``
      - ``deskew_random``, ``deskew_phases``, ``deskew_limits``,
        ``deskew_pairing``, ``deskew_slip``, ``deskew_reset``,
-       ``deskew_markers``, ``deskew_overflow``
+       ``deskew_markers``, ``deskew_overflow``, ``deskew_drop_gap``,
+       ``deskew_enable_pair``, ``deskew_ingress_gap``,
+       ``deskew_realign_drop``, ``deskew_lanes4``, every ``deskew_fifo_``
+       and ``deskew_drop_realign_`` test
    * - ``tb_deskew_model``
      - the alignment model
      - transmitted bit positions
      - ``deskew_model``
-   * - ``tb_match``
+   * - ``tb_match``, ``tb_match_lanes4``
      - ``pho_lane_match_array``
      - bit-serial matcher in the bench
      - ``match_random_1``, ``match_random_2``, ``match_lanes4_1``,
        ``match_random_init_4``
-   * - ``tb_merge``
+   * - ``tb_merge``, ``tb_merge_lanes4``
      - ``pho_event_merge``, ``pho_trig_io``, ``pho_event_merge_counter``
      - cycle model in the bench
      - ``merge_random_1``, ``merge_dense_2``, ``merge_sparse_3``,
@@ -142,7 +145,8 @@ Testbenches
      - ``seq_random``, ``seq_random_2``, ``seq_random_3``,
        ``seq_four_advances``, ``seq_counts``, ``seq_expiry``, ``seq_modes``,
        ``seq_xtrig``, ``seq_group_bytes``, ``seq_restart_min``,
-       ``seq_overlap``, ``seq_gap_positions``, ``seq_reset``
+       ``seq_overlap``, ``seq_gap_positions``, ``seq_reset``,
+       ``seq_restart_above_final``, ``seq_wide_counts``
    * - ``tb_group``, ``tb_group_lanes4``
      - ``pho_destripe``, ``pho_group_match_top``
      - byte-serial model in the bench
@@ -170,8 +174,8 @@ Testbenches
      - ``capture_basic``, ``capture_short``, ``capture_disarm``,
        ``capture_errors``, ``capture_rate``, ``capture_reset``,
        ``capture_random``, ``capture_lanes4``, ``capture_long``,
-       ``capture_cycle_wrap``
-   * - ``tb_regs``
+       ``capture_cycle_wrap``, ``capture_end_commands``
+   * - ``tb_regs``, ``tb_regs_trig_only``
      - ``pho_regs``
      - register map model in the bench
      - ``regs_directed``, ``regs_random``, ``regs_random_3``,
@@ -189,19 +193,23 @@ Testbenches
        ``top_first_window``, ``top_arm_timestamp``, ``top_random``,
        ``top_random_init``, ``top_restart_above_final``,
        ``top_regress_stop_level``, ``top_status_disarm_level``,
-       every ``top_group_`` test but ``top_group_lanes4``, every
-       ``top_dict_`` test, every ``top_capture_`` test, every ``top_plan_``
-       test
+       ``top_status_disarm_running``, every ``top_group_`` test but
+       ``top_group_lanes4``, every ``top_dict_`` test, every
+       ``top_capture_`` test, every ``top_plan_`` test, every
+       ``top_drop_realign_`` test
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
      - ``top_group_lanes4``, ``top_lanes4_smoke``, ``top_lanes4_random``,
        ``top_lanes4_dict_ports``, ``top_lanes4_dict_relocation``,
-       ``top_lanes4_capture_bresp``, ``top_lanes4_capture_wrap``
+       ``top_lanes4_capture_bresp``, ``top_lanes4_capture_wrap``,
+       ``top_lanes4_reset_traffic``, ``top_lanes4_four_advances``,
+       ``top_lanes4_commit_trigger``, ``top_lanes4_first_window``,
+       ``top_lanes4_arm_timestamp``, ``top_lanes4_capture_registers``
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``
-     - ``top_trig_only``
+     - ``top_trig_only`` and every other ``top_trig_only_`` test
 
 .. list-table:: Bound checkers
    :header-rows: 1
@@ -512,7 +520,7 @@ Merge, positions and counters
    * - Anchor taken at arm and at rearm while armed, not at an ignored rearm
      - ``merge_random_1``, ``merge_sparse_3``
    * - UI 0 of a timestamp is bit 0 of the first aligned word at or after Ta
-     - ``top_four_advances``, every ``top_`` test
+     - ``top_arm_timestamp``, every ``top_`` test
    * - Positions across the 48-bit wrap
      - ``merge_random_1``, ``seq_gap_positions``
    * - Lane matcher hits of a lost group suppressed from T_d
