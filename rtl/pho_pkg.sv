@@ -166,14 +166,37 @@ package pho_pkg;
     logic [LEVEL_IDX_W-1:0] final_level;
   } pho_seq_cfg_t;
 
+  // sequencer state loop
+  localparam int unsigned SEQ_TARGET_W = 11;
+  localparam int unsigned SEQ_LEFT_W = 8;
+  localparam int unsigned SEQ_CHAIN_ADVANCES = 3;
+  localparam int unsigned SEQ_CHAIN_W = 2;
+  localparam int unsigned SEQ_MODES = 3;
+  localparam int unsigned SEQ_END_W = 2;
+
+  // how the loop entered its level, also the bit of the one-hot mode
+  typedef enum logic [1:0] {
+    MODE_PERSIST  = 2'd0,
+    MODE_FRESH    = 2'd1,
+    MODE_BOUNDARY = 2'd2
+  } pho_seq_mode_e;
+
+  // how a chain of fresh entries leaves the word
+  typedef enum logic [SEQ_END_W-1:0] {
+    END_PERSIST  = 2'd0,
+    END_RESTART  = 2'd1,
+    END_TRIGGER  = 2'd2,
+    END_CONTINUE = 2'd3
+  } pho_seq_end_e;
+
   // narrow distances of one level for one word after a fresh or boundary entry
   typedef struct packed {
-    logic [7:0]        bound_max_left;
-    logic [7:0]        fresh_span_left;
-    logic [7:0]        fresh_max_left;
-    logic [OFFSET_W:0] fresh_low;
-    logic              fresh_near_zero;
-    logic              fresh_near_wrap;
+    logic [SEQ_LEFT_W-1:0] bound_max_left;
+    logic [SEQ_LEFT_W-1:0] fresh_span_left;
+    logic [SEQ_LEFT_W-1:0] fresh_max_left;
+    logic [OFFSET_W:0]     fresh_low;
+    logic                  fresh_near_zero;
+    logic                  fresh_near_wrap;
   } pho_seq_near_t;
 
   // trigger output and cross-trigger setup, shadowed

@@ -29,10 +29,10 @@ module pho_seq_cfg
     output logic              [       NUM_LEVELS-1:0][        NUM_GROUPS-1:0] cfg_next_group_hot,
     output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_span_over,
     output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_span_under,
-    output logic              [       NUM_LEVELS-1:0][                   7:0] cfg_reduce_span_low,
+    output logic              [       NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_span_low,
     output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over,
     output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under,
-    output logic              [       NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low,
+    output logic              [       NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_max_low,
     output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_loop_span_low,
     output logic              [       NUM_LEVELS-1:0]                         cfg_loop_span_wide,
     output logic              [       NUM_LEVELS-1:0]                         cfg_loop_max_zero,
@@ -229,17 +229,17 @@ module pho_seq_cfg
       cfg_reduce_max_low    <= '0;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         cfg_reduce_span_over[level] <= (DISTANCE_W + 1)'(MIN_DISTANCE_UI + LEFT_HIGH + 1);
-        cfg_reduce_span_low[level]  <= 8'(MIN_DISTANCE_UI);
+        cfg_reduce_span_low[level]  <= SEQ_LEFT_W'(MIN_DISTANCE_UI);
         cfg_reduce_max_over[level]  <= (DISTANCE_W + 1)'(LEFT_HIGH + 1);
       end
     end else if (top_cfg_load_reduce) begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         cfg_reduce_span_over[level]  <= span_wide_over_q[level];
         cfg_reduce_span_under[level] <= span_wide_under_q[level];
-        cfg_reduce_span_low[level]   <= span_q[level][7:0];
+        cfg_reduce_span_low[level]   <= span_q[level][SEQ_LEFT_W-1:0];
         cfg_reduce_max_over[level]   <= max_wide_over_q[level];
         cfg_reduce_max_under[level]  <= max_wide_under_q[level];
-        cfg_reduce_max_low[level]    <= max_q[level][7:0];
+        cfg_reduce_max_low[level]    <= max_q[level][SEQ_LEFT_W-1:0];
       end
     end
   end

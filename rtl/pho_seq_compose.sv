@@ -1,28 +1,22 @@
 module pho_seq_compose
   import pho_pkg::*;
 (
-    input  logic                                                          clk,
-    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_done_s12,
-    input  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               entry_compose_offset_s12,
-    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]                             entry_compose_restart_s12,
-    input  logic [NUM_LEVELS-1:0]                                         top_compose_final_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14
+    input logic clk,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0] entry_compose_done_s12,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0] entry_compose_restart_s12,
+    input logic [NUM_LEVELS-1:0] top_compose_final_s12,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_W-1:0] compose_loop_count_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] compose_loop_offset_s14,
+    output pho_seq_end_e [NUM_LEVELS-1:0][WORD_W-1:0] compose_loop_end_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] compose_loop_position_s14
 );
 
-  // how a chain of fresh entries leaves the word
-  localparam logic [1:0] END_PERSIST = 2'd0;
-  localparam logic [1:0] END_RESTART = 2'd1;
-  localparam logic [1:0] END_TRIGGER = 2'd2;
-  localparam logic [1:0] END_CONTINUE = 2'd3;
-
   typedef struct packed {
-    logic [1:0]               count;
-    logic [2:0][OFFSET_W-1:0] offset;
-    logic [1:0]               finish;
-    logic [OFFSET_W-1:0]      position;
+    logic [SEQ_CHAIN_W-1:0]                      count;
+    logic [SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] offset;
+    pho_seq_end_e                                finish;
+    logic [OFFSET_W-1:0]                         position;
   } chain_t;
 
   // one level

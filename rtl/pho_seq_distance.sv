@@ -5,10 +5,10 @@ module pho_seq_distance
     input  logic                                            rst_n,
     input  logic          [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
     input  logic          [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
-    input  logic          [NUM_LEVELS-1:0][            7:0] cfg_reduce_span_low,
+    input  logic          [NUM_LEVELS-1:0][ SEQ_LEFT_W-1:0] cfg_reduce_span_low,
     input  logic          [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
     input  logic          [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
-    input  logic          [NUM_LEVELS-1:0][            7:0] cfg_reduce_max_low,
+    input  logic          [NUM_LEVELS-1:0][ SEQ_LEFT_W-1:0] cfg_reduce_max_low,
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
@@ -19,7 +19,7 @@ module pho_seq_distance
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
     input  logic          [NUM_GROUPS-1:0]                  top_distance_valid_s15,
     input  logic          [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
-    input  logic          [           2:0]                  loop_distance_mode_hot,
+    input  logic          [ SEQ_MODES-1:0]                  loop_distance_mode_hot,
     input  logic          [  OFFSET_W-1:0]                  loop_distance_entry_offset,
     input  logic                                            loop_distance_boundary,
     input  logic          [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
@@ -27,17 +27,13 @@ module pho_seq_distance
     output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_ahead_s14,
     output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_later_s14,
     output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_latest_s14,
-    output logic          [           7:0]                  distance_reduce_stay_span_left,
-    output logic          [           7:0]                  distance_reduce_stay_max_left,
+    output logic          [SEQ_LEFT_W-1:0]                  distance_reduce_stay_span_left,
+    output logic          [SEQ_LEFT_W-1:0]                  distance_reduce_stay_max_left,
     output logic          [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
     output logic                                            distance_reduce_stay_wrap
 );
 
-  localparam logic [1:0] MODE_FRESH = 2'd1;
-  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
-
   localparam int unsigned COUNT_W = OFFSET_W + 1;
-  localparam int unsigned LEFT_W = 8;
   localparam int unsigned HALF_W = TIMESTAMP_W / 2;
   localparam int unsigned PART_W = TIMESTAMP_W / 3;
   localparam int unsigned NEAR_W = DISTANCE_W + 1;
@@ -131,13 +127,13 @@ module pho_seq_distance
 
   // A setting minus a distance, saturated to -64..63. That range still decides every window once
   // an entry offset of up to 31 is added.
-  function automatic logic signed [LEFT_W-1:0] near_left_of(
-      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [7:0] low,
+  function automatic logic signed [SEQ_LEFT_W-1:0] near_left_of(
+      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [SEQ_LEFT_W-1:0] low,
       logic [TIMESTAMP_W-1:0] distance);
     if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over))
-      return -LEFT_W'(signed'(64));
-    if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under))) return LEFT_W'(signed'(63));
-    return low - distance[7:0];
+      return -SEQ_LEFT_W'(signed'(64));
+    if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under))) return SEQ_LEFT_W'(signed'(63));
+    return low - distance[SEQ_LEFT_W-1:0];
   endfunction
 
   // narrow distances of every level for the three words after a fresh or boundary entry
@@ -202,10 +198,10 @@ module pho_seq_distance
   logic [NUM_GROUPS-1:0] current_group_hot;
   logic [    NEAR_W-1:0] current_span_over;
   logic [DISTANCE_W-1:0] current_span_under;
-  logic [           7:0] current_span_low;
+  logic [SEQ_LEFT_W-1:0] current_span_low;
   logic [    NEAR_W-1:0] current_max_over;
   logic [DISTANCE_W-1:0] current_max_under;
-  logic [           7:0] current_max_low;
+  logic [SEQ_LEFT_W-1:0] current_max_low;
 
   always_comb begin
     current_group_hot  = '0;
@@ -274,7 +270,10 @@ module pho_seq_distance
   parts_t [NUM_GROUPS-1:0]                  kept_parts;
   logic   [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] fresh_gap;
   logic   [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] fresh_prior_gap;
-  logic   [           2:0]                  prior_mode_hot;
+  // only the fresh and boundary bits of the previous mode are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [ SEQ_MODES-1:0]                  prior_mode_hot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -288,7 +287,7 @@ module pho_seq_distance
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prior_mode_hot <= 3'(1 << MODE_BOUNDARY);
+      prior_mode_hot <= SEQ_MODES'(1 << MODE_BOUNDARY);
     end else begin
       prior_mode_hot <= loop_distance_mode_hot;
     end
@@ -299,10 +298,10 @@ module pho_seq_distance
   logic [NUM_GROUPS-1:0]                  stay_group_hot;
   logic [    NEAR_W-1:0]                  stay_span_over;
   logic [DISTANCE_W-1:0]                  stay_span_under;
-  logic [           7:0]                  stay_span_low;
+  logic [SEQ_LEFT_W-1:0]                  stay_span_low;
   logic [    NEAR_W-1:0]                  stay_max_over;
   logic [DISTANCE_W-1:0]                  stay_max_under;
-  logic [           7:0]                  stay_max_low;
+  logic [SEQ_LEFT_W-1:0]                  stay_max_low;
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -328,28 +327,28 @@ module pho_seq_distance
   end
 
   // distance of a level that stays, against the thresholds of its level
-  logic signed [ LEFT_W-1:0] stay_span_left;
-  logic signed [ LEFT_W-1:0] stay_max_left;
-  logic                      stay_wrap;
-  logic        [COUNT_W-1:0] stay_wrap_at;
+  logic signed [SEQ_LEFT_W-1:0] stay_span_left;
+  logic signed [SEQ_LEFT_W-1:0] stay_max_left;
+  logic                         stay_wrap;
+  logic        [   COUNT_W-1:0] stay_wrap_at;
 
   always_ff @(posedge clk) begin
     logic        [TIMESTAMP_W-1:0] distance;
-    logic signed [     LEFT_W-1:0] difference;
+    logic signed [ SEQ_LEFT_W-1:0] difference;
     logic                          under;
     distance = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (stay_group_hot[g]) distance = distance | stay_distance[g];
     end
-    difference = $signed(LEFT_W'(distance[OFFSET_W:0])) - $signed(LEFT_W'(stay_offset));
+    difference = $signed(SEQ_LEFT_W'(distance[OFFSET_W:0])) - $signed(SEQ_LEFT_W'(stay_offset));
     under      = distance[TIMESTAMP_W-1:OFFSET_W+1] == '0 && difference < 0;
-    stay_span_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
+    stay_span_left <= under ? -SEQ_LEFT_W'(signed'(64)) : near_left_of(
         stay_span_over, stay_span_under, stay_span_low, distance
-    ) + LEFT_W'(stay_offset);
-    stay_max_left <= under ? -LEFT_W'(signed'(64)) : near_left_of(
+    ) + SEQ_LEFT_W'(stay_offset);
+    stay_max_left <= under ? -SEQ_LEFT_W'(signed'(64)) : near_left_of(
         stay_max_over, stay_max_under, stay_max_low, distance
-    ) + LEFT_W'(stay_offset);
-    stay_wrap <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > LEFT_W'(signed'(WORD_W)));
+    ) + SEQ_LEFT_W'(stay_offset);
+    stay_wrap <= under || ((&distance[TIMESTAMP_W-1:OFFSET_W+1]) && difference > SEQ_LEFT_W'(signed'(WORD_W)));
     stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
   end
 

@@ -12,38 +12,38 @@ module pho_seq_loop
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] top_loop_cond_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_loop_prefix_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0] compose_loop_count_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][2:0][OFFSET_W-1:0] compose_loop_offset_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][1:0] compose_loop_end_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_W-1:0] compose_loop_count_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] compose_loop_offset_s14,
+    input pho_seq_end_e [NUM_LEVELS-1:0][WORD_W-1:0] compose_loop_end_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] compose_loop_position_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_target_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_exact_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_carried_s14,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14,
     input logic [NUM_LEVELS-1:0] next_loop_fresh_last_s14,
     input logic [NUM_LEVELS-1:0] next_loop_bound_ok_s14,
-    input logic [NUM_LEVELS-1:0][10:0] next_loop_bound_target_s14,
+    input logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_target_s14,
     input logic [NUM_LEVELS-1:0] next_loop_bound_exact_s14,
     input logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_limit_s14,
     input logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_step_s14,
-    input logic [NUM_LEVELS-1:0][10:0] next_loop_bound_carried_s14,
+    input logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_carried_s14,
     input logic [NUM_LEVELS-1:0] next_loop_bound_last_s14,
     input logic reduce_loop_ok,
-    input logic [10:0] reduce_loop_target,
+    input logic [SEQ_TARGET_W-1:0] reduce_loop_target,
     input logic reduce_loop_exact,
     input logic [OFFSET_W:0] reduce_loop_limit,
     input logic [OFFSET_W:0] reduce_loop_step,
-    input logic [10:0] reduce_loop_carried,
+    input logic [SEQ_TARGET_W-1:0] reduce_loop_carried,
     input logic reduce_loop_last,
-    output logic [2:0] loop_reduce_mode_hot,
+    output logic [SEQ_MODES-1:0] loop_reduce_mode_hot,
     output logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     output logic loop_reduce_boundary,
     output logic loop_reduce_exact,
     output logic [OFFSET_W:0] loop_reduce_step,
-    output logic [10:0] loop_reduce_carried,
+    output logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
     output logic [OFFSET_W:0] loop_reduce_fresh_count,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
@@ -54,78 +54,71 @@ module pho_seq_loop
     output logic [LEVEL_IDX_W-1:0] loop_top_level_s15,
     output logic loop_top_first_s15,
     output logic [OFFSET_W-1:0] loop_top_first_offset_s15,
-    output logic [1:0] loop_top_chain_count_s15,
-    output logic [2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
+    output logic [SEQ_CHAIN_W-1:0] loop_top_chain_count_s15,
+    output logic [SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
     output logic loop_top_trigger_s15,
     output logic [LEVEL_IDX_W-1:0] loop_top_level,
     output logic loop_top_armed,
     output logic loop_top_stopped
 );
 
-  localparam logic [1:0] MODE_PERSIST = 2'd0;
-  localparam logic [1:0] MODE_FRESH = 2'd1;
-  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
-
-  localparam logic [1:0] END_RESTART = 2'd1;
-  localparam logic [1:0] END_TRIGGER = 2'd2;
-
   localparam logic [OFFSET_W:0] FULL = (OFFSET_W + 1)'(WORD_W);
 
   typedef struct packed {
-    logic              ok;
-    logic [10:0]       target;
-    logic              exact;
-    logic [OFFSET_W:0] limit;
-    logic [OFFSET_W:0] step;
-    logic [10:0]       carried;
-    logic              last;
+    logic                    ok;
+    logic [SEQ_TARGET_W-1:0] target;
+    logic                    exact;
+    logic [OFFSET_W:0]       limit;
+    logic [OFFSET_W:0]       step;
+    logic [SEQ_TARGET_W-1:0] carried;
+    logic                    last;
   } window_t;
 
   // narrow state, with level, entry offset and mode also one-hot for the lookups
-  logic                                    loop_armed;
-  logic                                    loop_stopped;
-  logic    [LEVEL_IDX_W-1:0]               loop_level;
-  logic    [ NUM_LEVELS-1:0]               loop_level_hot;
-  logic    [            1:0]               loop_mode;
-  logic    [            2:0]               loop_mode_hot;
-  logic    [   OFFSET_W-1:0]               loop_entry_offset;
+  logic                                                 loop_armed;
+  logic                                                 loop_stopped;
+  logic          [       LEVEL_IDX_W-1:0]               loop_level;
+  logic          [        NUM_LEVELS-1:0]               loop_level_hot;
+  pho_seq_mode_e                                        loop_mode;
+  logic          [         SEQ_MODES-1:0]               loop_mode_hot;
+  logic          [          OFFSET_W-1:0]               loop_entry_offset;
 
   // Keep these copies as registers of their own. Each drives one group of loads, which keeps the
   // fan-out trees at the head of the loop short.
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_compare;
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_window;
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_reduce;
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_prior;
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_wide;
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_setup;
-  (* keep *)logic    [ NUM_LEVELS-1:0]               loop_level_hot_count;
-  (* keep *)logic    [            2:0]               loop_mode_hot_reduce;
-  (* keep *)logic    [ NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
-  (* keep *)logic    [     WORD_W-1:0]               loop_entry_hot_reduce;
-  logic                                    loop_boundary;
-  window_t                                 loop_window;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_compare;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_window;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_reduce;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_prior;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_wide;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_setup;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_count;
+  (* keep *)logic          [         SEQ_MODES-1:0]               loop_mode_hot_reduce;
+  (* keep *)logic          [        NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
+  (* keep *)logic          [            WORD_W-1:0]               loop_entry_hot_reduce;
+  logic                                                 loop_boundary;
+  window_t                                              loop_window;
 
-  logic                                    run;
-  window_t                                 window;
-  logic    [     OFFSET_W:0]               fresh_count;
-  logic    [     WORD_W-1:0]               hit;
-  logic                                    done;
-  logic    [   OFFSET_W-1:0]               first_offset;
-  logic                                    is_final;
-  logic    [ NUM_LEVELS-1:0]               chain_hot;
-  logic    [LEVEL_IDX_W-1:0]               chain_level;
-  logic    [            1:0]               chain_count;
-  logic    [            2:0][OFFSET_W-1:0] chain_offset;
-  logic    [            1:0]               chain_end;
-  logic    [   OFFSET_W-1:0]               chain_position;
+  logic                                                 run;
+  window_t                                              window;
+  logic          [            OFFSET_W:0]               fresh_count;
+  logic          [            WORD_W-1:0]               hit;
+  logic                                                 done;
+  logic          [          OFFSET_W-1:0]               first_offset;
+  logic                                                 is_final;
+  logic          [        NUM_LEVELS-1:0]               chain_hot;
+  logic          [       LEVEL_IDX_W-1:0]               chain_level;
+  logic          [       SEQ_CHAIN_W-1:0]               chain_count;
+  logic          [SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] chain_offset;
+  logic          [         SEQ_END_W-1:0]               chain_end;
+  logic          [          OFFSET_W-1:0]               chain_position;
 
-  logic                                    next_armed;
-  logic                                    next_stopped;
-  logic    [LEVEL_IDX_W-1:0]               next_level;
-  logic    [ NUM_LEVELS-1:0]               next_level_hot;
-  logic    [            1:0]               next_mode;
-  logic    [   OFFSET_W-1:0]               next_entry_offset;
-  logic                                    next_boundary;
+  logic                                                 next_armed;
+  logic                                                 next_stopped;
+  logic          [       LEVEL_IDX_W-1:0]               next_level;
+  logic          [        NUM_LEVELS-1:0]               next_level_hot;
+  pho_seq_mode_e                                        next_mode;
+  logic          [          OFFSET_W-1:0]               next_entry_offset;
+  logic                                                 next_boundary;
 
   assign run = loop_armed && !loop_stopped;
 
@@ -162,8 +155,9 @@ module pho_seq_loop
                                      next_loop_fresh_target_s14[level][offset][OFFSET_W:0];
         end
         if (loop_entry_hot_reduce[offset]) begin
-          fresh.target[10:OFFSET_W+1] = fresh.target[10:OFFSET_W+1] |
-                                        next_loop_fresh_target_s14[level][offset][10:OFFSET_W+1];
+          fresh.target[SEQ_TARGET_W-1:OFFSET_W+1] =
+              fresh.target[SEQ_TARGET_W-1:OFFSET_W+1] |
+              next_loop_fresh_target_s14[level][offset][SEQ_TARGET_W-1:OFFSET_W+1];
           fresh.exact = fresh.exact | next_loop_fresh_exact_s14[level][offset];
           fresh.step = fresh.step | next_loop_fresh_step_s14[level][offset];
           fresh.carried = fresh.carried | next_loop_fresh_carried_s14[level][offset];
@@ -217,10 +211,10 @@ module pho_seq_loop
 
   // further advances from the composed table of the next level, its row chosen ahead of the hit
   always_comb begin
-    logic [WORD_W-1:0][         1:0]               row_count;
-    logic [WORD_W-1:0][         2:0][OFFSET_W-1:0] row_offset;
-    logic [WORD_W-1:0][         1:0]               row_end;
-    logic [WORD_W-1:0][OFFSET_W-1:0]               row_position;
+    logic [WORD_W-1:0][       SEQ_CHAIN_W-1:0]               row_count;
+    logic [WORD_W-1:0][SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] row_offset;
+    logic [WORD_W-1:0][         SEQ_END_W-1:0]               row_end;
+    logic [WORD_W-1:0][          OFFSET_W-1:0]               row_position;
 
     chain_hot    = {loop_level_hot[NUM_LEVELS-2:0], 1'b0};
     chain_level  = loop_level + LEVEL_IDX_W'(1);
@@ -252,19 +246,19 @@ module pho_seq_loop
 
   // next state, then the commands of the next word
   always_comb begin
-    logic [            3:0][LEVEL_IDX_W-1:0] fresh_level;
-    logic [            3:0][ NUM_LEVELS-1:0] fresh_hot;
-    logic [            3:0][LEVEL_IDX_W-1:0] restart_last;
-    logic [            3:0][ NUM_LEVELS-1:0] restart_last_hot;
-    logic [            3:0][LEVEL_IDX_W-1:0] restart_final;
-    logic [            3:0][ NUM_LEVELS-1:0] restart_final_hot;
-    logic [LEVEL_IDX_W-1:0]                  restart_here;
-    logic [ NUM_LEVELS-1:0]                  restart_here_hot;
+    logic [SEQ_CHAIN_ADVANCES:0][LEVEL_IDX_W-1:0] fresh_level;
+    logic [SEQ_CHAIN_ADVANCES:0][ NUM_LEVELS-1:0] fresh_hot;
+    logic [SEQ_CHAIN_ADVANCES:0][LEVEL_IDX_W-1:0] restart_last;
+    logic [SEQ_CHAIN_ADVANCES:0][ NUM_LEVELS-1:0] restart_last_hot;
+    logic [SEQ_CHAIN_ADVANCES:0][LEVEL_IDX_W-1:0] restart_final;
+    logic [SEQ_CHAIN_ADVANCES:0][ NUM_LEVELS-1:0] restart_final_hot;
+    logic [     LEVEL_IDX_W-1:0]                  restart_here;
+    logic [      NUM_LEVELS-1:0]                  restart_here_hot;
 
     // levels for every chain length, formed before the completion is known
     restart_here     = restart_of(loop_level_hot, cfg_loop_restart);
     restart_here_hot = hot_of(restart_here);
-    for (int count = 0; count < 4; count++) begin
+    for (int count = 0; count <= SEQ_CHAIN_ADVANCES; count++) begin
       fresh_level[count] = chain_level + LEVEL_IDX_W'(count);
       fresh_hot[count] = hot_of(fresh_level[count]);
       restart_last[count] = restart_of(chain_hot << count, cfg_loop_restart);
@@ -350,7 +344,7 @@ module pho_seq_loop
       loop_level             <= '0;
       loop_level_hot         <= NUM_LEVELS'(1);
       loop_mode              <= MODE_BOUNDARY;
-      loop_mode_hot          <= 3'(1 << MODE_BOUNDARY);
+      loop_mode_hot          <= SEQ_MODES'(1 << MODE_BOUNDARY);
       loop_entry_offset      <= '0;
       loop_level_hot_compare <= NUM_LEVELS'(1);
       loop_level_hot_window  <= NUM_LEVELS'(1);
@@ -359,7 +353,7 @@ module pho_seq_loop
       loop_level_hot_wide    <= NUM_LEVELS'(1);
       loop_level_hot_setup   <= NUM_LEVELS'(1);
       loop_level_hot_count   <= NUM_LEVELS'(1);
-      loop_mode_hot_reduce   <= 3'(1 << MODE_BOUNDARY);
+      loop_mode_hot_reduce   <= SEQ_MODES'(1 << MODE_BOUNDARY);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
       loop_boundary          <= 1'b1;
@@ -369,7 +363,7 @@ module pho_seq_loop
       loop_level             <= next_level;
       loop_level_hot         <= next_level_hot;
       loop_mode              <= next_mode;
-      loop_mode_hot          <= 3'(1 << next_mode);
+      loop_mode_hot          <= SEQ_MODES'(1 << next_mode);
       loop_entry_offset      <= next_entry_offset;
       loop_level_hot_compare <= next_level_hot;
       loop_level_hot_window  <= next_level_hot;
@@ -378,7 +372,7 @@ module pho_seq_loop
       loop_level_hot_wide    <= next_level_hot;
       loop_level_hot_setup   <= next_level_hot;
       loop_level_hot_count   <= next_level_hot;
-      loop_mode_hot_reduce   <= 3'(1 << next_mode);
+      loop_mode_hot_reduce   <= SEQ_MODES'(1 << next_mode);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
       loop_boundary          <= next_boundary;
@@ -411,7 +405,7 @@ module pho_seq_loop
       loop_top_level_s15        <= loop_level;
       loop_top_first_s15        <= done;
       loop_top_first_offset_s15 <= first_offset;
-      loop_top_chain_count_s15  <= (done && !is_final) ? chain_count : 2'd0;
+      loop_top_chain_count_s15  <= (done && !is_final) ? chain_count : SEQ_CHAIN_W'(0);
       loop_top_chain_offset_s15 <= chain_offset;
       loop_top_trigger_s15      <= done && (is_final || chain_end == END_TRIGGER);
     end

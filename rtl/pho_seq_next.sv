@@ -17,48 +17,47 @@ module pho_seq_next
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_prefix_s12,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_fresh_count_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_target_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_exact_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][10:0] next_loop_fresh_carried_s14,
+    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14,
     output logic [NUM_LEVELS-1:0] next_loop_fresh_last_s14,
     output logic [NUM_LEVELS-1:0] next_loop_bound_ok_s14,
-    output logic [NUM_LEVELS-1:0][10:0] next_loop_bound_target_s14,
+    output logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_target_s14,
     output logic [NUM_LEVELS-1:0] next_loop_bound_exact_s14,
     output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_limit_s14,
     output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_step_s14,
-    output logic [NUM_LEVELS-1:0][10:0] next_loop_bound_carried_s14,
+    output logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_carried_s14,
     output logic [NUM_LEVELS-1:0] next_loop_bound_last_s14
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
-  localparam int unsigned TARGET_W = 11;
   localparam int unsigned DELTA_W = DISTANCE_W + 2;
   localparam int unsigned NARROW_W = 8;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
-  localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (TARGET_W - 1));
+  localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (SEQ_TARGET_W - 1));
 
   // stage 12: the setup of this word reduced against the step from the previous word
-  logic [NUM_LEVELS-1:0][         6:0] span_amount;
-  logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left;
-  logic [NUM_LEVELS-1:0][         6:0] span_amount_s12;
-  logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left_s12;
-  logic [NUM_LEVELS-1:0][  OFFSET_W:0] delta_s12;
-  logic [NUM_LEVELS-1:0][  OFFSET_W:0] back_amount_s12;
-  logic [NUM_LEVELS-1:0]               max_enable_s12;
-  logic [NUM_LEVELS-1:0][  OFFSET_W:0] bound_limit_s12;
-  logic [NUM_LEVELS-1:0]               exact_s12;
-  logic [NUM_LEVELS-1:0][TARGET_W-1:0] count_s12;
-  logic [NUM_LEVELS-1:0]               last_fresh_s12;
-  logic [NUM_LEVELS-1:0]               last_bound_s12;
-  logic [NUM_LEVELS-1:0]               word_valid_s12;
-  logic [NUM_LEVELS-1:0]               word_valid_prior_s12;
+  logic [NUM_LEVELS-1:0][             6:0] span_amount;
+  logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left;
+  logic [NUM_LEVELS-1:0][             6:0] span_amount_s12;
+  logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left_s12;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0] delta_s12;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0] back_amount_s12;
+  logic [NUM_LEVELS-1:0]                   max_enable_s12;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0] bound_limit_s12;
+  logic [NUM_LEVELS-1:0]                   exact_s12;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] count_s12;
+  logic [NUM_LEVELS-1:0]                   last_fresh_s12;
+  logic [NUM_LEVELS-1:0]                   last_bound_s12;
+  logic [NUM_LEVELS-1:0]                   word_valid_s12;
+  logic [NUM_LEVELS-1:0]                   word_valid_prior_s12;
 
-  logic [NUM_LEVELS-1:0][ DELTA_W-1:0] level_delta;
-  logic [NUM_LEVELS-1:0]               here_valid;
-  logic [NUM_LEVELS-1:0]               prior_valid;
+  logic [NUM_LEVELS-1:0][     DELTA_W-1:0] level_delta;
+  logic [NUM_LEVELS-1:0]                   here_valid;
+  logic [NUM_LEVELS-1:0]                   prior_valid;
 
   // step and word valids of each level's group
   always_comb begin
@@ -131,7 +130,7 @@ module pho_seq_next
           bound_limit_s12[level] <= COUNT_W'(cfg_next_max[level]) + COUNT_W'(1);
         end
         exact_s12[level]            <= cfg_next_count[level] < EXACT_LIMIT;
-        count_s12[level]            <= TARGET_W'(cfg_next_count[level]);
+        count_s12[level]            <= SEQ_TARGET_W'(cfg_next_count[level]);
         last_fresh_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(2);
         last_bound_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(1);
         word_valid_s12[level]       <= here_valid[level];
@@ -222,15 +221,15 @@ module pho_seq_next
     end
   end
 
-  logic [NUM_LEVELS-1:0][  WORD_W-1:0][COUNT_W-1:0] skipped_s13;
-  logic [NUM_LEVELS-1:0][  WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
-  logic [NUM_LEVELS-1:0][  WORD_W-1:0][ OFFSET_W:0] limit_s13;
-  logic [NUM_LEVELS-1:0][ COUNT_W-1:0]              total_s13;
-  logic [NUM_LEVELS-1:0][  OFFSET_W:0]              bound_limit_s13;
-  logic [NUM_LEVELS-1:0]                            exact_s13;
-  logic [NUM_LEVELS-1:0][TARGET_W-1:0]              count_s13;
-  logic [NUM_LEVELS-1:0]                            last_fresh_s13;
-  logic [NUM_LEVELS-1:0]                            last_bound_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] limit_s13;
+  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]              total_s13;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                                exact_s13;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]              count_s13;
+  logic [NUM_LEVELS-1:0]                                last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                                last_bound_s13;
 
   always_ff @(posedge clk) begin
     skipped_s13       <= skipped;
@@ -258,21 +257,21 @@ module pho_seq_next
   end
 
   // stage 14: count targets, which need the occurrences of the entry word itself
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] fresh_target;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] fresh_carried;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] fresh_step;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_target;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_carried;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][      OFFSET_W:0] fresh_step;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
-        logic [TARGET_W-1:0] remaining;
-        remaining = count_s13[level] - TARGET_W'(top_next_fresh_count_s14[level][offset]);
+        logic [SEQ_TARGET_W-1:0] remaining;
+        remaining = count_s13[level] - SEQ_TARGET_W'(top_next_fresh_count_s14[level][offset]);
         fresh_step[level][offset] = total_s13[level] - skipped_s13[level][offset];
-        fresh_carried[level][offset] = remaining - TARGET_W'(fresh_step[level][offset]);
-        if (remaining <= TARGET_W'(counted_first_s13[level][offset])) begin
+        fresh_carried[level][offset] = remaining - SEQ_TARGET_W'(fresh_step[level][offset]);
+        if (remaining <= SEQ_TARGET_W'(counted_first_s13[level][offset])) begin
           fresh_target[level][offset] = remaining;
         end else begin
-          fresh_target[level][offset] = remaining + TARGET_W'(skipped_s13[level][offset]);
+          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(skipped_s13[level][offset]);
         end
       end
     end
@@ -283,11 +282,11 @@ module pho_seq_next
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
         next_loop_fresh_ok_s14[level][offset] <= exact_s13[level] &&
-                                                 fresh_target[level][offset] < TARGET_W'(1 << COUNT_W);
+                                                 fresh_target[level][offset] < SEQ_TARGET_W'(1 << COUNT_W);
         next_loop_fresh_exact_s14[level][offset] <= exact_s13[level];
       end
       next_loop_bound_step_s14[level]    <= total_s13[level];
-      next_loop_bound_carried_s14[level] <= count_s13[level] - TARGET_W'(total_s13[level]);
+      next_loop_bound_carried_s14[level] <= count_s13[level] - SEQ_TARGET_W'(total_s13[level]);
     end
     next_loop_fresh_target_s14  <= fresh_target;
     next_loop_fresh_limit_s14   <= limit_s13;
@@ -308,7 +307,7 @@ module pho_seq_next
       for (int level = 0; level < NUM_LEVELS; level++) begin
         next_loop_bound_exact_s14[level] <= exact_s13[level];
         next_loop_bound_target_s14[level] <= count_s13[level];
-        next_loop_bound_ok_s14[level]     <= exact_s13[level] && count_s13[level] < TARGET_W'(1 << COUNT_W);
+        next_loop_bound_ok_s14[level]     <= exact_s13[level] && count_s13[level] < SEQ_TARGET_W'(1 << COUNT_W);
         next_loop_bound_limit_s14[level] <= bound_limit_s13[level];
       end
       next_loop_fresh_last_s14 <= last_fresh_s13;

@@ -14,75 +14,71 @@ module pho_seq_reduce
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14,
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14,
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_latest_s14,
-    input logic [7:0] distance_reduce_stay_span_left,
-    input logic [7:0] distance_reduce_stay_max_left,
+    input logic [SEQ_LEFT_W-1:0] distance_reduce_stay_span_left,
+    input logic [SEQ_LEFT_W-1:0] distance_reduce_stay_max_left,
     input logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
     input logic distance_reduce_stay_wrap,
-    input logic [2:0] loop_reduce_mode_hot,
+    input logic [SEQ_MODES-1:0] loop_reduce_mode_hot,
     input logic [OFFSET_W-1:0] loop_reduce_entry_offset,
     input logic loop_reduce_boundary,
     input logic loop_reduce_exact,
     input logic [OFFSET_W:0] loop_reduce_step,
-    input logic [10:0] loop_reduce_carried,
+    input logic [SEQ_TARGET_W-1:0] loop_reduce_carried,
     input logic [OFFSET_W:0] loop_reduce_fresh_count,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
     output logic reduce_loop_ok,
-    output logic [10:0] reduce_loop_target,
+    output logic [SEQ_TARGET_W-1:0] reduce_loop_target,
     output logic reduce_loop_exact,
     output logic [OFFSET_W:0] reduce_loop_limit,
     output logic [OFFSET_W:0] reduce_loop_step,
-    output logic [10:0] reduce_loop_carried,
+    output logic [SEQ_TARGET_W-1:0] reduce_loop_carried,
     output logic reduce_loop_last
 );
 
-  localparam logic [1:0] MODE_PERSIST = 2'd0;
-  localparam logic [1:0] MODE_FRESH = 2'd1;
-  localparam logic [1:0] MODE_BOUNDARY = 2'd2;
-
   localparam int unsigned COUNT_W = OFFSET_W + 1;
-  localparam int unsigned TARGET_W = 11;
-  localparam int unsigned LEFT_W = 8;
-  localparam int unsigned REMAINING_HIGH_W = COUNTER_W - TARGET_W;
+  localparam int unsigned REMAINING_HIGH_W = COUNTER_W - SEQ_TARGET_W;
   localparam int unsigned CYCLES_LOW_W = OFFSET_W + 1;
   localparam int unsigned CYCLES_HIGH_W = TIMEOUT_W - CYCLES_LOW_W;
-  localparam int unsigned MIDDLE_W = TARGET_W - COUNT_W;
+  localparam int unsigned MIDDLE_W = SEQ_TARGET_W - COUNT_W;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
 
   // An 11-bit count plus or less a value below 64. Only the low six bits are added, and their carry
   // selects an upper part incremented or decremented beside them.
-  function automatic logic [TARGET_W-1:0] more_of(
-      logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_more, logic [COUNT_W-1:0] amount);
+  function automatic logic [SEQ_TARGET_W-1:0] more_of(
+      logic [SEQ_TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_more, logic [COUNT_W-1:0] amount);
     logic [COUNT_W:0] low;
     low = {1'b0, value[COUNT_W-1:0]} + {1'b0, amount};
-    return {low[COUNT_W] ? upper_more : value[TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
+    return {low[COUNT_W] ? upper_more : value[SEQ_TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
   endfunction
 
-  function automatic logic [TARGET_W-1:0] less_of(
-      logic [TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_less, logic [COUNT_W-1:0] amount);
+  function automatic logic [SEQ_TARGET_W-1:0] less_of(
+      logic [SEQ_TARGET_W-1:0] value, logic [MIDDLE_W-1:0] upper_less, logic [COUNT_W-1:0] amount);
     logic [COUNT_W:0] low;
     low = {1'b0, value[COUNT_W-1:0]} - {1'b0, amount};
-    return {low[COUNT_W] ? upper_less : value[TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
+    return {low[COUNT_W] ? upper_less : value[SEQ_TARGET_W-1:COUNT_W], low[COUNT_W-1:0]};
   endfunction
 
   // whether an 11-bit count plus a value below 64 stays below 64
-  function automatic logic small_of(logic [TARGET_W-1:0] value, logic [COUNT_W-1:0] amount);
+  function automatic logic small_of(logic [SEQ_TARGET_W-1:0] value, logic [COUNT_W-1:0] amount);
     logic [COUNT_W:0] low;
     low = {1'b0, value[COUNT_W-1:0]} + {1'b0, amount};
-    return value[TARGET_W-1:COUNT_W] == '0 && !low[COUNT_W];
+    return value[SEQ_TARGET_W-1:COUNT_W] == '0 && !low[COUNT_W];
   endfunction
 
-  function automatic logic [COUNT_W-1:0] open_of(logic signed [LEFT_W-1:0] left, logic word_valid);
+  function automatic logic [COUNT_W-1:0] open_of(logic signed [SEQ_LEFT_W-1:0] left,
+                                                 logic word_valid);
     if (left <= 0) return '0;
-    if (!word_valid || left >= LEFT_W'(signed'(WORD_W))) return FULL;
+    if (!word_valid || left >= SEQ_LEFT_W'(signed'(WORD_W))) return FULL;
     return COUNT_W'(left);
   endfunction
 
-  function automatic logic [COUNT_W-1:0] limit_of(logic signed [LEFT_W-1:0] left, logic word_valid);
+  function automatic logic [COUNT_W-1:0] limit_of(logic signed [SEQ_LEFT_W-1:0] left,
+                                                  logic word_valid);
     if (left < 0) return '0;
-    if (!word_valid || left >= LEFT_W'(signed'(WORD_W - 1))) return FULL;
+    if (!word_valid || left >= SEQ_LEFT_W'(signed'(WORD_W - 1))) return FULL;
     return COUNT_W'(left) + COUNT_W'(1);
   endfunction
 
@@ -90,77 +86,77 @@ module pho_seq_reduce
   // level stayed: the distance of the next word against the setup, the remaining count and the
   // cycles left. The borrow of a counter's low part selects an upper part decremented a cycle
   // ahead, or the one loaded with the entry in the first word of a stay.
-  logic                                             reduce_stayed;
-  logic signed [          LEFT_W-1:0]               reduce_first_span_left;
-  logic signed [          LEFT_W-1:0]               reduce_first_max_left;
-  logic                                             reduce_first_wrap;
-  logic        [         COUNT_W-1:0]               reduce_first_wrap_at;
-  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less_ahead;
-  logic                                             remaining_high_zero_ahead;
-  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less_ahead;
-  logic                                             cycles_high_zero_ahead;
-  logic signed [          LEFT_W-1:0]               reduce_span_left;
-  logic signed [          LEFT_W-1:0]               reduce_max_left;
-  logic                                             reduce_wrap;
-  logic        [         COUNT_W-1:0]               reduce_wrap_at;
-  logic        [        TARGET_W-1:0]               reduce_remaining_low;
-  logic        [REMAINING_HIGH_W-1:0]               reduce_remaining_high;
-  logic        [REMAINING_HIGH_W-1:0]               reduce_remaining_high_less;
-  logic                                             reduce_remaining_high_zero;
-  logic        [    CYCLES_LOW_W-1:0]               reduce_cycles_low;
-  logic        [   CYCLES_HIGH_W-1:0]               reduce_cycles_high;
-  logic        [   CYCLES_HIGH_W-1:0]               reduce_cycles_high_less;
-  logic                                             reduce_cycles_high_zero;
+  logic                                                 reduce_stayed;
+  logic signed [      SEQ_LEFT_W-1:0]                   reduce_first_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   reduce_first_max_left;
+  logic                                                 reduce_first_wrap;
+  logic        [         COUNT_W-1:0]                   reduce_first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]                   remaining_high_less_ahead;
+  logic                                                 remaining_high_zero_ahead;
+  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high_less_ahead;
+  logic                                                 cycles_high_zero_ahead;
+  logic signed [      SEQ_LEFT_W-1:0]                   reduce_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   reduce_max_left;
+  logic                                                 reduce_wrap;
+  logic        [         COUNT_W-1:0]                   reduce_wrap_at;
+  logic        [    SEQ_TARGET_W-1:0]                   reduce_remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]                   reduce_remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]                   reduce_remaining_high_less;
+  logic                                                 reduce_remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]                   reduce_cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]                   reduce_cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]                   reduce_cycles_high_less;
+  logic                                                 reduce_cycles_high_zero;
 
-  logic signed [          LEFT_W-1:0]               span_left;
-  logic signed [          LEFT_W-1:0]               max_left;
-  logic                                             wrap_next;
-  logic        [         COUNT_W-1:0]               wrap_at_next;
-  logic signed [          LEFT_W-1:0]               first_span_left;
-  logic signed [          LEFT_W-1:0]               first_max_left;
-  logic                                             first_wrap;
-  logic        [         COUNT_W-1:0]               first_wrap_at;
-  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less_now;
-  logic                                             remaining_high_zero_now;
-  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less_now;
-  logic                                             cycles_high_zero_now;
-  logic        [        TARGET_W-1:0]               remaining_low;
-  logic        [REMAINING_HIGH_W-1:0]               remaining_high;
-  logic        [REMAINING_HIGH_W-1:0]               remaining_high_less;
-  logic                                             remaining_high_zero;
-  logic        [    CYCLES_LOW_W-1:0]               cycles_low;
-  logic        [   CYCLES_HIGH_W-1:0]               cycles_high;
-  logic        [   CYCLES_HIGH_W-1:0]               cycles_high_less;
-  logic                                             cycles_high_zero;
+  logic signed [      SEQ_LEFT_W-1:0]                   span_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   max_left;
+  logic                                                 wrap_next;
+  logic        [         COUNT_W-1:0]                   wrap_at_next;
+  logic signed [      SEQ_LEFT_W-1:0]                   first_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   first_max_left;
+  logic                                                 first_wrap;
+  logic        [         COUNT_W-1:0]                   first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]                   remaining_high_less_now;
+  logic                                                 remaining_high_zero_now;
+  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high_less_now;
+  logic                                                 cycles_high_zero_now;
+  logic        [    SEQ_TARGET_W-1:0]                   remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]                   remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]                   remaining_high_less;
+  logic                                                 remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]                   cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high_less;
+  logic                                                 cycles_high_zero;
 
-  logic                                             span_wide;
-  logic        [          OFFSET_W:0]               span_low;
-  logic                                             timeout_two;
-  logic                                             timeout_three;
-  logic                                             max_zero;
-  logic                                             ahead_valid;
-  logic                                             back_valid;
-  logic signed [          LEFT_W-1:0]               bound_max_left;
-  logic signed [          LEFT_W-1:0]               fresh_span_left;
-  logic signed [          LEFT_W-1:0]               fresh_max_left;
-  logic        [          OFFSET_W:0]               fresh_low;
-  logic                                             fresh_near_zero;
-  logic                                             fresh_near_wrap;
-  logic signed [          LEFT_W-1:0]               bound_later_max_left;
-  logic signed [          LEFT_W-1:0]               fresh_later_span_left;
-  logic signed [          LEFT_W-1:0]               fresh_later_max_left;
-  logic        [          OFFSET_W:0]               fresh_later_low;
-  logic                                             fresh_later_near_zero;
-  logic                                             fresh_later_near_wrap;
-  logic        [          WORD_W-1:0][  OFFSET_W:0] prior_next;
-  logic        [        TARGET_W-1:0]               carried;
-  logic        [            WORD_W:0][TARGET_W-1:0] candidate;
-  logic        [            WORD_W:0]               candidate_small;
-  logic        [            WORD_W:0][TARGET_W-1:0] candidate_carried;
-  logic        [            WORD_W:0][ COUNT_W-1:0] open_step;
-  logic        [         COUNT_W-1:0]               open_offset;
-  logic        [            WORD_W:0][ COUNT_W-1:0] prior;
-  logic                                             reload;
+  logic                                                 span_wide;
+  logic        [          OFFSET_W:0]                   span_low;
+  logic                                                 timeout_two;
+  logic                                                 timeout_three;
+  logic                                                 max_zero;
+  logic                                                 ahead_valid;
+  logic                                                 back_valid;
+  logic signed [      SEQ_LEFT_W-1:0]                   bound_max_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   fresh_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   fresh_max_left;
+  logic        [          OFFSET_W:0]                   fresh_low;
+  logic                                                 fresh_near_zero;
+  logic                                                 fresh_near_wrap;
+  logic signed [      SEQ_LEFT_W-1:0]                   bound_later_max_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   fresh_later_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]                   fresh_later_max_left;
+  logic        [          OFFSET_W:0]                   fresh_later_low;
+  logic                                                 fresh_later_near_zero;
+  logic                                                 fresh_later_near_wrap;
+  logic        [          WORD_W-1:0][      OFFSET_W:0] prior_next;
+  logic        [    SEQ_TARGET_W-1:0]                   carried;
+  logic        [            WORD_W:0][SEQ_TARGET_W-1:0] candidate;
+  logic        [            WORD_W:0]                   candidate_small;
+  logic        [            WORD_W:0][SEQ_TARGET_W-1:0] candidate_carried;
+  logic        [            WORD_W:0][     COUNT_W-1:0] open_step;
+  logic        [         COUNT_W-1:0]                   open_offset;
+  logic        [            WORD_W:0][     COUNT_W-1:0] prior;
+  logic                                                 reload;
 
   // setup and narrow distances of the current level, each group of loads on its own copy of the level
   always_comb begin
@@ -204,12 +200,12 @@ module pho_seq_reduce
     end
   end
 
-  logic signed [LEFT_W-1:0] bound_latest_max_left;
-  logic signed [LEFT_W-1:0] fresh_latest_span_left;
-  logic signed [LEFT_W-1:0] fresh_latest_max_left;
-  logic        [OFFSET_W:0] fresh_latest_low;
-  logic                     fresh_latest_near_zero;
-  logic                     fresh_latest_near_wrap;
+  logic signed [SEQ_LEFT_W-1:0] bound_latest_max_left;
+  logic signed [SEQ_LEFT_W-1:0] fresh_latest_span_left;
+  logic signed [SEQ_LEFT_W-1:0] fresh_latest_max_left;
+  logic        [    OFFSET_W:0] fresh_latest_low;
+  logic                         fresh_latest_near_zero;
+  logic                         fresh_latest_near_wrap;
 
   always_comb begin
     bound_latest_max_left  = '0;
@@ -250,7 +246,7 @@ module pho_seq_reduce
   end
 
   // count and timeout of a fresh or boundary entry, split where the loop selects them
-  logic [        TARGET_W-1:0] count_low;
+  logic [    SEQ_TARGET_W-1:0] count_low;
   logic [        MIDDLE_W-1:0] count_middle_less;
   logic                        count_middle_zero;
   logic [REMAINING_HIGH_W-1:0] count_high;
@@ -294,7 +290,7 @@ module pho_seq_reduce
       logic                        bound_none;
 
       // timeout less two for a fresh entry and less one at a boundary, none left for 0 and 1
-      high         = cfg_loop_count[level][COUNTER_W-1:TARGET_W];
+      high         = cfg_loop_count[level][COUNTER_W-1:SEQ_TARGET_W];
       upper        = cfg_loop_timeout[level][TIMEOUT_W-1:CYCLES_LOW_W];
       lower        = cfg_loop_timeout[level][CYCLES_LOW_W-1:0];
       upper_less   = upper - CYCLES_HIGH_W'(1);
@@ -306,9 +302,9 @@ module pho_seq_reduce
       fresh_none   = upper_zero && fresh_borrow;
       bound_none   = upper_zero && bound_borrow;
       if (loop_reduce_level_hot_count[level]) begin
-        count_low = count_low | cfg_loop_count[level][TARGET_W-1:0];
-        count_middle_less = count_middle_less | (cfg_loop_count[level][TARGET_W-1:COUNT_W] - MIDDLE_W'(1));
-        count_middle_zero = count_middle_zero | (cfg_loop_count[level][TARGET_W-1:COUNT_W] == '0);
+        count_low = count_low | cfg_loop_count[level][SEQ_TARGET_W-1:0];
+        count_middle_less = count_middle_less | (cfg_loop_count[level][SEQ_TARGET_W-1:COUNT_W] - MIDDLE_W'(1));
+        count_middle_zero = count_middle_zero | (cfg_loop_count[level][SEQ_TARGET_W-1:COUNT_W] == '0);
         count_high = count_high | high;
         count_high_less = count_high_less | (high - REMAINING_HIGH_W'(1));
         count_high_least = count_high_least | (high - REMAINING_HIGH_W'(2));
@@ -331,29 +327,32 @@ module pho_seq_reduce
   // the window of the next word for each way of entry, chosen by the mode only at the end
   always_comb begin
     logic        [     OFFSET_W-1:0]              offset;
-    logic signed [       LEFT_W-1:0]              low_difference;
-    logic signed [       LEFT_W-1:0]              later_difference;
-    logic signed [       LEFT_W-1:0]              latest_difference;
+    logic signed [   SEQ_LEFT_W-1:0]              low_difference;
+    logic signed [   SEQ_LEFT_W-1:0]              later_difference;
+    logic signed [   SEQ_LEFT_W-1:0]              latest_difference;
     logic                                         under;
     logic                                         later_under;
     logic                                         latest_under;
-    logic        [              2:0][COUNT_W-1:0] mode_open;
-    logic        [              2:0][COUNT_W-1:0] mode_limit;
-    logic        [              2:0]              mode_wrap;
-    logic        [              2:0][COUNT_W-1:0] mode_wrap_at;
+    // a boundary entry opens at offset 0, so its open offset is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_open;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_limit;
+    logic        [    SEQ_MODES-1:0]              mode_wrap;
+    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_wrap_at;
     logic                                         boundary_kind;
     logic                                         wrap;
     logic        [      COUNT_W-1:0]              wrap_at;
     logic        [      COUNT_W-1:0]              wrap_open;
     logic        [      COUNT_W-1:0]              first_count;
     logic        [      COUNT_W-1:0]              gap_count;
-    logic        [     TARGET_W-1:0]              wrap_target;
+    logic        [ SEQ_TARGET_W-1:0]              wrap_target;
     logic        [        COUNT_W:0]              remaining_step_low;
     logic        [     MIDDLE_W-1:0]              remaining_middle_less;
-    logic        [     TARGET_W-1:0]              remaining_step;
+    logic        [ SEQ_TARGET_W-1:0]              remaining_step;
     logic                                         remaining_borrow;
     logic signed [      COUNT_W+1:0]              entry_step_low;
-    logic        [     TARGET_W-1:0]              entry_step;
+    logic        [ SEQ_TARGET_W-1:0]              entry_step;
     logic                                         entry_borrow;
     logic        [     MIDDLE_W-1:0]              carried_more;
     logic        [     MIDDLE_W-1:0]              carried_less;
@@ -371,16 +370,16 @@ module pho_seq_reduce
 
     // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
     // a distance below 32 steps back, a huge distance modulo 2^48.
-    low_difference             = $signed(LEFT_W'(fresh_low)) - $signed(LEFT_W'(offset));
+    low_difference             = $signed(SEQ_LEFT_W'(fresh_low)) - $signed(SEQ_LEFT_W'(offset));
     under                      = fresh_near_zero && low_difference < 0;
     if (under) begin
       mode_open[MODE_FRESH]  = '0;
       mode_limit[MODE_FRESH] = '0;
     end else begin
-      mode_open[MODE_FRESH]  = open_of(fresh_span_left + LEFT_W'(offset), ahead_valid);
-      mode_limit[MODE_FRESH] = limit_of(fresh_max_left + LEFT_W'(offset), ahead_valid);
+      mode_open[MODE_FRESH]  = open_of(fresh_span_left + SEQ_LEFT_W'(offset), ahead_valid);
+      mode_limit[MODE_FRESH] = limit_of(fresh_max_left + SEQ_LEFT_W'(offset), ahead_valid);
     end
-    mode_wrap[MODE_FRESH] = (under || (fresh_near_wrap && low_difference > LEFT_W'(signed'(WORD_W)))) &&
+    mode_wrap[MODE_FRESH] = (under || (fresh_near_wrap && low_difference > SEQ_LEFT_W'(signed'(WORD_W)))) &&
                             ahead_valid;
     mode_wrap_at[MODE_FRESH] = FULL - COUNT_W'(low_difference[OFFSET_W-1:0]);
 
@@ -395,14 +394,14 @@ module pho_seq_reduce
     if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary)
       open_offset = mode_open[MODE_PERSIST];
     if (loop_reduce_mode_hot[MODE_FRESH]) open_offset = mode_open[MODE_FRESH];
-    for (int mode = 0; mode < 3; mode++) begin
+    for (int mode = 0; mode < SEQ_MODES; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end
     if (max_zero) reduce_loop_limit = FULL;
 
     // Narrow distance of the word after next. A boundary entry has no minimum and no wrap, so only
     // its maximum is kept.
-    later_difference = $signed(LEFT_W'(fresh_later_low)) - $signed(LEFT_W'(offset));
+    later_difference = $signed(SEQ_LEFT_W'(fresh_later_low)) - $signed(SEQ_LEFT_W'(offset));
     later_under      = fresh_later_near_zero && later_difference < 0;
     span_left        = '0;
     max_left         = '0;
@@ -415,9 +414,9 @@ module pho_seq_reduce
       wrap_at_next = reduce_stayed ? distance_reduce_stay_wrap_at : reduce_first_wrap_at;
     end
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
-      span_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_span_left + LEFT_W'(offset);
-      max_left = later_under ? -LEFT_W'(signed'(64)) : fresh_later_max_left + LEFT_W'(offset);
-      wrap_next = later_under || (fresh_later_near_wrap && later_difference > LEFT_W'(signed'(WORD_W)));
+      span_left = later_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_later_span_left + SEQ_LEFT_W'(offset);
+      max_left = later_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_later_max_left + SEQ_LEFT_W'(offset);
+      wrap_next = later_under || (fresh_later_near_wrap && later_difference > SEQ_LEFT_W'(signed'(WORD_W)));
       wrap_at_next = FULL - COUNT_W'(later_difference[OFFSET_W-1:0]);
     end
     if (loop_reduce_mode_hot[MODE_BOUNDARY]) begin
@@ -425,32 +424,32 @@ module pho_seq_reduce
     end
 
     // the same two words later, for the first word in which the level stays
-    latest_difference = $signed(LEFT_W'(fresh_latest_low)) - $signed(LEFT_W'(offset));
+    latest_difference = $signed(SEQ_LEFT_W'(fresh_latest_low)) - $signed(SEQ_LEFT_W'(offset));
     latest_under      = fresh_latest_near_zero && latest_difference < 0;
     first_span_left   = '0;
     first_max_left    = bound_latest_max_left;
     first_wrap        = 1'b0;
     first_wrap_at     = '0;
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
-      first_span_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_span_left + LEFT_W'(offset);
-      first_max_left = latest_under ? -LEFT_W'(signed'(64)) : fresh_latest_max_left + LEFT_W'(offset);
-      first_wrap = latest_under || (fresh_latest_near_wrap && latest_difference > LEFT_W'(signed'(WORD_W)));
+      first_span_left = latest_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_latest_span_left + SEQ_LEFT_W'(offset);
+      first_max_left = latest_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_latest_max_left + SEQ_LEFT_W'(offset);
+      first_wrap = latest_under || (fresh_latest_near_wrap && latest_difference > SEQ_LEFT_W'(signed'(WORD_W)));
       first_wrap_at = FULL - COUNT_W'(latest_difference[OFFSET_W-1:0]);
     end
 
     // remaining count of the next word, with the borrow of its low part selecting the upper part
     remaining_step_low = {1'b0, reduce_remaining_low[COUNT_W-1:0]} - {1'b0, loop_reduce_step};
-    remaining_middle_less = reduce_remaining_low[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
+    remaining_middle_less = reduce_remaining_low[SEQ_TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
     remaining_step = {
       remaining_step_low[COUNT_W] ? remaining_middle_less :
-                                                    reduce_remaining_low[TARGET_W-1:COUNT_W],
+                                                    reduce_remaining_low[SEQ_TARGET_W-1:COUNT_W],
       remaining_step_low[COUNT_W-1:0]
     };
-    remaining_borrow = remaining_step_low[COUNT_W] && reduce_remaining_low[TARGET_W-1:COUNT_W] == '0;
+    remaining_borrow = remaining_step_low[COUNT_W] && reduce_remaining_low[SEQ_TARGET_W-1:COUNT_W] == '0;
     entry_step_low = $signed({2'b0, count_low[COUNT_W-1:0]}) - $signed({2'b0, loop_reduce_step}) -
         (loop_reduce_mode_hot[MODE_FRESH] ? $signed({2'b0, loop_reduce_fresh_count}) : '0);
     entry_step = {
-      entry_step_low < 0 ? count_middle_less : count_low[TARGET_W-1:COUNT_W],
+      entry_step_low < 0 ? count_middle_less : count_low[SEQ_TARGET_W-1:COUNT_W],
       entry_step_low[COUNT_W-1:0]
     };
     entry_borrow = entry_step_low < 0 && count_middle_zero;
@@ -504,14 +503,14 @@ module pho_seq_reduce
       prior[place] = prior_next[place-1];
     end
     reload = !loop_reduce_exact && loop_reduce_mode_hot[MODE_PERSIST] && remaining_high_zero_now &&
-             !reduce_remaining_low[TARGET_W-1];
+             !reduce_remaining_low[SEQ_TARGET_W-1];
     if (loop_reduce_exact) begin
       carried = loop_reduce_carried;
     end else begin
       carried = remaining_step;
     end
-    carried_more = carried[TARGET_W-1:COUNT_W] + MIDDLE_W'(1);
-    carried_less = carried[TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
+    carried_more = carried[SEQ_TARGET_W-1:COUNT_W] + MIDDLE_W'(1);
+    carried_less = carried[SEQ_TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
 
     // count target for every opening offset, picked once the offset is known
     for (int open = 0; open <= WORD_W; open++) begin
@@ -530,7 +529,7 @@ module pho_seq_reduce
     boundary_kind = loop_reduce_mode_hot[MODE_BOUNDARY] || (loop_reduce_mode_hot[MODE_PERSIST] && loop_reduce_boundary);
     wrap = 1'b0;
     wrap_at = '0;
-    for (int mode = 0; mode < 3; mode++) begin
+    for (int mode = 0; mode < SEQ_MODES; mode++) begin
       if (loop_reduce_mode_hot[mode]) begin
         wrap    = wrap | mode_wrap[mode];
         wrap_at = wrap_at | mode_wrap_at[mode];
@@ -544,7 +543,7 @@ module pho_seq_reduce
     end
     first_count = wrap_at[OFFSET_W] ? prior[WORD_W] : prior[wrap_at[OFFSET_W-1:0]];
     gap_count = (wrap_open[OFFSET_W] ? prior[WORD_W] : prior[wrap_open[OFFSET_W-1:0]]) - first_count;
-    carried_within = carried[TARGET_W-1:COUNT_W] == '0 && carried[COUNT_W-1:0] <= first_count;
+    carried_within = carried[SEQ_TARGET_W-1:COUNT_W] == '0 && carried[COUNT_W-1:0] <= first_count;
     wrap_target = carried_within ? carried : more_of(carried, carried_more, gap_count);
 
     if (wrap) begin

@@ -115,10 +115,10 @@ module pho_seq_top
   logic              [NUM_LEVELS-1:0][        NUM_GROUPS-1:0] cfg_next_group_hot;
   logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_span_over;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_span_under;
-  logic              [NUM_LEVELS-1:0][                   7:0] cfg_reduce_span_low;
+  logic              [NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_span_low;
   logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under;
-  logic              [NUM_LEVELS-1:0][                   7:0] cfg_reduce_max_low;
+  logic              [NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_max_low;
   logic              [NUM_LEVELS-1:0][            OFFSET_W:0] cfg_loop_span_low;
   logic              [NUM_LEVELS-1:0]                         cfg_loop_span_wide;
   logic              [NUM_LEVELS-1:0]                         cfg_loop_max_zero;
@@ -260,10 +260,10 @@ module pho_seq_top
   );
 
   // stages 13 and 14: composition of up to three further advances
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_count_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         2:0][OFFSET_W-1:0] compose_loop_offset_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][         1:0]               compose_loop_end_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0]               compose_loop_position_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_W-1:0] compose_loop_count_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] compose_loop_offset_s14;
+  pho_seq_end_e [NUM_LEVELS-1:0][WORD_W-1:0] compose_loop_end_s14;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] compose_loop_position_s14;
 
   pho_seq_compose u_compose (
       .clk                      (clk),
@@ -295,21 +295,21 @@ module pho_seq_top
   end
 
   // stages 12 to 14: descriptors of fresh entries of the previous word and of boundary entries
-  logic [NUM_LEVELS-1:0][WORD_W-1:0]             next_loop_fresh_ok_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][      10:0] next_loop_fresh_target_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0]             next_loop_fresh_exact_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][      10:0] next_loop_fresh_carried_s14;
-  logic [NUM_LEVELS-1:0][      10:0]             next_loop_bound_carried_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14;
-  logic [NUM_LEVELS-1:0]                         next_loop_fresh_last_s14;
-  logic [NUM_LEVELS-1:0]                         next_loop_bound_ok_s14;
-  logic [NUM_LEVELS-1:0][      10:0]             next_loop_bound_target_s14;
-  logic [NUM_LEVELS-1:0]                         next_loop_bound_exact_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]             next_loop_bound_limit_s14;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]             next_loop_bound_step_s14;
-  logic [NUM_LEVELS-1:0]                         next_loop_bound_last_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0]                   next_loop_fresh_ok_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0]                   next_loop_fresh_exact_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][      OFFSET_W:0] next_loop_fresh_limit_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][      OFFSET_W:0] next_loop_fresh_step_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]                   next_loop_bound_carried_s14;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][      OFFSET_W:0] next_loop_fresh_count_s14;
+  logic [NUM_LEVELS-1:0]                                     next_loop_fresh_last_s14;
+  logic [NUM_LEVELS-1:0]                                     next_loop_bound_ok_s14;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]                   next_loop_bound_target_s14;
+  logic [NUM_LEVELS-1:0]                                     next_loop_bound_exact_s14;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]                   next_loop_bound_limit_s14;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]                   next_loop_bound_step_s14;
+  logic [NUM_LEVELS-1:0]                                     next_loop_bound_last_s14;
 
   pho_seq_next u_next (
       .clk                        (clk),
@@ -404,26 +404,26 @@ module pho_seq_top
   logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_wide;
   logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_setup;
   logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_count;
-  logic [                       2:0]                                  loop_reduce_mode_hot;
+  logic [             SEQ_MODES-1:0]                                  loop_reduce_mode_hot;
   logic [              OFFSET_W-1:0]                                  loop_reduce_entry_offset;
   logic                                                               loop_reduce_boundary;
   logic                                                               loop_reduce_exact;
   logic [                OFFSET_W:0]                                  loop_reduce_step;
-  logic [                      10:0]                                  loop_reduce_carried;
+  logic [          SEQ_TARGET_W-1:0]                                  loop_reduce_carried;
   logic [                OFFSET_W:0]                                  loop_reduce_fresh_count;
   logic                                                               reduce_loop_ok;
-  logic [                      10:0]                                  reduce_loop_target;
+  logic [          SEQ_TARGET_W-1:0]                                  reduce_loop_target;
   logic                                                               reduce_loop_exact;
   logic [                OFFSET_W:0]                                  reduce_loop_limit;
   logic [                OFFSET_W:0]                                  reduce_loop_step;
-  logic [                      10:0]                                  reduce_loop_carried;
+  logic [          SEQ_TARGET_W-1:0]                                  reduce_loop_carried;
   logic                                                               reduce_loop_last;
   logic                                                               loop_top_valid_s15;
   logic [           LEVEL_IDX_W-1:0]                                  loop_top_level_s15;
   logic                                                               loop_top_first_s15;
   logic [              OFFSET_W-1:0]                                  loop_top_first_offset_s15;
-  logic [                       1:0]                                  loop_top_chain_count_s15;
-  logic [                       2:0][  OFFSET_W-1:0]                  loop_top_chain_offset_s15;
+  logic [           SEQ_CHAIN_W-1:0]                                  loop_top_chain_count_s15;
+  logic [    SEQ_CHAIN_ADVANCES-1:0][  OFFSET_W-1:0]                  loop_top_chain_offset_s15;
   logic                                                               loop_top_trigger_s15;
   logic [           LEVEL_IDX_W-1:0]                                  loop_top_level;
   logic                                                               loop_top_armed;
@@ -441,8 +441,8 @@ module pho_seq_top
   pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14;
   pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14;
   pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_latest_s14;
-  logic          [           7:0] distance_reduce_stay_span_left;
-  logic          [           7:0] distance_reduce_stay_max_left;
+  logic          [SEQ_LEFT_W-1:0] distance_reduce_stay_span_left;
+  logic          [SEQ_LEFT_W-1:0] distance_reduce_stay_max_left;
   logic                           distance_reduce_stay_wrap;
   logic          [    OFFSET_W:0] distance_reduce_stay_wrap_at;
 
