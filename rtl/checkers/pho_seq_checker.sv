@@ -1,19 +1,19 @@
 module pho_seq_checker
   import pho_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              loop_top_valid_s15,
-    input logic              [LEVEL_IDX_W-1:0]               loop_top_level_s15,
-    input logic                                              loop_top_first_s15,
-    input logic              [   OFFSET_W-1:0]               loop_top_first_offset_s15,
-    input logic              [            1:0]               loop_top_chain_count_s15,
-    input logic              [            2:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
-    input logic              [ NUM_LEVELS-1:0]               cfg_loop_final,
-    input pho_level_report_t [ NUM_LEVELS-1:0]               seq_io_report_s16,
-    input logic                                              seq_capture_trigger_s16,
-    input logic              [LEVEL_IDX_W-1:0]               seq_regs_level,
-    input logic                                              seq_regs_stopped
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     loop_top_valid_s15,
+    input logic              [       LEVEL_IDX_W-1:0]               loop_top_level_s15,
+    input logic                                                     loop_top_first_s15,
+    input logic              [          OFFSET_W-1:0]               loop_top_first_offset_s15,
+    input logic              [       SEQ_CHAIN_W-1:0]               loop_top_chain_count_s15,
+    input logic              [SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
+    input logic              [        NUM_LEVELS-1:0]               cfg_loop_final,
+    input pho_level_report_t [        NUM_LEVELS-1:0]               seq_io_report_s16,
+    input logic                                                     seq_capture_trigger_s16,
+    input logic              [       LEVEL_IDX_W-1:0]               seq_regs_level,
+    input logic                                                     seq_regs_stopped
 );
 
   // assertions sample the reset that the design uses asynchronously
