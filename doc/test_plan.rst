@@ -590,6 +590,12 @@ Sequencer
      - ``seq_gap_positions``, ``seq_random``
    * - Negative distance and positions that step at a relock
      - ``seq_gap_positions``
+   * - Minimum, maximum and timeout of a level entered before a loss of its
+       distance group and compared after the relock, with the position
+       stepping back or forward at the lock, in single-shot and continuous
+       mode
+     - ``top_relock_back_single``, ``top_relock_back_continuous``,
+       ``top_relock_forward_single``, ``top_relock_forward_continuous``
    * - Single-shot and continuous modes
      - ``seq_modes``, ``seq_expiry``
    * - Arm, rearm while running or stopped, rearm while disarmed ignored,

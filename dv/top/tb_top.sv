@@ -253,6 +253,7 @@ module tb_top #(
     `include "tb_top_cover_tests.svh"
     `include "tb_top_regress.svh"
     `include "tb_top_status.svh"
+    `include "tb_top_relock.svh"
   endclass
 
   pho_top_tests tests;

@@ -1383,6 +1383,7 @@
         if (!found) run_cover_test(name, found);
         if (!found) run_regress_test(name, found);
         if (!found) run_status_test(name, found);
+        if (!found) run_relock_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
