@@ -1125,6 +1125,17 @@ A few consequences follow.
   S_L.
 * A negative d (a position that stepped back at a relock) is a very large
   unsigned number, so it meets any minimum and passes any maximum.
+* E keeps the value it was given at the entry, also when the group delivered
+  no word in that cycle and U_g was the estimate before a lock, and d is
+  formed anew at every offset after the position steps. After a step back, d
+  is negative up to the offset at which U_g(T,o) reaches E again and then
+  counts up from 0. An occurrence before that offset therefore meets the
+  minimum, and one after it needs d of at least S_L again. A set maximum has
+  passed at the first negative d, so the level restarts at the next boundary.
+  A step forward adds to d at every offset. A timeout counts reference cycles,
+  so no step of a position moves it. The rule is taken per offset because the
+  sequencer sees positions and no lock state, and it keeps every distance equal
+  to the difference of the two timestamps that a report would carry.
 
 Arm, disarm, rearm and commit
 -----------------------------
@@ -1194,6 +1205,14 @@ E = 1030 and level 1 has S = 8. Group 0 delivers no word in T+1, so
 U(T+1,o) = 1032 and d = 2 at all offsets, and a level-1 event from another
 group in T+1 does not count. In word T+2 (U = 1032 + o) a level-1 hit at
 offset 6 (d = 8) completes the level.
+
+*Step back at a relock.* Level 1 has S = 24 and no maximum. Level 0
+completes at offset 3 of cycle T, in which group 0 delivers no word and
+U(T,o) = 128, so E = 128. The group locks, and its first word in T+1 starts at
+UI 127. In T+1 d is negative at offset 0, 0 at offset 1 and 16 at offset 17,
+so a level-1 hit at 17 does not count and one at 26 (d = 25) completes the
+level with timestamp 153. A level-1 hit at offset 0 of T+1 would have
+completed it there.
 
 *Cross-trigger with a matcher.* Level 0 has s0 = cross-trigger input 0 and
 s1 = lane matcher 5, rows 1, 2 and 3 true, and count 3. Input 0 has one event
