@@ -14,6 +14,7 @@ module pho_seq_next
     input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s11,
     input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s12,
     input logic [NUM_GROUPS-1:0][DISTANCE_W+1:0] top_next_delta_s11,
+    input logic [NUM_GROUPS-1:0][OFFSET_W:0] top_next_back_s11,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_prefix_s12,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_fresh_count_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
@@ -47,6 +48,7 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][NARROW_W-1:0] max_left_s12;
   logic [NUM_LEVELS-1:0][  OFFSET_W:0] delta_s12;
   logic [NUM_LEVELS-1:0][  OFFSET_W:0] back_amount_s12;
+  logic [NUM_LEVELS-1:0]               back_s12;
   logic [NUM_LEVELS-1:0]               max_enable_s12;
   logic [NUM_LEVELS-1:0][  OFFSET_W:0] bound_limit_s12;
   logic [NUM_LEVELS-1:0]               exact_s12;
@@ -57,6 +59,7 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0]               word_valid_prior_s12;
 
   logic [NUM_LEVELS-1:0][ DELTA_W-1:0] level_delta;
+  logic [NUM_LEVELS-1:0][  OFFSET_W:0] level_back;
   logic [NUM_LEVELS-1:0]               here_valid;
   logic [NUM_LEVELS-1:0]               prior_valid;
 
@@ -64,11 +67,13 @@ module pho_seq_next
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       level_delta[level] = '0;
+      level_back[level]  = '0;
       here_valid[level]  = 1'b0;
       prior_valid[level] = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (cfg_next_group_hot[level][g]) begin
           level_delta[level] = level_delta[level] | top_next_delta_s11[g];
+          level_back[level]  = level_back[level] | top_next_back_s11[g];
           here_valid[level]  = here_valid[level] | top_next_position_s11[g].word_valid;
           prior_valid[level] = prior_valid[level] | top_next_position_s12[g].word_valid;
         end
@@ -84,7 +89,10 @@ module pho_seq_next
       delta = level_delta[level];
 
       // clamp to -32..33 for the shifter, which adds the bias of 32
-      if (delta > DELTA_W'(cfg_next_span_over[level])) begin
+      if (level_back[level] != '0) begin
+        span_amount[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(7'd65 - 7'(level_back[level]))) ?
+                             7'd65 : cfg_next_span_over[level][6:0] + 7'(level_back[level]);
+      end else if (delta > DELTA_W'(cfg_next_span_over[level])) begin
         span_amount[level] = 7'd0;
       end else if (delta < DELTA_W'(cfg_next_span_under[level])) begin
         span_amount[level] = 7'd65;
@@ -107,8 +115,10 @@ module pho_seq_next
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [DELTA_W-1:0] delta;
       delta = level_delta[level];
-      delta_s12[level]       <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
-      back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
+      delta_s12[level] <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
+      back_s12[level]  <= level_back[level] != '0;
+      if (level_back[level] != '0) back_amount_s12[level] <= FULL + level_back[level];
+      else back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
     end
   end
 
@@ -192,15 +202,22 @@ module pho_seq_next
           max_at  = max_at + NARROW_W'(offset);
         end
 
-        // an entry beyond the start of this word is a step back, a huge distance modulo 2^48
-        step_back = word_valid_prior_s12[level] && (OFFSET_W + 1)'(offset) > delta_s12[level];
+        // an entry beyond the start of this word, or a position that stepped back, is a step
+        // back, a huge distance modulo 2^48
+        step_back = back_s12[level] ||
+                    (word_valid_prior_s12[level] && (OFFSET_W + 1)'(offset) > delta_s12[level]);
 
         // A distance that steps back wraps to zero within this word. The occurrences before the
-        // wrap count and the minimum applies again after it.
+        // wrap count and the minimum applies again after it. An entry in a gap is at offset 0.
         counted_first[level][offset] = '0;
         if (step_back && word_valid_s12[level] && !max_enable_s12[level]) begin
-          counted_first[level][offset] = prior_back[level][offset];
-          skipped[level][offset]       = prior_span[level][offset] - prior_back[level][offset];
+          if (word_valid_prior_s12[level]) begin
+            counted_first[level][offset] = prior_back[level][offset];
+            skipped[level][offset]       = prior_span[level][offset] - prior_back[level][offset];
+          end else begin
+            counted_first[level][offset] = prior_back[level][0];
+            skipped[level][offset]       = prior_span[level][0] - prior_back[level][0];
+          end
         end else if (step_back) begin
           skipped[level][offset] = '0;
         end else if (!word_valid_s12[level]) begin

@@ -75,6 +75,7 @@ module pho_seq_top
   logic [NUM_GROUPS-1:0][                PART_W:0] delta_mid_s10;
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-2*PART_W-1:0] delta_high_s10;
   logic [NUM_GROUPS-1:0][             DELTA_W-1:0] delta_s11;
+  logic [NUM_GROUPS-1:0][              OFFSET_W:0] back_s11;
 
   // the 48-bit difference is taken in three parts, and the borrows are joined a stage later
   always_ff @(posedge clk) begin
@@ -92,6 +93,11 @@ module pho_seq_top
       high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
       delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
                                                     {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
+      // A step back of 1 to 31 UI saturates above, but pho_seq_next needs its size, because the
+      // distance from an entry wraps to zero within the word.
+      back_s11[g] <= (&high && &mid[PART_W-1:0] && &delta_low_s10[g][PART_W-1:OFFSET_W] &&
+                      |delta_low_s10[g][OFFSET_W-1:0]) ?
+                     (OFFSET_W + 1)'(WORD_W) - {1'b0, delta_low_s10[g][OFFSET_W-1:0]} : '0;
     end
   end
 
@@ -325,6 +331,7 @@ module pho_seq_top
       .top_next_position_s11      (position[STAGE_LEVEL_REPORT-5]),
       .top_next_position_s12      (position[STAGE_LEVEL_REPORT-4]),
       .top_next_delta_s11         (delta_s11),
+      .top_next_back_s11          (back_s11),
       .top_next_prefix_s12        (entry_top_prefix_s12),
       .top_next_fresh_count_s14   (fresh_count_s14),
       .next_loop_fresh_ok_s14     (next_loop_fresh_ok_s14),
