@@ -38,6 +38,12 @@ class pho_ref_seq;
   int unsigned                     restart_target;
   longint                          cycle;
 
+  // trace window in reference cycles, +seq_trace_first and +seq_trace_last
+  bit     trace;
+  longint trace_first;
+  longint trace_last;
+  longint reference;
+
   // results of the last step
   completion_t completions[$];
   bit          restarted;
@@ -52,6 +58,12 @@ class pho_ref_seq;
 
   function new();
     reset();
+    trace = $value$plusargs("seq_trace_first=%d", trace_first);
+    if (!$value$plusargs("seq_trace_last=%d", trace_last)) trace_last = trace_first + 1000;
+  endfunction
+
+  protected function bit tracing();
+    return trace && reference >= trace_first && reference <= trace_last;
   endfunction
 
   function void reset();
@@ -226,6 +238,12 @@ class pho_ref_seq;
       enter_boundary(0);
     end
     if (!armed || stopped) return;
+    if (tracing()) begin
+      int unsigned g = active_level[level].distance_group;
+      $display("seq %0d: U%0d %0d%s L %0d %s E %0d c %0d te %0d", reference, g, position(g, 0),
+               word_valid[g] ? "" : " (no word)", level, boundary_entry ? "BOUNDARY" : "ADVANCE", entry_ui,
+               occurrences, entry_cycle + reference - cycle);
+    end
 
     // offsets in bit order
     word_done = 1'b0;
@@ -235,7 +253,11 @@ class pho_ref_seq;
       logic [pho_pkg::TIMESTAMP_W-1:0] distance = here - entry_ui;
       longint unsigned needed = (cfg.count == 0) ? 1 : cfg.count;
 
+      if (tracing() && (offset == 0 || condition(level, offset))) begin
+        $display("seq %0d: o %0d cond %0b d %0d", reference, offset, condition(level, offset), distance);
+      end
       if (cfg.max_distance != 0 && distance > pho_pkg::TIMESTAMP_W'(cfg.max_distance)) begin
+        if (tracing()) $display("seq %0d: o %0d maximum passed, restart pending", reference, offset);
         schedule_restart(cfg.restart_level);
         word_done = 1'b1;
         continue;
@@ -247,6 +269,7 @@ class pho_ref_seq;
       if (occurrences < needed) continue;
 
       completions.push_back('{level, offset, cfg.distance_group, here});
+      if (tracing()) $display("seq %0d: o %0d level %0d complete", reference, offset, level);
       if (level == active_seq.final_level || level == pho_pkg::NUM_LEVELS - 1) begin
         if (active_seq.continuous) schedule_restart(cfg.restart_level);
         else stopped = 1'b1;
@@ -263,6 +286,7 @@ class pho_ref_seq;
     // timeout at the end of the word
     if (!restart_due && !stopped && active_level[level].timeout != 0 &&
         cycle - entry_cycle + 1 >= longint'(active_level[level].timeout)) begin
+      if (tracing()) $display("seq %0d: timeout, restart pending", reference);
       schedule_restart(active_level[level].restart_level);
     end
   endfunction

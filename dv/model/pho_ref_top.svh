@@ -747,6 +747,7 @@ class pho_ref_top;
       match_shadow[m] = match.shadow[m];
     end
     seq.set_shadow(level_shadow, seq_shadow, match_shadow);
+    seq.reference = t;
     seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
              cmd_rearm, cmd_commit);
     // disarmed reads level 0
