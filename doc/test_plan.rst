@@ -142,7 +142,8 @@ Testbenches
      - ``seq_random``, ``seq_random_2``, ``seq_random_3``,
        ``seq_four_advances``, ``seq_counts``, ``seq_expiry``, ``seq_modes``,
        ``seq_xtrig``, ``seq_group_bytes``, ``seq_restart_min``,
-       ``seq_overlap``, ``seq_gap_positions``, ``seq_reset``
+       ``seq_overlap``, ``seq_gap_positions``, ``seq_position_steps``,
+       ``seq_reset``
    * - ``tb_group``, ``tb_group_lanes4``
      - ``pho_destripe``, ``pho_group_match_top``
      - byte-serial model in the bench
@@ -590,6 +591,11 @@ Sequencer
      - ``seq_gap_positions``, ``seq_random``
    * - Negative distance and positions that step at a relock
      - ``seq_gap_positions``
+   * - Minimum, maximum and timeout of a level entered before a step of its
+       group's position and compared after it, back and forward, single-shot
+       and continuous, with the entry in a gap and in a word
+     - ``seq_position_steps``, ``seq_random`` (steps of up to 40 UI either
+       way at the first word after a gap)
    * - Single-shot and continuous modes
      - ``seq_modes``, ``seq_expiry``
    * - Arm, rearm while running or stopped, rearm while disarmed ignored,

@@ -242,6 +242,7 @@ module tb_seq;
     tb_seq_events_s8 = event_queue.pop_front();
 
     // model
+    model.reference = cycle;
     model.step(stim_events.lane_hit, stim_events.group_hit, stim_events.dict_hit, stim_events.xtrig,
                {stim_events.position[3].word_valid, stim_events.position[2].word_valid,
                 stim_events.position[1].word_valid, stim_events.position[0].word_valid},
@@ -1207,6 +1208,171 @@ module tb_seq;
     if (triggers != 1) fail($sformatf("%0d triggers, expected 1", triggers));
   endtask
 
+  // Group 0 positions of a relock: two words, three gap cycles that hold the estimate, then words
+  // from the estimate plus the step. An episode rearms in its first word, and lane matchers 0 and 1
+  // give the hits of levels 0 and 1.
+  typedef struct {
+    bit                     valid;
+    longint unsigned        ui;
+    logic [WORD_W-1:0]      first_hits;
+    logic [WORD_W-1:0]      second_hits;
+  } step_word_t;
+
+  function automatic void relock_words(ref step_word_t words[$], input longint signed step_ui, input int count);
+    longint unsigned ui = 1000;
+    words.delete();
+    for (int r = 0; r < count; r++) begin
+      step_word_t word = '{1'b1, 0, '0, '0};
+      if (r == 5) ui += longint'(step_ui);
+      word.valid = !(r inside {2, 3, 4});
+      word.ui = ui;
+      if (r != 4) ui += WORD_W;
+      words.push_back(word);
+    end
+  endfunction
+
+  // the same without gaps, the step taken from one word to the next
+  function automatic void locked_words(ref step_word_t words[$], input longint signed step_ui, input int count);
+    longint unsigned ui = 1000;
+    words.delete();
+    for (int r = 0; r < count; r++) begin
+      step_word_t word = '{1'b1, 0, '0, '0};
+      if (r == 3) ui += longint'(step_ui);
+      word.ui = ui;
+      ui += WORD_W;
+      words.push_back(word);
+    end
+  endfunction
+
+  task automatic run_step_words(step_word_t words[$]);
+    clear_stimulus();
+    stim_ctrl.commit = 1'b1;
+    step();
+    idle(2);
+    foreach (words[r]) begin
+      clear_stimulus();
+      if (r == 0) begin
+        if (armed) stim_ctrl.rearm = 1'b1;
+        else stim_ctrl.arm = 1'b1;
+      end
+      stim_events.position[0].word_valid = words[r].valid;
+      stim_events.position[0].base_ui = TIMESTAMP_W'(words[r].ui);
+      stim_events.lane_hit[0] = words[r].first_hits;
+      stim_events.lane_hit[1] = words[r].second_hits;
+      step();
+    end
+    idle(4);
+  endtask
+
+  // minimum, maximum and timeout of a level across a step of its group's position
+  task automatic run_position_steps();
+    step_word_t words[$];
+    longint     start;
+
+    clear_setup();
+    set_sequence(1, 1'b0);
+    tb_seq_level_cfg[0] = make_level(lane_sel(0), TT_S0, 1);
+
+    // entered in a gap at UI 128, the next word starts at 127: d is huge at offset 0 and 16 at 17
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1, 24);
+    publish_setup();
+    relock_words(words, -1, 8);
+    words[4].first_hits[3] = 1'b1;
+    words[5].second_hits[17] = 1'b1;
+    words[5].second_hits[26] = 1'b1;
+    start = cycle + 3;
+    expect_completion(start + 4, 0, 3, 128);
+    expect_completion(start + 5, 1, 26, 153);
+    run_step_words(words);
+
+    // the maximum passes at offset 0 of the stepped-back word, level 0 follows at the next boundary
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1, 0, 40, 0, 0);
+    publish_setup();
+    relock_words(words, -1, 9);
+    words[4].first_hits[3] = 1'b1;
+    words[5].second_hits[17] = 1'b1;
+    words[6].first_hits[2] = 1'b1;
+    words[7].second_hits[5] = 1'b1;
+    start = cycle + 3;
+    expect_completion(start + 4, 0, 3, 128);
+    expect_completion(start + 6, 0, 2, 161);
+    expect_completion(start + 7, 1, 5, 196);
+    run_step_words(words);
+
+    // the timeout counts cycles, not UI, so the level restarts at the boundary of cycle te + 3
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1, 24, 0, 3, 0);
+    publish_setup();
+    relock_words(words, -1, 10);
+    words[4].first_hits[3] = 1'b1;
+    words[5].second_hits[17] = 1'b1;
+    words[7].first_hits[0] = 1'b1;
+    words[7].second_hits[0] = 1'b1;
+    words[8].second_hits[30] = 1'b1;
+    start = cycle + 3;
+    expect_completion(start + 4, 0, 3, 128);
+    expect_completion(start + 7, 0, 0, 191);
+    expect_completion(start + 8, 1, 30, 253);
+    run_step_words(words);
+    drain();
+    if (triggers != 3) fail($sformatf("%0d triggers after the single-shot part, expected 3", triggers));
+
+    // continuous: a step back of 8 UI after an entry at offset 10 of a word, so d wraps to zero at
+    // offset 18. The hit at 3 counts, 20 is below the minimum and 27 completes.
+    set_sequence(1, 1'b1);
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 2, 8);
+    publish_setup();
+    locked_words(words, -40, 8);
+    words[2].first_hits[10] = 1'b1;
+    words[3].second_hits[3] = 1'b1;
+    words[3].second_hits[20] = 1'b1;
+    words[3].second_hits[27] = 1'b1;
+    words[4].first_hits[0] = 1'b1;
+    words[5].second_hits[0] = 1'b1;
+    words[5].second_hits[9] = 1'b1;
+    start = cycle + 3;
+    expect_completion(start + 2, 0, 10, 74);
+    expect_completion(start + 3, 1, 27, 83);
+    expect_completion(start + 4, 0, 0, 88);
+    expect_completion(start + 5, 1, 9, 129);
+    run_step_words(words);
+
+    // a step back of 25 UI after offset 10 keeps d negative through the whole word
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1, 8);
+    publish_setup();
+    locked_words(words, -57, 6);
+    words[2].first_hits[10] = 1'b1;
+    words[3].second_hits[20] = 1'b1;
+    start = cycle + 3;
+    expect_completion(start + 2, 0, 10, 74);
+    expect_completion(start + 3, 1, 20, 59);
+    run_step_words(words);
+
+    // forward steps: 140 UI passes the maximum of 150 at offset 11, then 20 UI meets the minimum
+    // of 40 at offset 20
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1, 40, 150, 0, 0);
+    publish_setup();
+    relock_words(words, 140, 12);
+    words[4].first_hits[3] = 1'b1;
+    words[5].second_hits[12] = 1'b1;
+    words[6].first_hits[1] = 1'b1;
+    words[7].second_hits[8] = 1'b1;
+    words[7].second_hits[9] = 1'b1;
+    words[8].valid = 1'b0;
+    words[8].first_hits[4] = 1'b1;
+    for (int r = 9; r < 12; r++) words[r].ui = words[r].ui - 12;
+    words[9].second_hits[19] = 1'b1;
+    words[9].second_hits[20] = 1'b1;
+    start = cycle + 3;
+    expect_completion(start + 4, 0, 3, 128);
+    expect_completion(start + 6, 0, 1, 301);
+    expect_completion(start + 7, 1, 9, 341);
+    expect_completion(start + 8, 0, 4, 364);
+    expect_completion(start + 9, 1, 20, 404);
+    run_step_words(words);
+    drain();
+    if (triggers != 8) fail($sformatf("%0d triggers in all, expected 8", triggers));
+  endtask
+
   // random numbers that do not depend on the simulator
   longint unsigned random_state;
 
@@ -1333,13 +1499,17 @@ module tb_seq;
     int unsigned xtrig_density;
     int unsigned word_rate[NUM_GROUPS];
     longint unsigned next_ui[NUM_GROUPS];
+    bit              gap_last[NUM_GROUPS];
     int unsigned epoch_end;
     int unsigned commit_due;
     longint last_command;
     bit fast;
 
     clear_setup();
-    for (int g = 0; g < NUM_GROUPS; g++) next_ui[g] = random_range(100000);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      next_ui[g]  = random_range(100000);
+      gap_last[g] = 1'b0;
+    end
     epoch_end = 0;
     commit_due = 0;
     last_command = 0;
@@ -1417,6 +1587,13 @@ module tb_seq;
         bit word = random_range(99) < word_rate[g];
         if (!word && random_range(199) == 0) next_ui[g] += random_range(400);
         if (!word && random_range(999) == 0) next_ui[g] -= random_range(320);
+
+        // the first word after a gap can leave the estimate of the gap, as at a lock
+        if (word && gap_last[g] && random_range(3) == 0) begin
+          if (random_range(1) == 0) next_ui[g] -= random_range(1, 40);
+          else next_ui[g] += random_range(1, 40);
+        end
+        gap_last[g] = !word;
         stim_events.position[g].word_valid = word;
         stim_events.position[g].base_ui = TIMESTAMP_W'(next_ui[g]);
         if (word) next_ui[g] += WORD_W;
@@ -1480,6 +1657,7 @@ module tb_seq;
       "seq_gap_positions": run_gap_positions();
       "seq_restart_above_final": run_restart_above_final();
       "seq_wide_counts": run_wide_counts();
+      "seq_position_steps": run_position_steps();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
