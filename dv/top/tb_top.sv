@@ -56,7 +56,7 @@ module tb_top #(
   import pho_pkg::*;
 
   localparam int unsigned APB_WAIT_LIMIT = 64;
-  localparam int unsigned NEVER = 63;
+  localparam int unsigned NEVER = 4 * NUM_LANES - 1;
   localparam logic [63:0] MARKER = 64'hB29C_4D17_E85A_36F1;
   localparam logic [31:0] CMD_ARM = 32'h01;
   localparam logic [31:0] CMD_DISARM = 32'h02;

@@ -272,7 +272,7 @@
 
   task automatic capture_end_checks(input int unsigned min_captures, input int unsigned min_triggers);
     checks++;
-    if (captures_checked < min_captures) fail($sformatf("only %0d captures checked", captures_checked));
+    if (CAPTURE_EN && captures_checked < min_captures) fail($sformatf("only %0d captures checked", captures_checked));
     $display("%0d captures ended, %0d checked, %0d abandoned by a disarm", model.capture.captures_ended,
              captures_checked, model.capture.captures_abandoned);
     if (axi_mem.violations != 0) begin
@@ -281,21 +281,24 @@
     final_checks(min_triggers);
   endtask
 
-  // data trigger on group 0, a second group with its own gaps, status while running and draining,
-  // arm refused in a drain, disarm in a drain, the interrupt pin
+  // data trigger on group 0, a second group with its own gaps where the build has the lanes,
+  // status while running and draining, arm refused in a drain, disarm in a drain, the interrupt pin
   task automatic test_capture_basic();
     int unsigned skews1[] = '{12, 0, 60};
+    bit second = NUM_LANES >= 7;
     logic [31:0] data;
     smoke_phy();
-    phy_group(4, 3, skews1, 70, 20, 1650, 24);
+    if (second) phy_group(4, 3, skews1, 70, 20, 1650, 24);
     apply_reset(4);
     axi_port_checks = 1'b1;
     memory_timing(60, 75, 40);
     smoke_setup();
-    for (int l = 4; l < 7; l++) set_lane(l, 1'b0, l == 5, 0);
-    set_group(1, 4, 3, 64, 24, 1'b1);
-    enable_group(1, 1'b1);
-    wait_locked(1, 800);
+    if (second) begin
+      for (int l = 4; l < 7; l++) set_lane(l, 1'b0, l == 5, 0);
+      set_group(1, 4, 3, 64, 24, 1'b1);
+      enable_group(1, 1'b1);
+      wait_locked(1, 800);
+    end
     write_reg(pho_ref_top::REG_IRQ_ENABLE, IRQ_DRAIN_BITS);
     capture_expect_status(CAPTURE_IDLE, 1'b0, "before arm");
 
@@ -554,19 +557,20 @@
 
   // a bit slip on a lane of each group while capturing, one group realigning and one staying lost
   task automatic test_capture_slip();
+    int unsigned width = slip_width();
     int unsigned skews0[] = '{30, 0, 120, 64};
     int unsigned skews1[] = '{5, 90, 0, 40};
     int unsigned lost[2] = '{0, 0};
     int unsigned firsts = 0;
     int unsigned gaps = 0;
-    phy_group(0, 4, skews0, 90, 10, 1600, 24);
-    phy_group(4, 4, skews1, 95, 5, 1650, 20);
+    phy_group(0, width, skews0, 90, 10, 1600, 24);
+    phy_group(width, width, skews1, 95, 5, 1650, 20);
     apply_reset(4);
     axi_port_checks = 1'b1;
     memory_timing(70, 80, 40);
-    for (int l = 0; l < 8; l++) set_lane(l, 1'b0, l[0], 0);
-    set_group(0, 0, 4, 64, 24, 1'b1);
-    set_group(1, 4, 4, 64, 20, 1'b0);
+    for (int l = 0; l < 2 * width; l++) set_lane(l, 1'b0, l[0], 0);
+    set_group(0, 0, width, 64, 24, 1'b1);
+    set_group(1, width, width, 64, 20, 1'b0);
     enable_group(0, 1'b1);
     enable_group(1, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
@@ -578,9 +582,9 @@
     capture_settings(1'b1, 1500, CAPTURE_BASE);
     capture_arm(CMD_ARM);
     wait_cycles(200);
-    phy.lanes[2].slip(1'b0);
+    phy.lanes[width / 2].slip(1'b0);
     wait_cycles(500);
-    phy.lanes[6].slip(1'b1);
+    phy.lanes[width + width / 2].slip(1'b1);
     wait_cycles(300);
     wait_locked(0, 800);
     wait_cycles(100);
@@ -787,6 +791,70 @@
     final_checks(8);
   endtask
 
+  // level 0 whose dictionary selectors must stay false without the dictionary, beside a lane
+  // matcher that hits in most words
+  task automatic dict_false_level(input logic [15:0] truth, input string what);
+    logic [31:0] select[4];
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    select[0] = select_dict(11'h000, 11'h000);
+    select[1] = select_lane(1);
+    select[2] = select_dict(DICT_ID_ALL, DICT_ID_ALL);
+    select[3] = select_dict(11'h2A5, 11'h0F0);
+    set_level(0, select, truth, 1, 0, 0, 0, 0, 0);
+    command(CMD_COMMIT);
+    wait_cycles(24);
+
+    // a refused selector would keep the lane matcher of the reset value
+    for (int s = 0; s < 4; s++) begin
+      read_reg(16'(pho_ref_top::REG_LEVEL_BASE + 4 * s), data, setup_edge, done_edge);
+      checks++;
+      if (data !== select[s]) fail($sformatf("%s: selector %0d reads %08h, %08h was written", what, s, data, select[s]));
+    end
+  endtask
+
+  task automatic test_trig_only_dict_false();
+    logic [15:0] any_dict = '0;
+    longint hits;
+    int unsigned triggers;
+    int unsigned completions;
+    for (int i = 0; i < 16; i++) if ((i & 'b1101) != 0) any_dict[i] = 1'b1;
+    smoke_phy();
+    apply_reset(4);
+    smoke_setup();
+    set_matcher(1, 64'h5, 64'h7, 8, 1'b0);
+
+    // an event from any dictionary selector, with or without the lane matcher
+    dict_false_level(any_dict, "dictionary events");
+    command(CMD_ARM);
+    hits = model.hit_count_at(1, edge_count - 12);
+    triggers = triggers_seen;
+    completions = model.completion_log.size();
+    wait_cycles(800);
+    hits = model.hit_count_at(1, edge_count - 12) - hits;
+    checks++;
+    if (hits < 400) fail($sformatf("test: lane matcher 1 hit only %0d times", hits));
+    if (model.completion_log.size() != completions) begin
+      fail($sformatf("model: %0d completions of a level that needs a dictionary selector",
+                     model.completion_log.size() - completions));
+    end
+    if (triggers_seen != triggers) fail($sformatf("%0d triggers from dictionary selectors", triggers_seen - triggers));
+    $display("dictionary events: %0d hits of lane matcher 1, %0d triggers", hits, triggers_seen - triggers);
+
+    // the lane matcher with every dictionary selector false completes the level
+    dict_false_level(16'h0004, "lane events");
+    triggers = triggers_seen;
+    wait_cycles(800);
+    checks++;
+    if (triggers_seen - triggers < 200) begin
+      fail($sformatf("only %0d triggers from the lane matcher with the dictionary selectors false",
+                     triggers_seen - triggers));
+    end
+    $display("lane events: %0d triggers", triggers_seen - triggers);
+    final_checks(200);
+  endtask
+
   task automatic run_capture_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -801,6 +869,7 @@
       "capture_rate": test_capture_rate();
       "capture_ram_wrap": test_capture_ram_wrap();
       "trig_only": test_trig_only();
+      "trig_only_dict_false": test_trig_only_dict_false();
       default: found = 1'b0;
     endcase
   endtask

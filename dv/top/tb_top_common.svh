@@ -60,6 +60,9 @@
     read_reg(pho_ref_top::REG_ID, data, setup_edge, done_edge);
     checks++;
     if (data !== pho_ref_top::ID_VALUE) fail($sformatf("ID reads %08h", data));
+    read_reg(pho_ref_top::REG_BUILD, data, setup_edge, done_edge);
+    checks++;
+    if (data !== {22'd0, CAPTURE_EN, DICT_EN, 3'd0, 5'(NUM_LANES)}) fail($sformatf("BUILD reads %08h", data));
   endtask
 
   // PHY setup, at time 0 for the skews to hold

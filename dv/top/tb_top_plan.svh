@@ -18,66 +18,71 @@
   endtask
 
   // lanes that never send: the low count starts at reset, 0 disables the detection,
-  // and the flag is read as a level until a valid sample clears it
+  // and the flag is read as a level until a valid sample clears it. The four lanes are
+  // b to b+3, above the smoke group where the build has them.
   task automatic test_plan_lane_down();
+    int unsigned b = (NUM_LANES >= 8) ? 4 : 0;
     int unsigned reads_high[MAX_LANES];
     int unsigned reads_low[MAX_LANES];
     longint limit_edge;
     bit down;
     smoke_phy();
-    for (int l = 5; l < 8; l++) phy.lanes[l].stopped = 1'b1;
+    for (int l = b + 1; l < b + 4; l++) phy.lanes[l].stopped = 1'b1;
     apply_reset(4);
     for (int l = 0; l < MAX_LANES; l++) begin
       reads_high[l] = 0;
       reads_low[l]  = 0;
     end
 
-    // lane 4 sends, lane 5 never sends with the detection off, lane 7 never sends
-    set_lane(4, 1'b0, 1'b0, 3);
-    set_lane(5, 1'b0, 1'b0, 0);
-    set_lane(7, 1'b0, 1'b0, 120);
+    // lane b sends, lane b+1 never sends with the detection off, lane b+3 never sends
+    set_lane(b, 1'b0, 1'b0, 3);
+    set_lane(b + 1, 1'b0, 1'b0, 0);
+    set_lane(b + 3, 1'b0, 1'b0, 120);
     while (edge_count < reset_edge + 60) begin
-      for (int l = 4; l < 8; l++) begin
+      for (int l = b; l < b + 4; l++) begin
         plan_read_down(l, 8, down);
         if (down) reads_high[l]++;
         else reads_low[l]++;
       end
     end
 
-    // lane 6 has been low for 60 cycles when its limit of 40 is written, so it is down at once
-    write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * 6),
+    // lane b+2 has been low for 60 cycles when its limit of 40 is written, so it is down at once
+    write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * (b + 2)),
                 pho_ref_top::pack_lane(1'b0, 1'b0, 40), limit_edge);
     wait_cycles(6);
-    plan_read_down(6, 2, down);
+    plan_read_down(b + 2, 2, down);
     checks++;
-    if (!down) fail("lane 6, low since reset, is not down 6 cycles after its limit of 40 was written");
-    if (plan_down_log[limit_edge][6] !== 1'b1) fail("model: lane 6 not down at the write of its limit");
+    if (!down) fail($sformatf("lane %0d, low since reset, is not down 6 cycles after its limit of 40 was written", b + 2));
+    if (plan_down_log[limit_edge][b + 2] !== 1'b1) fail($sformatf("model: lane %0d not down at the write of its limit", b + 2));
 
-    // lane 7 goes down at R+121, then comes back with its first valid sample
+    // lane b+3 goes down at R+121, then comes back with its first valid sample
     while (edge_count < reset_edge + 140) begin
-      for (int l = 5; l < 8; l++) begin
+      for (int l = b + 1; l < b + 4; l++) begin
         plan_read_down(l, 8, down);
         if (down) reads_high[l]++;
         else reads_low[l]++;
       end
     end
-    phy.lanes[7].stopped = 1'b0;
-    phy.lanes[6].stopped = 1'b0;
+    phy.lanes[b + 3].stopped = 1'b0;
+    phy.lanes[b + 2].stopped = 1'b0;
     wait_cycles(12);
-    for (int l = 4; l < 8; l++) begin
+    for (int l = b; l < b + 4; l++) begin
       plan_read_down(l, 2, down);
       checks++;
       if (down) fail($sformatf("lane %0d still down after it sent again", l));
     end
     checks++;
-    if (reads_high[4] != 0 || reads_high[5] != 0) fail("a sending lane or a lane with the detection off read down");
-    if (reads_low[7] < 3 || reads_high[7] < 2) begin
-      fail($sformatf("lane 7 read down %0d times and up %0d times, both wanted", reads_high[7], reads_low[7]));
+    if (reads_high[b] != 0 || reads_high[b + 1] != 0) fail("a sending lane or a lane with the detection off read down");
+    if (reads_low[b + 3] < 3 || reads_high[b + 3] < 2) begin
+      fail($sformatf("lane %0d read down %0d times and up %0d times, both wanted", b + 3, reads_high[b + 3],
+                     reads_low[b + 3]));
     end
-    if (plan_down_log[reset_edge + 120][7] !== 1'b0 || plan_down_log[reset_edge + 121][7] !== 1'b1) begin
-      fail("model: lane 7 not down from the 121st cycle after reset");
+    if (plan_down_log[reset_edge + 120][b + 3] !== 1'b0 || plan_down_log[reset_edge + 121][b + 3] !== 1'b1) begin
+      fail($sformatf("model: lane %0d not down from the 121st cycle after reset", b + 3));
     end
 
+    // the smoke group needs lane b+1 when it lies inside it
+    phy.lanes[b + 1].stopped = 1'b0;
     smoke_setup();
     command(CMD_ARM);
     smoke_traffic(6);
@@ -962,7 +967,7 @@
     wait_locked(0, 1500);
     wait_cycles(40);
     xtrig_pulse();
-    capture_check(what, 0);
+    if (CAPTURE_EN) capture_check(what, 0);
     check_counters(what);
     plan_check_events(0, {2'b00, model.align.error_count[0] != errors, model.align.loss_count[0] != losses}, what);
     plan_check_group_status(0, what);
@@ -1228,8 +1233,11 @@
   endtask
 
   // a lane without a valid word for far longer than the gap count can hold: the lane outside
-  // every group has been low since reset, lane 2 stops in a locked group without auto_realign
+  // every group has been low since reset, lane 2 stops in a locked group without auto_realign.
+  // In the 4-lane build the group has lanes 0 to 2 and lane 3 is the one outside.
   task automatic test_plan_gap_saturation();
+    int unsigned outside = (NUM_LANES >= 7) ? 6 : 3;
+    int unsigned width = (NUM_LANES >= 7) ? 4 : 3;
     int unsigned reads_high[MAX_LANES];
     int unsigned reads_low[MAX_LANES];
     int unsigned losses;
@@ -1238,7 +1246,7 @@
     longint limit_edge;
     bit down;
     smoke_phy();
-    phy.lanes[6].stopped = 1'b1;
+    phy.lanes[outside].stopped = 1'b1;
     apply_reset(4);
     for (int l = 0; l < MAX_LANES; l++) begin
       reads_high[l] = 0;
@@ -1247,9 +1255,9 @@
     set_lane(0, 1'b0, 1'b0, 0);
     set_lane(1, 1'b1, 1'b0, 0);
     set_lane(2, 1'b0, 1'b1, 255);
-    set_lane(3, 1'b1, 1'b1, 0);
-    set_lane(6, 1'b0, 1'b0, 255);
-    set_group(0, 0, 4, 64, 24, 1'b0);
+    if (width == 4) set_lane(3, 1'b1, 1'b1, 0);
+    set_lane(outside, 1'b0, 1'b0, 255);
+    set_group(0, 0, width, 64, 24, 1'b0);
     enable_group(0, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     set_matcher(0, SMOKE_PATTERN, 64'hFF_FFFF, 24, 1'b0);
@@ -1269,51 +1277,53 @@
     stop_edge = edge_count + 2;
     phy.lanes[2].stopped = 1'b1;
     while (edge_count < stop_edge + 900) begin
-      for (int l = 2; l <= 6; l += 4) begin
+      for (int l = 2; l <= int'(outside); l += int'(outside) - 2) begin
         plan_read_down(l, 8, down);
-        if (edge_count > stop_edge + 600 || l == 6) begin
+        if (edge_count > stop_edge + 600 || l == int'(outside)) begin
           if (down) reads_high[l]++;
           else reads_low[l]++;
         end
       end
     end
     checks++;
-    if (reads_low[2] != 0 || reads_low[6] != 0 || reads_high[2] < 10 || reads_high[6] < 40) begin
-      fail($sformatf("lanes 2 and 6 read down %0d and %0d times and up %0d and %0d times", reads_high[2],
-                     reads_high[6], reads_low[2], reads_low[6]));
+    if (reads_low[2] != 0 || reads_low[outside] != 0 || reads_high[2] < 10 || reads_high[outside] < 40) begin
+      fail($sformatf("lanes 2 and %0d read down %0d and %0d times and up %0d and %0d times", outside, reads_high[2],
+                     reads_high[outside], reads_low[2], reads_low[outside]));
     end
     checks++;
     if (!model.align.lost[0] || model.align.loss_count[0] != losses + 1) fail("model: lane 2 down gave no loss");
 
-    // lane 6 has been low for over 1,000 cycles: a lower limit and the limit of 0 act at once
-    write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * 6), pho_ref_top::pack_lane(1'b0, 1'b0, 200),
-                limit_edge);
+    // the outside lane has been low for over 1,000 cycles: a lower limit and the limit of 0 act at once
+    write_timed(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * outside),
+                pho_ref_top::pack_lane(1'b0, 1'b0, 200), limit_edge);
     wait_cycles(6);
-    plan_read_down(6, 2, down);
+    plan_read_down(outside, 2, down);
     checks++;
-    if (!down || plan_down_log[limit_edge][6] !== 1'b1) fail("lane 6 not down under a limit of 200 after 1,000 low cycles");
-    set_lane(6, 1'b0, 1'b0, 0);
+    if (!down || plan_down_log[limit_edge][outside] !== 1'b1) begin
+      fail($sformatf("lane %0d not down under a limit of 200 after 1,000 low cycles", outside));
+    end
+    set_lane(outside, 1'b0, 1'b0, 0);
     wait_cycles(6);
-    plan_read_down(6, 2, down);
+    plan_read_down(outside, 2, down);
     checks++;
-    if (down) fail("lane 6 down with the detection off");
-    set_lane(6, 1'b0, 1'b0, 255);
+    if (down) fail($sformatf("lane %0d down with the detection off", outside));
+    set_lane(outside, 1'b0, 1'b0, 255);
     wait_cycles(6);
-    plan_read_down(6, 2, down);
+    plan_read_down(outside, 2, down);
     checks++;
-    if (!down) fail("lane 6 not down when its limit of 255 is written back");
+    if (!down) fail($sformatf("lane %0d not down when its limit of 255 is written back", outside));
 
     // the realign comes before lane 2 sends again, so the lost group delivers no word in between
     realign_group(0);
     phy.lanes[2].stopped = 1'b0;
-    phy.lanes[6].stopped = 1'b0;
+    phy.lanes[outside].stopped = 1'b0;
     wait_cycles(12);
     plan_read_down(2, 2, down);
     checks++;
     if (down) fail("lane 2 still down after it sent again");
-    plan_read_down(6, 2, down);
+    plan_read_down(outside, 2, down);
     checks++;
-    if (down) fail("lane 6 still down after it sent again");
+    if (down) fail($sformatf("lane %0d still down after it sent again", outside));
     wait_locked(0, 800);
     wait_cycles(40);
     plan_check_events(0, {2'b00, model.align.error_count[0] != errors, 1'b1}, "after lane 2 came back");

@@ -39,26 +39,29 @@
     final_checks(12);
   endtask
 
-  // two groups with lanes at the skew limit
+  // two groups with lanes at the skew limit, of four lanes each or of two in the 4-lane build
   task automatic test_skew_limit();
+    int unsigned width = (NUM_LANES >= 8) ? 4 : 2;
     int unsigned skews0[] = '{0, 256, 128, 256};
     int unsigned skews1[] = '{256, 0, 3, 255};
+    int unsigned second = 4 * (width + 1);
+    int unsigned last = 4 * (2 * width - 1) + width - 1;
     int largest = 0;
-    phy_group(0, 4, skews0, 80, 20, 1600, 24);
-    phy_group(4, 4, skews1, 80, 20, 1700, 24);
+    phy_group(0, width, skews0, 80, 20, 1600, 24);
+    phy_group(width, width, skews1, 80, 20, 1700, 24);
     apply_reset(4);
-    for (int l = 0; l < 8; l++) set_lane(l, l[0], l[1], 0);
-    set_group(0, 0, 4, 64, 24, 1'b1);
-    set_group(1, 4, 4, 48, 24, 1'b1);
+    for (int l = 0; l < 2 * width; l++) set_lane(l, l[0], l[1], 0);
+    set_group(0, 0, width, 64, 24, 1'b1);
+    set_group(1, width, width, 48, 24, 1'b1);
     enable_group(0, 1'b1);
     enable_group(1, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     set_matcher(0, 64'h05, 64'h0F, 8, 1'b0);
-    set_matcher(20, 64'h0A3, 64'h0F3, 12, 1'b0);
-    set_matcher(12, 64'h8000_0000_0000_0001, 64'h8000_0000_0000_0001, 64, 1'b0);
-    set_matcher(31, 64'h1, 64'h3, 8, 1'b1);
+    set_matcher(second, 64'h0A3, 64'h0F3, 12, 1'b0);
+    set_matcher(4 * (width - 1), 64'h8000_0000_0000_0001, 64'h8000_0000_0000_0001, 64, 1'b0);
+    set_matcher(last, 64'h1, 64'h3, 8, 1'b1);
     set_simple_level(0, 0, 3, 0, 0, 0, 0);
-    set_simple_level(1, 20, 1, 40, 3000, 0, 1);
+    set_simple_level(1, second, 1, 40, 3000, 0, 1);
     set_seq(1, 1'b1);
     set_trig(0, 1'b1, 1);
     set_trig(1, 1'b1, 0);
@@ -67,7 +70,7 @@
     wait_locked(1, 800);
     command(CMD_ARM);
     wait_cycles(1500);
-    for (int l = 0; l < 8; l++) begin
+    for (int l = 0; l < 2 * width; l++) begin
       int skew = model.align.lane_skew[l];
       if (skew < 0) skew = -skew;
       if (skew > largest) largest = skew;
@@ -205,26 +208,34 @@
     final_checks(100);
   endtask
 
-  // dense events on the groups that lose alignment
+  // dense events on the groups that lose alignment: group 0 on lanes 0 to w-1, group 1 on
+  // lanes w to 2w-1, with w = slip_width
+  function automatic int unsigned slip_width();
+    return (NUM_LANES >= 8) ? 4 : 2;
+  endfunction
+
   task automatic slip_setup(input bit down_detect);
-    for (int l = 0; l < 8; l++) set_lane(l, 1'b0, l[0], down_detect ? 8 : 0);
-    set_group(0, 0, 4, 64, 24, 1'b1);
-    set_group(1, 4, 4, 64, 20, 1'b0);
+    int unsigned width = slip_width();
+    int unsigned middle = 4 * (width / 2);
+    int unsigned second = 4 * (width + 1);
+    for (int l = 0; l < 2 * width; l++) set_lane(l, 1'b0, l[0], down_detect ? 8 : 0);
+    set_group(0, 0, width, 64, 24, 1'b1);
+    set_group(1, width, width, 64, 20, 1'b0);
     enable_group(0, 1'b1);
     enable_group(1, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
-    set_matcher(8, 64'h0001, 64'h8001, 16, 1'b0);
-    set_matcher(9, 64'h15, 64'h1F, 8, 1'b0);
-    set_matcher(20, 64'h2, 64'h3, 8, 1'b0);
+    set_matcher(middle, 64'h0001, 64'h8001, 16, 1'b0);
+    set_matcher(middle + 1, 64'h15, 64'h1F, 8, 1'b0);
+    set_matcher(second, 64'h2, 64'h3, 8, 1'b0);
     begin
       logic [31:0] select[4];
-      select[0] = select_lane(8);
-      select[1] = select_lane(20);
+      select[0] = select_lane(middle);
+      select[1] = select_lane(second);
       select[2] = select_lane(NEVER);
       select[3] = select_lane(NEVER);
       set_level(0, select, 16'hEEEE, 50, 0, 0, 0, 0, 0);
     end
-    set_simple_level(1, 9, 2, 0, 0, 0, 1);
+    set_simple_level(1, middle + 1, 2, 0, 0, 0, 1);
     set_seq(1, 1'b1);
     set_trig(0, 1'b1, 1);
     set_trig(1, 1'b1, 0);
@@ -235,16 +246,17 @@
   endtask
 
   task automatic test_bit_slip();
+    int unsigned width = slip_width();
     int unsigned skews0[] = '{30, 0, 120, 64};
     int unsigned skews1[] = '{5, 90, 0, 40};
-    phy_group(0, 4, skews0, 85, 15, 1600, 24);
-    phy_group(4, 4, skews1, 90, 10, 1650, 20);
+    phy_group(0, width, skews0, 85, 15, 1600, 24);
+    phy_group(width, width, skews1, 90, 10, 1650, 20);
     apply_reset(4);
     slip_setup(1'b0);
     wait_cycles(300);
-    phy.lanes[2].slip(1'b0);
+    phy.lanes[width / 2].slip(1'b0);
     wait_cycles(500);
-    phy.lanes[6].slip(1'b1);
+    phy.lanes[width + width / 2].slip(1'b1);
     wait_cycles(400);
     realign_group(1);
     wait_locked(1, 800);
@@ -257,10 +269,11 @@
   endtask
 
   task automatic test_stopped_lane();
+    int unsigned width = slip_width();
     int unsigned skews0[] = '{30, 0, 120, 64};
     int unsigned skews1[] = '{5, 90, 0, 40};
-    phy_group(0, 4, skews0, 90, 10, 1600, 24);
-    phy_group(4, 4, skews1, 90, 10, 1650, 20);
+    phy_group(0, width, skews0, 90, 10, 1600, 24);
+    phy_group(width, width, skews1, 90, 10, 1650, 20);
     apply_reset(4);
     slip_setup(1'b1);
     wait_cycles(300);
@@ -269,9 +282,9 @@
     phy.lanes[1].stopped = 1'b0;
     wait_cycles(300);
     wait_locked(0, 800);
-    phy.lanes[5].stopped = 1'b1;
+    phy.lanes[width + 1].stopped = 1'b1;
     wait_cycles(20);
-    phy.lanes[5].stopped = 1'b0;
+    phy.lanes[width + 1].stopped = 1'b0;
     wait_cycles(200);
     realign_group(1);
     wait_locked(1, 800);
@@ -282,22 +295,25 @@
     final_checks(5);
   endtask
 
-  // byte phases 0 to 31, eight rounds of four two-lane groups
+  // byte phases 0 to 31, eight rounds of four groups of two lanes, or of one lane in the
+  // 4-lane build; the last lane of a group is its reference lane
   task automatic test_marker_phases();
+    int unsigned span = (NUM_LANES >= 8) ? 2 : 1;
     bit covered[32];
     int unsigned missing = 0;
     for (int g = 0; g < 4; g++) begin
       int unsigned skews[] = '{10 * g, 10 * g + 120};
-      phy_group(2 * g, 2, skews, 85, 15, longint'(1) << 40, 20);
+      if (span == 1) skews[0] = skews[1];
+      phy_group(span * g, span, skews, 85, 15, longint'(1) << 40, 20);
     end
     apply_reset(4);
-    for (int l = 0; l < 8; l++) set_lane(l, l[1], l[0], 0);
+    for (int l = 0; l < 4 * span; l++) set_lane(l, l[1], l[0], 0);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     begin
       logic [31:0] select[4];
       for (int g = 0; g < 4; g++) begin
-        set_matcher(8 * g, 64'h2A5, 64'h2A5, 10, 1'b0);
-        select[g] = select_lane(8 * g);
+        set_matcher(4 * span * g, 64'h2A5, 64'h2A5, 10, 1'b0);
+        select[g] = select_lane(4 * span * g);
       end
       set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, 0);
     end
@@ -309,10 +325,10 @@
       for (int g = 0; g < 4; g++) enable_group(g, 1'b0);
       for (int g = 0; g < 4; g++) begin
         int unsigned phase = 4 * round + g;
-        longint start = phy.tx_front(2 * g, 2) + 200;
-        start += ((longint'(phase) - (start + phy.lanes[2 * g + 1].skew_ui)) % 32 + 32) % 32;
-        phy.set_marker(2 * g, 2, MARKER, 64, 20, start);
-        set_group(g, 2 * g, 2, 64, 20, 1'b1);
+        longint start = phy.tx_front(span * g, span) + 200;
+        start += ((longint'(phase) - (start + phy.lanes[span * g + span - 1].skew_ui)) % 32 + 32) % 32;
+        phy.set_marker(span * g, span, MARKER, 64, 20, start);
+        set_group(g, span * g, span, 64, 20, 1'b1);
         enable_group(g, 1'b1);
       end
       for (int g = 0; g < 4; g++) wait_locked(g, 600);
@@ -326,7 +342,7 @@
       end
       begin
         logic [31:0] select[4];
-        for (int g = 0; g < 4; g++) select[g] = select_lane(8 * g);
+        for (int g = 0; g < 4; g++) select[g] = select_lane(4 * span * g);
         set_level(0, select, 16'hFFFE, 1, 0, 0, 0, 0, round % 4);
       end
       if (round == 0) command(CMD_COMMIT | CMD_ARM);
@@ -339,17 +355,19 @@
     final_checks(100);
   endtask
 
-  // a slip on the group that measures distances
+  // a slip on the group that measures distances; the second group has two lanes in the
+  // 4-lane build
   task automatic test_timebase_slip();
+    int unsigned width = (NUM_LANES >= 6) ? 4 : 2;
     int unsigned skews0[] = '{0, 50};
     int unsigned skews1[] = '{20, 0, 100, 60};
     int unsigned searching = 0;
     phy_group(0, 2, skews0, 90, 10, 1600, 20);
-    phy_group(2, 4, skews1, 85, 15, 1700, 24);
+    phy_group(2, width, skews1, 85, 15, 1700, 24);
     apply_reset(4);
-    for (int l = 0; l < 6; l++) set_lane(l, 1'b0, 1'b0, 0);
+    for (int l = 0; l < 2 + width; l++) set_lane(l, 1'b0, 1'b0, 0);
     set_group(0, 0, 2, 64, 20, 1'b1);
-    set_group(1, 2, 4, 64, 24, 1'b1);
+    set_group(1, 2, width, 64, 24, 1'b1);
     enable_group(0, 1'b1);
     enable_group(1, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
@@ -1020,12 +1038,13 @@
     int unsigned sizes[$] = '{4, 2};
     logic [31:0] select[4];
     int unsigned landed = 0;
+    if (NUM_LANES < 6) sizes[0] = 2;
     group_ranges_of(sizes);
     group_phy(0, 90, 10, 150);
     group_phy(1, 85, 10, 150);
     apply_reset(4);
     group_counters = 1'b1;
-    for (int l = 0; l < 6; l++) set_lane(l, 1'b0, l[0], 0);
+    for (int l = 0; l < sizes[0] + sizes[1]; l++) set_lane(l, 1'b0, l[0], 0);
     set_never_matcher();
     set_group_matcher(0, 64'h5, 64'h7, 8, 1'b0, 0);
     set_group_matcher(1, 64'h30, 64'h31, 8, 1'b0, 1);
@@ -1089,13 +1108,14 @@
     int unsigned blocked = 0;
     int unsigned rounds = 12;
     longint zero[$];
+    if (NUM_LANES < 5) sizes[1] = 2;
     group_ranges_of(sizes);
     group_phy(0, 90, 10, 150);
     group_phy(1, 100, 0, 150);
     for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = (i == 0) ? 90 : 20;
     apply_reset(4);
     group_counters = 1'b1;
-    for (int l = 0; l < 5; l++) set_lane(l, l[0], 1'b0, 0);
+    for (int l = 0; l < sizes[0] + sizes[1]; l++) set_lane(l, l[0], 1'b0, 0);
     set_never_matcher();
     set_group_matcher(0, 64'(group_pattern), 64'hFFFF_FFFF, 32, 1'b0, 0);
     set_group_matcher(1, {48'd0, lane_b, blocker}, 64'hFFFF, 16, 1'b0, 0);
@@ -1351,8 +1371,12 @@
   task automatic run_test(input string name);
     int unsigned sizes_small[$] = '{1, 2, 3, 5};
     int unsigned sizes_wide[$] = '{8, 5, 2, 1};
-    int unsigned sizes_whole[$] = '{16};
-    never_lane_matcher = 4 * NUM_LANES - 1;
+    int unsigned sizes_whole[$] = '{NUM_LANES};
+    never_lane_matcher = NEVER;
+    if (NUM_LANES < 16) begin
+      sizes_small = '{1, 1, 1, 1};
+      sizes_wide  = '{3, 1};
+    end
     case (name)
       "smoke": test_smoke();
       "skew_limit": test_skew_limit();
