@@ -201,11 +201,19 @@ Testbenches
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
      - ``top_group_lanes4``, ``top_lanes4_smoke``, ``top_lanes4_random``,
-       ``top_lanes4_dict_ports``, ``top_lanes4_dict_relocation``,
-       ``top_lanes4_capture_bresp``, ``top_lanes4_capture_wrap``,
-       ``top_lanes4_reset_traffic``, ``top_lanes4_four_advances``,
-       ``top_lanes4_commit_trigger``, ``top_lanes4_first_window``,
-       ``top_lanes4_arm_timestamp``, ``top_lanes4_capture_registers``
+       ``top_lanes4_random_init``, ``top_lanes4_dict_ports``,
+       ``top_lanes4_dict_relocation``, ``top_lanes4_reset_traffic``,
+       ``top_lanes4_four_advances``, ``top_lanes4_commit_trigger``,
+       ``top_lanes4_first_window``, ``top_lanes4_arm_timestamp``,
+       ``top_lanes4_skew_limit``, ``top_lanes4_bit_slip``,
+       ``top_lanes4_stopped_lane``, ``top_lanes4_marker_phases``,
+       ``top_lanes4_timebase_slip``, ``top_lanes4_restart_above_final``,
+       ``top_lanes4_stop_level``, ``top_lanes4_status_disarm_level``,
+       ``top_lanes4_status_disarm_running``, ``top_lanes4_group_phases_small``,
+       ``top_lanes4_group_phases_wide``, ``top_lanes4_group_phases_whole``,
+       ``top_lanes4_group_windows``, ``top_lanes4_group_commit``,
+       ``top_lanes4_group_mixed``, every ``top_lanes4_capture_`` test, every
+       ``top_lanes4_plan_`` test, every ``top_lanes4_drop_realign_`` test
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``
