@@ -211,9 +211,10 @@ Testbenches
        ``top_lanes4_stop_level``, ``top_lanes4_status_disarm_level``,
        ``top_lanes4_status_disarm_running``, ``top_lanes4_group_phases_small``,
        ``top_lanes4_group_phases_wide``, ``top_lanes4_group_phases_whole``,
-       ``top_lanes4_group_windows``, ``top_lanes4_group_commit``,
-       ``top_lanes4_group_mixed``, every ``top_lanes4_capture_`` test, every
-       ``top_lanes4_plan_`` test, every ``top_lanes4_drop_realign_`` test
+       ``top_lanes4_group_windows``, ``top_lanes4_group_bytes``,
+       ``top_lanes4_group_commit``, ``top_lanes4_group_mixed``, every
+       ``top_lanes4_capture_`` test, every ``top_lanes4_plan_`` test, every
+       ``top_lanes4_drop_realign_`` test
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``

@@ -945,20 +945,24 @@
     final_checks(100);
   endtask
 
-  // several byte hits at one offset, a group lost with its matchers bound to it, not-equal mode
+  // several byte hits at one offset, a group lost with its matchers bound to it, not-equal mode;
+  // the groups have four lanes each, or two in the 4-lane build
   localparam logic [7:0] BYTE_PATTERN = 8'hBC;
 
   task automatic test_group_bytes();
+    int unsigned width = (NUM_LANES >= 8) ? 4 : 2;
     int unsigned sizes[$] = '{4, 4};
     logic [31:0] select[4];
     logic [63:0] long_pattern = {$urandom(), $urandom()};
     int unsigned rows = 0;
+    sizes[0] = width;
+    sizes[1] = width;
     group_ranges_of(sizes);
     group_phy(0, 90, 10, 150);
     group_phy(1, 85, 10, 150);
     apply_reset(4);
     group_counters = 1'b1;
-    for (int l = 0; l < 8; l++) set_lane(l, l[1], l[2], 0);
+    for (int l = 0; l < 2 * width; l++) set_lane(l, l[1], l[2], 0);
     set_never_matcher();
     set_group_matcher(0, 64'(BYTE_PATTERN), 64'hFF, 8, 1'b0, 0);
     set_group_matcher(1, 64'h00, 64'h81, 8, 1'b1, 0);
@@ -967,7 +971,7 @@
     set_group_matcher(4, long_pattern, '1, 64, 1'b0, 1);
     set_group_matcher(5, '0, '0, 64, 1'b1, 2);
 
-    // level 0 counts 2 within one word, so 8 byte hits at 2 offsets complete it at the second
+    // level 0 counts 2 within one word, so byte hits at 2 offsets complete it at the second
     select[0] = select_group(0);
     select[1] = select_group(5);
     select[2] = select_group(5);
@@ -990,18 +994,19 @@
     command(CMD_ARM);
 
     for (int round = 0; round < 12; round++) begin
-      // 0xBC in bytes 0 to 7 of group 0, and a long pattern in group 1 while it is aligned
-      void'(inject_stream(0, {8{BYTE_PATTERN}}, 8, 7, 0));
-      if (round < 4 || round >= 9) void'(inject_stream(1, long_pattern, 8, $urandom_range(15), 4, 320));
+      // 0xBC in the bytes of the first two offsets of group 0, and a long pattern in group 1
+      // while it is aligned
+      void'(inject_stream(0, {8{BYTE_PATTERN}}, 2 * width, 2 * width - 1, 0));
+      if (round < 4 || round >= 9) void'(inject_stream(1, long_pattern, 8, $urandom_range(4 * width - 1), 4, 320));
       else begin
         // while lost: 0xBC in every byte of a word, one vector bit per offset to suppress
         void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 15));
         void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 7));
-        void'(inject_stream(1, long_pattern, 8, $urandom_range(15), -1, 320));
+        void'(inject_stream(1, long_pattern, 8, $urandom_range(4 * width - 1), -1, 320));
       end
       wait_cycles(40 + $urandom_range(20));
       if (round == 4) begin
-        phy.lanes[5].slip(1'b0);
+        phy.lanes[width + 1].slip(1'b0);
         wait_cycles(60);
       end
       if (round == 6) check_counters("lost");
@@ -1023,8 +1028,9 @@
       end
     end
     checks++;
-    if (rows < 8) fail($sformatf("only %0d of 12 words with 8 byte hits completed level 0 at their second offset", rows));
-    if (model.group.shared_offsets[0] < 6 * 10) fail("too few byte hits shared an offset");
+    if (rows < 8) fail($sformatf("only %0d of 12 words with %0d byte hits completed level 0 at their second offset", rows,
+                                 2 * width));
+    if (model.group.shared_offsets[0] < (2 * width - 2) * 10) fail("too few byte hits shared an offset");
     if (model.group.total_suppressed[2] < 8 || model.group.total_suppressed[3] == 0) fail("too few suppressed group hits");
     $display("%0d two-offset completions, %0d shared byte hits, suppressed %0d %0d %0d", rows,
              model.group.shared_offsets[0], model.group.total_suppressed[2], model.group.total_suppressed[3],
