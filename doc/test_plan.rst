@@ -1056,15 +1056,15 @@ File                                 Source text                                
                                                                                              below.
 ``rtl/pho_seq_distance.sv``          ``at_least(distance[NEAR_W-1:0], over))``               Reached but not counted (a lone
                                                                                              ``return``).
-``rtl/pho_seq_distance.sv``          ``return LEFT_W'(signed'(63));``                        Reached but not counted (a lone
+``rtl/pho_seq_distance.sv``          ``return SEQ_LEFT_W'(signed'(63));``                    Reached but not counted (a lone
                                                                                              ``return``).
 ``rtl/pho_seq_reduce.sv``            ``if (left <= 0) return '0;``                           Reached but not counted (a lone
                                                                                              ``return``).
-``rtl/pho_seq_reduce.sv``            ``left >= LEFT_W'(signed'(WORD_W))) return FULL;``      Reached but not counted (a lone
+``rtl/pho_seq_reduce.sv``            ``SEQ_LEFT_W'(signed'(WORD_W))) return FULL;``          Reached but not counted (a lone
                                                                                              ``return``).
 ``rtl/pho_seq_reduce.sv``            ``if (left < 0) return '0;``                            Reached but not counted (a lone
                                                                                              ``return``).
-``rtl/pho_seq_reduce.sv``            ``left >= LEFT_W'(signed'(WORD_W - 1))) return FULL;``  Reached but not counted (a lone
+``rtl/pho_seq_reduce.sv``            ``SEQ_LEFT_W'(signed'(WORD_W - 1))) return FULL;``      Reached but not counted (a lone
                                                                                              ``return``).
 ===================================  ======================================================  ==========================================
 
