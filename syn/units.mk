@@ -51,3 +51,7 @@ EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_deskew_top pho_lane_match_array 
   pho_dict_top pho_event_merge pho_seq_top pho_trig_io pho_regs pho_capture_top
 EQ_BLOCKS_LANES = pho_deskew_top pho_lane_match_array pho_group_match_top pho_event_merge pho_regs \
   pho_capture_top
+
+# parts of the layout, one block of EQ_BLOCKS each, largest first
+PNR_PARTS = pho_seq_top pho_lane_match_array pho_deskew_top pho_regs pho_group_match_top pho_dict_top \
+  pho_event_merge pho_capture_top pho_trig_io pho_lane_ingress pho_sync_reset

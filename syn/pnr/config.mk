@@ -1,9 +1,7 @@
-# 4-lane build, or one unit alone, in the ASAP7 flow from the netlist given by SYNTH_NETLIST_FILES
+# one part of the 4-lane build in the ASAP7 flow, from the netlist given by SYNTH_NETLIST_FILES
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME ?= pho_trig_top
-export DESIGN_NICKNAME ?= pho_trig_4lane
 export SDC_FILE = $(PNR_DIR)pho_trig.sdc
 
 # setup at the slow corner, hold at the fast one
@@ -18,39 +16,33 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# macros in back-to-back pairs with their pins toward channels of rows (see the script), and rows
-# kept 2 um off every macro edge for the ways into the pins
-export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
+# rows kept 2 um off every macro edge for the ways into the pins
 export MACRO_PLACE_HALO = 2 2
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
-# floorplan; the dictionary alone keeps the die of the 4-lane build, whose left edge its macros
-# fill from bottom to top
-ifeq ($(DESIGN_NAME),pho_dict_top)
-export DIE_AREA = 0 0 531.963 531.963
-export CORE_AREA = 2.052 2.16 529.956 529.74
-else ifeq ($(DESIGN_NAME),pho_capture_top)
-# the capture unit alone has 16 lanes, whose 16 buffer macros stand in one row under the top edge,
-# so its core is wide and low
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 0.4
-export CORE_MARGIN = 2
-else ifeq ($(DESIGN_NAME),pho_dict_insert)
-# the insert engine alone is little more than its four pairs of table stacks, which need a core
-# about 180 um wide and 125 um high
-export CORE_UTILIZATION = 25
-export CORE_ASPECT_RATIO = 0.7
-export CORE_MARGIN = 2
-else
+# Ports may take every M4 and M5 track at the edge, because several parts have more ports than
+# the edges of their cores hold at the default spacing of two tracks.
+PART_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-endif
 export PLACE_DENSITY = 0.60
+export PLACE_PINS_ARGS = $(PART_PINS_ARGS)
 
-# no ports on the edges beside the dictionary's macros, whose logic has no port
-export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:0-200
+# floorplans of the parts whose size or macros need their own
+ifeq ($(DESIGN_NAME),pho_dict_top)
+# The dictionary keeps the die of the whole 4-lane build. Its register files are placed by
+# macro_place.tcl in pairs along the left edge, and its ports stay off the edges beside them.
+export DIE_AREA = 0 0 531.963 531.963
+export CORE_AREA = 2.052 2.16 529.956 529.74
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
+export PLACE_PINS_ARGS = $(PART_PINS_ARGS) -exclude left:* -exclude bottom:0-200
+else ifeq ($(DESIGN_NAME),pho_regs)
+# the register file has 15,700 ports on 4,760 um2 of cells, so its edges set the core size
+export CORE_UTILIZATION = 9
+endif
 
 # the synchronized reset has no buffer tree until placement repairs it, so recovery and
 # removal are left out of the steps before that

@@ -1,4 +1,4 @@
-# 575 MHz, in the cells' unit (ps), as in the top's constraints
+# 575 MHz, in the cells' unit (ps), as in the top's constraints, on every part of the 4-lane build
 set clock_period 1739
 set io_delay_max [expr {0.2 * $clock_period}]
 
@@ -13,5 +13,9 @@ set_input_delay -clock clk -min 0 $data_inputs
 set_output_delay -clock clk -max $io_delay_max $data_outputs
 set_output_delay -clock clk -min 0 $data_outputs
 
-# rst_n is asynchronous and clears only the two flops of the reset synchronizer
-set_false_path -from [get_ports rst_n]
+# The reset synchronizer's rst_n is asynchronous and clears only its two flops, so the port is
+# cut there. Every other part takes the synchronized reset on rst_n, which is released in step
+# with clk and stays timed for recovery and removal as an input.
+if {[llength [get_ports -quiet rst_sync_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
