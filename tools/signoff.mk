@@ -9,23 +9,30 @@ EQCHECK_THREADS ?= 2
 EQCHECK_BUDGET_S ?= 3600
 
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
-PNR_WORK = $(abspath $(BUILD_DIR)/pnr)
-PNR_VARIANT = asap7/pho_trig_4lane/base
 NETLIST_SYNTH = $(abspath $(BUILD_DIR)/synth-4lane/$(TOP).v)
-NETLIST_ROUTED = $(PNR_WORK)/results/$(PNR_VARIANT)/6_final.v
 
 # $(1) work folder, $(2) netlist, $(3) top, $(4) name of the run
 pnr_flow = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(1) FLOW_HOME=$(FLOW_HOME) \
   SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(4) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) YOSYS_EXE=$$(command -v yosys) NUM_CORES=$(PNR_CORES)
-PNR_FLOW = $(call pnr_flow,$(PNR_WORK),$(NETLIST_SYNTH),$(TOP),pho_trig_4lane)
 
 $(NETLIST_SYNTH):
 	$(MAKE) synth-4lane
 
+# every part is a block of EQ_BLOCKS cut from the 4-lane netlist, as the equivalence proof cuts it
+PART_DIR = $(abspath $(BUILD_DIR)/parts)
+part_netlist = $(PART_DIR)/$(1).v
+pnr_part_work = $(abspath $(BUILD_DIR)/pnr-part-$(1))
+pnr_part_results = $(call pnr_part_work,$(1))/results/asap7/$(1)/base
+
+$(PART_DIR)/%.v: $(NETLIST_SYNTH)
+	@mkdir -p $(PART_DIR)
+	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $@
+
 PNR_REPORT = $(PYTHON) syn/pnr/pnr_report.py --tie-cells "$(ASAP7_TIE_CELLS)"
 PNR_ROUTE_CHECK = $(PYTHON) syn/pnr/pnr_report.py --route-only
+PNR_TABLE = $(PYTHON) syn/pnr/pnr_report.py --table $(foreach part,$(PNR_PARTS),$(part)=$(call pnr_part_work,$(part)))
 
 # each part of a run is timed by time -v, whose records give the wall clock time and peak memory
 TIME_V ?= /usr/bin/time -v
@@ -45,32 +52,24 @@ define pnr_run
 	$(PNR_REPORT) --time $(1)/time_route.txt --time $(1)/time_finish.txt $(1) asap7/$(3)/base
 endef
 
-# layout: the whole flow runs anew on each call, from the netlist of synth-4lane
-pnr: asap7-platform $(NETLIST_SYNTH)
+# one part, anew on each call
+pnr-part-%: asap7-platform $(PART_DIR)/%.v
+	@test -n "$(filter $*,$(PNR_PARTS))" || { echo "pnr-part-$*: $* is not in PNR_PARTS"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not on PATH"; exit 1; }
-	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	@echo "pnr: $(PNR_CORES) cores, log $(PNR_WORK)/flow.log"
-	$(call pnr_run,$(PNR_WORK),$(PNR_FLOW),pho_trig_4lane)
+	rm -rf $(call pnr_part_work,$*) && mkdir -p $(call pnr_part_work,$*)
+	@echo "pnr-part-$*: $(PNR_CORES) cores, log $(call pnr_part_work,$*)/flow.log"
+	$(call pnr_run,$(call pnr_part_work,$*),$(call pnr_flow,$(call pnr_part_work,$*),$(call part_netlist,$*),$*,$*),$*)
 
-# goes on from the last finished step of the flow, with the netlist it already holds; the times
-# cover only the steps that ran again
-pnr-resume: asap7-platform
-	rm -f $(PNR_WORK)/time_route.txt $(PNR_WORK)/time_finish.txt
-	$(call pnr_run,$(PNR_WORK),$(PNR_FLOW) -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.v \
-	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc,pho_trig_4lane)
+# Every part is laid out, PNR_JOBS at a time in the order of PNR_PARTS, and the table of all parts
+# follows. A part that misses does not stop the others, and the table then fails.
+PNR_JOBS ?= 1
+pnr: asap7-platform $(NETLIST_SYNTH)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-part-,$(PNR_PARTS)) || true
+	@$(PNR_TABLE)
 
-# one unit alone from the same configuration and constraints, from the netlist of synth-<unit>
-pnr_unit_flow = $(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$(1)),$(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v),$(UNIT_TOP_$(1)),$(1))
-
-pnr-unit-%: asap7-platform
-	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "pnr-unit-$*: run make synth-$* first"; exit 1; }
-	rm -rf $(BUILD_DIR)/pnr-$* && mkdir -p $(BUILD_DIR)/pnr-$*
-	$(call pnr_run,$(abspath $(BUILD_DIR)/pnr-$*),$(call pnr_unit_flow,$*),$*)
-
-# figures of the last layout, without running it again
+# the table of the last layouts, without running them again
 pnr-report:
-	$(PNR_REPORT) $(foreach part,route finish,$(if $(wildcard $(PNR_WORK)/time_$(part).txt),--time \
-	  $(PNR_WORK)/time_$(part).txt)) $(PNR_WORK) $(PNR_VARIANT)
+	@$(PNR_TABLE)
 
 # equivalence: the RTL as gatesyn's word-level reference against each netlist, with the macros as
 # library cells compared at their pins and the synthesis stages as hints. golden_x is free, so the
