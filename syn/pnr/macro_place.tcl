@@ -1,6 +1,6 @@
-# Every RAM macro has all of its signal pins on M4 along its left edge, so the macros are placed in
-# back-to-back pairs (R0 with pins to the left, MY with pins to the right). Each pin edge faces a
-# channel with rows for its own logic, and the edges without pins sit together.
+# Every RAM macro of the dictionary has all of its signal pins on M4 along its left edge, so the
+# macros are placed in back-to-back pairs (R0 with pins to the left, MY with pins to the right).
+# Each pin edge faces a channel with rows for its own logic, and the edges without pins sit together.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -27,29 +27,18 @@ proc on_grid {value} {
 set regfile_phase 0.018
 set regfile_pair_gap 0.020
 
-# The grid's M5 stripe pairs repeat every 5.4 um and lie 0.43 to 0.75 um into each period from
-# the core edge. Pitches of whole periods keep every pin edge near the middle between two pairs,
-# so no supply via lands beside the pins and the pins keep the M5 tracks next to them.
+# The grid's M5 stripe pairs repeat every 5.4 um, and channels of whole periods keep every pin
+# edge at the same place between two pairs, so no supply via lands beside the pins.
 set stripe_pitch 5.4
-set stripe_middle 3.29
-proc between_stripes {x} {
-  set offset [expr {$x - $::core_lx - $::stripe_middle}]
-  return [expr {$::core_lx + $::stripe_middle + floor($offset / $::stripe_pitch) * $::stripe_pitch}]
-}
 
-# channel widths from pair to pair; the stacked macros keep a gap so that the lowest pin of the
-# upper one keeps its spacing to the obstruction of the lower one
+# Stacked macros keep a gap, so that the lowest pin of the upper one keeps its spacing to the
+# obstruction of the lower one.
 set margin 19.2
-set pair_pitch [expr {7 * $stripe_pitch}]
-
-# The dictionary laid out alone keeps the whole die of the 4-lane build, so its channels are
-# widened to ten stripe periods to spread the wires that left M4 and V4 violations at the pin edges
-# of the register files. The 4-lane build keeps seven.
-if {$::env(DESIGN_NAME) == "pho_dict_top"} {
-  set pair_pitch [expr {10 * $stripe_pitch}]
-}
 set stack_gap 0.96
-set capture_pitch [expr {6 * $stripe_pitch}]
+
+# Channels of ten periods spread the wires that left M4 and V4 violations at the pin edges of the
+# register files with seven.
+set pair_pitch [expr {10 * $stripe_pitch}]
 
 proc place {name x y orientation} {
   place_macro -macro_name $name -location [list $x [on_grid $y]] -orientation $orientation -exact
@@ -99,7 +88,6 @@ proc loop_index {name loop} {
 # sort the macros by what they hold
 set lookup [dict create]
 set insert [dict create]
-set capture {}
 foreach inst [$block getInsts] {
   set master [[$inst getMaster] getName]
   set name [$inst getName]
@@ -108,8 +96,6 @@ foreach inst [$block getInsts] {
     dict lappend lookup $key [list [loop_index $name g_row] $name]
   } elseif {$master == "fakeram7_256x32"} {
     dict set insert [lmap loop {g_table g_half g_column} {loop_index $name $loop}] $name
-  } elseif {$master == "fakeram7_2048x39"} {
-    lappend capture [list [loop_index $name g_column] $name]
   }
 }
 
@@ -167,18 +153,4 @@ if {[dict size $insert] > 0} {
     lappend stacks [lmap key $stack {dict get $insert $key}]
   }
   place_pairs $stacks $x $y $insert_width $insert_height 0 0
-}
-
-# Capture buffer in the upper right corner, in a row facing left, with the pins of each macro
-# toward the channel on its left
-if {[llength $capture] > 0} {
-  lassign [master_size fakeram7_2048x39] capture_width capture_height
-  set capture [lsort -index 0 -integer $capture]
-  set count [llength $capture]
-  set x [between_stripes [expr {$core_ux - $margin - $capture_width - ($count - 1) * $capture_pitch}]]
-  set y [expr {$core_uy - $margin - $capture_height}]
-  foreach entry $capture {
-    place [lindex $entry 1] [on_grid $x] $y R0
-    set x [expr {$x + $capture_pitch}]
-  }
 }

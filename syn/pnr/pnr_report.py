@@ -204,6 +204,104 @@ def check_route(work, variant, times):
     return 0
 
 
+def drc_count(work, variant):
+    # the metrics of the route step, or the router's report when a failed step wrote none
+    log_dir = os.path.join(work, "logs", variant)
+    try:
+        return route_violations(log_dir)
+    except MissingFigure as error:
+        report = os.path.join(work, "reports", variant, "5_route_drc.rpt")
+        global_routes = os.path.join(work, "results", variant, "5_1_grt.odb")
+        if not os.path.exists(global_routes) or not os.path.exists(report) or \
+                os.path.getmtime(report) < os.path.getmtime(global_routes):
+            raise error
+        layers = violation_layers(report)
+        if not layers:
+            raise MissingFigure("%s lists no violations and the route step wrote no metrics" % report)
+        return sum(layers.values())
+
+
+def part_row(part, work):
+    # figures of one part and the reasons it misses, with None for a figure that cannot be read
+    variant = "asap7/%s/base" % part
+    log_dir = os.path.join(work, "logs", variant)
+    row = dict.fromkeys(["cells", "macros", "utilization", "drc", "setup", "hold", "minutes", "peak"])
+    row["routed"] = False
+    misses = []
+
+    def read(step):
+        try:
+            step()
+        except (MissingFigure, OSError, ValueError, KeyError) as error:
+            misses.append(str(error))
+
+    def final():
+        figures = read_metrics(log_dir, "6_report")
+        row["cells"] = metric(figures, "finish__design__instance__count__stdcell")
+        row["macros"] = metric(figures, "finish__design__instance__count__macros")
+        row["utilization"] = 100 * metric(figures, "finish__design__instance__utilization")
+        row["routed"] = os.path.exists(os.path.join(work, "results", variant, "6_final.v"))
+
+    def drc():
+        row["drc"] = drc_count(work, variant)
+
+    def corners():
+        figures = corner_figures(os.path.join(work, "reports", variant))
+        if figures["unit"] != "ps":
+            raise MissingFigure("corner report of %s gives times in %s, not ps" % (part, figures["unit"]))
+        row["setup"] = figures[("WC", "max", "worst slack")]
+        row["hold"] = figures[("BC", "min", "worst slack")]
+
+    def times():
+        seconds, peak_kb = whole_run([os.path.join(work, "time_route.txt"), os.path.join(work, "time_finish.txt")])
+        row["minutes"] = seconds / 60
+        row["peak"] = peak_kb / 1024 / 1024
+
+    if not os.path.isdir(work):
+        return row, ["not laid out (no folder %s)" % work]
+    for step in (final, drc, corners, times):
+        read(step)
+    if row["drc"]:
+        misses.append("the router left %d violations" % row["drc"])
+    if not row["routed"]:
+        misses.append("not routed")
+    if row["setup"] is not None and row["setup"] < 0:
+        misses.append("setup at WC misses by %.2f ps" % -row["setup"])
+    if row["hold"] is not None and row["hold"] < 0:
+        misses.append("hold at BC misses by %.2f ps" % -row["hold"])
+    return row, misses
+
+
+def part_table(parts):
+    # one row a part, then every reason a part misses; exit 1 when any part misses
+    def show(value, form):
+        return "-" if value is None else form % value
+
+    header = ["part", "cells", "macros", "utilization %", "routed", "DRC", "setup WC ps", "hold BC ps",
+              "run time min", "peak GB"]
+    rows = []
+    reasons = []
+    for entry in parts:
+        part, _, work = entry.partition("=")
+        row, misses = part_row(part, work)
+        rows.append([part, show(row["cells"], "%d"), show(row["macros"], "%d"), show(row["utilization"], "%.1f"),
+                     "yes" if row["routed"] else "no", show(row["drc"], "%d"), show(row["setup"], "%.2f"),
+                     show(row["hold"], "%.2f"), show(row["minutes"], "%.1f"), show(row["peak"], "%.2f")])
+        reasons += ["pnr %s: MISSED, %s" % (part, reason) for reason in misses]
+    widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(cell.ljust(width) if column == 0 else cell.rjust(width)
+                        for column, (cell, width) in enumerate(zip(row, widths))))
+    for reason in reasons:
+        print(reason)
+    if reasons:
+        print("pnr: FAILED, %d of %d parts miss or lack a figure"
+              % (len({reason.split(":")[0] for reason in reasons}), len(parts)))
+        return 1
+    print("pnr: all %d parts routed with 0 DRC violations and no negative slack" % len(parts))
+    return 0
+
+
 def tie_cells(netlist, patterns):
     if not os.path.exists(netlist):
         raise MissingFigure("no final netlist %s" % netlist)
@@ -218,13 +316,19 @@ def tie_cells(netlist, patterns):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("work")
-    parser.add_argument("variant")
+    parser.add_argument("work", nargs="?")
+    parser.add_argument("variant", nargs="?")
+    parser.add_argument("--table", nargs="+", metavar="PART=FOLDER",
+                        help="one row of figures for each part, from the work folder of its layout")
     parser.add_argument("--tie-cells", help="cell names or patterns of the constant cells")
     parser.add_argument("--time", action="append", default=[], help="time -v record of a part of the run")
     parser.add_argument("--route-only", action="store_true",
                         help="only the global route and the violations that the router left, failing on any")
     args = parser.parse_args()
+    if args.table:
+        return part_table(args.table)
+    if not args.work or not args.variant:
+        parser.error("a work folder and a variant are required")
     if args.route_only:
         return check_route(args.work, args.variant, args.time)
     log_dir = os.path.join(args.work, "logs", args.variant)
