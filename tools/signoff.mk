@@ -148,12 +148,10 @@ endef
 EQ_SYNTH_DIR = $(abspath $(BUILD_DIR)/synth-4lane)
 eq_block_params = $(addprefix -G ,$(if $(filter $(1),$(EQ_BLOCKS_LANES)),$(PARAMS_4lane)))
 
-equiv-block-%: asap7-platform $(NETLIST_SYNTH)
+equiv-block-%: asap7-platform $(PART_DIR)/%.v
 	@test -n "$(filter $*,$(EQ_BLOCKS))" || { echo "equiv-block-$*: $* is not in EQ_BLOCKS"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$*,$(call eq_block_params,$*) -f $(FILELIST_4lane))
-	mkdir -p $(EQ_WORK)/parts
-	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $(EQ_WORK)/parts/$*.v
-	$(call run_eqcheck,block-$*,$*,$(EQ_WORK)/parts/$*.v,$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-$*)
+	$(call run_eqcheck,block-$*,$*,$(call part_netlist,$*),$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-$*)
 
 # The blocks' outputs are free inputs of the top's proof, so logic of the top that mixes them before
 # a macro pin may pulse in the netlist where the reference's word-level cell cannot. The design has
@@ -187,11 +185,11 @@ equiv-reference: asap7-platform
 equiv-synth: equiv-reference $(NETLIST_SYNTH)
 	$(call run_eqcheck,synth,$(TOP),$(NETLIST_SYNTH),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
 
-# The routed netlist is proved against the netlist that the layout read, register by register from
-# the first clock (mode strict), and that netlist against the RTL by parts. The layout keeps every
-# register and only resizes, buffers and rebuilds the logic between them. Against the word-level
-# reference the control rule found no partner of the reset synchronizer's flops, which the
-# synthesized netlist has, so the rule stays on here and checks the clock and reset trees.
+# Each routed part is proved against the part that the layout read, register by register from the
+# first clock (mode strict), and that part against the RTL by equiv-block-<module>. The layout keeps
+# every register and only resizes, buffers and rebuilds the logic between them. Against the
+# word-level reference the control rule found no partner of the reset synchronizer's flops, which
+# the synthesized netlist has, so the rule stays on here and checks the clock and reset trees.
 define layout_lines
 input_paths: ["net/synth.v", "net/routed.v"]
 verilog_design1_top: "$(1)"
@@ -223,39 +221,28 @@ define run_layout_proof
 	  % (r["paired"], r["unpaired"][0], r["unpaired"][1]))' $(EQ_WORK)/$(1)/report.json
 endef
 
-PNR_RESULTS = $(PNR_WORK)/results/$(PNR_VARIANT)
-pnr_unit_results = $(abspath $(BUILD_DIR)/pnr-$(1)/results/asap7/$(1)/base)
-unit_netlist = $(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v)
+equiv-layout-part-%: asap7-platform $(PART_DIR)/%.v
+	$(call run_layout_proof,layout-part-$*,$*,$(call pnr_part_results,$*),$(call part_netlist,$*))
 
-equiv-layout: asap7-platform
-	$(call run_layout_proof,layout,$(TOP),$(PNR_RESULTS),$(NETLIST_SYNTH))
-
-equiv-layout-unit-%: asap7-platform
-	$(call run_layout_proof,layout-unit-$*,$(UNIT_TOP_$*),$(call pnr_unit_results,$*),$(call unit_netlist,$*))
-
-# both halves run, and the target fails unless both are proved
+# every part runs both proofs, and the target fails unless all are proved
 equiv-routed:
-	@status=0; \
-	  $(MAKE) --no-print-directory equiv-layout || status=1; \
-	  $(MAKE) --no-print-directory equiv || status=1; \
-	  if [ $$status -ne 0 ]; then echo "equiv-routed: FAILED, the routed netlist is not proved equal to the RTL"; exit 1; fi
-	@echo "equiv-routed: the routed netlist is proved equal to the synthesized one, and that to the RTL by parts"
-
-equiv-routed-unit-%:
-	@status=0; \
-	  $(MAKE) --no-print-directory equiv-layout-unit-$* || status=1; \
-	  $(MAKE) --no-print-directory equiv-unit-$* || status=1; \
-	  if [ $$status -ne 0 ]; then echo "equiv-routed-unit-$*: FAILED, the routed unit is not proved equal to its RTL"; exit 1; fi
-	@echo "equiv-routed-unit-$*: the routed unit is proved equal to its synthesized netlist, and that to its RTL"
+	@status=0; for part in $(PNR_PARTS); do \
+	  $(MAKE) --no-print-directory equiv-layout-part-$$part || status=1; \
+	  $(MAKE) --no-print-directory equiv-block-$$part || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "equiv-routed: FAILED, not every routed part is proved equal to its RTL"; exit 1; fi
+	@echo "equiv-routed: all $(words $(PNR_PARTS)) routed parts are proved equal to their synthesized parts, and those to the RTL"
 
 # one unit alone, against the netlist of synth-<unit>
+unit_netlist = $(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v)
+
 equiv-unit-%: asap7-platform
 	@test -f $(call unit_netlist,$*) || { echo "equiv-unit-$*: run make synth-$* first"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$(UNIT_TOP_$*),$(UNIT_SOURCES_$*))
 	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(call unit_netlist,$*),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
 
-# gate-level simulation from unknown values with the platform's cell models and no timing, under the
-# 4-lane top testbench: gls takes the routed netlist of make pnr, gls-synth the synthesized one
+# gate-level simulation of the synthesized 4-lane netlist from unknown values, with the platform's
+# cell models and no timing, under the 4-lane top testbench
 POPPY_GLS_TESTS ?= smoke capture_bresp
 GLS_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
@@ -276,15 +263,10 @@ define run_gls
 	done; exit $$status
 endef
 
-gls: asap7-platform
-	@test -f $(NETLIST_ROUTED) || { echo "gls: no routed netlist $(NETLIST_ROUTED), run make pnr first"; exit 1; }
-	$(call run_gls,$(abspath $(BUILD_DIR)/gls),$(NETLIST_ROUTED))
-
 gls-synth: asap7-platform $(NETLIST_SYNTH)
 	@echo "gls-synth: the synthesized netlist, not the routed one"
 	$(call run_gls,$(abspath $(BUILD_DIR)/gls-synth),$(NETLIST_SYNTH))
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-resume pnr-report equiv equiv-top equiv-reference equiv-synth equiv-layout equiv-routed gls \
-  gls-synth
+.PHONY: pnr pnr-report equiv equiv-top equiv-reference equiv-synth equiv-routed gls-synth
