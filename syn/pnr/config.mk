@@ -25,13 +25,19 @@ export MACRO_ROWS_HALO_Y = 2
 # the edges of their cores hold at the default spacing of two tracks.
 PART_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-export CORE_UTILIZATION = 45
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export PLACE_PINS_ARGS = $(PART_PINS_ARGS)
 
 # floorplans of the parts whose size or macros need their own
+PART_UTILIZATION = 45
+ifeq ($(DESIGN_NAME),pho_regs)
+# the register file has 15,700 ports on 4,760 um2 of cells, so its edges set the core size
+PART_UTILIZATION = 9
+else ifeq ($(DESIGN_NAME),pho_event_merge)
+# the event merge has 8,487 ports on 2,868 um2 of cells, which need a die edge of 408 um or more
+PART_UTILIZATION = 25
+endif
+
 ifeq ($(DESIGN_NAME),pho_dict_top)
 # The dictionary keeps the die of the whole 4-lane build. Its register files are placed by
 # macro_place.tcl in pairs along the left edge, and its ports stay off the edges beside them.
@@ -39,9 +45,10 @@ export DIE_AREA = 0 0 531.963 531.963
 export CORE_AREA = 2.052 2.16 529.956 529.74
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
 export PLACE_PINS_ARGS = $(PART_PINS_ARGS) -exclude left:* -exclude bottom:0-200
-else ifeq ($(DESIGN_NAME),pho_regs)
-# the register file has 15,700 ports on 4,760 um2 of cells, so its edges set the core size
-export CORE_UTILIZATION = 9
+else
+export CORE_UTILIZATION = $(PART_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
 endif
 
 # the synchronized reset has no buffer tree until placement repairs it, so recovery and
