@@ -45,6 +45,11 @@ export DIE_AREA = 0 0 531.963 531.963
 export CORE_AREA = 2.052 2.16 529.956 529.74
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
 export PLACE_PINS_ARGS = $(PART_PINS_ARGS) -exclude left:* -exclude bottom:0-200
+else ifeq ($(DESIGN_NAME),pho_sync_reset)
+# the reset synchronizer's five cells give a core of 1 um, too narrow for the M6 straps of the
+# supply grid, so its core is two grid periods wide
+export DIE_AREA = 0 0 15.12 15.12
+export CORE_AREA = 2.16 2.16 12.96 12.96
 else
 export CORE_UTILIZATION = $(PART_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
