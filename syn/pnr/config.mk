@@ -41,10 +41,12 @@ endif
 ifeq ($(DESIGN_NAME),pho_dict_top)
 # The dictionary keeps the die of the whole 4-lane build. Its register files are placed by
 # macro_place.tcl in pairs along the left edge, and its ports stay off the edges beside them.
+# Its ports keep the default spacing of two tracks, because on every track they crowded the top
+# edge above the macro column and left violations there.
 export DIE_AREA = 0 0 531.963 531.963
 export CORE_AREA = 2.052 2.16 529.956 529.74
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)macro_place.tcl
-export PLACE_PINS_ARGS = $(PART_PINS_ARGS) -exclude left:* -exclude bottom:0-200
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:0-200
 else ifeq ($(DESIGN_NAME),pho_sync_reset)
 # the reset synchronizer's five cells give a core of 1 um, too narrow for the M6 straps of the
 # supply grid, so its core is two grid periods wide
