@@ -41,13 +41,17 @@ TIME_V ?= /usr/bin/time -v
 # the final steps run only when the router left no violation. The flow's route step itself fails
 # when violations leave nets open. The check ends in one line naming the count (exit 1), and the
 # tail of the log is shown only when it found no count or the step failed for another reason.
+# The flow's copy of the netlist counts as out of date on every call, so the second call names it
+# with -o, or it would lay out the part again from the start.
+pnr_kept = $(foreach file,1_2_yosys.v 1_2_yosys.sdc,-o $(1)/results/asap7/$(2)/base/$(file))
+
 define pnr_run
 	$(TIME_V) -o $(1)/time_route.txt $(2) 5_2_route >> $(1)/flow.log 2>&1 || \
 	  { $(PNR_ROUTE_CHECK) --time $(1)/time_route.txt $(1) asap7/$(3)/base; \
 	    [ $$? -eq 1 ] || { tail -40 $(1)/flow.log; echo "pnr: the flow failed before or in the detailed route, see $(1)/flow.log"; }; \
 	    exit 1; }
 	@$(PNR_ROUTE_CHECK) --time $(1)/time_route.txt $(1) asap7/$(3)/base
-	$(TIME_V) -o $(1)/time_finish.txt $(2) finish >> $(1)/flow.log 2>&1 || \
+	$(TIME_V) -o $(1)/time_finish.txt $(2) $(call pnr_kept,$(1),$(3)) finish >> $(1)/flow.log 2>&1 || \
 	  { tail -40 $(1)/flow.log; cat $(1)/time_finish.txt; exit 1; }
 	$(PNR_REPORT) --time $(1)/time_route.txt --time $(1)/time_finish.txt $(1) asap7/$(3)/base
 endef
