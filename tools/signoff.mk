@@ -11,8 +11,10 @@ EQCHECK_BUDGET_S ?= 3600
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 NETLIST_SYNTH = $(abspath $(BUILD_DIR)/synth-4lane/$(TOP).v)
 
-# $(1) work folder, $(2) netlist, $(3) top, $(4) name of the run
-pnr_flow = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+# $(1) work folder, $(2) netlist, $(3) top, $(4) name of the run. The flow's steps run one at a
+# time (-j1) also under make pnr with PNR_JOBS, because its Makefile makes some files as a side
+# effect of others and fails under parallel jobs.
+pnr_flow = $(MAKE) -j1 --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(1) FLOW_HOME=$(FLOW_HOME) \
   SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(4) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) YOSYS_EXE=$$(command -v yosys) NUM_CORES=$(PNR_CORES)
