@@ -79,12 +79,11 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make synth-seq` | the sequencer alone at the slow corner, report in `build/synth-seq/` |
 | `make synth-deskew`, `synth-group`, `synth-dict`, `synth-dict-insert`, `synth-capture` | one unit alone at the slow corner, report in `build/synth-<unit>/`; `synth-ingress`, `synth-lane-match`, `synth-merge`, `synth-regs`, `synth-trig-io` and `synth-sync-reset` do the same for the other blocks of the top |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/`; every synthesis target prints the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
-| `make pnr` | synthesis, then placement and routing of the 4-lane build in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), and the figures of its reports; after the detailed route it prints the setup and hold slack at the global route, and when the router leaves violations it stops on one line naming their count and layers |
-| `make pnr-resume`, `pnr-report` | the layout continued from its last finished step, and the figures of the last layout alone |
-| `make pnr-unit-<unit>` | one unit laid out alone from the same configuration and constraints, from the netlist of `synth-<unit>` (`pnr-unit-seq` from that of `synth-seq`) |
+| `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, setup slack at WC, hold slack at BC, run time and peak memory. It fails when a part misses or a figure cannot be read |
+| `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
-| `make equiv-routed` | the routed netlist of `make pnr` proved equal, register by register, to the netlist that the layout read (`equiv-layout`), and that netlist proved equal to the RTL by `make equiv`; it fails unless the layout read the netlist of `synth-4lane` and both proofs pass. `equiv-routed-unit-<unit>` does the same for the layout of `pnr-unit-<unit>` |
-| `make gls` | the smoke and a capture test of the 4-lane testbench on the routed netlist of `make pnr`, from unknown values, failing on any unknown output after reset or when there is no routed netlist; `gls-synth` runs the same on the synthesized netlist |
+| `make equiv-routed` | every routed part proved equal, register by register, to the part that its layout read (`equiv-layout-part-<module>`), and that part proved equal to the RTL by its proof of `make equiv` (`equiv-block-<module>`). It fails when a part has no routed netlist or was laid out from another netlist, and when a proof fails or ends without an answer |
+| `make gls-synth` | the smoke and a capture test of the 4-lane testbench on the synthesized netlist of `synth-4lane`, from unknown values, failing on any unknown output after reset. The layout is made by parts and leaves no routed whole netlist, so there is no gate-level run after layout |
 | `make coverage` | every test under Verilator with line, branch and covergroup counters, printing lines and branches per unit and every covergroup bin, failing below 90%, on an empty bin not listed in `doc/test_plan.rst` or on a build or test that does not finish; the top-level testbenches build first, one at a time, holding the lock file named by `COVERAGE_LOCK` if it is set; `coverage-report` prints the figures of the last run |
 | `make formal` | the formal proofs in `dv/formal/`, each followed by the planted faults it must catch (on copies in `build/formal/`), ending with `N passed, N failed` |
 | `make mutants` | every row of `dv/mutants.tsv` on a copy of the RTL |
@@ -106,11 +105,11 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 | Issue | Reason |
 |---|---|
-| 4-lane layout | Not routed. `make pnr` ran three times on this version's RTL, and every time the router ended its five rounds with violations left at the pins of the dictionary's register files (see Measured results). These macros have their signal pins on M4 as 24 nm squares, 24 nm from the ends of their own M4 supply pins, which are 96 nm wide. The first two runs had M5 tracks crossing the pins of all the register files or of the MY ones. In the third run `syn/pnr/macro_place.tcl` kept the nearest M5 track 6 nm outside the pin edge of every register file, and the router came down from 7,564 violations after its sixth pass to 136 at the end. All 136 lie at register files, 134 of them within 1 µm of the pin edges of MY macros in two stack columns (pins facing right at x = 75.8 µm and 151.35 µm, table 1 half 0 and table 3 half 1 of every port). There the ways into the pins are hemmed in by the macros' obstructions and the supply stripes, and 35 of the violations involve the VDD or VSS stripes. The run needed 130 minutes to the end of the detailed route, so no further run fitted, and no new floorplan has been tried. The units were laid out alone instead. The hold repair after the clock tree (`syn/pnr/hold_repair.tcl`) found one endpoint left in the third run and met hold at the clock tree with 2,342 more buffers. |
-| Layout unit by unit | Incomplete. The dictionary (on the 4-lane die), the insert engine and the capture buffer were laid out alone and met every target, with their routed netlists proved equal to their RTL. The group matchers' layout was stopped in its detailed route for lack of time, after a first round that left 41,881 violations, so it is not a counted miss. The deskew unit and the sequencer were not laid out, and the lane ingress, lane matchers, event merge, register file, trigger I/O and reset synchronizer have no layout of their own. |
+| 4-lane layout | Not routed as one layout, which stays a miss. The best of its three runs (commit 19fd911, 593,135 cells and 101 macros) left 136 router violations at the pin edges of the dictionary's register files, after 130 minutes to the end of the detailed route (see Measured results). The build is therefore laid out by parts (next row) |
+| Layout unit by unit | Nine of the eleven parts met every target in `make pnr` (commit 270342e), and two miss. The sequencer is routed with no DRC violation but misses setup at WC by 22.98 ps (TNS -27.95 ps) and hold at BC by 4.37 ps (TNS -124.31 ps). Its worst setup path runs from the input port `merge_seq_events_s8[203]` through six buffers and inverters of fan-out 8, 1, 8, 5, 7 and 9, then 15 cells of `u_cond` with one net of 14 loads, and then 13 hold buffers (375 ps) to `u_cond/cond_entry_cond_s9[170]`, 34 cells in all. The hold buffers are there because every input is held for 0 ps at its port while the flops are clocked about 350 ps later through a tree of 59,473 sinks, so the shortest input paths into the same endpoints need that delay. Its worst hold path is one inverter from `u_entry/entry_top_fresh_count_s12[471]` to `fresh_count_s13[471]`, whose capture clock arrives 20 ps after the launch clock. The dictionary is routed with no DRC violation and meets setup at WC with 102.46 ps to spare, but misses hold at BC by 4.27 ps, from a write register of a lookup table (`write_entry_q[4]` of table 0, port 0) through one inverter to the write data pin of a register file of port 3 (`wdata_in[4]`), whose library hold time is 50 ps. The hold repair at global route left that path 0.04 ps, and the extracted wires of the final report took the rest. Every part is timed alone, with a fifth of the period outside each port, so the paths between parts are not timed together |
 | Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
-| Equivalence of the 4-lane netlist | `make equiv` proved the synthesized netlist of this version in all 12 parts, but the routed proof (`make equiv-routed`) has run only on the layout of the capture unit alone, because no 4-lane layout has finished its detailed route. An earlier netlist after global routing was proved equal to the synthesized netlist in 59 s at 2.0 GB, with 88,984 registers paired, which says nothing of the routed netlist. The floorplan removes 3,062 registers that nothing reads, most of them sequencer stages behind the kept module borders, so synthesis counts them in its area and the layout does not. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes), which stopped undecided on earlier RTL, was proved on this version in 2.3 minutes. |
-| Gate-level simulation | `make gls-synth` passed, but `make gls` needs the routed 4-lane netlist, which no layout has produced, and has not been run. An earlier netlist after global routing passed both tests. Both targets run two tests of the top without timing. |
+| Equivalence of the 4-lane netlist | Every routed part is proved equal to the part that its layout read, register by register, and that part equal to the RTL. The sequencer's floorplan removes 3,038 registers that nothing reads, stages behind the kept module borders whose outputs the 4-lane build leaves open, so 3,038 registers of its synthesized part are unpaired, and the proof passes because no compared point depends on them. Every proof ran through the two targets of `make equiv-routed` for its part, one part at a time, on commit 270342e. The top's own logic holds only the instances of the blocks, and its proof with the blocks as black boxes (`equiv-top`) was not run again. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was proved on this version in 2.3 minutes |
+| Gate-level simulation | `make gls-synth` passed on the synthesized 4-lane netlist. The layout is made by parts, so no routed whole netlist exists and there is no gate-level run after layout. The routed parts are covered by their equivalence proofs (`make equiv-routed`). The target runs two tests of the top without timing |
 | Capture cover bin at the wrap | The cover point `cg_capture_trigger.cp_short_at_wrap` counts entry positions from every entry written since reset, not the RAM index, which every arm and rearm starts at 0. Its bin `first_after_wrap` was therefore reached by triggers at RAM index 2,015 (`top_capture_wrap`), and `wrap_in_window` (a capture with fewer than D entries before its trigger that wraps the RAM) cannot occur and is listed as unreachable in `doc/test_plan.rst`. Trigger entries at RAM indices 2,047 and 0 are placed by `top_capture_ram_wrap`, whose data is not in the coverage figures, which were measured before it was added (commit 6f00fb9). |
 | Regression | `make regress` ran once on commit 0a7c99b, in two parts so that the optimized Verilator model could build alone under a lock. The team simulator ran all 200 seeds, and the Verilator part was stopped after 97 seeds for lack of time (see Measured results). Seed 1071 failed under the team simulator because the model was wrong. A lane overflowed in the last settle cycle (t_end) while another lane was stopped, and the design took the first lane's skew of that t_end as its lead, so the timestamps of the following search were 392 UI below the model's. The specification updates the skew report at each t_end whether the attempt passed or failed, and the model now measures the skews at t_end also when an overflow ends the attempt there. The specification does not name this case, and the test plan's row of the skew clamp notes it. With the fixed model `top_regress_1071` passes under the team simulator, and it has not been run under Verilator, which needs a new optimized build. Seed 1078 failed under Verilator with a trigger of output 0 at edge 74152 that the model did not expect (`top_regress_1078`, listed in `dv/known_issues.list`). Its event falls in the first LOCKED cycle of a group that was held lost and then realigned. The seed fails the same way under the `make test` build of Verilator. A trace of the event merge shows that the completion at offset 17 of that first word comes from no lane, group or dictionary hit of group 0, and that the group's base UI, which had reached 59,136 while the group settled, stepped back by one UI to 59,135 with the first word after the relock. The specification lets a position step back at a relock and takes the negative distance as a very large unsigned one. A distance or timeout of the sequencer across that step is therefore the likely place, but the cause has not been traced and it is not known whether the design or the model is wrong. The same seed passed under the team simulator, whose random draws differ. Seeds 1000 and 1008, which failed under Verilator on an earlier mix, pass under the optimized Verilator build with their named lines, and `top_regress_drop_3004` passes under the team simulator with the fixed model. Every counter was reached under both simulators except the overflow in SEARCH, which cannot occur. |
 | Dictionary relocation proof | Bounded, not complete: 24 cycles from reset on a table of 4 entries a half with at most 4 moves, with commands to one table. The unbounded engine had not passed frame 4 after 10 minutes. |
@@ -134,14 +133,19 @@ the sequencer and every unit were measured on commit 19fd911, the trigger-only b
 before the last sequencer status register and the FIFO depth parameter were merged, and figures
 marked "earlier RTL" come from before this version's changes.
 
-The 4-lane build is past 40,000 cells and does not route whole, so it is laid out unit by unit,
-every unit from the configuration in `syn/pnr/config.mk` and the constraints in
-`syn/pnr/pho_trig.sdc`. The units are the deskew (`deskew`), the group matchers (`group`), the
-dictionary with its insert engine (`dict`, on the die of the 4-lane build), the insert engine alone
-(`dict-insert`), the capture buffer with its DMA (`capture`) and the sequencer (`seq`). A unit takes
-the parameters of its own text, so the deskew, group matchers and capture buffer have 16 lanes. The
-lane ingress, lane matchers, event merge, register file, trigger I/O and reset synchronizer have no
-layout of their own, and their synthesis alone has not been run, so their sizes are not measured.
+The 4-lane build is past 40,000 cells and does not route whole, so it is laid out by parts. The
+parts are the eleven blocks that `synth-4lane` keeps for the equivalence proof (`EQ_BLOCKS` in
+`syn/units.mk`), each cut from the 4-lane netlist as `make equiv` cuts it, so every part has the
+size it has in the 4-lane build. Every part is laid out from the configuration in
+`syn/pnr/config.mk` and the constraints in `syn/pnr/pho_trig.sdc`: the clock on `clk` at 1739 ps,
+and on every other port an input or output delay of 0 ps (minimum) and 348 ps (maximum, a fifth of
+the period). The reset synchronizer's `rst_n` is cut as an asynchronous input, and every other part
+times its synchronized `rst_n` for recovery and removal. A part's own floorplan settings are given
+only where its size or macros need them: the register file and the event merge have cores sized by
+their ports, the dictionary keeps the die of the whole build with its register files placed by
+`syn/pnr/macro_place.tcl`, and the reset synchronizer has a fixed core. The capture buffer's macros
+are placed by the flow's macro placer. The top module of the 4-lane netlist holds only the
+instances of the blocks, with four instances of the lane ingress.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -156,16 +160,12 @@ layout of their own, and their synthesis alone has not been run, so their sizes 
 | Setup slack, default build | 0 ps or more | before repair -188.1 ps (TNS -156,620.9 ps), missed in the deskew unit (`u_deskew.g_group[3].u_group_ctrl.check_q` to `u_deskew.g_lane[4].u_fifo.storage_q[7][15]`, see Known issues); layout estimate met with 6 ps to spare (commit 19fd911) | `make synth` |
 | Size, default build | none | 997,153 cells, 123,614 registers (38,940 with reset, 84,674 without), 2 tie cells, 219,737.5 µm²; 5.9 minutes and 6.8 GB (commit 19fd911) | `make synth` |
 | Reset flops | reset only what must be | default build 38,940 of 123,614 registers, 4-lane build 21,947 of 92,090 (commit 19fd911); the earlier RTL held about 83,000 reset flops in the default build, and its 4-lane floorplan about 85,000 tie cells for their set pins | `make synth`, `synth-4lane` |
-| Layout of the 4-lane build | routed, no DRC, no negative slack | not routed (missed). Third run, on the tree of commit 19fd911 from its own `synth-4lane` netlist (593,135 cells): the router left 136 violations (105 on M4, 13 on M5, 9 on V5, 8 on V4, 1 on V6; 61 metal spacing, 37 end of line, 18 cut spacing, 15 shorts), 134 of them at the pin edges of MY register files, after 95,946 in the first pass and 7,564 in the sixth. At global route it met setup at WC with 94.2 ps to spare and no TNS and hold with 1.6 ps, at 49.7% utilization with 801,154 cells and 101 macros, and an overflow of 808 tracks after the repairs of that step (1,108 before them, 909 of those on M6). It took 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, after 4.4 minutes of synthesis. The final steps did not run, so there is no routed timing. Earlier runs left 6,541 violations (second run of this RTL, M5 tracks inside the MY pins), 24,824 (first run of this RTL) and 8,216 (an earlier tree, with the register files packed in the lower left) | `make pnr` |
-| Layout of the dictionary alone, on the 4-lane die | routed, no DRC, no negative slack | met with the channels between register file pairs widened to ten stripe periods (commit f15523e): every net routed with 0 routing DRC, setup at WC +63.8 ps (TNS 0), hold at BC +2.4 ps; 72,801 cells with taps, 96 macros, 7,089 tie cells, core 278,512 µm² at 12.1% utilization; 15.1 minutes, 2.0 GB. The first run, at seven periods as in the 4-lane build (commit 11b00fa), was not routed: the router left 1,957 violations after four rounds (453 V4 cut spacings, 284 M4 spacings, 417 end-of-line rules on M4 and M5, 64 M4 shorts), nearly all at the pin edges of the register files facing the busiest channels, after 14.2 minutes at 2.0 GB | `make pnr-unit-dict` |
-| Layout of the capture unit alone | routed, no DRC, no negative slack | met with a wide, low core for its 16 buffer macros in one row (commit f435d3d): every net routed with 0 routing DRC, setup at WC +429.4 ps (TNS 0), hold at BC +6.5 ps after the hold repair (3,413 hold buffers at global route); 45,797 cells with taps, 16 macros, 148 tie cells, core 138,669 µm² at 41.3% utilization; 3.8 minutes, 0.9 GB. The first run on the square core (commit 5991ade) stopped at macro placement, because the row of 16 macros is wider than that core. Earlier RTL: hold at BC -54.9 ps before the hold repair existed | `make pnr-unit-capture` |
-| Layout of the insert engine alone | routed, no DRC, no negative slack | met with a core of 25% utilization and aspect 0.7 for its four pairs of table stacks (commit cf497bd): every net routed with 0 routing DRC, setup at WC +530.3 ps (TNS 0), hold at BC +19.3 ps; 17,211 cells with taps, 16 macros, 114 tie cells, core 29,076 µm² at 26.2% utilization; 3.0 minutes, 0.5 GB. The first run on the square core stopped at macro placement, because the pairs are wider than that core | `make pnr-unit-dict-insert` |
-| Layout of the group matchers, deskew and sequencer alone | routed, no DRC, no negative slack | not finished. The group matchers' layout (commit 47ec053) reached global route with 154,346 cells at 57.4% standard cell utilization, setup +215.2 ps and hold +0.05 ps, and was stopped for time during the detailed route, whose first round left 41,881 violations. The deskew and sequencer were not laid out, because the runs above waited most of their time for the machine's shared slot for jobs of 2 to 5 GB. Their synthesis alone on this version's RTL gives the layout estimates of 105,227 cells for the group matchers and 170,606 for the deskew (the RTL of commit 19fd911, unchanged on this branch), and 339,031 for the sequencer before its status register | `make pnr-unit-group`, `pnr-unit-deskew`, `pnr-unit-seq` |
-| Equivalence, units alone | complete proof | dictionary with insert engine proved equal to its RTL in 13.8 s at 0.7 GB, insert engine alone in 6.4 s at 0.5 GB and capture in 4.5 s at 0.3 GB, each as the second half of its routed proof below; deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911), where on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
+| Layout of the 4-lane build in one piece | routed, no DRC, no negative slack | not routed (missed). Best run on commit 19fd911: the router left 136 violations, 134 of them at the pin edges of MY register files, after 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, with 801,154 cells and 101 macros at 49.7% utilization; at global route it met setup at WC with 94.2 ps to spare and hold with 1.6 ps | `make pnr` before the layout by parts |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | missed: 9 of 11 parts met every target. Every part routed with 0 DRC violations. The sequencer misses setup at WC by 22.98 ps and hold at BC by 4.37 ps, and the dictionary misses hold at BC by 4.27 ps (see Known issues). The sequencer took 84.3 minutes at a peak of 6.1 GB, every other part 14 minutes or less at 2.0 GB or less, two parts side by side with 2 cores each on a loaded machine (table below, commit 270342e) | `make pnr` |
+| Equivalence, units alone | complete proof | dictionary with insert engine proved equal to its RTL in 13.8 s at 0.7 GB, insert engine alone in 6.4 s at 0.5 GB and capture in 4.5 s at 0.3 GB; deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911), where on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 29.7 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 15.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone), then the group matchers in 4.5 minutes and the deskew unit in 2.2 minutes (commit 19fd911) | `make equiv` |
-| Equivalence, routed netlist | complete proof | 4-lane not run, because the layout did not route. Dictionary alone proved: its routed netlist equal to its synthesized netlist register by register (4,273 registers paired, none left) in 2.6 s at 0.2 GB, and that netlist equal to its RTL in 13.8 s at 0.7 GB with its 96 macros compared at their pins (commit 56906fd). Insert engine alone proved: 3,073 registers paired, none left, in 1.2 s at 0.2 GB, and its netlist equal to its RTL in 6.4 s at 0.5 GB with its 16 macros compared at their pins (commit cf497bd). Capture unit alone proved: 2,552 registers paired, none left, in 1.3 s at 0.2 GB, and its netlist equal to its RTL in 4.5 s at 0.3 GB (commit cabd8f6) | `make equiv-routed`, `equiv-routed-unit-dict`, `equiv-routed-unit-dict-insert`, `equiv-routed-unit-capture` |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 2.1 minutes at 1.7 GB on a loaded machine (commit 19fd911) | `make gls-synth` |
-| Gate level, routed 4-lane netlist | smoke and capture tests pass from unknown values | not run, because the layout did not route | `make gls` |
+| Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (88,923 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL; the longest is the sequencer's proof against the RTL, 18.7 minutes at a peak of 3.0 GB over the checker's processes (table above, commit 270342e) | `make equiv-routed` |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 (commit 62f8d1c) | `make gls-synth` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
 | Mutants | every active row killed | 46 rows; every active row killed, and M011, M012, M015 and M028 proved equivalent without bound; none waived. M004, M006, M007, M014 and M025 left the table because the reset lines they changed are gone, and M055 and M056 were drawn for the merge and the capture buffer | `make mutants-ci` |
 | Dictionary placement at 40% occupancy | 99% or more per table | earlier RTL: 205 of 205 placed in the 16, 32 and 64-bit tables, 204 of 205 (99.5%) in the 48-bit table | `make dict-placement` |
@@ -180,6 +180,22 @@ layout of their own, and their synthesis alone has not been run, so their sizes 
 | Random regression, team simulator | every seed passes, every counter reached | 199 of 200 seeds passed (1000 to 1199), seed 1071 failed on a model error fixed since; every counter reached (see below); 118.7 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
 | Random regression, optimized Verilator build | every seed passes, every counter reached | stopped after 97 of 200 seeds (1000 to 1095 and 1097), 96 passed and seed 1078 failed (see Known issues); every counter reached (see below); 75.8 minutes with 3 jobs on a loaded machine (commit 0a7c99b) | `make regress` |
 | Optimized Verilator build of the top-level testbench | none | 16.0 minutes with 3 build jobs, a peak of 3.3 GB over its processes and 1.2 GB in the largest compile; the testbench class, which the compiler wrapper leaves at -O2, took about 13 minutes alone (commit 0a7c99b) | `make regress` |
+
+The figures of `make pnr` per part and of the two proofs of `make equiv-routed` for each part are these, all on commit 270342e. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
+
+| Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `pho_seq_top` | 488,738 | 0 | 54.1% | yes | 0 | -22.98 ps | -4.37 ps | 84.3 min | 6.10 GB | proved, 59,473 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 13 s at 1.5 GB | proved, 18.7 min at 3.0 GB |
+| `pho_lane_match_array` | 94,124 | 0 | 58.0% | yes | 0 | +120.59 ps | +7.99 ps | 13.8 min | 1.42 GB | proved, 3,585 registers paired, none unpaired, 19 s at 0.3 GB | proved, 1.5 min at 0.8 GB |
+| `pho_deskew_top` | 58,186 | 0 | 53.1% | yes | 0 | +88.38 ps | +6.36 ps | 7.4 min | 0.93 GB | proved, 5,968 registers paired, none unpaired, 22 s at 0.3 GB | proved, 3.4 min at 0.7 GB |
+| `pho_regs` | 57,209 | 0 | 12.0% | yes | 0 | +180.42 ps | +14.18 ps | 9.3 min | 1.20 GB | proved, 6,739 registers paired, none unpaired, 7 s at 0.3 GB | proved, 29 s at 0.7 GB |
+| `pho_group_match_top` | 45,829 | 0 | 59.0% | yes | 0 | +480.41 ps | +10.92 ps | 4.6 min | 0.83 GB | proved, 2,637 registers paired, none unpaired, 3 s at 0.3 GB | proved, 2.1 min at 1.2 GB |
+| `pho_dict_top` | 72,409 | 96 | 12.1% | yes | 0 | +102.46 ps | -4.27 ps | 12.4 min | 1.97 GB | proved, 4,273 registers paired, none unpaired, 9 s at 0.2 GB | proved, 1.1 min at 0.7 GB |
+| `pho_event_merge` | 36,416 | 0 | 37.3% | yes | 0 | +303.99 ps | +4.87 ps | 5.9 min | 0.56 GB | proved, 4,348 registers paired, none unpaired, 9 s at 0.2 GB | proved, 1.3 min at 0.6 GB |
+| `pho_capture_top` | 15,252 | 5 | 46.5% | yes | 0 | +544.55 ps | +5.68 ps | 3.5 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 2 s at 0.1 GB | proved, 5 s at 0.5 GB |
+| `pho_trig_io` | 4,643 | 0 | 67.8% | yes | 0 | +796.64 ps | +10.39 ps | 1.1 min | 0.39 GB | proved, 499 registers paired, none unpaired, 2 s at 0.2 GB | proved, 2 s at 0.2 GB |
+| `pho_lane_ingress` | 402 | 0 | 63.4% | yes | 0 | +1026.21 ps | +11.67 ps | 2.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, 6 s at 0.1 GB | proved, 6 s at 0.1 GB |
+| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1224.59 ps | +11.55 ps | 5.3 min | 0.37 GB | proved, 2 registers paired, none unpaired, 6 s at 0.1 GB | proved, 5 s at 0.1 GB |
 
 The line and branch figures of `make coverage` per unit, measured on commit 6f00fb9 with every test
 of `dv/*/tests.list` (default, 4-lane and trigger-only top-level testbenches and the unit benches), are
