@@ -108,7 +108,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | 4-lane layout | Not routed as one layout, which stays a miss. The best of its three runs (commit 19fd911, 593,135 cells and 101 macros) left 136 router violations at the pin edges of the dictionary's register files, after 130 minutes to the end of the detailed route (see Measured results). The build is therefore laid out by parts (next row) |
 | Layout unit by unit | Nine of the eleven parts met every target in `make pnr` (commit 270342e), and two miss. The sequencer is routed with no DRC violation but misses setup at WC by 22.98 ps (TNS -27.95 ps) and hold at BC by 4.37 ps (TNS -124.31 ps). Its worst setup path runs from the input port `merge_seq_events_s8[203]` through six buffers and inverters of fan-out 8, 1, 8, 5, 7 and 9, then 15 cells of `u_cond` with one net of 14 loads, and then 13 hold buffers (375 ps) to `u_cond/cond_entry_cond_s9[170]`, 34 cells in all. The hold buffers are there because every input is held for 0 ps at its port while the flops are clocked about 350 ps later through a tree of 59,473 sinks, so the shortest input paths into the same endpoints need that delay. Its worst hold path is one inverter from `u_entry/entry_top_fresh_count_s12[471]` to `fresh_count_s13[471]`, whose capture clock arrives 20 ps after the launch clock. The dictionary is routed with no DRC violation and meets setup at WC with 102.46 ps to spare, but misses hold at BC by 4.27 ps, from a write register of a lookup table (`write_entry_q[4]` of table 0, port 0) through one inverter to the write data pin of a register file of port 3 (`wdata_in[4]`), whose library hold time is 50 ps. The hold repair at global route left that path 0.04 ps, and the extracted wires of the final report took the rest. Every part is timed alone, with a fifth of the period outside each port, so the paths between parts are not timed together |
 | Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
-| Equivalence of the 4-lane netlist | Every routed part is proved equal to the part that its layout read, register by register, and that part equal to the RTL. The sequencer's floorplan removes 3,038 registers that nothing reads, stages behind the kept module borders whose outputs the 4-lane build leaves open, so 3,038 registers of its synthesized part are unpaired, and the proof passes because no compared point depends on them. Every proof ran through the two targets of `make equiv-routed` for its part, one part at a time, on commit 270342e. The top's own logic holds only the instances of the blocks, and its proof with the blocks as black boxes (`equiv-top`) was not run again. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was proved on this version in 2.3 minutes |
+| Equivalence of the 4-lane netlist | Every routed part is proved equal to the part that its layout read, register by register, and that part equal to the RTL. The sequencer's floorplan removes 3,038 registers that nothing reads, stages behind the kept module borders whose outputs the 4-lane build leaves open, so 3,038 registers of its synthesized part are unpaired, and the proof passes because no compared point depends on them. `make equiv-routed` passed on commit 270342e. The top's own logic holds only the instances of the blocks, and its proof with the blocks as black boxes (`equiv-top`) was not run again. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was proved on this version in 2.3 minutes |
 | Gate-level simulation | `make gls-synth` passed on the synthesized 4-lane netlist. The layout is made by parts, so no routed whole netlist exists and there is no gate-level run after layout. The routed parts are covered by their equivalence proofs (`make equiv-routed`). The target runs two tests of the top without timing |
 | Capture cover bin at the wrap | The cover point `cg_capture_trigger.cp_short_at_wrap` counts entry positions from every entry written since reset, not the RAM index, which every arm and rearm starts at 0. Its bin `first_after_wrap` was therefore reached by triggers at RAM index 2,015 (`top_capture_wrap`), and `wrap_in_window` (a capture with fewer than D entries before its trigger that wraps the RAM) cannot occur and is listed as unreachable in `doc/test_plan.rst`. Trigger entries at RAM indices 2,047 and 0 are placed by `top_capture_ram_wrap`, whose data is not in the coverage figures, which were measured before it was added (commit 6f00fb9). |
 | Regression | `make regress` ran once on commit 0a7c99b, in two parts so that the optimized Verilator model could build alone under a lock. The team simulator ran all 200 seeds, and the Verilator part was stopped after 97 seeds for lack of time (see Measured results). Seed 1071 failed under the team simulator because the model was wrong. A lane overflowed in the last settle cycle (t_end) while another lane was stopped, and the design took the first lane's skew of that t_end as its lead, so the timestamps of the following search were 392 UI below the model's. The specification updates the skew report at each t_end whether the attempt passed or failed, and the model now measures the skews at t_end also when an overflow ends the attempt there. The specification does not name this case, and the test plan's row of the skew clamp notes it. With the fixed model `top_regress_1071` passes under the team simulator, and it has not been run under Verilator, which needs a new optimized build. Seed 1078 failed under Verilator with a trigger of output 0 at edge 74152 that the model did not expect (`top_regress_1078`, listed in `dv/known_issues.list`). Its event falls in the first LOCKED cycle of a group that was held lost and then realigned. The seed fails the same way under the `make test` build of Verilator. A trace of the event merge shows that the completion at offset 17 of that first word comes from no lane, group or dictionary hit of group 0, and that the group's base UI, which had reached 59,136 while the group settled, stepped back by one UI to 59,135 with the first word after the relock. The specification lets a position step back at a relock and takes the negative distance as a very large unsigned one. A distance or timeout of the sequencer across that step is therefore the likely place, but the cause has not been traced and it is not known whether the design or the model is wrong. The same seed passed under the team simulator, whose random draws differ. Seeds 1000 and 1008, which failed under Verilator on an earlier mix, pass under the optimized Verilator build with their named lines, and `top_regress_drop_3004` passes under the team simulator with the fixed model. Every counter was reached under both simulators except the overflow in SEARCH, which cannot occur. |
@@ -164,7 +164,7 @@ instances of the blocks, with four instances of the lane ingress.
 | Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | missed: 9 of 11 parts met every target. Every part routed with 0 DRC violations. The sequencer misses setup at WC by 22.98 ps and hold at BC by 4.37 ps, and the dictionary misses hold at BC by 4.27 ps (see Known issues). The sequencer took 84.3 minutes at a peak of 6.1 GB, every other part 14 minutes or less at 2.0 GB or less, two parts side by side with 2 cores each on a loaded machine (table below, commit 270342e) | `make pnr` |
 | Equivalence, units alone | complete proof | dictionary with insert engine proved equal to its RTL in 13.8 s at 0.7 GB, insert engine alone in 6.4 s at 0.5 GB and capture in 4.5 s at 0.3 GB; deskew (16 lanes) proved equal to its RTL with no freedom for X in 2.3 minutes at a peak of 3.0 GB over the checker's processes (2.7 GB the largest alone), with 2 threads (commit 19fd911), where on earlier RTL it had stopped undecided after 14 minutes on a loaded machine | `make equiv-unit-capture`, `equiv-unit-dict`, `equiv-unit-dict-insert`, `equiv-unit-deskew` |
 | Equivalence, 4-lane synthesized netlist | complete proof | all 12 parts proved equal to the RTL with no freedom for X (the top with the blocks as black boxes, and the 11 blocks), in 29.7 minutes with 2 threads on a loaded machine; the longest part is the sequencer, 15.4 minutes at a peak of 3.1 GB over the checker's processes (2.3 GB the largest alone), then the group matchers in 4.5 minutes and the deskew unit in 2.2 minutes (commit 19fd911) | `make equiv` |
-| Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (88,923 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL; the longest is the sequencer's proof against the RTL, 18.7 minutes at a peak of 3.0 GB over the checker's processes (table above, commit 270342e) | `make equiv-routed` |
+| Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (88,923 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 6.8 minutes; the longest is the sequencer's proof against the RTL, 3.7 minutes at a peak of 3.0 GB over the checker's processes (table above, commit 270342e) | `make equiv-routed` |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 (commit 62f8d1c) | `make gls-synth` |
 | Formal proofs | complete | complete: deskew FIFO (no kept word lost, doubled or overwritten, a drop exactly at the 17th unread word of a held group) by k-induction of depth 4 on a depth-4 instance; AXI4 write master by k-induction of depth 4, with 32 and with 4 bursts outstanding; APB4 slave and trigger output delay by property-directed reachability; merge stage delays by k-induction of depth 10; 32-bit counter saturation by k-induction of depth 2. Bounded: dictionary relocation, 24 cycles. Every planted fault caught, including a write on overflow, a clear before write and a counter that wraps. The rows were run on their own trees before the last merge, not in one run of the merged tree | `make formal` |
 | Mutants | every active row killed | 46 rows; every active row killed, and M011, M012, M015 and M028 proved equivalent without bound; none waived. M004, M006, M007, M014 and M025 left the table because the reset lines they changed are gone, and M055 and M056 were drawn for the merge and the capture buffer | `make mutants-ci` |
@@ -185,17 +185,17 @@ The figures of `make pnr` per part and of the two proofs of `make equiv-routed` 
 
 | Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pho_seq_top` | 488,738 | 0 | 54.1% | yes | 0 | -22.98 ps | -4.37 ps | 84.3 min | 6.10 GB | proved, 59,473 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 13 s at 1.5 GB | proved, 18.7 min at 3.0 GB |
-| `pho_lane_match_array` | 94,124 | 0 | 58.0% | yes | 0 | +120.59 ps | +7.99 ps | 13.8 min | 1.42 GB | proved, 3,585 registers paired, none unpaired, 19 s at 0.3 GB | proved, 1.5 min at 0.8 GB |
-| `pho_deskew_top` | 58,186 | 0 | 53.1% | yes | 0 | +88.38 ps | +6.36 ps | 7.4 min | 0.93 GB | proved, 5,968 registers paired, none unpaired, 22 s at 0.3 GB | proved, 3.4 min at 0.7 GB |
-| `pho_regs` | 57,209 | 0 | 12.0% | yes | 0 | +180.42 ps | +14.18 ps | 9.3 min | 1.20 GB | proved, 6,739 registers paired, none unpaired, 7 s at 0.3 GB | proved, 29 s at 0.7 GB |
-| `pho_group_match_top` | 45,829 | 0 | 59.0% | yes | 0 | +480.41 ps | +10.92 ps | 4.6 min | 0.83 GB | proved, 2,637 registers paired, none unpaired, 3 s at 0.3 GB | proved, 2.1 min at 1.2 GB |
-| `pho_dict_top` | 72,409 | 96 | 12.1% | yes | 0 | +102.46 ps | -4.27 ps | 12.4 min | 1.97 GB | proved, 4,273 registers paired, none unpaired, 9 s at 0.2 GB | proved, 1.1 min at 0.7 GB |
-| `pho_event_merge` | 36,416 | 0 | 37.3% | yes | 0 | +303.99 ps | +4.87 ps | 5.9 min | 0.56 GB | proved, 4,348 registers paired, none unpaired, 9 s at 0.2 GB | proved, 1.3 min at 0.6 GB |
-| `pho_capture_top` | 15,252 | 5 | 46.5% | yes | 0 | +544.55 ps | +5.68 ps | 3.5 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 2 s at 0.1 GB | proved, 5 s at 0.5 GB |
-| `pho_trig_io` | 4,643 | 0 | 67.8% | yes | 0 | +796.64 ps | +10.39 ps | 1.1 min | 0.39 GB | proved, 499 registers paired, none unpaired, 2 s at 0.2 GB | proved, 2 s at 0.2 GB |
-| `pho_lane_ingress` | 402 | 0 | 63.4% | yes | 0 | +1026.21 ps | +11.67 ps | 2.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, 6 s at 0.1 GB | proved, 6 s at 0.1 GB |
-| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1224.59 ps | +11.55 ps | 5.3 min | 0.37 GB | proved, 2 registers paired, none unpaired, 6 s at 0.1 GB | proved, 5 s at 0.1 GB |
+| `pho_seq_top` | 488,738 | 0 | 54.1% | yes | 0 | -22.98 ps | -4.37 ps | 84.3 min | 6.10 GB | proved, 59,473 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 12 s at 1.4 GB | proved, 3.7 min at 3.0 GB |
+| `pho_lane_match_array` | 94,124 | 0 | 58.0% | yes | 0 | +120.59 ps | +7.99 ps | 13.8 min | 1.42 GB | proved, 3,585 registers paired, none unpaired, 2 s at 0.3 GB | proved, 23 s at 0.8 GB |
+| `pho_deskew_top` | 58,186 | 0 | 53.1% | yes | 0 | +88.38 ps | +6.36 ps | 7.4 min | 0.93 GB | proved, 5,968 registers paired, none unpaired, 3 s at 0.3 GB | proved, 32 s at 0.8 GB |
+| `pho_regs` | 57,209 | 0 | 12.0% | yes | 0 | +180.42 ps | +14.18 ps | 9.3 min | 1.20 GB | proved, 6,739 registers paired, none unpaired, 2 s at 0.3 GB | proved, 14 s at 0.7 GB |
+| `pho_group_match_top` | 45,829 | 0 | 59.0% | yes | 0 | +480.41 ps | +10.92 ps | 4.6 min | 0.83 GB | proved, 2,637 registers paired, none unpaired, 1 s at 0.3 GB | proved, 48 s at 1.1 GB |
+| `pho_dict_top` | 72,409 | 96 | 12.1% | yes | 0 | +102.46 ps | -4.27 ps | 12.4 min | 1.97 GB | proved, 4,273 registers paired, none unpaired, 2 s at 0.2 GB | proved, 16 s at 0.7 GB |
+| `pho_event_merge` | 36,416 | 0 | 37.3% | yes | 0 | +303.99 ps | +4.87 ps | 5.9 min | 0.56 GB | proved, 4,348 registers paired, none unpaired, 1 s at 0.2 GB | proved, 11 s at 0.6 GB |
+| `pho_capture_top` | 15,252 | 5 | 46.5% | yes | 0 | +544.55 ps | +5.68 ps | 3.5 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 1 s at 0.1 GB | proved, 4 s at 0.5 GB |
+| `pho_trig_io` | 4,643 | 0 | 67.8% | yes | 0 | +796.64 ps | +10.39 ps | 1.1 min | 0.39 GB | proved, 499 registers paired, none unpaired, 1 s at 0.1 GB | proved, 1 s at 0.2 GB |
+| `pho_lane_ingress` | 402 | 0 | 63.4% | yes | 0 | +1026.21 ps | +11.67 ps | 2.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, under 1 s at 0.1 GB | proved, 1 s at 0.1 GB |
+| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1224.59 ps | +11.55 ps | 5.3 min | 0.37 GB | proved, 2 registers paired, none unpaired, under 1 s at 0.1 GB | proved, under 1 s at 0.1 GB |
 
 The line and branch figures of `make coverage` per unit, measured on commit 6f00fb9 with every test
 of `dv/*/tests.list` (default, 4-lane and trigger-only top-level testbenches and the unit benches), are
