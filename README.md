@@ -106,7 +106,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | 4-lane layout | Not routed as one layout, which stays a miss. The best of its three runs (commit 19fd911, 593,135 cells and 101 macros) left 136 router violations at the pin edges of the dictionary's register files, after 130 minutes to the end of the detailed route (see Measured results). The build is therefore laid out by parts (next row) |
-| Layout unit by unit | Nine of the eleven parts met every target in `make pnr` (commit 270342e), and two miss. The sequencer is routed with no DRC violation but misses setup at WC by 22.98 ps (TNS -27.95 ps) and hold at BC by 4.37 ps (TNS -124.31 ps). Its worst setup path runs from the input port `merge_seq_events_s8[203]` through six buffers and inverters of fan-out 8, 1, 8, 5, 7 and 9, then 15 cells of `u_cond` with one net of 14 loads, and then 13 hold buffers (375 ps) to `u_cond/cond_entry_cond_s9[170]`, 34 cells in all. The hold buffers are there because every input is held for 0 ps at its port while the flops are clocked about 350 ps later through a tree of 59,473 sinks, so the shortest input paths into the same endpoints need that delay. Its worst hold path is one inverter from `u_entry/entry_top_fresh_count_s12[471]` to `fresh_count_s13[471]`, whose capture clock arrives 20 ps after the launch clock. The dictionary is routed with no DRC violation and meets setup at WC with 102.46 ps to spare, but misses hold at BC by 4.27 ps, from a write register of a lookup table (`write_entry_q[4]` of table 0, port 0) through one inverter to the write data pin of a register file of port 3 (`wdata_in[4]`), whose library hold time is 50 ps. The hold repair at global route left that path 0.04 ps, and the extracted wires of the final report took the rest. Every part is timed alone, with a fifth of the period outside each port, so the paths between parts are not timed together |
+| Layout unit by unit | Nine of the eleven parts met every target in `make pnr` (commit 270342e), and two miss. The sequencer is routed with no DRC violation but misses setup at WC by 22.98 ps (TNS -27.95 ps) and hold at BC by 4.37 ps (TNS -124.31 ps). Its worst setup path runs from the input port `merge_seq_events_s8[203]` through six buffers and inverters of fan-out 8, 1, 8, 5, 7 and 9, then 15 cells of `u_cond` with one net of 14 loads, and then 13 hold buffers (375 ps) to `u_cond/cond_entry_cond_s9[170]`, 34 cells in all. The hold buffers are there because every input is held for 0 ps at its port while the flops are clocked about 350 ps later through a tree of 59,473 sinks, so the shortest input paths into the same endpoints need that delay. Its worst hold path is one inverter from `u_entry/entry_top_fresh_count_s12[471]` to `fresh_count_s13[471]`, whose capture clock arrives 20 ps after the launch clock. The dictionary is routed with no DRC violation and meets setup at WC with 102.46 ps to spare, but misses hold at BC by 4.27 ps, from a write register of a lookup table (`write_entry_q[4]` of table 0, port 0) through one inverter to the write data pin of a register file of port 3 (`wdata_in[4]`), whose library hold time is 50 ps. The hold repair at global route left the part a worst hold slack of 0.04 ps, and the extracted wires of the final report took the rest. Every part is timed alone, with a fifth of the period outside each port, so the paths between parts are not timed together |
 | Timing before repair, whole builds | The 4-lane build misses by 996.8 ps before repair, on configuration nets of 124 and 137 loads driven by single inverters, from the register file (`regs_deskew_group_cfg`) into the deskew setup (`cfg_group_reach_one`), 17 cells deep. All 500 worst endpoints are in that setup. Synthesis leaves them unbuffered because this build keeps the units as blocks for the equivalence proof. The trigger-only build, not synthesized again on this version, missed by 88.4 ps in the sequencer loop, through an inverter that drives 27 loads. The default build misses by 188.1 ps before repair, in the deskew unit, from the check flag of a group (`u_group_ctrl.check_q`) to an entry of a lane FIFO (`u_fifo.storage_q`), 17 cells deep through nets of 43, 38, 33 and 32 loads, and all 500 worst endpoints are in the deskew unit. The deskew unit synthesized alone meets the clock with 14.8 ps to spare. The layout estimate meets the clock in all three (see Measured results). |
 | Equivalence of the 4-lane netlist | Every routed part is proved equal to the part that its layout read, register by register, and that part equal to the RTL. The sequencer's floorplan removes 3,038 registers that nothing reads, stages behind the kept module borders whose outputs the 4-lane build leaves open, so 3,038 registers of its synthesized part are unpaired, and the proof passes because no compared point depends on them. `make equiv-routed` passed on commit 270342e. The top's own logic holds only the instances of the blocks, and its proof with the blocks as black boxes (`equiv-top`) was not run again. The whole synthesized netlist in one run (`equiv-synth`) ran out of its one-hour budget on an earlier netlist and has not been run since. The deskew unit alone (`equiv-unit-deskew`, 16 lanes) was proved on this version in 2.3 minutes |
 | Gate-level simulation | `make gls-synth` passed on the synthesized 4-lane netlist. The layout is made by parts, so no routed whole netlist exists and there is no gate-level run after layout. The routed parts are covered by their equivalence proofs (`make equiv-routed`). The target runs two tests of the top without timing |
