@@ -9,23 +9,32 @@ EQCHECK_THREADS ?= 2
 EQCHECK_BUDGET_S ?= 3600
 
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
-PNR_WORK = $(abspath $(BUILD_DIR)/pnr)
-PNR_VARIANT = asap7/pho_trig_4lane/base
 NETLIST_SYNTH = $(abspath $(BUILD_DIR)/synth-4lane/$(TOP).v)
-NETLIST_ROUTED = $(PNR_WORK)/results/$(PNR_VARIANT)/6_final.v
 
-# $(1) work folder, $(2) netlist, $(3) top, $(4) name of the run
-pnr_flow = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+# $(1) work folder, $(2) netlist, $(3) top, $(4) name of the run. The flow's steps run one at a
+# time (-j1) also under make pnr with PNR_JOBS, because its Makefile makes some files as a side
+# effect of others and fails under parallel jobs.
+pnr_flow = $(MAKE) -j1 --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(1) FLOW_HOME=$(FLOW_HOME) \
   SYNTH_NETLIST_FILES=$(2) DESIGN_NAME=$(3) DESIGN_NICKNAME=$(4) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) YOSYS_EXE=$$(command -v yosys) NUM_CORES=$(PNR_CORES)
-PNR_FLOW = $(call pnr_flow,$(PNR_WORK),$(NETLIST_SYNTH),$(TOP),pho_trig_4lane)
 
 $(NETLIST_SYNTH):
 	$(MAKE) synth-4lane
 
+# every part is a block of EQ_BLOCKS cut from the 4-lane netlist, as the equivalence proof cuts it
+PART_DIR = $(abspath $(BUILD_DIR)/parts)
+part_netlist = $(PART_DIR)/$(1).v
+pnr_part_work = $(abspath $(BUILD_DIR)/pnr-part-$(1))
+pnr_part_results = $(call pnr_part_work,$(1))/results/asap7/$(1)/base
+
+$(PART_DIR)/%.v: $(NETLIST_SYNTH)
+	@mkdir -p $(PART_DIR)
+	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $@
+
 PNR_REPORT = $(PYTHON) syn/pnr/pnr_report.py --tie-cells "$(ASAP7_TIE_CELLS)"
 PNR_ROUTE_CHECK = $(PYTHON) syn/pnr/pnr_report.py --route-only
+PNR_TABLE = $(PYTHON) syn/pnr/pnr_report.py --table $(foreach part,$(PNR_PARTS),$(part)=$(call pnr_part_work,$(part)))
 
 # each part of a run is timed by time -v, whose records give the wall clock time and peak memory
 TIME_V ?= /usr/bin/time -v
@@ -34,43 +43,39 @@ TIME_V ?= /usr/bin/time -v
 # the final steps run only when the router left no violation. The flow's route step itself fails
 # when violations leave nets open. The check ends in one line naming the count (exit 1), and the
 # tail of the log is shown only when it found no count or the step failed for another reason.
+# The flow's copy of the netlist counts as out of date on every call, so the second call names it
+# with -o, or it would lay out the part again from the start.
+pnr_kept = $(foreach file,1_2_yosys.v 1_2_yosys.sdc,-o $(1)/results/asap7/$(2)/base/$(file))
+
 define pnr_run
 	$(TIME_V) -o $(1)/time_route.txt $(2) 5_2_route >> $(1)/flow.log 2>&1 || \
 	  { $(PNR_ROUTE_CHECK) --time $(1)/time_route.txt $(1) asap7/$(3)/base; \
 	    [ $$? -eq 1 ] || { tail -40 $(1)/flow.log; echo "pnr: the flow failed before or in the detailed route, see $(1)/flow.log"; }; \
 	    exit 1; }
 	@$(PNR_ROUTE_CHECK) --time $(1)/time_route.txt $(1) asap7/$(3)/base
-	$(TIME_V) -o $(1)/time_finish.txt $(2) finish >> $(1)/flow.log 2>&1 || \
+	$(TIME_V) -o $(1)/time_finish.txt $(2) $(call pnr_kept,$(1),$(3)) finish >> $(1)/flow.log 2>&1 || \
 	  { tail -40 $(1)/flow.log; cat $(1)/time_finish.txt; exit 1; }
 	$(PNR_REPORT) --time $(1)/time_route.txt --time $(1)/time_finish.txt $(1) asap7/$(3)/base
 endef
 
-# layout: the whole flow runs anew on each call, from the netlist of synth-4lane
-pnr: asap7-platform $(NETLIST_SYNTH)
+# one part, anew on each call
+pnr-part-%: asap7-platform $(PART_DIR)/%.v
+	@test -n "$(filter $*,$(PNR_PARTS))" || { echo "pnr-part-$*: $* is not in PNR_PARTS"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not on PATH"; exit 1; }
-	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	@echo "pnr: $(PNR_CORES) cores, log $(PNR_WORK)/flow.log"
-	$(call pnr_run,$(PNR_WORK),$(PNR_FLOW),pho_trig_4lane)
+	rm -rf $(call pnr_part_work,$*) && mkdir -p $(call pnr_part_work,$*)
+	@echo "pnr-part-$*: $(PNR_CORES) cores, log $(call pnr_part_work,$*)/flow.log"
+	$(call pnr_run,$(call pnr_part_work,$*),$(call pnr_flow,$(call pnr_part_work,$*),$(call part_netlist,$*),$*,$*),$*)
 
-# goes on from the last finished step of the flow, with the netlist it already holds; the times
-# cover only the steps that ran again
-pnr-resume: asap7-platform
-	rm -f $(PNR_WORK)/time_route.txt $(PNR_WORK)/time_finish.txt
-	$(call pnr_run,$(PNR_WORK),$(PNR_FLOW) -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.v \
-	  -o $(PNR_WORK)/results/$(PNR_VARIANT)/1_2_yosys.sdc,pho_trig_4lane)
+# Every part is laid out, PNR_JOBS at a time in the order of PNR_PARTS, and the table of all parts
+# follows. A part that misses does not stop the others, and the table then fails.
+PNR_JOBS ?= 1
+pnr: asap7-platform $(NETLIST_SYNTH)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-part-,$(PNR_PARTS)) || true
+	@$(PNR_TABLE)
 
-# one unit alone from the same configuration and constraints, from the netlist of synth-<unit>
-pnr_unit_flow = $(call pnr_flow,$(abspath $(BUILD_DIR)/pnr-$(1)),$(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v),$(UNIT_TOP_$(1)),$(1))
-
-pnr-unit-%: asap7-platform
-	@test -f $(BUILD_DIR)/synth-$*/$(UNIT_TOP_$*).v || { echo "pnr-unit-$*: run make synth-$* first"; exit 1; }
-	rm -rf $(BUILD_DIR)/pnr-$* && mkdir -p $(BUILD_DIR)/pnr-$*
-	$(call pnr_run,$(abspath $(BUILD_DIR)/pnr-$*),$(call pnr_unit_flow,$*),$*)
-
-# figures of the last layout, without running it again
+# the table of the last layouts, without running them again
 pnr-report:
-	$(PNR_REPORT) $(foreach part,route finish,$(if $(wildcard $(PNR_WORK)/time_$(part).txt),--time \
-	  $(PNR_WORK)/time_$(part).txt)) $(PNR_WORK) $(PNR_VARIANT)
+	@$(PNR_TABLE)
 
 # equivalence: the RTL as gatesyn's word-level reference against each netlist, with the macros as
 # library cells compared at their pins and the synthesis stages as hints. golden_x is free, so the
@@ -149,12 +154,10 @@ endef
 EQ_SYNTH_DIR = $(abspath $(BUILD_DIR)/synth-4lane)
 eq_block_params = $(addprefix -G ,$(if $(filter $(1),$(EQ_BLOCKS_LANES)),$(PARAMS_4lane)))
 
-equiv-block-%: asap7-platform $(NETLIST_SYNTH)
+equiv-block-%: asap7-platform $(PART_DIR)/%.v
 	@test -n "$(filter $*,$(EQ_BLOCKS))" || { echo "equiv-block-$*: $* is not in EQ_BLOCKS"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$*,$(call eq_block_params,$*) -f $(FILELIST_4lane))
-	mkdir -p $(EQ_WORK)/parts
-	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $(EQ_WORK)/parts/$*.v
-	$(call run_eqcheck,block-$*,$*,$(EQ_WORK)/parts/$*.v,$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-$*)
+	$(call run_eqcheck,block-$*,$*,$(call part_netlist,$*),$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-$*)
 
 # The blocks' outputs are free inputs of the top's proof, so logic of the top that mixes them before
 # a macro pin may pulse in the netlist where the reference's word-level cell cannot. The design has
@@ -188,11 +191,11 @@ equiv-reference: asap7-platform
 equiv-synth: equiv-reference $(NETLIST_SYNTH)
 	$(call run_eqcheck,synth,$(TOP),$(NETLIST_SYNTH),$(dir $(NETLIST_SYNTH)),$(EQ_WORK)/ref)
 
-# The routed netlist is proved against the netlist that the layout read, register by register from
-# the first clock (mode strict), and that netlist against the RTL by parts. The layout keeps every
-# register and only resizes, buffers and rebuilds the logic between them. Against the word-level
-# reference the control rule found no partner of the reset synchronizer's flops, which the
-# synthesized netlist has, so the rule stays on here and checks the clock and reset trees.
+# Each routed part is proved against the part that the layout read, register by register from the
+# first clock (mode strict), and that part against the RTL by equiv-block-<module>. The layout keeps
+# every register and only resizes, buffers and rebuilds the logic between them. Against the
+# word-level reference the control rule found no partner of the reset synchronizer's flops, which
+# the synthesized netlist has, so the rule stays on here and checks the clock and reset trees.
 define layout_lines
 input_paths: ["net/synth.v", "net/routed.v"]
 verilog_design1_top: "$(1)"
@@ -224,39 +227,28 @@ define run_layout_proof
 	  % (r["paired"], r["unpaired"][0], r["unpaired"][1]))' $(EQ_WORK)/$(1)/report.json
 endef
 
-PNR_RESULTS = $(PNR_WORK)/results/$(PNR_VARIANT)
-pnr_unit_results = $(abspath $(BUILD_DIR)/pnr-$(1)/results/asap7/$(1)/base)
-unit_netlist = $(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v)
+equiv-layout-part-%: asap7-platform $(PART_DIR)/%.v
+	$(call run_layout_proof,layout-part-$*,$*,$(call pnr_part_results,$*),$(call part_netlist,$*))
 
-equiv-layout: asap7-platform
-	$(call run_layout_proof,layout,$(TOP),$(PNR_RESULTS),$(NETLIST_SYNTH))
-
-equiv-layout-unit-%: asap7-platform
-	$(call run_layout_proof,layout-unit-$*,$(UNIT_TOP_$*),$(call pnr_unit_results,$*),$(call unit_netlist,$*))
-
-# both halves run, and the target fails unless both are proved
+# every part runs both proofs, and the target fails unless all are proved
 equiv-routed:
-	@status=0; \
-	  $(MAKE) --no-print-directory equiv-layout || status=1; \
-	  $(MAKE) --no-print-directory equiv || status=1; \
-	  if [ $$status -ne 0 ]; then echo "equiv-routed: FAILED, the routed netlist is not proved equal to the RTL"; exit 1; fi
-	@echo "equiv-routed: the routed netlist is proved equal to the synthesized one, and that to the RTL by parts"
-
-equiv-routed-unit-%:
-	@status=0; \
-	  $(MAKE) --no-print-directory equiv-layout-unit-$* || status=1; \
-	  $(MAKE) --no-print-directory equiv-unit-$* || status=1; \
-	  if [ $$status -ne 0 ]; then echo "equiv-routed-unit-$*: FAILED, the routed unit is not proved equal to its RTL"; exit 1; fi
-	@echo "equiv-routed-unit-$*: the routed unit is proved equal to its synthesized netlist, and that to its RTL"
+	@status=0; for part in $(PNR_PARTS); do \
+	  $(MAKE) --no-print-directory equiv-layout-part-$$part || status=1; \
+	  $(MAKE) --no-print-directory equiv-block-$$part || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "equiv-routed: FAILED, not every routed part is proved equal to its RTL"; exit 1; fi
+	@echo "equiv-routed: all $(words $(PNR_PARTS)) routed parts are proved equal to their synthesized parts, and those to the RTL"
 
 # one unit alone, against the netlist of synth-<unit>
+unit_netlist = $(abspath $(BUILD_DIR)/synth-$(1)/$(UNIT_TOP_$(1)).v)
+
 equiv-unit-%: asap7-platform
 	@test -f $(call unit_netlist,$*) || { echo "equiv-unit-$*: run make synth-$* first"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$(UNIT_TOP_$*),$(UNIT_SOURCES_$*))
 	$(call run_eqcheck,unit-$*,$(UNIT_TOP_$*),$(call unit_netlist,$*),$(abspath $(BUILD_DIR)/synth-$*),$(EQ_WORK)/ref-$*)
 
-# gate-level simulation from unknown values with the platform's cell models and no timing, under the
-# 4-lane top testbench: gls takes the routed netlist of make pnr, gls-synth the synthesized one
+# gate-level simulation of the synthesized 4-lane netlist from unknown values, with the platform's
+# cell models and no timing, under the 4-lane top testbench
 POPPY_GLS_TESTS ?= smoke capture_bresp
 GLS_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
@@ -277,15 +269,10 @@ define run_gls
 	done; exit $$status
 endef
 
-gls: asap7-platform
-	@test -f $(NETLIST_ROUTED) || { echo "gls: no routed netlist $(NETLIST_ROUTED), run make pnr first"; exit 1; }
-	$(call run_gls,$(abspath $(BUILD_DIR)/gls),$(NETLIST_ROUTED))
-
 gls-synth: asap7-platform $(NETLIST_SYNTH)
 	@echo "gls-synth: the synthesized netlist, not the routed one"
 	$(call run_gls,$(abspath $(BUILD_DIR)/gls-synth),$(NETLIST_SYNTH))
 
 FLOW_TOOLS += $(LAYPNR) $(EQCHECK)
 
-.PHONY: pnr pnr-resume pnr-report equiv equiv-top equiv-reference equiv-synth equiv-layout equiv-routed gls \
-  gls-synth
+.PHONY: pnr pnr-report equiv equiv-top equiv-reference equiv-synth equiv-routed gls-synth
