@@ -96,13 +96,12 @@ fix now in the specification and the test or run that covers it.
      - The whole 4-lane block is laid out first. If it does not close, the
        layout runs unit by unit from one configuration and constraint file,
        and the README says which.
-     - ``make pnr`` (the whole 4-lane block reaches the detailed route with
-       setup and hold met at global route, but the router leaves violations
-       at the pins of the dictionary's register files, 136 in the last run),
-       then ``make pnr-unit-dict``, ``pnr-unit-dict-insert`` and
-       ``pnr-unit-capture`` (each routed with no violation and no negative
-       slack at either corner). The group matchers, deskew and sequencer are
-       not yet laid out alone.
+     - ``make pnr``, which lays out the eleven blocks of the 4-lane netlist
+       as parts after the whole block left 136 router violations at the pins
+       of the dictionary's register files. Every part routes with no
+       violation, and nine meet setup and hold at both corners. The sequencer
+       and the dictionary miss, as the README lists. ``make equiv-routed``
+       proves every routed part.
    * - 10
      - After a restart, the minimum distance was measured from the restart
        boundary, so an event early in the next word was dropped and a trigger
