@@ -114,7 +114,7 @@ the routed layout at WC. The RTL of commits c220ae3 and b46b368 is the same.
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, b46b368 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
 | Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci`, 8163ea9 |
-| CI on a clean clone | passes | passed, 628 checks and 0 failures (lint, elab, 582 test runs of 291 tests under the two simulators, 44 mutants) in 14.4 minutes on 8 cores with nothing else running; not run on 2 cores since these tests were added | `.ci/run`, 8163ea9 |
+| CI on a clean clone | passes | passed, 628 checks and 0 failures (lint, elab, 582 test runs of 291 tests under the two simulators, 44 mutants) in 14.4 minutes on 8 cores with nothing else running, and 105.6 minutes of processor time; not run on 2 cores since these tests were added | `.ci/run`, 8163ea9 |
 | Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, c220ae3 |
 | Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 7.3 minutes at 6.1 GB | `make synth`, c220ae3 |
 | Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, c220ae3 |
