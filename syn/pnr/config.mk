@@ -66,8 +66,8 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_DIR)data_pins_only.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
 
-# hold repair with a higher buffer cap after the clock tree
-export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
+# hold repaired with a few picoseconds to spare, so that routing cannot leave the last ones negative
+export HOLD_SLACK_MARGIN = 5
 
 # per-corner figures for the report script
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_figures.tcl
