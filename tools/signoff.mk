@@ -32,6 +32,9 @@ $(PART_DIR)/%.v: $(NETLIST_SYNTH)
 	@mkdir -p $(PART_DIR)
 	$(PYTHON) syn/netlist_part.py $(NETLIST_SYNTH) --block $* -o $@
 
+# kept after a layout, because the routed proofs compare each layout with the part it read
+.SECONDARY: $(foreach part,$(PNR_PARTS),$(call part_netlist,$(part)))
+
 PNR_REPORT = $(PYTHON) syn/pnr/pnr_report.py --tie-cells "$(ASAP7_TIE_CELLS)"
 PNR_ROUTE_CHECK = $(PYTHON) syn/pnr/pnr_report.py --route-only
 PNR_TABLE = $(PYTHON) syn/pnr/pnr_report.py --table $(foreach part,$(PNR_PARTS),$(part)=$(call pnr_part_work,$(part)))
