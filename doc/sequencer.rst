@@ -247,20 +247,15 @@ the target is chosen on either side of the gap. With a maximum set the level
 has already restarted at offset 0 of that word, so the gap matters only without
 one.
 
-The position step from one word to the next (``step_s11``) is a signed value,
-saturated to its largest value where it passes every distance setting, because
-the entry tables of ``pho_seq_next`` need only its low bits. A step back of 1
-to 31 UI is kept exact, because the distance from a fresh entry of the
-previous word then wraps to zero within the word, at the entry offset plus the
-size of the step, or at that size alone when the entry lay in a gap of the
+The position step from one word to the next is saturated where it passes
+every distance setting, because the entry tables of ``pho_seq_next`` need only
+its low bits. A step back of 1 to 31 UI saturates as well, but its size is
+passed beside the step (``back_s11``), because the distance from a fresh entry
+of the previous word then wraps to zero within the word, at the entry offset
+plus that size, or at that size alone when the entry lay in a gap of the
 group. This is the case of a level entered on the estimate before a lock and
 compared in the first locked word. A step back of 32 UI or more keeps the
-distance negative through the whole word, so it saturates like a large step
-forward. The step is compared unsigned with the thresholds of the setup, so a
-step back reads there as a huge distance, and only the opening of the minimum
-window and the wrap take its size. The opening is shifted by -32 to 33 offsets
-(a 7-bit amount with a bias of 32), and 33 stands for a window that opens after
-the word.
+distance negative through the whole word, so the saturated form serves.
 
 Reset
 -----

@@ -167,7 +167,6 @@ package pho_pkg;
   } pho_seq_cfg_t;
 
   // sequencer state loop
-  localparam int unsigned SEQ_STEP_W = DISTANCE_W + 2;
   localparam int unsigned SEQ_TARGET_W = 11;
   localparam int unsigned SEQ_LEFT_W = 8;
   localparam int unsigned SEQ_CHAIN_ADVANCES = 3;

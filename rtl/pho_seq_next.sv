@@ -13,7 +13,8 @@ module pho_seq_next
     input logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] cfg_next_group_hot,
     input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s11,
     input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s12,
-    input logic [NUM_GROUPS-1:0][SEQ_STEP_W-1:0] top_next_step_s11,
+    input logic [NUM_GROUPS-1:0][DISTANCE_W+1:0] top_next_delta_s11,
+    input logic [NUM_GROUPS-1:0][OFFSET_W:0] top_next_back_s11,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_prefix_s12,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_fresh_count_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
@@ -34,6 +35,7 @@ module pho_seq_next
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
+  localparam int unsigned DELTA_W = DISTANCE_W + 2;
   localparam int unsigned NARROW_W = 8;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
   localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (SEQ_TARGET_W - 1));
@@ -48,7 +50,7 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left;
   logic [NUM_LEVELS-1:0][     SHIFT_W-1:0] span_amount_s12;
   logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left_s12;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0] step_s12;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0] delta_s12;
   logic [NUM_LEVELS-1:0][      OFFSET_W:0] back_amount_s12;
   logic [NUM_LEVELS-1:0]                   back_s12;
   logic [NUM_LEVELS-1:0]                   max_enable_s12;
@@ -60,19 +62,22 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0]                   word_valid_s12;
   logic [NUM_LEVELS-1:0]                   word_valid_prior_s12;
 
-  logic [NUM_LEVELS-1:0][  SEQ_STEP_W-1:0] level_step;
+  logic [NUM_LEVELS-1:0][     DELTA_W-1:0] level_delta;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0] level_back;
   logic [NUM_LEVELS-1:0]                   here_valid;
   logic [NUM_LEVELS-1:0]                   prior_valid;
 
   // step and word valids of each level's group
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      level_step[level]  = '0;
+      level_delta[level] = '0;
+      level_back[level]  = '0;
       here_valid[level]  = 1'b0;
       prior_valid[level] = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (cfg_next_group_hot[level][g]) begin
-          level_step[level]  = level_step[level] | top_next_step_s11[g];
+          level_delta[level] = level_delta[level] | top_next_delta_s11[g];
+          level_back[level]  = level_back[level] | top_next_back_s11[g];
           here_valid[level]  = here_valid[level] | top_next_position_s11[g].word_valid;
           prior_valid[level] = prior_valid[level] | top_next_position_s12[g].word_valid;
         end
@@ -81,34 +86,29 @@ module pho_seq_next
   end
 
   // The limits are compared with the step against thresholds prepared at load, so that only the
-  // low bits of the difference are formed here. The step is compared unsigned, so a step back
-  // reads as a huge step everywhere but in the minimum window and the wrap.
+  // low bits of the difference are formed here.
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [SEQ_STEP_W-1:0] step;
-      logic [   SHIFT_W-1:0] step_low;
-      logic [   SHIFT_W-1:0] open_bound;
-      step       = level_step[level];
-      step_low   = step[SHIFT_W-1:0];
-      open_bound = SHIFT_MAX + step_low;
+      logic [DELTA_W-1:0] delta;
+      delta = level_delta[level];
 
       // clamp for the shifter
-      if (step[SEQ_STEP_W-1]) begin
-        span_amount[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(open_bound)) ?
-                             SHIFT_MAX : cfg_next_span_over[level][SHIFT_W-1:0] - step_low;
-      end else if (step > SEQ_STEP_W'(cfg_next_span_over[level])) begin
+      if (level_back[level] != '0) begin
+        span_amount[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(SHIFT_MAX - SHIFT_W'(level_back[level]))) ?
+                             SHIFT_MAX : cfg_next_span_over[level][SHIFT_W-1:0] + SHIFT_W'(level_back[level]);
+      end else if (delta > DELTA_W'(cfg_next_span_over[level])) begin
         span_amount[level] = '0;
-      end else if (step < SEQ_STEP_W'(cfg_next_span_under[level])) begin
+      end else if (delta < DELTA_W'(cfg_next_span_under[level])) begin
         span_amount[level] = SHIFT_MAX;
       end else begin
-        span_amount[level] = cfg_next_span_over[level][SHIFT_W-1:0] - step_low;
+        span_amount[level] = SHIFT_W'(cfg_next_span_over[level][SHIFT_W-1:0] - delta[SHIFT_W-1:0]);
       end
-      if (step > SEQ_STEP_W'(cfg_next_max_over[level])) begin
+      if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
-      end else if (step < SEQ_STEP_W'(cfg_next_max_under[level])) begin
+      end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
         max_left[level] = NARROW_W'(33);
       end else begin
-        max_left[level] = cfg_next_max[level][NARROW_W-1:0] - step[NARROW_W-1:0];
+        max_left[level] = cfg_next_max[level][NARROW_W-1:0] - delta[NARROW_W-1:0];
       end
     end
   end
@@ -117,13 +117,12 @@ module pho_seq_next
     span_amount_s12 <= span_amount;
     max_left_s12    <= max_left;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [SEQ_STEP_W-1:0] step;
-      logic                  back;
-      step = level_step[level];
-      back = step[SEQ_STEP_W-1];
-      step_s12[level] <= (step > SEQ_STEP_W'(WORD_W)) ? FULL : step[OFFSET_W:0];
-      back_s12[level] <= back;
-      back_amount_s12[level] <= (step > SEQ_STEP_W'(WORD_W) && !back) ? '0 : FULL - step[OFFSET_W:0];
+      logic [DELTA_W-1:0] delta;
+      delta = level_delta[level];
+      delta_s12[level] <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
+      back_s12[level]  <= level_back[level] != '0;
+      if (level_back[level] != '0) back_amount_s12[level] <= FULL + level_back[level];
+      else back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
     end
   end
 
@@ -210,7 +209,7 @@ module pho_seq_next
         // an entry beyond the start of this word, or a position that stepped back, is a step
         // back, a huge distance modulo 2^48
         step_back = back_s12[level] ||
-                    (word_valid_prior_s12[level] && (OFFSET_W + 1)'(offset) > step_s12[level]);
+                    (word_valid_prior_s12[level] && (OFFSET_W + 1)'(offset) > delta_s12[level]);
 
         // A distance that steps back wraps to zero within this word. The occurrences before the
         // wrap count and the minimum applies again after it. An entry in a gap is at offset 0.

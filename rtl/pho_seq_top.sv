@@ -66,15 +66,16 @@ module pho_seq_top
     end
   end
 
-  // signed position step from the previous word, saturated where it passes every distance setting
-  localparam logic [SEQ_STEP_W-1:0] STEP_HUGE = {1'b0, {(SEQ_STEP_W - 1) {1'b1}}};
+  // position step from the previous word, saturated where it passes every distance setting
+  localparam int unsigned DELTA_W = DISTANCE_W + 2;
 
   localparam int unsigned PART_W = 17;
 
   logic [NUM_GROUPS-1:0][                PART_W:0] delta_low_s10;
   logic [NUM_GROUPS-1:0][                PART_W:0] delta_mid_s10;
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-2*PART_W-1:0] delta_high_s10;
-  logic [NUM_GROUPS-1:0][          SEQ_STEP_W-1:0] step_s11;
+  logic [NUM_GROUPS-1:0][             DELTA_W-1:0] delta_s11;
+  logic [NUM_GROUPS-1:0][              OFFSET_W:0] back_s11;
 
   // the 48-bit difference is taken in three parts, and the borrows are joined a stage later
   always_ff @(posedge clk) begin
@@ -83,21 +84,20 @@ module pho_seq_top
       logic [         TIMESTAMP_W-1:0] back;
       logic [                PART_W:0] mid;
       logic [TIMESTAMP_W-2*PART_W-1:0] high;
-      logic                            step_back;
       here = base_ui[STAGE_EVENTS+1][g];
       back = base_ui[STAGE_EVENTS+2][g];
       delta_low_s10[g]  <= {1'b0, here[PART_W-1:0]} - {1'b0, back[PART_W-1:0]};
       delta_mid_s10[g]  <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
       delta_high_s10[g] <= here[TIMESTAMP_W-1:2*PART_W] - back[TIMESTAMP_W-1:2*PART_W];
-      mid = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
+      mid  = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
       high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
-
-      // A step back of 1 to 31 UI is kept as it is, because the distance from an entry of the
-      // previous word wraps to zero within this word. A longer step back saturates.
-      step_back = &high && &mid[PART_W-1:0] && &delta_low_s10[g][PART_W-1:OFFSET_W] &&
-                  |delta_low_s10[g][OFFSET_W-1:0];
-      step_s11[g] <= ((high != '0 || mid[PART_W-1]) && !step_back) ? STEP_HUGE :
-                                                                     {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
+      delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
+                                                    {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
+      // A step back of 1 to 31 UI saturates above, but pho_seq_next needs its size, because the
+      // distance from an entry wraps to zero within the word.
+      back_s11[g] <= (&high && &mid[PART_W-1:0] && &delta_low_s10[g][PART_W-1:OFFSET_W] &&
+                      |delta_low_s10[g][OFFSET_W-1:0]) ?
+                     (OFFSET_W + 1)'(WORD_W) - {1'b0, delta_low_s10[g][OFFSET_W-1:0]} : '0;
     end
   end
 
@@ -330,7 +330,8 @@ module pho_seq_top
       .cfg_next_group_hot         (cfg_next_group_hot),
       .top_next_position_s11      (position[STAGE_LEVEL_REPORT-5]),
       .top_next_position_s12      (position[STAGE_LEVEL_REPORT-4]),
-      .top_next_step_s11          (step_s11),
+      .top_next_delta_s11         (delta_s11),
+      .top_next_back_s11          (back_s11),
       .top_next_prefix_s12        (entry_top_prefix_s12),
       .top_next_fresh_count_s14   (fresh_count_s14),
       .next_loop_fresh_ok_s14     (next_loop_fresh_ok_s14),
