@@ -40,10 +40,15 @@ module pho_seq_next
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
   localparam logic [COUNTER_W-1:0] EXACT_LIMIT = COUNTER_W'(1 << (SEQ_TARGET_W - 1));
 
+  // shift amounts of the entry tables, offsets -32 to 33 with a bias of 32
+  localparam int unsigned SHIFT_BIAS = WORD_W;
+  localparam int unsigned SHIFT_W = 7;
+  localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(SHIFT_BIAS + WORD_W + 1);
+
   // stage 12: the setup of this word reduced against the step from the previous word
-  logic [NUM_LEVELS-1:0][             6:0] span_amount;
+  logic [NUM_LEVELS-1:0][     SHIFT_W-1:0] span_amount;
   logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left;
-  logic [NUM_LEVELS-1:0][             6:0] span_amount_s12;
+  logic [NUM_LEVELS-1:0][     SHIFT_W-1:0] span_amount_s12;
   logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left_s12;
   logic [NUM_LEVELS-1:0][      OFFSET_W:0] delta_s12;
   logic [NUM_LEVELS-1:0][      OFFSET_W:0] back_amount_s12;
@@ -87,16 +92,16 @@ module pho_seq_next
       logic [DELTA_W-1:0] delta;
       delta = level_delta[level];
 
-      // clamp to -32..33 for the shifter, which adds the bias of 32
+      // clamp for the shifter
       if (level_back[level] != '0) begin
-        span_amount[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(7'd65 - 7'(level_back[level]))) ?
-                             7'd65 : cfg_next_span_over[level][6:0] + 7'(level_back[level]);
+        span_amount[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(SHIFT_MAX - SHIFT_W'(level_back[level]))) ?
+                             SHIFT_MAX : cfg_next_span_over[level][SHIFT_W-1:0] + SHIFT_W'(level_back[level]);
       end else if (delta > DELTA_W'(cfg_next_span_over[level])) begin
-        span_amount[level] = 7'd0;
+        span_amount[level] = '0;
       end else if (delta < DELTA_W'(cfg_next_span_under[level])) begin
-        span_amount[level] = 7'd65;
+        span_amount[level] = SHIFT_MAX;
       end else begin
-        span_amount[level] = 7'(cfg_next_span_over[level][6:0] - delta[6:0]);
+        span_amount[level] = SHIFT_W'(cfg_next_span_over[level][SHIFT_W-1:0] - delta[SHIFT_W-1:0]);
       end
       if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
@@ -168,8 +173,8 @@ module pho_seq_next
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_fresh
     pho_seq_shift #(
-        .AMOUNT_W(7),
-        .BIAS    (32)
+        .AMOUNT_W(SHIFT_W),
+        .BIAS    (SHIFT_BIAS)
     ) u_shift_span (
         .shift_table (prior[level]),
         .shift_amount(span_amount_s12[level]),
@@ -180,7 +185,7 @@ module pho_seq_next
 
     pho_seq_shift #(
         .AMOUNT_W(OFFSET_W + 1),
-        .BIAS    (32)
+        .BIAS    (SHIFT_BIAS)
     ) u_shift_back (
         .shift_table (prior[level]),
         .shift_amount(back_amount_s12[level]),
@@ -194,7 +199,7 @@ module pho_seq_next
         logic                       step_back;
 
         // seen from offset 0 of this word, for an entry at this offset of the previous word
-        open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(32));
+        open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS));
         max_at  = $signed(max_left_s12[level]);
         if (word_valid_prior_s12[level]) begin
           open_at = open_at + NARROW_W'(offset);
