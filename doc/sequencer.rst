@@ -256,6 +256,9 @@ plus that size, or at that size alone when the entry lay in a gap of the
 group. This is the case of a level entered on the estimate before a lock and
 compared in the first locked word. A step back of 32 UI or more keeps the
 distance negative through the whole word, so the saturated form serves.
+One signed, saturated step in place of the two buses was also built and
+passed the same tests, but ``make synth-seq`` then gave -1.9 ps before repair
+against +31.2 ps with the two buses, so the two buses were kept.
 
 Reset
 -----
