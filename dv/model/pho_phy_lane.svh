@@ -27,6 +27,7 @@ class pho_phy_lane;
 
   protected longint tx_count;
   protected longint rx_count;
+  protected longint fill_count;
   protected bit     tx_last;
   protected longint tx_last_index;
   protected int     pending_slip;
@@ -46,6 +47,7 @@ class pho_phy_lane;
     this.marker_start  = 0;
     this.tx_count      = 0;
     this.rx_count      = 0;
+    this.fill_count    = 0;
     this.tx_last       = 1'b0;
     this.tx_last_index = -1;
     this.pending_slip  = 0;
@@ -89,10 +91,13 @@ class pho_phy_lane;
     pending_slip = repeat_bit ? -1 : 1;
   endfunction
 
+  // A skew set after the lane has sent words still delays the next bit by the whole setting,
+  // because the fill bits are counted rather than compared with the bits received.
   protected function bit rx_bit(output longint tx_index);
     bit b;
     rx_count++;
-    if (rx_count <= skew_ui) begin
+    if (fill_count < skew_ui) begin
+      fill_count++;
       tx_index = -1;
       return random_bit();
     end
@@ -155,6 +160,11 @@ class pho_phy_lane;
 
   function longint tx_position();
     return tx_count;
+  endfunction
+
+  // UI by which the next received bit trails its transmission, slips included
+  function longint lag_ui();
+    return rx_count - tx_count;
   endfunction
 
   function void restart_record();

@@ -7,6 +7,7 @@
     cp_spread: coverpoint spread {
       bins at_limit = {SKEW_LIMIT_UI};
       bins below_limit = {[0 : SKEW_LIMIT_UI - 1]};
+      bins in_allowance = {[SKEW_LIMIT_UI + 1 : SKEW_LIMIT_UI + WANDER_UI]};
     }
   endgroup
 
@@ -145,20 +146,20 @@
     cover_outstanding_last = 0;
   endfunction
 
-  // programmed skew spread of a group at its lock
+  // spread of the lags that the lanes of a group carry at its lock
   function automatic void cover_locks();
     for (int g = 0; g < NUM_GROUPS; g++) begin
       pho_align_state_e state = model.align.state[g];
       if (state == ALIGN_LOCKED && cover_state_last[g] != ALIGN_LOCKED) begin
         int unsigned first = model.align.cfg[g].first_lane;
         int unsigned count = model.align.cfg[g].lane_count;
-        int unsigned low = '1;
-        int unsigned high = 0;
+        longint low = phy.lanes[first].lag_ui();
+        longint high = low;
         for (int unsigned l = first; l < first + count && l < NUM_LANES; l++) begin
-          if (phy.lanes[l].skew_ui < low) low = phy.lanes[l].skew_ui;
-          if (phy.lanes[l].skew_ui > high) high = phy.lanes[l].skew_ui;
+          if (phy.lanes[l].lag_ui() < low) low = phy.lanes[l].lag_ui();
+          if (phy.lanes[l].lag_ui() > high) high = phy.lanes[l].lag_ui();
         end
-        cover_skew_limit.sample(high - low);
+        cover_skew_limit.sample(int'(high - low));
         cover_group_size.sample(count);
       end
       cover_state_last[g] = state;

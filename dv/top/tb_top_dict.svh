@@ -466,9 +466,8 @@
 
   // windows that reach before the first word after each lock
   task automatic test_dict_invalid();
-    // the lanes have run a word before the skews are set, so only the part above 32 UI shows
-    int unsigned skews0[] = '{35};
-    int unsigned skews1[] = '{40};
+    int unsigned skews0[] = '{3};
+    int unsigned skews1[] = '{8};
     logic [7:0]  bytes[4];
     logic [63:0] p64;
     logic [63:0] p32;

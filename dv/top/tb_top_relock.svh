@@ -76,12 +76,10 @@
   // it repeats bits; group 1 stays locked without a marker monitor and carries the dense matchers
   // and the edge matcher on lane 2
   task automatic relock_setup(input bit slip_repeat);
-    // Every lane has sent its first word when the test sets the skews, so a lane lags by its skew
-    // less 32 UI.
-    int unsigned skews0[] = '{32, 44};
-    int unsigned skews1[] = '{37, 32};
+    int unsigned skews0[] = '{0, 12};
+    int unsigned skews1[] = '{5, 0};
     logic [31:0] select[4];
-    if (slip_repeat) skews0[1] = 72;
+    if (slip_repeat) skews0[1] = 40;
     phy_group(0, 2, skews0, 100, 0, RELOCK_MARKER_START, RELOCK_PERIOD);
     phy_group(2, 2, skews1, 100, 0, 1650, 20);
     apply_reset(4);

@@ -39,16 +39,64 @@
     final_checks(12);
   endtask
 
-  // two groups with lanes at the skew limit, of four lanes each or of two in the 4-lane build
+  // LANE_STATUS.skew of every lane of a group against the lag that the PHY applied and against
+  // the model, the reference lane being the latest lane
+  task automatic skew_check_lanes(input int unsigned g, input string what);
+    int unsigned first = model.align.cfg[g].first_lane;
+    int unsigned count = model.align.cfg[g].lane_count;
+    longint latest = 0;
+    for (int unsigned l = first; l < first + count; l++) begin
+      if (phy.lanes[l].lag_ui() > latest) latest = phy.lanes[l].lag_ui();
+    end
+    for (int unsigned l = first; l < first + count; l++) begin
+      logic [31:0] data;
+      longint setup_edge;
+      longint done_edge;
+      int expected = int'(latest - phy.lanes[l].lag_ui());
+      int seen;
+      bit found = 1'b0;
+      read_reg(16'(pho_ref_top::REG_LANE_BASE + pho_ref_top::LANE_STRIDE * l + 'h4), data, setup_edge,
+               done_edge);
+      seen = pho_ref_top::lane_skew_field(data);
+      for (longint c = setup_edge - 4; c <= done_edge; c++) begin
+        if (model.skew_at(l, c) == seen) found = 1'b1;
+      end
+      checks++;
+      if (!found || seen != expected || model.align.lane_skew[l] != expected) begin
+        fail($sformatf("%s: lane %0d skew reads %0d, model %0d, PHY lag gives %0d", what, l, seen,
+                       model.align.lane_skew[l], expected));
+      end
+    end
+  endtask
+
+  // GROUP_STATUS of a group against the model, LOCKED with the model's reference lane and phase
+  // or never LOCKED
+  task automatic skew_check_state(input int unsigned g, input bit locked, input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    read_reg(16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g + 'h18), data, setup_edge,
+             done_edge);
+    checks++;
+    if (locked && (data[1:0] != ALIGN_LOCKED || data[19:16] != model.align.ref_lane[g] ||
+                   data[12:8] != model.align.byte_phase[g])) begin
+      fail($sformatf("%s: group %0d status reads state %0d reference lane %0d phase %0d, model lane %0d phase %0d",
+                     what, g, data[1:0], data[19:16], data[12:8], model.align.ref_lane[g],
+                     model.align.byte_phase[g]));
+    end
+    if (!locked && data[1:0] == ALIGN_LOCKED) fail($sformatf("%s: group %0d reads LOCKED", what, g));
+  endtask
+
+  // two groups with lanes exactly 256 UI apart and no wander, group 0 without gaps and group 1
+  // with gaps common to its lanes, of four lanes each or of two in the 4-lane build
   task automatic test_skew_limit();
     int unsigned width = (NUM_LANES >= 8) ? 4 : 2;
     int unsigned skews0[] = '{0, 256, 128, 256};
     int unsigned skews1[] = '{256, 0, 3, 255};
     int unsigned second = 4 * (width + 1);
     int unsigned last = 4 * (2 * width - 1) + width - 1;
-    int largest = 0;
-    phy_group(0, width, skews0, 80, 20, 1600, 24);
-    phy_group(width, width, skews1, 80, 20, 1700, 24);
+    phy_group(0, width, skews0, 100, 0, 1600, 24);
+    phy_group(width, width, skews1, 85, 0, 1700, 24);
     apply_reset(4);
     for (int l = 0; l < 2 * width; l++) set_lane(l, l[0], l[1], 0);
     set_group(0, 0, width, 64, 24, 1'b1);
@@ -69,17 +117,108 @@
     wait_locked(0, 800);
     wait_locked(1, 800);
     command(CMD_ARM);
-    wait_cycles(1500);
-    for (int l = 0; l < 2 * width; l++) begin
-      int skew = model.align.lane_skew[l];
-      if (skew < 0) skew = -skew;
-      if (skew > largest) largest = skew;
+    wait_cycles(40);
+
+    // the lock measured the PHY skews exactly
+    for (int g = 0; g < 2; g++) begin
+      int low = 0;
+      int high = 0;
+      for (int unsigned l = g * width; l < (g + 1) * width; l++) begin
+        if (model.align.lane_skew[l] < low) low = model.align.lane_skew[l];
+        if (model.align.lane_skew[l] > high) high = model.align.lane_skew[l];
+      end
+      checks++;
+      if (high - low != int'(SKEW_LIMIT_UI)) begin
+        fail($sformatf("group %0d measured skews from %0d to %0d, the test wants %0d apart", g, low, high,
+                       SKEW_LIMIT_UI));
+      end
+      skew_check_lanes(g, "locked");
+      skew_check_state(g, 1'b1, "locked");
     end
-    checks++;
-    if (largest < int'(SKEW_LIMIT_UI - WANDER_UI)) begin
-      fail($sformatf("largest measured skew %0d, the test wants about 256", largest));
+
+    wait_cycles(1500);
+    for (int g = 0; g < 2; g++) begin
+      checks++;
+      if (model.align.state[g] != ALIGN_LOCKED || model.align.loss_count[g] != 0) begin
+        fail($sformatf("model: group %0d in %0s after %0d losses", g, model.align.state[g].name(),
+                       model.align.loss_count[g]));
+      end
+      skew_check_lanes(g, "after the traffic");
     end
     final_checks(20);
+  endtask
+
+  // The largest skew that locks, 320 UI, on group 0 and one UI more on group 1, without wander.
+  // The marker period of 24 words is longer than (321 + 320) / 32 words, so the lanes of group 1
+  // cannot pair on different instances within the limit. Dense triggers come from both groups,
+  // so a word that group 1 delivers shows at the output.
+  task automatic test_skew_beyond_limit();
+    int unsigned skews0[] = '{0, 320};
+    int unsigned skews1[] = '{0, 321};
+    int unsigned rejects = 0;
+    logic [31:0] select[4];
+    phy_group(0, 2, skews0, 100, 0, 1600, 24);
+    phy_group(2, 2, skews1, 100, 0, 1700, 24);
+    apply_reset(4);
+    for (int l = 0; l < 4; l++) set_lane(l, l[1], l[0], 0);
+    set_group(0, 0, 2, 64, 24, 1'b1);
+    set_group(1, 2, 2, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    enable_group(1, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(0, 64'h5, 64'h7, 8, 1'b0);
+    set_matcher(8, 64'h5, 64'h7, 8, 1'b0);
+    select[0] = select_lane(0);
+    select[1] = select_lane(8);
+    select[2] = select_lane(NEVER);
+    select[3] = select_lane(NEVER);
+    set_level(0, select, 16'hEEEE, 1, 0, 0, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    command(CMD_ARM);
+    wait_cycles(40);
+
+    // group 0 at 320 UI
+    checks++;
+    if (model.align.lane_skew[0] != int'(SKEW_LIMIT_UI + WANDER_UI) || model.align.ref_lane[0] != 1) begin
+      fail($sformatf("group 0 locked with lane 0 at %0d UI and reference lane %0d", model.align.lane_skew[0],
+                     model.align.ref_lane[0]));
+    end
+    skew_check_lanes(0, "320 UI");
+    skew_check_state(0, 1'b1, "320 UI");
+
+    // group 1 ends each settle over the limit and searches again
+    while (rejects < 3 && model.cycle < 4000) begin
+      pho_align_state_e previous;
+      previous = model.align.state[1];
+      @(negedge clk);
+      if (previous == ALIGN_SETTLE && model.align.state[1] == ALIGN_SEARCH) begin
+        rejects++;
+        checks++;
+        if (model.align.lane_skew[2] != int'(SKEW_LIMIT_UI + WANDER_UI) + 1 || model.align.lane_skew[3] != 0) begin
+          fail($sformatf("model: group 1 left settle with skews %0d and %0d", model.align.lane_skew[2],
+                         model.align.lane_skew[3]));
+        end
+        wait_cycles(4);
+        skew_check_lanes(1, $sformatf("attempt %0d at 321 UI", rejects));
+        skew_check_state(1, 1'b0, $sformatf("attempt %0d at 321 UI", rejects));
+        plan_check_events(1, 4'b0010, $sformatf("attempt %0d at 321 UI", rejects));
+      end
+    end
+    checks++;
+    if (rejects < 3 || model.align.lock_count[1] != 0) begin
+      fail($sformatf("model: group 1 rejected %0d attempts at 321 UI and locked %0d times", rejects,
+                     model.align.lock_count[1]));
+    end
+    plan_check_events(0, {2'b00, model.align.error_count[0] != 0, 1'b0}, "320 UI");
+    checks++;
+    if (model.align.lock_count[0] != 1 || model.align.loss_count[0] != 0) begin
+      fail($sformatf("model: group 0 locked %0d times with %0d losses", model.align.lock_count[0],
+                     model.align.loss_count[0]));
+    end
+    final_checks(100);
   endtask
 
   // levels 0 to 3 complete in one word, each minimum distance met exactly
@@ -1386,6 +1525,7 @@
     case (name)
       "smoke": test_smoke();
       "skew_limit": test_skew_limit();
+      "skew_beyond_limit": test_skew_beyond_limit();
       "four_advances": test_four_advances();
       "commit_trigger": test_commit_trigger();
       "bit_slip": test_bit_slip();
