@@ -52,7 +52,10 @@ drain model (``pho_ref_capture.svh``), and shares no code with the RTL. The
 memory model accepts bursts with random ready, gives each write response 288
 cycles (about 500 ns) after the last beat of its burst, and can return SLVERR,
 DECERR and responses that match no burst. It records every beat and counts
-every protocol violation, including more than 32 bursts outstanding.
+every protocol violation, including more than 32 bursts outstanding. A PHY
+lane set to a skew of S UI delays every later bit by exactly S UI against a
+lane set to 0, also when the test sets the skew after the lane has sent its
+first words.
 
 The stimulus, the checks and the tests of the top-level testbench are methods
 of the class ``pho_top_tests``, declared inside ``tb_top``, because Verilator
@@ -187,10 +190,11 @@ Testbenches
    * - ``tb_top``
      - ``pho_trig_top``, 16 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
-     - ``top_smoke``, ``top_skew_limit``, ``top_four_advances``,
-       ``top_commit_trigger``, ``top_bit_slip``, ``top_stopped_lane``,
-       ``top_marker_phases``, ``top_timebase_slip``, ``top_reset_traffic``,
-       ``top_first_window``, ``top_arm_timestamp``, ``top_random``,
+     - ``top_smoke``, ``top_skew_limit``, ``top_skew_beyond_limit``,
+       ``top_four_advances``, ``top_commit_trigger``, ``top_bit_slip``,
+       ``top_stopped_lane``, ``top_marker_phases``, ``top_timebase_slip``,
+       ``top_reset_traffic``, ``top_first_window``, ``top_arm_timestamp``,
+       ``top_random``,
        ``top_random_init``, ``top_restart_above_final``,
        ``top_regress_stop_level``, ``top_status_disarm_level``,
        ``top_status_disarm_running``, every ``top_group_`` test but
@@ -205,8 +209,9 @@ Testbenches
        ``top_lanes4_dict_relocation``, ``top_lanes4_reset_traffic``,
        ``top_lanes4_four_advances``, ``top_lanes4_commit_trigger``,
        ``top_lanes4_first_window``, ``top_lanes4_arm_timestamp``,
-       ``top_lanes4_skew_limit``, ``top_lanes4_bit_slip``,
-       ``top_lanes4_stopped_lane``, ``top_lanes4_marker_phases``,
+       ``top_lanes4_skew_limit``, ``top_lanes4_skew_beyond_limit``,
+       ``top_lanes4_bit_slip``, ``top_lanes4_stopped_lane``,
+       ``top_lanes4_marker_phases``,
        ``top_lanes4_timebase_slip``, ``top_lanes4_restart_above_final``,
        ``top_lanes4_stop_level``, ``top_lanes4_status_disarm_level``,
        ``top_lanes4_status_disarm_running``, ``top_lanes4_group_phases_small``,
@@ -326,7 +331,20 @@ Groups and alignment
    * - Byte phase p, all 32 values
      - ``deskew_phases``, ``top_marker_phases``
    * - Skew limit of 320 UI, locks at 256 UI with gaps, refused at 321 UI
-     - ``deskew_limits``, ``top_skew_limit``
+     - ``deskew_limits``
+   * - Lanes exactly 256 UI apart without wander lock with exactly that skew
+       in the skew registers, with no valid gap and with gaps common to the
+       lanes of the group
+     - ``top_skew_limit``, ``top_lanes4_skew_limit`` and
+       ``top_trig_only_skew_limit``, which compare every lane's register with
+       the model and with the lags of the PHY lanes and need 20 triggers
+   * - The largest skew that locks (320 UI measured) locks, and 321 UI sets
+       ``error_event``, starts a new search and updates the skew registers,
+       with a marker period of 24 words, longer than (321 + 320) / 32
+     - ``top_skew_beyond_limit``, ``top_lanes4_skew_beyond_limit`` and
+       ``top_trig_only_skew_beyond_limit``, with no wander. Three rejected
+       attempts are checked, and a dense matcher on each group shows any
+       word of the rejected group at the trigger output.
    * - Wrong pairing on a short period measured over the limit
      - ``deskew_pairing``
    * - Skew report at each t_end, passed or failed, 0 after reset
@@ -863,7 +881,8 @@ cases.
      - every ``regs_`` test (``pho_regs_checker``), and the proof
        ``regs_apb`` of ``make formal``
    * - Skew at the limit
-     - ``deskew_limits``, ``top_skew_limit``, ``deskew_overflow``
+     - ``deskew_limits``, ``top_skew_limit``, ``top_skew_beyond_limit``,
+       ``deskew_overflow``
    * - Four level advances in one word, a distance bound met to the UI
      - ``seq_four_advances``, ``top_four_advances``
    * - Trigger at buffer wrap with less data than the pre-trigger depth
@@ -974,9 +993,10 @@ fails the run unless it is listed below with its reason.
    * - Covergroup
      - Bins
    * - ``cg_skew_limit``
-     - Spread of the programmed lane skews of a group when it locks, exactly
-       256 UI and below. Within the PHY limits a lane holds at most about 10
-       unread words at the top level, so the FIFO limit of 16 unread words is
+     - Spread of the lags that the PHY lanes of a group carry when it locks
+       (slips included), exactly 256 UI, below it, and 257 to 320 UI inside
+       the wander allowance. Within the PHY limits a lane holds at most about
+       10 unread words at the top level, so the FIFO limit of 16 unread words is
        left to the deskew bench.
    * - ``cg_advances``
      - One to four level completions in one word, four of them with a

@@ -203,7 +203,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 175.8 ps before repair in the sequencer's state loop (27 cells deep, with nets of 13 to 30 loads), and the 4-lane build (commit 19fd911) by 996.8 ps on configuration nets of over 120 loads into the deskew setup. The layout estimate meets the clock in both. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Top-level tests of the smaller builds | `group_sizes`, the second group of `capture_basic`, `dict_range` and `dict_placement` need more than 4 lanes and run on the default testbench only, and the 4-lane testbench runs only two of the dictionary tests. |
-| PHY model start | The PHY model sends every lane's first word before a test sets the lane skews, so each lane's skew in the test is its setting less 32 UI. Tests that need a given skew check the skew that the model measured. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete on 4 unread words, not 16, and the merge delay proof on 4 lanes, not 16. The test plan names the tests that cover the rest. |
