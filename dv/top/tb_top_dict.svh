@@ -858,7 +858,7 @@
     int unsigned missing = 0;
     for (int i = 0; i < 256; i++) used[i] = 1'b0;
     for (int k = 0; k < DICT_CHAIN + 2; k++) chain.push_back(dict_fresh_index(used));
-    dict_start(2, 100, 0, 0, dict_positions(1, 3, 5, 7), '0, '0);
+    dict_start(2, 100, 0, 0, dict_positions(1, 3, 5, 7), DICT_ID_ALL, DICT_ID_ALL);
     foreach (covered[k, d]) covered[k][d] = 1'b0;
 
     for (int round = 0; round < int'(DICT_ROUNDS); round++) begin
@@ -870,7 +870,8 @@
       logic err;
       longint setup_edge;
       longint done_edge;
-      // random two-byte windows may meet an entry while it is cleared, so no selector sees that ID
+      // random two-byte windows may meet an entry while it is inserted or cleared, so no selector
+      // sees that ID until the chain is built
       if (round != 0) begin
         dict_select(0, DICT_ID_ALL, DICT_ID_ALL);
         dict_run(pho_ref_dict::OP_CLEAR, 0, '0, '0);
@@ -878,7 +879,7 @@
       end
       entries.delete();
       dict_build_chain(0, 0, chain, 11'h100, entries);
-      if (round != 0) dict_select(0, '0, '0);
+      dict_select(0, '0, '0);
 
       // a 16-bit table has two patterns for each pair of indexes, so take the other one
       do fresh = dict_pattern_at(0, chain[0], chain[1]); while (fresh == entries[0]);
@@ -1090,6 +1091,7 @@
     longint n;
     int unsigned streamed = 0;
     longint unsigned count_before[4];
+    longint since;
     foreach (skews[i]) skews[i] = $urandom_range(100);
     phy_group(0, 16, skews, 95, 5, 1600, 24);
     apply_reset(4);
@@ -1155,6 +1157,7 @@
 
     // every placed entry once, four ports a word
     model.dict.log_enable = 1'b1;
+    since = model.cycle + 1;
     dict_search(0, dict_positions(7, 23, 39, 55));
     dict_level(0, '0, '0);
     command(CMD_COMMIT);
@@ -1178,7 +1181,7 @@
     wait_cycles(streamed / 3 + 120);
     foreach (patterns[t, i]) begin
       if (i % 8 != 0) continue;
-      void'(dict_expect("placed entry", ports[t][i], patterns[t][i], 2 * (t + 1), 0, 1'b1, ids[t][i]));
+      void'(dict_expect("placed entry", ports[t][i], patterns[t][i], 2 * (t + 1), since, 1'b1, ids[t][i]));
     end
     for (int k = 0; k < 4; k++) begin
       checks++;

@@ -1208,7 +1208,8 @@
     wait_locked(1, 800);
     command(CMD_ARM);
 
-    for (int round = 0; round < 16; round++) begin
+    // 24 rounds give about 30 commits, which keeps the floors below clear of the random data
+    for (int round = 0; round < 24; round++) begin
       logic [63:0] mask = '0;
       int unsigned bound = $urandom_range(1);
       wait_cycles(15 + $urandom_range(30));
