@@ -750,6 +750,68 @@
     capture_end_checks(3, 3);
   endtask
 
+  // group 1 with its own gaps carries the trigger, and group 0 is disabled during the capture,
+  // so that entries are written for the words of group 1 alone
+  task automatic test_capture_groups();
+    int unsigned width = NUM_LANES / 2;
+    int unsigned matcher = MATCHERS_PER_LANE * width;
+    int unsigned skews0[] = new[width];
+    int unsigned skews1[] = new[NUM_LANES - width];
+    int unsigned alone = 0;
+    int unsigned shared = 0;
+    int unsigned trigger_entries = 0;
+    int unsigned depth = 1200;
+    foreach (skews0[i]) skews0[i] = $urandom_range(90);
+    foreach (skews1[i]) skews1[i] = $urandom_range(90);
+    phy_group(0, width, skews0, 90, 10, 1600, 24);
+    phy_group(width, NUM_LANES - width, skews1, 70, 20, 1650, 24);
+    apply_reset(4);
+    axi_port_checks = 1'b1;
+    memory_timing(60, 75, 40);
+    for (int l = 0; l < int'(NUM_LANES); l++) set_lane(l, l[0] && l != width, l[1] && l != width, 0);
+    set_group(0, 0, width, 64, 24, 1'b1);
+    set_group(1, width, NUM_LANES - width, 64, 24, 1'b1);
+    enable_group(0, 1'b1);
+    enable_group(1, 1'b1);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    set_matcher(matcher, SMOKE_PATTERN, 64'hFF_FFFF, 24, 1'b0);
+    set_simple_level(0, matcher, 1, 0, 0, 0, 1);
+    set_seq(0, 1'b0);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    wait_locked(1, 800);
+
+    // both groups, then group 1 alone up to the trigger and after it
+    capture_settings(1'b1, depth, CAPTURE_BASE);
+    capture_arm(CMD_ARM);
+    wait_cycles(300);
+    enable_group(0, 1'b0);
+    wait_cycles(300);
+    void'(inject(1, width, 1, SMOKE_PATTERN, 24, $urandom_range(31)));
+    capture_check("group 1", 0);
+
+    foreach (model.capture.held[r]) begin
+      if (model.capture.held[r].group_valid[1] && !model.capture.held[r].group_valid[0]) alone++;
+      if (model.capture.held[r].group_valid == 4'b0011) shared++;
+      if (model.capture.held[r].trigger) begin
+        trigger_entries++;
+        checks++;
+        if (!model.capture.held[r].group_valid[1] || model.capture.held[r].group_valid[0]) begin
+          fail($sformatf("model: trigger entry of cycle %0d has group valid %04b", model.capture.held[r].cycle,
+                         model.capture.held[r].group_valid));
+        end
+      end
+    end
+    checks++;
+    if (alone < pho_ref_capture::ENTRIES - depth || shared == 0 || trigger_entries != 1) begin
+      fail($sformatf("model: %0d records of group 1 alone, %0d of both groups, %0d trigger entries", alone,
+                     shared, trigger_entries));
+    end
+    $display("groups: %0d records of group 1 alone, %0d of both groups", alone, shared);
+    capture_end_checks(1, 1);
+  endtask
+
   // no capture or dictionary: idle AXI outputs, error responses from both windows, triggers as usual
   task automatic test_trig_only();
     logic [15:0] windows[10] = '{pho_ref_capture::REG_CONFIG, pho_ref_capture::REG_DEPTH,
@@ -868,6 +930,7 @@
       "capture_reset_drain": test_capture_reset_drain();
       "capture_rate": test_capture_rate();
       "capture_ram_wrap": test_capture_ram_wrap();
+      "capture_groups": test_capture_groups();
       "trig_only": test_trig_only();
       "trig_only_dict_false": test_trig_only_dict_false();
       default: found = 1'b0;

@@ -22,12 +22,14 @@
   endtask
 
   // every group size from 1 to 16 that the other tests leave out, two groups at a time over
-  // one PHY domain of all lanes, each group hit by its own group matchers
+  // one PHY domain of all lanes, each group hit by its own group matchers (every split into
+  // two groups in a build of fewer lanes)
   task automatic test_group_sizes();
-    int unsigned larger[7] = '{9, 10, 11, 12, 13, 14, 15};
+    int unsigned larger[$];
     int unsigned skews[] = new[NUM_LANES];
     int unsigned injected = 0;
     logic [31:0] patterns[NUM_GROUP_MATCHERS];
+    for (int unsigned size = (NUM_LANES >= 16) ? 9 : 1; size < NUM_LANES; size++) larger.push_back(size);
     foreach (skews[l]) skews[l] = $urandom_range(60);
     phy_group(0, NUM_LANES, skews, 85, 10, 1600, 20);
     apply_reset(4);
@@ -80,7 +82,7 @@
       check_counters($sformatf("partition %0d", round));
     end
     check_injections_done(injected - 4);
-    final_checks(2 * $size(larger));
+    final_checks(2 * larger.size());
   endtask
 
   // inserts placed after exactly 1 and exactly 32 moves, each path worked out from its slots

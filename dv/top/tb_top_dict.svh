@@ -408,10 +408,12 @@
     end
   endtask
 
-  // positions at and beyond 4N give no hits whatever the data
+  // positions at and beyond 4N give no hits whatever the data, on a group of two lanes and on a
+  // group of the remaining lanes
   task automatic test_dict_range();
+    int unsigned wide = NUM_LANES - 2;
     int unsigned skews0[] = '{10, 60};
-    int unsigned skews1[] = new[14];
+    int unsigned skews1[] = new[wide];
     logic [15:0] pair = 16'($urandom());
     logic [15:0] swapped;
     longint n;
@@ -419,10 +421,10 @@
     swapped = {pair[7:0], pair[15:8]};
     foreach (skews1[i]) skews1[i] = $urandom_range(100);
     phy_group(0, 2, skews0, 100, 0, 1600, 24);
-    phy_group(2, 14, skews1, 100, 0, 1700, 24);
+    phy_group(2, wide, skews1, 100, 0, 1700, 24);
     apply_reset(4);
     dict_group(0, 0, 2, 0, 1'b0);
-    dict_group(1, 2, 14, 0, 1'b0);
+    dict_group(1, 2, wide, 0, 1'b0);
     dict_begin();
     dict_run(pho_ref_dict::OP_INSERT, 0, 64'(pair), 11'h0A1);
     dict_run(pho_ref_dict::OP_INSERT, 0, 64'(swapped), 11'h0A2);
@@ -447,19 +449,19 @@
                      model.dict.count_high[3]));
     end
 
-    // fourteen lanes: 56 bytes, so 55 and 0 hit and 56 and 63 do not
-    dict_search(1, dict_positions(55, 56, 63, 0));
+    // 4N - 1 and 0 hit, 4N and 63 do not
+    dict_search(1, dict_positions(4 * wide - 1, 4 * wide, 63, 0));
     dict_level(1, '0, '0);
     command(CMD_COMMIT);
     wait_cycles(24);
     n = dict_future_word(1, 2, 1);
     dict_fill_pairs(1, n, 120, pair);
     wait_cycles(160);
-    dict_check_counters("fourteen lanes");
+    dict_check_counters($sformatf("%0d lanes", wide));
     checks++;
     if (model.dict.count_high[1] != 0 || model.dict.count_high[2] != 0 || model.dict.count_low[3] < 60) begin
-      fail($sformatf("model: port counts %0d %0d %0d %0d on fourteen lanes", model.dict.count_low[0],
-                     model.dict.count_high[1], model.dict.count_high[2], model.dict.count_low[3]));
+      fail($sformatf("model: port counts %0d %0d %0d %0d on %0d lanes", model.dict.count_low[0],
+                     model.dict.count_high[1], model.dict.count_high[2], model.dict.count_low[3], wide));
     end
     dict_end(100);
   endtask
@@ -1081,7 +1083,7 @@
 
   // each table filled to 40% with random patterns, then every placed entry looked up
   task automatic test_dict_placement();
-    int unsigned skews[] = new[16];
+    int unsigned skews[] = new[NUM_LANES];
     logic [63:0] patterns[4][$];
     logic [10:0] ids[4][$];
     int unsigned ports[4][$];
@@ -1091,10 +1093,12 @@
     longint n;
     int unsigned streamed = 0;
     longint unsigned count_before[4];
+    int unsigned slots = (NUM_LANES >= 8) ? 4 : NUM_LANES / 2;
+    int unsigned stride = 4 * NUM_LANES / slots;
     foreach (skews[i]) skews[i] = $urandom_range(100);
-    phy_group(0, 16, skews, 95, 5, 1600, 24);
+    phy_group(0, NUM_LANES, skews, 95, 5, 1600, 24);
     apply_reset(4);
-    dict_group(0, 0, 16, 0, 1'b0);
+    dict_group(0, 0, NUM_LANES, 0, 1'b0);
     dict_begin();
     model.dict.log_enable = 1'b0;
 
@@ -1154,9 +1158,11 @@
       end
     end
 
-    // every placed entry once, four ports a word
+    // every placed entry once, in the eight-byte slots of each word (four, or two in a build of
+    // fewer than eight lanes, where ports 2 and 3 read the slots of ports 0 and 1)
     model.dict.log_enable = 1'b1;
-    dict_search(0, dict_positions(7, 23, 39, 55));
+    dict_search(0, dict_positions(7, stride * (1 % slots) + 7, stride * (2 % slots) + 7,
+                                  stride * (3 % slots) + 7));
     dict_level(0, '0, '0);
     command(CMD_COMMIT);
     wait_locked(0, 800);
@@ -1166,26 +1172,26 @@
     n = dict_next_word(0, 4);
     for (int t = 0; t < 4; t++) begin
       foreach (patterns[t][i]) begin
-        int unsigned k = streamed % 4;
-        longint word_ui = dict_word_ui(0, n + streamed / 4);
+        int unsigned k = streamed % slots;
+        longint word_ui = dict_word_ui(0, n + streamed / slots);
         logic [63:0] filler = {$urandom(), $urandom()};
         int unsigned spare = 64 - 16 * (t + 1);
-        dict_force_window(0, word_ui, 16 * k + 7,
+        dict_force_window(0, word_ui, stride * k + 7,
                           (patterns[t][i] << spare) | (filler & pho_ref_dict::length_mask(spare)), 8);
         ports[t].push_back(k);
         streamed++;
       end
     end
-    wait_cycles(streamed / 3 + 120);
+    wait_cycles(4 * streamed / (3 * slots) + 120);
     foreach (patterns[t, i]) begin
       if (i % 8 != 0) continue;
       void'(dict_expect("placed entry", ports[t][i], patterns[t][i], 2 * (t + 1), 0, 1'b1, ids[t][i]));
     end
     for (int k = 0; k < 4; k++) begin
       checks++;
-      if (model.dict.count_low[k] - count_before[k] < streamed / 4) begin
+      if (model.dict.count_low[k] - count_before[k] < streamed / slots) begin
         fail($sformatf("model: port %0d found %0d of %0d placed entries", k, model.dict.count_low[k] - count_before[k],
-                       streamed / 4));
+                       streamed / slots));
       end
     end
     dict_end(streamed / 8);
