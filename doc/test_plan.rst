@@ -200,25 +200,19 @@ Testbenches
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
-     - ``top_group_lanes4``, ``top_lanes4_smoke``, ``top_lanes4_random``,
-       ``top_lanes4_random_init``, ``top_lanes4_dict_ports``,
-       ``top_lanes4_dict_relocation``, ``top_lanes4_reset_traffic``,
-       ``top_lanes4_four_advances``, ``top_lanes4_commit_trigger``,
-       ``top_lanes4_first_window``, ``top_lanes4_arm_timestamp``,
-       ``top_lanes4_skew_limit``, ``top_lanes4_bit_slip``,
-       ``top_lanes4_stopped_lane``, ``top_lanes4_marker_phases``,
-       ``top_lanes4_timebase_slip``, ``top_lanes4_restart_above_final``,
-       ``top_lanes4_stop_level``, ``top_lanes4_status_disarm_level``,
-       ``top_lanes4_status_disarm_running``, ``top_lanes4_group_phases_small``,
-       ``top_lanes4_group_phases_wide``, ``top_lanes4_group_phases_whole``,
-       ``top_lanes4_group_windows``, ``top_lanes4_group_bytes``,
-       ``top_lanes4_group_commit``, ``top_lanes4_group_mixed``, every
-       ``top_lanes4_capture_`` test, every ``top_lanes4_plan_`` test, every
-       ``top_lanes4_drop_realign_`` test
+     - ``top_group_lanes4`` and a ``top_lanes4_`` test for every ``tb_top``
+       test. Group sizes, lane numbers and dictionary positions follow
+       ``NUM_LANES``, so ``top_lanes4_group_sizes`` splits the four lanes
+       into two groups in every way, ``top_lanes4_dict_range`` places its
+       second group on lanes 2 and 3, and ``top_lanes4_dict_placement``
+       streams two entries a word instead of four.
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``
-     - ``top_trig_only`` and every other ``top_trig_only_`` test
+     - ``top_trig_only``, ``top_trig_only_dict_false`` and a
+       ``top_trig_only_`` test for every ``tb_top`` test but the
+       ``top_dict_``, ``top_capture_`` and ``top_plan_capture_`` tests, which
+       need the units that this build leaves out
 
 .. list-table:: Bound checkers
    :header-rows: 1
@@ -617,7 +611,8 @@ Sequencer
        relock, with the position stepping back or forward at the lock, in
        single-shot and continuous mode
      - ``top_relock_back_single``, ``top_relock_back_continuous``,
-       ``top_relock_forward_single``, ``top_relock_forward_continuous``
+       ``top_relock_forward_single``, ``top_relock_forward_continuous``, and
+       the same tests on the 4-lane and trigger-only builds
    * - Single-shot and continuous modes
      - ``seq_modes``, ``seq_expiry``
    * - Arm, rearm while running or stopped, rearm while disarmed ignored,
@@ -685,6 +680,9 @@ Capture and DMA
    * - Largest pre-trigger depth of 2,032, a larger value refused
      - ``capture_basic``, ``capture_short``, ``capture_errors``,
        ``top_capture_depth``, ``top_capture_registers``
+   * - Entries of cycles in which only a group other than group 0 delivers a
+       word, with the trigger from that group
+     - ``top_capture_groups``, ``top_lanes4_capture_groups``
    * - Disarm before the end abandons the capture
      - ``capture_disarm``, ``top_capture_basic``
    * - Record layout and metadata beat
@@ -1020,6 +1018,7 @@ fails the run unless it is listed below with its reason.
      - Each group size 1 to 16 at a lock. ``top_group_sizes`` locks the
        sizes 9 to 15 with their complements over one PHY domain and checks
        the group status, the injected group matcher hits and the triggers.
+       ``top_lanes4_group_sizes`` does the same with sizes 1 to 3.
 
 Coverage exclusions
 -------------------
