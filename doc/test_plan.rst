@@ -196,7 +196,7 @@ Testbenches
        ``top_status_disarm_running``, every ``top_group_`` test but
        ``top_group_lanes4``, every ``top_dict_`` test, every
        ``top_capture_`` test, every ``top_plan_`` test, every
-       ``top_drop_realign_`` test
+       ``top_drop_realign_`` test, every ``top_relock_`` test
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
