@@ -408,6 +408,17 @@
     end
   endtask
 
+  // model hit counts of the ports above a start
+  function automatic void dict_counts_since(input longint unsigned start_low[4],
+                                            input longint unsigned start_high[4],
+                                            output longint unsigned low[4],
+                                            output longint unsigned high[4]);
+    for (int k = 0; k < NUM_DICT_PORTS; k++) begin
+      low[k]  = model.dict.count_low[k] - start_low[k];
+      high[k] = model.dict.count_high[k] - start_high[k];
+    end
+  endfunction
+
   // positions at and beyond 4N give no hits whatever the data, on a group of two lanes and on a
   // group of the remaining lanes
   task automatic test_dict_range();
@@ -417,6 +428,10 @@
     logic [15:0] pair = 16'($urandom());
     logic [15:0] swapped;
     longint n;
+    longint unsigned start_low[4];
+    longint unsigned start_high[4];
+    longint unsigned low[4];
+    longint unsigned high[4];
     pair[15:8] = pair[7:0] ^ 8'h5C;
     swapped = {pair[7:0], pair[15:8]};
     foreach (skews1[i]) skews1[i] = $urandom_range(100);
@@ -436,17 +451,19 @@
     command(CMD_ARM);
     wait_cycles(20);
 
-    // every two-byte window of group 0 hits, but only below byte 8
+    // Every two-byte window of group 0 hits, but only below byte 8. The hits are counted from the
+    // stream on, because the reset positions 0 to 3 may meet random data before the first commit.
     n = dict_future_word(0, 2, 1);
+    start_low  = model.dict.count_low;
+    start_high = model.dict.count_high;
     dict_fill_pairs(0, n, 120, pair);
     wait_cycles(160);
     dict_check_counters("two lanes");
+    dict_counts_since(start_low, start_high, low, high);
     checks++;
-    if (model.dict.count_low[0] < 60 || model.dict.count_high[1] != 0 || model.dict.count_high[2] != 0 ||
-        model.dict.count_high[3] != 0) begin
-      fail($sformatf("model: port counts %0d %0d %0d %0d, the case needs port 0 only",
-                     model.dict.count_low[0], model.dict.count_high[1], model.dict.count_high[2],
-                     model.dict.count_high[3]));
+    if (low[0] < 60 || high[1] != 0 || high[2] != 0 || high[3] != 0) begin
+      fail($sformatf("model: ports found %0d %0d %0d %0d hits, the case needs port 0 only", low[0], high[1],
+                     high[2], high[3]));
     end
 
     // 4N - 1 and 0 hit, 4N and 63 do not
@@ -455,13 +472,16 @@
     command(CMD_COMMIT);
     wait_cycles(24);
     n = dict_future_word(1, 2, 1);
+    start_low  = model.dict.count_low;
+    start_high = model.dict.count_high;
     dict_fill_pairs(1, n, 120, pair);
     wait_cycles(160);
     dict_check_counters($sformatf("%0d lanes", wide));
+    dict_counts_since(start_low, start_high, low, high);
     checks++;
-    if (model.dict.count_high[1] != 0 || model.dict.count_high[2] != 0 || model.dict.count_low[3] < 60) begin
-      fail($sformatf("model: port counts %0d %0d %0d %0d on %0d lanes", model.dict.count_low[0],
-                     model.dict.count_high[1], model.dict.count_high[2], model.dict.count_low[3], wide));
+    if (high[1] != 0 || high[2] != 0 || low[3] < 60) begin
+      fail($sformatf("model: ports found %0d %0d %0d %0d hits on %0d lanes", low[0], high[1], high[2], low[3],
+                     wide));
     end
     dict_end(100);
   endtask
@@ -1085,6 +1105,7 @@
   task automatic test_dict_placement();
     int unsigned skews[] = new[NUM_LANES];
     logic [63:0] patterns[4][$];
+    logic [63:0] windows[4][$];
     logic [10:0] ids[4][$];
     int unsigned ports[4][$];
     int unsigned placed[4];
@@ -1176,8 +1197,9 @@
         longint word_ui = dict_word_ui(0, n + streamed / slots);
         logic [63:0] filler = {$urandom(), $urandom()};
         int unsigned spare = 64 - 16 * (t + 1);
-        dict_force_window(0, word_ui, stride * k + 7,
-                          (patterns[t][i] << spare) | (filler & pho_ref_dict::length_mask(spare)), 8);
+        logic [63:0] window = (patterns[t][i] << spare) | (filler & pho_ref_dict::length_mask(spare));
+        dict_force_window(0, word_ui, stride * k + 7, window, 8);
+        windows[t].push_back(window);
         ports[t].push_back(k);
         streamed++;
       end
@@ -1185,7 +1207,7 @@
     wait_cycles(4 * streamed / (3 * slots) + 120);
     foreach (patterns[t, i]) begin
       if (i % 8 != 0) continue;
-      void'(dict_expect("placed entry", ports[t][i], patterns[t][i], 2 * (t + 1), 0, 1'b1, ids[t][i]));
+      void'(dict_expect("placed entry", ports[t][i], windows[t][i], 8, 0, 1'b1, ids[t][i]));
     end
     for (int k = 0; k < 4; k++) begin
       checks++;
