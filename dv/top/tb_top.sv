@@ -550,21 +550,31 @@ module tb_top #(
     m_axi_bresp       = '0;
   end
 
-  always @(posedge clk) begin
-    axi_edge++;
-    if (!rst_n) begin
-      axi_mem.reset();
-    end else begin
-      axi_mem.step(axi_edge, m_axi_awvalid === 1'b1, m_axi_awid, 64'(m_axi_awaddr), m_axi_awlen,
-                   m_axi_awsize, m_axi_awburst, m_axi_awlock === 1'b1, m_axi_awcache, m_axi_awprot,
-                   m_axi_wvalid === 1'b1, m_axi_wdata, m_axi_wstrb, m_axi_wlast === 1'b1,
-                   m_axi_bready === 1'b1);
+  // The memory draws from a generator of its own, seeded from the run's seed. Verilator serves
+  // every process without a process handle from one shared stream, and the order of the two edge
+  // processes within a time step changes between builds, so a shared stream gives each build of
+  // one seed different stimulus.
+  initial begin
+    process memory_process = process::self();
+    int unsigned memory_seed;
+    if ($value$plusargs("seed=%d", memory_seed)) memory_process.srandom(memory_seed ^ 32'h4D45_4D00);
+    forever begin
+      @(posedge clk);
+      axi_edge++;
+      if (!rst_n) begin
+        axi_mem.reset();
+      end else begin
+        axi_mem.step(axi_edge, m_axi_awvalid === 1'b1, m_axi_awid, 64'(m_axi_awaddr), m_axi_awlen,
+                     m_axi_awsize, m_axi_awburst, m_axi_awlock === 1'b1, m_axi_awcache,
+                     m_axi_awprot, m_axi_wvalid === 1'b1, m_axi_wdata, m_axi_wstrb,
+                     m_axi_wlast === 1'b1, m_axi_bready === 1'b1);
+      end
+      m_axi_awready <= axi_mem.awready;
+      m_axi_wready  <= axi_mem.wready;
+      m_axi_bvalid  <= axi_mem.bvalid;
+      m_axi_bid     <= axi_mem.bid;
+      m_axi_bresp   <= axi_mem.bresp;
     end
-    m_axi_awready <= axi_mem.awready;
-    m_axi_wready  <= axi_mem.wready;
-    m_axi_bvalid  <= axi_mem.bvalid;
-    m_axi_bid     <= axi_mem.bid;
-    m_axi_bresp   <= axi_mem.bresp;
   end
 
   // responses reach the model between edges, so that no write of the same edge races them
@@ -670,7 +680,11 @@ module tb_top #(
     @(negedge clk);
     $asserton(0, u_dut);
     begin
+      process test_process = process::self();
+      int unsigned test_seed;
       bit found;
+      // the tests draw from their own generator too, so that the edge processes cannot shift them
+      if ($value$plusargs("seed=%d", test_seed)) test_process.srandom(test_seed);
       tests.run_drop_test(test_name, found);
       if (!found) tests.run_test(test_name);
     end
