@@ -103,13 +103,27 @@
   task automatic regress_levels(input int unsigned final_level);
     for (int level = 0; level <= int'(final_level); level++) begin
       logic [31:0] select[4];
-      logic [15:0] truth;
-      for (int s = 0; s < 4; s++) select[s] = regress_selector();
-      truth = (16'($urandom()) & 16'hFFFE) | 16'h0002;
-      set_level(level, select, truth, 1 + $urandom_range(2),
-                ($urandom_range(3) == 0) ? $urandom_range(100) : 0,
-                ($urandom_range(2) == 0) ? 64 + $urandom_range(3000) : 0,
-                ($urandom_range(2) == 0) ? 16 + $urandom_range(400) : 0,
+      bit quiet[4];
+      int unsigned live[$];
+      int unsigned count;
+      int unsigned max_distance;
+      int unsigned timeout;
+      foreach (random_matchers[i]) if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
+      if (live.size() == 0) begin
+        random_matcher(random_matchers[0]);
+        live.push_back(random_matchers[0]);
+      end
+      level_matcher[level] = live[$urandom_range(live.size() - 1)];
+      select[0] = select_lane(level_matcher[level]);
+      quiet[0]  = 1'b0;
+      for (int s = 1; s < 4; s++) begin
+        select[s] = regress_selector();
+        quiet[s]  = select[s] == select_lane(NEVER);
+      end
+      count = 1 + $urandom_range(2);
+      random_limits(count, max_distance, timeout);
+      set_level(level, select, random_truth(quiet), count,
+                ($urandom_range(3) == 0) ? $urandom_range(100) : 0, max_distance, timeout,
                 $urandom_range(level), $urandom_range(regress_groups.size() - 1));
     end
   endtask
@@ -183,6 +197,7 @@
     select[3] = select_lane(NEVER);
     for (int level = 0; level <= int'(final_level); level++) begin
       set_level(level, select, 16'h000E, 1, 0, 0, 0, 0, group);
+      level_matcher[level] = -1;
     end
     regress_dense_commits++;
   endtask
@@ -453,6 +468,7 @@
       enable_group(g, 1'b1);
     end
     set_matcher(NEVER, '0, '0, 8, 1'b1);
+    if (random_matchers.size() == 0) random_matchers.push_back(4 * regress_groups[0].first + $urandom_range(2));
     foreach (random_matchers[i]) random_matcher(random_matchers[i]);
     for (int m = 0; m < NUM_GROUP_MATCHERS; m++) regress_group_matcher(m);
 
@@ -483,7 +499,7 @@
     while (elapsed < regress_cycles) begin
       int unsigned step = regress_step_min + $urandom_range(regress_step_max - regress_step_min);
       int unsigned pick = $urandom_range(99);
-      wait_cycles(step);
+      random_traffic(step);
       elapsed += step;
       regress_capture_turn(1'b0);
       if (regress_drop_percent != 0 && $urandom_range(99) < regress_drop_percent) begin
@@ -530,6 +546,7 @@
              regress_slips, regress_stops, regress_captures);
     $display("regress: %0d dictionary windows placed, %0d dense level commits, %0d stops in settle",
              regress_injections, regress_dense_commits, regress_settle_stops);
+    $display("regress: %0d windows of a level's first selector placed", random_placed);
     $display("regress: %0d drop steps, realigns after drops at 0 1 2 3 words %0d %0d %0d %0d, later %0d, %0d with a forced marker",
              regress_drop_steps, regress_drop_distance[0], regress_drop_distance[1], regress_drop_distance[2],
              regress_drop_distance[3], regress_drop_late, regress_drop_markers);

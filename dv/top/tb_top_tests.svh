@@ -466,53 +466,151 @@
     bit          auto_realign;
   } random_group_t;
 
-  random_group_t random_groups[$];
-  int unsigned   random_matchers[$];
-  bit            matcher_live[int unsigned];
+  // a lane matcher as written, to rebuild a window that it hits
+  typedef struct {
+    logic [63:0] pattern;
+    logic [63:0] mask;
+    int unsigned length;
+    bit          not_equal;
+  } random_setting_t;
 
-  // a matcher with an empty mask never hits, so those are kept rare and not used as s0
+  random_group_t   random_groups[$];
+  int unsigned     random_matchers[$];
+  bit              matcher_live[int unsigned];
+  random_setting_t matcher_setting[int unsigned];
+  int              level_matcher[NUM_LEVELS] = '{default: -1};
+  int unsigned     random_placed;
+
+  // A matcher with an empty mask never hits, so those are kept rare and not used as s0. Neither
+  // the s0 of a level nor the last live matcher is drawn dead, so that a level whose selectors
+  // stay through a commit keeps a first selector that can hit.
   task automatic random_matcher(input int unsigned m);
     int unsigned length = $urandom_range(127);
     int unsigned effective = pho_ref_match::effective_length(length);
-    int unsigned pick = $urandom_range(15);
+    bit keep_live = 1'b1;
+    int unsigned pick;
     logic [63:0] mask = '0;
+    logic [63:0] pattern = {$urandom(), $urandom()};
     bit not_equal = $urandom_range(9) == 0;
+    foreach (random_matchers[i]) begin
+      if (random_matchers[i] != m && matcher_live.exists(random_matchers[i]) &&
+          matcher_live[random_matchers[i]]) keep_live = 1'b0;
+    end
+    foreach (level_matcher[l]) if (level_matcher[l] == int'(m)) keep_live = 1'b1;
+    pick = keep_live ? 1 + $urandom_range(14) : $urandom_range(15);
     if (pick == 1) begin
       mask      = pho_ref_match::length_mask(effective);
       not_equal = 1'b1;
     end else if (pick != 0) begin
       for (int i = 0; i < 3 + $urandom_range(2); i++) mask[$urandom_range(effective - 1)] = 1'b1;
     end
-    matcher_live[m] = pick != 0;
-    set_matcher(m, {$urandom(), $urandom()}, mask, length, not_equal);
+    matcher_live[m]    = pick != 0;
+    matcher_setting[m] = '{pattern: pattern, mask: mask, length: effective, not_equal: not_equal};
+    set_matcher(m, pattern, mask, length, not_equal);
   endtask
 
+  // window bits, earliest in bit 0, that matcher m hits on
+  function automatic logic [63:0] random_window(input int unsigned m);
+    random_setting_t setting = matcher_setting[m];
+    logic [63:0] window = setting.pattern;
+    if (setting.not_equal) begin
+      for (int k = 0; k < int'(setting.length); k++) begin
+        if (setting.mask[k]) begin
+          window[k] = ~window[k];
+          break;
+        end
+      end
+    end
+    return window;
+  endfunction
+
+  // every row in which s0 is true and no quiet selector is true
+  function automatic logic [15:0] random_truth(input bit quiet[4]);
+    logic [15:0] truth = (16'($urandom()) & 16'hFFFE) | 16'h0002;
+    for (int r = 1; r < 16; r += 2) begin
+      bit reachable = 1'b1;
+      for (int s = 1; s < 4; s++) if (quiet[s] && r[s]) reachable = 1'b0;
+      if (reachable) truth[r] = 1'b1;
+    end
+    return truth;
+  endfunction
+
+  // Timeouts and maxima leave room for count windows at the placement interval of random_traffic
+  // plus the trip from the transmitter to the sequencer, which is under 30 cycles.
+  task automatic random_limits(input int unsigned count, output int unsigned max_distance,
+                               output int unsigned timeout);
+    max_distance = ($urandom_range(2) == 0) ? 640 * (count + 2) + $urandom_range(3000) : 0;
+    timeout      = ($urandom_range(2) == 0) ? 16 * (count + 2) + 24 + $urandom_range(400) : 0;
+  endtask
+
+  // s0 of each level is a live matcher whose window random_traffic places on its lane
   task automatic random_levels(input int unsigned final_level);
     for (int level = 0; level <= int'(final_level); level++) begin
       logic [31:0] select[4];
-      logic [15:0] truth;
+      bit quiet[4];
       int unsigned live[$];
+      int unsigned count;
+      int unsigned max_distance;
+      int unsigned timeout;
       foreach (random_matchers[i]) begin
         if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
       end
-      for (int s = 0; s < 4; s++) begin
+      if (live.size() == 0) begin
+        random_matcher(random_matchers[0]);
+        live.push_back(random_matchers[0]);
+      end
+      level_matcher[level] = live[$urandom_range(live.size() - 1)];
+      select[0] = select_lane(level_matcher[level]);
+      quiet[0]  = 1'b0;
+      for (int s = 1; s < 4; s++) begin
         int unsigned pick = $urandom_range(99);
-        if (s == 0 && live.size() != 0) begin
-          select[s] = select_lane(live[$urandom_range(live.size() - 1)]);
-        end else if (pick < 70 && random_matchers.size() != 0) begin
-          select[s] = select_lane(random_matchers[$urandom_range(random_matchers.size() - 1)]);
+        if (pick < 70) begin
+          int unsigned m = random_matchers[$urandom_range(random_matchers.size() - 1)];
+          select[s] = select_lane(m);
+          quiet[s]  = !matcher_live[m];
         end else if (pick < 85) begin
           select[s] = select_xtrig($urandom_range(NUM_XTRIG - 1));
+          quiet[s]  = 1'b0;
         end else begin
           select[s] = select_lane(NEVER);
+          quiet[s]  = 1'b1;
         end
       end
-      truth = (16'($urandom()) & 16'hFFFE) | 16'h0002;
-      set_level(level, select, truth, 1 + $urandom_range(2),
-                ($urandom_range(3) == 0) ? $urandom_range(100) : 0,
-                ($urandom_range(2) == 0) ? 64 + $urandom_range(3000) : 0,
-                ($urandom_range(2) == 0) ? 16 + $urandom_range(400) : 0,
+      count = 1 + $urandom_range(2);
+      random_limits(count, max_distance, timeout);
+      set_level(level, select, random_truth(quiet), count,
+                ($urandom_range(3) == 0) ? $urandom_range(100) : 0, max_distance, timeout,
                 $urandom_range(level), $urandom_range(random_groups.size() - 1));
+    end
+  endtask
+
+  // a window of the current level's s0, ending at a random offset of a coming word of its lane
+  function automatic void random_place();
+    int unsigned level = model.seq.level;
+    int unsigned lane;
+    int unsigned m;
+    if (level >= NUM_LEVELS || level_matcher[level] < 0) return;
+    m    = level_matcher[level];
+    lane = m / 4;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      int unsigned first = model.align.cfg[g].first_lane;
+      if (model.align.state[g] != ALIGN_LOCKED || lane < first ||
+          lane >= first + model.align.cfg[g].lane_count) continue;
+      void'(inject(g, lane, 1, random_window(m), matcher_setting[m].length, $urandom_range(31)));
+      random_placed++;
+      return;
+    end
+  endfunction
+
+  // traffic with a window placed every 6 to 12 cycles
+  task automatic random_traffic(input int unsigned cycles);
+    int unsigned waited = 0;
+    while (waited < cycles) begin
+      int unsigned step = 6 + $urandom_range(6);
+      if (step > cycles - waited) step = cycles - waited;
+      random_place();
+      wait_cycles(step);
+      waited += step;
     end
   endtask
 
@@ -554,6 +652,7 @@
                 random_groups[g].period, random_groups[g].auto_realign);
       enable_group(g, 1'b1);
     end
+    if (random_matchers.size() == 0) random_matchers.push_back(4 * random_groups[0].first + $urandom_range(2));
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     foreach (random_matchers[i]) random_matcher(random_matchers[i]);
     random_levels(final_level);
@@ -561,27 +660,31 @@
     for (int k = 0; k < NUM_TRIG_OUT; k++) set_trig(k, k == 0 || $urandom_range(9) != 0, $urandom_range(final_level));
     for (int i = 0; i < NUM_XTRIG; i++) set_xtrig(i, $urandom_range(1), $urandom_range(1), $urandom_range(1));
     command(CMD_COMMIT);
+    $display("random setup: %0d groups, final level %0d, matchers %p, first selectors %0d %0d %0d %0d",
+             random_groups.size(), final_level, random_matchers, level_matcher[0], level_matcher[1],
+             level_matcher[2], level_matcher[3]);
     foreach (random_groups[g]) wait_locked(g, 800);
     command(CMD_ARM);
 
-    wait_cycles(cycles / 3);
+    random_traffic(cycles / 3);
     for (int i = 0; i < 3 && random_matchers.size() != 0; i++) begin
       random_matcher(random_matchers[$urandom_range(random_matchers.size() - 1)]);
     end
     random_levels(final_level);
     command(CMD_COMMIT);
-    wait_cycles(cycles / 6);
+    random_traffic(cycles / 6);
     command(CMD_CLEAR_HITS | CMD_CLEAR_SUPPRESSED);
     foreach (random_groups[g]) begin
       if (random_groups[g].period != 0 && $urandom_range(1)) phy.lanes[random_groups[g].first].slip($urandom_range(1));
     end
-    wait_cycles(cycles / 6);
+    random_traffic(cycles / 6);
     command(CMD_REARM);
-    wait_cycles(cycles / 3);
+    random_traffic(cycles / 3);
     foreach (random_groups[g]) begin
       if (!random_groups[g].auto_realign) realign_group(g);
     end
-    wait_cycles(100);
+    random_traffic(100);
+    $display("%0d windows of a level's first selector placed", random_placed);
     final_checks(1);
   endtask
 

@@ -213,7 +213,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the worst table places 99.5%, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
-| 4-lane random tests under the coverage build | `top_lanes4_random` and `top_lanes4_random_init` pass under `make test`, but the coverage build of Verilator draws other random values for them, and those setups complete no level in the design or the model, so the tests' floor of one trigger fails and their coverage data is left out. The never-hitting matcher of the 4-lane build is now a real matcher, so unused selectors no longer reach matcher 0, which had made triggers easy to reach. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 
 ## Changes
