@@ -553,10 +553,13 @@ module tb_top #(
   // The memory draws from a generator of its own, seeded from the run's seed. Verilator serves
   // every process without a process handle from one shared stream, and the order of the two edge
   // processes within a time step changes between builds, so a shared stream gives each build of
-  // one seed different stimulus.
+  // one seed different stimulus. The handle is taken by a statement, not by the initializer of
+  // its declaration, because that initializer runs before the process starts and Verilator then
+  // seeds some other generator.
   initial begin
-    process memory_process = process::self();
+    process memory_process;
     int unsigned memory_seed;
+    memory_process = process::self();
     if ($value$plusargs("seed=%d", memory_seed)) memory_process.srandom(memory_seed ^ 32'h4D45_4D00);
     forever begin
       @(posedge clk);
@@ -680,10 +683,11 @@ module tb_top #(
     @(negedge clk);
     $asserton(0, u_dut);
     begin
-      process test_process = process::self();
+      process test_process;
       int unsigned test_seed;
       bit found;
       // the tests draw from their own generator too, so that the edge processes cannot shift them
+      test_process = process::self();
       if ($value$plusargs("seed=%d", test_seed)) test_process.srandom(test_seed);
       tests.run_drop_test(test_name, found);
       if (!found) tests.run_test(test_name);
