@@ -63,7 +63,17 @@ name. An initial or always block cannot stand in a class, so a monitor and the
 state it writes are declared in ``tb_top.sv``, after the block that calls
 ``run_test``. The team simulator seeds each process by its position in the
 module, and a process declared earlier would change the random draws of every
-test.
+test. The test process and the AXI memory reseed their own generators from
+``+seed``, so that every build of one simulator, with or without coverage,
+draws the same stimulus from one seed.
+
+The random setups of ``test_random`` and of the regression mix can always
+trigger. The first selector of every level is a live lane matcher, every
+truth table row in which it is true and no never-hitting selector is true is
+set, and a window that the matcher hits is forced on its lane every 6 to 12
+cycles while the model's sequencer is at that level and its group is locked.
+The other selectors, counts, distances and timeouts stay random, with
+distances and timeouts long enough for the count of windows.
 
 Bound checker modules (``dv/checkers.f``) carry the assertions of each unit
 and are bound in every simulation that contains the unit. Mutants drawn into
