@@ -91,8 +91,7 @@ class pho_phy_lane;
     pending_slip = repeat_bit ? -1 : 1;
   endfunction
 
-  // A skew set after the lane has sent words still delays the next bit by the whole setting,
-  // because the fill bits are counted rather than compared with the bits received.
+  // fill bits are counted and never taken back, so the lane keeps the largest skew it was given
   protected function bit rx_bit(output longint tx_index);
     bit b;
     rx_count++;

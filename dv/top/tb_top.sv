@@ -550,12 +550,9 @@ module tb_top #(
     m_axi_bresp       = '0;
   end
 
-  // The memory draws from a generator of its own, seeded from the run's seed. Verilator serves
-  // every process without a process handle from one shared stream, and the order of the two edge
-  // processes within a time step changes between builds, so a shared stream gives each build of
-  // one seed different stimulus. The handle is taken by a statement, not by the initializer of
-  // its declaration, because that initializer runs before the process starts and Verilator then
-  // seeds some other generator.
+  // the memory reseeds its own generator from +seed, because verilator shares one stream between
+  // processes without a handle and orders the edge processes differently in each build. the
+  // handle is taken in a statement, since a declaration's initializer runs before the process.
   initial begin
     process memory_process;
     int unsigned memory_seed;

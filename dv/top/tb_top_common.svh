@@ -65,7 +65,8 @@
     if (data !== {22'd0, CAPTURE_EN, DICT_EN, 3'd0, 5'(NUM_LANES)}) fail($sformatf("BUILD reads %08h", data));
   endtask
 
-  // PHY setup, at time 0 for the skews to hold
+  // PHY setup. a skew can be raised later but never lowered, because the fill bits already sent
+  // stay in the lane.
   function automatic void phy_group(input int unsigned first, input int unsigned count,
                                     input int unsigned skews[], input int unsigned rate,
                                     input int unsigned jitter, input longint marker_start,

@@ -422,9 +422,9 @@
   // positions at and beyond 4N give no hits whatever the data, on a group of two lanes and on a
   // group of the remaining lanes
   task automatic test_dict_range();
-    int unsigned wide = NUM_LANES - 2;
+    int unsigned lanes = NUM_LANES - 2;
     int unsigned skews0[] = '{10, 60};
-    int unsigned skews1[] = new[wide];
+    int unsigned skews1[] = new[lanes];
     logic [15:0] pair = 16'($urandom());
     logic [15:0] swapped;
     longint n;
@@ -436,10 +436,10 @@
     swapped = {pair[7:0], pair[15:8]};
     foreach (skews1[i]) skews1[i] = $urandom_range(100);
     phy_group(0, 2, skews0, 100, 0, 1600, 24);
-    phy_group(2, wide, skews1, 100, 0, 1700, 24);
+    phy_group(2, lanes, skews1, 100, 0, 1700, 24);
     apply_reset(4);
     dict_group(0, 0, 2, 0, 1'b0);
-    dict_group(1, 2, wide, 0, 1'b0);
+    dict_group(1, 2, lanes, 0, 1'b0);
     dict_begin();
     dict_run(pho_ref_dict::OP_INSERT, 0, 64'(pair), 11'h0A1);
     dict_run(pho_ref_dict::OP_INSERT, 0, 64'(swapped), 11'h0A2);
@@ -451,8 +451,8 @@
     command(CMD_ARM);
     wait_cycles(20);
 
-    // Every two-byte window of group 0 hits, but only below byte 8. The hits are counted from the
-    // stream on, because the reset positions 0 to 3 may meet random data before the first commit.
+    // two-byte windows of group 0 hit below byte 8 only. hits count from the stream on, because
+    // the reset positions can meet random data before the first commit.
     n = dict_future_word(0, 2, 1);
     start_low  = model.dict.count_low;
     start_high = model.dict.count_high;
@@ -467,7 +467,7 @@
     end
 
     // 4N - 1 and 0 hit, 4N and 63 do not
-    dict_search(1, dict_positions(4 * wide - 1, 4 * wide, 63, 0));
+    dict_search(1, dict_positions(4 * lanes - 1, 4 * lanes, 63, 0));
     dict_level(1, '0, '0);
     command(CMD_COMMIT);
     wait_cycles(24);
@@ -476,12 +476,12 @@
     start_high = model.dict.count_high;
     dict_fill_pairs(1, n, 120, pair);
     wait_cycles(160);
-    dict_check_counters($sformatf("%0d lanes", wide));
+    dict_check_counters($sformatf("%0d lanes", lanes));
     dict_counts_since(start_low, start_high, low, high);
     checks++;
-    if (high[1] != 0 || high[2] != 0 || low[3] < 60) begin
+    if (low[0] < 60 || high[1] != 0 || high[2] != 0 || low[3] < 60) begin
       fail($sformatf("model: ports found %0d %0d %0d %0d hits on %0d lanes", low[0], high[1], high[2], low[3],
-                     wide));
+                     lanes));
     end
     dict_end(100);
   endtask

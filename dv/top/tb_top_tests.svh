@@ -44,8 +44,8 @@
   task automatic skew_check_lanes(input int unsigned g, input string what);
     int unsigned first = model.align.cfg[g].first_lane;
     int unsigned count = model.align.cfg[g].lane_count;
-    longint latest = 0;
-    for (int unsigned l = first; l < first + count; l++) begin
+    longint latest = phy.lanes[first].lag_ui();
+    for (int unsigned l = first + 1; l < first + count; l++) begin
       if (phy.lanes[l].lag_ui() > latest) latest = phy.lanes[l].lag_ui();
     end
     for (int unsigned l = first; l < first + count; l++) begin
@@ -69,22 +69,29 @@
     end
   endtask
 
-  // GROUP_STATUS of a group against the model, LOCKED with the model's reference lane and phase
-  // or never LOCKED
+  // GROUP_STATUS against the model over the read, and LOCKED or not as the test expects
   task automatic skew_check_state(input int unsigned g, input bit locked, input string what);
     logic [31:0] data;
     longint setup_edge;
     longint done_edge;
+    bit found = 1'b0;
     read_reg(16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g + 'h18), data, setup_edge,
              done_edge);
-    checks++;
-    if (locked && (data[1:0] != ALIGN_LOCKED || data[19:16] != model.align.ref_lane[g] ||
-                   data[12:8] != model.align.byte_phase[g])) begin
-      fail($sformatf("%s: group %0d status reads state %0d reference lane %0d phase %0d, model lane %0d phase %0d",
-                     what, g, data[1:0], data[19:16], data[12:8], model.align.ref_lane[g],
-                     model.align.byte_phase[g]));
+    for (longint c = setup_edge - 16; c <= done_edge; c++) begin
+      pho_align_state_e state;
+      int unsigned ref_lane;
+      int unsigned phase;
+      model.status_at(g, c, state, ref_lane, phase);
+      if (data[1:0] == state && (state != ALIGN_LOCKED || (data[12:8] == phase && data[19:16] == ref_lane))) begin
+        found = 1'b1;
+      end
     end
-    if (!locked && data[1:0] == ALIGN_LOCKED) fail($sformatf("%s: group %0d reads LOCKED", what, g));
+    checks++;
+    if (!found || (data[1:0] == ALIGN_LOCKED) != locked) begin
+      fail($sformatf("%s: group %0d status reads state %0d reference lane %0d phase %0d, model %0s lane %0d phase %0d",
+                     what, g, data[1:0], data[19:16], data[12:8], model.align.state[g].name(),
+                     model.align.ref_lane[g], model.align.byte_phase[g]));
+    end
   endtask
 
   // two groups with lanes exactly 256 UI apart and no wander, group 0 without gaps and group 1
@@ -148,10 +155,9 @@
     final_checks(20);
   endtask
 
-  // The largest skew that locks, 320 UI, on group 0 and one UI more on group 1, without wander.
-  // The marker period of 24 words is longer than (321 + 320) / 32 words, so the lanes of group 1
-  // cannot pair on different instances within the limit. Dense triggers come from both groups,
-  // so a word that group 1 delivers shows at the output.
+  // 320 UI on group 0 and 321 UI on group 1, without wander. the marker period of 24 words keeps
+  // the lanes of group 1 from pairing on different markers. a word that group 1 delivers is caught
+  // by the hit counter of matcher 8, because its triggers can share cycles with those of group 0.
   task automatic test_skew_beyond_limit();
     int unsigned skews0[] = '{0, 320};
     int unsigned skews1[] = '{0, 321};
@@ -620,9 +626,7 @@
   int              level_matcher[NUM_LEVELS] = '{default: -1};
   int unsigned     random_placed;
 
-  // A matcher with an empty mask never hits, so those are kept rare and not used as s0. Neither
-  // the s0 of a level nor the last live matcher is drawn dead, so that a level whose selectors
-  // stay through a commit keeps a first selector that can hit.
+  // an empty mask never hits, so neither a level's s0 nor the last live matcher gets one
   task automatic random_matcher(input int unsigned m);
     int unsigned length = $urandom_range(127);
     int unsigned effective = pho_ref_match::effective_length(length);
@@ -674,8 +678,7 @@
     return truth;
   endfunction
 
-  // Timeouts and maxima leave room for count windows at the placement interval of random_traffic
-  // plus the trip from the transmitter to the sequencer, which is under 30 cycles.
+  // room for count windows at the placement interval plus under 30 cycles of latency
   task automatic random_limits(input int unsigned count, output int unsigned max_distance,
                                output int unsigned timeout);
     max_distance = ($urandom_range(2) == 0) ? 640 * (count + 2) + $urandom_range(3000) : 0;
@@ -733,7 +736,7 @@
     lane = m / 4;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       int unsigned first = model.align.cfg[g].first_lane;
-      if (model.align.state[g] != ALIGN_LOCKED || lane < first ||
+      if (model.align.state[g] != ALIGN_LOCKED || model.align.lost[g] || lane < first ||
           lane >= first + model.align.cfg[g].lane_count) continue;
       void'(inject(g, lane, 1, random_window(m), matcher_setting[m].length, $urandom_range(31)));
       random_placed++;
@@ -758,6 +761,9 @@
     int unsigned next_lane = 0;
     int unsigned final_level = $urandom_range(3);
     int unsigned cycles;
+    int unsigned completed[4] = '{0, 0, 0, 0};
+    int unsigned rearm_completions = 0;
+    longint rearm_cycle;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 2400;
 
     // lanes, skews and gaps before the clock starts
@@ -817,13 +823,36 @@
       if (random_groups[g].period != 0 && $urandom_range(1)) phy.lanes[random_groups[g].first].slip($urandom_range(1));
     end
     random_traffic(cycles / 6);
+
+    // held groups stay lost after a slip, so realign them before the rearm
+    foreach (random_groups[g]) begin
+      if (!random_groups[g].auto_realign && model.align.lost[g]) realign_group(g);
+    end
+    foreach (random_groups[g]) wait_locked(g, 1600);
     command(CMD_REARM);
+    rearm_cycle = model.cycle;
     random_traffic(cycles / 3);
     foreach (random_groups[g]) begin
       if (!random_groups[g].auto_realign) realign_group(g);
     end
     random_traffic(100);
     $display("%0d windows of a level's first selector placed", random_placed);
+
+    // every level completes, also after the rearm
+    foreach (model.completion_log[i]) begin
+      if (model.completion_log[i].level <= final_level) completed[model.completion_log[i].level]++;
+      if (model.completion_log[i].cycle > rearm_cycle) rearm_completions++;
+    end
+    $display("completions of levels 0 to %0d: %0d %0d %0d %0d, %0d after the rearm", final_level, completed[0],
+             completed[1], completed[2], completed[3], rearm_completions);
+    checks++;
+    if (random_placed == 0) fail("no window of a level's first selector was placed");
+    for (int level = 0; level <= int'(final_level); level++) begin
+      checks++;
+      if (completed[level] == 0) fail($sformatf("model: level %0d never completed", level));
+    end
+    checks++;
+    if (rearm_completions == 0) fail("model: no completion after the rearm");
     final_checks(1);
   endtask
 
@@ -1311,7 +1340,7 @@
     wait_locked(1, 800);
     command(CMD_ARM);
 
-    // 24 rounds give about 30 commits, which keeps the floors below clear of the random data
+    // about 30 commits, to keep the floors clear of random data
     for (int round = 0; round < 24; round++) begin
       logic [63:0] mask = '0;
       int unsigned bound = $urandom_range(1);
