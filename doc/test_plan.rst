@@ -53,9 +53,10 @@ memory model accepts bursts with random ready, gives each write response 288
 cycles (about 500 ns) after the last beat of its burst, and can return SLVERR,
 DECERR and responses that match no burst. It records every beat and counts
 every protocol violation, including more than 32 bursts outstanding. A PHY
-lane set to a skew of S UI delays every later bit by exactly S UI against a
-lane set to 0, also when the test sets the skew after the lane has sent its
-first words.
+lane set to a skew of S UI before its first bit delays every bit by exactly S
+UI against a lane set to 0. The lane counts the fill bits it has sent and never
+takes them back, so a later setting can only raise the delay to the new value,
+and a lower setting has no effect.
 
 The stimulus, the checks and the tests of the top-level testbench are methods
 of the class ``pho_top_tests``, declared inside ``tb_top``, because Verilator
@@ -74,9 +75,13 @@ The random setups of ``test_random`` and of the regression mix can always
 trigger. The first selector of every level is a live lane matcher, every
 truth table row in which it is true and no never-hitting selector is true is
 set, and a window that the matcher hits is forced on its lane every 6 to 12
-cycles while the model's sequencer is at that level and its group is locked.
-The other selectors, counts, distances and timeouts stay random, with
-distances and timeouts long enough for the count of windows.
+cycles while the model's sequencer is at that level and its group is locked
+and not lost. The other selectors, counts, distances and timeouts stay random,
+with distances and timeouts long enough for the count of windows. Groups
+without auto realign that were lost to a slip are realigned before the rearm.
+``test_random`` fails when no window was placed, when a level up to the final
+level never completes in the model, or when nothing completes after the
+rearm.
 
 Bound checker modules (``dv/checkers.f``) carry the assertions of each unit
 and are bound in every simulation that contains the unit. Mutants drawn into
@@ -346,8 +351,10 @@ Groups and alignment
        with a marker period of 24 words, longer than (321 + 320) / 32
      - ``top_skew_beyond_limit``, ``top_lanes4_skew_beyond_limit`` and
        ``top_trig_only_skew_beyond_limit``, with no wander. Three rejected
-       attempts are checked, and a dense matcher on each group shows any
-       word of the rejected group at the trigger output.
+       attempts are checked. A word that the rejected group delivers is
+       caught by the hit counter of its dense matcher, which must stay at
+       zero, because its triggers can fall in cycles that group 0 also
+       triggers.
    * - Wrong pairing on a short period measured over the limit
      - ``deskew_pairing``
    * - Skew report at each t_end, passed or failed, 0 after reset
