@@ -828,6 +828,7 @@
     foreach (random_groups[g]) begin
       if (!random_groups[g].auto_realign && model.align.lost[g]) realign_group(g);
     end
+    wait_cycles(4);
     foreach (random_groups[g]) wait_locked(g, 1600);
     command(CMD_REARM);
     rearm_cycle = model.cycle;
