@@ -763,7 +763,7 @@
     int unsigned cycles;
     int unsigned completed[4] = '{0, 0, 0, 0};
     int unsigned rearm_completions = 0;
-    longint rearm_cycle;
+    longint rearm_edge;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 2400;
 
     // lanes, skews and gaps before the clock starts
@@ -830,8 +830,7 @@
     end
     wait_cycles(4);
     foreach (random_groups[g]) wait_locked(g, 1600);
-    command(CMD_REARM);
-    rearm_cycle = model.cycle;
+    write_timed(pho_ref_top::REG_CONTROL, CMD_REARM, rearm_edge);
     random_traffic(cycles / 3);
     foreach (random_groups[g]) begin
       if (!random_groups[g].auto_realign) realign_group(g);
@@ -842,7 +841,7 @@
     // every level completes, also after the rearm
     foreach (model.completion_log[i]) begin
       if (model.completion_log[i].level <= final_level) completed[model.completion_log[i].level]++;
-      if (model.completion_log[i].cycle > rearm_cycle) rearm_completions++;
+      if (model.completion_log[i].cycle >= rearm_edge) rearm_completions++;
     end
     $display("completions of levels 0 to %0d: %0d %0d %0d %0d, %0d after the rearm", final_level, completed[0],
              completed[1], completed[2], completed[3], rearm_completions);
