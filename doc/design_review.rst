@@ -99,8 +99,8 @@ fix now in the specification and the test or run that covers it.
      - ``make pnr``, which lays out the eleven blocks of the 4-lane netlist
        as parts after the whole block left 136 router violations at the pins
        of the dictionary's register files. Every part routes with no
-       violation, and nine meet setup and hold at both corners. The sequencer
-       and the dictionary miss, as the README lists. ``make equiv-routed``
+       violation and meets setup and hold at both corners, with its ports
+       timed from the clock at one of its own flops. ``make equiv-routed``
        proves every routed part.
    * - 10
      - After a restart, the minimum distance was measured from the restart
