@@ -102,7 +102,9 @@ and their versions, are given in `tools/README.rst`.
 Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. The slack before
 repair is timed on ideal clocks, with wire loads by fan-out and no buffering. The layout estimate
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
-the routed layout at WC. The RTL of commits c220ae3 and b46b368 is the same.
+the routed layout at WC. The RTL of commits c220ae3 and b46b368 differs from the current RTL only in
+the names of three constants of the sequencer (a6be649), and the two give the same 4-lane netlist
+byte for byte. The RTL has not changed since a6be649, so the later commits named below share it.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
@@ -110,7 +112,7 @@ the routed layout at WC. The RTL of commits c220ae3 and b46b368 is the same.
 | Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 72.3 minutes with 5 jobs on a shared machine | `make regress`, c220ae3 |
 | Dictionary placement at 40% occupancy | 99% or more per table | team simulator: 205 of 205 placed in the 16, 32 and 48-bit tables and 204 of 205 (99.5%) in the 64-bit table, the miss listed with its moves; Verilator: 205 of 205 in every table | `make dict-placement`, b46b368 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 97.84% (team simulator) and 97.66% (Verilator), 32 bursts outstanding at the peak | `make drain-rate`, b46b368 |
-| Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 289 of the 291 tests merged, the two others listed in Known issues (per unit below); 45.4 minutes with 4 jobs on a shared machine | `make coverage` on b46b368, reported by `make coverage-report` with the exclusions of 021c4a3 |
+| Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 289 of the 291 tests of that commit merged, the two 4-lane random tests left out because their setups of that commit gave no trigger under the coverage build (per unit below); not run since the tests below were added; 45.4 minutes with 4 jobs on a shared machine | `make coverage` on b46b368, reported by `make coverage-report` with the exclusions of 021c4a3 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, b46b368 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
 | Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci`, 8163ea9 |
@@ -119,13 +121,14 @@ the routed layout at WC. The RTL of commits c220ae3 and b46b368 is the same.
 | Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 7.3 minutes at 6.1 GB | `make synth`, c220ae3 |
 | Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, c220ae3 |
 | Size, trigger-only build | none | 958,934 cells, 115,675 registers (37,090 with reset, 78,585 without), 2 tie cells, 132,844.7 µm²; 6.1 minutes at 5.5 GB | `make synth-trig-only`, c220ae3 |
-| Setup slack, sequencer alone | 0 ps or more | before repair +31.2 ps (TNS 0); layout estimate met with 47 ps to spare; 338,895 cells | `make synth-seq`, 57571a9 |
-| Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -436,249.0 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare (commit 19fd911) | `make synth-4lane` |
-| Size, 4-lane build | none | 593,135 cells, 92,090 registers (21,947 with reset, 70,143 without), 30 tie cells, 127,364.8 µm²; 4.4 minutes and 3.4 GB (commit 19fd911) | `make synth-4lane` |
+| Setup slack, sequencer alone | 0 ps or more | before repair +31.2 ps (TNS 0); layout estimate met with 47 ps to spare; 338,895 cells | `make synth-seq`, a6be649 |
+| Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -434,645.2 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare | `make synth-4lane`, b23a750 |
+| Size, 4-lane build | none | 592,762 cells, 92,174 registers (21,947 with reset, 70,227 without), 31 tie cells, 127,359.0 µm² (run time and memory not recorded) | `make synth-4lane`, b23a750 |
 | Layout of the 4-lane build in one piece | routed, no DRC, no negative slack | not routed (missed). Best run on commit 19fd911: the router left 136 violations, 134 of them at the pin edges of MY register files, after 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, with 801,154 cells and 101 macros at 49.7% utilization; at global route it met setup at WC with 94.2 ps to spare and hold with 1.6 ps | `make pnr` before the layout by parts |
-| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | missed: 9 of 11 parts met every target. Every part routed with 0 DRC violations. The sequencer misses setup at WC by 22.98 ps and hold at BC by 4.37 ps, and the dictionary misses hold at BC by 4.27 ps (see Known issues). The sequencer took 84.3 minutes at a peak of 6.1 GB, every other part 14 minutes or less at 2.0 GB or less, two parts side by side with 2 cores each on a loaded machine (table below, commit 270342e) | `make pnr` |
-| Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (88,923 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 6.8 minutes; the longest is the sequencer's proof against the RTL, 3.7 minutes at a peak of 3.0 GB over the checker's processes (table below, commit 270342e) | `make equiv-routed` |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 (commit 62f8d1c) | `make gls-synth` |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | met: all 11 parts routed with 0 DRC violations, setup met at WC and hold at BC in every part, the least slack +118.16 ps of setup in the sequencer and +0.87 ps of hold in the capture part. The sequencer took 60.4 minutes at a peak of 6.0 GB with 4 cores, every other part 53 minutes or less at 1.9 GB or less, two side by side with 2 cores each, on a machine loaded by tests (table below) | `make pnr-part-<module>` for each of the 11 parts, as `make pnr` runs them, and `make pnr-report`, c8a9441 |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 11 blocks proved equal to the RTL; the longest, the sequencer, 25.9 minutes at a peak of 2.9 GB over the checker's processes on a loaded machine | `make equiv`, be154fb (netlist of b23a750) |
+| Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (89,007 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 7.1 minutes; the longest is the sequencer's proof against the RTL, 3.2 minutes at a peak of 3.0 GB over the checker's processes (table below) | `make equiv-routed`, 71202f0 |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 6.8 minutes | `make gls-synth`, netlist of b23a750 with the testbench of 18962c6 |
 
 The counter totals of the regression are these. The overflow in SEARCH is printed but not required.
 
@@ -174,21 +177,21 @@ The line and branch figures of `make coverage` per unit are these. The unit `top
 | capture | 96/96 | 57/58 |
 | axi_dma | 74/74 | 78/78 |
 
-The figures of `make pnr` per part and of the two proofs of `make equiv-routed` for each part are these, all on commit 270342e. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
+The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of b23a750, which the RTL of the current commit gives byte for byte, with the constraints and settings of c8a9441. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
 
 | Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pho_seq_top` | 488,738 | 0 | 54.1% | yes | 0 | -22.98 ps | -4.37 ps | 84.3 min | 6.10 GB | proved, 59,473 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 12 s at 1.4 GB | proved, 3.7 min at 3.0 GB |
-| `pho_lane_match_array` | 94,124 | 0 | 58.0% | yes | 0 | +120.59 ps | +7.99 ps | 13.8 min | 1.42 GB | proved, 3,585 registers paired, none unpaired, 2 s at 0.3 GB | proved, 23 s at 0.8 GB |
-| `pho_deskew_top` | 58,186 | 0 | 53.1% | yes | 0 | +88.38 ps | +6.36 ps | 7.4 min | 0.93 GB | proved, 5,968 registers paired, none unpaired, 3 s at 0.3 GB | proved, 32 s at 0.8 GB |
-| `pho_regs` | 57,209 | 0 | 12.0% | yes | 0 | +180.42 ps | +14.18 ps | 9.3 min | 1.20 GB | proved, 6,739 registers paired, none unpaired, 2 s at 0.3 GB | proved, 14 s at 0.7 GB |
-| `pho_group_match_top` | 45,829 | 0 | 59.0% | yes | 0 | +480.41 ps | +10.92 ps | 4.6 min | 0.83 GB | proved, 2,637 registers paired, none unpaired, 1 s at 0.3 GB | proved, 48 s at 1.1 GB |
-| `pho_dict_top` | 72,409 | 96 | 12.1% | yes | 0 | +102.46 ps | -4.27 ps | 12.4 min | 1.97 GB | proved, 4,273 registers paired, none unpaired, 2 s at 0.2 GB | proved, 16 s at 0.7 GB |
-| `pho_event_merge` | 36,416 | 0 | 37.3% | yes | 0 | +303.99 ps | +4.87 ps | 5.9 min | 0.56 GB | proved, 4,348 registers paired, none unpaired, 1 s at 0.2 GB | proved, 11 s at 0.6 GB |
-| `pho_capture_top` | 15,252 | 5 | 46.5% | yes | 0 | +544.55 ps | +5.68 ps | 3.5 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 1 s at 0.1 GB | proved, 4 s at 0.5 GB |
-| `pho_trig_io` | 4,643 | 0 | 67.8% | yes | 0 | +796.64 ps | +10.39 ps | 1.1 min | 0.39 GB | proved, 499 registers paired, none unpaired, 1 s at 0.1 GB | proved, 1 s at 0.2 GB |
-| `pho_lane_ingress` | 402 | 0 | 63.4% | yes | 0 | +1026.21 ps | +11.67 ps | 2.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, under 1 s at 0.1 GB | proved, 1 s at 0.1 GB |
-| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1224.59 ps | +11.55 ps | 5.3 min | 0.37 GB | proved, 2 registers paired, none unpaired, under 1 s at 0.1 GB | proved, under 1 s at 0.1 GB |
+| `pho_seq_top` | 442,340 | 0 | 50.2% | yes | 0 | +118.16 ps | +4.23 ps | 60.4 min | 6.02 GB | proved, 59,557 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 16 s at 1.4 GB | proved, 3.2 min at 3.0 GB |
+| `pho_lane_match_array` | 76,245 | 0 | 49.9% | yes | 0 | +617.49 ps | +7.80 ps | 31.2 min | 1.35 GB | proved, 3,585 registers paired, none unpaired, 3 s at 0.3 GB | proved, 25 s at 0.8 GB |
+| `pho_deskew_top` | 53,115 | 0 | 49.5% | yes | 0 | +271.40 ps | +7.96 ps | 17.8 min | 0.92 GB | proved, 5,968 registers paired, none unpaired, 7 s at 0.3 GB | proved, 41 s at 0.7 GB |
+| `pho_regs` | 49,670 | 0 | 10.7% | yes | 0 | +470.88 ps | +11.44 ps | 50.6 min | 1.17 GB | proved, 6,739 registers paired, none unpaired, 5 s at 0.3 GB | proved, 15 s at 0.6 GB |
+| `pho_group_match_top` | 37,524 | 0 | 50.9% | yes | 0 | +724.23 ps | +7.88 ps | 52.9 min | 0.86 GB | proved, 2,637 registers paired, none unpaired, 2 s at 0.2 GB | proved, 54 s at 1.2 GB |
+| `pho_dict_top` | 68,454 | 96 | 11.9% | yes | 0 | +412.77 ps | +7.65 ps | 34.3 min | 1.92 GB | proved, 4,273 registers paired, none unpaired, 2 s at 0.3 GB | proved, 20 s at 0.7 GB |
+| `pho_event_merge` | 28,055 | 0 | 29.9% | yes | 0 | +555.08 ps | +4.98 ps | 9.7 min | 0.51 GB | proved, 4,348 registers paired, none unpaired, 3 s at 0.2 GB | proved, 14 s at 0.6 GB |
+| `pho_capture_top` | 12,369 | 5 | 45.9% | yes | 0 | +735.64 ps | +0.87 ps | 9.4 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 2 s at 0.2 GB | proved, 5 s at 0.5 GB |
+| `pho_trig_io` | 3,556 | 0 | 57.2% | yes | 0 | +789.41 ps | +5.29 ps | 8.6 min | 0.38 GB | proved, 499 registers paired, none unpaired, 1 s at 0.1 GB | proved, 2 s at 0.2 GB |
+| `pho_lane_ingress` | 364 | 0 | 59.2% | yes | 0 | +1033.81 ps | +8.39 ps | 7.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, under 1 s at 0.1 GB | proved, 1 s at 0.1 GB |
+| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 5.6 min | 0.37 GB | proved, 2 registers paired, none unpaired, 1 s at 0.1 GB | proved, 1 s at 0.1 GB |
 
 ## Known issues
 
@@ -198,11 +201,8 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Whole 4-lane layout not routed | The 4-lane build (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
-| Layout by parts, two parts miss | Every part of the 4-lane build is routed with no DRC violation, and nine of the eleven meet every target. The sequencer misses setup at WC by 22.98 ps and hold at BC by 4.37 ps, after two attempts. Its worst setup path starts at an input port (`merge_seq_events_s8[203]`), which the part's constraints hold for 0 ps while its flops are clocked about 350 ps later through a tree of 59,473 sinks, so hold repair put 13 buffers (375 ps) on the path, 34 cells in all. Its worst hold path is one inverter between two sequencer stages whose capture clock arrives 20 ps late. The dictionary misses hold at BC by 4.27 ps, from a lookup table's write register through one inverter to a register file's write data pin with its 50 ps library hold time, after the hold repair at global route left 0.04 ps. Each part is timed alone with a fifth of the period outside each port, so the paths between parts are not timed together. |
-| Layout of an earlier RTL | The parts were laid out from the 4-lane netlist of commit 270342e, whose RTL is that of 133cfbe, before the sequencer's distance fix and its named widths. The sequencer alone on the fixed RTL keeps its layout estimate with 47 ps to spare (`make synth-seq`). |
-| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 175.8 ps before repair in the sequencer's state loop (27 cells deep, with nets of 13 to 30 loads), and the 4-lane build (commit 19fd911) by 996.8 ps on configuration nets of over 120 loads into the deskew setup. The layout estimate meets the clock in both. |
+| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 175.8 ps before repair in the sequencer's state loop (27 cells deep, with nets of 13 to 30 loads), and the 4-lane build (b23a750) by 996.8 ps on configuration nets of over 120 loads into the deskew setup. The layout estimate meets the clock in both. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
-| Top-level tests of the smaller builds | `group_sizes`, the second group of `capture_basic`, `dict_range` and `dict_placement` need more than 4 lanes and run on the default testbench only, and the 4-lane testbench runs only two of the dictionary tests. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete on 4 unread words, not 16, and the merge delay proof on 4 lanes, not 16. The test plan names the tests that cover the rest. |
@@ -212,28 +212,32 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the worst table places 99.5%, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
+| Regression mix checks | Each regression seed compares the design with the model but needs no trigger, and the number of windows placed for the levels' first selectors is printed, not checked. `test_random` checks that every level completes, the regression mix does not. |
+| Forced windows of the random setups | The windows placed for a level's first selector are forced without checking for bits already forced there, so in the regression mix one can overwrite a dictionary window or an earlier one, and still counts as placed. |
+| Dense levels of the regression mix | A later commit step can redraw the two matchers of the dense levels with an empty mask, after which those levels cannot complete until the next dense commit. |
+| Random streams of the testbench | The test process and the AXI memory reseed their own generators from `+seed`, and both skip the reseed silently when `+seed` is missing. The edge process (PHY data, cross-trigger inputs) stays on the simulator's default stream, so an object built outside a seeded process in only one build would shift its draws. |
+| PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 
 ## Changes
 
-This version is not a release. Two parts of the layout by parts miss their timing targets, the
-parts were laid out from the RTL before the sequencer fix below, and the smaller builds do not yet
-run every top-level test (see Known issues).
+This version is not a release. The coverage, formal and full mutant runs have not been repeated
+on it, and the regression ran on the commit before the last testbench changes (see Results).
 
 Changes since the previous version:
 
-- A level entered in a cycle in which its distance group delivered no word took its entry
-  position from the estimate before the lock. When the first locked word started up to 31 UI lower,
-  the sequencer took the distance as negative for the whole word, so an occurrence after the offset
-  at which the position passed the entry met the minimum and could trigger early. The distance now
-  wraps to zero at that offset, as the interface specification states in its rule on position
-  steps, and the sequencer bench (`seq_position_steps`) and the top-level tests `top_relock_*`
-  cover it.
-- The sequencer loop and reduction stages use named widths and enumerated modes and chain ends.
-- The layout of the 4-lane build runs part by part, each part cut from the one 4-lane netlist, from
-  one configuration and one set of constraints, and every routed part is proved equal to the part
-  it was laid out from.
-- The never-hitting lane matcher and the lanes and groups of the top-level tests follow the build's
-  lane count, and 112 top-level tests run on the 4-lane and trigger-only testbenches, among them a
-  test that a dictionary selector never counts in the trigger-only build.
-- The sequencer model can print its state per reference cycle behind a plusarg.
+- The PHY model applies each lane's skew from its first bit. `top_skew_limit` sets lanes exactly
+  256 UI apart in every build and checks the measured skews, the aligned data and the latency, and
+  `top_skew_beyond_limit` checks that a skew of 320 UI locks and one of 321 UI is refused. The skew
+  cover group samples the lags that the lanes carried.
+- The random top-level setups and the regression mix give every level a live matcher whose window
+  the traffic carries, and `test_random` checks that every level completes. The test process and
+  the AXI memory draw from generators of their own, so every build of a simulator draws the same
+  stimulus from one seed.
+- Every top-level test runs on the 4-lane testbench, and every test but the dictionary and capture
+  tests on the trigger-only testbench. `capture_groups` captures a second group alone.
+- Each layout part times its ports from the clock at one of its own flops, as the neighbouring
+  parts on the same tree would drive and sample them, and hold is repaired with 5 ps to spare. The
+  pass that lifted the hold buffer cap is gone, and every part meets setup and hold.
+- The sequencer's shifter has named widths. One signed step in place of the two step buses was
+  tried and not kept, because it lost 33 ps before repair in `make synth-seq`.
