@@ -108,15 +108,15 @@ byte for byte. The RTL has not changed since a6be649, so the later commits named
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and regression seed | `make test`, `make regress`, b46b368 |
-| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 72.3 minutes with 5 jobs on a shared machine | `make regress`, c220ae3 |
+| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in all 400 regression seed runs | `make test`, `make regress`, 18962c6 |
+| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 95.6 minutes with 5 jobs on a machine loaded by layout runs. The later testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares, and the mix has not run on it | `make regress`, 18962c6 |
 | Dictionary placement at 40% occupancy | 99% or more per table | team simulator: 205 of 205 placed in the 16, 32 and 48-bit tables and 204 of 205 (99.5%) in the 64-bit table, the miss listed with its moves; Verilator: 205 of 205 in every table | `make dict-placement`, b46b368 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 97.84% (team simulator) and 97.66% (Verilator), 32 bursts outstanding at the peak | `make drain-rate`, b46b368 |
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 289 of the 291 tests of that commit merged, the two 4-lane random tests left out because their setups of that commit gave no trigger under the coverage build (per unit below); not run since the tests below were added; 45.4 minutes with 4 jobs on a shared machine | `make coverage` on b46b368, reported by `make coverage-report` with the exclusions of 021c4a3 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, b46b368 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
 | Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci`, 8163ea9 |
-| CI on a clean clone | passes | passed, 628 checks and 0 failures (lint, elab, 582 test runs of 291 tests under the two simulators, 44 mutants) in 14.4 minutes on 8 cores with nothing else running, and 105.6 minutes of processor time; not run on 2 cores since these tests were added | `.ci/run`, 8163ea9 |
+| CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 31.9 minutes on 6 of 8 cores of a machine loaded by a regression and a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 6d38701 |
 | Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, c220ae3 |
 | Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 7.3 minutes at 6.1 GB | `make synth`, c220ae3 |
 | Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, c220ae3 |
@@ -134,28 +134,28 @@ The counter totals of the regression are these. The overflow in SEARCH is printe
 
 | Counter | Team simulator | Optimized Verilator |
 |---|---|---|
-| `loss_slip` | 424 | 401 |
-| `loss_stop` | 406 | 420 |
-| `loss_overflow` | 330 | 366 |
-| `realign_auto` | 423 | 452 |
-| `realign_command` | 737 | 735 |
-| `overflow_locked` | 567 | 665 |
+| `loss_slip` | 418 | 405 |
+| `loss_stop` | 427 | 460 |
+| `loss_overflow` | 343 | 349 |
+| `realign_auto` | 378 | 415 |
+| `realign_command` | 810 | 799 |
+| `overflow_locked` | 476 | 485 |
 | `overflow_search` | 0 | 0 |
-| `overflow_settle` | 28 | 25 |
-| `overflow_lost` | 12,432 | 14,228 |
-| `commit_armed` | 800 | 796 |
-| `dense_words` | 10,413,441 | 10,098,724 |
-| `offset_least` | 43,382,249 | 40,889,835 |
-| `four_advances` | 2,284,254 | 2,155,882 |
-| `xtrig` | 6,473,446 | 6,744,218 |
-| `dict_16` | 4,538 | 4,317 |
-| `dict_32` | 197 | 196 |
-| `dict_48` | 226 | 179 |
-| `dict_64` | 199 | 175 |
-| `slow_drains` | 696 | 657 |
-| `drop_realign_near` | 406 | 434 |
-| `drop_realign_late` | 135 | 124 |
-| `drop_marker` | 66 | 82 |
+| `overflow_settle` | 18 | 12 |
+| `overflow_lost` | 15,557 | 14,374 |
+| `commit_armed` | 909 | 811 |
+| `dense_words` | 11,518,495 | 12,040,679 |
+| `offset_least` | 46,597,756 | 49,636,279 |
+| `four_advances` | 2,572,838 | 2,327,994 |
+| `xtrig` | 8,335,182 | 7,934,839 |
+| `dict_16` | 4,977 | 5,280 |
+| `dict_32` | 173 | 193 |
+| `dict_48` | 163 | 166 |
+| `dict_64` | 177 | 148 |
+| `slow_drains` | 925 | 904 |
+| `drop_realign_near` | 449 | 442 |
+| `drop_realign_late` | 131 | 139 |
+| `drop_marker` | 54 | 60 |
 
 The line and branch figures of `make coverage` per unit are these. The unit `top` holds
 `pho_trig_top` and the package, which hold no procedural code.
