@@ -115,7 +115,7 @@ byte for byte. The RTL has not changed since a6be649, so the later commits named
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 289 of the 291 tests of that commit merged, the two 4-lane random tests left out because their setups of that commit gave no trigger under the coverage build (per unit below); not run since the tests below were added; 45.4 minutes with 4 jobs on a shared machine | `make coverage` on b46b368, reported by `make coverage-report` with the exclusions of 021c4a3 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, b46b368 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
-| Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci`, 8163ea9 |
+| Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci` within `.ci/run`, 6d38701 |
 | CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 31.9 minutes on 6 of 8 cores of a machine loaded by a regression and a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 6d38701 |
 | Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, c220ae3 |
 | Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 7.3 minutes at 6.1 GB | `make synth`, c220ae3 |
