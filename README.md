@@ -109,11 +109,11 @@ byte for byte. The RTL has not changed since a6be649, so the later commits named
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
 | Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in all 400 regression seed runs | `make test`, `make regress`, 18962c6 |
-| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 95.6 minutes with 5 jobs on a machine loaded by layout runs. The later testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares, and the mix has not run on it | `make regress`, 18962c6 |
+| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 95.6 minutes with 5 jobs on a machine loaded by layout runs. The later testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares; on it seeds 1000 to 1059 passed under the team simulator alone (`dv/top/regress.py --seeds 60 --sim poppy`), and the whole run has not been repeated | `make regress`, 18962c6 |
 | Dictionary placement at 40% occupancy | 99% or more per table | team simulator: 205 of 205 placed in the 16, 32 and 48-bit tables and 204 of 205 (99.5%) in the 64-bit table, the miss listed with its moves; Verilator: 205 of 205 in every table | `make dict-placement`, b46b368 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 97.84% (team simulator) and 97.66% (Verilator), 32 bursts outstanding at the peak | `make drain-rate`, b46b368 |
-| Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); 289 of the 291 tests of that commit merged, the two 4-lane random tests left out because their setups of that commit gave no trigger under the coverage build (per unit below); not run since the tests below were added; 45.4 minutes with 4 jobs on a shared machine | `make coverage` on b46b368, reported by `make coverage-report` with the exclusions of 021c4a3 |
-| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 124 of 125 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, b46b368 |
+| Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 125 of 126 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 71202f0 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
 | Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci` within `.ci/run`, 6d38701 |
 | CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 31.9 minutes on 6 of 8 cores of a machine loaded by a regression and a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 6d38701 |
@@ -221,8 +221,9 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Changes
 
-This version is not a release. The coverage, formal and full mutant runs have not been repeated
-on it, and the regression ran on the commit before the last testbench changes (see Results).
+This version is not a release. The formal proofs, the full mutant table and the whole-build
+syntheses have not been repeated on it, and the full regression ran on the commit before the last
+testbench changes (see Results).
 
 Changes since the previous version:
 
