@@ -110,8 +110,8 @@ byte for byte. The RTL has not changed since a6be649, so the later commits named
 |---|---|---|---|
 | Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in all 400 regression seed runs | `make test`, `make regress`, 18962c6 |
 | Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 95.6 minutes with 5 jobs on a machine loaded by layout runs. The later testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares; on it seeds 1000 to 1059 passed under the team simulator alone (`dv/top/regress.py --seeds 60 --sim poppy`), and the whole run has not been repeated | `make regress`, 18962c6 |
-| Dictionary placement at 40% occupancy | 99% or more per table | team simulator: 205 of 205 placed in the 16, 32 and 48-bit tables and 204 of 205 (99.5%) in the 64-bit table, the miss listed with its moves; Verilator: 205 of 205 in every table | `make dict-placement`, b46b368 |
-| Drain rate, W beats over cycles with WREADY | 90% or more | 97.84% (team simulator) and 97.66% (Verilator), 32 bursts outstanding at the peak | `make drain-rate`, b46b368 |
+| Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), 6d38701 |
+| Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 6d38701 |
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 125 of 126 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 71202f0 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
@@ -210,7 +210,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words (`top_plan_unread_search`). |
 | Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a bit on the latest lane can be one cycle earlier. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
-| Dictionary placement margin | At 40% occupancy the worst table places 99.5%, close to the 99% target. |
+| Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
 | Regression mix checks | Each regression seed compares the design with the model but needs no trigger, and the number of windows placed for the levels' first selectors is printed, not checked. `test_random` checks that every level completes, the regression mix does not. |
 | Forced windows of the random setups | The windows placed for a level's first selector are forced without checking for bits already forced there, so in the regression mix one can overwrite a dictionary window or an earlier one, and still counts as placed. |
