@@ -114,7 +114,7 @@ byte for byte. The RTL has not changed since a6be649, so the later commits named
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 6d38701 |
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 125 of 126 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 71202f0 |
-| Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles | `make formal`, c220ae3 |
+| Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles; 2.9 minutes in all | `make formal`, e3d0d9c |
 | Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci` within `.ci/run`, 6d38701 |
 | CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 31.9 minutes on 6 of 8 cores of a machine loaded by a regression and a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 6d38701 |
 | Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, c220ae3 |
@@ -221,9 +221,9 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Changes
 
-This version is not a release. The formal proofs, the full mutant table and the whole-build
-syntheses have not been repeated on it, and the full regression ran on the commit before the last
-testbench changes (see Results).
+This version is not a release. The full mutant table and the whole-build syntheses have not been
+repeated on it, and the full regression ran on the commit before the last testbench changes (see
+Results).
 
 Changes since the previous version:
 
