@@ -102,25 +102,25 @@ and their versions, are given in `tools/README.rst`.
 Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. The slack before
 repair is timed on ideal clocks, with wire loads by fan-out and no buffering. The layout estimate
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
-the routed layout at WC. The RTL of commits c220ae3 and b46b368 differs from the current RTL only in
-the names of three constants of the sequencer (a6be649), and the two give the same 4-lane netlist
-byte for byte. The RTL has not changed since a6be649, so the later commits named below share it.
+the routed layout at WC. The RTL has not changed since a6be649, whose RTL differs from that of
+b23a750 only in the names of three constants of the sequencer and gives the same 4-lane netlist
+byte for byte, so the commits named below share it.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in all 400 regression seed runs | `make test`, `make regress`, 18962c6 |
-| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 95.6 minutes with 5 jobs on a machine loaded by layout runs. The later testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares; on it seeds 1000 to 1059 passed under the team simulator alone (`dv/top/regress.py --seeds 60 --sim poppy`), and the whole run has not been repeated | `make regress`, 18962c6 |
+| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in every regression seed run | `make test` within `.ci/run`, 6d38701; `make regress`, 18962c6 and 71202f0 |
+| Random regression | every seed passes, every counter reached | on 18962c6: 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, every counter reached but the overflow in SEARCH, which cannot occur (totals below), 95.6 minutes with 5 jobs on a machine loaded by layout runs. The testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares; on it the same 200 seeds passed under the team simulator with every counter but the overflow in SEARCH reached, and the optimized Verilator half had not finished when this version was submitted | `make regress`, 18962c6 and 71202f0 |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), 6d38701 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 6d38701 |
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 125 of 126 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 71202f0 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles; 2.9 minutes in all | `make formal`, e3d0d9c |
-| Mutants | every active row killed | 48 rows, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived | `make mutants-ci` within `.ci/run`, 6d38701 |
+| Mutants | every row killed | 48 rows, all active, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; 1.5 minutes with 4 jobs | `make mutants`, e3d0d9c, and `make mutants-ci` within `.ci/run`, 6d38701 |
 | CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 31.9 minutes on 6 of 8 cores of a machine loaded by a regression and a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 6d38701 |
-| Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, c220ae3 |
-| Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 7.3 minutes at 6.1 GB | `make synth`, c220ae3 |
-| Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, c220ae3 |
-| Size, trigger-only build | none | 958,934 cells, 115,675 registers (37,090 with reset, 78,585 without), 2 tie cells, 132,844.7 µm²; 6.1 minutes at 5.5 GB | `make synth-trig-only`, c220ae3 |
+| Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, b791c2a |
+| Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 6.0 minutes at a peak of 7.2 GB | `make synth`, b791c2a |
+| Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, b791c2a |
+| Size, trigger-only build | none | 958,934 cells, 115,675 registers (37,090 with reset, 78,585 without), 2 tie cells, 132,844.7 µm²; 5.1 minutes at a peak of 6.9 GB | `make synth-trig-only`, b791c2a |
 | Setup slack, sequencer alone | 0 ps or more | before repair +31.2 ps (TNS 0); layout estimate met with 47 ps to spare; 338,895 cells | `make synth-seq`, a6be649 |
 | Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -434,645.2 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare | `make synth-4lane`, b23a750 |
 | Size, 4-lane build | none | 592,762 cells, 92,174 registers (21,947 with reset, 70,227 without), 31 tie cells, 127,359.0 µm² (run time and memory not recorded) | `make synth-4lane`, b23a750 |
@@ -130,7 +130,8 @@ byte for byte. The RTL has not changed since a6be649, so the later commits named
 | Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (89,007 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 7.1 minutes; the longest is the sequencer's proof against the RTL, 3.2 minutes at a peak of 3.0 GB over the checker's processes (table below) | `make equiv-routed`, 71202f0 |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 6.8 minutes | `make gls-synth`, netlist of b23a750 with the testbench of 18962c6 |
 
-The counter totals of the regression are these. The overflow in SEARCH is printed but not required.
+The counter totals of the regression on 18962c6 are these. The overflow in SEARCH is printed but not
+required.
 
 | Counter | Team simulator | Optimized Verilator |
 |---|---|---|
@@ -221,9 +222,8 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Changes
 
-This version is not a release. The full mutant table and the whole-build syntheses have not been
-repeated on it, and the full regression ran on the commit before the last testbench changes (see
-Results).
+This version is not a release. The regression of its final testbench passed under the team
+simulator, but its optimized Verilator half had not finished when it was submitted (see Results).
 
 Changes since the previous version:
 
