@@ -108,8 +108,8 @@ byte for byte, so the commits named below share it.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in every regression seed run | `make test` within `.ci/run`, 6d38701; `make regress`, 18962c6 and 71202f0 |
-| Random regression | every seed passes, every counter reached | on 18962c6: 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, every counter reached but the overflow in SEARCH, which cannot occur (totals below), 95.6 minutes with 5 jobs on a machine loaded by layout runs. The testbench commit 71202f0 changes the placement of the random setups' windows, which the mix shares; on it the same 200 seeds passed under the team simulator with every counter but the overflow in SEARCH reached, and the optimized Verilator half had not finished when this version was submitted | `make regress`, 18962c6 and 71202f0 |
+| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in all 400 regression seed runs | `make test` within `.ci/run`, 6d38701; `make regress`, 71202f0 |
+| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 28.9 minutes with 7 jobs | `make regress`, 71202f0 |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), 6d38701 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 6d38701 |
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
@@ -124,39 +124,38 @@ byte for byte, so the commits named below share it.
 | Setup slack, sequencer alone | 0 ps or more | before repair +31.2 ps (TNS 0); layout estimate met with 47 ps to spare; 338,895 cells | `make synth-seq`, a6be649 |
 | Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -434,645.2 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare | `make synth-4lane`, b23a750 |
 | Size, 4-lane build | none | 592,762 cells, 92,174 registers (21,947 with reset, 70,227 without), 31 tie cells, 127,359.0 µm² (run time and memory not recorded) | `make synth-4lane`, b23a750 |
-| Layout of the 4-lane build in one piece | routed, no DRC, no negative slack | not routed (missed). Best run on commit 19fd911: the router left 136 violations, 134 of them at the pin edges of MY register files, after 129.7 minutes to the end of the detailed route at a peak of 9.8 GB, with 801,154 cells and 101 macros at 49.7% utilization; at global route it met setup at WC with 94.2 ps to spare and hold with 1.6 ps | `make pnr` before the layout by parts |
 | Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | met: all 11 parts routed with 0 DRC violations, setup met at WC and hold at BC in every part, the least slack +118.16 ps of setup in the sequencer and +0.87 ps of hold in the capture part. The sequencer took 60.4 minutes at a peak of 6.0 GB with 4 cores, every other part 53 minutes or less at 1.9 GB or less, two side by side with 2 cores each, on a machine loaded by tests (table below) | `make pnr-part-<module>` for each of the 11 parts, as `make pnr` runs them, and `make pnr-report`, c8a9441 |
 | Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 11 blocks proved equal to the RTL; the longest, the sequencer, 25.9 minutes at a peak of 2.9 GB over the checker's processes on a loaded machine | `make equiv`, be154fb (netlist of b23a750) |
 | Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (89,007 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 7.1 minutes; the longest is the sequencer's proof against the RTL, 3.2 minutes at a peak of 3.0 GB over the checker's processes (table below) | `make equiv-routed`, 71202f0 |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18, in 6.8 minutes | `make gls-synth`, netlist of b23a750 with the testbench of 18962c6 |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, 26c2f55 (netlist of b23a750) |
 
-The counter totals of the regression on 18962c6 are these. The overflow in SEARCH is printed but not
+The counter totals of the regression are these. The overflow in SEARCH is printed but not
 required.
 
 | Counter | Team simulator | Optimized Verilator |
 |---|---|---|
-| `loss_slip` | 418 | 405 |
-| `loss_stop` | 427 | 460 |
-| `loss_overflow` | 343 | 349 |
-| `realign_auto` | 378 | 415 |
-| `realign_command` | 810 | 799 |
-| `overflow_locked` | 476 | 485 |
+| `loss_slip` | 418 | 400 |
+| `loss_stop` | 418 | 465 |
+| `loss_overflow` | 347 | 333 |
+| `realign_auto` | 395 | 410 |
+| `realign_command` | 788 | 788 |
+| `overflow_locked` | 501 | 474 |
 | `overflow_search` | 0 | 0 |
-| `overflow_settle` | 18 | 12 |
-| `overflow_lost` | 15,557 | 14,374 |
-| `commit_armed` | 909 | 811 |
-| `dense_words` | 11,518,495 | 12,040,679 |
-| `offset_least` | 46,597,756 | 49,636,279 |
-| `four_advances` | 2,572,838 | 2,327,994 |
-| `xtrig` | 8,335,182 | 7,934,839 |
-| `dict_16` | 4,977 | 5,280 |
-| `dict_32` | 173 | 193 |
-| `dict_48` | 163 | 166 |
-| `dict_64` | 177 | 148 |
-| `slow_drains` | 925 | 904 |
-| `drop_realign_near` | 449 | 442 |
-| `drop_realign_late` | 131 | 139 |
-| `drop_marker` | 54 | 60 |
+| `overflow_settle` | 17 | 15 |
+| `overflow_lost` | 14,934 | 14,207 |
+| `commit_armed` | 931 | 793 |
+| `dense_words` | 11,617,821 | 12,038,395 |
+| `offset_least` | 47,255,841 | 49,429,822 |
+| `four_advances` | 2,649,105 | 2,329,806 |
+| `xtrig` | 8,427,304 | 7,894,022 |
+| `dict_16` | 5,021 | 5,300 |
+| `dict_32` | 196 | 196 |
+| `dict_48` | 170 | 165 |
+| `dict_64` | 170 | 166 |
+| `slow_drains` | 946 | 921 |
+| `drop_realign_near` | 432 | 441 |
+| `drop_realign_late` | 129 | 135 |
+| `drop_marker` | 53 | 61 |
 
 The line and branch figures of `make coverage` per unit are these. The unit `top` holds
 `pho_trig_top` and the package, which hold no procedural code.
@@ -222,8 +221,9 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Changes
 
-This version is not a release. The regression of its final testbench passed under the team
-simulator, but its optimized Verilator half had not finished when it was submitted (see Results).
+This version is release 1.0. Its RTL is that of a6be649. The 4-lane synthesis, layout and
+equivalence ran on the netlist of b23a750, which that RTL gives byte for byte, and the tests, the
+regression, coverage, the gate-level run and CI ran on this version's testbench and model.
 
 Changes since the previous version:
 
