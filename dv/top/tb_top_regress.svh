@@ -104,27 +104,13 @@
     for (int level = 0; level <= int'(final_level); level++) begin
       logic [31:0] select[4];
       bit quiet[4];
-      int unsigned live[$];
-      int unsigned count;
-      int unsigned max_distance;
-      int unsigned timeout;
-      foreach (random_matchers[i]) if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
-      if (live.size() == 0) begin
-        random_matcher(random_matchers[0]);
-        live.push_back(random_matchers[0]);
-      end
-      level_matcher[level] = live[$urandom_range(live.size() - 1)];
-      select[0] = select_lane(level_matcher[level]);
-      quiet[0]  = 1'b0;
+      random_first_selector(level, select[0]);
+      quiet[0] = 1'b0;
       for (int s = 1; s < 4; s++) begin
         select[s] = regress_selector();
         quiet[s]  = select[s] == select_lane(NEVER);
       end
-      count = 1 + $urandom_range(2);
-      random_limits(count, max_distance, timeout);
-      set_level(level, select, random_truth(quiet), count,
-                ($urandom_range(3) == 0) ? $urandom_range(100) : 0, max_distance, timeout,
-                $urandom_range(level), $urandom_range(regress_groups.size() - 1));
+      random_level_write(level, select, quiet, regress_groups.size());
     end
   endtask
 

@@ -678,32 +678,41 @@
     return truth;
   endfunction
 
-  // room for count windows at the placement interval plus under 30 cycles of latency
-  task automatic random_limits(input int unsigned count, output int unsigned max_distance,
-                               output int unsigned timeout);
-    max_distance = ($urandom_range(2) == 0) ? 640 * (count + 2) + $urandom_range(3000) : 0;
-    timeout      = ($urandom_range(2) == 0) ? 16 * (count + 2) + 24 + $urandom_range(400) : 0;
+  // s0 of a level is a live matcher whose window random_traffic places on its lane
+  task automatic random_first_selector(input int unsigned level, output logic [31:0] select);
+    int unsigned live[$];
+    foreach (random_matchers[i]) begin
+      if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
+    end
+    if (live.size() == 0) begin
+      random_matcher(random_matchers[0]);
+      live.push_back(random_matchers[0]);
+    end
+    level_matcher[level] = live[$urandom_range(live.size() - 1)];
+    select = select_lane(level_matcher[level]);
   endtask
 
-  // s0 of each level is a live matcher whose window random_traffic places on its lane
+  // distances with room for count windows at the placement interval plus under 30 cycles of
+  // latency, and a truth table that the placed windows meet
+  task automatic random_level_write(input int unsigned level, input logic [31:0] select[4],
+                                    input bit quiet[4], input int unsigned groups);
+    int unsigned count;
+    int unsigned max_distance;
+    int unsigned timeout;
+    count        = 1 + $urandom_range(2);
+    max_distance = ($urandom_range(2) == 0) ? 640 * (count + 2) + $urandom_range(3000) : 0;
+    timeout      = ($urandom_range(2) == 0) ? 16 * (count + 2) + 24 + $urandom_range(400) : 0;
+    set_level(level, select, random_truth(quiet), count,
+              ($urandom_range(3) == 0) ? $urandom_range(100) : 0, max_distance, timeout,
+              $urandom_range(level), $urandom_range(groups - 1));
+  endtask
+
   task automatic random_levels(input int unsigned final_level);
     for (int level = 0; level <= int'(final_level); level++) begin
       logic [31:0] select[4];
       bit quiet[4];
-      int unsigned live[$];
-      int unsigned count;
-      int unsigned max_distance;
-      int unsigned timeout;
-      foreach (random_matchers[i]) begin
-        if (matcher_live[random_matchers[i]]) live.push_back(random_matchers[i]);
-      end
-      if (live.size() == 0) begin
-        random_matcher(random_matchers[0]);
-        live.push_back(random_matchers[0]);
-      end
-      level_matcher[level] = live[$urandom_range(live.size() - 1)];
-      select[0] = select_lane(level_matcher[level]);
-      quiet[0]  = 1'b0;
+      random_first_selector(level, select[0]);
+      quiet[0] = 1'b0;
       for (int s = 1; s < 4; s++) begin
         int unsigned pick = $urandom_range(99);
         if (pick < 70) begin
@@ -718,11 +727,7 @@
           quiet[s]  = 1'b1;
         end
       end
-      count = 1 + $urandom_range(2);
-      random_limits(count, max_distance, timeout);
-      set_level(level, select, random_truth(quiet), count,
-                ($urandom_range(3) == 0) ? $urandom_range(100) : 0, max_distance, timeout,
-                $urandom_range(level), $urandom_range(random_groups.size() - 1));
+      random_level_write(level, select, quiet, random_groups.size());
     end
   endtask
 
