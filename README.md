@@ -115,8 +115,8 @@ byte for byte, so the commits named below share it.
 | Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 125 of 126 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 71202f0 |
 | Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles; 2.9 minutes in all | `make formal`, e3d0d9c |
-| Mutants | every row killed | 48 rows, all active, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; 1.5 minutes with 4 jobs | `make mutants`, e3d0d9c, and `make mutants-ci` within `.ci/run`, 6d38701 |
-| CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 31.9 minutes on 6 of 8 cores of a machine loaded by a regression and a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 6d38701 |
+| Mutants | every row killed | 48 rows, all active, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; 1.5 minutes with 4 jobs | `make mutants`, e3d0d9c, and `make mutants-ci` within `.ci/run`, 65167f3 |
+| CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 8.7 minutes on 8 cores; not run on 2 cores since these tests were added | `.ci/run`, 65167f3 |
 | Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, b791c2a |
 | Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 6.0 minutes at a peak of 7.2 GB | `make synth`, b791c2a |
 | Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, b791c2a |
@@ -222,8 +222,11 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 ## Changes
 
 This version is release 1.0. Its RTL is that of a6be649. The 4-lane synthesis, layout and
-equivalence ran on the netlist of b23a750, which that RTL gives byte for byte, and the tests, the
-regression, coverage, the gate-level run and CI ran on this version's testbench and model.
+equivalence ran on the netlist of b23a750, which that RTL gives byte for byte. The tests, the
+regression, coverage and the gate-level run ran on the testbench and model of 71202f0. The last
+testbench commit (65167f3) only moves the level setup shared by the random test and the regression
+mix into two tasks, and the random tests and regression seeds 1000 to 1003 print the same setups,
+triggers and checks with it under both simulators.
 
 Changes since the previous version:
 
