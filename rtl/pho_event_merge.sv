@@ -295,9 +295,10 @@ module pho_event_merge
   // event register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_seq_events_s8.group_hit <= '0;
-      merge_seq_events_s8.dict_hit  <= '0;
-      merge_seq_events_s8.xtrig     <= '0;
+      merge_seq_events_s8.group_hit  <= '0;
+      merge_seq_events_s8.prbs_error <= '0;
+      merge_seq_events_s8.dict_hit   <= '0;
+      merge_seq_events_s8.xtrig      <= '0;
     end else begin
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
         merge_seq_events_s8.group_hit[m] <= group_lost_s7[m] ? '0 : group_hit_s7[m];

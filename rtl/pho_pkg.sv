@@ -33,6 +33,12 @@ package pho_pkg;
   localparam int unsigned MARKER_PERIOD_W = 16;
   localparam int unsigned SKEW_W = 10;
 
+  // a chained pair compares up to 128 bits, which is also its largest span
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned PAIR_PATTERN_W = 2 * PATTERN_W;
+  localparam int unsigned PAIR_SPAN_W = PATTERN_LEN_W + 1;
+  /* verilator lint_on UNUSEDPARAM */
+
   // alignment limits
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned SKEW_LIMIT_UI = 256;
@@ -120,12 +126,14 @@ package pho_pkg;
     logic [MARKER_PERIOD_W-1:0] marker_period;
   } pho_group_cfg_t;
 
-  // mask and compare matcher setup, shadowed
+  // mask and compare matcher setup, shadowed; chain is read on odd matchers only, which it joins
+  // with the even matcher below them
   typedef struct packed {
     logic [PATTERN_W-1:0]     pattern;
     logic [PATTERN_W-1:0]     mask;
     logic [PATTERN_LEN_W-1:0] length;
     logic                     not_equal;
+    logic                     chain;
   } pho_match_cfg_t;
 
   // group matcher setup, shadowed
@@ -134,12 +142,15 @@ package pho_pkg;
     logic [GROUP_IDX_W-1:0] group;
   } pho_group_match_cfg_t;
 
-  // event selector kinds
-  typedef enum logic [1:0] {
-    SEL_LANE_MATCH  = 2'd0,
-    SEL_GROUP_MATCH = 2'd1,
-    SEL_DICT        = 2'd2,
-    SEL_XTRIG       = 2'd3
+  // event selector kinds; codes 5 to 7 are refused by the register file
+  localparam int unsigned SEL_KIND_W = 3;
+
+  typedef enum logic [SEL_KIND_W-1:0] {
+    SEL_LANE_MATCH  = 3'd0,
+    SEL_GROUP_MATCH = 3'd1,
+    SEL_DICT        = 3'd2,
+    SEL_XTRIG       = 3'd3,
+    SEL_PRBS        = 3'd4
   } pho_sel_kind_e;
 
   typedef struct packed {
@@ -198,6 +209,57 @@ package pho_pkg;
     logic                  fresh_near_zero;
     logic                  fresh_near_wrap;
   } pho_seq_near_t;
+
+  // prbs checkers
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned PRBS_STATE_MAX_W = 31;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned PRBS_LOCK_COUNT_W = 8;
+  localparam int unsigned PRBS_THRESHOLD_W = 6;
+  localparam int unsigned PRBS_BIT_COUNT_W = 64;
+  localparam int unsigned PRBS_ERROR_COUNT_W = 48;
+  localparam int unsigned PRBS_LOSS_COUNT_W = 16;
+
+  typedef enum logic [2:0] {
+    PRBS_7  = 3'd0,
+    PRBS_9  = 3'd1,
+    PRBS_11 = 3'd2,
+    PRBS_15 = 3'd3,
+    PRBS_23 = 3'd4,
+    PRBS_31 = 3'd5
+  } pho_prbs_sequence_e;
+
+  typedef enum logic [1:0] {
+    PRBS_OFF    = 2'd0,
+    PRBS_SYNC   = 2'd1,
+    PRBS_LOCKED = 2'd2
+  } pho_prbs_state_e;
+
+  // checker settings of one lane, not shadowed
+  typedef struct packed {
+    logic                         enable;
+    logic                         invert;
+    pho_prbs_sequence_e           polynomial;
+    logic [PRBS_LOCK_COUNT_W-1:0] lock_count;
+    logic [PRBS_THRESHOLD_W-1:0]  loss_threshold;
+  } pho_prbs_cfg_t;
+
+  // register file to checker, each a one-cycle pulse; restart follows a settings write
+  typedef struct packed {
+    logic restart;
+    logic lane_changed;
+    logic snapshot;
+    logic clear;
+  } pho_prbs_cmd_t;
+
+  // checker to register file; loss_event is a one-cycle pulse
+  typedef struct packed {
+    pho_prbs_state_e               state;
+    logic                          loss_event;
+    logic [PRBS_BIT_COUNT_W-1:0]   bit_snapshot;
+    logic [PRBS_ERROR_COUNT_W-1:0] error_snapshot;
+    logic [PRBS_LOSS_COUNT_W-1:0]  loss_count;
+  } pho_prbs_status_t;
 
   // trigger output and cross-trigger setup, shadowed
   typedef struct packed {
@@ -383,6 +445,7 @@ package pho_pkg;
   typedef struct packed {
     logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]  lane_hit;
     logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0] group_hit;
+    logic [MAX_LANES-1:0][WORD_W-1:0]          prbs_error;
     pho_dict_hit_t [NUM_DICT_PORTS-1:0]        dict_hit;
     logic [NUM_XTRIG-1:0]                      xtrig;
     pho_group_position_t [NUM_GROUPS-1:0]      position;

@@ -243,7 +243,9 @@ module pho_regs_apb
                         && (request_control_p1.arm || request_control_p1.rearm);
     end
     if (decode_select_p1.bank == BANK_LEVEL && decode_select_p1.offset < LEVEL_TRUTH_TABLE) begin
-      unique case (request_selector_p1.kind)
+      unique case (pho_sel_kind_e'({
+        request_selector_p1.kind_high, request_selector_p1.kind_low
+      }))
         SEL_LANE_MATCH: begin
           decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_MAPPED_MATCHERS;
         end

@@ -49,7 +49,9 @@ module pho_regs_level
         if (!rst_n) begin
           regs_seq_shadow_level_cfg[level].selector[selector] <= '0;
         end else if (write_valid && (write_word == LEVEL_SELECT0 + BANK_WORD_W'(selector))) begin
-          regs_seq_shadow_level_cfg[level].selector[selector].kind <= selector_write.kind;
+          regs_seq_shadow_level_cfg[level].selector[selector].kind <= pho_sel_kind_e'({
+            selector_write.kind_high, selector_write.kind_low
+          });
           regs_seq_shadow_level_cfg[level].selector[selector].index <= selector_write.index;
           regs_seq_shadow_level_cfg[level].selector[selector].dict_id <= selector_write.dict_id;
           regs_seq_shadow_level_cfg[level].selector[selector].dict_id_mask <=
@@ -58,11 +60,11 @@ module pho_regs_level
       end
 
       always_comb begin
-        selector_word              = '0;
-        selector_word.kind         = cfg.selector[selector].kind;
-        selector_word.index        = cfg.selector[selector].index;
-        selector_word.dict_id      = cfg.selector[selector].dict_id;
-        selector_word.dict_id_mask = cfg.selector[selector].dict_id_mask;
+        selector_word                                     = '0;
+        {selector_word.kind_high, selector_word.kind_low} = cfg.selector[selector].kind;
+        selector_word.index                               = cfg.selector[selector].index;
+        selector_word.dict_id                             = cfg.selector[selector].dict_id;
+        selector_word.dict_id_mask                        = cfg.selector[selector].dict_id_mask;
       end
 
       assign level_words[level][LEVEL_SELECT0+selector] = selector_word;

@@ -92,6 +92,19 @@ module pho_regs_match
       end
     end
 
+    // chain joins an odd tail with the head below it, and is reserved on even matchers
+    if (matcher % 2 == 1) begin : g_tail
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_match_shadow_cfg[matcher].chain <= 1'b0;
+        end else if (write_valid && (write_word == MATCH_CONFIG)) begin
+          regs_match_shadow_cfg[matcher].chain <= config_write.chain;
+        end
+      end
+    end else begin : g_head
+      assign regs_match_shadow_cfg[matcher].chain = 1'b0;
+    end
+
     // the group field exists in the group matcher bank only
     if (GROUP_FIELD) begin : g_group
       always_ff @(posedge clk or negedge rst_n) begin
@@ -109,6 +122,7 @@ module pho_regs_match
       config_word           = '0;
       config_word.length    = cfg.length;
       config_word.not_equal = cfg.not_equal;
+      config_word.chain     = cfg.chain;
       config_word.group     = regs_match_shadow_group[matcher];
     end
 

@@ -235,7 +235,9 @@ package pho_regs_pkg;
   typedef struct packed {
     logic [13:0]              reserved_high;
     logic [GROUP_IDX_W-1:0]   group;
-    logic [6:0]               reserved_mode;
+    logic [2:0]               reserved_chain;
+    logic                     chain;
+    logic [2:0]               reserved_mode;
     logic                     not_equal;
     logic                     reserved_low;
     logic [PATTERN_LEN_W-1:0] length;
@@ -270,12 +272,14 @@ package pho_regs_pkg;
     pho_capture_state_e         state;
   } pho_regs_capture_status_t;
 
+  // the third kind bit took a reserved bit, so the released fields keep their places
   typedef struct packed {
-    logic [1:0]                    reserved;
+    logic                          reserved;
+    logic                          kind_high;
     logic [DICT_ID_W-1:0]          dict_id_mask;
     logic [DICT_ID_W-1:0]          dict_id;
     logic [LANE_MATCHER_IDX_W-1:0] index;
-    pho_sel_kind_e                 kind;
+    logic [SEL_KIND_W-2:0]         kind_low;
   } pho_regs_select_word_t;
 
   typedef struct packed {

@@ -131,6 +131,10 @@ module pho_merge_checker
       io_merge_xtrig_s0, STAGE_EVENTS - STAGE_INGRESS
   ));
 
+  // no checker error vectors reach the merge yet
+  a_prbs_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_seq_events_s8.prbs_error == '0);
+
   // group matcher hits are removed while their bound group is lost
   for (genvar m = 0; m < NUM_GROUP_MATCHERS; m++) begin : g_group_matcher
     /* verilator lint_off UNUSEDSIGNAL */
