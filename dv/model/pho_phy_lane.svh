@@ -18,12 +18,21 @@ class pho_phy_lane;
   int unsigned marker_len;
   int unsigned marker_period;
   longint      marker_start;
+  int unsigned marker_count;
+
+  // PRBS source from tx UI prbs_start on, and bit errors at chosen tx UIs
+  bit          prbs_on;
+  int unsigned prbs_polynomial;
+  bit          prbs_invert;
+  longint      prbs_start;
+  bit          flip[longint];
 
   // record since the last restart, one entry per delivered word
   bit [31:0]   word_data[$];
   longint      word_cycle[$];
   longint      word_tx_first[$];
   longint      bit_tx[$];
+  bit [1:0]    word_pins[$];
 
   protected longint tx_count;
   protected longint rx_count;
@@ -33,6 +42,7 @@ class pho_phy_lane;
   protected int     pending_slip;
   protected bit [31:0]   random_word;
   protected int unsigned random_left;
+  protected bit [63:0]   prbs_history;
 
   function new(int unsigned index);
     this.index         = index;
@@ -45,6 +55,12 @@ class pho_phy_lane;
     this.marker_len    = 64;
     this.marker_period = 0;
     this.marker_start  = 0;
+    this.marker_count  = 0;
+    this.prbs_on       = 1'b0;
+    this.prbs_polynomial = 0;
+    this.prbs_invert   = 1'b0;
+    this.prbs_start    = 0;
+    this.prbs_history  = '1;
     this.tx_count      = 0;
     this.rx_count      = 0;
     this.fill_count    = 0;
@@ -69,17 +85,59 @@ class pho_phy_lane;
     longint rel;
     k = 0;
     if (marker_period == 0 || i < marker_start) return 1'b0;
+    if (marker_count != 0 && (i - marker_start) / (longint'(marker_period) * 32) >= marker_count) return 1'b0;
     rel = (i - marker_start) % (longint'(marker_period) * 32);
     if (rel >= marker_len) return 1'b0;
     k = rel;
     return 1'b1;
   endfunction
 
+  // x^n + x^m + 1 by polynomial code, PRBS7 to PRBS31
+  static function void prbs_taps(int unsigned polynomial, output int unsigned n, output int unsigned m);
+    case (polynomial)
+      0: begin n = 7;  m = 6;  end
+      1: begin n = 9;  m = 5;  end
+      2: begin n = 11; m = 9;  end
+      3: begin n = 15; m = 14; end
+      4: begin n = 23; m = 18; end
+      default: begin n = 31; m = 28; end
+    endcase
+  endfunction
+
+  // the sequence restarts from all ones at tx UI start; the marker takes its UIs without
+  // stopping the sequence
+  function void set_prbs(int unsigned polynomial, bit invert, longint start);
+    prbs_on         = 1'b1;
+    prbs_polynomial = polynomial;
+    prbs_invert     = invert;
+    prbs_start      = start;
+    prbs_history    = '1;
+  endfunction
+
+  function void error_at(longint tx_index);
+    flip[tx_index] = 1'b1;
+  endfunction
+
+  protected function bit prbs_bit();
+    int unsigned n;
+    int unsigned m;
+    bit b;
+    prbs_taps(prbs_polynomial, n, m);
+    b = prbs_history[n-1] ^ prbs_history[m-1];
+    prbs_history = {prbs_history[62:0], b};
+    return b ^ prbs_invert;
+  endfunction
+
   protected function bit tx_bit();
     int unsigned k;
     bit b;
+    bit sequence_bit = 1'b0;
+    bit sequence_active = prbs_on && tx_count >= prbs_start;
+    if (sequence_active) sequence_bit = prbs_bit();
     if (is_marker_ui(tx_count, k)) b = marker[k];
+    else if (sequence_active) b = sequence_bit;
     else b = random_bit();
+    if (flip.exists(tx_count)) b = !b;
     tx_last       = b;
     tx_last_index = tx_count;
     tx_count++;
@@ -143,6 +201,7 @@ class pho_phy_lane;
       word_data.push_back(data);
       word_cycle.push_back(cycle);
       word_tx_first.push_back(tx_first);
+      word_pins.push_back({msb_first, invert});
       if (keep_tx_index) begin
         for (int k = 0; k < 32; k++) bit_tx.push_back(tx_index[k]);
       end
@@ -170,6 +229,7 @@ class pho_phy_lane;
     word_data.delete();
     word_cycle.delete();
     word_tx_first.delete();
+    word_pins.delete();
     bit_tx.delete();
   endfunction
 

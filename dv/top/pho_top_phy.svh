@@ -31,6 +31,7 @@ class pho_top_phy_lane extends pho_phy_lane;
       word_data.push_back(data);
       word_cycle.push_back(cycle);
       word_tx_first.push_back(tx_first);
+      word_pins.push_back({msb_first, invert});
       if (keep_tx_index) begin
         for (int k = 0; k < 32; k++) bit_tx.push_back(tx_index[k]);
       end
