@@ -44,6 +44,9 @@ class pho_ref_seq;
   longint trace_last;
   longint reference;
 
+  // PRBS error events of the current word, set before each step
+  bit [31:0] prbs_error[pho_pkg::MAX_LANES];
+
   // results of the last step
   completion_t completions[$];
   bit          restarted;
@@ -88,6 +91,7 @@ class pho_ref_seq;
     cycle = -1;
     completions.delete();
     restarted = 1'b0;
+    foreach (prbs_error[l]) prbs_error[l] = '0;
   endfunction
 
   function void set_shadow(level_cfg_t level_cfg, pho_pkg::pho_seq_cfg_t seq_cfg, match_cfg_t match_cfg);
@@ -149,10 +153,15 @@ class pho_ref_seq;
         end
         return 1'b0;
       end
-      default: begin
+      pho_pkg::SEL_XTRIG: begin
         if (selector.index >= pho_pkg::NUM_XTRIG) return 1'b0;
         return xtrig[selector.index[1:0]];
       end
+      pho_pkg::SEL_PRBS: begin
+        if (selector.index >= pho_pkg::MAX_LANES) return 1'b0;
+        return prbs_error[selector.index][offset];
+      end
+      default: return 1'b0;
     endcase
   endfunction
 

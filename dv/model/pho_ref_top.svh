@@ -77,6 +77,7 @@ class pho_ref_top;
   pho_ref_dict  dict;
   pho_ref_group group;
   pho_ref_capture capture;
+  pho_ref_prbs  prbs;
   int unsigned  num_lanes;
   bit           dict_en;
 
@@ -161,6 +162,7 @@ class pho_ref_top;
     this.dict      = new(this.seq);
     this.group     = new();
     this.capture   = new(num_lanes);
+    this.prbs      = new(phy, num_lanes);
     this.dict_en   = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       for (int k = 0; k < 4; k++) overflow_in_state[g][k] = 0;
@@ -249,6 +251,7 @@ class pho_ref_top;
     dict.reset(first);
     group.reset(first);
     capture.reset();
+    prbs.reset();
     for (int l = 0; l < LANES; l++) lane_cfg[l] = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_cfg[g]        = '0;
@@ -352,6 +355,7 @@ class pho_ref_top;
       return dict_en ? access_e'(dict.access_code(addr)) : ACCESS_NONE;
     end
     if (addr >= pho_ref_capture::REG_BASE && addr < pho_ref_capture::REG_END) return access_e'(capture.access_code(addr));
+    if (pho_ref_prbs::mapped_block(addr, LANES)) return access_e'(prbs.access_code(addr));
     return ACCESS_NONE;
   endfunction
 
@@ -374,13 +378,15 @@ class pho_ref_top;
       pho_pkg::SEL_LANE_MATCH: return selector.index >= 4 * num_lanes;
       pho_pkg::SEL_GROUP_MATCH: return selector.index >= pho_pkg::NUM_GROUP_MATCHERS;
       pho_pkg::SEL_XTRIG: return selector.index >= XTRIGS;
-      default: return 1'b0;
+      pho_pkg::SEL_DICT: return 1'b0;
+      pho_pkg::SEL_PRBS: return selector.index >= num_lanes;
+      default: return 1'b1;
     endcase
   endfunction
 
   static function pho_pkg::pho_selector_cfg_t unpack_selector(logic [31:0] data);
     pho_pkg::pho_selector_cfg_t selector;
-    selector.kind         = pho_pkg::pho_sel_kind_e'(data[1:0]);
+    selector.kind         = pho_pkg::pho_sel_kind_e'({data[30], data[1:0]});
     selector.index        = data[7:2];
     selector.dict_id      = data[18:8];
     selector.dict_id_mask = data[29:19];
@@ -388,7 +394,7 @@ class pho_ref_top;
   endfunction
 
   static function logic [31:0] pack_selector(pho_pkg::pho_selector_cfg_t selector);
-    return {2'b00, selector.dict_id_mask, selector.dict_id, selector.index, selector.kind};
+    return {1'b0, selector.kind[2], selector.dict_id_mask, selector.dict_id, selector.index, selector.kind[1:0]};
   endfunction
 
   // register words
@@ -435,6 +441,7 @@ class pho_ref_top;
     if (strb != 4'hF) return 1'b1;
     if (addr >= pho_ref_dict::REG_BASE && addr < pho_ref_dict::REG_END) return dict.write(addr, data);
     if (addr >= pho_ref_capture::REG_BASE && addr < pho_ref_capture::REG_END) return capture.write(addr, data);
+    if (pho_ref_prbs::mapped_block(addr, LANES)) return prbs.write(addr, data);
     if (pho_ref_group::mapped(addr)) begin
       group.write(addr, data);
       return 1'b0;
@@ -451,6 +458,7 @@ class pho_ref_top;
       cmd_clear_suppressed |= data[CTRL_CLEAR_SUPPRESSED];
       return 1'b0;
     end
+    if (addr == REG_IRQ_STATUS) prbs.write_irq_status(data);
     if (addr == REG_IRQ_ENABLE || addr == REG_IRQ_STATUS) return 1'b0;
     if (addr == REG_SEQ_CONFIG) begin
       seq_shadow.final_level = data[2:0];
@@ -463,6 +471,7 @@ class pho_ref_top;
       lane_cfg[index].invert     = data[0];
       lane_cfg[index].msb_first  = data[1];
       lane_cfg[index].down_limit = data[15:8];
+      prbs.lane_setting(index, data[0], data[1]);
       return 1'b0;
     end
 
@@ -672,6 +681,9 @@ class pho_ref_top;
       if (align.align[g].first_word) first_word_log[g].push_back(t);
     end
 
+    // checkers on the ingress words of this cycle, error events of its aligned words
+    prbs.step(t, align);
+
     // commit reaches every unit at the same reference cycle
     if (cmd_commit) begin
       match.commit();
@@ -748,6 +760,7 @@ class pho_ref_top;
     end
     seq.set_shadow(level_shadow, seq_shadow, match_shadow);
     seq.reference = t;
+    seq.prbs_error = prbs.event_vector;
     seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
              cmd_rearm, cmd_commit);
     // disarmed reads level 0
