@@ -6,6 +6,7 @@
 `include "pho_ref_group.svh"
 `include "pho_ref_dict.svh"
 `include "pho_ref_capture.svh"
+`include "pho_ref_prbs.svh"
 `include "pho_ref_top.svh"
 `include "pho_axi_mem.svh"
 `include "pho_top_phy.svh"
@@ -254,6 +255,7 @@ module tb_top #(
     `include "tb_top_regress.svh"
     `include "tb_top_status.svh"
     `include "tb_top_relock.svh"
+    `include "tb_top_prbs.svh"
   endclass
 
   pho_top_tests tests;

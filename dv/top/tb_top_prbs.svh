@@ -1,0 +1,587 @@
+  // PRBS checkers: group 0 on the first four lanes (two in the 4-lane build leave room for a
+  // lane outside every group), markers sent twice and never monitored, so the sequences run
+  // unbroken after lock
+  localparam int unsigned PRBS_MARKERS = 2;
+  localparam int unsigned PRBS_PERIOD = 24;
+
+  typedef struct {
+    int unsigned group;
+    int unsigned lane;
+    longint      ui;
+    int unsigned offset;
+    bit          expect_event;
+    bit          done;
+  } prbs_mark_t;
+
+  prbs_mark_t  prbs_marks[$];
+  int unsigned prbs_marks_checked;
+
+  function automatic int unsigned prbs_width();
+    return (NUM_LANES >= 8) ? 4 : 3;
+  endfunction
+
+  function automatic logic [15:0] prbs_addr(input int unsigned lane, input int unsigned offset);
+    return 16'(pho_ref_prbs::REG_BASE + pho_ref_prbs::STRIDE * lane + offset);
+  endfunction
+
+  function automatic logic [31:0] select_prbs(input int unsigned lane);
+    pho_selector_cfg_t selector = '0;
+    selector.kind  = SEL_PRBS;
+    selector.index = 6'(lane);
+    return pho_ref_top::pack_selector(selector);
+  endfunction
+
+  // O.150 sends the three long sequences inverted
+  function automatic bit prbs_inverted(input int unsigned polynomial);
+    return polynomial >= 3;
+  endfunction
+
+  task automatic prbs_config(input int unsigned lane, input bit enable, input int unsigned polynomial,
+                             input int unsigned lock_count, input int unsigned threshold);
+    write_reg(prbs_addr(lane, pho_ref_prbs::REG_CONFIG),
+              pho_ref_prbs::pack_config(enable, prbs_inverted(polynomial), polynomial, lock_count,
+                                        threshold));
+  endtask
+
+  task automatic prbs_command(input int unsigned lane, input bit snapshot, input bit clear);
+    write_reg(prbs_addr(lane, pho_ref_prbs::REG_COMMAND), {30'd0, clear, snapshot});
+  endtask
+
+  // lanes first to first+count-1 on the PHY, sequence codes from `code` on
+  function automatic void prbs_phy(input int unsigned first, input int unsigned count,
+                                   input int unsigned code);
+    for (int unsigned l = first; l < first + count; l++) begin
+      int unsigned polynomial = (code + l - first) % 6;
+      phy.lanes[l].set_prbs(polynomial, prbs_inverted(polynomial), 0);
+    end
+  endfunction
+
+  // group 0 with skews and valid gaps, lane settings of every kind, a level on PRBS lane `lane`
+  task automatic prbs_setup(input int unsigned lane, input int unsigned count,
+                            input int unsigned threshold);
+    int unsigned width = prbs_width();
+    int unsigned skews[] = '{40, 0, 90, 17};
+    longint start;
+    phy_group(0, width, skews, 85, 15, longint'(1) << 40, PRBS_PERIOD);
+    for (int l = 0; l < width; l++) phy.lanes[l].marker_count = PRBS_MARKERS;
+    prbs_phy(0, NUM_LANES, 0);
+    apply_reset(4);
+    for (int l = 0; l < width; l++) set_lane(l, l[0], l[1], 0);
+    set_group(0, 0, width, 64, 0, 1'b0);
+    enable_group(0, 1'b1);
+
+    // markers once the group searches
+    start = phy.tx_front(0, width) + 256;
+    phy.set_marker(0, width, MARKER, 64, PRBS_PERIOD, start);
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    prbs_level(0, lane, count, 0, 0, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    wait_locked(0, 800);
+    while (phy.tx_front(0, width) < start + 32 * PRBS_MARKERS * PRBS_PERIOD + 512) wait_cycles(8);
+    for (int l = 0; l < NUM_LANES; l++) prbs_config(l, 1'b1, l % 6, 1 + l % 3, threshold);
+    prbs_wait_locked(NUM_LANES, 200);
+  endtask
+
+  task automatic prbs_level(input int unsigned level, input int unsigned lane, input int unsigned count,
+                            input int unsigned min_distance, input int unsigned max_distance,
+                            input int unsigned restart_level);
+    logic [31:0] select[4];
+    select[0] = select_prbs(lane);
+    for (int s = 1; s < 4; s++) select[s] = select_lane(NEVER);
+    set_level(level, select, 16'hAAAA, count, min_distance, max_distance, 0, restart_level, 0);
+  endtask
+
+  task automatic prbs_wait_locked(input int unsigned lanes, input int unsigned limit);
+    for (int unsigned waited = 0; waited <= limit; waited++) begin
+      bit all = 1'b1;
+      for (int l = 0; l < lanes; l++) if (model.prbs.state[l] != PRBS_LOCKED) all = 1'b0;
+      if (all) return;
+      @(negedge clk);
+    end
+    fail($sformatf("PRBS checkers of %0d lanes not locked after %0d cycles", lanes, limit));
+  endtask
+
+  // a bit error at an aligned offset of a future word of group g, watched until it pops
+  function automatic longint prbs_error_at(input int unsigned g, input int unsigned lane,
+                                           input int unsigned offset, input longint ahead = 160,
+                                           input bit expect_event = 1'b1);
+    prbs_mark_t mark;
+    longint ui = phy.future_ui(model.align.cfg[g].first_lane, model.align.cfg[g].lane_count,
+                               model.align.byte_phase[g], offset, ahead, 0, 1);
+    phy.lanes[lane].error_at(ui);
+    mark.group        = g;
+    mark.lane         = lane;
+    mark.ui           = ui;
+    mark.offset       = offset;
+    mark.expect_event = expect_event;
+    mark.done         = 1'b0;
+    prbs_marks.push_back(mark);
+    return ui;
+  endfunction
+
+  // the model must place each error at its offset in the word that carries its UI
+  function automatic void prbs_check_marks();
+    foreach (prbs_marks[i]) begin
+      int unsigned g = prbs_marks[i].group;
+      int unsigned ref_lane = model.align.ref_lane[g];
+      longint base;
+      if (prbs_marks[i].done || !model.align.align[g].word_valid) continue;
+      base = phy.lanes[ref_lane].word_tx_first[model.align.kept_record_word(ref_lane, model.align.word_index[g])];
+      if (prbs_marks[i].ui < base || prbs_marks[i].ui > base + 31) continue;
+      prbs_marks[i].done = 1'b1;
+      prbs_marks_checked++;
+      checks++;
+      if (prbs_marks[i].ui - base != prbs_marks[i].offset) begin
+        fail($sformatf("error at UI %0d lies at offset %0d, placed for %0d", prbs_marks[i].ui,
+                       prbs_marks[i].ui - base, prbs_marks[i].offset));
+      end else if (model.prbs.event_vector[prbs_marks[i].lane][prbs_marks[i].offset] != prbs_marks[i].expect_event) begin
+        fail($sformatf("model: lane %0d error event at offset %0d is %0b, expected %0b", prbs_marks[i].lane,
+                       prbs_marks[i].offset, model.prbs.event_vector[prbs_marks[i].lane][prbs_marks[i].offset],
+                       prbs_marks[i].expect_event));
+      end
+    end
+  endfunction
+
+  task automatic prbs_wait(input int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      prbs_check_marks();
+    end
+  endtask
+
+  task automatic prbs_marks_done(input int unsigned min_checked);
+    checks++;
+    if (prbs_marks_checked < min_checked) begin
+      fail($sformatf("only %0d of %0d placed errors reached an aligned word (%0d wanted)",
+                     prbs_marks_checked, prbs_marks.size(), min_checked));
+    end
+  endtask
+
+  // snapshot, then every register of the lane against the model
+  task automatic prbs_check_lane(input int unsigned lane, input string what, input bit snapshot = 1'b1);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    int unsigned offsets[] = '{pho_ref_prbs::REG_CONFIG, pho_ref_prbs::REG_STATUS,
+                               pho_ref_prbs::REG_EVENTS, pho_ref_prbs::REG_BITS_LO,
+                               pho_ref_prbs::REG_BITS_HI, pho_ref_prbs::REG_ERRORS_LO,
+                               pho_ref_prbs::REG_ERRORS_HI, pho_ref_prbs::REG_LOSS_COUNT};
+    if (snapshot) prbs_command(lane, 1'b1, 1'b0);
+    // a live value may change while the read is in flight, so either end counts
+    foreach (offsets[i]) begin
+      logic [31:0] prior = model.prbs.read(prbs_addr(lane, offsets[i]));
+      logic [31:0] expected;
+      read_reg(prbs_addr(lane, offsets[i]), data, setup_edge, done_edge);
+      expected = model.prbs.read(prbs_addr(lane, offsets[i]));
+      checks++;
+      if (data !== expected && data !== prior) begin
+        fail($sformatf("%s: lane %0d PRBS register %02h reads %08h, model %08h", what, lane,
+                       offsets[i], data, expected));
+      end
+    end
+  endtask
+
+  task automatic prbs_check_irq(input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    read_reg(pho_ref_top::REG_IRQ_STATUS, data, setup_edge, done_edge);
+    checks++;
+    if (data[pho_ref_prbs::IRQ_LOSS] !== model.prbs.irq_loss) begin
+      fail($sformatf("%s: IRQ_STATUS.prbs_loss reads %0b, model %0b", what,
+                     data[pho_ref_prbs::IRQ_LOSS], model.prbs.irq_loss));
+    end
+  endtask
+
+  task automatic prbs_final(input int unsigned min_triggers);
+    prbs_wait(60);
+    for (int l = 0; l < NUM_LANES; l++) prbs_check_lane(l, "end");
+    checks++;
+    if (model.prbs.model_errors != 0) fail($sformatf("%0d PRBS model errors", model.prbs.model_errors));
+    $display("PRBS: %0d placed errors checked, %0d suppressed error bits, %0d error bits outside locked groups",
+             prbs_marks_checked, model.prbs.suppressed_bits, model.prbs.outside_bits);
+    final_checks(min_triggers);
+  endtask
+
+  // every sequence, inverted or not, on lanes of both bit orders and polarities
+  task automatic test_prbs_sequences();
+    int unsigned width = prbs_width();
+    prbs_setup(1, 1, 32);
+    for (int round = 0; round < 3; round++) begin
+      longint start = phy.tx_front(0, NUM_LANES) + 64;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        int unsigned polynomial = (l + 2 * round + 1) % 6;
+        phy.lanes[l].set_prbs(polynomial, prbs_inverted(polynomial) ^ round[0], start);
+      end
+      prbs_wait(12);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        int unsigned polynomial = (l + 2 * round + 1) % 6;
+        write_reg(prbs_addr(l, pho_ref_prbs::REG_CONFIG),
+                  pho_ref_prbs::pack_config(1'b1, prbs_inverted(polynomial) ^ round[0], polynomial,
+                                            4, 32));
+      end
+      prbs_wait_locked(NUM_LANES, 300);
+      for (int e = 0; e < 6; e++) begin
+        void'(prbs_error_at(0, $urandom_range(width - 1), $urandom_range(31)));
+        phy.lanes[$urandom_range(NUM_LANES - 1)].error_at(phy.tx_front(0, NUM_LANES) + 100 + $urandom_range(200));
+        prbs_wait(20 + $urandom_range(20));
+      end
+      prbs_wait(40);
+      for (int l = 0; l < NUM_LANES; l++) prbs_check_lane(l, $sformatf("round %0d", round));
+    end
+    prbs_marks_done(12);
+    prbs_final(0);
+  endtask
+
+  // one error at every offset of a skewed lane, each a trigger
+  task automatic test_prbs_first_error();
+    longint last_ui = -1;
+    longint last_stamp = 0;
+    prbs_setup(2, 1, 32);
+    command(CMD_ARM);
+    for (int o = 0; o < 32; o++) begin
+      longint ui = prbs_error_at(0, 2, (o * 13) % 32);
+      int unsigned prior = model.completion_log.size();
+      prbs_wait(30);
+      checks++;
+      if (model.completion_log.size() != prior + 1) begin
+        fail($sformatf("model: %0d completions for one error", model.completion_log.size() - prior));
+      end else begin
+        pho_ref_top::completion_t done = model.completion_log[$];
+        if (done.offset != (o * 13) % 32) fail($sformatf("model: error completes at offset %0d, placed at %0d",
+                                                         done.offset, (o * 13) % 32));
+        if (last_ui >= 0 && longint'(done.timestamp) - last_stamp != ui - last_ui) begin
+          fail($sformatf("model: timestamps %0d apart for errors %0d UI apart",
+                         longint'(done.timestamp) - last_stamp, ui - last_ui));
+        end
+        last_ui    = ui;
+        last_stamp = done.timestamp;
+      end
+    end
+    prbs_marks_done(32);
+    prbs_final(32);
+  endtask
+
+  // a lane matcher, then the PRBS errors of the same skewed lane at the minimum distance, met
+  // and missed by one UI
+  task automatic test_prbs_level_pair();
+    localparam int unsigned DISTANCE = 40;
+    logic [31:0] select[4];
+    int unsigned met = 0;
+    int unsigned missed = 0;
+    int unsigned lane = 2;
+    prbs_setup(lane, 1, 32);
+    set_matcher(4 * lane, 64'h00A5_C3, 64'hFF_FFFF, 24, 1'b0);
+    set_simple_level(0, 4 * lane, 1, 0, 0, 0, 0);
+    prbs_level(1, lane, 1, DISTANCE, DISTANCE + 16, 0);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 1);
+    set_trig(1, 1'b1, 0);
+    command(CMD_COMMIT);
+    command(CMD_ARM);
+    for (int round = 0; round < 16; round++) begin
+      bit short = round[0];
+      int unsigned offset = $urandom_range(31);
+      longint pattern_ui = inject(0, lane, 1, 64'h00A5_C3, 24, offset);
+      longint error_ui = pattern_ui + DISTANCE - short;
+      int unsigned prior = model.completion_log.size();
+      phy.lanes[lane].error_at(error_ui);
+      prbs_wait(60);
+      checks++;
+      if (model.completion_log.size() < prior + 1 || model.completion_log[prior].level != 0) begin
+        fail($sformatf("model: round %0d, the pattern did not complete level 0", round));
+        continue;
+      end
+      if (short) begin
+        if (model.completion_log.size() != prior + 1) fail("model: level 1 completed one UI short of its distance");
+        else missed++;
+      end else begin
+        if (model.completion_log.size() != prior + 2) fail("model: level 1 did not complete at its distance");
+        else if (model.completion_log[prior + 1].timestamp - model.completion_log[prior].timestamp != DISTANCE) begin
+          fail($sformatf("model: level 1 completes %0d UI after level 0",
+                         model.completion_log[prior + 1].timestamp - model.completion_log[prior].timestamp));
+        end else met++;
+      end
+      prbs_wait(40);
+    end
+    $display("distance met %0d times, missed by one UI %0d times", met, missed);
+    prbs_final(8);
+  endtask
+
+  // a group held lost drops its error events, which are no suppressed hits
+  task automatic test_prbs_group_loss();
+    int unsigned width = prbs_width();
+    int unsigned triggers_before;
+    prbs_setup(1, 1, 32);
+    for (int l = 0; l < width; l++) set_lane(l, l[0], l[1], 8);
+    command(CMD_ARM);
+    for (int e = 0; e < 4; e++) begin
+      void'(prbs_error_at(0, 1, $urandom_range(31)));
+      prbs_wait(30);
+    end
+    phy.lanes[width - 1].stopped = 1'b1;
+    prbs_wait(30);
+    phy.lanes[width - 1].stopped = 1'b0;
+    checks++;
+    if (!model.align.lost[0]) fail("model: group 0 not lost after a stopped lane");
+    triggers_before = model.completion_log.size();
+    for (int e = 0; e < 6; e++) begin
+      void'(prbs_error_at(0, 1, $urandom_range(31), 160, 1'b0));
+      prbs_wait(30);
+    end
+    checks++;
+    if (model.completion_log.size() != triggers_before) fail("model: completions while the group is lost");
+    if (model.prbs.suppressed_bits < 6) fail($sformatf("model: only %0d error bits suppressed", model.prbs.suppressed_bits));
+    prbs_marks_done(4);
+    prbs_final(4);
+  endtask
+
+  // the lane after the group counts its errors and gives no events
+  task automatic test_prbs_outside_group();
+    int unsigned lane = prbs_width();
+    prbs_setup(lane, 1, 32);
+    command(CMD_ARM);
+    for (int e = 0; e < 10; e++) begin
+      phy.lanes[lane].error_at(phy.tx_front(lane, 1) + 80 + $urandom_range(40));
+      prbs_wait(30);
+    end
+    checks++;
+    if (model.prbs.outside_bits < 10) fail($sformatf("model: %0d error bits outside the group", model.prbs.outside_bits));
+    if (model.prbs.error_count[lane] < 10) fail("model: errors outside the group not counted");
+    if (model.completion_log.size() != 0) fail("model: completions from a lane outside every group");
+    prbs_check_lane(lane, "outside the group");
+    prbs_final(0);
+  endtask
+
+  // a group of one lane with no marker and no monitor locks at once and carries the errors
+  task automatic test_prbs_only_lane();
+    int unsigned lane = prbs_width();
+    logic [15:0] base = 16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * 1);
+    longint enable_edge;
+    longint lock_edge = -1;
+    prbs_setup(lane, 1, 32);
+    set_group(1, lane, 1, 8, 0, 1'b0);
+    write_reg(base + 16'h0C, '0);
+    write_reg(base + 16'h10, '0);
+    group_word[1][0] = 1'b1;
+    write_timed(base, group_word[1], enable_edge);
+    for (int c = 0; c < 200 && lock_edge < 0; c++) begin
+      @(negedge clk);
+      if (model.align.state[1] == ALIGN_LOCKED) lock_edge = model.cycle;
+    end
+    checks++;
+    if (lock_edge < 0) fail("model: PRBS-only group did not lock");
+    else $display("one-lane group without marker locked %0d cycles after its enable", lock_edge - enable_edge);
+    command(CMD_ARM);
+    for (int e = 0; e < 12; e++) begin
+      phy.lanes[lane].error_at(phy.tx_front(lane, 1) + 96 + $urandom_range(31));
+      prbs_wait(30);
+    end
+    checks++;
+    if (model.completion_log.size() < 12) fail($sformatf("model: %0d completions for 12 errors", model.completion_log.size()));
+    prbs_final(12);
+  endtask
+
+  // a stopped lane and polarity and bit order writes under locked checkers
+  task automatic test_prbs_lane_events();
+    int unsigned lane = 1;
+    prbs_setup(lane, 1, 32);
+    write_reg(pho_ref_top::REG_IRQ_ENABLE, 32'h1 << pho_ref_prbs::IRQ_LOSS);
+    prbs_check_irq("locked");
+    checks++;
+    if (irq !== 1'b0) fail("irq high prior a loss");
+
+    // polarity, then lane down, while locked
+    set_lane(lane, 1'b0, 1'b0, 6);
+    prbs_wait_locked(NUM_LANES, 300);
+    prbs_check_lane(lane, "after the polarity write");
+    phy.lanes[lane].stopped = 1'b1;
+    prbs_wait(20);
+    phy.lanes[lane].stopped = 1'b0;
+    prbs_wait_locked(NUM_LANES, 300);
+    prbs_check_lane(lane, "after the stopped lane");
+    prbs_check_irq("after the stopped lane");
+    checks++;
+    if (model.prbs.loss_count[lane] != 2) fail($sformatf("model: %0d losses, expected 2", model.prbs.loss_count[lane]));
+    if (irq !== 1'b1) fail("irq low after a PRBS loss");
+
+    // W1C of the sticky flag and the interrupt
+    write_reg(prbs_addr(lane, pho_ref_prbs::REG_EVENTS), 32'h1);
+    write_reg(pho_ref_top::REG_IRQ_STATUS, 32'h1 << pho_ref_prbs::IRQ_LOSS);
+    prbs_check_lane(lane, "after the clears", 1'b0);
+    prbs_check_irq("after the clear");
+    checks++;
+    if (irq !== 1'b0) fail("irq high after the prbs_loss clear");
+
+    // bit order, then the same setting again, which restarts nothing
+    set_lane(lane, 1'b0, 1'b1, 6);
+    prbs_wait_locked(NUM_LANES, 300);
+    set_lane(lane, 1'b0, 1'b1, 6);
+    prbs_wait(40);
+    prbs_check_lane(lane, "after the bit order writes");
+    checks++;
+    if (model.prbs.loss_count[lane] != 3) fail($sformatf("model: %0d losses, expected 3", model.prbs.loss_count[lane]));
+    prbs_final(0);
+  endtask
+
+  // kinds 0 to 7 and PRBS indexes up to the lane count
+  task automatic test_prbs_selector_kinds();
+    logic [15:0] base = 16'(pho_ref_top::REG_LEVEL_BASE + 4);
+    logic [31:0] accepted = select_lane(NEVER);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    apply_reset(4);
+    write_reg(base, accepted);
+    for (int kind = 0; kind < 8; kind++) begin
+      int unsigned indexes[] = '{0, 1, 3, NUM_LANES - 1, NUM_LANES, 8, 63};
+      foreach (indexes[i]) begin
+        logic [31:0] word = {1'b0, 1'(kind >> 2), 11'h5A5, 11'h2C3, 6'(indexes[i]), 2'(kind)};
+        logic err;
+        logic [31:0] rdata;
+        apb_transfer(1'b1, base, word, 4'hF, rdata, err, setup_edge, done_edge);
+        if (!err) accepted = word;
+        read_reg(base, data, setup_edge, done_edge);
+        checks++;
+        if (data !== accepted) fail($sformatf("SELECT after a write of %08h reads %08h, expected %08h",
+                                              word, data, accepted));
+      end
+    end
+    // the reserved bit 31
+    write_reg(base, 32'h8000_0000 | select_prbs(0));
+    read_reg(base, data, setup_edge, done_edge);
+    checks++;
+    if (data !== select_prbs(0)) fail($sformatf("SELECT with bit 31 reads %08h", data));
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
+  endtask
+
+  // commits that swap the PRBS lane of level 0 in cycles with error events
+  task automatic test_prbs_commit_error();
+    int unsigned width = prbs_width();
+    int unsigned landed = 0;
+    prbs_setup(0, 1, 32);
+    command(CMD_ARM);
+    for (int round = 0; round < 24; round++) begin
+      longint commit_edge;
+      longint from = phy.tx_front(0, width) + 64;
+      for (int k = 0; k < 60; k++) begin
+        phy.lanes[0].error_at(from + 5 * k);
+        phy.lanes[2].error_at(from + 7 * k + 3);
+      end
+      prbs_wait(8 + $urandom_range(4));
+      prbs_level(0, round[0] ? 2 : 0, 1, 0, 0, 0);
+      write_timed(pho_ref_top::REG_CONTROL, CMD_COMMIT, commit_edge);
+      if (model.cycle == commit_edge && (model.prbs.event_vector[0] != '0 || model.prbs.event_vector[2] != '0)) landed++;
+      prbs_wait(30);
+    end
+    checks++;
+    if (landed < 4) fail($sformatf("only %0d commits landed in a cycle with error events", landed));
+    $display("%0d commits landed in a cycle with error events", landed);
+    prbs_final(24);
+  endtask
+
+  // a level that counts N errors
+  task automatic test_prbs_count();
+    int unsigned width = prbs_width();
+    prbs_setup(3, 5, 32);
+    command(CMD_ARM);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned prior = model.completion_log.size();
+      int unsigned last_offset = 0;
+      for (int e = 0; e < 5; e++) begin
+        last_offset = $urandom_range(31);
+        void'(prbs_error_at(0, 3, last_offset, 160 + 64 * e));
+      end
+      prbs_wait(80);
+      checks++;
+      if (model.completion_log.size() != prior + 1) begin
+        fail($sformatf("model: %0d completions for five errors", model.completion_log.size() - prior));
+      end else if (model.completion_log[prior].offset != last_offset) begin
+        fail($sformatf("model: the fifth error completes at offset %0d, placed at %0d",
+                       model.completion_log[prior].offset, last_offset));
+      end
+    end
+    prbs_marks_done(40);
+    prbs_final(8);
+  endtask
+
+  // reset while the checkers count, and a write in the first cycle after it
+  task automatic test_prbs_reset();
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    prbs_setup(1, 1, 32);
+    command(CMD_ARM);
+    for (int e = 0; e < 3; e++) begin
+      void'(prbs_error_at(0, 1, $urandom_range(31)));
+      prbs_wait(25);
+    end
+    fork
+      apply_reset(3);
+      begin
+        logic err;
+        wait_cycles(1);
+        apb_transfer(1'b1, prbs_addr(1, pho_ref_prbs::REG_CONFIG), pho_ref_prbs::pack_config(1'b1, 0, 1, 2, 32),
+                     4'hF, data, err, setup_edge, done_edge, 1'b1);
+      end
+    join
+    checks++;
+    if (apb_setup_edge != reset_edge + 1) fail("first access did not start right after reset");
+    for (int l = 0; l < NUM_LANES; l++) prbs_check_lane(l, "after reset", 1'b0);
+    prbs_check_irq("after reset");
+    set_lane(1, 1'b1, 1'b0, 0);
+    prbs_wait(300);
+    checks++;
+    if (model.prbs.state[1] != PRBS_LOCKED) fail("model: lane 1 not locked after reset");
+    for (int e = 0; e < 3; e++) begin
+      phy.lanes[1].error_at(phy.lanes[1].tx_position() + 64 + $urandom_range(31));
+      prbs_wait(25);
+    end
+    prbs_check_lane(1, "counting after reset");
+    read_reg(prbs_addr(1, pho_ref_prbs::REG_CONFIG), data, setup_edge, done_edge);
+    prbs_final(0);
+  endtask
+
+  // snapshot and clear, alone and together, while errors flow
+  task automatic test_prbs_snapshot_clear();
+    int unsigned width = prbs_width();
+    prbs_setup(1, 1, 1);
+    for (int round = 0; round < 12; round++) begin
+      int unsigned lane = $urandom_range(NUM_LANES - 1);
+      for (int e = 0; e < 4; e++) phy.lanes[lane].error_at(phy.lanes[lane].tx_position() + 64 + $urandom_range(200));
+      if (round % 4 == 3) begin
+        // two errors in one word, over the threshold of 1
+        longint ui = phy.lanes[lane].tx_position() + 96;
+        phy.lanes[lane].error_at(ui);
+        phy.lanes[lane].error_at(ui + 1);
+      end
+      prbs_wait($urandom_range(20));
+      prbs_command(lane, round % 3 != 1, round % 3 != 0);
+      prbs_check_lane(lane, $sformatf("round %0d", round), 1'b0);
+      prbs_wait_locked(NUM_LANES, 300);
+    end
+    prbs_final(0);
+  endtask
+
+  task automatic run_prbs_test(input string name, output bit found);
+    found = 1'b1;
+    prbs_marks.delete();
+    prbs_marks_checked = 0;
+    case (name)
+      "prbs_sequences": test_prbs_sequences();
+      "prbs_first_error": test_prbs_first_error();
+      "prbs_level_pair": test_prbs_level_pair();
+      "prbs_group_loss": test_prbs_group_loss();
+      "prbs_outside_group": test_prbs_outside_group();
+      "prbs_only_lane": test_prbs_only_lane();
+      "prbs_lane_events": test_prbs_lane_events();
+      "prbs_selector_kinds": test_prbs_selector_kinds();
+      "prbs_commit_error": test_prbs_commit_error();
+      "prbs_count": test_prbs_count();
+      "prbs_reset": test_prbs_reset();
+      "prbs_snapshot_clear": test_prbs_snapshot_clear();
+      default: found = 1'b0;
+    endcase
+  endtask
