@@ -14,9 +14,12 @@ master. Software programs the block through an APB4 slave.
 Events come from four kinds of source:
 
 * 64 lane matchers, four per lane, each comparing a masked pattern of 8 to 64
-  bits at all 32 bit offsets of its lane
+  bits at all 32 bit offsets of its lane, where two matchers of a lane can be
+  chained into one pattern of 65 to 128 bits
 * 8 group matchers, each comparing a masked pattern of whole bytes at each
-  byte of one group's de-striped byte stream
+  byte of one group's de-striped byte stream, where two matchers can be chained
+  into one pattern of 72 to 128 bits
+* the PRBS checker of each lane, whose bit errors are events at their UI
 * the dictionary, four tables of exact 16, 32, 48 and 64-bit patterns looked
   up at four byte positions of one group per cycle
 * four cross-trigger inputs, which are word-granular
@@ -83,6 +86,12 @@ The following numbers are fixed in all builds.
      -
    * - Pattern and marker length
      - 8 to 64
+     - bits
+   * - Pattern length of a chained lane pair, of a chained group pair
+     - 65 to 128, 72 to 128
+     - bits
+   * - PRBS compared-bit counter, error counter, sync-loss count per lane
+     - 64, 48, 16
      - bits
    * - Timestamp and position width
      - 48
@@ -284,7 +293,7 @@ after it as an ordinary access to the reset state (a write takes effect, a
 read returns the reset value).
 
 After reset the registers hold their reset values, the groups are DISABLED,
-the sequencer is disarmed, the counters are zero, capture is idle and no trigger is
+the PRBS checkers are OFF, the sequencer is disarmed, the counters are zero, capture is idle and no trigger is
 pending. The dictionary tables are RAMs, so the dictionary clears them after
 each reset. It reports busy until the clear has finished and gives no hits
 before then.
@@ -314,14 +323,16 @@ T+K+1. The input register is stage 0 and the trigger output register is stage
      - Content
    * - 0
      - Input registers (lane words, valids, cross-trigger inputs)
+   * - 1
+     - PRBS error vectors beside the lane words
    * - 3
-     - Aligned words
+     - Aligned words and aligned PRBS error vectors
    * - 6
      - Group matcher hits
    * - 7
      - Lane matcher hits
    * - 7
-     - Dictionary hits
+     - Dictionary hits, PRBS error vectors into the merge
    * - 8
      - Events into the sequencer, after suppression
    * - 16
@@ -394,6 +405,210 @@ that samples valid high. The count of low cycles starts at reset, so a lane
 that sends no word goes down after ``down_limit`` + 1 cycles. The down
 state of each lane is readable as a level. For a lane of a LOCKED group, going
 down is a loss of alignment.
+
+PRBS checkers
+=============
+
+Each lane has a checker of the pseudo-random bit sequences of ITU-T O.150. It
+works on the lane's valid words after bit order and polarity, before
+alignment, so it counts bit errors whether or not the lane belongs to a group.
+Its error bits are also events for the sequencer, placed on the aligned
+timeline (see `PRBS error events`_).
+
+Sequences
+---------
+
+A sequence with the polynomial x^n + x^m + 1 is the bit stream
+
+``b(k) = b(k-n) XOR b(k-m)``,
+
+where k counts bits in time order. The checker keeps the last n bits of the
+sequence as its generator state and predicts the 32 bits of the next word from
+it. An all-zero state generates only zeros.
+
+.. list-table:: Sequences
+   :header-rows: 1
+   :widths: 14 12 10 12 52
+
+   * - ``polynomial``
+     - Name
+     - n
+     - m
+     - O.150 signal checked with
+   * - 0
+     - PRBS7
+     - 7
+     - 6
+     - 2^7 - 1 with ``invert`` = 0
+   * - 1
+     - PRBS9
+     - 9
+     - 5
+     - 2^9 - 1 with ``invert`` = 0
+   * - 2
+     - PRBS11
+     - 11
+     - 9
+     - 2^11 - 1 with ``invert`` = 0
+   * - 3
+     - PRBS15
+     - 15
+     - 14
+     - 2^15 - 1 with ``invert`` = 1, because O.150 sends it inverted
+   * - 4
+     - PRBS23
+     - 23
+     - 18
+     - 2^23 - 1 with ``invert`` = 1, because O.150 sends it inverted
+   * - 5
+     - PRBS31
+     - 31
+     - 28
+     - 2^31 - 1 with ``invert`` = 1, because O.150 sends it inverted
+
+With ``invert`` set the checker complements every bit before it checks it.
+The test vectors below start from a state of n ones (the n bits before the
+first one shown are all 1) and give the first two words of the sequence, with
+bit 0 of each word earliest.
+
+.. list-table:: Test vectors
+   :header-rows: 1
+   :widths: 16 20 20 44
+
+   * - Sequence
+     - Word 0
+     - Word 1
+     - First 16 bits in time order
+   * - PRBS7
+     - 0x4F143040
+     - 0x70BE5734
+     - 0000 0010 0000 1100
+   * - PRBS9
+     - 0x26747DE0
+     - 0xF3C5B948
+     - 0000 0111 1011 1110
+   * - PRBS11
+     - 0x983C0600
+     - 0x43A06FF1
+     - 0000 0000 0110 0000
+   * - PRBS15
+     - 0x30004000
+     - 0x0F001400
+     - 0000 0000 0000 0010
+   * - PRBS23
+     - 0x007C0000
+     - 0x07C03FF0
+     - 0000 0000 0000 0000
+   * - PRBS31
+     - 0x70000000
+     - 0x3F000000
+     - 0000 0000 0000 0000
+
+.. list-table:: Checker settings of each lane (not shadowed)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``enable``
+     - 1
+     - The checker runs.
+   * - ``invert``
+     - 1
+     - Complement the bits before the check.
+   * - ``polynomial``
+     - 3
+     - Sequence, 0 to 5. Values 6 and 7 are refused.
+   * - ``lock_count``
+     - 8
+     - Consecutive good words needed to lock. 0 acts as 1.
+   * - ``loss_threshold``
+     - 6
+     - Most errors in one word that keep the lock. A value above 32 acts as
+       32, which never loses the lock on errors.
+
+States
+------
+
+A checker is OFF, SYNC or LOCKED. OFF is the state while ``enable`` is 0, in
+which the checker counts nothing and reports no errors.
+
+In SYNC the checker follows the received bits. The first valid word after it
+enters SYNC only loads the generator state from the word's last n bits. Each
+later word is compared with the prediction from the state loaded by the word
+before it, and then the state is loaded from the word itself. A word is good
+when it has no error and the state it was predicted from is not zero. The
+checker becomes LOCKED after ``lock_count`` consecutive good words, and the
+word after the last good one is the first word checked in LOCKED. A bad word
+sets the count of good words back to 0. Constant data never locks, because
+all zeros (or all ones with ``invert``) leave the state at zero and all ones
+(or all zeros with ``invert``) fail every compare.
+
+In LOCKED the generator runs free and advances by its own prediction, never by
+the received bits, so one wrong bit is one error. Each valid word is compared
+with the prediction, and its error vector has bit k set where bit k of the
+word differs. The word adds 32 to the compared-bit counter and the number of
+its errors to the error counter. A word with more errors than
+``loss_threshold`` is counted, and its errors are reported, and then the
+checker returns to SYNC and its next valid word only loads the state. Words
+checked in SYNC are never counted and report no errors.
+
+A sync loss is a return from LOCKED to SYNC for one of these causes:
+
+* a word with more errors than ``loss_threshold``
+* the lane going down (see `Lane down`_), because the lane resumes at another
+  point of the sequence
+* a write of the lane's ``LANE_CONFIG`` that changes ``invert`` or
+  ``msb_first``, which changes the bits that reach the checker
+
+Each sync loss adds one to the lane's sync-loss count, sets the lane's sticky
+``loss`` status bit and sets the ``prbs_loss`` interrupt status bit. The lane
+going down, or such a ``LANE_CONFIG`` write, while the checker is in SYNC makes
+the next valid word load the state again, and is not a sync loss.
+
+Every write of the lane's ``PRBS_CONFIG`` restarts the checker: in SYNC with
+nothing loaded when the written ``enable`` is 1, and in OFF when it is 0. A
+restart is not a sync loss and leaves the counters unchanged.
+
+A write that completes at edge W takes effect from the lane word sampled at
+edge W+1 on. The word sampled at edge W and all earlier words are checked under
+the previous settings and state, are counted before a clear of the same write,
+and are included in a snapshot of the same write. A ``LANE_CONFIG`` write also
+changes the bits that reach the checker from the word sampled at edge W+1 on.
+
+Counters and commands
+---------------------
+
+Each checker has a 64-bit compared-bit counter, a 48-bit error counter that
+saturates at 2^48 - 1, and a 16-bit sync-loss count that saturates at 65,535.
+The two wide counters are read through snapshot registers. The ``snapshot``
+command copies both, with every word counted so far, into the snapshot
+registers in one cycle, so the two snapshot values always belong to the same
+word and software reads them at leisure. Reads have no side effects. The
+``clear`` command sets the compared-bit counter, the error counter and the
+sync-loss count to zero, and a word still being added is dropped with them.
+A write with both commands takes the snapshot first and then clears. The
+snapshot registers keep their values until the next snapshot and are zero
+after reset. The sync-loss count is read directly.
+
+PRBS error events
+-----------------
+
+The error vector of each word is carried through the lane's deskew FIFO beside
+the word and shifted with it, so each error bit stays with the UI that it
+marks. When aligned word n of a lane is delivered, its PRBS error vector has
+bit o set when the checker found an error in the UI that is bit o of that
+aligned word. Error bits are events of reference cycle T(n) at offset o, like
+lane matcher hits, with the timestamp of that UI. They are suppressed with the
+group (see `Suppression and hit counters`_). A lane that is not in a LOCKED
+group delivers no aligned words and therefore no error events, while its
+checker goes on counting.
+
+A lane that carries only a PRBS signal is placed in a one-lane group with
+``marker_mask`` 0 and ``marker_period`` 0. A marker without compared bits is
+found at offset 0 of every word, so the group locks with byte phase 0 after its
+search and settle intervals, and the marker monitor is off.
 
 Groups
 ======
@@ -761,6 +976,44 @@ group's first delivered word after lock does not hit. The matcher produces a
 32-bit hit vector per reference cycle in which bit o is a hit ending at offset
 o.
 
+Chained lane pairs
+------------------
+
+Matchers 4l + 2k (the head) and 4l + 2k + 1 (the tail) of lane l, for k = 0
+and 1, form a pair. The ``chain`` bit of the tail's setup joins them into one
+matcher of 65 to 128 bits. It is shadowed with the rest of the setup and is
+reserved in the setup of an even matcher.
+
+While the active setup of the tail has ``chain`` set, the tail compares 64 bits
+whatever its ``length`` holds. The head length Lh is the head's ``length``
+taken as 1 to 64, where 0 acts as 1 and a value above 64 as 64. The pair window
+at offset o of aligned word n is the 64 + Lh bits that end at bit o of word n.
+
+* The newest 64 bits of the window are compared with the tail's pattern and
+  mask, exactly as a 64-bit matcher compares its window.
+* The oldest Lh bits, which end at bit o of word n-2 (64 UI before the end of
+  the window), are compared with the head's pattern and mask as a matcher of
+  length Lh compares its window.
+
+The pair differs when a compared bit of either half differs. The tail's
+``not_equal`` selects the mode, so an equal pair hits when neither half
+differs and a not-equal pair hits when either half does. The head's
+``not_equal`` is ignored. A pair in which neither half has a compared bit
+never hits. A window that reaches back before the group's first delivered word
+does not hit, so a pair hits only once the group has delivered 64 + Lh bits
+ending at the hit.
+
+The pair's hits appear in the tail's hit vector and are counted by the tail's
+hit counter. The head's hit vector stays zero, so its counter does not count.
+The setup of both halves is taken at the same commit and applies to whole
+windows from the commit cycle on, as for a single matcher. Both halves are
+compared on the aligned history and never on an earlier result of the head, so
+a window that straddles the commit is compared entirely under the new setup.
+
+For example, a head of length 1 with mask 1 and pattern 1, chained to a tail
+with mask and pattern all ones, hits at offset o of word n when the 65 bits
+ending there are all ones. Its head bit is bit o of word n-2.
+
 Group matchers
 ==============
 
@@ -809,6 +1062,26 @@ simultaneous, so several byte hits can fall on one offset. The group matcher's
 32-bit hit vector has bit o set when at least one of its byte hits ends at o,
 and the sequencer sees that as one occurrence. The hit counter of a group
 matcher adds all byte hits.
+
+Chained group pairs
+-------------------
+
+Group matchers 2k (the head) and 2k + 1 (the tail) form a pair, joined by the
+``chain`` bit of the tail's setup as for lane matchers. While the tail's active
+setup has ``chain`` set, the tail compares 64 bits, and the head length Lh is
+the head's ``length`` taken as 8 to 64 and rounded down to whole bytes, so a
+pair compares 72 to 128 bits. The head follows the tail's ``group`` and its own
+``group`` is ignored.
+
+At byte j of a group word the pair window is the 64 + Lh bits of the
+de-striped stream that end with the last bit of byte j. Bytes j-7 to j are
+compared with the tail's pattern and mask, and the Lh / 8 bytes that end with
+byte j-8 with the head's, each as a single group matcher compares its window.
+A window that contains an invalid byte does not hit, and a window of a
+one-lane group can reach back over four earlier group words. The mode, the
+rule for a pair without compared bits and the counters are those of a lane
+pair. The pair's byte hits lie at the tail's byte positions and offsets, and
+the tail's hit counter adds them.
 
 Dictionary
 ==========
@@ -959,11 +1232,12 @@ Suppression and hit counters
 
 In a reference cycle in which a group is suppressed (from T_d of a loss until
 the next search or disable), the hit vectors of the lane matchers of its lanes,
-of the group matchers bound to it, and the dictionary hits of the ports
-when it is the dictionary group, are forced to zero before they reach the
-sequencer and the hit counters. The group's 32-bit suppressed counter adds the
-number of set bits removed (lane and group matcher vector bits, and one per
-dictionary port hit).
+of the group matchers bound to it, the dictionary hits of the ports
+when it is the dictionary group, and the PRBS error vectors of its lanes are
+forced to zero before they reach the sequencer and the hit counters. The
+group's 32-bit suppressed counter adds the number of set bits removed (lane and
+group matcher vector bits, and one per dictionary port hit). Removed PRBS error
+bits are not added, because the checker's own error counter counts them.
 
 Each lane matcher has a 32-bit hit counter that adds the number of set bits in
 its hit vector after suppression, and each group matcher one that adds its
@@ -990,11 +1264,13 @@ Levels 0 to ``final_level`` are used. The fields below are shadowed.
      - Bits
      - Meaning
    * - ``selector[0..3].kind``
-     - 2
-     - 0 lane matcher, 1 group matcher, 2 dictionary, 3 cross-trigger input.
+     - 3
+     - 0 lane matcher, 1 group matcher, 2 dictionary, 3 cross-trigger input,
+       4 PRBS lane. Codes 5 to 7 are refused.
    * - ``selector[0..3].index``
      - 6
-     - Matcher or input number. A value beyond the kind's range is refused.
+     - Matcher, input or lane number. A value beyond the kind's range is
+       refused.
    * - ``selector[0..3].dict_id``
      - 11
      - ID value for a dictionary selector.
@@ -1053,6 +1329,9 @@ Selectors and condition
    * - Cross-trigger
      - 0 to 3
      - The input has an event in T, at all o.
+   * - PRBS lane
+     - 0 to ``NUM_LANES - 1``
+     - Bit o of the lane's PRBS error vector after suppression.
 
 The condition of level L at offset o is
 
@@ -1066,8 +1345,26 @@ is not used is best pointed at a matcher that never hits (mask 0) and left out
 of the true rows.
 
 A selector *appears* in the truth table when its bit is 1 in some row r other
-than 0 that is true. The span of a selector is the effective ``length`` of a lane matcher (8 to
-64), 64 for a group matcher or the dictionary, and 0 for a cross-trigger input.
+than 0 that is true. The span of a selector is given below, from the setup
+taken at the same commit.
+
+.. list-table:: Selector spans
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Selector
+     - Span in UI
+   * - Lane matcher, not a chained tail
+     - Its effective ``length``, 8 to 64 (also for a chained head)
+   * - Chained lane tail
+     - 64 + Lh, 65 to 128
+   * - Group matcher, not a chained tail, or the dictionary
+     - 64
+   * - Chained group tail
+     - 64 + Lh, 72 to 128
+   * - Cross-trigger input or PRBS lane
+     - 0
+
 The effective minimum distance of level L is
 
 ``S_L = max(min_distance, 8, largest span of the appearing selectors)``.
@@ -1464,9 +1761,10 @@ has no effect:
   where a read returns 0
 * a write to a read-only register
 * a write with any ``pstrb`` bit low
-* a refused value or command, which is a selector index beyond its kind's
-  range (``4 * NUM_LANES`` lane matchers, 8 group matchers, 4 cross-trigger
-  inputs), disarm written together with arm or rearm, a pre-trigger depth above
+* a refused value or command, which is a selector kind of 5 to 7, a selector
+  index beyond its kind's range (``4 * NUM_LANES`` lane matchers, 8 group
+  matchers, 4 cross-trigger inputs, ``NUM_LANES`` PRBS lanes), a PRBS
+  ``polynomial`` of 6 or 7, disarm written together with arm or rearm, a pre-trigger depth above
   2,032, a DMA base that is not 256-byte aligned, arm or rearm while a drain
   runs, or a dictionary command while the engine is busy
 
@@ -1584,6 +1882,8 @@ set. The per-group status bits ``loss_event``, ``error_event``,
      - The last response of a drain.
    * - ``drain_error``
      - An error response during a drain.
+   * - ``prbs_loss``
+     - A sync loss of the PRBS checker of any lane (`PRBS checkers`_).
 
 Counters
 --------
@@ -1666,6 +1966,34 @@ Concurrent requests
      - Both pulse.
    * - Several byte hits of one group matcher at one offset
      - One occurrence in the sequencer, each byte in the hit counter.
+   * - PRBS ``snapshot`` and ``clear`` in one write
+     - The snapshot takes the counts first, then the counters are cleared.
+   * - PRBS ``clear`` or ``snapshot`` while a word is being added
+     - Words sampled up to edge W are in the snapshot and are cleared, later
+       words are counted after the clear. A pending carry is dropped by the
+       clear and included in the snapshot.
+   * - PRBS error word over the threshold, lane down and a ``LANE_CONFIG``
+       change of ``invert`` or ``msb_first`` together
+     - One sync loss.
+   * - PRBS sync loss in the cycle of a W1C clear of ``loss`` or
+       ``prbs_loss``
+     - The bit stays set.
+   * - ``PRBS_CONFIG`` write in the cycle of a sync loss
+     - A loss of a word sampled up to edge W is counted, then the checker
+       restarts. The restart itself is no loss.
+   * - ``clear`` in the cycle of a sync loss
+     - A loss of a word sampled up to edge W is cleared with the count, a later
+       one is counted after it.
+   * - Error counter at 2^48 - 1 or sync-loss count at 65,535
+     - Stays there until a clear. The compared-bit counter wraps.
+   * - Reset
+     - Every checker OFF, counters and snapshots zero.
+   * - Commit that sets or clears ``chain`` while a window straddles it
+     - The whole window is compared under the new setup (see `Chained lane
+       pairs`_).
+   * - Selector of a PRBS lane, or a kind code of 5 to 7
+     - Refused with ``pslverr`` when the lane index is ``NUM_LANES`` or more,
+       and for every index with a code of 5 to 7.
    * - Events of several groups at one offset
      - Simultaneous for the sequencer.
    * - Lane setting written while its group is enabled

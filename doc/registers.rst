@@ -32,9 +32,11 @@ The following writes are refused with ``pslverr`` and have no effect:
 
 * a write with any ``pstrb`` bit low (reads ignore ``pstrb``)
 * a write to an RO register
-* a ``SELECTn`` value whose index is beyond its kind (lane matcher index of
-  ``4 * NUM_LANES`` or more, group matcher index of 8 or more, cross-trigger
-  index of 4 or more)
+* a ``SELECTn`` value with a kind of 5, 6 or 7, or whose index is beyond its
+  kind (lane matcher index of ``4 * NUM_LANES`` or more, group matcher index of
+  8 or more, cross-trigger index of 4 or more, PRBS lane index of
+  ``NUM_LANES`` or more)
+* a ``PRBS_CONFIG`` value with a ``polynomial`` of 6 or 7
 * a ``CONTROL`` value with ``disarm`` together with ``arm`` or ``rearm``
 * a ``CONTROL`` value with ``arm`` or ``rearm`` while the capture state is
   DRAINING
@@ -74,8 +76,8 @@ Address  Register         Field                          Bits     Reset         
 \        \                ``stopped``                    1        0             RO      no
 \        \                ``commit_busy``                2        0             RO      no
 \        \                ``level``                      10:8     0             RO      no
-0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          15:0     0             W1C     no
-0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          15:0     0             RW      no
+0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          16:0     0             W1C     no
+0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          16:0     0             RW      no
 0x0018   ``SEQ_CONFIG``   ``final_level``                2:0      0             RW      yes
 \        \                ``continuous``                 8        0             RW      yes
 =======  ===============  =============================  =======  ============  ======  ========
@@ -108,6 +110,7 @@ Bit    Name                Set by
 13     ``dict_done``       the completion of a dictionary command
 14     ``drain_done``      the last write response of a drain
 15     ``drain_error``     a SLVERR or DECERR response during a drain
+16     ``prbs_loss``       a sync loss of the PRBS checker of any lane
 =====  ==================  ====================================================
 
 In a build without the dictionary, ``dict_done`` and its enable bit read as 0
@@ -190,6 +193,7 @@ Offset  Register            Field          Bits   Reset  Access  Shadowed
 0x0C    ``MASK_HI``         ``mask``       63:32  0      RW      yes
 0x10    ``MATCH_CONFIG``    ``length``     6:0    0      RW      yes
 \       \                   ``not_equal``  8      0      RW      yes
+\       \                   ``chain``      12     0      RW      yes
 0x14    ``HIT_COUNT``       ``count``      31:0   0      RO      no
 ======  ==================  =============  =====  =====  ======  ========
 
@@ -206,6 +210,7 @@ Offset           Register             Field               Bits   Reset  Access  
 \                \                    ``index``           7:2    0      RW      yes
 \                \                    ``dict_id``         18:8   0      RW      yes
 \                \                    ``dict_id_mask``    29:19  0      RW      yes
+\                \                    ``kind``            30     0      RW      yes
 0x10             ``TRUTH_TABLE``      ``truth_table``     15:0   0      RW      yes
 0x14             ``COUNT``            ``count``           31:0   0      RW      yes
 0x18             ``MIN_DISTANCE``     ``min_distance``    31:0   0      RW      yes
@@ -215,8 +220,10 @@ Offset           Register             Field               Bits   Reset  Access  
 \                \                    ``distance_group``  9:8    0      RW      yes
 ===============  ===================  ==================  =====  =====  ======  ========
 
-``kind`` encodes a lane matcher as 0, a group matcher as 1, the dictionary as 2
-and a cross-trigger input as 3. ``index`` is ignored for the dictionary.
+``kind`` is three bits, bits 1:0 being its low bits and bit 30 its high bit.
+It encodes a lane matcher as 0, a group matcher as 1, the dictionary as 2, a
+cross-trigger input as 3 and a PRBS lane as 4, whose ``index`` is the lane.
+``index`` is ignored for the dictionary.
 
 Trigger output and cross-trigger registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,6 +252,7 @@ Offset  Register            Field          Bits   Reset  Access  Shadowed
 0x0C    ``MASK_HI``         ``mask``       63:32  0      RW      yes
 0x10    ``MATCH_CONFIG``    ``length``     6:0    0      RW      yes
 \       \                   ``not_equal``  8      0      RW      yes
+\       \                   ``chain``      12     0      RW      yes
 \       \                   ``group``      17:16  0      RW      yes
 0x14    ``HIT_COUNT``       ``count``      31:0   0      RO      no
 ======  ==================  =============  =====  =====  ======  ========
@@ -252,6 +260,38 @@ Offset  Register            Field          Bits   Reset  Access  Shadowed
 ``length`` is stored as written and the matcher rounds it to whole bytes.
 ``HIT_COUNT`` adds the byte hits of the matcher that remain after suppression,
 so several byte hits at one offset count separately.
+
+PRBS checker registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The checker block of lane l is at 0x7000 + 0x40 * l, for l below
+``NUM_LANES``, in every build.
+
+======  ===================  ==================  =====  =====  ======  ========
+Offset  Register             Field               Bits   Reset  Access  Shadowed
+======  ===================  ==================  =====  =====  ======  ========
+0x00    ``PRBS_CONFIG``      ``enable``          0      0      RW      no
+\       \                    ``invert``          1      0      RW      no
+\       \                    ``polynomial``      6:4    0      RW      no
+\       \                    ``lock_count``      15:8   0      RW      no
+\       \                    ``loss_threshold``  21:16  0      RW      no
+0x04    ``PRBS_COMMAND``     ``snapshot``        0      0      WO      no
+\       \                    ``clear``           1      0      WO      no
+0x08    ``PRBS_STATUS``      ``state``           1:0    0      RO      no
+0x0C    ``PRBS_EVENTS``      ``loss``            0      0      W1C     no
+0x10    ``PRBS_BITS_LO``     ``bits``            31:0   0      RO      no
+0x14    ``PRBS_BITS_HI``     ``bits``            63:32  0      RO      no
+0x18    ``PRBS_ERRORS_LO``   ``errors``          31:0   0      RO      no
+0x1C    ``PRBS_ERRORS_HI``   ``errors``          15:0   0      RO      no
+0x20    ``PRBS_LOSS_COUNT``  ``loss_count``      15:0   0      RO      no
+======  ===================  ==================  =====  =====  ======  ========
+
+``state`` encodes OFF as 0, SYNC as 1 and LOCKED as 2. ``PRBS_BITS`` and
+``PRBS_ERRORS`` are the snapshot registers, and ``PRBS_ERRORS_HI`` holds bits
+47:32 of the error count. Each set bit of ``PRBS_COMMAND`` gives a one-cycle
+pulse in cycle W after the completion edge W, and writing 0 has no effect.
+``loss`` is set by every sync loss of the lane and follows the rule of the
+interrupt status bits. ``PRBS_LOSS_COUNT`` is the live sync-loss count.
 
 Dictionary registers
 ~~~~~~~~~~~~~~~~~~~~
