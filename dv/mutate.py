@@ -44,6 +44,7 @@ UNITS = {
     "dict_insert": (["rtl/pho_dict_insert*.sv"], "dv/dict_insert/tests.list"),
     "capture": (["rtl/pho_capture*.sv"], "dv/capture/tests.list"),
     "axi_dma": (["rtl/pho_axi_dma*.sv"], "dv/capture/tests.list"),
+    "prbs": (["rtl/pho_prbs_*.sv"], "dv/prbs/tests.list"),
 }
 
 DECLARATION = re.compile(
@@ -201,10 +202,29 @@ def logic_operators(code):
     return logic or usable
 
 
-def candidate_lines(unit):
+def changed_lines(path, since):
+    """Line numbers of path that differ from revision since, all of them for a new file."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit("git diff against %s failed: %s" % (since, result.stderr.strip()))
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    known = subprocess.run(["git", "cat-file", "-e", "%s:%s" % (since, path)], cwd=ROOT,
+                           capture_output=True)
+    if known.returncode != 0:
+        with open(os.path.join(ROOT, path)) as handle:
+            numbers = set(range(1, len(handle.read().splitlines()) + 1))
+    return numbers
+
+
+def candidate_lines(unit, since=None):
     """Candidate lines as (logic control, logic data, reset or constant) lists of path:line."""
     control, data, rest = [], [], []
     for path in unit_files(unit):
+        allowed = changed_lines(path, since) if since else None
         in_block_comment = False
         resets = reset_lines(path)
         with open(os.path.join(ROOT, path)) as handle:
@@ -223,6 +243,8 @@ def candidate_lines(unit):
                 if not (re.search(r"(?<![=!<>])(<=|=)(?!=)", code) or condition_span(code)):
                     continue
                 if not any(mutate(operator, code) for operator in OPERATORS):
+                    continue
+                if allowed is not None and number not in allowed:
                     continue
                 entry = "%s:%d" % (path, number)
                 if not changes_logic(code, number in resets):
@@ -336,7 +358,7 @@ def command_draw(args):
     if test is None:
         sys.exit("unit %s has no test in %s" % (args.unit, UNITS[args.unit][1]))
     taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
-    control, data, rest = candidate_lines(args.unit)
+    control, data, rest = candidate_lines(args.unit, args.since)
     control = [entry for entry in control if entry not in taken]
     data = [entry for entry in data if entry not in taken]
     rest = [entry for entry in rest if entry not in taken]
@@ -546,6 +568,7 @@ def main():
     draw.add_argument("unit")
     draw.add_argument("count", type=int)
     draw.add_argument("--test", help="test that must catch them (default: the unit's first test)")
+    draw.add_argument("--since", help="draw only from lines added or changed since this revision")
     copy = commands.add_parser("copy", help="apply one row to a copy of rtl/ in FOLDER, for a proof")
     copy.add_argument("id")
     copy.add_argument("folder")
