@@ -82,8 +82,11 @@ class pho_ref_prbs;
   protected bit [1:0]               pending_normalize[LANES];
   protected bit                     down_last[LANES];
 
-  // totals for the tests and cover points
+  // totals for the tests and cover points; changes and the command flags are those of the last step
   change_t         changes[$];
+  bit              snapshot_now[LANES];
+  bit              clear_now[LANES];
+  bit              counted_now[LANES];
   longint unsigned words_checked[LANES];
   longint unsigned suppressed_bits;
   longint unsigned outside_bits;
@@ -129,7 +132,11 @@ class pho_ref_prbs;
       pending_normalize[l] = '0;
       down_last[l]         = 1'b0;
       words_checked[l]     = 0;
+      snapshot_now[l]      = 1'b0;
+      clear_now[l]         = 1'b0;
+      counted_now[l]       = 1'b0;
     end
+    changes.delete();
     irq_loss = 1'b0;
   endfunction
 
@@ -260,7 +267,6 @@ class pho_ref_prbs;
     record.to    = to;
     record.cause = cause;
     changes.push_back(record);
-    if (changes.size() > 4096) void'(changes.pop_front());
     state[lane] = to;
   endfunction
 
@@ -315,6 +321,7 @@ class pho_ref_prbs;
         bit_count[lane] += 32;
         error_count[lane] = (error_count[lane] + count > ERROR_MAX) ? ERROR_MAX : error_count[lane] + count;
         words_checked[lane]++;
+        counted_now[lane] = 1'b1;
         if (count > threshold) lose(t, lane, CAUSE_ERRORS);
       end
       default: ;
@@ -340,8 +347,10 @@ class pho_ref_prbs;
   endfunction
 
   function void step(longint t, pho_ref_align align);
+    changes.delete();
     for (int l = 0; l < LANES; l++) begin
       loss_event[l]        = 1'b0;
+      counted_now[l]       = 1'b0;
       event_vector[l]      = '0;
       raw_vector[l]        = '0;
       lane_locked_group[l] = 1'b0;
@@ -387,6 +396,8 @@ class pho_ref_prbs;
 
     // writes of edge t: snapshot, clear, settings
     for (int l = 0; l < LANES; l++) begin
+      snapshot_now[l] = pending_snapshot[l];
+      clear_now[l]    = pending_clear[l];
       if (pending_snapshot[l]) begin
         bit_snapshot[l]   = bit_count[l];
         error_snapshot[l] = error_count[l];

@@ -285,3 +285,74 @@
       cover_bresp.sample(m_axi_bresp);
     end
   end
+
+  // PRBS checkers
+  covergroup cg_prbs_lock with function sample (int unsigned polynomial, bit invert, bit msb_first);
+    cp_sequence: coverpoint polynomial {bins code[] = {[0 : 5]};}
+    cp_invert: coverpoint invert;
+    cp_msb_first: coverpoint msb_first;
+    cx_sequence_invert: cross cp_sequence, cp_invert;
+  endgroup
+
+  covergroup cg_prbs_change with function sample (int unsigned from, int unsigned to, int unsigned cause);
+    cp_change: coverpoint {2'(from), 2'(to), 3'(cause)} {
+      bins enable = {{2'(PRBS_OFF), 2'(PRBS_SYNC), 3'(pho_ref_prbs::CAUSE_ENABLE)}};
+      bins disable_sync = {{2'(PRBS_SYNC), 2'(PRBS_OFF), 3'(pho_ref_prbs::CAUSE_DISABLE)}};
+      bins disable_locked = {{2'(PRBS_LOCKED), 2'(PRBS_OFF), 3'(pho_ref_prbs::CAUSE_DISABLE)}};
+      bins restart_sync = {{2'(PRBS_SYNC), 2'(PRBS_SYNC), 3'(pho_ref_prbs::CAUSE_RESTART)}};
+      bins restart_locked = {{2'(PRBS_LOCKED), 2'(PRBS_SYNC), 3'(pho_ref_prbs::CAUSE_RESTART)}};
+      bins lock = {{2'(PRBS_SYNC), 2'(PRBS_LOCKED), 3'(pho_ref_prbs::CAUSE_LOCK)}};
+      bins loss_errors = {{2'(PRBS_LOCKED), 2'(PRBS_SYNC), 3'(pho_ref_prbs::CAUSE_ERRORS)}};
+      bins loss_down = {{2'(PRBS_LOCKED), 2'(PRBS_SYNC), 3'(pho_ref_prbs::CAUSE_DOWN)}};
+      bins loss_lane_setting = {{2'(PRBS_LOCKED), 2'(PRBS_SYNC), 3'(pho_ref_prbs::CAUSE_LANE_SETTING)}};
+    }
+  endgroup
+
+  covergroup cg_prbs_offset with function sample (int unsigned offset, bit suppressed);
+    cp_offset: coverpoint offset iff (!suppressed) {bins offset[] = {[0 : WORD_W - 1]};}
+    cp_suppressed: coverpoint suppressed {bins dropped = {1};}
+  endgroup
+
+  covergroup cg_prbs_command with function sample (bit snapshot, bit clear, bit counted, bit locked);
+    cp_command: coverpoint {snapshot, clear} {
+      bins snapshot = {2'b10};
+      bins clear = {2'b01};
+      bins both = {2'b11};
+    }
+    cp_counted: coverpoint counted {bins with_word = {1}; bins without_word = {0};}
+    cp_locked: coverpoint locked;
+    cx_command_counted: cross cp_command, cp_counted;
+  endgroup
+
+  cg_prbs_lock cover_prbs_lock;
+  cg_prbs_change cover_prbs_change;
+  cg_prbs_offset cover_prbs_offset;
+  cg_prbs_command cover_prbs_command;
+
+  always @(negedge clk) begin
+    if (cover_prbs_lock == null) begin
+      cover_prbs_lock = new();
+      cover_prbs_change = new();
+      cover_prbs_offset = new();
+      cover_prbs_command = new();
+    end
+    if (high_run >= 3 && model.cycle == edge_count) begin
+      foreach (model.prbs.changes[i]) begin
+        pho_ref_prbs::change_t change = model.prbs.changes[i];
+        cover_prbs_change.sample(change.from, change.to, change.cause);
+        if (change.to == PRBS_LOCKED) begin
+          cover_prbs_lock.sample(model.prbs.cfg[change.lane].polynomial, model.prbs.cfg[change.lane].invert,
+                                 model.prbs.normalize[change.lane][1]);
+        end
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int o = 0; o < WORD_W; o++) begin
+          if (model.prbs.raw_vector[l][o]) cover_prbs_offset.sample(o, model.prbs.event_vector[l][o] == 1'b0);
+        end
+        if (model.prbs.snapshot_now[l] || model.prbs.clear_now[l]) begin
+          cover_prbs_command.sample(model.prbs.snapshot_now[l], model.prbs.clear_now[l],
+                                    model.prbs.counted_now[l], model.prbs.state[l] == PRBS_LOCKED);
+        end
+      end
+    end
+  end
