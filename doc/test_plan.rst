@@ -846,6 +846,69 @@ Reset
        ``group_random_init_5``, ``dict_random_init_5``,
        ``ram_random_init``, ``top_random_init``
 
+PRBS checkers
+-------------
+
+The PHY lane model can send each of the six sequences from an all-ones start,
+inverted or not, through either bit order and polarity, and flips the bits of
+chosen transmitted UIs. The checker model (``pho_ref_prbs.svh``) checks the
+normalized lane words one bit at a time with its own generator, which it
+compares with the first 64 bits of every sequence given in the specification
+when it is built. It predicts the state, counters, snapshots, sticky ``loss``
+and ``prbs_loss`` of every lane and the error vector of every received word,
+and places each error bit on the aligned timeline through the alignment model.
+The tests also check the model against the transmitted UI of each placed
+error, so that an error at offset o of a skewed lane is seen by the model at
+offset o of the aligned word that carries its UI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Each sequence, with and without ``invert``, on lanes of every
+       polarity and bit order with valid gaps
+     - ``top_prbs_sequences``, ``top_lanes4_prbs_sequences``
+   * - Lock after ``lock_count`` good words, restart by a ``PRBS_CONFIG``
+       write with the counters kept
+     - ``top_prbs_sequences``, ``top_prbs_reset``
+   * - Sync loss on a word over ``loss_threshold``, on lane down and on a
+       ``LANE_CONFIG`` change of ``invert`` or ``msb_first``, and no restart
+       for an unchanged write
+     - ``top_prbs_lane_events``, ``top_prbs_snapshot_clear``,
+       ``top_trig_only_prbs_lane_events``
+   * - Sticky ``loss``, ``prbs_loss`` and ``irq``, each cleared by W1C
+     - ``top_prbs_lane_events``
+   * - ``snapshot``, ``clear`` and both in one write while errors flow
+     - ``top_prbs_snapshot_clear``, ``top_lanes4_prbs_snapshot_clear``
+   * - Error bit at its aligned offset, timestamp and latency 18 on a skewed
+       lane
+     - ``top_prbs_first_error``, ``top_lanes4_prbs_first_error``,
+       ``top_trig_only_prbs_first_error``
+   * - Lane matcher followed by PRBS errors of the same lane, the minimum
+       distance met and missed by one UI
+     - ``top_prbs_level_pair``, ``top_trig_only_prbs_level_pair``
+   * - Error events suppressed with a lost group and not added to
+       ``SUPPRESSED_COUNT``
+     - ``top_prbs_group_loss``
+   * - No events from a lane outside a LOCKED group, which still counts
+     - ``top_prbs_outside_group``, ``top_lanes4_prbs_outside_group``
+   * - One-lane group with ``marker_mask`` 0 and ``marker_period`` 0
+     - ``top_prbs_only_lane``, ``top_lanes4_prbs_only_lane``
+   * - Selector kinds 0 to 7 and PRBS indexes up to ``NUM_LANES`` and beyond,
+       refused writes leaving the register unchanged
+     - ``top_prbs_selector_kinds``, ``top_lanes4_prbs_selector_kinds``
+   * - Commit that changes a PRBS selector in a cycle with error events
+     - ``top_prbs_commit_error``
+   * - Level count of N errors
+     - ``top_prbs_count``, ``top_trig_only_prbs_count``
+   * - Reset in mid-traffic and a ``PRBS_CONFIG`` write in the first cycle
+       after it
+     - ``top_prbs_reset``, ``top_trig_only_prbs_reset``
+   * - PRBS lanes and selectors in the random tests and the regression mix
+     - not covered
+
 RAM wrappers
 ------------
 
@@ -961,6 +1024,11 @@ each of the following.
    * - Capture and DMA
      - A trigger before the buffer has wrapped. D of 0 and of 2,032. 32
        outstanding bursts. An error response.
+   * - PRBS checkers
+     - Lock on each sequence with and without ``invert``. Each state change
+       with each of its causes. An error event at every offset, and a
+       suppressed one. ``snapshot``, ``clear`` and both, each in a cycle
+       with and without a counted word.
 
 Coverage
 ========
