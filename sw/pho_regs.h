@@ -43,7 +43,8 @@
 #define PHO_IRQ_DICT_DONE                       0x00002000u
 #define PHO_IRQ_DRAIN_DONE                      0x00004000u
 #define PHO_IRQ_DRAIN_ERROR                     0x00008000u
-#define PHO_IRQ_ALL                             0x0000FFFFu
+#define PHO_IRQ_PRBS_LOSS                       0x00010000u
+#define PHO_IRQ_ALL                             0x0001FFFFu
 
 #define PHO_SEQ_CONFIG                          0x0018u
 #define PHO_SEQ_CONFIG_FINAL_LEVEL_SHIFT        0
@@ -111,13 +112,16 @@
 #define PHO_MATCH_CONFIG_LENGTH_SHIFT           0
 #define PHO_MATCH_CONFIG_LENGTH_MASK            0x0000007Fu
 #define PHO_MATCH_CONFIG_NOT_EQUAL              0x00000100u
+#define PHO_MATCH_CONFIG_CHAIN                  0x00001000u
 #define PHO_HIT_COUNT(m)                        (PHO_MATCH_BASE(m) + 0x14u)
 
 /* sequencer level registers, L from 0 to 7, s from 0 to 3 */
 #define PHO_LEVEL_BASE(L)                       (0x2000u + 0x40u * (uint32_t)(L))
 #define PHO_SELECT(L, s)                        (PHO_LEVEL_BASE(L) + 0x04u * (uint32_t)(s))
-#define PHO_SELECT_KIND_SHIFT                   0
-#define PHO_SELECT_KIND_MASK                    0x00000003u
+#define PHO_SELECT_KIND_LOW_SHIFT               0
+#define PHO_SELECT_KIND_LOW_MASK                0x00000003u
+#define PHO_SELECT_KIND_HIGH_SHIFT              30
+#define PHO_SELECT_KIND_HIGH_MASK               0x40000000u
 #define PHO_SELECT_INDEX_SHIFT                  2
 #define PHO_SELECT_INDEX_MASK                   0x000000FCu
 #define PHO_SELECT_DICT_ID_SHIFT                8
@@ -128,6 +132,12 @@
 #define PHO_SELECT_KIND_GROUP_MATCH             1u
 #define PHO_SELECT_KIND_DICT                    2u
 #define PHO_SELECT_KIND_XTRIG                   3u
+#define PHO_SELECT_KIND_PRBS                    4u
+/* kind is bits 1:0 with its third bit in bit 30 */
+#define PHO_SELECT_KIND(kind) \
+    (PHO_FIELD((kind), PHO_SELECT_KIND_LOW) | PHO_FIELD((uint32_t)(kind) >> 2, PHO_SELECT_KIND_HIGH))
+#define PHO_SELECT_KIND_GET(reg) \
+    (PHO_FIELD_GET((reg), PHO_SELECT_KIND_LOW) | (PHO_FIELD_GET((reg), PHO_SELECT_KIND_HIGH) << 2))
 #define PHO_TRUTH_TABLE(L)                      (PHO_LEVEL_BASE(L) + 0x10u)
 #define PHO_TRUTH_TABLE_SHIFT                   0
 #define PHO_TRUTH_TABLE_MASK                    0x0000FFFFu
@@ -161,6 +171,7 @@
 #define PHO_GROUP_MATCH_CONFIG_LENGTH_SHIFT     0
 #define PHO_GROUP_MATCH_CONFIG_LENGTH_MASK      0x0000007Fu
 #define PHO_GROUP_MATCH_CONFIG_NOT_EQUAL        0x00000100u
+#define PHO_GROUP_MATCH_CONFIG_CHAIN            0x00001000u
 #define PHO_GROUP_MATCH_CONFIG_GROUP_SHIFT      16
 #define PHO_GROUP_MATCH_CONFIG_GROUP_MASK       0x00030000u
 #define PHO_GROUP_HIT_COUNT(m)                  (PHO_GROUP_MATCH_BASE(m) + 0x14u)
@@ -218,5 +229,43 @@
 #define PHO_CAPTURE_STATE_DRAINING              2u
 #define PHO_CAPTURE_STATE_DONE                  3u
 #define PHO_DMA_ERROR_COUNT                     0x6014u
+
+/* PRBS checkers, l below NUM_LANES */
+#define PHO_PRBS_BASE(l)                        (0x7000u + 0x40u * (uint32_t)(l))
+#define PHO_PRBS_CONFIG(l)                      (PHO_PRBS_BASE(l) + 0x00u)
+#define PHO_PRBS_CONFIG_ENABLE                  0x00000001u
+#define PHO_PRBS_CONFIG_INVERT                  0x00000002u
+#define PHO_PRBS_CONFIG_POLYNOMIAL_SHIFT        4
+#define PHO_PRBS_CONFIG_POLYNOMIAL_MASK         0x00000070u
+#define PHO_PRBS_CONFIG_LOCK_COUNT_SHIFT        8
+#define PHO_PRBS_CONFIG_LOCK_COUNT_MASK         0x0000FF00u
+#define PHO_PRBS_CONFIG_LOSS_THRESHOLD_SHIFT    16
+#define PHO_PRBS_CONFIG_LOSS_THRESHOLD_MASK     0x003F0000u
+#define PHO_PRBS_POLYNOMIAL_PRBS7               0u
+#define PHO_PRBS_POLYNOMIAL_PRBS9               1u
+#define PHO_PRBS_POLYNOMIAL_PRBS11              2u
+#define PHO_PRBS_POLYNOMIAL_PRBS15              3u
+#define PHO_PRBS_POLYNOMIAL_PRBS23              4u
+#define PHO_PRBS_POLYNOMIAL_PRBS31              5u
+#define PHO_PRBS_COMMAND(l)                     (PHO_PRBS_BASE(l) + 0x04u)
+#define PHO_PRBS_COMMAND_SNAPSHOT               0x00000001u
+#define PHO_PRBS_COMMAND_CLEAR                  0x00000002u
+#define PHO_PRBS_STATUS(l)                      (PHO_PRBS_BASE(l) + 0x08u)
+#define PHO_PRBS_STATUS_STATE_SHIFT             0
+#define PHO_PRBS_STATUS_STATE_MASK              0x00000003u
+#define PHO_PRBS_STATE_OFF                      0u
+#define PHO_PRBS_STATE_SYNC                     1u
+#define PHO_PRBS_STATE_LOCKED                   2u
+#define PHO_PRBS_EVENTS(l)                      (PHO_PRBS_BASE(l) + 0x0Cu)
+#define PHO_PRBS_EVENTS_LOSS                    0x00000001u
+#define PHO_PRBS_BITS_LO(l)                     (PHO_PRBS_BASE(l) + 0x10u)
+#define PHO_PRBS_BITS_HI(l)                     (PHO_PRBS_BASE(l) + 0x14u)
+#define PHO_PRBS_ERRORS_LO(l)                   (PHO_PRBS_BASE(l) + 0x18u)
+#define PHO_PRBS_ERRORS_HI(l)                   (PHO_PRBS_BASE(l) + 0x1Cu)
+#define PHO_PRBS_ERRORS_HI_SHIFT                0
+#define PHO_PRBS_ERRORS_HI_MASK                 0x0000FFFFu
+#define PHO_PRBS_LOSS_COUNT(l)                  (PHO_PRBS_BASE(l) + 0x20u)
+#define PHO_PRBS_LOSS_COUNT_SHIFT               0
+#define PHO_PRBS_LOSS_COUNT_MASK                0x0000FFFFu
 
 #endif
