@@ -252,11 +252,17 @@ module pho_regs_apb
         SEL_GROUP_MATCH: begin
           decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_GROUP_MATCHERS;
         end
+        SEL_DICT: begin
+          decode_refused_p1 = 1'b0;
+        end
         SEL_XTRIG: begin
           decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_XTRIG;
         end
+        SEL_PRBS: begin
+          decode_refused_p1 = 32'(request_selector_p1.index) >= NUM_LANES;
+        end
         default: begin
-          decode_refused_p1 = 1'b0;
+          decode_refused_p1 = 1'b1;
         end
       endcase
     end
