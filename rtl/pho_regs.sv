@@ -45,6 +45,10 @@ module pho_regs
     output pho_dict_cmd_t    regs_dict_cmd,
     output pho_capture_cfg_t regs_capture_cfg,
 
+    // PRBS checker settings and commands, not shadowed
+    output pho_prbs_cfg_t [MAX_LANES-1:0] regs_prbs_cfg,
+    output pho_prbs_cmd_t [MAX_LANES-1:0] regs_prbs_cmd,
+
     // commands
     output pho_ctrl_t regs_all_ctrl_s0,
     output logic      regs_merge_clear_hits,
@@ -66,6 +70,7 @@ module pho_regs
     input  logic                [       LEVEL_IDX_W-1:0]                seq_regs_level,
     input  logic                                                        seq_regs_stopped,
     input  logic                [      NUM_TRIG_OUT-1:0]                io_regs_trigger,
+    input  pho_prbs_status_t    [         MAX_LANES-1:0]                prbs_regs_status,
     output logic                                                        irq
 );
 
@@ -77,6 +82,7 @@ module pho_regs
   logic                                                      global_apb_commit_hold;
   logic                                                      dict_apb_busy;
   logic                                                      capture_apb_draining;
+  logic                                                      prbs_global_loss_event;
   /* verilator lint_off UNUSEDSIGNAL */
   // the lane matcher bank has no group field
   logic            [ NUM_LANE_MATCHERS-1:0][GROUP_IDX_W-1:0] match_shadow_group;
@@ -139,6 +145,7 @@ module pho_regs
       .dict_regs_done             (dict_regs_status.done),
       .capture_regs_drain_done    (capture_regs_status.drain_done),
       .capture_regs_drain_error   (capture_regs_status.drain_error),
+      .prbs_global_loss_event     (prbs_global_loss_event),
       .irq                        (irq)
   );
 
@@ -247,6 +254,24 @@ module pho_regs
     assign capture_apb_draining                = 1'b0;
     assign regs_capture_cfg                    = '0;
   end
+
+  // PRBS checkers
+  pho_regs_prbs #(
+      .NUM_LANES(NUM_LANES)
+  ) u_prbs (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_bank_read_index_p1 (apb_bank_read_index_p1),
+      .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .prbs_apb_read_word_p2  (bank_apb_read_word_p2[BANK_PRBS]),
+      .apb_bank_write         (apb_bank_write),
+      .config_prbs_lane_cfg   (regs_ingress_lane_cfg),
+      .regs_prbs_cfg          (regs_prbs_cfg),
+      .regs_prbs_cmd          (regs_prbs_cmd),
+      .prbs_regs_status       (prbs_regs_status),
+      .prbs_global_loss_event (prbs_global_loss_event)
+  );
 
   // sequencer levels
   pho_regs_level u_level (

@@ -74,6 +74,7 @@ module pho_regs_apb
   pho_regs_control_t                       request_control_p1;
   pho_regs_select_word_t                   request_selector_p1;
   pho_regs_dict_command_t                  request_dict_command_p1;
+  pho_regs_prbs_config_t                   request_prbs_config_p1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // state
@@ -225,6 +226,17 @@ module pho_regs_apb
                                 && (32'(request_addr_p1[4:2]) < CAPTURE_WORDS);
         decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) < CAPTURE_STATUS);
       end
+      WINDOW_PRBS: begin
+        decode_select_p1.bank = BANK_PRBS;
+        decode_select_p1.index = BANK_INDEX_W'(request_addr_p1[9:6]);
+        decode_select_p1.offset = request_addr_p1[5:2];
+        decode_mapped_p1        = (request_addr_p1[11:10] == '0)
+                                && (32'(request_addr_p1[9:6]) < NUM_LANES)
+                                && (32'(request_addr_p1[5:2]) < PRBS_WORDS);
+        decode_writable_p1      = (request_addr_p1[5:2] == PRBS_CONFIG)
+                                || (request_addr_p1[5:2] == PRBS_COMMAND)
+                                || (request_addr_p1[5:2] == PRBS_EVENTS);
+      end
       default: begin
         decode_mapped_p1 = 1'b0;
       end
@@ -235,6 +247,7 @@ module pho_regs_apb
   assign request_control_p1      = pho_regs_control_t'(request_data_p1);
   assign request_selector_p1     = pho_regs_select_word_t'(request_data_p1);
   assign request_dict_command_p1 = pho_regs_dict_command_t'(request_data_p1);
+  assign request_prbs_config_p1  = pho_regs_prbs_config_t'(request_data_p1);
 
   always_comb begin
     decode_refused_p1 = 1'b0;
@@ -265,6 +278,9 @@ module pho_regs_apb
           decode_refused_p1 = 1'b1;
         end
       endcase
+    end
+    if (decode_select_p1.bank == BANK_PRBS && decode_select_p1.offset == PRBS_CONFIG) begin
+      decode_refused_p1 = request_prbs_config_p1.polynomial >= PRBS_POLYNOMIAL_LIMIT;
     end
     if (decode_select_p1.bank == BANK_CAPTURE) begin
       if (decode_select_p1.offset == CAPTURE_PRETRIGGER_DEPTH) begin

@@ -30,6 +30,7 @@ module pho_regs_global
     input  logic                                 dict_regs_done,
     input  logic                                 capture_regs_drain_done,
     input  logic                                 capture_regs_drain_error,
+    input  logic                                 prbs_global_loss_event,
     output logic                                 irq
 );
 
@@ -155,6 +156,7 @@ module pho_regs_global
     irq_event.dict_done   = dict_regs_done;
     irq_event.drain_done  = capture_regs_drain_done;
     irq_event.drain_error = capture_regs_drain_error;
+    irq_event.prbs_loss   = prbs_global_loss_event;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       irq_event.group_loss[group] = deskew_regs_status[group].loss_event;
       irq_event.group_error[group] = deskew_regs_status[group].error_event

@@ -24,7 +24,8 @@ package pho_regs_pkg;
     BANK_IO          = 4'd6,
     BANK_GROUP_MATCH = 4'd7,
     BANK_DICT        = 4'd8,
-    BANK_CAPTURE     = 4'd9
+    BANK_CAPTURE     = 4'd9,
+    BANK_PRBS        = 4'd10
   } pho_regs_bank_e;
 
   // address windows in bits 15:12, and the blocks of the first window in bits 11:8
@@ -39,7 +40,8 @@ package pho_regs_pkg;
     WINDOW_IO          = 4'h3,
     WINDOW_GROUP_MATCH = 4'h4,
     WINDOW_DICT        = 4'h5,
-    WINDOW_CAPTURE     = 4'h6
+    WINDOW_CAPTURE     = 4'h6,
+    WINDOW_PRBS        = 4'h7
   } pho_regs_window_e;
 
   typedef enum logic [WINDOW_W-1:0] {
@@ -49,7 +51,7 @@ package pho_regs_pkg;
   } pho_regs_block_e;
 
   localparam int unsigned NUM_READ_BANKS = 1 << $bits(pho_regs_bank_e);
-  localparam int unsigned FIRST_FREE_BANK = 32'(BANK_CAPTURE) + 1;
+  localparam int unsigned FIRST_FREE_BANK = 32'(BANK_PRBS) + 1;
   localparam int unsigned BANK_INDEX_W = 6;
   localparam int unsigned BANK_WORD_W = 4;
 
@@ -110,6 +112,22 @@ package pho_regs_pkg;
   localparam logic [BANK_WORD_W-1:0] CAPTURE_STATUS = 4'd4;
   localparam logic [BANK_WORD_W-1:0] CAPTURE_DMA_ERROR_COUNT = 4'd5;
   localparam int unsigned CAPTURE_WORDS = 6;
+
+  // word offsets in a PRBS checker block
+  localparam logic [BANK_WORD_W-1:0] PRBS_CONFIG = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] PRBS_COMMAND = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] PRBS_STATUS = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] PRBS_EVENTS = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] PRBS_BITS_LO = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] PRBS_BITS_HI = 4'd5;
+  localparam logic [BANK_WORD_W-1:0] PRBS_ERRORS_LO = 4'd6;
+  localparam logic [BANK_WORD_W-1:0] PRBS_ERRORS_HI = 4'd7;
+  localparam logic [BANK_WORD_W-1:0] PRBS_LOSS_COUNT = 4'd8;
+  localparam int unsigned PRBS_WORDS = 9;
+
+  // polynomial codes from here up are refused
+  localparam int unsigned PRBS_POLYNOMIAL_W = $bits(pho_prbs_sequence_e);
+  localparam logic [PRBS_POLYNOMIAL_W-1:0] PRBS_POLYNOMIAL_LIMIT = 3'd6;
 
   // the DMA base must be aligned to this many bytes
   localparam int unsigned DMA_BASE_ALIGN_W = 8;
@@ -172,6 +190,7 @@ package pho_regs_pkg;
   } pho_regs_status_t;
 
   typedef struct packed {
+    logic                    prbs_loss;
     logic                    drain_error;
     logic                    drain_done;
     logic                    dict_done;
@@ -271,6 +290,33 @@ package pho_regs_pkg;
     logic                       skipped;
     pho_capture_state_e         state;
   } pho_regs_capture_status_t;
+
+  typedef struct packed {
+    logic [9:0]                   reserved_high;
+    logic [PRBS_THRESHOLD_W-1:0]  loss_threshold;
+    logic [PRBS_LOCK_COUNT_W-1:0] lock_count;
+    logic                         reserved_polynomial;
+    logic [PRBS_POLYNOMIAL_W-1:0] polynomial;
+    logic [1:0]                   reserved_low;
+    logic                         invert;
+    logic                         enable;
+  } pho_regs_prbs_config_t;
+
+  typedef struct packed {
+    logic [29:0] reserved;
+    logic        clear;
+    logic        snapshot;
+  } pho_regs_prbs_command_t;
+
+  typedef struct packed {
+    logic [29:0]     reserved;
+    pho_prbs_state_e state;
+  } pho_regs_prbs_status_t;
+
+  typedef struct packed {
+    logic [30:0] reserved;
+    logic        loss;
+  } pho_regs_prbs_events_t;
 
   // the third kind bit took a reserved bit, so the released fields keep their places
   typedef struct packed {

@@ -47,6 +47,7 @@ rtl/pho_regs_level.sv
 rtl/pho_regs_match.sv
 rtl/pho_regs_dict.sv
 rtl/pho_regs_capture.sv
+rtl/pho_regs_prbs.sv
 rtl/pho_capture_buffer.sv
 rtl/pho_axi_dma_prefetch.sv
 rtl/pho_axi_dma.sv

@@ -35,7 +35,7 @@ module pho_regs_apb_banks
   pho_regs_write_t                                      bank_write;
 
   function automatic logic indexed(pho_regs_bank_e bank);
-    return bank inside {BANK_LANE, BANK_GROUP, BANK_MATCH, BANK_LEVEL, BANK_GROUP_MATCH};
+    return bank inside {BANK_LANE, BANK_GROUP, BANK_MATCH, BANK_LEVEL, BANK_GROUP_MATCH, BANK_PRBS};
   endfunction
 
   pho_regs_apb #(
@@ -70,7 +70,7 @@ module pho_regs_apb_banks
   always_ff @(posedge clk) begin
     if (read_enable) begin
       for (int bank = 0; bank < NUM_READ_BANKS; bank++) begin
-        if (bank == 0 || bank > 32'(BANK_CAPTURE)) begin
+        if (bank == 0 || bank > 32'(BANK_PRBS)) begin
           read_word_p2[bank] <= '0;
         end else if (indexed(pho_regs_bank_e'(bank))) begin
           read_word_p2[bank] <= bank_state_word[bank] ^ APB_DATA_W'({read_index, read_offset});

@@ -116,7 +116,9 @@ module pho_regs_apb_formal
 
   // address outside every block of the register map
   logic unmapped_address;
-  assign unmapped_address = (paddr[15:12] > 4'h6) || (paddr[15:12] == 4'h0 && paddr[11:8] > 4'h2);
+  assign unmapped_address = (paddr[15:12] > 4'h7)
+                          || (paddr[15:12] == 4'h7 && paddr[11:10] != '0)
+                          || (paddr[15:12] == 4'h0 && paddr[11:8] > 4'h2);
 
   always_comb begin
     if (rst_n) begin

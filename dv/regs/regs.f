@@ -6,6 +6,7 @@ rtl/pho_regs_config.sv
 rtl/pho_regs_match.sv
 rtl/pho_regs_dict.sv
 rtl/pho_regs_capture.sv
+rtl/pho_regs_prbs.sv
 rtl/pho_regs_level.sv
 rtl/pho_regs_io.sv
 rtl/pho_regs.sv

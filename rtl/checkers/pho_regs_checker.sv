@@ -31,6 +31,8 @@ module pho_regs_checker
     input pho_seq_cfg_t                                  regs_seq_shadow_cfg,
     input pho_trig_out_cfg_t    [      NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
     input pho_xtrig_cfg_t       [         NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg,
+    input pho_prbs_cfg_t        [         MAX_LANES-1:0] regs_prbs_cfg,
+    input pho_prbs_cmd_t        [         MAX_LANES-1:0] regs_prbs_cmd,
     input pho_ctrl_t                                     regs_all_ctrl_s0,
     input logic                                          regs_merge_clear_hits,
     input logic                                          regs_merge_clear_suppressed,
@@ -241,10 +243,31 @@ module pho_regs_checker
             regs_merge_clear_hits, regs_merge_clear_suppressed}))
   else $error("command pulse longer than one cycle");
 
+  // PRBS checker settings and commands
+  for (genvar lane = 0; lane < MAX_LANES; lane++) begin : g_prbs
+    a_prbs_polynomial :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(regs_prbs_cfg[lane].polynomial) < 32'(PRBS_POLYNOMIAL_LIMIT))
+    else $error("PRBS polynomial code %0d stored", regs_prbs_cfg[lane].polynomial);
+
+    a_prbs_single_cycle_pulses :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      |regs_prbs_cmd[lane] |=> !(|regs_prbs_cmd[lane]))
+    else $error("PRBS command pulse longer than one cycle");
+
+    a_prbs_restart_from_write :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_prbs_cmd[lane].restart |-> $past(
+        completion && pwrite && !pslverr && paddr == 16'(16'h7000 + 16'h40 * lane)
+    ))
+    else $error("PRBS restart without an accepted settings write");
+  end
+
   // transfer timing and error responses, also proved on the APB slave alone (dv/formal)
   logic unmapped_address;
 
-  assign unmapped_address = (paddr[15:12] > 4'h6) || (paddr[15:12] == 4'h0 && paddr[11:8] > 4'h2);
+  assign unmapped_address = (paddr[15:12] > 4'h7)
+                          || (paddr[15:12] == 4'h7 && paddr[11:10] != '0)
+                          || (paddr[15:12] == 4'h0 && paddr[11:8] > 4'h2);
 
   a_read_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -317,6 +340,8 @@ bind pho_regs pho_regs_checker #(
     .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
     .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
     .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_prbs_cfg              (regs_prbs_cfg),
+    .regs_prbs_cmd              (regs_prbs_cmd),
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
