@@ -14,7 +14,13 @@ module tb_regs
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned PRETRIGGER_LIMIT = 2032;
   localparam logic [31:0] POSITION_RESET = 32'h0302_0100;
-  localparam logic [15:0] IRQ_MASK = {CAPTURE_EN, CAPTURE_EN, DICT_EN, 13'h1FFF};
+  localparam logic [16:0] IRQ_MASK = {1'b1, CAPTURE_EN, CAPTURE_EN, DICT_EN, 13'h1FFF};
+  localparam int unsigned IRQ_PRBS_LOSS = 16;
+  localparam int unsigned PRBS_KINDS = 4;
+  localparam int unsigned PRBS_RESTART = 0;
+  localparam int unsigned PRBS_LANE_CHANGED = 1;
+  localparam int unsigned PRBS_SNAPSHOT = 2;
+  localparam int unsigned PRBS_CLEAR = 3;
   localparam int unsigned VIEW_DEPTH = 64;
 
   localparam logic [15:0] A_ID = 16'h0000;
@@ -39,6 +45,17 @@ module tb_regs
   localparam logic [15:0] A_DMA_BASE_HI = 16'h600C;
   localparam logic [15:0] A_CAPTURE_STATUS = 16'h6010;
   localparam logic [15:0] A_DMA_ERROR_COUNT = 16'h6014;
+  localparam logic [15:0] A_PRBS = 16'h7000;
+  localparam logic [15:0] A_PRBS_END = 16'h7400;
+  localparam logic [5:0] O_PRBS_CONFIG = 6'h00;
+  localparam logic [5:0] O_PRBS_COMMAND = 6'h04;
+  localparam logic [5:0] O_PRBS_STATUS = 6'h08;
+  localparam logic [5:0] O_PRBS_EVENTS = 6'h0C;
+  localparam logic [5:0] O_PRBS_BITS_LO = 6'h10;
+  localparam logic [5:0] O_PRBS_BITS_HI = 6'h14;
+  localparam logic [5:0] O_PRBS_ERRORS_LO = 6'h18;
+  localparam logic [5:0] O_PRBS_ERRORS_HI = 6'h1C;
+  localparam logic [5:0] O_PRBS_LOSS_COUNT = 6'h20;
 
   localparam logic [31:0] C_ARM = 32'h01;
   localparam logic [31:0] C_DISARM = 32'h02;
@@ -99,6 +116,8 @@ module tb_regs
   pho_seq_cfg_t                                regs_seq_shadow_cfg;
   pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]        regs_io_shadow_trig_cfg;
   pho_xtrig_cfg_t [NUM_XTRIG-1:0]              regs_io_shadow_xtrig_cfg;
+  pho_prbs_cfg_t [MAX_LANES-1:0]               regs_prbs_cfg;
+  pho_prbs_cmd_t [MAX_LANES-1:0]               regs_prbs_cmd;
   pho_ctrl_t                                   regs_all_ctrl_s0;
   logic                                        regs_merge_clear_hits;
   logic                                        regs_merge_clear_suppressed;
@@ -117,6 +136,15 @@ module tb_regs
   logic [LEVEL_IDX_W-1:0]                      seq_regs_level = '0;
   logic                                        seq_regs_stopped = 1'b0;
   logic [NUM_TRIG_OUT-1:0]                     io_regs_trigger;
+  pho_prbs_status_t [MAX_LANES-1:0]            prbs_regs_status;
+
+  // PRBS checker status, set by the tests, and loss pulses placed on chosen cycles
+  logic [MAX_LANES-1:0][1:0]                   prbs_state = '0;
+  logic [MAX_LANES-1:0][63:0]                  prbs_bits = '0;
+  logic [MAX_LANES-1:0][47:0]                  prbs_errors = '0;
+  logic [MAX_LANES-1:0][15:0]                  prbs_loss_count = '0;
+  logic [MAX_LANES-1:0]                        prbs_loss_pulse = '0;
+  logic [MAX_LANES-1:0]                        inject_prbs = '0;
 
   // group status levels, and event pulses placed on chosen cycles
   pho_align_state_e [NUM_GROUPS-1:0]           group_state = '0;
@@ -182,6 +210,14 @@ module tb_regs
     capture_regs_status.error_count = capture_errors;
     capture_regs_status.drain_done  = unit_pulse[1];
     capture_regs_status.drain_error = unit_pulse[2];
+
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      prbs_regs_status[lane].state          = pho_prbs_state_e'(prbs_state[lane]);
+      prbs_regs_status[lane].loss_event     = prbs_loss_pulse[lane];
+      prbs_regs_status[lane].bit_snapshot   = prbs_bits[lane];
+      prbs_regs_status[lane].error_snapshot = prbs_errors[lane];
+      prbs_regs_status[lane].loss_count     = prbs_loss_count[lane];
+    end
   end
 
   // commands as the engine takes them, one cycle after the pulse
@@ -225,13 +261,15 @@ module tb_regs
   always @(posedge clk) begin
     #1;
     if (cycle == inject_cycle && inject_cycle != 0) begin
-      group_pulse   = inject_group;
-      trigger_pulse = inject_trigger;
-      unit_pulse    = inject_unit;
+      group_pulse     = inject_group;
+      trigger_pulse   = inject_trigger;
+      unit_pulse      = inject_unit;
+      prbs_loss_pulse = inject_prbs;
     end else begin
-      group_pulse   = '0;
-      trigger_pulse = '0;
-      unit_pulse    = '0;
+      group_pulse     = '0;
+      trigger_pulse   = '0;
+      unit_pulse      = '0;
+      prbs_loss_pulse = '0;
     end
   end
 
@@ -264,6 +302,8 @@ module tb_regs
     .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
     .regs_dict_cmd              (regs_dict_cmd),
     .regs_capture_cfg           (regs_capture_cfg),
+    .regs_prbs_cfg              (regs_prbs_cfg),
+    .regs_prbs_cmd              (regs_prbs_cmd),
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
@@ -279,6 +319,7 @@ module tb_regs
     .seq_regs_level             (seq_regs_level),
     .seq_regs_stopped           (seq_regs_stopped),
     .io_regs_trigger            (io_regs_trigger),
+    .prbs_regs_status           (prbs_regs_status),
     .irq                        (irq)
   );
 
@@ -305,6 +346,8 @@ module tb_regs
   localparam int unsigned PULSE_KINDS = P_REALIGN + NUM_GROUPS;
 
   int unsigned pulse_log[PULSE_KINDS][$];
+  int unsigned prbs_log[MAX_LANES][PRBS_KINDS][$];
+  int unsigned absent_prbs_outputs = 0;
   int unsigned pready_in_reset = 0;
 
   always @(negedge clk) begin
@@ -319,11 +362,23 @@ module tb_regs
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (regs_deskew_realign[group]) pulse_log[P_REALIGN+group].push_back(cycle);
       end
+      for (int lane = 0; lane < MAX_LANES; lane++) begin
+        if (regs_prbs_cmd[lane].restart) prbs_log[lane][PRBS_RESTART].push_back(cycle);
+        if (regs_prbs_cmd[lane].lane_changed) prbs_log[lane][PRBS_LANE_CHANGED].push_back(cycle);
+        if (regs_prbs_cmd[lane].snapshot) prbs_log[lane][PRBS_SNAPSHOT].push_back(cycle);
+        if (regs_prbs_cmd[lane].clear) prbs_log[lane][PRBS_CLEAR].push_back(cycle);
+        if (lane >= NUM_LANES && (regs_prbs_cmd[lane] != '0 || regs_prbs_cfg[lane] != '0)) begin
+          absent_prbs_outputs++;
+        end
+      end
     end
   end
 
   function automatic void clear_logs();
     for (int kind = 0; kind < PULSE_KINDS; kind++) pulse_log[kind].delete();
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      for (int kind = 0; kind < PRBS_KINDS; kind++) prbs_log[lane][kind].delete();
+    end
   endfunction
 
   task automatic step(input int unsigned count = 1);
@@ -417,8 +472,13 @@ module tb_regs
   // register map model
   logic [31:0] model_value[int];
   bit          model_armed;
-  logic [15:0] model_irq_status;
+  logic [16:0] model_irq_status;
   logic [NUM_GROUPS-1:0][3:0] model_group_events;
+  logic [MAX_LANES-1:0] model_prbs_events;
+
+  function automatic logic [15:0] prbs_addr(input int unsigned lane, input logic [5:0] offset);
+    return A_PRBS + 16'(64 * lane) + 16'(offset);
+  endfunction
 
   function automatic reg_info_t info(input logic [15:0] addr);
     reg_info_t result;
@@ -464,14 +524,14 @@ module tb_regs
         offset = int'(addr[4:0]);
         result.shadowed = 1'b1;
         if (offset <= 'h0C) result = '{access: ACC_RW, mask: '1, shadowed: 1'b1, group_setup: 1'b0};
-        if (offset == 'h10) result = '{access: ACC_RW, mask: 32'h17F, shadowed: 1'b1,
-                                       group_setup: 1'b0};
+        if (offset == 'h10) result = '{access: ACC_RW, mask: addr[5] ? 32'h117F : 32'h017F,
+                                       shadowed: 1'b1, group_setup: 1'b0};
         if (offset == 'h14) result.access = ACC_RO;
       end
     end else if (addr >= 16'h2000 && addr < 16'h2200) begin
       offset = int'(addr[5:0]);
       result.shadowed = 1'b1;
-      if (offset <= 'h0C) result.mask = 32'h3FFF_FFFF;
+      if (offset <= 'h0C) result.mask = 32'h7FFF_FFFF;
       if (offset == 'h10) result.mask = 32'h0000_FFFF;
       if (offset >= 'h14 && offset <= 'h20) result.mask = '1;
       if (offset == 'h24) result.mask = 32'h0000_0307;
@@ -483,8 +543,8 @@ module tb_regs
     end else if (addr >= 16'h4000 && addr < 16'h4100) begin
       offset = int'(addr[4:0]);
       if (offset <= 'h0C) result = '{access: ACC_RW, mask: '1, shadowed: 1'b1, group_setup: 1'b0};
-      if (offset == 'h10) result = '{access: ACC_RW, mask: 32'h0003_017F, shadowed: 1'b1,
-                                     group_setup: 1'b0};
+      if (offset == 'h10) result = '{access: ACC_RW, mask: addr[5] ? 32'h0003_117F : 32'h0003_017F,
+                                     shadowed: 1'b1, group_setup: 1'b0};
       if (offset == 'h14) result.access = ACC_RO;
     end else if (DICT_EN && addr >= 16'h5000 && addr < 16'h5030) begin
       unique case (addr)
@@ -508,8 +568,33 @@ module tb_regs
                                                  group_setup: 1'b0};
         default: result.access = ACC_RO;
       endcase
+    end else if (addr >= A_PRBS && addr < A_PRBS_END && int'(addr[9:6]) < NUM_LANES) begin
+      unique case (addr[5:0])
+        O_PRBS_CONFIG: result.access = ACC_RW;
+        O_PRBS_COMMAND: result.access = ACC_WO;
+        O_PRBS_EVENTS: result.access = ACC_W1C;
+        O_PRBS_STATUS, O_PRBS_BITS_LO, O_PRBS_BITS_HI, O_PRBS_ERRORS_LO, O_PRBS_ERRORS_HI,
+            O_PRBS_LOSS_COUNT:
+        result.access = ACC_RO;
+        default: result.access = ACC_NONE;
+      endcase
+      if (addr[5:0] == O_PRBS_CONFIG) result.mask = 32'h003F_FF73;
+      if (addr[5:0] == O_PRBS_COMMAND) result.mask = 32'h0000_0003;
+      if (addr[5:0] == O_PRBS_EVENTS) result.mask = 32'h0000_0001;
     end
     return result;
+  endfunction
+
+  // first index that each selector kind refuses; kinds 5 to 7 refuse every index
+  function automatic int unsigned selector_limit(input logic [2:0] kind);
+    unique case (kind)
+      3'd0: return NUM_MATCHERS;
+      3'd1: return NUM_GROUP_MATCHERS;
+      3'd2: return 64;
+      3'd3: return NUM_XTRIG;
+      3'd4: return NUM_LANES;
+      default: return 0;
+    endcase
   endfunction
 
   // the last wait cycle of the transfer decides the refusals that depend on a unit state
@@ -524,10 +609,9 @@ module tb_regs
     if (addr == A_DICT_COMMAND) return data[1:0] != 2'd0 && dict_busy_view();
     if (addr >= 16'h2000 && addr < 16'h2200 && addr[5:0] <= 6'h0C) begin
       index = int'(data[7:2]);
-      if (data[1:0] == 2'd0) return index >= NUM_MATCHERS;
-      if (data[1:0] == 2'd1) return index >= NUM_GROUP_MATCHERS;
-      if (data[1:0] == 2'd3) return index >= NUM_XTRIG;
+      return index >= selector_limit({data[30], data[1:0]});
     end
+    if (addr >= A_PRBS && addr < A_PRBS_END && addr[5:0] == O_PRBS_CONFIG) return data[6:4] >= 3'd6;
     return 1'b0;
   endfunction
 
@@ -608,6 +692,19 @@ module tb_regs
     end
     if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 13'd0, capture_skipped, capture_state};
     if (addr == A_DMA_ERROR_COUNT) return capture_errors;
+    if (addr >= A_PRBS && addr < A_PRBS_END) begin
+      index = int'(addr[9:6]);
+      unique case (addr[5:0])
+        O_PRBS_STATUS: return {30'd0, prbs_state[index]};
+        O_PRBS_EVENTS: return {31'd0, model_prbs_events[index]};
+        O_PRBS_BITS_LO: return prbs_bits[index][31:0];
+        O_PRBS_BITS_HI: return prbs_bits[index][63:32];
+        O_PRBS_ERRORS_LO: return prbs_errors[index][31:0];
+        O_PRBS_ERRORS_HI: return {16'd0, prbs_errors[index][47:32]};
+        O_PRBS_LOSS_COUNT: return {16'd0, prbs_loss_count[index]};
+        default: ;
+      endcase
+    end
     if (reg_info.access == ACC_WO) return '0;
     return stored(addr);
   endfunction
@@ -678,6 +775,7 @@ module tb_regs
       word            = stored(base + 16);
       match.length    = word[6:0];
       match.not_equal = word[8];
+      match.chain     = (matcher % 2 == 1) && word[12];
       check(regs_match_shadow_cfg[matcher] == match,
             $sformatf("%s: matcher %0d setup", what, matcher));
     end
@@ -685,7 +783,7 @@ module tb_regs
       base = 16'(16'h2000 + 64 * index);
       for (int selector = 0; selector < NUM_SELECTORS; selector++) begin
         word = stored(16'(base + 4 * selector));
-        level.selector[selector].kind         = pho_sel_kind_e'(word[1:0]);
+        level.selector[selector].kind         = pho_sel_kind_e'({word[30], word[1:0]});
         level.selector[selector].index        = word[7:2];
         level.selector[selector].dict_id      = word[18:8];
         level.selector[selector].dict_id_mask = word[29:19];
@@ -725,6 +823,7 @@ module tb_regs
       word                        = stored(base + 16);
       group_match.match.length    = word[6:0];
       group_match.match.not_equal = word[8];
+      group_match.match.chain     = (matcher % 2 == 1) && word[12];
       group_match.group           = word[17:16];
       check(regs_group_shadow_cfg[matcher] == group_match,
             $sformatf("%s: group matcher %0d setup", what, matcher));
@@ -751,6 +850,15 @@ module tb_regs
       check(regs_capture_cfg == '0, $sformatf("%s: capture outputs of the trigger-only build",
                                               what));
     end
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      word = (lane < NUM_LANES) ? stored(prbs_addr(lane, O_PRBS_CONFIG)) : '0;
+      check(regs_prbs_cfg[lane].enable == word[0]
+            && regs_prbs_cfg[lane].invert == word[1]
+            && regs_prbs_cfg[lane].polynomial == word[6:4]
+            && regs_prbs_cfg[lane].lock_count == word[15:8]
+            && regs_prbs_cfg[lane].loss_threshold == word[21:16],
+            $sformatf("%s: PRBS checker %0d settings", what, lane));
+    end
     check(regs_all_ctrl_s0.armed == model_armed, $sformatf("%s: armed level", what));
     outputs_check_busy = 1'b0;
   end
@@ -758,7 +866,7 @@ module tb_regs
   // every mapped address, in order
   function automatic void mapped_addresses(ref logic [15:0] list[$]);
     list.delete();
-    for (int addr = 0; addr < 16'h7000; addr += 4) begin
+    for (int addr = 0; addr < 32'h1_0000; addr += 4) begin
       if (info(16'(addr)).access != ACC_NONE) list.push_back(16'(addr));
     end
   endfunction
@@ -788,6 +896,12 @@ module tb_regs
       group_ref_lane[group] = LANE_IDX_W'($urandom);
     end
     seq_regs_level = LEVEL_IDX_W'($urandom);
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      prbs_state[lane]      = 2'($urandom);
+      prbs_bits[lane]       = {$urandom, $urandom};
+      prbs_errors[lane]     = 48'({$urandom, $urandom});
+      prbs_loss_count[lane] = 16'($urandom);
+    end
   endtask
 
   function automatic void reset_model();
@@ -795,6 +909,7 @@ module tb_regs
     model_armed        = 1'b0;
     model_irq_status   = '0;
     model_group_events = '0;
+    model_prbs_events  = '0;
   endfunction
 
   task automatic apply_reset(input int unsigned cycles);
@@ -812,7 +927,8 @@ module tb_regs
     value = data;
     if (addr == A_PRETRIGGER_DEPTH) value = data % (PRETRIGGER_LIMIT + 1);
     if (addr == A_DMA_BASE_LO) value[7:0] = '0;
-    if (refused(addr, value)) value[1:0] = 2'd2;
+    if (refused(addr, value) && addr >= A_PRBS) value[6] = 1'b0;
+    if (refused(addr, value)) {value[30], value[1:0]} = 3'd2;
     return value;
   endfunction
 
@@ -891,11 +1007,16 @@ module tb_regs
     logic [15:0] rw_addr[$];
     logic [15:0] unit_holes[$];
 
-    unit_holes = '{16'h4018, 16'h401C, 16'h40F8, 16'h4100, 16'h4FFC, 16'h7000};
+    unit_holes = '{16'h4018, 16'h401C, 16'h40F8, 16'h4100, 16'h4FFC, 16'h7024, 16'h703C, 16'h73FC,
+                   16'h7400, 16'h7FFC, 16'h8000, 16'hFFFC};
+    if (NUM_LANES < MAX_LANES) begin
+      unit_holes = {unit_holes, prbs_addr(NUM_LANES, O_PRBS_CONFIG),
+                    prbs_addr(NUM_LANES, O_PRBS_STATUS), prbs_addr(NUM_LANES, O_PRBS_LOSS_COUNT)};
+    end
     if (DICT_EN) unit_holes = {unit_holes, 16'h5030, 16'h503C, 16'h5100, 16'h5FFC};
     if (CAPTURE_EN) unit_holes = {unit_holes, 16'h6018, 16'h601C, 16'h6100, 16'h6FFC};
 
-    rw_addr = '{16'h0014, 16'h0100, 16'h0204, 16'h1000, 16'h2014, 16'h3000, 16'h4010};
+    rw_addr = '{16'h0014, 16'h0100, 16'h0204, 16'h1000, 16'h2014, 16'h3000, 16'h4010, 16'h7000};
     if (DICT_EN) rw_addr.push_back(A_DICT_POSITION);
     if (CAPTURE_EN) rw_addr.push_back(A_DMA_BASE_LO);
 
@@ -1674,11 +1795,303 @@ module tb_regs
     clear_logs();
   endtask
 
+  // every selector kind code, at the edges of its index range
+  task automatic test_select_kinds();
+    logic [15:0] addr;
+    logic [31:0] data;
+    int unsigned limit;
+    int unsigned indexes[$];
+    bit err;
+
+    for (int kind = 0; kind < 8; kind++) begin
+      limit   = selector_limit(3'(kind));
+      indexes = '{0, 63};
+      if (limit > 0 && limit < 64) indexes = {indexes, limit - 1, limit};
+      foreach (indexes[position]) begin
+        addr = 16'(16'h2000 + 64 * kind + 4 * (position % NUM_SELECTORS));
+        data = {1'b0, 1'(kind >> 2), 11'($urandom), 11'($urandom), 6'(indexes[position]),
+                2'(kind)};
+        write_reg(addr, data, err);
+        check(err == (indexes[position] >= limit),
+              $sformatf("selector kind %0d index %0d: pslverr %0d", kind, indexes[position],
+                        err));
+        if (!err) model_write(addr, data);
+        check_read(addr, $sformatf("selector kind %0d index %0d", kind, indexes[position]));
+      end
+    end
+
+    // the PRBS lane kind by name, with the reserved top bit set
+    write_reg(16'h2000, {2'b11, 22'd0, 6'(NUM_LANES), 2'd0}, err);
+    check(err, "PRBS lane selector beyond the built lanes accepted");
+    write_reg(16'h2004, {2'b11, 22'd0, 6'(NUM_LANES - 1), 2'd0}, err);
+    check(!err, "PRBS lane selector of the last lane refused");
+    model_write(16'h2004, {2'b11, 22'd0, 6'(NUM_LANES - 1), 2'd0});
+    expect_read(16'h2004, {2'b01, 22'd0, 6'(NUM_LANES - 1), 2'd0}, "PRBS lane selector");
+    check_outputs("after selector kinds");
+  endtask
+
+  // chain is kept on odd matchers and reserved on even ones, in both matcher banks
+  task automatic test_chain();
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] rdata;
+    bit err;
+
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int matcher = 0; matcher < (bank ? NUM_GROUP_MATCHERS : NUM_MATCHERS); matcher++) begin
+        addr = 16'((bank ? 16'h4010 : 16'h1010) + 32 * matcher);
+        data = $urandom | 32'h0000_1000;
+        write_ok(addr, data);
+        model_write(addr, data);
+        read_reg(addr, rdata, err);
+        check(!err && rdata[12] == (matcher % 2 == 1),
+              $sformatf("bank %0d matcher %0d chain reads %0d", bank, matcher, rdata[12]));
+        check(rdata == model_read(addr), $sformatf("bank %0d matcher %0d setup read", bank,
+                                                   matcher));
+      end
+      check_outputs($sformatf("chain set in bank %0d", bank));
+      for (int matcher = 1; matcher < (bank ? NUM_GROUP_MATCHERS : NUM_MATCHERS); matcher += 2) begin
+        addr = 16'((bank ? 16'h4010 : 16'h1010) + 32 * matcher);
+        data = $urandom & ~32'h0000_1000;
+        write_ok(addr, data);
+        model_write(addr, data);
+        check_read(addr, $sformatf("bank %0d matcher %0d chain cleared", bank, matcher));
+      end
+      check_outputs($sformatf("chain cleared in bank %0d", bank));
+    end
+  endtask
+
+  // PRBS commands: the kinds expected on one lane, each once in the given cycle
+  task automatic expect_prbs_pulses(input int lane, input logic [PRBS_KINDS-1:0] kinds,
+                                    input int unsigned expected, input string what);
+    int unsigned count;
+    step(2);
+    for (int other = 0; other < MAX_LANES; other++) begin
+      for (int kind = 0; kind < PRBS_KINDS; kind++) begin
+        count = (other == lane && kinds[kind]) ? 1 : 0;
+        check(prbs_log[other][kind].size() == count,
+              $sformatf("%s: lane %0d command %0d pulsed %0d times", what, other, kind,
+                        prbs_log[other][kind].size()));
+        if (count == 1 && prbs_log[other][kind].size() == 1) begin
+          check(prbs_log[other][kind][0] == expected,
+                $sformatf("%s: lane %0d command %0d in %0d, expected %0d", what, other, kind,
+                          prbs_log[other][kind][0], expected));
+        end
+        prbs_log[other][kind].delete();
+      end
+    end
+  endtask
+
+  task automatic test_prbs();
+    logic [31:0] data;
+    logic [31:0] lane_config;
+    logic [31:0] unused;
+    logic [15:0] addr;
+    bit err;
+    int unsigned event_cycle;
+    logic [MAX_LANES-1:0] lanes;
+
+    // reset values
+    apply_reset(3);
+    randomize_inputs();
+    clear_logs();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int offset = 0; offset < 'h24; offset += 4) begin
+        check_read(prbs_addr(lane, 6'(offset)), $sformatf("PRBS %0d reset value", lane));
+      end
+      expect_read(prbs_addr(lane, O_PRBS_CONFIG), '0, "PRBS_CONFIG reset value");
+      expect_read(prbs_addr(lane, O_PRBS_EVENTS), '0, "PRBS_EVENTS reset value");
+    end
+    check_outputs("PRBS reset");
+    step();
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      for (int kind = 0; kind < PRBS_KINDS; kind++) begin
+        check(prbs_log[lane][kind].size() == 0, "PRBS command pulse after reset");
+      end
+    end
+
+    // settings: every polynomial code, and a restart on every accepted write
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      addr = prbs_addr(lane, O_PRBS_CONFIG);
+      for (int code = 0; code < 8; code++) begin
+        data = $urandom;
+        data[6:4] = 3'(code);
+        write_reg(addr, data, err);
+        check(err == (code >= 6), $sformatf("PRBS %0d polynomial %0d: pslverr %0d", lane, code,
+                                            err));
+        if (!err) begin
+          model_write(addr, data);
+          expect_prbs_pulses(lane, 4'b0001, last_complete_cycle + 1, "settings write");
+        end else begin
+          expect_prbs_pulses(lane, 4'b0000, 0, "refused settings write");
+        end
+        check_read(addr, $sformatf("PRBS %0d settings after polynomial %0d", lane, code));
+        check_outputs($sformatf("PRBS %0d polynomial %0d", lane, code));
+      end
+      write_ok(addr, stored(addr));
+      expect_prbs_pulses(lane, 4'b0001, last_complete_cycle + 1, "unchanged settings write");
+      write_ok(addr, 32'h0);
+      model_write(addr, 32'h0);
+      expect_prbs_pulses(lane, 4'b0001, last_complete_cycle + 1, "disabling settings write");
+      apb(1'b1, addr, 32'h0000_0001, 4'h7, unused, err);
+      check(err, "PRBS settings write with a strobe low accepted");
+      expect_prbs_pulses(lane, 4'b0000, 0, "settings write with a strobe low");
+      data = acceptable(addr, $urandom);
+      write_ok(addr, data);
+      model_write(addr, data);
+      expect_prbs_pulses(lane, 4'b0001, last_complete_cycle + 1, "last settings write");
+    end
+    check_outputs("PRBS settings");
+
+    // commands: snapshot and clear, alone and together, and the other registers give none
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int command = 0; command < 4; command++) begin
+        write_ok(prbs_addr(lane, O_PRBS_COMMAND), 32'(command) | ($urandom & 32'hFFFF_FFFC));
+        expect_prbs_pulses(lane, {2'(command), 2'b00}, last_complete_cycle + 1,
+                           $sformatf("command %0d", command));
+        check_read(prbs_addr(lane, O_PRBS_COMMAND), "PRBS_COMMAND reads 0");
+      end
+      write_ok(prbs_addr(lane, O_PRBS_EVENTS), 32'hFFFF_FFFF);
+      expect_prbs_pulses(lane, 4'b0000, 0, "events write");
+      write_reg(prbs_addr(lane, O_PRBS_STATUS), 32'hFFFF_FFFF, err);
+      check(err, "PRBS_STATUS write accepted");
+      write_reg(prbs_addr(lane, O_PRBS_BITS_LO), 32'hFFFF_FFFF, err);
+      check(err, "PRBS_BITS_LO write accepted");
+      expect_prbs_pulses(lane, 4'b0000, 0, "read-only writes");
+    end
+
+    // lane setup writes resynchronize only when they change invert or msb_first
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      addr = 16'(16'h0100 + 16 * lane);
+      lane_config = stored(addr);
+      for (int change = 0; change < 8; change++) begin
+        data = lane_config ^ {16'd0, change[2] ? 8'h5A : 8'h00, 6'd0, 2'(change)};
+        write_ok(addr, data);
+        model_write(addr, data);
+        expect_prbs_pulses(lane, {2'b00, (change % 4) != 0, 1'b0}, last_complete_cycle + 1,
+                           $sformatf("lane setup change %0d", change));
+        lane_config = stored(addr);
+      end
+      write_ok(addr, lane_config);
+      expect_prbs_pulses(lane, 4'b0000, 0, "unchanged lane setup");
+      apb(1'b1, addr, lane_config ^ 32'h3, 4'hE, unused, err);
+      check(err, "lane setup write with a strobe low accepted");
+      expect_prbs_pulses(lane, 4'b0000, 0, "refused lane setup write");
+      check_read(addr, "lane setup after the refused write");
+    end
+    check_outputs("after lane setup writes");
+
+    // status words as the checker reports them
+    for (int round = 0; round < 4; round++) begin
+      randomize_inputs();
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int offset = 'h08; offset < 'h24; offset += 4) begin
+          check_read(prbs_addr(lane, 6'(offset)), $sformatf("PRBS %0d status word", lane));
+        end
+      end
+    end
+
+    // loss events set the sticky bit and the interrupt bit
+    clear_with_event(A_IRQ_STATUS, 32'h1_FFFF, -5, '0, '0);
+    model_irq_status = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      inject_prbs = MAX_LANES'(1) << lane;
+      pulse_events('0, '0);
+      inject_prbs = '0;
+      model_prbs_events[lane] = 1'b1;
+      model_irq_status[IRQ_PRBS_LOSS] = 1'b1;
+      check_read(prbs_addr(lane, O_PRBS_EVENTS), "loss set");
+      check_read(A_IRQ_STATUS, "prbs_loss set");
+      clear_with_event(prbs_addr(lane, O_PRBS_EVENTS), 32'h0, 0, '0, '0);
+      check_read(prbs_addr(lane, O_PRBS_EVENTS), "zero write keeps loss");
+    end
+
+    // an event in the clear cycle wins, one cycle earlier it does not
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        inject_prbs = MAX_LANES'(1) << lane;
+        clear_with_event(prbs_addr(lane, O_PRBS_EVENTS), 32'hFFFF_FFFF, offset, '0, '0);
+        inject_prbs = '0;
+        model_prbs_events[lane] = (offset >= 0);
+        model_irq_status[IRQ_PRBS_LOSS] = 1'b1;
+        check_read(prbs_addr(lane, O_PRBS_EVENTS), $sformatf(
+                   "PRBS %0d loss at clear offset %0d", lane, offset));
+        inject_prbs = MAX_LANES'(1) << lane;
+        clear_with_event(A_IRQ_STATUS, 32'h1_0000, offset, '0, '0);
+        inject_prbs = '0;
+        model_irq_status[IRQ_PRBS_LOSS] = (offset >= 0);
+        model_prbs_events[lane] = 1'b1;
+        check_read(A_IRQ_STATUS, $sformatf("prbs_loss of lane %0d at clear offset %0d", lane,
+                                           offset));
+        check_read(prbs_addr(lane, O_PRBS_EVENTS), "loss kept by the interrupt clear");
+      end
+    end
+
+    // events of several lanes in one cycle, and of lanes the build leaves out
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      clear_with_event(prbs_addr(lane, O_PRBS_EVENTS), 32'h1, -5, '0, '0);
+      model_prbs_events[lane] = 1'b0;
+    end
+    clear_with_event(A_IRQ_STATUS, 32'h1_0000, -5, '0, '0);
+    model_irq_status[IRQ_PRBS_LOSS] = 1'b0;
+    lanes = '0;
+    lanes[0] = 1'b1;
+    lanes[NUM_LANES-1] = 1'b1;
+    inject_prbs = lanes;
+    pulse_events('0, '0);
+    model_prbs_events |= lanes;
+    model_irq_status[IRQ_PRBS_LOSS] = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      check_read(prbs_addr(lane, O_PRBS_EVENTS), "loss of two lanes in one cycle");
+    end
+    clear_with_event(A_IRQ_STATUS, 32'h1_0000, -5, '0, '0);
+    model_irq_status[IRQ_PRBS_LOSS] = 1'b0;
+    if (NUM_LANES < MAX_LANES) begin
+      inject_prbs = ~MAX_LANES'(0) << NUM_LANES;
+      pulse_events('0, '0);
+      check_read(A_IRQ_STATUS, "loss of a lane the build leaves out");
+    end
+    inject_prbs = '0;
+
+    // the interrupt line follows prbs_loss when it is enabled
+    write_ok(A_IRQ_ENABLE, 32'h0001_0000);
+    model_write(A_IRQ_ENABLE, 32'h0001_0000);
+    check_read(A_IRQ_ENABLE, "prbs_loss enable");
+    step(2);
+    check(!irq, "irq without prbs_loss");
+    inject_prbs    = MAX_LANES'(1) << (NUM_LANES - 1);
+    inject_group   = '0;
+    inject_trigger = '0;
+    inject_cycle   = cycle + 1;
+    event_cycle    = cycle + 1;
+    while (cycle < event_cycle + 4) begin
+      check(irq == (cycle >= event_cycle + 2), $sformatf("irq timing, loss in %0d", event_cycle));
+      step();
+    end
+    inject_cycle = 0;
+    inject_prbs  = '0;
+    model_prbs_events[NUM_LANES-1] = 1'b1;
+    model_irq_status[IRQ_PRBS_LOSS] = 1'b1;
+    check_read(A_IRQ_STATUS, "prbs_loss for the interrupt line");
+    clear_with_event(A_IRQ_STATUS, 32'h1_0000, -5, '0, '0);
+    model_irq_status[IRQ_PRBS_LOSS] = 1'b0;
+    step();
+    check(!irq, "irq after clearing prbs_loss");
+    write_ok(A_IRQ_ENABLE, 32'h0);
+    model_write(A_IRQ_ENABLE, 32'h0);
+    check(absent_prbs_outputs == 0, "PRBS outputs of lanes the build leaves out");
+    check_outputs("after the PRBS tests");
+    clear_logs();
+  endtask
+
   // reset in mid-transfer, and a transfer in the first cycle out of reset
   task automatic test_reset();
     logic [31:0] data;
     bit err;
     int unsigned release_cycle;
+
+    // the arm below must not meet a drain left by the random inputs
+    capture_state = CAPTURE_IDLE;
 
     // reset during the access phase of a lane write
     psel    = 1'b1;
@@ -1828,6 +2241,9 @@ module tb_regs
       test_errors();
       test_group_gate();
       test_w1c();
+      test_select_kinds();
+      test_chain();
+      test_prbs();
       test_commands();
       test_commit();
       test_unit_commit();
@@ -1835,6 +2251,12 @@ module tb_regs
       if (CAPTURE_EN) test_capture();
       if (DICT_EN) test_dict();
       test_reset();
+    end else if (mode == "features") begin
+      test_select_kinds();
+      test_chain();
+      test_prbs();
+      test_random(operations / 4);
+      test_prbs();
     end else begin
       test_random(operations);
       test_reset();
@@ -1842,6 +2264,7 @@ module tb_regs
     end
 
     step(4);
+    check(absent_prbs_outputs == 0, "PRBS outputs of lanes the build leaves out");
     if (failures == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
