@@ -10,75 +10,108 @@ module pho_lane_match
     output logic              [MATCHERS_PER_LANE-1:0][WORD_W-1:0] match_merge_hit_s7
 );
 
-  localparam int unsigned HISTORY_WORDS = 3;
+  localparam int unsigned PAIRS_PER_LANE = MATCHERS_PER_LANE / 2;
+  localparam int unsigned HISTORY_WORDS = 5;
   localparam int unsigned HISTORY_W = HISTORY_WORDS * WORD_W;
-  localparam int unsigned HISTORY_COUNT_W = 2;
+  localparam int unsigned HISTORY_COUNT_W = $clog2(HISTORY_WORDS + 1);
   localparam logic [HISTORY_COUNT_W-1:0] HISTORY_FULL = HISTORY_COUNT_W'(HISTORY_WORDS);
   localparam int unsigned SHIFT_W = $clog2(PATTERN_W);
+  localparam int unsigned NEWEST_END = (HISTORY_WORDS - 1) * WORD_W;
+  localparam int unsigned HEAD_END = NEWEST_END - PATTERN_W;
+  localparam int unsigned SOURCE_W = PATTERN_W + WORD_W;
 
   // pattern and mask sit at the top of the 64-bit field, so bit 63 meets the window end
   typedef struct packed {
-    logic [PATTERN_W-1:0]     pattern;
-    logic [PATTERN_W-1:0]     mask;
-    logic [PATTERN_LEN_W-1:0] length;
-    logic                     not_equal;
+    logic [PATTERN_W-1:0]   pattern;
+    logic [PATTERN_W-1:0]   mask;
+    logic [PAIR_SPAN_W-1:0] span;
+    logic                   not_equal;
   } active_cfg_t;
 
   typedef struct packed {
-    logic [PATTERN_LEN_W-1:0] length;
-    logic [SHIFT_W-1:0]       shift;
-    logic                     live;
+    logic [PAIR_SPAN_W-1:0] span;
+    logic [SHIFT_W-1:0]     shift;
+    logic                   live;
   } decoded_cfg_t;
 
   function automatic decoded_cfg_t decode(logic [PATTERN_W-1:0] mask,
-                                          logic [PATTERN_LEN_W-1:0] length);
-    decoded_cfg_t                 result;
-    logic         [PATTERN_W-1:0] in_length;
-    if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
-      result.length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
-    end else if (length > PATTERN_LEN_W'(PATTERN_W)) begin
-      result.length = PATTERN_LEN_W'(PATTERN_W);
+                                          logic [PATTERN_LEN_W-1:0] length, logic chained_head,
+                                          logic chained_tail);
+    decoded_cfg_t                     result;
+    logic         [PATTERN_LEN_W-1:0] shortest;
+    logic         [PATTERN_LEN_W-1:0] effective;
+    logic         [    PATTERN_W-1:0] in_length;
+    // a chained head has no 8-bit floor, and a chained tail always takes the whole field
+    shortest = chained_head ? PATTERN_LEN_W'(1) : PATTERN_LEN_W'(PATTERN_MIN_LEN);
+    if (chained_tail || length > PATTERN_LEN_W'(PATTERN_W)) begin
+      effective = PATTERN_LEN_W'(PATTERN_W);
+    end else if (length < shortest) begin
+      effective = shortest;
     end else begin
-      result.length = length;
+      effective = length;
     end
-    result.shift = SHIFT_W'(PATTERN_LEN_W'(PATTERN_W) - result.length);
+    result.span  = PAIR_SPAN_W'(effective);
+    result.shift = SHIFT_W'(PATTERN_LEN_W'(PATTERN_W) - effective);
     // a matcher without a compared bit never hits in either mode, so an unset matcher stays quiet
     for (int j = 0; j < PATTERN_W; j++) begin
-      in_length[j] = j < PATTERN_MIN_LEN || PATTERN_LEN_W'(j) < length;
+      in_length[j] = PATTERN_LEN_W'(j) < effective;
     end
     result.live = |(mask & in_length);
     return result;
   endfunction
 
-  decoded_cfg_t [MATCHERS_PER_LANE-1:0]             decoded_cfg;
-  active_cfg_t  [MATCHERS_PER_LANE-1:0]             active_cfg;
-  logic         [MATCHERS_PER_LANE-1:0]             active_live;
+  decoded_cfg_t [MATCHERS_PER_LANE-1:0]               decoded_cfg;
+  logic         [   PAIRS_PER_LANE-1:0]               decoded_chained;
+  active_cfg_t  [MATCHERS_PER_LANE-1:0]               active_cfg;
+  logic         [MATCHERS_PER_LANE-1:0]               active_live;
+  logic         [   PAIRS_PER_LANE-1:0]               active_chained;
 
-  logic         [        HISTORY_W-1:0]             history_s6;
-  logic         [  HISTORY_COUNT_W-1:0]             history_count_s6;
-  logic                                             word_valid_s6;
-  logic                                             word_valid_s7;
-  logic         [MATCHERS_PER_LANE-1:0][WORD_W-1:0] hit_s6;
+  logic         [        HISTORY_W-1:0]               history_s6;
+  logic         [  HISTORY_COUNT_W-1:0]               history_count_s6;
+  logic                                               word_valid_s6;
+  logic                                               word_valid_s7;
+  logic         [MATCHERS_PER_LANE-1:0][SOURCE_W-1:0] source_s6;
+  logic         [MATCHERS_PER_LANE-1:0][  WORD_W-1:0] differ_s6;
+  logic         [MATCHERS_PER_LANE-1:0][  WORD_W-1:0] hit_s6;
 
   // length and empty-mask decode, one cycle ahead of the load, which alone reads it
   // the register file holds the shadow setup while a commit is in flight, so the decode and the
   // load below see the same value
   always_ff @(posedge clk) begin
     if (array_match_decode_s4) begin
-      for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
-        decoded_cfg[m] <= decode(regs_match_cfg[m].mask, regs_match_cfg[m].length);
+      for (int p = 0; p < PAIRS_PER_LANE; p++) begin
+        decoded_cfg_t head;
+        decoded_cfg_t tail;
+        logic         chain;
+        chain = regs_match_cfg[2*p+1].chain;
+        head  = decode(regs_match_cfg[2*p].mask, regs_match_cfg[2*p].length, chain, 1'b0);
+        tail  = decode(regs_match_cfg[2*p+1].mask, regs_match_cfg[2*p+1].length, 1'b0, chain);
+
+        // the pair hits through the tail alone, over the span of both halves
+        if (chain) begin
+          tail.span = PAIR_SPAN_W'(PATTERN_W) + head.span;
+          tail.live = tail.live || head.live;
+          head.live = 1'b0;
+        end
+
+        decoded_cfg[2*p]   <= head;
+        decoded_cfg[2*p+1] <= tail;
+        decoded_chained[p] <= chain;
       end
     end
   end
 
-  // active setup, of which only live takes a reset because no hit is formed while it is low
+  // active setup, of which only live and chained take a reset because no hit is formed while
+  // live is low
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_live <= '0;
+      active_live    <= '0;
+      active_chained <= '0;
     end else if (array_match_load_s5) begin
       for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
         active_live[m] <= decoded_cfg[m].live;
       end
+      active_chained <= decoded_chained;
     end
   end
 
@@ -87,13 +120,13 @@ module pho_lane_match
       for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
         active_cfg[m].pattern   <= regs_match_cfg[m].pattern << decoded_cfg[m].shift;
         active_cfg[m].mask      <= regs_match_cfg[m].mask << decoded_cfg[m].shift;
-        active_cfg[m].length    <= decoded_cfg[m].length;
+        active_cfg[m].span      <= decoded_cfg[m].span;
         active_cfg[m].not_equal <= regs_match_cfg[m].not_equal;
       end
     end
   end
 
-  // three-word history, whose count keeps unfilled words out of every compare
+  // five-word history, whose count keeps unfilled words out of every compare
   always_ff @(posedge clk) begin
     if (array_match_word_s5.valid) begin
       history_s6 <= {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};
@@ -122,21 +155,49 @@ module pho_lane_match
     end
   end
 
-  // compare at every end offset
+  // window bits of each matcher
+  // a chained head reads the words that end 64 UI before the tail's; the select is applied once
+  // to these words rather than to every window, to keep its fan-out low
+  always_comb begin
+    for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
+      if (m % 2 == 0 && active_chained[m/2]) begin
+        source_s6[m] = history_s6[HEAD_END+WORD_W-1-:SOURCE_W];
+      end else begin
+        source_s6[m] = history_s6[HISTORY_W-1-:SOURCE_W];
+      end
+    end
+  end
+
+  // difference at every end offset
   always_comb begin
     for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
       for (int o = 0; o < WORD_W; o++) begin
         logic [PATTERN_W-1:0] window;
-        logic                 differ;
-        logic                 reach_one;
-        logic                 reach_two;
-        logic                 history_ok;
-        window = history_s6[2*WORD_W+o-:PATTERN_W];
-        differ = |((window ^ active_cfg[m].pattern) & active_cfg[m].mask);
-        reach_one = active_cfg[m].length > PATTERN_LEN_W'(o + 1);
-        reach_two = active_cfg[m].length > PATTERN_LEN_W'(o + WORD_W + 1);
-        history_ok = history_count_s6 == HISTORY_FULL || !reach_one ||
-            (history_count_s6 == HISTORY_COUNT_W'(2) && !reach_two);
+        window          = source_s6[m][SOURCE_W-WORD_W+o-:PATTERN_W];
+        differ_s6[m][o] = |((window ^ active_cfg[m].pattern) & active_cfg[m].mask);
+      end
+    end
+  end
+
+  // hits, once the whole span lies within delivered words
+  always_comb begin
+    for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
+      for (int o = 0; o < WORD_W; o++) begin
+        logic differ;
+        logic history_ok;
+        differ = differ_s6[m][o];
+        if (m % 2 == 1 && active_chained[m/2]) begin
+          differ = differ || differ_s6[m-1][o];
+        end
+        case (history_count_s6)
+          HISTORY_COUNT_W'(0), HISTORY_COUNT_W'(1): begin
+            history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + 1);
+          end
+          HISTORY_COUNT_W'(2): history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + WORD_W + 1);
+          HISTORY_COUNT_W'(3): history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + 2 * WORD_W + 1);
+          HISTORY_COUNT_W'(4): history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + 3 * WORD_W + 1);
+          default:             history_ok = 1'b1;
+        endcase
         hit_s6[m][o] = word_valid_s6 && history_ok && active_live[m] &&
             (differ == active_cfg[m].not_equal);
       end
