@@ -10,7 +10,7 @@ module pho_lane_match_checker
     input pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0]             regs_match_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                  regs_match_commit_s0,
-    // only the valid bits are checked here
+    // the data is never read
     /* verilator lint_off UNUSEDSIGNAL */
     input pho_aligned_word_t [        NUM_LANES-1:0]             deskew_match_word_s3,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,16 +24,29 @@ module pho_lane_match_checker
   localparam int unsigned HIT_DEPTH = STAGE_LANE_HIT - STAGE_ALIGNED;
   localparam int unsigned LOAD_STAGE = STAGE_LANE_HIT - 2;
 
-  logic [         LOAD_STAGE:1] commit_delay;
-  logic [NUM_LANE_MATCHERS-1:0] mask_empty;
+  localparam int unsigned PAIRS = NUM_LANE_MATCHERS / 2;
+  localparam int unsigned SINCE_FIRST_W = 3;
+  localparam int unsigned SINCE_FIRST_FULL = 5;
+  localparam int unsigned COMPARE_DEPTH = HIT_DEPTH - 1;
 
-  function automatic logic no_compared_bit(logic [PATTERN_W-1:0] mask,
-                                           logic [PATTERN_LEN_W-1:0] length);
+  logic [LOAD_STAGE:1] commit_delay;
+  logic [NUM_LANE_MATCHERS-1:0] mask_empty;
+  logic [PAIRS-1:0] chained;
+  int unsigned span[NUM_LANE_MATCHERS];
+  logic [COMPARE_DEPTH:1][NUM_LANES-1:0] word_valid_delay;
+  logic [COMPARE_DEPTH:1][NUM_LANES-1:0][SINCE_FIRST_W-1:0] since_first_delay;
+
+  function automatic int unsigned effective_length(logic [PATTERN_LEN_W-1:0] length,
+                                                   int unsigned shortest);
     int unsigned effective;
     effective = int'(length);
-    if (effective < PATTERN_MIN_LEN) effective = PATTERN_MIN_LEN;
+    if (effective < shortest) effective = shortest;
     if (effective > PATTERN_W) effective = PATTERN_W;
-    for (int j = 0; j < int'(effective); j++) begin
+    return effective;
+  endfunction
+
+  function automatic logic no_compared_bit(logic [PATTERN_W-1:0] mask, int unsigned length);
+    for (int j = 0; j < int'(length); j++) begin
       if (mask[j]) return 1'b0;
     end
     return 1'b1;
@@ -58,13 +71,36 @@ module pho_lane_match_checker
       regs_match_cfg[NUM_LANES*MATCHERS_PER_LANE-1:0]
   ));
 
-  // matchers without a compared bit, as loaded; all of them after reset
+  // matchers without a compared bit and spans, as loaded; all of them empty after reset
+  // a chained pair is empty when neither half has a compared bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_empty <= '1;
+      chained    <= '0;
+      for (int m = 0; m < NUM_LANE_MATCHERS; m++) span[m] <= PATTERN_W;
     end else if (array_match_load_s5) begin
-      for (int m = 0; m < NUM_LANE_MATCHERS; m++) begin
-        mask_empty[m] <= no_compared_bit(regs_match_cfg[m].mask, regs_match_cfg[m].length);
+      for (int p = 0; p < PAIRS; p++) begin
+        int unsigned head_length;
+        int unsigned tail_length;
+        logic        head_empty;
+        logic        tail_empty;
+        chained[p] <= regs_match_cfg[2*p+1].chain;
+        if (regs_match_cfg[2*p+1].chain) begin
+          head_length = effective_length(regs_match_cfg[2*p].length, 1);
+          mask_empty[2*p] <= 1'b1;
+          head_empty = no_compared_bit(regs_match_cfg[2*p].mask, head_length);
+          tail_empty = no_compared_bit(regs_match_cfg[2*p+1].mask, PATTERN_W);
+          mask_empty[2*p+1] <= head_empty && tail_empty;
+          span[2*p]         <= effective_length(regs_match_cfg[2*p].length, PATTERN_MIN_LEN);
+          span[2*p+1]       <= PATTERN_W + head_length;
+        end else begin
+          head_length = effective_length(regs_match_cfg[2*p].length, PATTERN_MIN_LEN);
+          tail_length = effective_length(regs_match_cfg[2*p+1].length, PATTERN_MIN_LEN);
+          mask_empty[2*p]   <= no_compared_bit(regs_match_cfg[2*p].mask, head_length);
+          mask_empty[2*p+1] <= no_compared_bit(regs_match_cfg[2*p+1].mask, tail_length);
+          span[2*p]         <= head_length;
+          span[2*p+1]       <= tail_length;
+        end
       end
     end
   end
@@ -73,6 +109,53 @@ module pho_lane_match_checker
     a_empty_mask_no_hit :
     assert property (@(posedge clk) disable iff (!rst_n)
         mask_empty[m] |=> match_merge_hit_s7[m] == '0);
+  end
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+    a_chained_head_no_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chained[p] |=> match_merge_hit_s7[2*p] == '0);
+  end
+
+  // delivered words since the group's first word, counted as the matchers count them and
+  // delayed to the compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_delay  <= '0;
+      since_first_delay <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        word_valid_delay[1][lane] <= deskew_match_word_s3[lane].valid;
+        if (deskew_match_word_s3[lane].valid) begin
+          if (deskew_match_word_s3[lane].first) begin
+            since_first_delay[1][lane] <= SINCE_FIRST_W'(1);
+          end else if (since_first_delay[1][lane] != SINCE_FIRST_W'(SINCE_FIRST_FULL)) begin
+            since_first_delay[1][lane] <= since_first_delay[1][lane] + SINCE_FIRST_W'(1);
+          end
+        end
+      end
+      for (int d = 2; d <= COMPARE_DEPTH; d++) begin
+        word_valid_delay[d]  <= word_valid_delay[d-1];
+        since_first_delay[d] <= since_first_delay[d-1];
+      end
+    end
+  end
+
+  // a hit needs its whole span, 64 + head length for a chained tail, within delivered words
+  for (genvar m = 0; m < NUM_LANES * MATCHERS_PER_LANE; m++) begin : g_reach
+    localparam int unsigned LANE = m / MATCHERS_PER_LANE;
+    logic [WORD_W-1:0] reach_ok_s7;
+    always_ff @(posedge clk) begin
+      int unsigned delivered;
+      delivered = int'(since_first_delay[COMPARE_DEPTH][LANE]);
+      for (int o = 0; o < WORD_W; o++) begin
+        reach_ok_s7[o] <= delivered >= SINCE_FIRST_FULL ||
+            span[m] + WORD_W <= delivered * WORD_W + o + 1;
+      end
+    end
+    a_hit_within_delivered_words :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        word_valid_delay[COMPARE_DEPTH][LANE] |=> (match_merge_hit_s7[m] & ~reach_ok_s7) == '0);
   end
 
   // hits only on delivered words
