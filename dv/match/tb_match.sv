@@ -8,7 +8,10 @@ module tb_match #(
   localparam int unsigned HIT_DEPTH = STAGE_LANE_HIT - STAGE_ALIGNED;
   localparam int unsigned SHADOW_HOLD_CYCLES = 24;
   localparam int unsigned RING = 8;
-  localparam int unsigned RECENT_W = 128;
+  localparam int unsigned RECENT_W = 192;
+  localparam int unsigned PAIRS_PER_LANE = MATCHERS_PER_LANE / 2;
+  localparam int unsigned HEAD_BACK = 64;
+  localparam int unsigned LENGTH_VALUES = 1 << PATTERN_LEN_W;
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] hits_t;
   typedef pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] cfg_set_t;
@@ -17,14 +20,14 @@ module tb_match #(
   // bit-serial reference model and lane stimulus; methods keep the simulator builds small
   class match_bench;
     cfg_set_t                       cfg;
-    logic            [RECENT_W-1:0] recent             [NUM_LANES];
-    int unsigned                    bits_since_first   [NUM_LANES];
-    int unsigned                    data_mode          [NUM_LANES];
-    int unsigned                    valid_percent      [NUM_LANES];
-    int unsigned                    period             [NUM_LANES];
-    logic            [        63:0] period_bits        [NUM_LANES];
-    int unsigned                    period_phase       [NUM_LANES];
-    bit                             need_first         [NUM_LANES];
+    logic            [RECENT_W-1:0] recent                [    NUM_LANES];
+    int unsigned                    bits_since_first      [    NUM_LANES];
+    int unsigned                    data_mode             [    NUM_LANES];
+    int unsigned                    valid_percent         [    NUM_LANES];
+    int unsigned                    period                [    NUM_LANES];
+    logic            [        63:0] period_bits           [    NUM_LANES];
+    int unsigned                    period_phase          [    NUM_LANES];
+    bit                             need_first            [    NUM_LANES];
     longint unsigned                expected_hits;
     longint unsigned                expected_misses;
     longint unsigned                three_word_hits;
@@ -32,6 +35,21 @@ module tb_match #(
     longint unsigned                not_equal_hits;
     longint unsigned                empty_mask_windows;
     int unsigned                    errors;
+    bit                             chain_enabled;
+    int unsigned                    next_head_length;
+    logic            [  WORD_W-1:0] pair_hit_offsets;
+    bit                             head_length_hit       [LENGTH_VALUES];
+    longint unsigned                pair_equal_hits;
+    longint unsigned                pair_not_equal_hits;
+    longint unsigned                head_only_hits;
+    longint unsigned                tail_only_hits;
+    longint unsigned                pair_empty_windows;
+    longint unsigned                pair_blocked;
+    longint unsigned                pair_first_reach_hits;
+    longint unsigned                pair_shift_sensitive;
+    longint unsigned                reserved_chain_hits;
+    int unsigned                    chain_set_commits;
+    int unsigned                    chain_clear_commits;
 
     function new();
       cfg = '0;
@@ -52,6 +70,98 @@ module tb_match #(
       not_equal_hits     = 0;
       empty_mask_windows = 0;
       errors             = 0;
+      chain_enabled      = 1'b0;
+      next_head_length   = 0;
+      pair_hit_offsets   = '0;
+      for (int v = 0; v < LENGTH_VALUES; v++) head_length_hit[v] = 1'b0;
+      pair_equal_hits       = 0;
+      pair_not_equal_hits   = 0;
+      head_only_hits        = 0;
+      tail_only_hits        = 0;
+      pair_empty_windows    = 0;
+      pair_blocked          = 0;
+      pair_first_reach_hits = 0;
+      pair_shift_sensitive  = 0;
+      reserved_chain_hits   = 0;
+      chain_set_commits     = 0;
+      chain_clear_commits   = 0;
+    endfunction
+
+    // a chained head takes 1 to 64 bits
+    static function int unsigned head_length(logic [PATTERN_LEN_W-1:0] length);
+      if (length == 0) return 1;
+      if (int'(length) > PATTERN_W) return PATTERN_W;
+      return int'(length);
+    endfunction
+
+    // the newest 64 bits against the tail, then the head's bits that end back bits earlier;
+    // compared tells whether any mask bit took part
+    function bit pair_differs(int lane, pho_match_cfg_t head, pho_match_cfg_t tail,
+                              int unsigned back, output bit compared);
+      int unsigned length;
+      length   = head_length(head.length);
+      compared = 1'b0;
+      for (int j = 0; j < PATTERN_W; j++) begin
+        if (tail.mask[j]) begin
+          compared = 1'b1;
+          if (recent[lane][PATTERN_W-1-j] != tail.pattern[j]) return 1'b1;
+        end
+      end
+      for (int j = 0; j < length; j++) begin
+        if (head.mask[j]) begin
+          compared = 1'b1;
+          if (recent[lane][back+length-1-j] != head.pattern[j]) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // the pair's outcome at the newest bit, counted in the chained figures
+    function bit pair_hit(int lane, int pair, int o);
+      pho_match_cfg_t head;
+      pho_match_cfg_t tail;
+      int unsigned    span;
+      bit             differ;
+      bit             compared;
+      bit             hit;
+      head   = cfg[lane*MATCHERS_PER_LANE+2*pair];
+      tail   = cfg[lane*MATCHERS_PER_LANE+2*pair+1];
+      span   = PATTERN_W + head_length(head.length);
+      differ = pair_differs(lane, head, tail, HEAD_BACK, compared);
+      hit    = tail.not_equal ? differ : !differ;
+      if (!compared) begin
+        if (bits_since_first[lane] >= span) pair_empty_windows++;
+        return 1'b0;
+      end
+      if (bits_since_first[lane] < span) begin
+        if (hit) pair_blocked++;
+        return 1'b0;
+      end
+
+      // windows whose outcome a head misplaced by one UI or by one word would change
+      if (bits_since_first[lane] >= span + WORD_W) begin
+        bit shifted_compared;
+        if (pair_differs(
+                lane, head, tail, HEAD_BACK - 1, shifted_compared
+            ) != differ || pair_differs(
+                lane, head, tail, HEAD_BACK + WORD_W, shifted_compared
+            ) != differ) begin
+          pair_shift_sensitive++;
+        end
+      end
+
+      if (hit) begin
+        pair_hit_offsets[o]          = 1'b1;
+        head_length_hit[head.length] = 1'b1;
+        if (tail.not_equal) pair_not_equal_hits++;
+        else pair_equal_hits++;
+        if (tail.mask == '0) head_only_hits++;
+        if ((head.mask & ((PATTERN_W'(1) << head_length(head.length)) - 1)) == '0) begin
+          tail_only_hits++;
+        end
+        if (bits_since_first[lane] == span) pair_first_reach_hits++;
+      end
+      return hit;
     endfunction
 
     static function int unsigned clamp_length(logic [PATTERN_LEN_W-1:0] length);
@@ -75,8 +185,20 @@ module tb_match #(
           bit             compared;
           pho_match_cfg_t setup;
           bit             hit;
-          m        = lane * MATCHERS_PER_LANE + k;
-          setup    = cfg[m];
+          m     = lane * MATCHERS_PER_LANE + k;
+          setup = cfg[m];
+          if (k % 2 == 1 && setup.chain) begin
+            hit        = pair_hit(lane, k / 2, o);
+            hits[m][o] = hit;
+            if (hit) expected_hits++;
+            else expected_misses++;
+            continue;
+          end
+          if (k % 2 == 0 && cfg[m+1].chain) begin
+            hits[m][o] = 1'b0;
+            expected_misses++;
+            continue;
+          end
           length   = clamp_length(setup.length);
           differ   = 1'b0;
           compared = 1'b0;
@@ -99,6 +221,7 @@ module tb_match #(
             hit = 1'b0;
           end
           hits[m][o] = hit;
+          if (hit && k % 2 == 0 && setup.chain) reserved_chain_hits++;
           if (hit) begin
             expected_hits++;
             if (length > o + 1 + WORD_W) three_word_hits++;
@@ -113,7 +236,7 @@ module tb_match #(
     function logic [WORD_W-1:0] next_data(int lane);
       logic [WORD_W-1:0] data;
       case (data_mode[lane])
-        0: data = $urandom();
+        0:       data = $urandom();
         1: begin
           for (int o = 0; o < WORD_W; o++) begin
             data[o] = period_bits[lane][period_phase[lane]];
@@ -151,10 +274,10 @@ module tb_match #(
       case ($urandom_range(
           9
       ))
-        0: return PATTERN_LEN_W'($urandom_range(PATTERN_MIN_LEN - 1));
-        1: return PATTERN_LEN_W'($urandom_range((1 << PATTERN_LEN_W) - 1, PATTERN_W + 1));
-        2: return PATTERN_LEN_W'(PATTERN_W);
-        3: return PATTERN_LEN_W'(PATTERN_MIN_LEN);
+        0:       return PATTERN_LEN_W'($urandom_range(PATTERN_MIN_LEN - 1));
+        1:       return PATTERN_LEN_W'($urandom_range((1 << PATTERN_LEN_W) - 1, PATTERN_W + 1));
+        2:       return PATTERN_LEN_W'(PATTERN_W);
+        3:       return PATTERN_LEN_W'(PATTERN_MIN_LEN);
         default: return PATTERN_LEN_W'($urandom_range(PATTERN_W, PATTERN_MIN_LEN));
       endcase
     endfunction
@@ -167,6 +290,7 @@ module tb_match #(
       setup.mask      = random_mask();
       setup.not_equal = $urandom_range(3) == 0;
       setup.pattern   = {$urandom(), $urandom()};
+      setup.chain     = chain_enabled ? 1'($urandom_range(1)) : 1'b0;
       length          = clamp_length(setup.length);
       if (lane < NUM_LANES && $urandom_range(2) != 0) begin
         for (int j = 0; j < length; j++) setup.pattern[j] = recent[lane][length-1-j];
@@ -176,15 +300,78 @@ module tb_match #(
 
     // the two setups of the directed phase on all-ones lanes: every window hits, or the mask is
     // empty and none does
-    static function cfg_set_t directed_cfg(bit all_hit);
+    // chained heads step through every length field value up to 65, and one above 65
+    function cfg_set_t directed_cfg(bit all_hit);
       cfg_set_t setups;
       for (int m = 0; m < NUM_LANE_MATCHERS; m++) begin
         setups[m].not_equal = 1'($urandom_range(1));
         setups[m].pattern   = setups[m].not_equal ? '0 : '1;
         setups[m].mask      = all_hit ? {$urandom(), $urandom()} | PATTERN_W'(1) : '0;
         setups[m].length    = PATTERN_LEN_W'($urandom_range(PATTERN_W, PATTERN_MIN_LEN));
+        setups[m].chain     = 1'b0;
+      end
+      if (!chain_enabled) return setups;
+
+      for (int m = 0; m < NUM_LANE_MATCHERS; m += 2) begin
+        setups[m].chain = 1'($urandom_range(1));
+        if ($urandom_range(3) == 0) continue;
+        setups[m+1].chain  = 1'b1;
+        setups[m+1].length = PATTERN_LEN_W'($urandom_range(LENGTH_VALUES - 1));
+        if (next_head_length <= PATTERN_W + 1) begin
+          setups[m].length = PATTERN_LEN_W'(next_head_length);
+        end else begin
+          setups[m].length = PATTERN_LEN_W'($urandom_range(LENGTH_VALUES - 1, PATTERN_W + 2));
+        end
+        next_head_length  = next_head_length == PATTERN_W + 2 ? 0 : next_head_length + 1;
+
+        // the tail sets the mode of both halves
+        setups[m].pattern = setups[m+1].pattern;
+        case ($urandom_range(
+            2
+        ))
+          0: setups[m+1].mask = '0;
+          1:
+          setups[m].mask = setups[m].mask & ~((PATTERN_W'(1) << head_length(setups[m].length)) - 1);
+          default: ;
+        endcase
       end
       return setups;
+    endfunction
+
+    // a pair whose patterns are mostly taken from the stream, chained or not
+    function void random_pair(int lane, int pair, ref cfg_set_t setups);
+      int unsigned    m;
+      int unsigned    length;
+      pho_match_cfg_t head;
+      pho_match_cfg_t tail;
+      m          = lane * MATCHERS_PER_LANE + 2 * pair;
+      head       = random_cfg(lane);
+      tail       = random_cfg(lane);
+      tail.chain = $urandom_range(3) != 0;
+      if (tail.chain) begin
+        case ($urandom_range(
+            9
+        ))
+          0:       head.length = 0;
+          1:       head.length = PATTERN_LEN_W'($urandom_range(LENGTH_VALUES - 1, PATTERN_W + 1));
+          2, 3:    head.length = PATTERN_LEN_W'($urandom_range(8, 1));
+          default: head.length = PATTERN_LEN_W'($urandom_range(PATTERN_W, 1));
+        endcase
+        length = head_length(head.length);
+        if ($urandom_range(2) != 0) begin
+          for (int j = 0; j < PATTERN_W; j++) tail.pattern[j] = recent[lane][PATTERN_W-1-j];
+          for (int j = 0; j < length; j++) head.pattern[j] = recent[lane][HEAD_BACK+length-1-j];
+        end
+        case ($urandom_range(
+            5
+        ))
+          0:       head.mask = '0;
+          1:       tail.mask = '0;
+          default: ;
+        endcase
+      end
+      setups[m]   = head;
+      setups[m+1] = tail;
     endfunction
 
     function void new_segment();
@@ -193,9 +380,9 @@ module tb_match #(
         case ($urandom_range(
             4
         ))
-          0: valid_percent[lane] = 30;
-          1: valid_percent[lane] = 60;
-          2: valid_percent[lane] = 90;
+          0:       valid_percent[lane] = 30;
+          1:       valid_percent[lane] = 60;
+          2:       valid_percent[lane] = 90;
           default: valid_percent[lane] = 100;
         endcase
         period[lane]       = $urandom_range(40, 1);
@@ -225,6 +412,15 @@ module tb_match #(
           words[lane].first = 1'b1;
         end
       end
+    endfunction
+
+    // a commit that joins or splits a pair while the lane's words flow
+    function void apply_cfg(cfg_set_t setups);
+      for (int m = 1; m < NUM_LANES * MATCHERS_PER_LANE; m += 2) begin
+        if (setups[m].chain && !cfg[m].chain) chain_set_commits++;
+        if (!setups[m].chain && cfg[m].chain) chain_clear_commits++;
+      end
+      cfg = setups;
     endfunction
 
     function void check_hits(int cycle, hits_t seen, hits_t want);
@@ -283,14 +479,15 @@ module tb_match #(
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 6000;
     void'($urandom(seed));
 
-    bench   = new();
-    checks  = 0;
-    errors  = 0;
-    commits = 0;
+    bench               = new();
+    bench.chain_enabled = $test$plusargs("chain");
+    checks              = 0;
+    errors              = 0;
+    commits             = 0;
     for (int r = 0; r < RING; r++) expected_known[r] = 1'b0;
 
     directed_all_hit = 1'b1;
-    shadow_cfg       = match_bench::directed_cfg(directed_all_hit);
+    shadow_cfg       = bench.directed_cfg(directed_all_hit);
     commit_s0        = 1'b0;
     word_s3          = '0;
     rst_n            = 1'b0;
@@ -323,19 +520,23 @@ module tb_match #(
       end else if (cycle < DIRECTED_CYCLES) begin
         if (cycle == last_commit + STAGE_LANE_HIT) begin
           directed_all_hit = !directed_all_hit;
-          shadow_cfg = match_bench::directed_cfg(directed_all_hit);
+          shadow_cfg       = bench.directed_cfg(directed_all_hit);
         end
       end else if (cycle >= last_commit + SHADOW_HOLD_CYCLES && $urandom_range(7) == 0) begin
         int unsigned m;
         m = $urandom_range(NUM_LANE_MATCHERS - 1);
-        shadow_cfg[m] = bench.random_cfg(m / MATCHERS_PER_LANE);
+        if (bench.chain_enabled && $urandom_range(1) == 0) begin
+          bench.random_pair(m / MATCHERS_PER_LANE, m % MATCHERS_PER_LANE / 2, shadow_cfg);
+        end else begin
+          shadow_cfg[m] = bench.random_cfg(m / MATCHERS_PER_LANE);
+        end
       end
       if (cycle == DIRECTED_CYCLES) bench.new_segment();
       if (cycle > DIRECTED_CYCLES && $urandom_range(399) == 0) bench.new_segment();
 
       // the words of reference cycle cycle-3 use the setup committed at or before that cycle
       while (pending_cycle.size() > 0 && pending_cycle[0] + STAGE_ALIGNED <= cycle) begin
-        bench.cfg = pending_cfg.pop_front();
+        bench.apply_cfg(pending_cfg.pop_front());
         void'(pending_cycle.pop_front());
       end
 
@@ -361,6 +562,41 @@ module tb_match #(
     if (bench.not_equal_hits == 0) fail("no not-equal hit");
     if (bench.empty_mask_windows == 0) fail("no window met a matcher with an empty mask");
     if (commits < 10) fail("too few commits");
+    if (bench.chain_enabled) begin
+      $display("pair hits %0d equal, %0d not equal, %0d head only, %0d tail only",
+               bench.pair_equal_hits, bench.pair_not_equal_hits, bench.head_only_hits,
+               bench.tail_only_hits);
+      $display("pair windows %0d empty, %0d blocked, %0d first-reach hits, %0d shift-sensitive",
+               bench.pair_empty_windows, bench.pair_blocked, bench.pair_first_reach_hits,
+               bench.pair_shift_sensitive);
+      $display("chain set by %0d commits and cleared by %0d, %0d hits with a reserved chain bit",
+               bench.chain_set_commits, bench.chain_clear_commits, bench.reserved_chain_hits);
+      if (bench.pair_hit_offsets != '1) begin
+        fail($sformatf("pairs hit only at offsets %h", bench.pair_hit_offsets));
+      end
+      for (int v = 0; v <= PATTERN_W; v++) begin
+        if (!bench.head_length_hit[v]) fail($sformatf("no pair hit with head length %0d", v));
+      end
+      begin
+        bit long_head;
+        long_head = 1'b0;
+        for (int v = PATTERN_W + 1; v < LENGTH_VALUES; v++) long_head |= bench.head_length_hit[v];
+        if (!long_head) fail("no pair hit with a head length above 64");
+      end
+      if (bench.pair_equal_hits == 0 || bench.pair_not_equal_hits == 0) begin
+        fail("pairs did not hit in both modes");
+      end
+      if (bench.head_only_hits == 0) fail("no pair hit on the head's mask alone");
+      if (bench.tail_only_hits == 0) fail("no pair hit on the tail's mask alone");
+      if (bench.pair_empty_windows == 0) fail("no window met a pair with empty masks");
+      if (bench.pair_blocked == 0) fail("no pair window was blocked by the first-word history");
+      if (bench.pair_first_reach_hits == 0) fail("no pair hit at its earliest reach");
+      if (bench.pair_shift_sensitive == 0) fail("no pair window depended on the head's place");
+      if (bench.chain_set_commits == 0 || bench.chain_clear_commits == 0) begin
+        fail("no commit set a chain or none cleared one");
+      end
+      if (bench.reserved_chain_hits == 0) fail("no hit with the reserved chain bit set");
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;
