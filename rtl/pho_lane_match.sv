@@ -53,8 +53,9 @@ module pho_lane_match
     result.span  = PAIR_SPAN_W'(effective);
     result.shift = SHIFT_W'(PATTERN_LEN_W'(PATTERN_W) - effective);
     // a matcher without a compared bit never hits in either mode, so an unset matcher stays quiet
+    // the bits within the length come from the field itself, which keeps the clamp off this path
     for (int j = 0; j < PATTERN_W; j++) begin
-      in_length[j] = PATTERN_LEN_W'(j) < effective;
+      in_length[j] = chained_tail || PATTERN_LEN_W'(j) < shortest || PATTERN_LEN_W'(j) < length;
     end
     result.live = |(mask & in_length);
     return result;
@@ -70,7 +71,8 @@ module pho_lane_match
   logic         [  HISTORY_COUNT_W-1:0]               history_count_s6;
   logic                                               word_valid_s6;
   logic                                               word_valid_s7;
-  logic         [MATCHERS_PER_LANE-1:0][SOURCE_W-1:0] source_s6;
+  logic         [        HISTORY_W-1:0]               history_next_s5;
+  logic         [   PAIRS_PER_LANE-1:0][SOURCE_W-1:0] head_source_s6;
   logic         [MATCHERS_PER_LANE-1:0][  WORD_W-1:0] differ_s6;
   logic         [MATCHERS_PER_LANE-1:0][  WORD_W-1:0] hit_s6;
 
@@ -96,7 +98,16 @@ module pho_lane_match
 
         decoded_cfg[2*p]   <= head;
         decoded_cfg[2*p+1] <= tail;
-        decoded_chained[p] <= chain;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_chained <= '0;
+    end else if (array_match_decode_s4) begin
+      for (int p = 0; p < PAIRS_PER_LANE; p++) begin
+        decoded_chained[p] <= regs_match_cfg[2*p+1].chain;
       end
     end
   end
@@ -127,9 +138,27 @@ module pho_lane_match
   end
 
   // five-word history, whose count keeps unfilled words out of every compare
+  assign history_next_s5 = {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};
+
   always_ff @(posedge clk) begin
     if (array_match_word_s5.valid) begin
-      history_s6 <= {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};
+      history_s6 <= history_next_s5;
+    end
+  end
+
+  // words of each head's windows, those ending 64 UI before the tail's while chained
+  // the select is applied as a word is stored, because its fan-out to every window missed the
+  // clock in the compare; the decoded chain bit is the right select, since a word stored at the
+  // load edge is the first one compared under the new setup
+  always_ff @(posedge clk) begin
+    if (array_match_word_s5.valid) begin
+      for (int p = 0; p < PAIRS_PER_LANE; p++) begin
+        if (decoded_chained[p]) begin
+          head_source_s6[p] <= history_next_s5[HEAD_END+WORD_W-1-:SOURCE_W];
+        end else begin
+          head_source_s6[p] <= history_next_s5[HISTORY_W-1-:SOURCE_W];
+        end
+      end
     end
   end
 
@@ -155,25 +184,16 @@ module pho_lane_match
     end
   end
 
-  // window bits of each matcher
-  // a chained head reads the words that end 64 UI before the tail's; the select is applied once
-  // to these words rather than to every window, to keep its fan-out low
-  always_comb begin
-    for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
-      if (m % 2 == 0 && active_chained[m/2]) begin
-        source_s6[m] = history_s6[HEAD_END+WORD_W-1-:SOURCE_W];
-      end else begin
-        source_s6[m] = history_s6[HISTORY_W-1-:SOURCE_W];
-      end
-    end
-  end
-
   // difference at every end offset
   always_comb begin
     for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
       for (int o = 0; o < WORD_W; o++) begin
         logic [PATTERN_W-1:0] window;
-        window          = source_s6[m][SOURCE_W-WORD_W+o-:PATTERN_W];
+        if (m % 2 == 0) begin
+          window = head_source_s6[m/2][SOURCE_W-WORD_W+o-:PATTERN_W];
+        end else begin
+          window = history_s6[NEWEST_END+o-:PATTERN_W];
+        end
         differ_s6[m][o] = |((window ^ active_cfg[m].pattern) & active_cfg[m].mask);
       end
     end
