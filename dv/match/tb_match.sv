@@ -4,7 +4,6 @@ module tb_match #(
   import pho_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;
-  localparam int unsigned DIRECTED_CYCLES = 400;
   localparam int unsigned HIT_DEPTH = STAGE_LANE_HIT - STAGE_ALIGNED;
   localparam int unsigned SHADOW_HOLD_CYCLES = 24;
   localparam int unsigned RING = 8;
@@ -35,6 +34,7 @@ module tb_match #(
     longint unsigned                not_equal_hits;
     longint unsigned                empty_mask_windows;
     int unsigned                    errors;
+    int unsigned                    directed_cycles;
     bit                             chain_enabled;
     int unsigned                    next_head_length;
     logic            [  WORD_W-1:0] pair_hit_offsets;
@@ -71,6 +71,7 @@ module tb_match #(
       empty_mask_windows = 0;
       errors             = 0;
       chain_enabled      = 1'b0;
+      directed_cycles    = 400;
       next_head_length   = 0;
       pair_hit_offsets   = '0;
       for (int v = 0; v < LENGTH_VALUES; v++) head_length_hit[v] = 1'b0;
@@ -322,7 +323,8 @@ module tb_match #(
         end else begin
           setups[m].length = PATTERN_LEN_W'($urandom_range(LENGTH_VALUES - 1, PATTERN_W + 2));
         end
-        next_head_length  = next_head_length == PATTERN_W + 2 ? 0 : next_head_length + 1;
+        if (all_hit)
+          next_head_length = next_head_length == PATTERN_W + 2 ? 0 : next_head_length + 1;
 
         // the tail sets the mode of both halves
         setups[m].pattern = setups[m+1].pattern;
@@ -398,7 +400,7 @@ module tb_match #(
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         bit valid;
         valid = cycle > STAGE_ALIGNED && $urandom_range(99) < valid_percent[lane];
-        if (cycle < DIRECTED_CYCLES) valid = cycle > STAGE_ALIGNED && $urandom_range(9) != 0;
+        if (cycle < directed_cycles) valid = cycle > STAGE_ALIGNED && $urandom_range(9) != 0;
         words[lane].valid = valid;
         words[lane].first = 1'b0;
         words[lane].data  = $urandom();
@@ -481,9 +483,10 @@ module tb_match #(
 
     bench               = new();
     bench.chain_enabled = $test$plusargs("chain");
-    checks              = 0;
-    errors              = 0;
-    commits             = 0;
+    void'($value$plusargs("directed_cycles=%d", bench.directed_cycles));
+    checks  = 0;
+    errors  = 0;
+    commits = 0;
     for (int r = 0; r < RING; r++) expected_known[r] = 1'b0;
 
     directed_all_hit = 1'b1;
@@ -515,9 +518,9 @@ module tb_match #(
         pending_cycle.push_back(cycle);
         last_commit = cycle;
         commits++;
-        if (cycle < DIRECTED_CYCLES) next_commit = cycle + $urandom_range(12, 4);
+        if (cycle < bench.directed_cycles) next_commit = cycle + $urandom_range(12, 4);
         else next_commit = cycle + $urandom_range(60, SHADOW_HOLD_CYCLES);
-      end else if (cycle < DIRECTED_CYCLES) begin
+      end else if (cycle < bench.directed_cycles) begin
         if (cycle == last_commit + STAGE_LANE_HIT) begin
           directed_all_hit = !directed_all_hit;
           shadow_cfg       = bench.directed_cfg(directed_all_hit);
@@ -531,8 +534,8 @@ module tb_match #(
           shadow_cfg[m] = bench.random_cfg(m / MATCHERS_PER_LANE);
         end
       end
-      if (cycle == DIRECTED_CYCLES) bench.new_segment();
-      if (cycle > DIRECTED_CYCLES && $urandom_range(399) == 0) bench.new_segment();
+      if (cycle == bench.directed_cycles) bench.new_segment();
+      if (cycle > bench.directed_cycles && $urandom_range(399) == 0) bench.new_segment();
 
       // the words of reference cycle cycle-3 use the setup committed at or before that cycle
       while (pending_cycle.size() > 0 && pending_cycle[0] + STAGE_ALIGNED <= cycle) begin
