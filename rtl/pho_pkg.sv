@@ -301,6 +301,20 @@ package pho_pkg;
     logic [STREAM_WINDOW_BYTES-1:0][BYTE_W-1:0] data;
   } pho_group_stream_t;
 
+  // longer de-striped word seen by the group matchers, in the layout of pho_group_stream_t, whose
+  // history it extends so that a chained head can reach eight bytes behind its tail's window
+  localparam int unsigned PAIR_HISTORY_BYTES = PAIR_PATTERN_W / BYTE_W - 1;
+  localparam int unsigned PAIR_WINDOW_BYTES = PAIR_HISTORY_BYTES + STREAM_BYTES;
+
+  typedef struct packed {
+    logic                                     word_valid;
+    logic [GROUP_IDX_W-1:0]                   group;
+    logic [LANE_COUNT_W-1:0]                  lane_count;
+    logic [OFFSET_W-1:0]                      byte_phase;
+    logic [PAIR_WINDOW_BYTES-1:0]             byte_valid;
+    logic [PAIR_WINDOW_BYTES-1:0][BYTE_W-1:0] data;
+  } pho_group_pair_stream_t;
+
   // group matcher result of one reference cycle, before suppression
   typedef struct packed {
     logic [GROUP_IDX_W-1:0] group;
