@@ -3,15 +3,15 @@ module pho_destripe
 #(
     parameter int unsigned NUM_LANES = MAX_LANES
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // only the lane range of each group is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pho_group_cfg_t    [NUM_GROUPS-1:0] regs_destripe_lane_cfg,
-    input  pho_aligned_word_t [ NUM_LANES-1:0] deskew_destripe_word_s3,
-    input  pho_group_align_t  [NUM_GROUPS-1:0] deskew_destripe_align_s3,
+    input  pho_group_cfg_t         [NUM_GROUPS-1:0] regs_destripe_lane_cfg,
+    input  pho_aligned_word_t      [ NUM_LANES-1:0] deskew_destripe_word_s3,
+    input  pho_group_align_t       [NUM_GROUPS-1:0] deskew_destripe_align_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    output pho_group_stream_t [NUM_GROUPS-1:0] destripe_match_stream_s4
+    output pho_group_pair_stream_t [NUM_GROUPS-1:0] destripe_match_stream_s4
 );
 
   localparam int unsigned BIT_IDX_W = $clog2(BYTE_W);
@@ -21,19 +21,19 @@ module pho_destripe
   typedef logic [NUM_LANES-1:0][WORD_W-1:0] lane_words_t;
   typedef logic [NUM_LANES-1:0][EXTENDED_W-1:0] lane_extended_t;
   typedef logic [STREAM_BYTES-1:0][BYTE_W-1:0] stream_bytes_t;
-  typedef logic [STREAM_HISTORY_BYTES-1:0][BYTE_W-1:0] history_bytes_t;
+  typedef logic [PAIR_HISTORY_BYTES-1:0][BYTE_W-1:0] history_bytes_t;
 
   // lane range, decoded to one-hot selects
-  logic           [NUM_GROUPS-1:0][          NUM_LANES-1:0]             first_select;
-  logic           [NUM_GROUPS-1:0][          NUM_LANES-1:0]             count_select;
-  logic           [NUM_GROUPS-1:0][       LANE_COUNT_W-1:0]             lane_count;
+  logic           [NUM_GROUPS-1:0][        NUM_LANES-1:0]             first_select;
+  logic           [NUM_GROUPS-1:0][        NUM_LANES-1:0]             count_select;
+  logic           [NUM_GROUPS-1:0][     LANE_COUNT_W-1:0]             lane_count;
 
-  logic           [ NUM_LANES-1:0][            CARRY_W-1:0]             carry;
-  lane_extended_t                                                       extended_s3;
-  logic           [NUM_GROUPS-1:0]                                      word_valid_s4;
-  logic           [NUM_GROUPS-1:0][           OFFSET_W-1:0]             byte_phase_s4;
-  logic           [NUM_GROUPS-1:0][STREAM_WINDOW_BYTES-1:0]             byte_valid_s4;
-  logic           [NUM_GROUPS-1:0][STREAM_WINDOW_BYTES-1:0][BYTE_W-1:0] data_s4;
+  logic           [ NUM_LANES-1:0][          CARRY_W-1:0]             carry;
+  lane_extended_t                                                     extended_s3;
+  logic           [NUM_GROUPS-1:0]                                    word_valid_s4;
+  logic           [NUM_GROUPS-1:0][         OFFSET_W-1:0]             byte_phase_s4;
+  logic           [NUM_GROUPS-1:0][PAIR_WINDOW_BYTES-1:0]             byte_valid_s4;
+  logic           [NUM_GROUPS-1:0][PAIR_WINDOW_BYTES-1:0][BYTE_W-1:0] data_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,16 +68,16 @@ module pho_destripe
   end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    lane_extended_t                            slot_s3;
-    lane_words_t                               framed_s3;
-    logic           [              BYTE_W-1:0] shift_s3;
-    stream_bytes_t                             bytes_s3;
-    logic           [        STREAM_BYTES-1:0] byte_valid_s3;
-    logic                                      lead_invalid_s3;
-    history_bytes_t                            history_s3;
-    logic           [STREAM_HISTORY_BYTES-1:0] history_valid_s3;
-    logic           [        STREAM_BYTES-1:0] in_word;
-    logic           [        STREAM_BYTES-1:0] lead;
+    lane_extended_t                          slot_s3;
+    lane_words_t                             framed_s3;
+    logic           [            BYTE_W-1:0] shift_s3;
+    stream_bytes_t                           bytes_s3;
+    logic           [      STREAM_BYTES-1:0] byte_valid_s3;
+    logic                                    lead_invalid_s3;
+    history_bytes_t                          history_s3;
+    logic           [PAIR_HISTORY_BYTES-1:0] history_valid_s3;
+    logic           [      STREAM_BYTES-1:0] in_word;
+    logic           [      STREAM_BYTES-1:0] lead;
 
     // lane rotation by first_lane, a static select
     always_comb begin
@@ -133,9 +133,9 @@ module pho_destripe
         (deskew_destripe_align_s3[g].byte_phase[BIT_IDX_W-1:0] != '0);
     assign byte_valid_s3 = in_word & ~({STREAM_BYTES{lead_invalid_s3}} & lead);
 
-    // history, the last bytes of the previous word
+    // history, the last bytes of the previous window
     always_comb begin
-      for (int k = 0; k < STREAM_HISTORY_BYTES; k++) begin
+      for (int k = 0; k < PAIR_HISTORY_BYTES; k++) begin
         history_s3[k]       = '0;
         history_valid_s3[k] = 1'b0;
         for (int n = 1; n <= NUM_LANES; n++) begin
@@ -154,7 +154,7 @@ module pho_destripe
         if (deskew_destripe_align_s3[g].word_valid) begin
           byte_valid_s4[g] <= {
             byte_valid_s3,
-            history_valid_s3 & {STREAM_HISTORY_BYTES{!deskew_destripe_align_s3[g].first_word}}
+            history_valid_s3 & {PAIR_HISTORY_BYTES{!deskew_destripe_align_s3[g].first_word}}
           };
         end
       end

@@ -1,16 +1,29 @@
 module pho_group_match
   import pho_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  pho_group_match_cfg_t                  regs_match_cfg,
-    input  logic                                  group_match_decode_s2,
-    input  logic                                  group_match_load_s3,
-    // the phase bits above the byte are not needed here
+#(
+    parameter bit TAIL = 1'b0
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    // the chain bit of an even matcher is reserved, and a tail ignores the pair's group
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pho_group_stream_t    [NUM_GROUPS-1:0] destripe_match_stream_s4,
+    input  pho_group_match_cfg_t                      regs_match_cfg,
+    input  logic                                      regs_match_chain,
+    input  logic                   [ GROUP_IDX_W-1:0] regs_match_pair_group,
     /* verilator lint_on UNUSEDSIGNAL */
-    output pho_group_hit_t                        match_merge_hit_s6
+    input  logic                                      group_match_decode_s2,
+    input  logic                                      group_match_load_s3,
+    // the phase bits above the byte are not needed here, nor the head's compare by a head
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pho_group_pair_stream_t [  NUM_GROUPS-1:0] destripe_match_stream_s4,
+    input  logic                   [STREAM_BYTES-1:0] head_match_differ_s5,
+    input  logic                   [STREAM_BYTES-1:0] head_match_complete_s5,
+    input  logic                                      head_match_live_s4,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   [STREAM_BYTES-1:0] match_tail_differ_s5,
+    output logic                   [STREAM_BYTES-1:0] match_tail_complete_s5,
+    output logic                                      match_tail_live_s4,
+    output pho_group_hit_t                            match_merge_hit_s6
 );
 
   localparam int unsigned SPAN_BYTES = PATTERN_W / BYTE_W;
@@ -19,6 +32,8 @@ module pho_group_match
   localparam int unsigned PART_BYTES = BYTE_W;
   localparam int unsigned PARTS = STREAM_BYTES / PART_BYTES;
   localparam int unsigned PART_COUNT_W = $clog2(PART_BYTES) + 1;
+  localparam int unsigned REACH_BYTES = PAIR_HISTORY_BYTES - STREAM_HISTORY_BYTES;
+  localparam int unsigned POSITIONS = REACH_BYTES + STREAM_BYTES;
 
   // pattern and mask sit at the top of the 64-bit field, so bit 63 meets the end of byte j
   typedef struct packed {
@@ -35,12 +50,14 @@ module pho_group_match
   } decoded_cfg_t;
 
   function automatic decoded_cfg_t decode(logic [PATTERN_W-1:0] mask,
-                                          logic [PATTERN_LEN_W-1:0] length);
+                                          logic [PATTERN_LEN_W-1:0] length, logic whole);
     decoded_cfg_t                     result;
     logic         [PATTERN_LEN_W-1:0] rounded;
     logic         [    PATTERN_W-1:0] in_length;
-    // clamp to 8 to 64 bits, then whole bytes
-    if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
+    // clamp to 8 to 64 bits, then whole bytes; a chained tail is always 64 bits
+    if (whole) begin
+      rounded = PATTERN_LEN_W'(PATTERN_W);
+    end else if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) begin
       rounded = PATTERN_LEN_W'(PATTERN_MIN_LEN);
     end else if (length > PATTERN_LEN_W'(PATTERN_W)) begin
       rounded = PATTERN_LEN_W'(PATTERN_W);
@@ -87,41 +104,60 @@ module pho_group_match
     return sum[0];
   endfunction
 
-  decoded_cfg_t                                           decoded_cfg;
-  active_cfg_t                                            active_cfg;
-  logic                                                   active_live;
-  logic              [ GROUP_IDX_W-1:0]                   active_group;
+  decoded_cfg_t                                                decoded_cfg;
+  active_cfg_t                                                 active_cfg;
+  logic                                                        active_live;
+  logic                                                        active_chain;
+  logic                   [  NUM_GROUPS-1:0]                   active_select;
 
-  pho_group_stream_t                                      window_s4;
-  logic              [STREAM_BYTES-1:0]                   byte_hit_s4;
-  logic              [STREAM_BYTES-1:0]                   byte_hit_s5;
-  logic                                                   word_valid_s5;
-  logic              [   BIT_IDX_W-1:0]                   first_end_s5;
-  logic              [LANE_COUNT_W-1:0]                   lane_count_s5;
-  logic              [ GROUP_IDX_W-1:0]                   group_s5;
-  logic              [  LANE_BYTES-1:0]                   lane_byte_hit_s5;
-  logic              [      WORD_W-1:0]                   hit_s5;
-  logic              [       PARTS-1:0][PART_COUNT_W-1:0] part_count_s5;
-  logic              [ BYTE_HITS_W-1:0]                   byte_hits_s5;
-  logic                                                   word_valid_s6;
+  pho_group_pair_stream_t                                      stream_s4;
+  logic                   [   POSITIONS-1:0]                   position_differ_s4;
+  logic                   [   POSITIONS-1:0]                   position_complete_s4;
+  logic                   [STREAM_BYTES-1:0]                   differ_s4;
+  logic                   [STREAM_BYTES-1:0]                   complete_s4;
+  logic                   [STREAM_BYTES-1:0]                   differ_s5;
+  logic                   [STREAM_BYTES-1:0]                   complete_s5;
+  logic                                                        enable_s5;
+  logic                                                        not_equal_s5;
+  logic                   [STREAM_BYTES-1:0]                   byte_hit_s5;
+  logic                                                        word_valid_s5;
+  logic                   [   BIT_IDX_W-1:0]                   first_end_s5;
+  logic                   [LANE_COUNT_W-1:0]                   lane_count_s5;
+  logic                   [ GROUP_IDX_W-1:0]                   group_s5;
+  logic                   [  LANE_BYTES-1:0]                   lane_byte_hit_s5;
+  logic                   [      WORD_W-1:0]                   hit_s5;
+  logic                   [       PARTS-1:0][PART_COUNT_W-1:0] part_count_s5;
+  logic                   [ BYTE_HITS_W-1:0]                   byte_hits_s5;
+  logic                                                        word_valid_s6;
 
   // length and empty-mask decode, one cycle ahead of the load, which alone reads it
   always_ff @(posedge clk) begin
     if (group_match_decode_s2) begin
-      decoded_cfg <= decode(regs_match_cfg.match.mask, regs_match_cfg.match.length);
+      decoded_cfg <=
+          decode(regs_match_cfg.match.mask, regs_match_cfg.match.length, TAIL && regs_match_chain);
     end
   end
 
   // active setup
-  // the group and live keep a reset, because the group selects the stream valid and no hit is
-  // formed while live is low
+  // the group select, live and chain keep a reset, because the select picks the stream valid and
+  // no hit is formed while live is low. Both matchers of a pair load the tail's chain bit at the
+  // same commit, and a chained head takes the tail's group. The group is kept one-hot to take
+  // its decode off the compare path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_live  <= 1'b0;
-      active_group <= '0;
+      active_live   <= 1'b0;
+      active_chain  <= 1'b0;
+      active_select <= NUM_GROUPS'(1);
     end else if (group_match_load_s3) begin
       active_live  <= decoded_cfg.live;
-      active_group <= regs_match_cfg.group;
+      active_chain <= regs_match_chain;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (!TAIL && regs_match_chain) begin
+          active_select[g] <= regs_match_pair_group == GROUP_IDX_W'(g);
+        end else begin
+          active_select[g] <= regs_match_cfg.group == GROUP_IDX_W'(g);
+        end
+      end
     end
   end
 
@@ -134,38 +170,98 @@ module pho_group_match
     end
   end
 
-  // compare at every byte of the word
-  assign window_s4 = destripe_match_stream_s4[active_group];
-
+  // compare at every byte of the word and at the eight bytes before it
   always_comb begin
-    for (int j = 0; j < STREAM_BYTES; j++) begin
-      logic [PATTERN_W-1:0] window;
-      logic                 differ;
-      logic                 complete;
-      window = window_s4.data[j+:SPAN_BYTES];
-      differ = |((window ^ active_cfg.pattern) & active_cfg.mask);
-      complete = &(window_s4.byte_valid[j+:SPAN_BYTES] | ~active_cfg.span);
-      byte_hit_s4[j] = window_s4.word_valid && active_live && complete &&
-          (differ == active_cfg.not_equal);
+    stream_s4 = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      stream_s4 |= destripe_match_stream_s4[g] &
+          {$bits(pho_group_pair_stream_t) {active_select[g]}};
     end
   end
 
+  always_comb begin
+    for (int q = 0; q < POSITIONS; q++) begin
+      logic [PATTERN_W-1:0] window;
+      window                  = stream_s4.data[q+:SPAN_BYTES];
+      position_differ_s4[q]   = |((window ^ active_cfg.pattern) & active_cfg.mask);
+      position_complete_s4[q] = &(stream_s4.byte_valid[q+:SPAN_BYTES] | ~active_cfg.span);
+    end
+  end
+
+  // a chained head takes the windows ending eight bytes earlier. The select is applied to the
+  // compare results, not to the stream bytes, to keep its fan-out off the compare path.
+  always_comb begin
+    if (!TAIL && active_chain) begin
+      differ_s4   = position_differ_s4[0+:STREAM_BYTES];
+      complete_s4 = position_complete_s4[0+:STREAM_BYTES];
+    end else begin
+      differ_s4   = position_differ_s4[REACH_BYTES+:STREAM_BYTES];
+      complete_s4 = position_complete_s4[REACH_BYTES+:STREAM_BYTES];
+    end
+  end
+
+  // the compare results are registered before the halves of a pair meet, to keep the group
+  // select and the pair on separate stages. The word valid and the empty-mask rule are folded
+  // into one enable, which is applied after the count to keep its fan-out off the adders.
+  assign match_tail_live_s4 = active_live;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      byte_hit_s5   <= '0;
       word_valid_s5 <= 1'b0;
+      enable_s5     <= 1'b0;
+      not_equal_s5  <= 1'b0;
     end else begin
-      byte_hit_s5   <= byte_hit_s4;
-      word_valid_s5 <= window_s4.word_valid;
+      word_valid_s5 <= stream_s4.word_valid;
+      if (TAIL) begin
+        enable_s5 <= stream_s4.word_valid && (active_live || (active_chain && head_match_live_s4));
+      end else begin
+        enable_s5 <= stream_s4.word_valid && active_live && !active_chain;
+      end
+      not_equal_s5 <= active_cfg.not_equal;
     end
   end
 
   // the hit register below loads only after a valid word has set these
   always_ff @(posedge clk) begin
-    if (window_s4.word_valid) begin
-      first_end_s5  <= window_s4.byte_phase[BIT_IDX_W-1:0] + BIT_IDX_W'(BYTE_W - 1);
-      lane_count_s5 <= window_s4.lane_count;
-      group_s5      <= window_s4.group;
+    if (stream_s4.word_valid) begin
+      differ_s5     <= differ_s4;
+      complete_s5   <= complete_s4;
+      first_end_s5  <= stream_s4.byte_phase[BIT_IDX_W-1:0] + BIT_IDX_W'(BYTE_W - 1);
+      lane_count_s5 <= stream_s4.lane_count;
+      group_s5      <= stream_s4.group;
+    end
+  end
+
+  assign match_tail_differ_s5   = differ_s5;
+  assign match_tail_complete_s5 = complete_s5;
+
+  // a chained tail hits for the pair and a chained head stays quiet
+  if (TAIL) begin : g_tail
+    logic [STREAM_BYTES-1:0] pair_differ_s5;
+    logic [STREAM_BYTES-1:0] pair_complete_s5;
+    logic                    chain_s5;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chain_s5 <= 1'b0;
+      end else begin
+        chain_s5 <= active_chain;
+      end
+    end
+
+    assign pair_differ_s5   = differ_s5 | ({STREAM_BYTES{chain_s5}} & head_match_differ_s5);
+    assign pair_complete_s5 = complete_s5 & (head_match_complete_s5 | {STREAM_BYTES{!chain_s5}});
+
+    always_comb begin
+      for (int j = 0; j < STREAM_BYTES; j++) begin
+        byte_hit_s5[j] = pair_complete_s5[j] && (pair_differ_s5[j] == not_equal_s5);
+      end
+    end
+  end else begin : g_head
+    always_comb begin
+      for (int j = 0; j < STREAM_BYTES; j++) begin
+        byte_hit_s5[j] = complete_s5[j] && (differ_s5[j] == not_equal_s5);
+      end
     end
   end
 
@@ -207,8 +303,8 @@ module pho_group_match
     if (!rst_n) begin
       match_merge_hit_s6 <= '0;
     end else if (word_valid_s5 || word_valid_s6) begin
-      match_merge_hit_s6.hit       <= hit_s5;
-      match_merge_hit_s6.byte_hits <= byte_hits_s5;
+      match_merge_hit_s6.hit       <= {WORD_W{enable_s5}} & hit_s5;
+      match_merge_hit_s6.byte_hits <= {BYTE_HITS_W{enable_s5}} & byte_hits_s5;
       match_merge_hit_s6.group     <= group_s5;
     end
   end

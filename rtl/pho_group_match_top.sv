@@ -15,11 +15,26 @@ module pho_group_match_top
     output pho_group_hit_t       [NUM_GROUP_MATCHERS-1:0] group_merge_hit_s6
 );
 
-  logic                                commit_s1;
-  logic                                commit_s2;
-  logic                                commit_s3;
-  logic              [GROUP_IDX_W-1:0] dict_group;
-  pho_group_stream_t [ NUM_GROUPS-1:0] destripe_match_stream_s4;
+  localparam int unsigned NUM_PAIRS = NUM_GROUP_MATCHERS / 2;
+  localparam int unsigned DICT_SKIP_BYTES = PAIR_HISTORY_BYTES - STREAM_HISTORY_BYTES;
+
+  // the dictionary keeps its released view of seven history bytes
+  function automatic pho_group_stream_t dict_view(pho_group_pair_stream_t stream);
+    pho_group_stream_t view;
+    view.word_valid = stream.word_valid;
+    view.group      = stream.group;
+    view.lane_count = stream.lane_count;
+    view.byte_phase = stream.byte_phase;
+    view.byte_valid = stream.byte_valid[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
+    view.data       = stream.data[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
+    return view;
+  endfunction
+
+  logic                                     commit_s1;
+  logic                                     commit_s2;
+  logic                                     commit_s3;
+  logic                   [GROUP_IDX_W-1:0] dict_group;
+  pho_group_pair_stream_t [ NUM_GROUPS-1:0] destripe_match_stream_s4;
 
   // commit token, decodes the setup at stage 2 and loads it at stage 3 for the word of the commit
   // cycle at stage 4
@@ -54,18 +69,56 @@ module pho_group_match_top
       .destripe_match_stream_s4(destripe_match_stream_s4)
   );
 
-  assign group_dict_stream_s4 = destripe_match_stream_s4[dict_group];
+  assign group_dict_stream_s4 = dict_view(destripe_match_stream_s4[dict_group]);
 
-  for (genvar m = 0; m < NUM_GROUP_MATCHERS; m++) begin : g_matcher
-    pho_group_match u_group_match (
+  // matcher pairs, the even one the head and the odd one the tail
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+    logic [STREAM_BYTES-1:0] head_tail_differ_s5;
+    logic [STREAM_BYTES-1:0] head_tail_complete_s5;
+    logic                    head_tail_live_s4;
+
+    pho_group_match #(
+        .TAIL(1'b0)
+    ) u_head (
         .clk                     (clk),
         .rst_n                   (rst_n),
-        .regs_match_cfg          (regs_group_cfg[m]),
+        .regs_match_cfg          (regs_group_cfg[2*p]),
+        .regs_match_chain        (regs_group_cfg[2*p+1].match.chain),
+        .regs_match_pair_group   (regs_group_cfg[2*p+1].group),
         .group_match_decode_s2   (commit_s2),
         .group_match_load_s3     (commit_s3),
         .destripe_match_stream_s4(destripe_match_stream_s4),
-        .match_merge_hit_s6      (group_merge_hit_s6[m])
+        .head_match_differ_s5    ('0),
+        .head_match_complete_s5  ('0),
+        .head_match_live_s4      (1'b0),
+        .match_tail_differ_s5    (head_tail_differ_s5),
+        .match_tail_complete_s5  (head_tail_complete_s5),
+        .match_tail_live_s4      (head_tail_live_s4),
+        .match_merge_hit_s6      (group_merge_hit_s6[2*p])
     );
+
+    // the tail's own compare goes nowhere else
+    /* verilator lint_off PINCONNECTEMPTY */
+    pho_group_match #(
+        .TAIL(1'b1)
+    ) u_tail (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .regs_match_cfg          (regs_group_cfg[2*p+1]),
+        .regs_match_chain        (regs_group_cfg[2*p+1].match.chain),
+        .regs_match_pair_group   (regs_group_cfg[2*p+1].group),
+        .group_match_decode_s2   (commit_s2),
+        .group_match_load_s3     (commit_s3),
+        .destripe_match_stream_s4(destripe_match_stream_s4),
+        .head_match_differ_s5    (head_tail_differ_s5),
+        .head_match_complete_s5  (head_tail_complete_s5),
+        .head_match_live_s4      (head_tail_live_s4),
+        .match_tail_differ_s5    (),
+        .match_tail_complete_s5  (),
+        .match_tail_live_s4      (),
+        .match_merge_hit_s6      (group_merge_hit_s6[2*p+1])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
 endmodule
