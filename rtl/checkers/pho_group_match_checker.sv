@@ -1,20 +1,20 @@
 module pho_group_match_checker
   import pho_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_group_cfg,
-    input logic                 [       GROUP_IDX_W-1:0] regs_group_dict_group,
-    input logic                                          regs_group_commit_s0,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input pho_group_match_cfg_t   [NUM_GROUP_MATCHERS-1:0] regs_group_cfg,
+    input logic                   [       GROUP_IDX_W-1:0] regs_group_dict_group,
+    input logic                                            regs_group_commit_s0,
     // only the word flags are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input pho_group_align_t     [        NUM_GROUPS-1:0] deskew_group_align_s3,
-    input pho_group_stream_t    [        NUM_GROUPS-1:0] destripe_match_stream_s4,
-    input pho_group_stream_t                             group_dict_stream_s4,
+    input pho_group_align_t       [        NUM_GROUPS-1:0] deskew_group_align_s3,
+    input pho_group_pair_stream_t [        NUM_GROUPS-1:0] destripe_match_stream_s4,
+    input pho_group_stream_t                               group_dict_stream_s4,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pho_group_hit_t       [NUM_GROUP_MATCHERS-1:0] group_merge_hit_s6,
-    input logic                                          group_match_load_s3,
-    input logic                 [       GROUP_IDX_W-1:0] group_dict_group
+    input pho_group_hit_t         [NUM_GROUP_MATCHERS-1:0] group_merge_hit_s6,
+    input logic                                            group_match_load_s3,
+    input logic                   [       GROUP_IDX_W-1:0] group_dict_group
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -22,6 +22,8 @@ module pho_group_match_checker
 
   localparam int unsigned LOAD_STAGE = STAGE_GROUP_STREAM - 1;
   localparam int unsigned BIT_IDX_W = $clog2(BYTE_W);
+  localparam int unsigned NUM_PAIRS = NUM_GROUP_MATCHERS / 2;
+  localparam int unsigned DICT_SKIP_BYTES = PAIR_HISTORY_BYTES - STREAM_HISTORY_BYTES;
 
   logic [          LOAD_STAGE:1]                   commit_delay;
   logic [        NUM_GROUPS-1:0]                   word_valid_s5;
@@ -31,11 +33,19 @@ module pho_group_match_checker
   logic [NUM_GROUP_MATCHERS-1:0]                   mask_empty_s4;
   logic [NUM_GROUP_MATCHERS-1:0]                   mask_empty_s5;
   logic [NUM_GROUP_MATCHERS-1:0]                   mask_empty_s6;
+  logic [         NUM_PAIRS-1:0]                   chain_s4;
+  logic [         NUM_PAIRS-1:0]                   chain_s5;
+  logic [         NUM_PAIRS-1:0]                   chain_s6;
+  logic [         NUM_PAIRS-1:0][ GROUP_IDX_W-1:0] tail_group_s4;
+  logic [         NUM_PAIRS-1:0]                   fresh_s5;
+  logic [         NUM_PAIRS-1:0]                   fresh_s6;
+  logic [         NUM_PAIRS-1:0][ BYTE_HITS_W-1:0] fresh_limit_s5;
+  logic [         NUM_PAIRS-1:0][ BYTE_HITS_W-1:0] fresh_limit_s6;
 
   function automatic logic no_compared_bit(logic [PATTERN_W-1:0] mask,
-                                           logic [PATTERN_LEN_W-1:0] length);
+                                           logic [PATTERN_LEN_W-1:0] length, logic whole);
     int unsigned effective;
-    effective = int'(length);
+    effective = whole ? PATTERN_W : int'(length);
     if (effective < PATTERN_MIN_LEN) effective = PATTERN_MIN_LEN;
     if (effective > PATTERN_W) effective = PATTERN_W;
     effective = effective - effective % BYTE_W;
@@ -83,22 +93,74 @@ module pho_group_match_checker
     end
   end
 
-  // matchers without a compared bit, as loaded; all of them after reset
+  // matchers without a compared bit, as loaded, a chained tail with its head and a chained head
+  // always; all of them after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_empty_s4 <= '1;
       mask_empty_s5 <= '1;
       mask_empty_s6 <= '1;
+      chain_s4      <= '0;
+      chain_s5      <= '0;
+      chain_s6      <= '0;
     end else begin
       if (group_match_load_s3) begin
-        for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
-          mask_empty_s4[m] <=
-              no_compared_bit(regs_group_cfg[m].match.mask, regs_group_cfg[m].match.length);
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          chain_s4[p]      <= regs_group_cfg[2*p+1].match.chain;
+          tail_group_s4[p] <= regs_group_cfg[2*p+1].group;
+          if (regs_group_cfg[2*p+1].match.chain) begin
+            mask_empty_s4[2*p] <= 1'b1;
+            mask_empty_s4[2*p+1] <= no_compared_bit(
+                regs_group_cfg[2*p+1].match.mask, regs_group_cfg[2*p+1].match.length, 1'b1
+            ) && no_compared_bit(
+                regs_group_cfg[2*p].match.mask, regs_group_cfg[2*p].match.length, 1'b0
+            );
+          end else begin
+            mask_empty_s4[2*p] <= no_compared_bit(
+                regs_group_cfg[2*p].match.mask, regs_group_cfg[2*p].match.length, 1'b0
+            );
+            mask_empty_s4[2*p+1] <= no_compared_bit(
+                regs_group_cfg[2*p+1].match.mask, regs_group_cfg[2*p+1].match.length, 1'b0
+            );
+          end
         end
       end
       mask_empty_s5 <= mask_empty_s4;
       mask_empty_s6 <= mask_empty_s5;
+      chain_s5      <= chain_s4;
+      chain_s6      <= chain_s5;
     end
+  end
+
+  // a pair window is nine bytes or more, so a chained tail gives no hit at the first eight
+  // bytes of a word without history
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_s5       <= '0;
+      fresh_s6       <= '0;
+      fresh_limit_s5 <= '0;
+      fresh_limit_s6 <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        int bytes;
+        bytes = LANE_BYTES * int'(destripe_match_stream_s4[tail_group_s4[p]].lane_count);
+        fresh_s5[p] <= chain_s4[p] && destripe_match_stream_s4[tail_group_s4[p]].word_valid &&
+            destripe_match_stream_s4[tail_group_s4[p]].byte_valid[PAIR_HISTORY_BYTES-1:0] == '0;
+        fresh_limit_s5[p] <= BYTE_HITS_W'(bytes > BYTE_W ? bytes - BYTE_W : 0);
+      end
+      fresh_s6       <= fresh_s5;
+      fresh_limit_s6 <= fresh_limit_s5;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+    a_chained_head_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_s6[p] |-> group_merge_hit_s6[2*p].hit == '0 && group_merge_hit_s6[2*p].byte_hits == '0);
+
+    a_fresh_pair_reach :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fresh_s6[p] |-> group_merge_hit_s6[2*p+1].byte_hits <= fresh_limit_s6[p]);
   end
 
   for (genvar m = 0; m < NUM_GROUP_MATCHERS; m++) begin : g_matcher
@@ -148,25 +210,34 @@ module pho_group_match_checker
     a_no_history_after_first :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         deskew_group_align_s3[g].word_valid && deskew_group_align_s3[g].first_word
-    ) |-> destripe_match_stream_s4[g].byte_valid[STREAM_HISTORY_BYTES-1:0] == '0);
+    ) |-> destripe_match_stream_s4[g].byte_valid[PAIR_HISTORY_BYTES-1:0] == '0);
 
     // on the first word only the lead bytes of a phase off the word boundary are invalid
     a_first_word_bytes :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         deskew_group_align_s3[g].word_valid && deskew_group_align_s3[g].first_word
     ) && destripe_match_stream_s4[g].byte_phase[BIT_IDX_W-1:0] == '0 |-> destripe_match_stream_s4[
-        g].byte_valid[STREAM_HISTORY_BYTES] == (destripe_match_stream_s4[g].lane_count != '0));
+        g].byte_valid[PAIR_HISTORY_BYTES] == (destripe_match_stream_s4[g].lane_count != '0));
 
     a_bytes_within_word :
     assert property (@(posedge clk) disable iff (!rst_n)
         destripe_match_stream_s4[g].word_valid |->
         (destripe_match_stream_s4[g].byte_valid >>
-        (STREAM_HISTORY_BYTES + LANE_BYTES * int'(destripe_match_stream_s4[g].lane_count))) == '0);
+        (PAIR_HISTORY_BYTES + LANE_BYTES * int'(destripe_match_stream_s4[g].lane_count))) == '0);
   end
 
   a_dict_stream_group :
   assert property (@(posedge clk) disable iff (!rst_n)
       group_dict_stream_s4.group == group_dict_group);
+
+  // the dictionary sees the newest seven history bytes of the matchers' stream, unknown data
+  // bytes before the first word included
+  a_dict_stream_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_dict_stream_s4.byte_valid ===
+      destripe_match_stream_s4[group_dict_group].byte_valid[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES] &&
+      group_dict_stream_s4.data ===
+      destripe_match_stream_s4[group_dict_group].data[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES]);
 
 endmodule
 
