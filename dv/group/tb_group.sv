@@ -8,8 +8,11 @@ module tb_group #(
   localparam int unsigned STREAM_DEPTH = STAGE_GROUP_STREAM - STAGE_ALIGNED;
   localparam int unsigned SHADOW_HOLD_CYCLES = 24;
   localparam int unsigned RING = 8;
-  localparam int unsigned HISTORY = STREAM_HISTORY_BYTES;
-  localparam int unsigned WINDOW = STREAM_WINDOW_BYTES;
+  localparam int unsigned HISTORY = 2 * PATTERN_W / BYTE_W - 1;
+  localparam int unsigned WINDOW = HISTORY + STREAM_BYTES;
+  localparam int unsigned DICT_HISTORY = PATTERN_W / BYTE_W - 1;
+  localparam int unsigned DICT_WINDOW = DICT_HISTORY + STREAM_BYTES;
+  localparam int unsigned SPANS = PATTERN_W / BYTE_W;
   localparam int unsigned NUM_SIZES = 6;
   localparam int unsigned LOCK_CYCLES = 17;
 
@@ -65,6 +68,26 @@ module tb_group #(
     longint unsigned                   dict_words;
     int unsigned                       errors;
 
+    // chained pairs
+    int unsigned                       chain_percent;
+    longint unsigned                   pair_hits;
+    longint unsigned                   pair_misses;
+    longint unsigned                   pair_at_byte       [STREAM_BYTES];
+    longint unsigned                   pair_at_phase      [    BYTE_W];
+    longint unsigned                   pair_of_size       [ NUM_LANES];
+    longint unsigned                   pair_of_span       [     SPANS];
+    longint unsigned                   pair_short_field;
+    longint unsigned                   pair_long_field;
+    longint unsigned                   pair_odd_field;
+    longint unsigned                   pair_equal_hits;
+    longint unsigned                   pair_not_equal_hits;
+    longint unsigned                   pair_empty_windows;
+    longint unsigned                   pair_half_empty_hits;
+    longint unsigned                   pair_blocked;
+    longint unsigned                   pair_head_decides;
+    longint unsigned                   pair_deep_reach;
+    longint unsigned                   quiet_head_words;
+
     function new();
       cfg        = '0;
       dict_group = '0;
@@ -106,6 +129,24 @@ module tb_group #(
       first_words        = 0;
       dict_words         = 0;
       errors             = 0;
+      chain_percent      = 0;
+      pair_hits          = 0;
+      pair_misses        = 0;
+      for (int j = 0; j < STREAM_BYTES; j++) pair_at_byte[j] = 0;
+      for (int p = 0; p < BYTE_W; p++) pair_at_phase[p] = 0;
+      for (int n = 0; n < NUM_LANES; n++) pair_of_size[n] = 0;
+      for (int b = 0; b < SPANS; b++) pair_of_span[b] = 0;
+      pair_short_field     = 0;
+      pair_long_field      = 0;
+      pair_odd_field       = 0;
+      pair_equal_hits      = 0;
+      pair_not_equal_hits  = 0;
+      pair_empty_windows   = 0;
+      pair_half_empty_hits = 0;
+      pair_blocked         = 0;
+      pair_head_decides    = 0;
+      pair_deep_reach      = 0;
+      quiet_head_words     = 0;
     endfunction
 
     static function int unsigned size_of(int unsigned index);
@@ -255,6 +296,92 @@ module tb_group #(
       return data;
     endfunction
 
+    // a chained pair at every byte of a word, on the bits of the window array in time order: the
+    // pair window is the 64 + Lh bits ending with the last bit of the byte, head bits first
+    function void model_pair(int m, int g, byte_t bytes[WINDOW], bit valid[WINDOW],
+                             ref hits_t hits);
+      pho_match_cfg_t head;
+      pho_match_cfg_t tail;
+      int unsigned    n;
+      int unsigned    head_bits;
+      int unsigned    total;
+      int unsigned    end_first;
+      int unsigned    field;
+      head      = cfg[m-1].match;
+      tail      = cfg[m].match;
+      n         = lane_count[g];
+      head_bits = BYTE_W * span_bytes(head.length);
+      total     = head_bits + PATTERN_W;
+      end_first = (phase[g] + BYTE_W - 1) % BYTE_W;
+      field     = int'(head.length);
+      for (int unsigned j = 0; j < LANE_BYTES * n; j++) begin
+        int          last;
+        int          start;
+        bit          complete;
+        bit          compared;
+        bit          head_compared;
+        bit          tail_compared;
+        bit          head_differ;
+        bit          tail_differ;
+        bit          hit;
+        int unsigned offset;
+        last          = BYTE_W * int'(HISTORY + j) + BYTE_W - 1;
+        start         = last - int'(total) + 1;
+        complete      = 1'b1;
+        head_compared = 1'b0;
+        tail_compared = 1'b0;
+        head_differ   = 1'b0;
+        tail_differ   = 1'b0;
+        for (int t = start; t <= last; t++) begin
+          int unsigned k;
+          bit          in_head;
+          bit          care;
+          bit          want;
+          bit          seen;
+          k       = t - start;
+          in_head = k < head_bits;
+          care    = in_head ? head.mask[k] : tail.mask[k-head_bits];
+          want    = in_head ? head.pattern[k] : tail.pattern[k-head_bits];
+          seen    = bytes[t/BYTE_W][t%BYTE_W];
+          if (!valid[t/BYTE_W]) complete = 1'b0;
+          if (care && in_head) begin
+            head_compared = 1'b1;
+            if (seen != want) head_differ = 1'b1;
+          end else if (care) begin
+            tail_compared = 1'b1;
+            if (seen != want) tail_differ = 1'b1;
+          end
+        end
+        compared = head_compared || tail_compared;
+        hit      = compared && ((head_differ || tail_differ) == tail.not_equal);
+        if (!compared) pair_empty_windows++;
+        if (hit && !complete) pair_blocked++;
+        hit = hit && complete;
+        if (complete && compared && head_differ && !tail_differ) pair_head_decides++;
+        offset = end_first + BYTE_W * (j / n);
+        if (hit) begin
+          hits[m].hit[offset] = 1'b1;
+          hits[m].byte_hits++;
+          pair_hits++;
+          pair_at_byte[j]++;
+          pair_at_phase[phase[g]%BYTE_W]++;
+          pair_of_size[n-1]++;
+          pair_of_span[head_bits/BYTE_W-1]++;
+          if (field < PATTERN_MIN_LEN) pair_short_field++;
+          if (field > PATTERN_W) pair_long_field++;
+          if (field > PATTERN_MIN_LEN && field < PATTERN_W && field % BYTE_W != 0) begin
+            pair_odd_field++;
+          end
+          if (tail.not_equal) pair_not_equal_hits++;
+          else pair_equal_hits++;
+          if (!head_compared || !tail_compared) pair_half_empty_hits++;
+          if (start < BYTE_W * int'(HISTORY - DICT_HISTORY)) pair_deep_reach++;
+        end else begin
+          pair_misses++;
+        end
+      end
+    endfunction
+
     // one group word: bytes from the lanes as the byte stream of a group defines them, then a
     // compare of every bound matcher at every byte
     function void model_word(int g, bit first, words_t words, ref hits_t hits,
@@ -274,7 +401,7 @@ module tb_group #(
         first_words++;
       end
 
-      // history, the last seven bytes before this word, none of them valid after a lock
+      // history, the last fifteen bytes before this word, none of them valid after a lock
       for (int k = 0; k < WINDOW; k++) begin
         bytes[k] = '0;
         valid[k] = 1'b0;
@@ -315,8 +442,23 @@ module tb_group #(
         int unsigned                    span;
         logic           [PATTERN_W-1:0] in_length;
         int unsigned                    count_at  [WORD_W];
-        if (cfg[m].group != GROUP_IDX_W'(g)) continue;
+        bit                             head_of_chain;
+        bit                             tail_of_chain;
+        logic           [GROUP_IDX_W-1:0] bound;
+        head_of_chain = m % 2 == 0 && cfg[m+1].match.chain;
+        tail_of_chain = m % 2 == 1 && cfg[m].match.chain;
+        bound = head_of_chain ? cfg[m+1].group : cfg[m].group;
+        if (bound != GROUP_IDX_W'(g)) continue;
         matched[m] = 1'b1;
+        hits[m].group = GROUP_IDX_W'(g);
+        if (head_of_chain) begin
+          quiet_head_words++;
+          continue;
+        end
+        if (tail_of_chain) begin
+          model_pair(m, g, bytes, valid, hits);
+          continue;
+        end
         setup = cfg[m].match;
         span = span_bytes(setup.length);
         in_length = '0;
@@ -376,10 +518,10 @@ module tb_group #(
       stream.word_valid = delivered;
       stream.lane_count = LANE_COUNT_W'(lane_count[g]);
       stream.byte_phase = OFFSET_W'(phase[g]);
-      for (int k = 0; k < WINDOW; k++) begin
-        if (k < window_bytes[g]) begin
-          stream.data[k]       = window_byte[g][k];
-          stream.byte_valid[k] = window_valid[g][k];
+      for (int k = 0; k < DICT_WINDOW; k++) begin
+        if (k + HISTORY - DICT_HISTORY < window_bytes[g]) begin
+          stream.data[k]       = window_byte[g][k+HISTORY-DICT_HISTORY];
+          stream.byte_valid[k] = window_valid[g][k+HISTORY-DICT_HISTORY];
         end
       end
       return stream;
@@ -469,6 +611,7 @@ module tb_group #(
       setup.match.length    = random_length();
       setup.match.mask      = random_mask();
       setup.match.not_equal = $urandom_range(3) == 0;
+      setup.match.chain     = chain_percent != 0 && $urandom_range(99) < chain_percent;
       setup.match.pattern   = {$urandom(), $urandom()};
       span                  = span_bytes(setup.match.length);
       if ($urandom_range(2) != 0 && window_bytes[g] >= span) begin
@@ -479,6 +622,37 @@ module tb_group #(
         end
       end
       return setup;
+    endfunction
+
+    // a pair whose chained pattern is often cut from the recent stream of the tail's group
+    function void random_pair(ref cfg_set_t set, input int unsigned p);
+      pho_group_match_cfg_t head;
+      pho_group_match_cfg_t tail;
+      int unsigned          g;
+      int unsigned          head_span;
+      head             = random_cfg();
+      tail             = random_cfg();
+      tail.match.chain = chain_percent != 0 && $urandom_range(99) < chain_percent;
+      if (tail.match.chain) begin
+        g         = tail.group;
+        head_span = span_bytes(head.match.length);
+        if ($urandom_range(9) == 0) begin
+          head.match.mask = '0;
+          tail.match.mask = '0;
+        end
+        if ($urandom_range(3) != 0 && window_bytes[g] >= head_span + SPANS) begin
+          int unsigned last;
+          last = $urandom_range(window_bytes[g] - 1, head_span + SPANS - 1);
+          for (int a = 0; a < int'(SPANS); a++) begin
+            tail.match.pattern[BYTE_W*a+:BYTE_W] = window_byte[g][last-SPANS+1+a];
+          end
+          for (int a = 0; a < int'(head_span); a++) begin
+            head.match.pattern[BYTE_W*a+:BYTE_W] = window_byte[g][last-SPANS-head_span+1+a];
+          end
+        end
+      end
+      set[2*p]   = head;
+      set[2*p+1] = tail;
     endfunction
 
     function void check(int cycle, hits_t seen, hits_t want, bit matched[NUM_GROUP_MATCHERS]);
@@ -501,7 +675,7 @@ module tb_group #(
             seen.byte_valid !== want.byte_valid) begin
           wrong = 1'b1;
         end
-        for (int k = 0; k < WINDOW; k++) begin
+        for (int k = 0; k < DICT_WINDOW; k++) begin
           if (want.byte_valid[k] && seen.data[k] !== want.data[k]) wrong = 1'b1;
         end
       end
@@ -552,6 +726,9 @@ module tb_group #(
   int unsigned                         checks;
   int unsigned                         errors;
   int unsigned                         commits;
+  int unsigned                         chain_sets;
+  int unsigned                         chain_clears;
+  cfg_set_t                            committed_cfg;
 
   function automatic void fail(string message);
     errors++;
@@ -572,12 +749,16 @@ module tb_group #(
     checks  = 0;
     errors  = 0;
     commits = 0;
+    chain_sets = 0;
+    chain_clears = 0;
+    if (!$value$plusargs("chain_percent=%d", bench.chain_percent)) bench.chain_percent = 0;
     for (int r = 0; r < RING; r++) begin
       expected_known[r] = 1'b0;
       stream_known[r]   = 1'b0;
     end
 
-    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) shadow_cfg[m] = bench.random_cfg();
+    for (int p = 0; p < NUM_GROUP_MATCHERS / 2; p++) bench.random_pair(shadow_cfg, p);
+    committed_cfg = '0;
     shadow_dict_group = '0;
     commit_s0         = 1'b0;
     lane_cfg          = '0;
@@ -613,6 +794,15 @@ module tb_group #(
       if (cycle == int'(next_commit)) begin
         commit_s0 = 1'b1;
         pending_cfg.push_back(shadow_cfg);
+        // chain set or cleared while the tail's group delivers words
+        for (int p = 0; p < NUM_GROUP_MATCHERS / 2; p++) begin
+          if (bench.running[shadow_cfg[2*p+1].group] &&
+              shadow_cfg[2*p+1].match.chain != committed_cfg[2*p+1].match.chain) begin
+            if (shadow_cfg[2*p+1].match.chain) chain_sets++;
+            else chain_clears++;
+          end
+        end
+        committed_cfg = shadow_cfg;
         pending_dict.push_back(shadow_dict_group);
         pending_cycle.push_back(cycle);
         last_commit = cycle;
@@ -622,7 +812,15 @@ module tb_group #(
         if ($urandom_range(7) == 0) begin
           shadow_dict_group = GROUP_IDX_W'($urandom());
         end else begin
-          shadow_cfg[$urandom_range(NUM_GROUP_MATCHERS-1)] = bench.random_cfg();
+          case (bench.chain_percent != 0 ? $urandom_range(7) : 0)
+            0, 1, 2: shadow_cfg[$urandom_range(NUM_GROUP_MATCHERS-1)] = bench.random_cfg();
+            3, 4, 5: bench.random_pair(shadow_cfg, $urandom_range(NUM_GROUP_MATCHERS / 2 - 1));
+            default: begin
+              int unsigned tail;
+              tail = 2 * $urandom_range(NUM_GROUP_MATCHERS / 2 - 1) + 1;
+              shadow_cfg[tail].match.chain = !shadow_cfg[tail].match.chain;
+            end
+          endcase
         end
       end
 
@@ -670,6 +868,44 @@ module tb_group #(
     if (bench.two_word_reach == 0) fail("no hit reached two words back");
     if (bench.dict_words == 0) fail("no word of the dictionary group");
     if (commits < 10) fail("too few commits");
+    if (bench.chain_percent != 0) begin
+      $display("pair hits %0d, misses %0d, equal %0d, not equal %0d, blocked %0d, empty %0d",
+               bench.pair_hits, bench.pair_misses, bench.pair_equal_hits,
+               bench.pair_not_equal_hits, bench.pair_blocked, bench.pair_empty_windows);
+      $display("pair hits with a half empty %0d, head deciding %0d, deep reach %0d",
+               bench.pair_half_empty_hits, bench.pair_head_decides, bench.pair_deep_reach);
+      $display("pair hits by head field: below 8 %0d, above 64 %0d, off the byte grid %0d",
+               bench.pair_short_field, bench.pair_long_field, bench.pair_odd_field);
+      $display("quiet head words %0d, chain set %0d and cleared %0d while words flow",
+               bench.quiet_head_words, chain_sets, chain_clears);
+      for (int j = 0; j < int'(LANE_BYTES * NUM_LANES); j++) begin
+        if (bench.pair_at_byte[j] == 0) fail($sformatf("no pair hit at byte %0d", j));
+      end
+      for (int p = 0; p < BYTE_W; p++) begin
+        if (bench.pair_at_phase[p] == 0) fail($sformatf("no pair hit at byte phase %0d", p));
+      end
+      for (int n = 1; n <= NUM_LANES; n++) begin
+        if ((n <= 3 || n == NUM_LANES) && bench.pair_of_size[n-1] == 0) begin
+          fail($sformatf("no pair hit in a %0d-lane group", n));
+        end
+      end
+      for (int b = 1; b <= int'(SPANS); b++) begin
+        if (bench.pair_of_span[b-1] == 0) fail($sformatf("no pair hit with a %0d-byte head", b));
+      end
+      if (bench.pair_short_field == 0) fail("no pair hit with a head field below 8");
+      if (bench.pair_long_field == 0) fail("no pair hit with a head field above 64");
+      if (bench.pair_odd_field == 0) fail("no pair hit with a head field off the byte grid");
+      if (bench.pair_equal_hits == 0) fail("no equal pair hit");
+      if (bench.pair_not_equal_hits == 0) fail("no not-equal pair hit");
+      if (bench.pair_misses == 0) fail("no pair miss");
+      if (bench.pair_empty_windows == 0) fail("no pair window without a compared bit");
+      if (bench.pair_half_empty_hits == 0) fail("no pair hit with one half empty");
+      if (bench.pair_blocked == 0) fail("no pair window was blocked by an invalid byte");
+      if (bench.pair_head_decides == 0) fail("no pair window decided by its head alone");
+      if (bench.pair_deep_reach == 0) fail("no pair hit reached past eight history bytes");
+      if (bench.quiet_head_words == 0) fail("no word met a chained head");
+      if (chain_sets == 0 || chain_clears == 0) fail("chain never set or never cleared");
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;
