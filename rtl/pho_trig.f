@@ -4,6 +4,8 @@ rtl/pho_sync_reset.sv
 rtl/pho_ram_1r1w.sv
 rtl/pho_ram_1p.sv
 rtl/pho_lane_ingress.sv
+rtl/pho_prbs_counters.sv
+rtl/pho_prbs_checker.sv
 rtl/pho_deskew_cfg.sv
 rtl/pho_deskew_fifo.sv
 rtl/pho_deskew_group_ctrl.sv
