@@ -12,3 +12,4 @@ rtl/checkers/pho_axi_checker.sv
 rtl/checkers/pho_dict_insert_checker.sv
 rtl/checkers/pho_dict_checker.sv
 rtl/checkers/pho_group_match_checker.sv
+rtl/checkers/pho_prbs_checker_checker.sv
