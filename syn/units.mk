@@ -1,6 +1,6 @@
 # units synthesized alone at the slow corner before integration, with the top's constraints
 # unless a unit names its own
-UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset
+UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset prbs
 
 UNIT_TOP_deskew = pho_deskew_top
 UNIT_SOURCES_deskew = rtl/pho_pkg.sv $(sort $(wildcard rtl/pho_deskew_*.sv))
@@ -34,6 +34,9 @@ UNIT_SOURCES_trig-io = rtl/pho_pkg.sv rtl/pho_trig_io.sv
 
 UNIT_TOP_sync-reset = pho_sync_reset
 UNIT_SOURCES_sync-reset = rtl/pho_sync_reset.sv
+
+UNIT_TOP_prbs = pho_prbs_checker
+UNIT_SOURCES_prbs = rtl/pho_pkg.sv rtl/pho_prbs_counters.sv rtl/pho_prbs_checker.sv
 
 # the sequencer takes its netlist from synth-seq, which has its own constraints, and is laid out
 # and proved as a unit
