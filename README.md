@@ -76,7 +76,7 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make test` | every test in `dv/*/tests.list` under both simulators, ending with `N passed, N failed` |
 | `make dict-placement`, `drain-rate` | the dictionary placement test or the capture drain-rate test alone, printing its figures |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/` with the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
-| `make synth-seq`, `synth-<unit>` | the sequencer or one unit alone at the slow corner (units: `deskew`, `group`, `dict`, `dict-insert`, `capture`, `ingress`, `lane-match`, `merge`, `regs`, `trig-io`, `sync-reset`) |
+| `make synth-seq`, `synth-<unit>` | the sequencer or one unit alone at the slow corner (units: `deskew`, `group`, `dict`, `dict-insert`, `capture`, `ingress`, `lane-match`, `merge`, `regs`, `trig-io`, `sync-reset`, `prbs`) |
 | `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, setup slack at WC, hold slack at BC, run time and peak memory. It fails when a part misses or a figure cannot be read |
 | `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
