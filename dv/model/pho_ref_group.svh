@@ -9,8 +9,9 @@ class pho_ref_group;
   localparam int unsigned LANES = pho_pkg::MAX_LANES;
   localparam int unsigned GROUPS = pho_pkg::NUM_GROUPS;
   localparam int unsigned MATCHERS = pho_pkg::NUM_GROUP_MATCHERS;
-  localparam int unsigned HISTORY_BYTES = pho_pkg::STREAM_HISTORY_BYTES;
-  localparam int unsigned WINDOW_BYTES = pho_pkg::STREAM_WINDOW_BYTES;
+  // a chained pair reaches back 15 bytes before byte 0
+  localparam int unsigned HISTORY_BYTES = 15;
+  localparam int unsigned WINDOW_BYTES = HISTORY_BYTES + pho_pkg::STREAM_BYTES;
   localparam int unsigned HISTORY = 64;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
@@ -150,7 +151,7 @@ class pho_ref_group;
   endfunction
 
   // `count` bytes ending with byte j, bit 0 the earliest; valid when every byte is
-  function bit [63:0] window(int unsigned g, int unsigned j, int unsigned count, output bit valid);
+  function bit [63:0] window(int unsigned g, int j, int unsigned count, output bit valid);
     bit [63:0] bits = '0;
     int unsigned start = HISTORY_BYTES + j + 1 - count;
     valid = 1'b1;
@@ -216,6 +217,46 @@ class pho_ref_group;
     return active[m].match.not_equal ? (difference != 0) : (difference == 0);
   endfunction
 
+  function bit chained_tail(int unsigned m);
+    return m % 2 == 1 && active[m].match.chain;
+  endfunction
+
+  function bit chained_head(int unsigned m);
+    return m % 2 == 0 && active[m + 1].match.chain;
+  endfunction
+
+  // group that a matcher searches; a chained head follows its tail
+  function int unsigned group_of(int unsigned m);
+    return chained_head(m) ? active[m + 1].group : active[m].group;
+  endfunction
+
+  // pattern length in UI as the sequencer spans it
+  function int unsigned pair_length(int unsigned m);
+    if (chained_tail(m)) return pho_pkg::PATTERN_W + 8 * length_bytes(active[m - 1].match.length);
+    return pho_pkg::PATTERN_W;
+  endfunction
+
+  // a chained pair at byte j: the tail on the 8 bytes ending with byte j, the head on the
+  // bytes ending with byte j-8
+  function bit compare_pair(int unsigned m, int unsigned g, int j, output bit valid);
+    pho_pkg::pho_match_cfg_t head = active[m - 1].match;
+    pho_pkg::pho_match_cfg_t tail = active[m].match;
+    int unsigned bytes = length_bytes(head.length);
+    bit [63:0] head_used = head.mask & length_mask(8 * bytes);
+    bit [63:0] head_window;
+    bit [63:0] tail_window;
+    bit head_valid;
+    bit tail_valid;
+    bit differs;
+    tail_window = window(g, j, 8, tail_valid);
+    head_window = window(g, j - 8, bytes, head_valid);
+    valid = head_valid && tail_valid;
+    if (head_used == '0 && tail.mask == '0) return 1'b0;
+    differs = ((head_window ^ head.pattern) & head_used) != '0 ||
+              ((tail_window ^ tail.pattern) & tail.mask) != '0;
+    return tail.not_equal ? differs : !differs;
+  endfunction
+
   // reference cycle t, after the alignment step and any commit of t; a clear of
   // the hit counters in t keeps the hits of t-10 and later
   function void step(longint t, pho_ref_align align, bit clear_hits);
@@ -229,15 +270,21 @@ class pho_ref_group;
     end
 
     for (int m = 0; m < MATCHERS; m++) begin
-      int unsigned g = active[m].group;
+      int unsigned g = group_of(m);
       int unsigned count = length_bytes(active[m].match.length);
       bit suppressed = align.align[g].state == pho_pkg::ALIGN_LOCKED && align.align[g].lost;
       hit_raw[m]       = '0;
       byte_hits_raw[m] = 0;
-      for (int unsigned j = 0; j < word_bytes[g]; j++) begin
+      for (int unsigned j = 0; j < word_bytes[g] && !chained_head(m); j++) begin
         bit valid;
-        bit [63:0] bits = window(g, j, count, valid);
-        if (!valid || !compare(m, bits)) continue;
+        bit found;
+        if (chained_tail(m)) begin
+          found = compare_pair(m, g, j, valid);
+        end else begin
+          bit [63:0] bits = window(g, j, count, valid);
+          found = compare(m, bits);
+        end
+        if (!valid || !found) continue;
         if (hit_raw[m][byte_end(g, j)]) shared_offsets[m]++;
         hit_raw[m][byte_end(g, j)] = 1'b1;
         byte_hits_raw[m]++;
@@ -297,8 +344,9 @@ class pho_ref_group;
     return mapped(addr) && !read_only(addr);
   endfunction
 
-  static function logic [31:0] pack_config(int unsigned length, bit not_equal, int unsigned group);
-    return {14'd0, 2'(group), 7'd0, not_equal, 1'b0, 7'(length)};
+  static function logic [31:0] pack_config(int unsigned length, bit not_equal, int unsigned group,
+                                           bit chain = 1'b0);
+    return {14'd0, 2'(group), 3'd0, chain, 3'd0, not_equal, 1'b0, 7'(length)};
   endfunction
 
   // a write to a mapped read-write register at its completion edge
@@ -312,6 +360,7 @@ class pho_ref_group;
       REG_MATCH_CONFIG: begin
         shadow[m].match.length    = data[6:0];
         shadow[m].match.not_equal = data[8];
+        shadow[m].match.chain     = (m % 2 == 1) && data[12];
         shadow[m].group           = data[17:16];
       end
       default: ;
@@ -327,7 +376,7 @@ class pho_ref_group;
       REG_MASK_LO: return shadow[m].match.mask[31:0];
       REG_MASK_HI: return shadow[m].match.mask[63:32];
       REG_MATCH_CONFIG: return pack_config(shadow[m].match.length, shadow[m].match.not_equal,
-                                           shadow[m].group);
+                                           shadow[m].group, shadow[m].match.chain);
       default: return '0;
     endcase
   endfunction

@@ -14,9 +14,9 @@ class pho_ref_match;
   // hit vectors of the last reference cycle
   bit [31:0] hit[MATCHERS];
 
-  // newest bit in bit 63, counted from the group's first aligned word
-  protected bit [63:0] history[LANES];
-  protected longint    history_bits[LANES];
+  // newest bit in bit 127, counted from the group's first aligned word
+  protected bit [127:0] history[LANES];
+  protected longint     history_bits[LANES];
 
   function new();
     for (int m = 0; m < MATCHERS; m++) begin
@@ -52,16 +52,57 @@ class pho_ref_match;
     return (length >= 64) ? {64{1'b1}} : ((64'd1 << length) - 1);
   endfunction
 
+  // head length of a chained pair, 1 to 64 with no floor
+  static function int unsigned head_length(int unsigned length);
+    if (length < 1) return 1;
+    if (length > pho_pkg::PATTERN_W) return pho_pkg::PATTERN_W;
+    return length;
+  endfunction
+
+  // the odd matcher of a pair joins the even one below it while its active chain bit is set
+  function bit chained_tail(int unsigned m);
+    return m % 2 == 1 && active[m].chain;
+  endfunction
+
+  function bit chained_head(int unsigned m);
+    return m % 2 == 0 && active[m + 1].chain;
+  endfunction
+
+  // pattern length in UI as the sequencer spans it
+  function int unsigned pair_length(int unsigned m);
+    if (chained_tail(m)) return pho_pkg::PATTERN_W + head_length(active[m - 1].length);
+    return effective_length(active[m].length);
+  endfunction
+
   // window bit k is the k-th bit in time of the last `length` bits
-  function bit compare(int unsigned m, bit [63:0] bits, longint count);
+  function bit compare(int unsigned m, bit [127:0] bits, longint count);
     int unsigned length = effective_length(active[m].length);
     bit [63:0] window;
     bit [63:0] difference;
     if (count < length) return 1'b0;
     if ((active[m].mask & length_mask(length)) == '0) return 1'b0;
-    window     = bits >> (64 - length);
+    window     = 64'(bits >> (128 - length));
     difference = (window ^ active[m].pattern) & active[m].mask & length_mask(length);
     return active[m].not_equal ? (difference != 0) : (difference == 0);
+  endfunction
+
+  // a chained pair: the tail on the newest 64 bits, the head on the Lh bits before them
+  function bit compare_pair(int unsigned m, bit [127:0] bits, longint count);
+    pho_pkg::pho_match_cfg_t head = active[m - 1];
+    pho_pkg::pho_match_cfg_t tail = active[m];
+    int unsigned length = head_length(head.length);
+    bit [63:0] head_window;
+    bit [63:0] tail_window;
+    bit [63:0] head_used;
+    bit differs;
+    if (count < pho_pkg::PATTERN_W + length) return 1'b0;
+    head_used = head.mask & length_mask(length);
+    if (head_used == '0 && tail.mask == '0) return 1'b0;
+    tail_window = bits[127:64];
+    head_window = 64'(bits[63:0] >> (64 - length));
+    differs = ((head_window ^ head.pattern) & head_used) != '0 ||
+              ((tail_window ^ tail.pattern) & tail.mask) != '0;
+    return tail.not_equal ? differs : !differs;
   endfunction
 
   // one reference cycle of aligned words, lanes without a word keep their history
@@ -74,11 +115,13 @@ class pho_ref_match;
         history_bits[l] = 0;
       end
       for (int o = 0; o < 32; o++) begin
-        history[l] = {word[l].data[o], history[l][63:1]};
+        history[l] = {word[l].data[o], history[l][127:1]};
         history_bits[l]++;
         for (int k = 0; k < PER_LANE; k++) begin
           int unsigned m = PER_LANE * l + k;
-          hit[m][o] = compare(m, history[l], history_bits[l]);
+          if (chained_head(m)) hit[m][o] = 1'b0;
+          else if (chained_tail(m)) hit[m][o] = compare_pair(m, history[l], history_bits[l]);
+          else hit[m][o] = compare(m, history[l], history_bits[l]);
         end
       end
     end

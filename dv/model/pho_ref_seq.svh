@@ -16,14 +16,17 @@ class pho_ref_seq;
   typedef logic [pho_pkg::NUM_GROUPS-1:0][pho_pkg::TIMESTAMP_W-1:0] base_ui_t;
   typedef pho_pkg::pho_level_cfg_t [pho_pkg::NUM_LEVELS-1:0] level_cfg_t;
   typedef pho_pkg::pho_match_cfg_t [pho_pkg::NUM_LANE_MATCHERS-1:0] match_cfg_t;
+  typedef pho_pkg::pho_group_match_cfg_t [pho_pkg::NUM_GROUP_MATCHERS-1:0] group_match_cfg_t;
 
   // shadow and active setup
   level_cfg_t            shadow_level;
   pho_pkg::pho_seq_cfg_t shadow_seq;
-  int unsigned           shadow_length[pho_pkg::NUM_LANE_MATCHERS];
+  match_cfg_t            shadow_match;
+  group_match_cfg_t      shadow_group_match;
   level_cfg_t            active_level;
   pho_pkg::pho_seq_cfg_t active_seq;
-  int unsigned           active_length[pho_pkg::NUM_LANE_MATCHERS];
+  match_cfg_t            active_match;
+  group_match_cfg_t      active_group_match;
   longint unsigned       active_span[pho_pkg::NUM_LEVELS];
 
   // sequencer state, stopped only while armed
@@ -71,10 +74,10 @@ class pho_ref_seq;
     shadow_seq = '0;
     active_level = '0;
     active_seq = '0;
-    foreach (shadow_length[m]) begin
-      shadow_length[m] = 0;
-      active_length[m] = 0;
-    end
+    shadow_match = '0;
+    active_match = '0;
+    shadow_group_match = '0;
+    active_group_match = '0;
     update_spans();
     armed = 1'b0;
     stopped = 1'b0;
@@ -90,22 +93,38 @@ class pho_ref_seq;
     restarted = 1'b0;
   endfunction
 
-  function void set_shadow(level_cfg_t level_cfg, pho_pkg::pho_seq_cfg_t seq_cfg, match_cfg_t match_cfg);
+  function void set_shadow(level_cfg_t level_cfg, pho_pkg::pho_seq_cfg_t seq_cfg, match_cfg_t match_cfg,
+                           group_match_cfg_t group_match_cfg);
     shadow_level = level_cfg;
     shadow_seq = seq_cfg;
-    foreach (shadow_length[m]) shadow_length[m] = match_cfg[m].length;
+    shadow_match = match_cfg;
+    shadow_group_match = group_match_cfg;
   endfunction
 
-  // span of one selector in UI
+  // span of one selector in UI; a chained tail spans its pair, and a chained head keeps its own
   protected function longint unsigned selector_span(pho_pkg::pho_selector_cfg_t selector);
     case (selector.kind)
       pho_pkg::SEL_LANE_MATCH: begin
-        longint unsigned length = active_length[selector.index];
+        longint unsigned length = active_match[selector.index].length;
         if (length < pho_pkg::PATTERN_MIN_LEN) length = pho_pkg::PATTERN_MIN_LEN;
         if (length > pho_pkg::PATTERN_W) length = pho_pkg::PATTERN_W;
+        if (selector.index % 2 == 1 && active_match[selector.index].chain) begin
+          longint unsigned head = active_match[selector.index - 1].length;
+          if (head < 1) head = 1;
+          if (head > pho_pkg::PATTERN_W) head = pho_pkg::PATTERN_W;
+          length = pho_pkg::PATTERN_W + head;
+        end
         return length;
       end
-      pho_pkg::SEL_GROUP_MATCH: return pho_pkg::PATTERN_W;
+      pho_pkg::SEL_GROUP_MATCH: begin
+        longint unsigned head;
+        if (selector.index >= pho_pkg::NUM_GROUP_MATCHERS || selector.index % 2 == 0 ||
+            !active_group_match[selector.index].match.chain) return pho_pkg::PATTERN_W;
+        head = active_group_match[selector.index - 1].match.length;
+        if (head < pho_pkg::PATTERN_MIN_LEN) head = pho_pkg::PATTERN_MIN_LEN;
+        if (head > pho_pkg::PATTERN_W) head = pho_pkg::PATTERN_W;
+        return pho_pkg::PATTERN_W + 8 * (head / 8);
+      end
       pho_pkg::SEL_DICT: return pho_pkg::PATTERN_W;
       default: return 0;
     endcase
@@ -222,7 +241,8 @@ class pho_ref_seq;
     if (commit) begin
       active_level = shadow_level;
       active_seq = shadow_seq;
-      active_length = shadow_length;
+      active_match = shadow_match;
+      active_group_match = shadow_group_match;
       update_spans();
     end
     if (disarm) begin

@@ -380,7 +380,7 @@ class pho_ref_top;
 
   static function pho_pkg::pho_selector_cfg_t unpack_selector(logic [31:0] data);
     pho_pkg::pho_selector_cfg_t selector;
-    selector.kind         = pho_pkg::pho_sel_kind_e'(data[1:0]);
+    selector.kind         = pho_pkg::pho_sel_kind_e'({data[30], data[1:0]});
     selector.index        = data[7:2];
     selector.dict_id      = data[18:8];
     selector.dict_id_mask = data[29:19];
@@ -388,7 +388,8 @@ class pho_ref_top;
   endfunction
 
   static function logic [31:0] pack_selector(pho_pkg::pho_selector_cfg_t selector);
-    return {2'b00, selector.dict_id_mask, selector.dict_id, selector.index, selector.kind};
+    return {1'b0, selector.kind[2], selector.dict_id_mask, selector.dict_id, selector.index,
+            selector.kind[1:0]};
   endfunction
 
   // register words
@@ -402,8 +403,8 @@ class pho_ref_top;
             enable};
   endfunction
 
-  static function logic [31:0] pack_match(int unsigned length, bit not_equal);
-    return {23'd0, not_equal, 1'b0, 7'(length)};
+  static function logic [31:0] pack_match(int unsigned length, bit not_equal, bit chain = 1'b0);
+    return {19'd0, chain, 3'd0, not_equal, 1'b0, 7'(length)};
   endfunction
 
   static function logic [31:0] pack_level(int unsigned restart_level, int unsigned distance_group);
@@ -508,6 +509,7 @@ class pho_ref_top;
         'h10: begin
           match.shadow[index].length    = data[6:0];
           match.shadow[index].not_equal = data[8];
+          match.shadow[index].chain     = index % 2 == 1 && data[12];
         end
         default: ;
       endcase
@@ -647,6 +649,7 @@ class pho_ref_top;
     pho_ref_seq::base_ui_t              base_ui;
     logic [GROUPS-1:0]                  word_valid;
     pho_ref_seq::match_cfg_t            match_shadow;
+    pho_ref_seq::group_match_cfg_t      group_match_shadow;
     bit                                 acquire;
     int unsigned                        overflows_before[GROUPS];
     bit                                 lost_before[GROUPS];
@@ -746,7 +749,8 @@ class pho_ref_top;
       packed_hits[m]  = lane_hit[m];
       match_shadow[m] = match.shadow[m];
     end
-    seq.set_shadow(level_shadow, seq_shadow, match_shadow);
+    for (int m = 0; m < pho_pkg::NUM_GROUP_MATCHERS; m++) group_match_shadow[m] = group.shadow[m];
+    seq.set_shadow(level_shadow, seq_shadow, match_shadow, group_match_shadow);
     seq.reference = t;
     seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
              cmd_rearm, cmd_commit);
