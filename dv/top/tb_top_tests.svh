@@ -1692,6 +1692,7 @@
         if (!found) run_regress_test(name, found);
         if (!found) run_status_test(name, found);
         if (!found) run_relock_test(name, found);
+        if (!found) run_chain_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
