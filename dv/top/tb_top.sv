@@ -558,7 +558,8 @@ module tb_top #(
     process memory_process;
     int unsigned memory_seed;
     memory_process = process::self();
-    if ($value$plusargs("seed=%d", memory_seed)) memory_process.srandom(memory_seed ^ 32'h4D45_4D00);
+    if (!$value$plusargs("seed=%d", memory_seed)) $fatal(1, "no +seed, so the AXI memory cannot reseed its generator");
+    memory_process.srandom(memory_seed ^ 32'h4D45_4D00);
     forever begin
       @(posedge clk);
       axi_edge++;
@@ -686,7 +687,8 @@ module tb_top #(
       bit found;
       // the tests draw from their own generator too, so that the edge processes cannot shift them
       test_process = process::self();
-      if ($value$plusargs("seed=%d", test_seed)) test_process.srandom(test_seed);
+      if (!$value$plusargs("seed=%d", test_seed)) $fatal(1, "no +seed, so the test cannot reseed its generator");
+      test_process.srandom(test_seed);
       tests.run_drop_test(test_name, found);
       if (!found) tests.run_test(test_name);
     end
