@@ -55,6 +55,7 @@ class pho_ref_group;
   longint unsigned total_offsets[MATCHERS];
   longint unsigned shared_offsets[MATCHERS];
   longint unsigned total_suppressed[MATCHERS];
+  longint unsigned pair_hits;
 
   // last aligned word of each lane, for bytes that began in it, and the last
   // bytes of each group's stream
@@ -80,6 +81,7 @@ class pho_ref_group;
       total_offsets[m]    = 0;
       shared_offsets[m]   = 0;
       total_suppressed[m] = 0;
+      pair_hits           = 0;
       for (int h = 0; h < HISTORY; h++) begin
         hit_recent[h][m]   = 0;
         hit_snapshot[h][m] = 0;
@@ -299,6 +301,7 @@ class pho_ref_group;
         byte_hits[m] = byte_hits_raw[m];
       end
       total_byte_hits[m] += byte_hits[m];
+      if (chained_tail(m)) pair_hits += byte_hits[m];
       total_offsets[m]   += popcount(hit[m]);
     end
 

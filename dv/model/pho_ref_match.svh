@@ -14,6 +14,9 @@ class pho_ref_match;
   // hit vectors of the last reference cycle
   bit [31:0] hit[MATCHERS];
 
+  // hits of chained pairs over the run
+  longint unsigned pair_hits;
+
   // newest bit in bit 127, counted from the group's first aligned word
   protected bit [127:0] history[LANES];
   protected longint     history_bits[LANES];
@@ -32,6 +35,7 @@ class pho_ref_match;
       active[m] = '0;
       hit[m]    = '0;
     end
+    pair_hits = 0;
     for (int l = 0; l < LANES; l++) begin
       history[l]      = '0;
       history_bits[l] = 0;
@@ -120,7 +124,10 @@ class pho_ref_match;
         for (int k = 0; k < PER_LANE; k++) begin
           int unsigned m = PER_LANE * l + k;
           if (chained_head(m)) hit[m][o] = 1'b0;
-          else if (chained_tail(m)) hit[m][o] = compare_pair(m, history[l], history_bits[l]);
+          else if (chained_tail(m)) begin
+            hit[m][o] = compare_pair(m, history[l], history_bits[l]);
+            pair_hits += hit[m][o];
+          end
           else hit[m][o] = compare(m, history[l], history_bits[l]);
         end
       end

@@ -18,9 +18,9 @@ import run_tests  # noqa: E402
 import simulators  # noqa: E402
 
 # stimulus that every seed takes: dictionary windows of every length, dense levels, stops in
-# settle, and groups held lost whose lanes drop words before a realign
+# settle, groups held lost whose lanes drop words before a realign, and chained matcher pairs
 COMMON = {"inject_percent": 60, "dense_percent": 30, "settle_stop_percent": 4, "drop_percent": 8,
-          "held_percent": 40}
+          "held_percent": 40, "chain_percent": 25}
 
 # knob sets, taken in turn by the seeds, each over the common knobs
 PROFILES = [
@@ -36,7 +36,8 @@ PROFILES = [
 COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_command",
             "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost", "commit_armed",
             "dense_words", "offset_least", "four_advances", "xtrig", "dict_16", "dict_32", "dict_48",
-            "dict_64", "slow_drains", "drop_realign_near", "drop_realign_late", "drop_marker"]
+            "dict_64", "slow_drains", "drop_realign_near", "drop_realign_late", "drop_marker",
+            "chain_lane_hits", "chain_group_hits"]
 # printed but not required: a lane holds at most 14 unread words while its group searches (4 at
 # its marker hit and one for each of the 10 window cycles), so it cannot overflow there
 UNREACHABLE = {"overflow_search"}

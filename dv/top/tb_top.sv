@@ -254,6 +254,7 @@ module tb_top #(
     `include "tb_top_regress.svh"
     `include "tb_top_status.svh"
     `include "tb_top_relock.svh"
+    `include "tb_top_place.svh"
     `include "tb_top_chain.svh"
   endclass
 

@@ -6,12 +6,14 @@
               pho_ref_top::pack_match(length, not_equal, chain));
   endtask
 
-  // the tail's length field is ignored while chained, so it gets a stray value
+  // the tail's length field is ignored while chained, so it gets a stray value, and the head's
+  // reserved bit 12 is written to show that it is ignored
   task automatic chain_lane_pair(input int unsigned tail, input logic [63:0] head_pattern,
                                  input logic [63:0] head_mask, input int unsigned head_length,
                                  input logic [63:0] tail_pattern, input logic [63:0] tail_mask,
                                  input bit not_equal);
     set_matcher(tail - 1, head_pattern, head_mask, head_length, !not_equal);
+    chain_config(tail - 1, head_length, !not_equal, 1'b1);
     set_matcher(tail, tail_pattern, tail_mask, 8 + $urandom_range(50), not_equal);
     chain_config(tail, 8 + $urandom_range(50), not_equal, 1'b1);
   endtask
@@ -22,6 +24,8 @@
                                   input bit not_equal, input int unsigned g);
     logic [15:0] base = 16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * tail);
     set_group_matcher(tail - 1, head_pattern, head_mask, head_length, !not_equal, (g + 1) % NUM_GROUPS);
+    write_reg(16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * (tail - 1) + pho_ref_group::REG_MATCH_CONFIG),
+              pho_ref_group::pack_config(head_length, !not_equal, (g + 1) % NUM_GROUPS, 1'b1));
     set_group_matcher(tail, tail_pattern, tail_mask, 8, not_equal, g);
     write_reg(base + 16'h10, pho_ref_group::pack_config(8 + $urandom_range(50), not_equal, g, 1'b1));
   endtask
@@ -510,3 +514,65 @@
       default: found = 1'b0;
     endcase
   endtask
+
+  // chained pairs in the random setups: a share of the odd matchers, +chain_percent (25 unless set)
+  function automatic int unsigned chain_share();
+    int unsigned percent;
+    if ($value$plusargs("chain_percent=%d", percent)) return percent;
+    return 25;
+  endfunction
+
+  // the head of a pair must not be a level's first selector, since a chained head never hits
+  function automatic bit chain_draw(input int unsigned m);
+    if (m % 2 == 0 || $urandom_range(99) >= chain_share()) return 1'b0;
+    foreach (level_matcher[l]) if (level_matcher[l] == int'(m - 1)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // both halves of a random pair; the tail always compares a few bits, so the pair can hit
+  task automatic chain_random_pair(input int unsigned tail);
+    int unsigned length = $urandom_range(127);
+    int unsigned head_bits = pho_ref_match::head_length(length);
+    logic [63:0] head_pattern = {$urandom(), $urandom()};
+    logic [63:0] tail_pattern = {$urandom(), $urandom()};
+    logic [63:0] head_mask = '0;
+    logic [63:0] tail_mask = '0;
+    bit not_equal = $urandom_range(9) == 0;
+    if ($urandom_range(9) == 0) begin
+      head_mask = pho_ref_match::length_mask(head_bits);
+      tail_mask = '1;
+      not_equal = 1'b1;
+    end else begin
+      for (int i = 0; i < $urandom_range(3); i++) head_mask[$urandom_range(head_bits - 1)] = 1'b1;
+      for (int i = 0; i < 3 + $urandom_range(2); i++) tail_mask[$urandom_range(63)] = 1'b1;
+    end
+    set_matcher(tail - 1, head_pattern, head_mask, length, $urandom_range(1));
+    set_matcher(tail, tail_pattern, tail_mask, $urandom_range(127), not_equal);
+    chain_config(tail, $urandom_range(127), not_equal, 1'b1);
+    matcher_live[tail - 1]    = 1'b0;
+    matcher_live[tail]        = 1'b1;
+    matcher_setting[tail - 1] = '{pattern: head_pattern, mask: head_mask, length: head_bits, not_equal: 1'b0};
+    matcher_setting[tail]     = '{pattern: tail_pattern, mask: tail_mask, length: 64, not_equal: not_equal};
+  endtask
+
+  // a window that the pair of tail m hits, earliest bit in bit 0, and its length
+  function automatic logic [127:0] chain_random_window(input int unsigned tail, output int unsigned length);
+    random_setting_t head = matcher_setting[tail - 1];
+    random_setting_t pair = matcher_setting[tail];
+    logic [127:0] window = chain_window(head.pattern, head.length, pair.pattern);
+    logic [127:0] used = chain_window(head.mask, head.length, pair.mask);
+    length = 64 + head.length;
+    if (pair.not_equal) begin
+      for (int k = 0; k < int'(length); k++) begin
+        if (used[k]) begin
+          window[k] = ~window[k];
+          break;
+        end
+      end
+    end
+    return window;
+  endfunction
+
+  function automatic bit chain_tail_drawn(input int unsigned m);
+    return m % 2 == 1 && model.match.shadow[m].chain && matcher_setting.exists(m - 1);
+  endfunction

@@ -37,6 +37,7 @@
   longint      regress_marker_word[NUM_LANES];
 
   random_group_t regress_groups[$];
+  int            regress_dense_low = -1;
   int unsigned   regress_down_limit[NUM_GROUPS];
   int unsigned   regress_dict_group;
   int unsigned   regress_dict_positions[4];
@@ -101,6 +102,7 @@
   endfunction
 
   task automatic regress_levels(input int unsigned final_level);
+    regress_dense_low = -1;
     for (int level = 0; level <= int'(final_level); level++) begin
       logic [31:0] select[4];
       bit quiet[4];
@@ -119,8 +121,13 @@
     int unsigned bytes = 1 + $urandom_range(2);
     logic [63:0] mask = '0;
     for (int i = 0; i < 2 + $urandom_range(3); i++) mask[$urandom_range(8 * bytes - 1)] = 1'b1;
-    set_group_matcher(m, {$urandom(), $urandom()}, mask, 8 * bytes, $urandom_range(9) == 0,
-                      $urandom_range(regress_groups.size() - 1));
+    bit not_equal = $urandom_range(9) == 0;
+    int unsigned g = $urandom_range(regress_groups.size() - 1);
+    set_group_matcher(m, {$urandom(), $urandom()}, mask, 8 * bytes, not_equal, g);
+    if (chain_draw(m)) begin
+      write_reg(16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * m + pho_ref_group::REG_MATCH_CONFIG),
+                pho_ref_group::pack_config(8 * bytes, not_equal, g, 1'b1));
+    end
   endtask
 
   function automatic logic [63:0] regress_pattern(input int unsigned table_index);
@@ -156,9 +163,15 @@
   task automatic regress_dict_inject(input logic [63:0] pattern, input int unsigned bytes);
     int unsigned g = regress_dict_group;
     longint n;
+    int unsigned position;
     if (model.align.state[g] != ALIGN_LOCKED || model.align.lost[g]) return;
     n = dict_future_word(g, 2, 3);
-    dict_force_window(g, dict_word_ui(g, n), regress_dict_positions[$urandom_range(3)], pattern, bytes);
+    position = regress_dict_positions[$urandom_range(3)];
+    if (!place_stream_free(g, dict_word_ui(g, n), position, bytes)) begin
+      places_refused++;
+      return;
+    end
+    dict_force_window(g, dict_word_ui(g, n), position, pattern, bytes);
     regress_injections++;
   endtask
 
@@ -173,6 +186,7 @@
     foreach (regress_groups[g]) begin
       if (low / 4 >= regress_groups[g].first && low / 4 < regress_groups[g].first + regress_groups[g].count) group = g;
     end
+    regress_dense_low = low;
     set_matcher(low, 64'h80, 64'h80, 8, 1'b0);
     set_matcher(low + 1, 64'h00, 64'h80, 8, 1'b0);
     matcher_live[low] = 1'b0;
@@ -493,12 +507,16 @@
       end else if (pick < regress_dict_percent) begin
         regress_dict_command();
       end else if (pick < regress_dict_percent + regress_commit_percent) begin
+        // the two matchers of dense levels keep their setup until the levels are redrawn
         for (int i = 0; i < 1 + $urandom_range(2) && random_matchers.size() != 0; i++) begin
-          random_matcher(random_matchers[$urandom_range(random_matchers.size() - 1)]);
+          int unsigned m = random_matchers[$urandom_range(random_matchers.size() - 1)];
+          if (regress_dense_low >= 0 && m / 2 == regress_dense_low / 2) continue;
+          random_matcher(m);
         end
         regress_group_matcher($urandom_range(NUM_GROUP_MATCHERS - 1));
         if (regress_dense_percent != 0 && $urandom_range(99) < regress_dense_percent) regress_dense_levels(final_level);
         else if ($urandom_range(1)) regress_levels(final_level);
+        regress_check_dense();
         command(CMD_COMMIT);
         regress_commits++;
       end else if (pick < regress_dict_percent + regress_commit_percent + regress_slip_percent) begin
@@ -538,6 +556,7 @@
              regress_drop_distance[3], regress_drop_late, regress_drop_markers);
     regress_overflow_report();
     regress_counters();
+    regress_check_floor(final_level);
     if (DICT_EN) begin
       dict_check_counters("end");
       checks++;
@@ -550,6 +569,38 @@
     if (CAPTURE_EN) capture_end_checks(0, 0);
     else final_checks(0);
   endtask
+
+  // dense levels need both matchers to compare their bit, unchained
+  function automatic void regress_check_dense();
+    if (regress_dense_low < 0) return;
+    checks++;
+    if (model.match.shadow[regress_dense_low].mask == '0 || model.match.shadow[regress_dense_low + 1].mask == '0 ||
+        model.match.shadow[regress_dense_low + 1].chain) begin
+      fail($sformatf("commit step: dense matchers %0d and %0d redrawn", regress_dense_low, regress_dense_low + 1));
+    end
+  endfunction
+
+  // every level of the setup completes at least once, and windows were placed for the first selectors
+  function automatic void regress_check_floor(input int unsigned final_level);
+    int unsigned completed[NUM_LEVELS];
+    foreach (completed[l]) completed[l] = 0;
+    foreach (model.completion_log[i]) completed[model.completion_log[i].level]++;
+    $display("regress: completions of levels 0 to %0d:%s, %0d placements refused on taken bits", final_level,
+             regress_level_counts(completed, final_level), places_refused);
+    checks++;
+    if (random_placed == 0) fail("regress: no window of a level's first selector was placed");
+    for (int level = 0; level <= int'(final_level); level++) begin
+      checks++;
+      if (completed[level] == 0) fail($sformatf("regress: level %0d never completed", level));
+    end
+  endfunction
+
+  function automatic string regress_level_counts(input int unsigned completed[NUM_LEVELS],
+                                                 input int unsigned final_level);
+    string text = "";
+    for (int level = 0; level <= int'(final_level); level++) text = {text, $sformatf(" %0d", completed[level])};
+    return text;
+  endfunction
 
   // overflows of each group by state; a lost group's words after its first overflow differ
   // between the model and the design while the deskew FIFO rule is being fixed
@@ -577,7 +628,7 @@
                         "overflow_locked", "overflow_search", "overflow_settle", "overflow_lost",
                         "commit_armed", "dense_words", "offset_least", "four_advances", "xtrig",
                         "dict_16", "dict_32", "dict_48", "dict_64", "slow_drains", "drop_realign_near",
-                        "drop_realign_late", "drop_marker"};
+                        "drop_realign_late", "drop_marker", "chain_lane_hits", "chain_group_hits"};
     longint unsigned values[$];
 
     foreach (model.offset_events[o]) if (model.offset_events[o] < offset_least) offset_least = model.offset_events[o];
@@ -587,7 +638,8 @@
                model.commits_armed, model.dense_words, offset_least, model.four_advances,
                model.xtrig_events, model.dict.length_hits[0], model.dict.length_hits[1],
                model.dict.length_hits[2], model.dict.length_hits[3], regress_slow_drains,
-               regress_drop_near, regress_drop_late, regress_drop_markers};
+               regress_drop_near, regress_drop_late, regress_drop_markers, model.match.pair_hits,
+               model.group.pair_hits};
     foreach (names[i]) line = {line, $sformatf(" %s=%0d", names[i], values[i])};
     $display("%s", line);
   endfunction

@@ -635,6 +635,10 @@
     logic [63:0] mask = '0;
     logic [63:0] pattern = {$urandom(), $urandom()};
     bit not_equal = $urandom_range(9) == 0;
+    if (chain_draw(m)) begin
+      chain_random_pair(m);
+      return;
+    end
     foreach (random_matchers[i]) begin
       if (random_matchers[i] != m && matcher_live.exists(random_matchers[i]) &&
           matcher_live[random_matchers[i]]) keep_live = 1'b0;
@@ -650,6 +654,10 @@
     matcher_live[m]    = pick != 0;
     matcher_setting[m] = '{pattern: pattern, mask: mask, length: effective, not_equal: not_equal};
     set_matcher(m, pattern, mask, length, not_equal);
+    if (m % 2 == 0 && model.match.shadow[m + 1].chain) begin
+      matcher_live[m]           = 1'b0;
+      matcher_setting[m].length = pho_ref_match::head_length(length);
+    end
   endtask
 
   // window bits, earliest in bit 0, that matcher m hits on
@@ -743,8 +751,13 @@
       int unsigned first = model.align.cfg[g].first_lane;
       if (model.align.state[g] != ALIGN_LOCKED || model.align.lost[g] || lane < first ||
           lane >= first + model.align.cfg[g].lane_count) continue;
-      void'(inject(g, lane, 1, random_window(m), matcher_setting[m].length, $urandom_range(31)));
-      random_placed++;
+      if (chain_tail_drawn(m)) begin
+        int unsigned length;
+        logic [127:0] window = chain_random_window(m, length);
+        if (place_window(g, lane, window, length, $urandom_range(31))) random_placed++;
+      end else if (place_window(g, lane, 128'(random_window(m)), matcher_setting[m].length, $urandom_range(31))) begin
+        random_placed++;
+      end
       return;
     end
   endfunction
