@@ -285,3 +285,80 @@
       cover_bresp.sample(m_axi_bresp);
     end
   end
+
+  // chained matcher pairs
+  covergroup cg_chain_hit with function sample (bit group_pair, int unsigned length, bit not_equal);
+    cp_lane_length: coverpoint length iff (!group_pair) {
+      bins shortest = {65};
+      bins between = {[66 : 127]};
+      bins longest = {128};
+    }
+    cp_group_length: coverpoint length iff (group_pair) {
+      bins shortest = {72};
+      bins between = {[80 : 120]};
+      bins longest = {128};
+    }
+    cp_not_equal: coverpoint group_pair iff (not_equal) {
+      bins lane = {0};
+      bins group = {1};
+    }
+  endgroup
+
+  covergroup cg_chain_span with function sample (longint unsigned span);
+    cp_span: coverpoint span {
+      bins above_64 = {[65 : 127]};
+      bins at_128 = {128};
+    }
+  endgroup
+
+  covergroup cg_chain_commit with function sample (bit set, bit cleared, bit on_pair_hit);
+    cp_set: coverpoint set {bins set = {1};}
+    cp_cleared: coverpoint cleared {bins cleared = {1};}
+    cp_on_pair_hit: coverpoint on_pair_hit {bins same_cycle = {1};}
+  endgroup
+
+  cg_chain_hit cover_chain_hit;
+  cg_chain_span cover_chain_span;
+  cg_chain_commit cover_chain_commit;
+  bit cover_chain_last[4 * MAX_LANES + NUM_GROUP_MATCHERS];
+
+  // pairs that hit, spans of completed levels, and commits that change a chain bit
+  function automatic void cover_chain();
+    bit set = 1'b0;
+    bit cleared = 1'b0;
+    bit on_pair_hit = 1'b0;
+    for (int m = 1; m < 4 * NUM_LANES; m += 2) begin
+      bit chain = model.match.active[m].chain;
+      if (chain && model.lane_hit[m] != '0) begin
+        cover_chain_hit.sample(1'b0, model.match.pair_length(m), model.match.active[m].not_equal);
+        on_pair_hit = 1'b1;
+      end
+      if (chain && !cover_chain_last[m]) set = 1'b1;
+      if (!chain && cover_chain_last[m]) cleared = 1'b1;
+      cover_chain_last[m] = chain;
+    end
+    for (int m = 1; m < NUM_GROUP_MATCHERS; m += 2) begin
+      bit chain = model.group.active[m].match.chain;
+      if (chain && model.group.hit[m] != '0) begin
+        cover_chain_hit.sample(1'b1, model.group.pair_length(m), model.group.active[m].match.not_equal);
+        on_pair_hit = 1'b1;
+      end
+      if (chain && !cover_chain_last[4 * MAX_LANES + m]) set = 1'b1;
+      if (!chain && cover_chain_last[4 * MAX_LANES + m]) cleared = 1'b1;
+      cover_chain_last[4 * MAX_LANES + m] = chain;
+    end
+    foreach (model.seq.completions[i]) cover_chain_span.sample(model.seq.active_span[model.seq.completions[i].level]);
+    if (model.commit_log.size() != 0 && model.commit_log[$] == edge_count) begin
+      cover_chain_commit.sample(set, cleared, on_pair_hit && (set || cleared));
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (cover_chain_hit == null) begin
+      cover_chain_hit = new();
+      cover_chain_span = new();
+      cover_chain_commit = new();
+    end
+    if (high_run == 2) foreach (cover_chain_last[m]) cover_chain_last[m] = 1'b0;
+    if (high_run >= 3 && model.cycle == edge_count) cover_chain();
+  end
