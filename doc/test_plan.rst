@@ -215,7 +215,8 @@ Testbenches
        ``top_status_disarm_running``, every ``top_group_`` test but
        ``top_group_lanes4``, every ``top_dict_`` test, every
        ``top_capture_`` test, every ``top_plan_`` test, every
-       ``top_drop_realign_`` test, every ``top_relock_`` test
+       ``top_drop_realign_`` test, every ``top_relock_`` test, every
+       ``top_chain_`` test
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
@@ -488,6 +489,58 @@ Group matchers
        ``seq_group_bytes``
    * - Hits of a suppressed group forced to zero and counted
      - ``top_group_bytes``
+
+Chained matchers
+----------------
+
+The model evaluates a chained pair bit by bit as one window of 64 + Lh bits
+of the lane's aligned stream, or of 64 + Lh bits ending with a byte of the
+group's de-striped stream, and takes nothing from the structure of the RTL.
+Every test compares the triggers at their cycle, offset, timestamp and
+latency of 18 and reads every hit counter against the model. The tests also
+check that the model itself sees each placed window hit where the stimulus put
+it, so that a test cannot pass on a window that never arrived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - ``chain`` in bit 12 of MATCH_CONFIG on odd matchers, reserved on even
+       ones, shadowed
+     - ``top_chain_lane_offsets``, ``top_chain_group_small``
+   * - Lane pair window of 64 + Lh bits at every offset, over five aligned
+       words with valid gaps, with Lh of 1, 36 and 64 and the tail's
+       ``length`` ignored
+     - ``top_chain_lane_offsets``
+   * - Head length 0 acting as 1 and values above 64 acting as 64
+     - ``top_chain_lane_offsets``, ``top_chain_span``, ``top_random``
+   * - Group pair of 8 + Lh/8 bytes at every byte phase on groups of 1, 2, 3
+       and 16 lanes (1, 2, 3 and 4 in the 4-lane build), head lengths
+       rounded down to whole bytes, the head following the tail's group
+     - ``top_chain_group_small``, ``top_chain_group_two``,
+       ``top_chain_group_whole``
+   * - Not-equal mode set by the tail alone, a pair with no compared bit
+       never hitting, a head mask alone deciding
+     - ``top_chain_not_equal``
+   * - Hits on the tail's hit vector and HIT_COUNT, none on the head's
+     - every ``top_chain_`` test, through the counter reads of the final
+       checks
+   * - Commit setting or clearing ``chain`` while windows arrive, one in the
+       middle of a window and one in the cycle of a chained hit
+     - ``top_chain_commit``, ``top_random``
+   * - No hit for a window that reaches back before the group's first
+       delivered word, the first hit at bit 64 + Lh - 1 after it, also after
+       a loss and realign in the middle of a pattern
+     - ``top_chain_realign``
+   * - Span of 64 + Lh for a chained tail, minimum distance met to the UI
+       and missed by one at 128 and at 65 UI (head length 1)
+     - ``top_chain_span``
+   * - Random setups and the regression mix with chained lane and group pairs
+       (``+chain_percent``, 25 unless set)
+     - ``top_random``, ``top_lanes4_random``, ``top_trig_only_random``,
+       ``make regress``
 
 Dictionary
 ----------
@@ -955,6 +1008,11 @@ each of the following.
    * - Group matchers
      - Several byte hits at one offset. Each byte end offset for p from 0
        to 7.
+   * - Chained matchers
+     - A lane pair of 65, 128 and a length between. A group pair of 72, 128
+       and a length between. A not-equal pair of each kind. A level span
+       above 64 and of 128. A commit that sets and one that clears ``chain``,
+       and one of them in the cycle of a chained hit.
    * - Dictionary
      - Each result code. A path that revisits a slot. ``dict_moves`` of 64.
        A lookup hit during an insert.
@@ -1050,6 +1108,16 @@ fails the run unless it is listed below with its reason.
      - 32 bursts outstanding at the memory model, and fewer.
    * - ``cg_bresp``
      - OKAY, SLVERR and DECERR write responses accepted at the port.
+   * - ``cg_chain_hit``
+     - A chained lane pair hitting with a length of 65, of 66 to 127 and of
+       128, a chained group pair with 72, 80 to 120 and 128, and a not-equal
+       pair of each kind.
+   * - ``cg_chain_span``
+     - A completion of a level whose span is 65 to 127 and one whose span
+       is 128.
+   * - ``cg_chain_commit``
+     - A commit that sets ``chain`` on a pair, one that clears it, and a
+       commit that changes it in a cycle with a chained hit.
    * - ``cg_group_size``
      - Each group size 1 to 16 at a lock. ``top_group_sizes`` locks the
        sizes 9 to 15 with their complements over one PHY domain and checks
