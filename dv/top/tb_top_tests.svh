@@ -1706,6 +1706,7 @@
         if (!found) run_status_test(name, found);
         if (!found) run_relock_test(name, found);
         if (!found) run_chain_test(name, found);
+        if (!found) run_prbs_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
