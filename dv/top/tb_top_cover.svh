@@ -361,6 +361,7 @@
     end
     if (high_run == 2) foreach (cover_chain_last[m]) cover_chain_last[m] = 1'b0;
     if (high_run >= 3 && model.cycle == edge_count) cover_chain();
+  end
 
   // PRBS checkers
   covergroup cg_prbs_lock with function sample (int unsigned polynomial, bit invert, bit msb_first);
