@@ -212,10 +212,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
-| Regression mix checks | Each regression seed compares the design with the model but needs no trigger, and the number of windows placed for the levels' first selectors is printed, not checked. `test_random` checks that every level completes, the regression mix does not. |
-| Forced windows of the random setups | The windows placed for a level's first selector are forced without checking for bits already forced there, so in the regression mix one can overwrite a dictionary window or an earlier one, and still counts as placed. |
-| Dense levels of the regression mix | A later commit step can redraw the two matchers of the dense levels with an empty mask, after which those levels cannot complete until the next dense commit. |
-| Random streams of the testbench | The test process and the AXI memory reseed their own generators from `+seed`, and both skip the reseed silently when `+seed` is missing. The edge process (PHY data, cross-trigger inputs) stays on the simulator's default stream, so an object built outside a seeded process in only one build would shift its draws. |
+| Random streams of the testbench | The test process and the AXI memory reseed their own generators from `+seed`, and a run without it stops with a message. The edge process (PHY data, cross-trigger inputs) stays on the simulator's default stream, so an object built outside a seeded process in only one build would shift its draws. |
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 
