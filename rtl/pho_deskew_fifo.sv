@@ -8,6 +8,7 @@ module pho_deskew_fifo
     input  logic                      clk,
     input  logic                      rst_n,
     input  pho_word_t                 ingress_fifo_word_s1,
+    input  logic      [   WORD_W-1:0] prbs_fifo_error_s1,
     input  logic                      lane_fifo_start_s2,
     input  logic      [          1:0] lane_fifo_back_s2,
     input  logic                      lane_fifo_keep_s2,
@@ -20,7 +21,9 @@ module pho_deskew_fifo
     output logic                      fifo_group_overflow_s2,
     output logic                      fifo_lane_drop_s2,
     output logic      [   WORD_W-1:0] fifo_shift_head_s2,
-    output logic      [   WORD_W-1:0] fifo_shift_previous_s2
+    output logic      [   WORD_W-1:0] fifo_shift_previous_s2,
+    output logic      [   WORD_W-1:0] fifo_shift_head_error_s2,
+    output logic      [   WORD_W-1:0] fifo_shift_previous_error_s2
 );
 
   // unread words, the word before the head and the newest word, which is written a cycle
@@ -30,23 +33,32 @@ module pho_deskew_fifo
   localparam int unsigned UNREAD_LIMIT = DEPTH;
   localparam int unsigned OVER_CHOICES = 4;
   localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
+  localparam int unsigned ENTRY_W = 2 * WORD_W;
 
-  logic [    WORD_W-1:0] storage_q      [   RING_DEPTH];
-  logic [ POINTER_W-1:0] write_q;
-  logic [ POINTER_W-1:0] write_next;
-  logic [ POINTER_W-1:0] write_last;
-  logic [RING_DEPTH-1:0] write_select;
-  logic                  written_q;
-  logic                  drop;
-  logic [ POINTER_W-1:0] read_q;
-  logic [ POINTER_W-1:0] read_next;
-  logic [ POINTER_W-1:0] head_index;
-  logic [ POINTER_W-1:0] previous_index;
-  logic [   LEVEL_W-1:0] level_q;
-  logic [   LEVEL_W-1:0] level_next;
-  logic [   LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
-  logic [   LEVEL_W-1:0] level_pop_drop [CONSUME_COUNT];
-  logic [ POINTER_W-1:0] read_pop       [CONSUME_COUNT];
+  // checker error vector of the word, read through its own shifter
+  typedef struct packed {
+    logic [WORD_W-1:0] error;
+    logic [WORD_W-1:0] data;
+  } fifo_entry_t;
+
+  fifo_entry_t                  storage_q      [   RING_DEPTH];
+  fifo_entry_t                  head_entry;
+  fifo_entry_t                  previous_entry;
+  logic        [ POINTER_W-1:0] write_q;
+  logic        [ POINTER_W-1:0] write_next;
+  logic        [ POINTER_W-1:0] write_last;
+  logic        [RING_DEPTH-1:0] write_select;
+  logic                         written_q;
+  logic                         drop;
+  logic        [ POINTER_W-1:0] read_q;
+  logic        [ POINTER_W-1:0] read_next;
+  logic        [ POINTER_W-1:0] head_index;
+  logic        [ POINTER_W-1:0] previous_index;
+  logic        [   LEVEL_W-1:0] level_q;
+  logic        [   LEVEL_W-1:0] level_next;
+  logic        [   LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
+  logic        [   LEVEL_W-1:0] level_pop_drop [CONSUME_COUNT];
+  logic        [ POINTER_W-1:0] read_pop       [CONSUME_COUNT];
 
   // ring position a few places on, amount below twice the depth
   function automatic logic [POINTER_W-1:0] ring_step(input logic [POINTER_W-1:0] pointer,
@@ -81,7 +93,8 @@ module pho_deskew_fifo
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < RING_DEPTH; slot++) begin
       if (ingress_fifo_word_s1.valid && write_select[slot]) begin
-        storage_q[slot] <= ingress_fifo_word_s1.data;
+        storage_q[slot].data  <= ingress_fifo_word_s1.data;
+        storage_q[slot].error <= prbs_fifo_error_s1;
       end
     end
   end
@@ -163,12 +176,17 @@ module pho_deskew_fifo
 
   // read by compare, so that no index past the ring is left to the tools
   always_comb begin
-    fifo_shift_head_s2     = '0;
-    fifo_shift_previous_s2 = '0;
+    head_entry     = '0;
+    previous_entry = '0;
     for (int slot = 0; slot < RING_DEPTH; slot++) begin
-      fifo_shift_head_s2 |= {WORD_W{head_index == POINTER_W'(slot)}} & storage_q[slot];
-      fifo_shift_previous_s2 |= {WORD_W{previous_index == POINTER_W'(slot)}} & storage_q[slot];
+      head_entry |= {ENTRY_W{head_index == POINTER_W'(slot)}} & storage_q[slot];
+      previous_entry |= {ENTRY_W{previous_index == POINTER_W'(slot)}} & storage_q[slot];
     end
   end
+
+  assign fifo_shift_head_s2           = head_entry.data;
+  assign fifo_shift_previous_s2       = previous_entry.data;
+  assign fifo_shift_head_error_s2     = head_entry.error;
+  assign fifo_shift_previous_error_s2 = previous_entry.error;
 
 endmodule

@@ -9,7 +9,9 @@ module pho_deskew_top
     input  logic              [NUM_GROUPS-1:0]             regs_deskew_realign,
     input  pho_word_t         [ NUM_LANES-1:0]             ingress_deskew_word_s0,
     input  logic              [ NUM_LANES-1:0]             ingress_deskew_down_s0,
+    input  logic              [ NUM_LANES-1:0][WORD_W-1:0] prbs_deskew_error_s1,
     output pho_aligned_word_t [ NUM_LANES-1:0]             deskew_match_word_s3,
+    output logic              [ NUM_LANES-1:0][WORD_W-1:0] deskew_merge_error_s3,
     output pho_group_align_t  [NUM_GROUPS-1:0]             deskew_merge_align_s3,
     output pho_group_status_t [NUM_GROUPS-1:0]             deskew_regs_status,
     output logic              [ NUM_LANES-1:0][SKEW_W-1:0] deskew_regs_skew
@@ -73,6 +75,8 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0][    CONSUME_MAX-1:0] fifo_group_rewound_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_head_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_s2;
+  logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_head_error_s2;
+  logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_error_s2;
   logic      [ NUM_LANES-1:0][      CONSUME_W-1:0] lane_consume_s2;
   logic      [ NUM_LANES-1:0]                      lane_rewind_s2;
   logic      [ NUM_LANES-1:0]                      lane_hold_s2;
@@ -323,22 +327,25 @@ module pho_deskew_top
         .LEVEL_W  (LEVEL_W),
         .CONSUME_W(CONSUME_W)
     ) u_fifo (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .ingress_fifo_word_s1  (ingress_word_s1[lane]),
-        .lane_fifo_start_s2    (lane_fifo_start_s2[lane]),
-        .lane_fifo_back_s2     (lane_fifo_back_s2[lane]),
-        .lane_fifo_keep_s2     (lane_fifo_keep_s2[lane]),
-        .group_fifo_hold_s2    (lane_hold_s2[lane]),
-        .group_fifo_consume_s2 (lane_consume_s2[lane]),
-        .group_fifo_rewind_s2  (lane_rewind_s2[lane]),
-        .rank_fifo_adjust      (lane_adjust_s2[lane]),
-        .rank_fifo_split       (lane_split_s2[lane]),
-        .fifo_group_level_s2   (fifo_group_level_s2[lane]),
-        .fifo_group_overflow_s2(fifo_group_overflow_s2[lane]),
-        .fifo_lane_drop_s2     (fifo_lane_drop_s2[lane]),
-        .fifo_shift_head_s2    (fifo_shift_head_s2[lane]),
-        .fifo_shift_previous_s2(fifo_shift_previous_s2[lane])
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .ingress_fifo_word_s1        (ingress_word_s1[lane]),
+        .prbs_fifo_error_s1          (prbs_deskew_error_s1[lane]),
+        .lane_fifo_start_s2          (lane_fifo_start_s2[lane]),
+        .lane_fifo_back_s2           (lane_fifo_back_s2[lane]),
+        .lane_fifo_keep_s2           (lane_fifo_keep_s2[lane]),
+        .group_fifo_hold_s2          (lane_hold_s2[lane]),
+        .group_fifo_consume_s2       (lane_consume_s2[lane]),
+        .group_fifo_rewind_s2        (lane_rewind_s2[lane]),
+        .rank_fifo_adjust            (lane_adjust_s2[lane]),
+        .rank_fifo_split             (lane_split_s2[lane]),
+        .fifo_group_level_s2         (fifo_group_level_s2[lane]),
+        .fifo_group_overflow_s2      (fifo_group_overflow_s2[lane]),
+        .fifo_lane_drop_s2           (fifo_lane_drop_s2[lane]),
+        .fifo_shift_head_s2          (fifo_shift_head_s2[lane]),
+        .fifo_shift_previous_s2      (fifo_shift_previous_s2[lane]),
+        .fifo_shift_head_error_s2    (fifo_shift_head_error_s2[lane]),
+        .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2[lane])
     );
 
     // words held beyond the one each pop needs before lock, once locked with the lane's adjust,
@@ -358,14 +365,17 @@ module pho_deskew_top
     end
 
     pho_deskew_shift u_shift (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .fifo_shift_head_s2    (fifo_shift_head_s2[lane]),
-        .fifo_shift_previous_s2(fifo_shift_previous_s2[lane]),
-        .rank_shift_take       (rank_lane_take[lane]),
-        .group_shift_valid_s2  (member_s2 && shift_valid_s2),
-        .group_shift_first_s2  (shift_first_s2),
-        .deskew_match_word_s3  (deskew_match_word_s3[lane])
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .fifo_shift_head_s2          (fifo_shift_head_s2[lane]),
+        .fifo_shift_previous_s2      (fifo_shift_previous_s2[lane]),
+        .fifo_shift_head_error_s2    (fifo_shift_head_error_s2[lane]),
+        .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2[lane]),
+        .rank_shift_take             (rank_lane_take[lane]),
+        .group_shift_valid_s2        (member_s2 && shift_valid_s2),
+        .group_shift_first_s2        (shift_first_s2),
+        .deskew_match_word_s3        (deskew_match_word_s3[lane]),
+        .deskew_merge_error_s3       (deskew_merge_error_s3[lane])
     );
 
     // skew report, updated after every settle interval

@@ -11,9 +11,9 @@ set_clock_uncertainty 20 [get_clocks clk]
 
 # In the top every data input of this unit comes straight from a flop: the group settings and
 # realign pulses from the register file, the words and down flags from the lane ingress stage-0
-# register. The unit alone therefore gets the launch of a flop on them, not the budget of a
-# port of the chip.
-set data_inputs [get_ports {regs_* ingress_*}]
+# register, and the error vectors from the stage-1 register of each lane's PRBS checker. The
+# unit alone therefore gets the launch of a flop on them, not the budget of a port of the chip.
+set data_inputs [get_ports {regs_* ingress_* prbs_*}]
 set_input_delay -clock clk -max $register_launch $data_inputs
 set_input_delay -clock clk -min 0 $data_inputs
 

@@ -9,6 +9,7 @@ module pho_deskew_fifo_formal
     input logic                 clk,
     input logic                 rst_n,
     input pho_word_t            ingress_fifo_word_s1,
+    input logic [   WORD_W-1:0] prbs_fifo_error_s1,
     input logic                 lane_fifo_start_s2,
     input logic [          1:0] lane_fifo_back_s2,
     input logic                 lane_fifo_keep_s2,
@@ -29,6 +30,8 @@ module pho_deskew_fifo_formal
   logic               fifo_group_overflow_s2;
   logic [ WORD_W-1:0] fifo_shift_head_s2;
   logic [ WORD_W-1:0] fifo_shift_previous_s2;
+  logic [ WORD_W-1:0] fifo_shift_head_error_s2;
+  logic [ WORD_W-1:0] fifo_shift_previous_error_s2;
 
   pho_deskew_fifo #(
       .LEVEL_W  (LEVEL_W),
@@ -38,6 +41,7 @@ module pho_deskew_fifo_formal
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ingress_fifo_word_s1  (ingress_fifo_word_s1),
+      .prbs_fifo_error_s1    (prbs_fifo_error_s1),
       .lane_fifo_start_s2    (lane_fifo_start_s2),
       .lane_fifo_back_s2     (lane_fifo_back_s2),
       .lane_fifo_keep_s2     (lane_fifo_keep_s2),
@@ -50,7 +54,9 @@ module pho_deskew_fifo_formal
       .fifo_group_overflow_s2(fifo_group_overflow_s2),
       .fifo_lane_drop_s2     (),
       .fifo_shift_head_s2    (fifo_shift_head_s2),
-      .fifo_shift_previous_s2(fifo_shift_previous_s2)
+      .fifo_shift_previous_s2(fifo_shift_previous_s2),
+      .fifo_shift_head_error_s2(fifo_shift_head_error_s2),
+      .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2)
   );
 
   // reset in the first cycle only
@@ -71,6 +77,7 @@ module pho_deskew_fifo_formal
   logic signed [MODEL_W-1:0] unread;
   logic                      written_q;
   logic        [ WORD_W-1:0] written_data_q;
+  logic        [ WORD_W-1:0] written_error_q;
   logic                      overflow_now;
   logic                      drop_now;
   logic                      overflowed_q;
@@ -118,7 +125,10 @@ module pho_deskew_fifo_formal
   end
 
   always_ff @(posedge clk) begin
-    if (ingress_fifo_word_s1.valid) written_data_q <= ingress_fifo_word_s1.data;
+    if (ingress_fifo_word_s1.valid) begin
+      written_data_q  <= ingress_fifo_word_s1.data;
+      written_error_q <= prbs_fifo_error_s1;
+    end
   end
 
   // consumer as the group drives it: a marker is at most two words back, no pop takes a word that
@@ -172,6 +182,7 @@ module pho_deskew_fifo_formal
   // followed by its place relative to the read pointer and the number of words kept after it
   logic                      tracking_q;
   logic        [ WORD_W-1:0] tracked_data_q;
+  logic        [ WORD_W-1:0] tracked_error_q;
   logic signed [MODEL_W-1:0] place_q;
   logic signed [MODEL_W-1:0] age_q;
   logic signed [MODEL_W-1:0] place_next;
@@ -199,6 +210,7 @@ module pho_deskew_fifo_formal
     if (!rst_n) begin
       tracking_q     <= 1'b0;
       tracked_data_q <= '0;
+      tracked_error_q <= '0;
       place_q        <= '0;
       age_q          <= '0;
     end else if (!tracking_q) begin
@@ -206,6 +218,7 @@ module pho_deskew_fifo_formal
           !overflowed_next) begin
         tracking_q     <= 1'b1;
         tracked_data_q <= written_data_q;
+        tracked_error_q <= written_error_q;
         place_q        <= pick_place;
         age_q          <= '0;
       end
@@ -254,7 +267,9 @@ module pho_deskew_fifo_formal
               MODEL_W'(adjust_q) <= UNREAD_LIMIT);
       a_newest_word :
       assert (!written_q || level_q < 1 ||
-              u_fifo.storage_q[ring_index(MODEL_W'(u_fifo.write_q) - MODEL_W'(1))] == written_data_q);
+              u_fifo.storage_q[ring_index(
+      MODEL_W'(u_fifo.write_q) - MODEL_W'(1)
+  )] == {written_error_q, written_data_q});
     end
     if (rst_n && INVARIANTS && tracking_q) begin
       a_tracking_placed : assert (exact && age_q >= 0 && age_q <= UNREAD_LIMIT + MODEL_W'(1));
@@ -266,7 +281,7 @@ module pho_deskew_fifo_formal
       a_slot_holds_word :
       assert ((place_q < -MODEL_W'(1) && level_q > UNREAD_LIMIT - MODEL_W'(2) &&
                (consume_q == '0 || rewind_q || start_q || !keep_q)) ||
-              u_fifo.storage_q[tracked_slot] == tracked_data_q);
+              u_fifo.storage_q[tracked_slot] == {tracked_error_q, tracked_data_q});
     end
   end
 
@@ -282,6 +297,11 @@ module pho_deskew_fifo_formal
       a_previous_word :
       assert (!(follow && rank_fifo_split && place_q == head_offset - MODEL_W'(1)) ||
               fifo_shift_previous_s2 == tracked_data_q);
+      a_head_error :
+      assert (!(follow && place_q == head_offset) || fifo_shift_head_error_s2 == tracked_error_q);
+      a_previous_error :
+      assert (!(follow && rank_fifo_split && place_q == head_offset - MODEL_W'(1)) ||
+              fifo_shift_previous_error_s2 == tracked_error_q);
     end
   end
 

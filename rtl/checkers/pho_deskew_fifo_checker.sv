@@ -7,6 +7,7 @@ module pho_deskew_fifo_checker
     input logic                      clk,
     input logic                      rst_n,
     input pho_word_t                 ingress_fifo_word_s1,
+    input logic      [   WORD_W-1:0] prbs_fifo_error_s1,
     input logic                      lane_fifo_start_s2,
     input logic      [          1:0] lane_fifo_back_s2,
     input logic                      lane_fifo_keep_s2,
@@ -19,7 +20,9 @@ module pho_deskew_fifo_checker
     input logic                      fifo_group_overflow_s2,
     input logic                      fifo_lane_drop_s2,
     input logic      [   WORD_W-1:0] fifo_shift_head_s2,
-    input logic      [   WORD_W-1:0] fifo_shift_previous_s2
+    input logic      [   WORD_W-1:0] fifo_shift_previous_s2,
+    input logic      [   WORD_W-1:0] fifo_shift_head_error_s2,
+    input logic      [   WORD_W-1:0] fifo_shift_previous_error_s2
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -31,6 +34,7 @@ module pho_deskew_fifo_checker
 
   // every kept word by its number, and the read number that the specification gives
   logic [ WORD_W-1:0] written_q            [HISTORY];
+  logic [ WORD_W-1:0] written_error_q      [HISTORY];
   logic [INDEX_W-1:0] write_count_q;
   logic [INDEX_W-1:0] write_count_next;
   logic [INDEX_W-1:0] write_index;
@@ -57,7 +61,8 @@ module pho_deskew_fifo_checker
 
   always_ff @(posedge clk) begin
     if (ingress_fifo_word_s1.valid) begin
-      written_q[write_index] <= ingress_fifo_word_s1.data;
+      written_q[write_index]       <= ingress_fifo_word_s1.data;
+      written_error_q[write_index] <= prbs_fifo_error_s1;
     end
   end
 
@@ -140,6 +145,17 @@ module pho_deskew_fifo_checker
       previous_known |-> fifo_shift_previous_s2 == written_q[head_count-INDEX_W'(1)])
   else $error("FIFO previous word is not the word before the head");
 
+  // error vectors leave beside their own words
+  a_fifo_head_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_known |-> fifo_shift_head_error_s2 == written_error_q[head_count])
+  else $error("FIFO head error vector is not the one written with the head word");
+
+  a_fifo_previous_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_known |-> fifo_shift_previous_error_s2 == written_error_q[head_count-INDEX_W'(1)])
+  else $error("FIFO previous error vector is not the one written with the previous word");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -148,20 +164,23 @@ bind pho_deskew_fifo pho_deskew_fifo_checker #(
     .LEVEL_W  (LEVEL_W),
     .CONSUME_W(CONSUME_W)
 ) u_deskew_fifo_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .ingress_fifo_word_s1  (ingress_fifo_word_s1),
-    .lane_fifo_start_s2    (lane_fifo_start_s2),
-    .lane_fifo_back_s2     (lane_fifo_back_s2),
-    .lane_fifo_keep_s2     (lane_fifo_keep_s2),
-    .group_fifo_hold_s2    (group_fifo_hold_s2),
-    .group_fifo_consume_s2 (group_fifo_consume_s2),
-    .group_fifo_rewind_s2  (group_fifo_rewind_s2),
-    .rank_fifo_adjust      (rank_fifo_adjust),
-    .rank_fifo_split       (rank_fifo_split),
-    .fifo_group_level_s2   (fifo_group_level_s2),
-    .fifo_group_overflow_s2(fifo_group_overflow_s2),
-    .fifo_lane_drop_s2     (fifo_lane_drop_s2),
-    .fifo_shift_head_s2    (fifo_shift_head_s2),
-    .fifo_shift_previous_s2(fifo_shift_previous_s2)
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .ingress_fifo_word_s1        (ingress_fifo_word_s1),
+    .prbs_fifo_error_s1          (prbs_fifo_error_s1),
+    .lane_fifo_start_s2          (lane_fifo_start_s2),
+    .lane_fifo_back_s2           (lane_fifo_back_s2),
+    .lane_fifo_keep_s2           (lane_fifo_keep_s2),
+    .group_fifo_hold_s2          (group_fifo_hold_s2),
+    .group_fifo_consume_s2       (group_fifo_consume_s2),
+    .group_fifo_rewind_s2        (group_fifo_rewind_s2),
+    .rank_fifo_adjust            (rank_fifo_adjust),
+    .rank_fifo_split             (rank_fifo_split),
+    .fifo_group_level_s2         (fifo_group_level_s2),
+    .fifo_group_overflow_s2      (fifo_group_overflow_s2),
+    .fifo_lane_drop_s2           (fifo_lane_drop_s2),
+    .fifo_shift_head_s2          (fifo_shift_head_s2),
+    .fifo_shift_previous_s2      (fifo_shift_previous_s2),
+    .fifo_shift_head_error_s2    (fifo_shift_head_error_s2),
+    .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2)
 );
