@@ -32,6 +32,15 @@ module tb_deskew #(
   pho_group_align_t [GROUPS-1:0]     align_s3;
   pho_group_status_t [GROUPS-1:0]    status;
   logic [LANES-1:0][SKEW_W-1:0]      skew;
+  logic [LANES-1:0][WORD_W-1:0]      prbs_error_s1;
+  logic [LANES-1:0][WORD_W-1:0]      aligned_error_s3;
+
+  // error vectors as the complement of their words, and noise between valid words
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      prbs_error_s1[lane] <= ingress_word_s0[lane].valid ? ~ingress_word_s0[lane].data : $urandom();
+    end
+  end
 
   // units under test
   for (genvar lane = 0; lane < LANES; lane++) begin : g_ingress
@@ -55,7 +64,9 @@ module tb_deskew #(
     .regs_deskew_realign   (realign),
     .ingress_deskew_word_s0(ingress_word_s0),
     .ingress_deskew_down_s0(ingress_down_s0),
+    .prbs_deskew_error_s1  (prbs_error_s1),
     .deskew_match_word_s3  (aligned_word_s3),
+    .deskew_merge_error_s3 (aligned_error_s3),
     .deskew_merge_align_s3 (align_s3),
     .deskew_regs_status    (status),
     .deskew_regs_skew      (skew)
@@ -75,6 +86,7 @@ module tb_deskew #(
   longint      watchdog;
   int unsigned checks;
   int unsigned failures;
+  int unsigned error_words;
   bit          slipped[GROUPS];
   bit          spurious[GROUPS];
 
@@ -193,6 +205,21 @@ module tb_deskew #(
       check(a.first_lane_ui == x.first_lane_ui,
             $sformatf("ref cycle %0d group %0d first_lane_ui %0d, expected %0d (%s)", t, g,
                       a.first_lane_ui, x.first_lane_ui, x.state.name()));
+    end
+  endfunction
+
+  // every error bit leaves at the offset of its data bit, and nothing leaves without a word
+  function automatic void check_error();
+    for (int l = 0; l < LANES; l++) begin
+      if (aligned_word_s3[l].valid) begin
+        error_words++;
+        check(aligned_error_s3[l] == ~aligned_word_s3[l].data,
+              $sformatf("lane %0d error vector %08h beside data %08h", l, aligned_error_s3[l],
+                        aligned_word_s3[l].data));
+      end else begin
+        check(aligned_error_s3[l] == '0,
+              $sformatf("lane %0d error vector %08h without a word", l, aligned_error_s3[l]));
+      end
     end
   endfunction
 
@@ -341,6 +368,7 @@ module tb_deskew #(
     logic [MAX_LANES-1:0] valid;
     if (running) begin
       evaluate();
+      if (rst_n) check_error();
       phy.drive(cycle + 1, rst_n, data, valid);
       phy_data  <= data[LANES-1:0];
       phy_valid <= valid[LANES-1:0];
@@ -1489,6 +1517,7 @@ module tb_deskew #(
     running     = 1'b0;
     checks      = 0;
     failures    = 0;
+    error_words = 0;
     cycle       = 0;
     record_from = 1;
 
@@ -1515,6 +1544,7 @@ module tb_deskew #(
       "deskew_drop_gap": test_drop_gap();
       "deskew_enable_pair": test_enable_pair();
       "deskew_lanes4": test_lanes4_outside();
+      "deskew_prbs_only": test_prbs_only();
       "deskew_fifo_16": test_fifo_limit(FIFO_DEPTH);
       "deskew_fifo_17": test_fifo_limit(FIFO_DEPTH + 1);
       "deskew_fifo_locked": test_fifo_state("locked");
@@ -1536,6 +1566,11 @@ module tb_deskew #(
     $display("%s: %0d checks, %0d failures, locks %0d %0d %0d %0d, words %0d %0d %0d %0d", test_name, checks,
              failures, model.lock_count[0], model.lock_count[1], model.lock_count[2], model.lock_count[3],
              model.word_count[0], model.word_count[1], model.word_count[2], model.word_count[3]);
+    $display("%s: %0d aligned words checked for their error vectors", test_name, error_words);
+    // a test that delivers aligned words must have checked their error vectors
+    for (int g = 0; g < GROUPS; g++) begin
+      if (model.word_count[g] > 0 && error_words == 0) fail("no error vector checked beside a word");
+    end
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $fatal(1, "%s: %0d failures", test_name, failures);
     $finish;

@@ -143,3 +143,72 @@
           $sformatf("stimulus: locks %0d and %0d, %0d losses of group 1", model.lock_count[0],
                     model.lock_count[1], model.loss_count[1]));
   endtask
+
+  // a lane that carries only a PRBS sequence, alone in a group with marker mask 0 and period 0
+  // every offset matches, so the first valid word in SEARCH hits at end offset 0 and the group
+  // locks after the settle interval, at byte phase (1 - length) mod 32 of the clamped length
+  localparam int unsigned prbs_lane = 6;
+  localparam int unsigned prbs_lock_edges = 19;
+
+  task automatic test_prbs_only();
+    bit [63:0] marker = random_marker();
+    int unsigned lengths[6] = '{0, 8, 32, 33, 64, 100};
+    pho_group_cfg_t c;
+    for (int l = 0; l < 4; l++) phy.lanes[l].skew_ui = $urandom_range(200);
+    phy_group(0, 4, marker, 64, 20, 92, 8);
+    phy.set_domain(prbs_lane, 1, prbs_lane, 100, 0);
+    apply_reset(4);
+    run(5);
+    enable_group(0, make_group(0, 4, marker, 64, 20, 1'b1));
+
+    foreach (lengths[i]) begin
+      longint enable_edge;
+      longint locked_edge = -1;
+      longint first_edge = -1;
+      int unsigned length = (lengths[i] < PATTERN_MIN_LEN) ? PATTERN_MIN_LEN :
+          (lengths[i] > PATTERN_W) ? PATTERN_W : lengths[i];
+      int unsigned phase = (65 - length) % 32;
+      c = make_group(prbs_lane, 1, random_marker(), 64, 0, 1'b1);
+      c.marker_len  = lengths[i];
+      c.marker_mask = '0;
+      group_cfg[1] = c;
+      run(3);
+      enable_group(1, c);
+      enable_edge = cycle + 1;
+      for (int n = 0; n < 3 * prbs_lock_edges; n++) begin
+        step();
+        if (locked_edge < 0 && align_s3[1].state == ALIGN_LOCKED) begin
+          locked_edge = cycle;
+          check(align_s3[1].byte_phase == phase && align_s3[1].ref_lane == prbs_lane,
+                $sformatf("length %0d: locked at byte phase %0d reference lane %0d, expected %0d and %0d",
+                          lengths[i], align_s3[1].byte_phase, align_s3[1].ref_lane, phase, prbs_lane));
+        end
+        if (first_edge < 0 && align_s3[1].first_word) first_edge = cycle;
+      end
+      $display("%s: marker length %0d locked %0d edges after the enable, first word %0d, phase %0d",
+               test_name, lengths[i], locked_edge - enable_edge, first_edge - enable_edge,
+               align_s3[1].byte_phase);
+      check(locked_edge - enable_edge == prbs_lock_edges && first_edge == locked_edge,
+            $sformatf("length %0d: LOCKED %0d and first word %0d edges after the enable, expected %0d",
+                      lengths[i], locked_edge - enable_edge, first_edge - enable_edge, prbs_lock_edges));
+      run(40);
+      disable_group(1);
+      run(3);
+    end
+
+    // with valid gaps the group waits for the lane's next word, and a down lane relocks
+    lane_cfg[prbs_lane].down_limit = 12;
+    phy.set_domain(prbs_lane, 1, prbs_lane, 60, 10);
+    c.marker_len = 64;
+    enable_group(1, c);
+    run_until_locked(1, 200);
+    run(100);
+    phy.lanes[prbs_lane].stopped = 1'b1;
+    run(40);
+    phy.lanes[prbs_lane].stopped = 1'b0;
+    run_until_locked(1, 200);
+    run(100);
+    check(model.lock_count[1] >= 8 && model.loss_count[1] >= 1 && model.lock_count[0] >= 1,
+          $sformatf("stimulus: PRBS group locked %0d times with %0d losses", model.lock_count[1],
+                    model.loss_count[1]));
+  endtask
