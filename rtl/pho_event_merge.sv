@@ -15,6 +15,7 @@ module pho_event_merge
     // first word, byte phase and reference lane are for other units
     input  pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s3,
     input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
     input  pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]                group_merge_hit_s6,
     input  pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
@@ -64,6 +65,14 @@ module pho_event_merge
   logic [         MAX_LANES-1:0]                               lane_lost_s5;
   logic [         MAX_LANES-1:0]                               lane_lost_s6;
   logic [         MAX_LANES-1:0]                               lane_lost_s7;
+  logic [         NUM_LANES-1:0]                               error_any_s4;
+  logic [         NUM_LANES-1:0]                               error_any_s5;
+  logic [         NUM_LANES-1:0]                               error_any_s6;
+  logic [         NUM_LANES-1:0]                               error_any_s7;
+  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s4;
+  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s5;
+  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s6;
+  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s7;
   logic [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0]              group_hit_s7;
   logic [NUM_GROUP_MATCHERS-1:0][BYTE_HITS_W-1:0]              group_byte_hits_s7;
   logic [NUM_GROUP_MATCHERS-1:0][GROUP_IDX_W-1:0]              group_bound_s7;
@@ -250,8 +259,56 @@ module pho_event_merge
     end
   end
 
+  // checker error vectors, carried to the lane hits' stage with a flag for any bit set
+  // the vectors themselves take no reset, and a clear flag masks them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_any_s4 <= '0;
+      error_any_s5 <= '0;
+      error_any_s6 <= '0;
+      error_any_s7 <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        error_any_s4[lane] <= |deskew_merge_error_s3[lane];
+      end
+      error_any_s5 <= error_any_s4;
+      error_any_s6 <= error_any_s5;
+      error_any_s7 <= error_any_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (|deskew_merge_error_s3[lane]) begin
+        error_s4[lane] <= deskew_merge_error_s3[lane];
+      end
+      if (error_any_s4[lane]) begin
+        error_s5[lane] <= error_s4[lane];
+      end
+      if (error_any_s5[lane]) begin
+        error_s6[lane] <= error_s5[lane];
+      end
+      if (error_any_s6[lane]) begin
+        error_s7[lane] <= error_s6[lane];
+      end
+    end
+  end
+
+  // suppress error vectors like the lane hits
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_error
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        merge_seq_events_s8.prbs_error[lane] <= '0;
+      end else begin
+        merge_seq_events_s8.prbs_error[lane] <=
+            (error_any_s7[lane] && !lane_lost_s7[lane]) ? error_s7[lane] : '0;
+      end
+    end
+  end
+
   if (NUM_LANES < MAX_LANES) begin : g_unused_lanes
     assign merge_seq_events_s8.lane_hit[NUM_LANE_MATCHERS-1:NUM_LANES*MATCHERS_PER_LANE] = '0;
+    assign merge_seq_events_s8.prbs_error[MAX_LANES-1:NUM_LANES]                         = '0;
   end
 
   // cross-trigger delay line
@@ -295,10 +352,9 @@ module pho_event_merge
   // event register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_seq_events_s8.group_hit  <= '0;
-      merge_seq_events_s8.prbs_error <= '0;
-      merge_seq_events_s8.dict_hit   <= '0;
-      merge_seq_events_s8.xtrig      <= '0;
+      merge_seq_events_s8.group_hit <= '0;
+      merge_seq_events_s8.dict_hit  <= '0;
+      merge_seq_events_s8.xtrig     <= '0;
     end else begin
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
         merge_seq_events_s8.group_hit[m] <= group_lost_s7[m] ? '0 : group_hit_s7[m];

@@ -10,6 +10,7 @@ module pho_event_merge_formal
     input logic                                                   regs_merge_clear_hits,
     input logic                                                   regs_merge_clear_suppressed,
     input pho_group_align_t [        NUM_GROUPS-1:0]              deskew_merge_align_s3,
+    input logic             [         NUM_LANES-1:0][ WORD_W-1:0] deskew_merge_error_s3,
     input logic             [ NUM_LANE_MATCHERS-1:0][ WORD_W-1:0] match_merge_hit_s7,
     input pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]              group_merge_hit_s6,
     input pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]              dict_merge_hit_s7,
@@ -36,6 +37,7 @@ module pho_event_merge_formal
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
       .deskew_merge_align_s3      (deskew_merge_align_s3),
+      .deskew_merge_error_s3      (deskew_merge_error_s3),
       .match_merge_hit_s7         (match_merge_hit_s7),
       .group_merge_hit_s6         (group_merge_hit_s6),
       .dict_merge_hit_s7          (dict_merge_hit_s7),
@@ -88,6 +90,7 @@ module pho_event_merge_formal
   logic [LOST_DEPTH-1:0][NUM_LANES-1:0] lost_delay_q;
   logic [LOST_DEPTH-1:0][NUM_GROUPS-1:0] word_valid_delay_q;
   logic [NUM_LANES*MATCHERS_PER_LANE-1:0][WORD_W-1:0] hit_s8_q;
+  logic [LOST_DEPTH-1:0][NUM_LANES-1:0][WORD_W-1:0] error_delay_q;
   logic [XTRIG_DEPTH:0] warm_q;
 
   always_comb begin
@@ -111,12 +114,14 @@ module pho_event_merge_formal
       lost_delay_q       <= '0;
       word_valid_delay_q <= '0;
       hit_s8_q           <= '0;
+      error_delay_q      <= '0;
       warm_q             <= '0;
     end else begin
       xtrig_delay_q      <= {xtrig_delay_q[XTRIG_DEPTH-2:0], io_merge_xtrig_s0};
       lost_delay_q       <= {lost_delay_q[LOST_DEPTH-2:0], lane_lost_s3};
       word_valid_delay_q <= {word_valid_delay_q[LOST_DEPTH-2:0], word_valid_s3};
       hit_s8_q           <= match_merge_hit_s7[NUM_LANES*MATCHERS_PER_LANE-1:0];
+      error_delay_q      <= {error_delay_q[LOST_DEPTH-2:0], deskew_merge_error_s3};
       warm_q             <= {warm_q[XTRIG_DEPTH-1:0], 1'b1};
     end
   end
@@ -144,6 +149,20 @@ module pho_event_merge_formal
         a_lane_hit_latency :
         assert (merge_seq_events_s8.lane_hit[m] ==
                 (lost_delay_q[LOST_DEPTH-1][m/MATCHERS_PER_LANE] ? '0 : hit_s8_q[m]));
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < MAX_LANES; lane++) begin : g_error
+    always_comb begin
+      if (rst_n && warm_q[XTRIG_DEPTH]) begin
+        if (lane < NUM_LANES) begin
+          a_prbs_error_latency :
+          assert (merge_seq_events_s8.prbs_error[lane] ==
+                  (lost_delay_q[LOST_DEPTH-1][lane] ? '0 : error_delay_q[LOST_DEPTH-1][lane]));
+        end else begin
+          a_prbs_error_unused : assert (merge_seq_events_s8.prbs_error[lane] == '0);
+        end
       end
     end
   end

@@ -12,6 +12,7 @@ module pho_merge_checker
     input logic                                                     regs_merge_clear_hits,
     input logic                                                     regs_merge_clear_suppressed,
     input pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
+    input logic             [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s3,
     // hits of lanes past NUM_LANES are never read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
@@ -131,9 +132,22 @@ module pho_merge_checker
       io_merge_xtrig_s0, STAGE_EVENTS - STAGE_INGRESS
   ));
 
-  // no checker error vectors reach the merge yet
-  a_prbs_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_seq_events_s8.prbs_error == '0);
+  // error vectors take the lane hits' suppression and reach the events stage from stage 3
+  for (genvar lane = 0; lane < MAX_LANES; lane++) begin : g_error
+    if (lane < NUM_LANES) begin : g_used
+      a_prbs_error :
+      assert property (@(posedge clk) disable iff (!rst_n) warm |->
+          merge_seq_events_s8.prbs_error[lane] ==
+          ($past(
+          lane_lost_s3[lane], STAGE_EVENTS - STAGE_ALIGNED
+      ) ? '0 : $past(
+          deskew_merge_error_s3[lane], STAGE_EVENTS - STAGE_ALIGNED
+      )));
+    end else begin : g_unused
+      a_no_prbs_error :
+      assert property (@(posedge clk) disable iff (!rst_n) merge_seq_events_s8.prbs_error[lane] == '0);
+    end
+  end
 
   // group matcher hits are removed while their bound group is lost
   for (genvar m = 0; m < NUM_GROUP_MATCHERS; m++) begin : g_group_matcher
@@ -194,6 +208,7 @@ bind pho_event_merge pho_merge_checker #(
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
     .deskew_merge_align_s3      (deskew_merge_align_s3),
+    .deskew_merge_error_s3      (deskew_merge_error_s3),
     .match_merge_hit_s7         (match_merge_hit_s7),
     .group_merge_hit_s6         (group_merge_hit_s6),
     .dict_merge_hit_s7          (dict_merge_hit_s7),
