@@ -17,6 +17,7 @@ module tb_merge #(
   localparam int unsigned COUNT_DELAY = 10;
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] lane_hits_t;
+  typedef logic [NUM_LANES-1:0][WORD_W-1:0] errors_t;
   typedef pho_group_hit_t [NUM_GROUP_MATCHERS-1:0] group_hits_t;
   typedef pho_dict_hit_t [NUM_DICT_PORTS-1:0] dict_hits_t;
   typedef pho_group_align_t [NUM_GROUPS-1:0] align_t;
@@ -33,6 +34,7 @@ module tb_merge #(
   logic                                                      clear_hits;
   logic                                                      clear_suppressed;
   align_t                                                    align_s3;
+  errors_t                                                   error_s3;
   lane_hits_t                                                hit_s7;
   group_hits_t                                               group_hit_s6;
   dict_hits_t                                                dict_hit_s7;
@@ -68,6 +70,7 @@ module tb_merge #(
       .regs_merge_clear_hits      (clear_hits),
       .regs_merge_clear_suppressed(clear_suppressed),
       .deskew_merge_align_s3      (align_s3),
+      .deskew_merge_error_s3      (error_s3),
       .match_merge_hit_s7         (hit_s7),
       .group_merge_hit_s6         (group_hit_s6),
       .dict_merge_hit_s7          (dict_hit_s7),
@@ -138,6 +141,7 @@ module tb_merge #(
   // per reference cycle stimulus
   align_t                                            ref_align             [int];
   lane_hits_t                                        ref_hits              [int];
+  errors_t                                           ref_errors            [int];
   group_hits_t                                       ref_group_hits        [int];
   dict_hits_t                                        ref_dict              [int];
   logic            [ GROUP_IDX_W-1:0]                ref_dict_group        [int];
@@ -172,6 +176,8 @@ module tb_merge #(
   int unsigned                                       checks;
   int unsigned                                       errors;
   int unsigned                                       suppressed_hits;
+  int unsigned                                       suppressed_error_bits;
+  int unsigned                                       delivered_error_bits;
   int unsigned                                       suppressed_group_bits;
   int unsigned                                       suppressed_dict_hits;
   int unsigned                                       counted_byte_hits;
@@ -267,6 +273,7 @@ module tb_merge #(
   function automatic void make_reference(int t);
     align_t      align;
     lane_hits_t  hits;
+    errors_t     errors;
     group_hits_t group_hits;
     dict_hits_t  dict;
     reports_t    reports;
@@ -300,6 +307,12 @@ module tb_merge #(
       if ($urandom_range(99) < hit_percent) hits[m] = random_hits();
     end
 
+    // checker error vectors, also on lanes outside every group
+    errors = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if ($urandom_range(99) < hit_percent) errors[l] = random_hits();
+    end
+
     // a matcher keeps its group between rare rebinds, and the byte count is at least the number
     // of hit offsets
     for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
@@ -323,6 +336,7 @@ module tb_merge #(
 
     ref_align[t]      = align;
     ref_hits[t]       = hits;
+    ref_errors[t]     = errors;
     ref_group_hits[t] = group_hits;
     ref_dict[t]       = dict;
     ref_dict_group[t] = dict_group;
@@ -390,6 +404,20 @@ module tb_merge #(
              events_s8.lane_hit[m],
              want
              ));
+      end
+    end
+    // error vectors are suppressed with their lane's group and never counted
+    for (int l = 0; l < MAX_LANES; l++) begin
+      logic [WORD_W-1:0] want;
+      want = '0;
+      if (l < NUM_LANES) begin
+        if (lane_lost(t, l)) suppressed_error_bits += popcount(ref_errors[t][l]);
+        else want = ref_errors[t][l];
+      end
+      delivered_error_bits += popcount(want);
+      if (events_s8.prbs_error[l] !== want) begin
+        fail($sformatf("cycle %0d lane %0d: error vector %h, expected %h", cycle, l,
+                       events_s8.prbs_error[l], want));
       end
     end
     for (int k = 0; k < NUM_GROUP_MATCHERS; k++) begin
@@ -643,6 +671,8 @@ module tb_merge #(
     checks = 0;
     errors = 0;
     suppressed_hits = 0;
+    suppressed_error_bits = 0;
+    delivered_error_bits = 0;
     suppressed_group_bits = 0;
     suppressed_dict_hits = 0;
     counted_byte_hits = 0;
@@ -681,6 +711,7 @@ module tb_merge #(
       model_out       = '0;
       ref_align.delete();
       ref_hits.delete();
+      ref_errors.delete();
       ref_group_hits.delete();
       ref_dict.delete();
       ref_dict_group.delete();
@@ -698,6 +729,7 @@ module tb_merge #(
       clear_hits       = 1'b0;
       clear_suppressed = 1'b0;
       align_s3         = '0;
+      error_s3         = '0;
       hit_s7           = '0;
       group_hit_s6     = '0;
       dict_hit_s7      = '0;
@@ -712,6 +744,7 @@ module tb_merge #(
         xtrig_in     = NUM_XTRIG'($urandom());
         report_s16   = '1;
         hit_s7       = '1;
+        error_s3     = '1;
         group_hit_s6 = '1;
         dict_hit_s7  = '1;
         @(negedge clk);
@@ -726,6 +759,7 @@ module tb_merge #(
       end
       report_s16   = '0;
       hit_s7       = '0;
+      error_s3     = '0;
       group_hit_s6 = '0;
       dict_hit_s7  = '0;
       rst_n        = 1'b1;
@@ -805,6 +839,7 @@ module tb_merge #(
 
         align_s3      = cycle >= STAGE_ALIGNED ? ref_align[cycle-STAGE_ALIGNED] : '0;
         hit_s7        = cycle >= STAGE_LANE_HIT ? ref_hits[cycle-STAGE_LANE_HIT] : '0;
+        error_s3      = cycle >= STAGE_ALIGNED ? ref_errors[cycle-STAGE_ALIGNED] : '0;
         group_hit_s6  = cycle >= STAGE_GROUP_HIT ? ref_group_hits[cycle-STAGE_GROUP_HIT] : '0;
         dict_hit_s7   = cycle >= STAGE_DICT_HIT ? ref_dict[cycle-STAGE_DICT_HIT] : '0;
         dict_group_s7 = cycle >= STAGE_DICT_HIT ? ref_dict_group[cycle-STAGE_DICT_HIT] : '0;
@@ -825,7 +860,11 @@ module tb_merge #(
              ui_wraps);
     $display("suppressed group matcher bits %0d, dictionary hits %0d; counted bytes %0d, ports %0d",
              suppressed_group_bits, suppressed_dict_hits, counted_byte_hits, counted_dict_hits);
+    $display("error bits delivered %0d, suppressed %0d", delivered_error_bits,
+             suppressed_error_bits);
     if (suppressed_hits == 0) fail("no hit was suppressed");
+    if (delivered_error_bits == 0 || suppressed_error_bits == 0)
+      fail("no error bit was delivered or none was suppressed");
     if (suppressed_group_bits == 0 || suppressed_dict_hits == 0)
       fail("no group matcher or dictionary hit was suppressed");
     if (counted_byte_hits == 0 || counted_dict_hits == 0)
