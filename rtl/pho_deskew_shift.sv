@@ -48,9 +48,13 @@ module pho_deskew_shift
 
   always_ff @(posedge clk) begin
     if (group_shift_valid_s2) begin
-      data_q  <= aligned;
-      error_q <= error_aligned;
+      data_q <= aligned;
     end
+  end
+
+  // loaded in every cycle and masked by the valid, which keeps these flops off the pop enable
+  always_ff @(posedge clk) begin
+    error_q <= error_aligned;
   end
 
   assign deskew_match_word_s3.valid = valid_q;
