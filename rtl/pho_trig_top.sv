@@ -80,6 +80,13 @@ module pho_trig_top
   logic                                                         regs_merge_clear_hits;
   logic                                                         regs_merge_clear_suppressed;
 
+  // checker settings and status of lanes past NUM_LANES are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  pho_prbs_cfg_t        [         MAX_LANES-1:0]                regs_prbs_cfg;
+  pho_prbs_cmd_t        [         MAX_LANES-1:0]                regs_prbs_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pho_prbs_status_t     [         MAX_LANES-1:0]                prbs_regs_status;
+
   // read only by the dictionary and capture, which the trigger-only build leaves out
   /* verilator lint_off UNUSEDSIGNAL */
   pho_dict_cfg_t                                                regs_dict_shadow_cfg;
@@ -92,6 +99,8 @@ module pho_trig_top
   // datapath
   pho_word_t            [         NUM_LANES-1:0]                ingress_deskew_word_s0;
   logic                 [         NUM_LANES-1:0]                ingress_deskew_down_s0;
+  logic                 [         NUM_LANES-1:0][   WORD_W-1:0] prbs_deskew_error_s1;
+  logic                 [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s3;
   pho_aligned_word_t    [         NUM_LANES-1:0]                deskew_match_word_s3;
   pho_group_align_t     [        NUM_GROUPS-1:0]                deskew_merge_align_s3;
   pho_group_status_t    [        NUM_GROUPS-1:0]                deskew_regs_status;
@@ -131,6 +140,21 @@ module pho_trig_top
         .ingress_deskew_word_s0(ingress_deskew_word_s0[lane]),
         .ingress_deskew_down_s0(ingress_deskew_down_s0[lane])
     );
+
+    pho_prbs_checker u_prbs_checker (
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .regs_prbs_cfg       (regs_prbs_cfg[lane]),
+        .regs_prbs_cmd       (regs_prbs_cmd[lane]),
+        .ingress_prbs_word_s0(ingress_deskew_word_s0[lane]),
+        .ingress_prbs_down_s0(ingress_deskew_down_s0[lane]),
+        .prbs_deskew_error_s1(prbs_deskew_error_s1[lane]),
+        .prbs_regs_status    (prbs_regs_status[lane])
+    );
+  end
+
+  if (NUM_LANES < MAX_LANES) begin : g_no_prbs
+    assign prbs_regs_status[MAX_LANES-1:NUM_LANES] = '0;
   end
 
   // deskew
@@ -143,7 +167,9 @@ module pho_trig_top
       .regs_deskew_realign   (regs_deskew_realign),
       .ingress_deskew_word_s0(ingress_deskew_word_s0),
       .ingress_deskew_down_s0(ingress_deskew_down_s0),
+      .prbs_deskew_error_s1  (prbs_deskew_error_s1),
       .deskew_match_word_s3  (deskew_match_word_s3),
+      .deskew_merge_error_s3 (deskew_merge_error_s3),
       .deskew_merge_align_s3 (deskew_merge_align_s3),
       .deskew_regs_status    (deskew_regs_status),
       .deskew_regs_skew      (deskew_regs_skew)
@@ -207,6 +233,7 @@ module pho_trig_top
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
       .deskew_merge_align_s3      (deskew_merge_align_s3),
+      .deskew_merge_error_s3      (deskew_merge_error_s3),
       .match_merge_hit_s7         (match_merge_hit_s7),
       .group_merge_hit_s6         (group_merge_hit_s6),
       .dict_merge_hit_s7          (dict_merge_hit_s7),
@@ -284,6 +311,8 @@ module pho_trig_top
       .regs_all_ctrl_s0           (regs_all_ctrl_s0),
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
+      .regs_prbs_cfg              (regs_prbs_cfg),
+      .regs_prbs_cmd              (regs_prbs_cmd),
       .ingress_regs_down          (ingress_deskew_down_s0),
       .deskew_regs_status         (deskew_regs_status),
       .deskew_regs_skew           (deskew_regs_skew),
@@ -296,6 +325,7 @@ module pho_trig_top
       .seq_regs_level             (seq_regs_level),
       .seq_regs_stopped           (seq_regs_stopped),
       .io_regs_trigger            (io_regs_trigger),
+      .prbs_regs_status           (prbs_regs_status),
       .irq                        (irq)
   );
 
