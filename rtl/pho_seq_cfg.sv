@@ -1,46 +1,47 @@
 module pho_seq_cfg
   import pho_pkg::*;
 (
-    input  logic                                                              clk,
-    input  logic                                                              rst_n,
-    input  pho_level_cfg_t    [       NUM_LEVELS-1:0]                         regs_seq_level_cfg,
-    input  pho_seq_cfg_t                                                      regs_seq_cfg,
-    input  pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0]                         regs_seq_match_cfg,
-    input  logic                                                              top_cfg_load_cond,
-    input  logic                                                              top_cfg_load_next,
-    input  logic                                                              top_cfg_load_reduce,
-    input  logic                                                              top_cfg_load_loop,
-    output pho_selector_cfg_t [       NUM_LEVELS-1:0][     NUM_SELECTORS-1:0] cfg_cond_selector,
-    output logic              [       NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0] cfg_cond_truth_table,
-    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_span,
-    output logic              [       NUM_LEVELS-1:0]                         cfg_cond_max_enable,
-    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_max,
-    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_cond_count,
-    output logic              [       NUM_LEVELS-1:0]                         cfg_cond_timeout_one,
-    output logic              [       NUM_LEVELS-1:0]                         cfg_cond_final,
-    output logic              [       NUM_LEVELS-1:0][       GROUP_IDX_W-1:0] cfg_cond_group,
-    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_next_span_over,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_span_under,
-    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_next_max_over,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_max_under,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_next_max,
-    output logic              [       NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_next_count,
-    output logic              [       NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_next_timeout,
-    output logic              [       NUM_LEVELS-1:0][        NUM_GROUPS-1:0] cfg_next_group_hot,
-    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_span_over,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_span_under,
-    output logic              [       NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_span_low,
-    output logic              [       NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over,
-    output logic              [       NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under,
-    output logic              [       NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_max_low,
-    output logic              [       NUM_LEVELS-1:0][            OFFSET_W:0] cfg_loop_span_low,
-    output logic              [       NUM_LEVELS-1:0]                         cfg_loop_span_wide,
-    output logic              [       NUM_LEVELS-1:0]                         cfg_loop_max_zero,
-    output logic              [       NUM_LEVELS-1:0][         COUNTER_W-1:0] cfg_loop_count,
-    output logic              [       NUM_LEVELS-1:0][         TIMEOUT_W-1:0] cfg_loop_timeout,
-    output logic              [       NUM_LEVELS-1:0][       LEVEL_IDX_W-1:0] cfg_loop_restart,
-    output logic              [       NUM_LEVELS-1:0]                         cfg_loop_final,
-    output logic                                                              cfg_loop_continuous
+    input logic clk,
+    input logic rst_n,
+    input pho_level_cfg_t [NUM_LEVELS-1:0] regs_seq_level_cfg,
+    input pho_seq_cfg_t regs_seq_cfg,
+    input pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] regs_seq_match_cfg,
+    input pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_seq_group_cfg,
+    input logic top_cfg_load_cond,
+    input logic top_cfg_load_next,
+    input logic top_cfg_load_reduce,
+    input logic top_cfg_load_loop,
+    output pho_selector_cfg_t [NUM_LEVELS-1:0][NUM_SELECTORS-1:0] cfg_cond_selector,
+    output logic [NUM_LEVELS-1:0][(1<<NUM_SELECTORS)-1:0] cfg_cond_truth_table,
+    output logic [NUM_LEVELS-1:0][OFFSET_W:0] cfg_cond_span,
+    output logic [NUM_LEVELS-1:0] cfg_cond_max_enable,
+    output logic [NUM_LEVELS-1:0][OFFSET_W:0] cfg_cond_max,
+    output logic [NUM_LEVELS-1:0][OFFSET_W:0] cfg_cond_count,
+    output logic [NUM_LEVELS-1:0] cfg_cond_timeout_one,
+    output logic [NUM_LEVELS-1:0] cfg_cond_final,
+    output logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] cfg_cond_group,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_next_span_over,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_span_under,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_next_max_over,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_max_under,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_max,
+    output logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_next_count,
+    output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_next_timeout,
+    output logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] cfg_next_group_hot,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_span_over,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_span_under,
+    output logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_max_over,
+    output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_max_under,
+    output logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_max_low,
+    output logic [NUM_LEVELS-1:0][OFFSET_W:0] cfg_loop_span_low,
+    output logic [NUM_LEVELS-1:0] cfg_loop_span_wide,
+    output logic [NUM_LEVELS-1:0] cfg_loop_max_zero,
+    output logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_loop_count,
+    output logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
+    output logic [NUM_LEVELS-1:0][LEVEL_IDX_W-1:0] cfg_loop_restart,
+    output logic [NUM_LEVELS-1:0] cfg_loop_final,
+    output logic cfg_loop_continuous
 );
 
   localparam int unsigned TABLE_ROWS = 1 << NUM_SELECTORS;
@@ -57,39 +58,63 @@ module pho_seq_cfg
   logic [NUM_LEVELS-1:0][ COUNTER_W-1:0] count_q;
   logic [NUM_LEVELS-1:0]                 final_q;
 
-  // effective minimum distance of the shadow setup, with the matcher lengths picked a cycle ahead
-  localparam int unsigned SEL_SPAN_W = PATTERN_LEN_W;
+  // effective minimum distance of the shadow setup, with the matcher spans picked a cycle ahead
+  localparam int unsigned SEL_SPAN_W = PAIR_SPAN_W;
+  localparam int unsigned BYTE_W = 8;
 
-  logic [       NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
-  logic [       NUM_LEVELS-1:0][   SEL_SPAN_W-1:0]                 widest_q;
-  logic [NUM_LANE_MATCHERS-1:0][PATTERN_LEN_W-1:0]                 match_length;
+  logic [        NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
+  logic [        NUM_LEVELS-1:0][   SEL_SPAN_W-1:0]                 widest_q;
+  logic [ NUM_LANE_MATCHERS-1:0][   SEL_SPAN_W-1:0]                 lane_span;
+  logic [NUM_GROUP_MATCHERS-1:0][   SEL_SPAN_W-1:0]                 group_span;
 
+  function automatic logic [SEL_SPAN_W-1:0] clamp_length(logic [PATTERN_LEN_W-1:0] length,
+                                                         int unsigned floor);
+    if (length < PATTERN_LEN_W'(floor)) return SEL_SPAN_W'(floor);
+    if (length > PATTERN_LEN_W'(PATTERN_W)) return SEL_SPAN_W'(PATTERN_W);
+    return SEL_SPAN_W'(length);
+  endfunction
+
+  // A chained tail spans its own 64 bits and the head's length. The chain bit of a head is
+  // reserved, so a head keeps its single span.
   always_comb begin
-    for (int matcher = 0; matcher < NUM_LANE_MATCHERS; matcher++) begin
-      match_length[matcher] = regs_seq_match_cfg[matcher].length;
+    for (int pair = 0; pair < NUM_LANE_MATCHERS / 2; pair++) begin
+      pho_match_cfg_t head;
+      pho_match_cfg_t tail;
+      head = regs_seq_match_cfg[2*pair];
+      tail = regs_seq_match_cfg[2*pair+1];
+      lane_span[2*pair] = clamp_length(head.length, PATTERN_MIN_LEN);
+      lane_span[2*pair+1] = tail.chain ? SEL_SPAN_W'(PATTERN_W) + clamp_length(head.length, 1) :
+          clamp_length(tail.length, PATTERN_MIN_LEN);
+    end
+    for (int pair = 0; pair < NUM_GROUP_MATCHERS / 2; pair++) begin
+      logic [SEL_SPAN_W-1:0] head_bytes;
+      head_bytes = clamp_length(regs_seq_group_cfg[2*pair].match.length, PATTERN_MIN_LEN);
+      head_bytes[$clog2(BYTE_W)-1:0] = '0;
+      group_span[2*pair] = SEL_SPAN_W'(PATTERN_W);
+      group_span[2*pair+1] = regs_seq_group_cfg[2*pair+1].match.chain ?
+                             SEL_SPAN_W'(PATTERN_W) + head_bytes : SEL_SPAN_W'(PATTERN_W);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
-        logic                     appears;
-        logic [PATTERN_LEN_W-1:0] length;
-        appears = 1'b0;
+        pho_selector_cfg_t selector;
+        logic              appears;
+        selector = regs_seq_level_cfg[level].selector[sel];
+        appears  = 1'b0;
         for (int row = 1; row < TABLE_ROWS; row++) begin
           if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1) appears = 1'b1;
         end
-        length = match_length[regs_seq_level_cfg[level].selector[sel].index];
-        if (length < PATTERN_LEN_W'(PATTERN_MIN_LEN)) length = PATTERN_LEN_W'(PATTERN_MIN_LEN);
-        if (length > PATTERN_LEN_W'(PATTERN_W)) length = PATTERN_LEN_W'(PATTERN_W);
         if (!appears) begin
           sel_span_q[level][sel] <= '0;
         end else begin
-          unique case (regs_seq_level_cfg[level].selector[sel].kind)
-            SEL_LANE_MATCH:  sel_span_q[level][sel] <= length;
-            SEL_GROUP_MATCH: sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
-            SEL_DICT:        sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
-            default:         sel_span_q[level][sel] <= '0;
+          unique case (selector.kind)
+            SEL_LANE_MATCH: sel_span_q[level][sel] <= lane_span[selector.index];
+            SEL_GROUP_MATCH:
+            sel_span_q[level][sel] <= group_span[selector.index[GROUP_MATCHER_IDX_W-1:0]];
+            SEL_DICT: sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
+            default: sel_span_q[level][sel] <= '0;
           endcase
         end
       end

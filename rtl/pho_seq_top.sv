@@ -1,17 +1,18 @@
 module pho_seq_top
   import pho_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  pho_level_cfg_t    [       NUM_LEVELS-1:0] regs_seq_level_cfg,
-    input  pho_seq_cfg_t                              regs_seq_cfg,
-    input  pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0] regs_seq_match_cfg,
-    input  pho_ctrl_t                                 regs_seq_ctrl_s0,
-    input  pho_events_t                               merge_seq_events_s8,
-    output pho_level_report_t [       NUM_LEVELS-1:0] seq_io_report_s16,
-    output logic                                      seq_capture_trigger_s16,
-    output logic              [      LEVEL_IDX_W-1:0] seq_regs_level,
-    output logic                                      seq_regs_stopped
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  pho_level_cfg_t       [        NUM_LEVELS-1:0] regs_seq_level_cfg,
+    input  pho_seq_cfg_t                                  regs_seq_cfg,
+    input  pho_match_cfg_t       [ NUM_LANE_MATCHERS-1:0] regs_seq_match_cfg,
+    input  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] regs_seq_group_cfg,
+    input  pho_ctrl_t                                     regs_seq_ctrl_s0,
+    input  pho_events_t                                   merge_seq_events_s8,
+    output pho_level_report_t    [        NUM_LEVELS-1:0] seq_io_report_s16,
+    output logic                                          seq_capture_trigger_s16,
+    output logic                 [       LEVEL_IDX_W-1:0] seq_regs_level,
+    output logic                                          seq_regs_stopped
 );
 
   localparam int unsigned CTRL_STAGES = STAGE_LEVEL_REPORT - 3;
@@ -141,6 +142,7 @@ module pho_seq_top
       .regs_seq_level_cfg   (regs_seq_level_cfg),
       .regs_seq_cfg         (regs_seq_cfg),
       .regs_seq_match_cfg   (regs_seq_match_cfg),
+      .regs_seq_group_cfg   (regs_seq_group_cfg),
       .top_cfg_load_cond    (ctrl_delay[STAGE_EVENTS-1].commit),
       .top_cfg_load_next    (ctrl_delay[CTRL_STAGES-3].commit),
       .top_cfg_load_reduce  (ctrl_delay[CTRL_STAGES-1].commit),

@@ -226,6 +226,7 @@ module pho_trig_top
       .regs_seq_level_cfg     (regs_seq_shadow_level_cfg),
       .regs_seq_cfg           (regs_seq_shadow_cfg),
       .regs_seq_match_cfg     (regs_match_shadow_cfg),
+      .regs_seq_group_cfg     (regs_group_shadow_cfg),
       .regs_seq_ctrl_s0       (regs_all_ctrl_s0),
       .merge_seq_events_s8    (merge_seq_events_s8),
       .seq_io_report_s16      (seq_io_report_s16),
