@@ -40,9 +40,13 @@ module pho_seq_cond
               end
             end
           end
-          default: begin
+          SEL_XTRIG: begin
             sel_value[sel] = {WORD_W{merge_seq_events_s8.xtrig[selector.index[1:0]]}};
           end
+          SEL_PRBS: begin
+            sel_value[sel] = merge_seq_events_s8.prbs_error[selector.index[LANE_IDX_W-1:0]];
+          end
+          default: ;
         endcase
         if (selector.kind != SEL_XTRIG) exact = exact | sel_value[sel];
       end
