@@ -16,14 +16,22 @@ class pho_ref_seq;
   typedef logic [pho_pkg::NUM_GROUPS-1:0][pho_pkg::TIMESTAMP_W-1:0] base_ui_t;
   typedef pho_pkg::pho_level_cfg_t [pho_pkg::NUM_LEVELS-1:0] level_cfg_t;
   typedef pho_pkg::pho_match_cfg_t [pho_pkg::NUM_LANE_MATCHERS-1:0] match_cfg_t;
+  typedef pho_pkg::pho_group_match_cfg_t [pho_pkg::NUM_GROUP_MATCHERS-1:0] group_cfg_t;
+  typedef logic [pho_pkg::MAX_LANES-1:0][pho_pkg::WORD_W-1:0] prbs_error_t;
 
   // shadow and active setup
   level_cfg_t            shadow_level;
   pho_pkg::pho_seq_cfg_t shadow_seq;
   int unsigned           shadow_length[pho_pkg::NUM_LANE_MATCHERS];
+  bit                    shadow_chain[pho_pkg::NUM_LANE_MATCHERS];
+  int unsigned           shadow_group_length[pho_pkg::NUM_GROUP_MATCHERS];
+  bit                    shadow_group_chain[pho_pkg::NUM_GROUP_MATCHERS];
   level_cfg_t            active_level;
   pho_pkg::pho_seq_cfg_t active_seq;
   int unsigned           active_length[pho_pkg::NUM_LANE_MATCHERS];
+  bit                    active_chain[pho_pkg::NUM_LANE_MATCHERS];
+  int unsigned           active_group_length[pho_pkg::NUM_GROUP_MATCHERS];
+  bit                    active_group_chain[pho_pkg::NUM_GROUP_MATCHERS];
   longint unsigned       active_span[pho_pkg::NUM_LEVELS];
 
   // sequencer state, stopped only while armed
@@ -52,6 +60,7 @@ class pho_ref_seq;
   protected lane_hit_t                      lane_hit;
   protected group_hit_t                     group_hit;
   protected dict_hit_t                      dict_hit;
+  protected prbs_error_t                    prbs_error;
   protected logic [pho_pkg::NUM_XTRIG-1:0]  xtrig;
   protected logic [pho_pkg::NUM_GROUPS-1:0] word_valid;
   protected base_ui_t                       base_ui;
@@ -74,6 +83,14 @@ class pho_ref_seq;
     foreach (shadow_length[m]) begin
       shadow_length[m] = 0;
       active_length[m] = 0;
+      shadow_chain[m]  = 1'b0;
+      active_chain[m]  = 1'b0;
+    end
+    foreach (shadow_group_length[m]) begin
+      shadow_group_length[m] = 0;
+      active_group_length[m] = 0;
+      shadow_group_chain[m]  = 1'b0;
+      active_group_chain[m]  = 1'b0;
     end
     update_spans();
     armed = 1'b0;
@@ -93,19 +110,41 @@ class pho_ref_seq;
   function void set_shadow(level_cfg_t level_cfg, pho_pkg::pho_seq_cfg_t seq_cfg, match_cfg_t match_cfg);
     shadow_level = level_cfg;
     shadow_seq = seq_cfg;
-    foreach (shadow_length[m]) shadow_length[m] = match_cfg[m].length;
+    foreach (shadow_length[m]) begin
+      shadow_length[m] = match_cfg[m].length;
+      shadow_chain[m]  = (m % 2 == 1) && match_cfg[m].chain;
+    end
+  endfunction
+
+  // group matcher lengths and chain bits; a bench that never calls this keeps them unchained
+  function void set_group_shadow(group_cfg_t group_cfg);
+    foreach (shadow_group_length[m]) begin
+      shadow_group_length[m] = group_cfg[m].match.length;
+      shadow_group_chain[m]  = (m % 2 == 1) && group_cfg[m].match.chain;
+    end
+  endfunction
+
+  protected function longint unsigned clamp_length(longint unsigned length, longint unsigned floor);
+    if (length < floor) return floor;
+    if (length > pho_pkg::PATTERN_W) return pho_pkg::PATTERN_W;
+    return length;
   endfunction
 
   // span of one selector in UI
   protected function longint unsigned selector_span(pho_pkg::pho_selector_cfg_t selector);
     case (selector.kind)
       pho_pkg::SEL_LANE_MATCH: begin
-        longint unsigned length = active_length[selector.index];
-        if (length < pho_pkg::PATTERN_MIN_LEN) length = pho_pkg::PATTERN_MIN_LEN;
-        if (length > pho_pkg::PATTERN_W) length = pho_pkg::PATTERN_W;
-        return length;
+        int unsigned m = selector.index;
+        if (active_chain[m]) return pho_pkg::PATTERN_W + clamp_length(active_length[m-1], 1);
+        return clamp_length(active_length[m], pho_pkg::PATTERN_MIN_LEN);
       end
-      pho_pkg::SEL_GROUP_MATCH: return pho_pkg::PATTERN_W;
+      pho_pkg::SEL_GROUP_MATCH: begin
+        int unsigned m = selector.index % pho_pkg::NUM_GROUP_MATCHERS;
+        if (active_group_chain[m]) begin
+          return pho_pkg::PATTERN_W + clamp_length(active_group_length[m-1], pho_pkg::PATTERN_MIN_LEN) / 8 * 8;
+        end
+        return pho_pkg::PATTERN_W;
+      end
       pho_pkg::SEL_DICT: return pho_pkg::PATTERN_W;
       default: return 0;
     endcase
@@ -149,10 +188,15 @@ class pho_ref_seq;
         end
         return 1'b0;
       end
-      default: begin
+      pho_pkg::SEL_XTRIG: begin
         if (selector.index >= pho_pkg::NUM_XTRIG) return 1'b0;
         return xtrig[selector.index[1:0]];
       end
+      pho_pkg::SEL_PRBS: begin
+        if (selector.index >= pho_pkg::MAX_LANES) return 1'b0;
+        return prbs_error[selector.index][offset];
+      end
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -198,13 +242,15 @@ class pho_ref_seq;
     input bit                               arm,
     input bit                               disarm,
     input bit                               rearm,
-    input bit                               commit
+    input bit                               commit,
+    input prbs_error_t                      prbs_error_in = '0
   );
     bit word_done;
 
     lane_hit = lane_hit_in;
     group_hit = group_hit_in;
     dict_hit = dict_hit_in;
+    prbs_error = prbs_error_in;
     xtrig = xtrig_in;
     word_valid = word_valid_in;
     base_ui = base_ui_in;
@@ -223,6 +269,9 @@ class pho_ref_seq;
       active_level = shadow_level;
       active_seq = shadow_seq;
       active_length = shadow_length;
+      active_chain = shadow_chain;
+      active_group_length = shadow_group_length;
+      active_group_chain = shadow_group_chain;
       update_spans();
     end
     if (disarm) begin
