@@ -32,6 +32,7 @@ module tb_seq;
   pho_level_cfg_t [NUM_LEVELS-1:0]        tb_seq_level_cfg;
   pho_seq_cfg_t                           tb_seq_cfg;
   pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] tb_seq_match_cfg;
+  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] tb_seq_group_cfg;
   pho_ctrl_t                              tb_seq_ctrl_s0;
   pho_events_t                            tb_seq_events_s8;
   pho_level_report_t [NUM_LEVELS-1:0]     seq_tb_report_s16;
@@ -45,6 +46,7 @@ module tb_seq;
     .regs_seq_level_cfg     (tb_seq_level_cfg),
     .regs_seq_cfg           (tb_seq_cfg),
     .regs_seq_match_cfg     (tb_seq_match_cfg),
+    .regs_seq_group_cfg     (tb_seq_group_cfg),
     .regs_seq_ctrl_s0       (tb_seq_ctrl_s0),
     .merge_seq_events_s8    (tb_seq_events_s8),
     .seq_io_report_s16      (seq_tb_report_s16),
@@ -122,6 +124,13 @@ module tb_seq;
     return selector;
   endfunction
 
+  function automatic pho_selector_cfg_t prbs_sel(int unsigned lane);
+    pho_selector_cfg_t selector = '0;
+    selector.kind = SEL_PRBS;
+    selector.index = LANE_MATCHER_IDX_W'(lane);
+    return selector;
+  endfunction
+
   function automatic pho_selector_cfg_t dict_sel(int unsigned id, int unsigned mask);
     pho_selector_cfg_t selector = '0;
     selector.kind = SEL_DICT;
@@ -151,6 +160,7 @@ module tb_seq;
     tb_seq_level_cfg = '0;
     tb_seq_cfg = '0;
     tb_seq_match_cfg = '0;
+    tb_seq_group_cfg = '0;
     for (int m = 0; m < NUM_LANE_MATCHERS; m++) tb_seq_match_cfg[m].length = PATTERN_LEN_W'(8);
   endfunction
 
@@ -163,6 +173,7 @@ module tb_seq;
   task automatic publish_setup();
     while (cycle - last_commit < COMMIT_GUARD) idle(1);
     model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg);
+    model.set_group_shadow(tb_seq_group_cfg);
   endtask
 
   function automatic bit shadow_writable();
@@ -189,6 +200,10 @@ module tb_seq;
 
   function automatic void group_hit(int unsigned matcher, int unsigned offset);
     stim_events.group_hit[matcher][offset] = 1'b1;
+  endfunction
+
+  function automatic void prbs_hit(int unsigned lane, int unsigned offset);
+    stim_events.prbs_error[lane][offset] = 1'b1;
   endfunction
 
   function automatic void dict_hit(int unsigned port, int unsigned offset, int unsigned id);
@@ -248,7 +263,7 @@ module tb_seq;
                 stim_events.position[1].word_valid, stim_events.position[0].word_valid},
                {stim_events.position[3].base_ui, stim_events.position[2].base_ui,
                 stim_events.position[1].base_ui, stim_events.position[0].base_ui},
-               stim_ctrl.arm, stim_ctrl.disarm, stim_ctrl.rearm, stim_ctrl.commit);
+               stim_ctrl.arm, stim_ctrl.disarm, stim_ctrl.rearm, stim_ctrl.commit, stim_events.prbs_error);
     expected = '0;
     seen = '0;
     trigger = 1'b0;
@@ -1373,6 +1388,298 @@ module tb_seq;
     if (triggers != 8) fail($sformatf("%0d triggers in all, expected 8", triggers));
   endtask
 
+  // hit of one source kind: lane matcher, group matcher or PRBS lane
+  typedef enum int {
+    SOURCE_LANE,
+    SOURCE_GROUP,
+    SOURCE_PRBS
+  } source_e;
+
+  function automatic void source_hit(source_e source, int unsigned index, int unsigned offset);
+    case (source)
+      SOURCE_LANE: lane_hit(index, offset);
+      SOURCE_GROUP: group_hit(index, offset);
+      default: prbs_hit(index, offset);
+    endcase
+  endfunction
+
+  // Level 0 (lane matcher 4) completes at the entry offset of the word after the arm, and level 1
+  // is hit at distances span - 1 and span, so it completes exactly at the span. With miss_only the
+  // hit at span - 1 is the last one and level 1 never completes. The window lasts until the commit
+  // has landed, because the caller changes the shadow right after it.
+  task automatic span_window(source_e source, int unsigned index, int unsigned span,
+                             int unsigned entry_offset, bit miss_only = 1'b0);
+    longint start;
+    int unsigned entry = WORD_W + entry_offset;
+    int unsigned target = entry + span;
+    publish_setup();
+    start = cycle;
+    expect_completion(start + 3, 0, entry_offset, entry);
+    if (!miss_only) expect_completion(start + 2 + target / WORD_W, 1, target % WORD_W, target);
+    for (int k = 0; k < int'(target / WORD_W) + 6 || k < COMMIT_GUARD; k++) begin
+      longint ui_word = cycle - (start + 2);
+      clear_stimulus();
+      if (k == 0) stim_ctrl.commit = 1'b1;
+      if (k == 2) begin
+        if (armed) stim_ctrl.rearm = 1'b1;
+        else stim_ctrl.arm = 1'b1;
+      end
+      if (k == 3) lane_hit(4, entry_offset);
+      if (ui_word == longint'((target - 1) / WORD_W)) source_hit(source, index, (target - 1) % WORD_W);
+      if (!miss_only && ui_word == longint'(target / WORD_W)) source_hit(source, index, target % WORD_W);
+      step();
+    end
+  endtask
+
+  function automatic void span_levels(pho_selector_cfg_t selector);
+    tb_seq_level_cfg[0] = make_level(lane_sel(4), TT_S0, 1);
+    tb_seq_level_cfg[1] = make_level(selector, TT_S0, 1);
+  endfunction
+
+  // chained lane pair 0 and 1 spanning 128, met to the UI and missed by one
+  task automatic run_span_128();
+    clear_setup();
+    set_sequence(1, 1'b0);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(64);
+    tb_seq_match_cfg[1].chain = 1'b1;
+    span_levels(lane_sel(1));
+    span_window(SOURCE_LANE, 1, 128, 5);
+    span_window(SOURCE_LANE, 1, 128, 31);
+    span_window(SOURCE_LANE, 1, 128, 0);
+    span_window(SOURCE_LANE, 1, 128, 0, 1'b1);
+    span_window(SOURCE_LANE, 1, 128, 19, 1'b1);
+
+    // a head length above 64 acts as 64
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(127);
+    span_window(SOURCE_LANE, 1, 128, 12);
+
+    // the same span from a chained group pair
+    tb_seq_match_cfg[1].chain = 1'b0;
+    tb_seq_group_cfg[2].match.length = PATTERN_LEN_W'(64);
+    tb_seq_group_cfg[3].match.chain = 1'b1;
+    span_levels(group_sel(3));
+    span_window(SOURCE_GROUP, 3, 128, 7);
+    span_window(SOURCE_GROUP, 3, 128, 7, 1'b1);
+
+    // a programmed minimum above the span wins
+    tb_seq_level_cfg[1].min_distance = 129;
+    span_window(SOURCE_GROUP, 3, 129, 30);
+  endtask
+
+  // spans of chained tails, of heads and of pairs left unchained
+  task automatic run_chain_spans();
+    clear_setup();
+    set_sequence(1, 1'b0);
+    tb_seq_match_cfg[1].chain = 1'b1;
+    span_levels(lane_sel(1));
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(0);
+    span_window(SOURCE_LANE, 1, 65, 31);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(1);
+    span_window(SOURCE_LANE, 1, 65, 0);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(33);
+    tb_seq_match_cfg[1].length = PATTERN_LEN_W'(8);
+    span_window(SOURCE_LANE, 1, 97, 17);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(63);
+    span_window(SOURCE_LANE, 1, 127, 1);
+
+    // the head keeps its own span, and a tail without the chain bit its own length
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(20);
+    span_levels(lane_sel(0));
+    span_window(SOURCE_LANE, 0, 20, 12);
+    tb_seq_match_cfg[1].chain = 1'b0;
+    tb_seq_match_cfg[1].length = PATTERN_LEN_W'(40);
+    span_levels(lane_sel(1));
+    span_window(SOURCE_LANE, 1, 40, 3);
+
+    // the chain bit of an even matcher is reserved
+    tb_seq_match_cfg[1].length = PATTERN_LEN_W'(30);
+    tb_seq_match_cfg[2].chain = 1'b1;
+    tb_seq_match_cfg[2].length = PATTERN_LEN_W'(12);
+    span_levels(lane_sel(2));
+    span_window(SOURCE_LANE, 2, 12, 20);
+
+    // group pairs take the head length in whole bytes, at least one
+    tb_seq_group_cfg[5].match.chain = 1'b1;
+    tb_seq_group_cfg[5].match.length = PATTERN_LEN_W'(16);
+    span_levels(group_sel(5));
+    tb_seq_group_cfg[4].match.length = PATTERN_LEN_W'(0);
+    span_window(SOURCE_GROUP, 5, 72, 7);
+    tb_seq_group_cfg[4].match.length = PATTERN_LEN_W'(20);
+    span_window(SOURCE_GROUP, 5, 80, 30);
+    tb_seq_group_cfg[4].match.length = PATTERN_LEN_W'(63);
+    span_window(SOURCE_GROUP, 5, 120, 1);
+    tb_seq_group_cfg[4].match.length = PATTERN_LEN_W'(100);
+    span_window(SOURCE_GROUP, 5, 128, 16);
+    span_levels(group_sel(4));
+    span_window(SOURCE_GROUP, 4, 64, 6);
+    tb_seq_group_cfg[5].match.chain = 1'b0;
+    span_levels(group_sel(5));
+    span_window(SOURCE_GROUP, 5, 64, 4);
+
+    // a chained tail outside the true rows adds no span, and PRBS adds none beside one inside them
+    tb_seq_match_cfg[1].chain = 1'b1;
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(40);
+    span_levels(lane_sel(10));
+    tb_seq_level_cfg[1].selector[1] = lane_sel(1);
+    tb_seq_level_cfg[1].truth_table = 16'h0002;
+    span_window(SOURCE_LANE, 10, 8, 24);
+    span_levels(prbs_sel(3));
+    tb_seq_level_cfg[1].selector[1] = lane_sel(1);
+    tb_seq_level_cfg[1].truth_table = TT_S0_OR_S1;
+    span_window(SOURCE_PRBS, 3, 104, 9);
+  endtask
+
+  // A chained tail with a long span completes level 1, and levels 2 to 4 follow 8 UI apart, each
+  // also hit one UI early. With the first completion at offset 7 or below all four share one word.
+  task automatic chain_advance_window(int unsigned span, int unsigned entry_offset);
+    longint start;
+    int unsigned entry = WORD_W + entry_offset;
+    int unsigned at[5];
+    publish_setup();
+    start = cycle;
+    expect_completion(start + 3, 0, entry_offset, entry);
+    for (int l = 1; l <= 4; l++) begin
+      at[l] = entry + span + 8 * (l - 1);
+      expect_completion(start + 2 + at[l] / WORD_W, l, at[l] % WORD_W, at[l]);
+    end
+    for (int k = 0; k < int'(at[4] / WORD_W) + 6 || k < COMMIT_GUARD; k++) begin
+      longint ui_word = cycle - (start + 2);
+      clear_stimulus();
+      if (k == 0) stim_ctrl.commit = 1'b1;
+      if (k == 2) begin
+        if (armed) stim_ctrl.rearm = 1'b1;
+        else stim_ctrl.arm = 1'b1;
+      end
+      if (k == 3) lane_hit(4, entry_offset);
+      for (int l = 1; l <= 4; l++) begin
+        for (int early = 0; early <= 1; early++) begin
+          int unsigned position = at[l] - early;
+          if (ui_word != longint'(position / WORD_W)) continue;
+          case (l)
+            1: lane_hit(1, position % WORD_W);
+            2: lane_hit(8, position % WORD_W);
+            3: lane_hit(9, position % WORD_W);
+            default: prbs_hit(6, position % WORD_W);
+          endcase
+        end
+      end
+      step();
+    end
+  endtask
+
+  task automatic run_chain_advances();
+    clear_setup();
+    set_sequence(4, 1'b0);
+    tb_seq_match_cfg[1].chain = 1'b1;
+    tb_seq_level_cfg[0] = make_level(lane_sel(4), TT_S0, 1);
+    tb_seq_level_cfg[1] = make_level(lane_sel(1), TT_S0, 1);
+    tb_seq_level_cfg[2] = make_level(lane_sel(8), TT_S0, 1);
+    tb_seq_level_cfg[3] = make_level(lane_sel(9), TT_S0, 1);
+    tb_seq_level_cfg[4] = make_level(prbs_sel(6), TT_S0, 1);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(64);
+    chain_advance_window(128, 0);
+    chain_advance_window(128, 7);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(1);
+    chain_advance_window(65, 31);
+    tb_seq_match_cfg[0].length = PATTERN_LEN_W'(40);
+    chain_advance_window(104, 2);
+  endtask
+
+  // PRBS error vectors alone, with a lane matcher and with a cross-trigger input
+  task automatic run_prbs();
+    clear_setup();
+    set_sequence(1, 1'b0);
+    tb_seq_level_cfg[0] = make_level(prbs_sel(15), TT_S0, 3);
+    tb_seq_level_cfg[1] = make_level(prbs_sel(2), TT_S0, 1);
+    publish_setup();
+    expect_completion(4, 0, 1, 65);
+    expect_completion(4, 1, 9, 73);
+    for (int k = 0; k < 30; k++) begin
+      clear_stimulus();
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        2: stim_ctrl.arm = 1'b1;
+        3: begin
+          prbs_hit(15, 4);
+          prbs_hit(15, 9);
+          prbs_hit(14, 20);
+          prbs_hit(2, 21);
+          lane_hit(15, 25);
+        end
+        4: begin
+          prbs_hit(15, 1);
+          prbs_hit(2, 8);
+          prbs_hit(2, 9);
+        end
+        default: ;
+      endcase
+      step();
+    end
+
+    // with lane matchers, one offset counted once
+    tb_seq_level_cfg[0] = make_level(prbs_sel(3), TT_S0_AND_S1, 2);
+    tb_seq_level_cfg[0].selector[1] = lane_sel(5);
+    tb_seq_level_cfg[1] = make_level(prbs_sel(3), TT_S0_OR_S1, 3);
+    tb_seq_level_cfg[1].selector[1] = lane_sel(6);
+    publish_setup();
+    expect_completion(cycle + 3, 0, 0, 64);
+    expect_completion(cycle + 3, 1, 30, 94);
+    for (int k = 0; k < 30; k++) begin
+      clear_stimulus();
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        1: stim_ctrl.rearm = 1'b1;
+        2: begin
+          prbs_hit(3, 2);
+          prbs_hit(3, 7);
+          lane_hit(5, 7);
+          lane_hit(5, 12);
+        end
+        3: begin
+          prbs_hit(3, 0);
+          lane_hit(5, 0);
+          prbs_hit(3, 5);
+          prbs_hit(3, 8);
+          lane_hit(6, 8);
+          prbs_hit(3, 20);
+          lane_hit(6, 30);
+        end
+        default: ;
+      endcase
+      step();
+    end
+
+    // a cross-trigger input qualifies the error offsets, and alone counts at offset 31
+    tb_seq_level_cfg[0] = make_level(xtrig_sel(1), TT_S0_AND_S1, 2);
+    tb_seq_level_cfg[0].selector[1] = prbs_sel(7);
+    tb_seq_level_cfg[1] = make_level(xtrig_sel(0), TT_S0_OR_S1, 2);
+    tb_seq_level_cfg[1].selector[1] = prbs_sel(0);
+    publish_setup();
+    expect_completion(cycle + 3, 0, 17, 81);
+    expect_completion(cycle + 4, 1, 0, 96);
+    for (int k = 0; k < 30; k++) begin
+      clear_stimulus();
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        1: stim_ctrl.rearm = 1'b1;
+        2: begin
+          prbs_hit(7, 3);
+          prbs_hit(7, 17);
+        end
+        3: begin
+          stim_events.xtrig[1] = 1'b1;
+          prbs_hit(7, 3);
+          prbs_hit(7, 17);
+          stim_events.xtrig[0] = 1'b1;
+          prbs_hit(0, 20);
+        end
+        4: prbs_hit(0, 0);
+        default: ;
+      endcase
+      step();
+    end
+  endtask
+
   // random numbers that do not depend on the simulator
   longint unsigned random_state;
 
@@ -1392,10 +1699,11 @@ module tb_seq;
   // random setup and traffic
   function automatic pho_selector_cfg_t random_selector();
     int unsigned pick = random_range(99);
-    if (pick < 60) return lane_sel(random_range(7) + ((random_range(9) == 0) ? random_range(55) : 0));
-    if (pick < 75) return group_sel(random_range(NUM_GROUP_MATCHERS - 1));
-    if (pick < 85) return dict_sel(random_range(7), (random_range(1) == 0) ? 11'h7 : random_range(2047));
-    return xtrig_sel(random_range(NUM_XTRIG - 1));
+    if (pick < 55) return lane_sel(random_range(7) + ((random_range(9) == 0) ? random_range(55) : 0));
+    if (pick < 70) return group_sel(random_range(NUM_GROUP_MATCHERS - 1));
+    if (pick < 80) return dict_sel(random_range(7), (random_range(1) == 0) ? 11'h7 : random_range(2047));
+    if (pick < 90) return xtrig_sel(random_range(NUM_XTRIG - 1));
+    return prbs_sel(random_range(MAX_LANES - 1));
   endfunction
 
   function automatic logic [15:0] random_table();
@@ -1472,6 +1780,12 @@ module tb_seq;
       tb_seq_match_cfg[m].mask = {random_word(), random_word()};
       tb_seq_match_cfg[m].length = fast ? PATTERN_LEN_W'(random_range(12)) : PATTERN_LEN_W'(random_word());
       tb_seq_match_cfg[m].not_equal = 1'(random_word());
+      tb_seq_match_cfg[m].chain = (random_range(fast ? 7 : 2) == 0);
+    end
+    for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+      tb_seq_group_cfg[m].match.length = PATTERN_LEN_W'(random_word());
+      tb_seq_group_cfg[m].match.chain = 1'(random_word());
+      tb_seq_group_cfg[m].group = GROUP_IDX_W'(random_word());
     end
   endfunction
 
@@ -1497,6 +1811,7 @@ module tb_seq;
     int unsigned group_density[NUM_GROUP_MATCHERS];
     int unsigned dict_density;
     int unsigned xtrig_density;
+    int unsigned prbs_density[MAX_LANES];
     int unsigned word_rate[NUM_GROUPS];
     longint unsigned next_ui[NUM_GROUPS];
     bit              gap_last[NUM_GROUPS];
@@ -1530,6 +1845,7 @@ module tb_seq;
         epoch_end = k + random_range(40, 400);
         for (int m = 0; m < NUM_LANE_MATCHERS; m++) lane_density[m] = random_range(5);
         for (int m = 0; m < NUM_GROUP_MATCHERS; m++) group_density[m] = random_range(5);
+        for (int lane = 0; lane < MAX_LANES; lane++) prbs_density[lane] = random_range(4);
         dict_density = random_range(4);
         xtrig_density = random_range(4);
         for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -1545,6 +1861,7 @@ module tb_seq;
         if (shadow_writable()) begin
           random_setup(fast);
           model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg);
+          model.set_group_shadow(tb_seq_group_cfg);
           commit_due = (random_range(4) == 0) ? 0 : k + random_range(1, 20);
         end
       end
@@ -1577,6 +1894,7 @@ module tb_seq;
       // events
       for (int m = 0; m < NUM_LANE_MATCHERS; m++) stim_events.lane_hit[m] = random_hits(lane_density[m]);
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) stim_events.group_hit[m] = random_hits(group_density[m]);
+      for (int lane = 0; lane < MAX_LANES; lane++) stim_events.prbs_error[lane] = random_hits(prbs_density[lane]);
       for (int p = 0; p < NUM_DICT_PORTS; p++) begin
         if (random_range(4) < dict_density) dict_hit(p, random_range(WORD_W - 1), random_range(15));
       end
@@ -1658,6 +1976,10 @@ module tb_seq;
       "seq_restart_above_final": run_restart_above_final();
       "seq_wide_counts": run_wide_counts();
       "seq_position_steps": run_position_steps();
+      "seq_span_128": run_span_128();
+      "seq_chain_spans": run_chain_spans();
+      "seq_chain_advances": run_chain_advances();
+      "seq_prbs": run_prbs();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
