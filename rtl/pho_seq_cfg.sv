@@ -60,7 +60,6 @@ module pho_seq_cfg
 
   // effective minimum distance of the shadow setup, with the matcher spans picked a cycle ahead
   localparam int unsigned SEL_SPAN_W = PAIR_SPAN_W;
-  localparam int unsigned BYTE_W = 8;
 
   logic [        NUM_LEVELS-1:0][NUM_SELECTORS-1:0][SEL_SPAN_W-1:0] sel_span_q;
   logic [        NUM_LEVELS-1:0][   SEL_SPAN_W-1:0]                 widest_q;
@@ -68,8 +67,8 @@ module pho_seq_cfg
   logic [NUM_GROUP_MATCHERS-1:0][   SEL_SPAN_W-1:0]                 group_span;
 
   function automatic logic [SEL_SPAN_W-1:0] clamp_length(logic [PATTERN_LEN_W-1:0] length,
-                                                         int unsigned floor);
-    if (length < PATTERN_LEN_W'(floor)) return SEL_SPAN_W'(floor);
+                                                         logic [PATTERN_LEN_W-1:0] floor);
+    if (length < floor) return SEL_SPAN_W'(floor);
     if (length > PATTERN_LEN_W'(PATTERN_W)) return SEL_SPAN_W'(PATTERN_W);
     return SEL_SPAN_W'(length);
   endfunction
@@ -78,17 +77,19 @@ module pho_seq_cfg
   // reserved, so a head keeps its single span.
   always_comb begin
     for (int pair = 0; pair < NUM_LANE_MATCHERS / 2; pair++) begin
-      pho_match_cfg_t head;
-      pho_match_cfg_t tail;
-      head = regs_seq_match_cfg[2*pair];
-      tail = regs_seq_match_cfg[2*pair+1];
-      lane_span[2*pair] = clamp_length(head.length, PATTERN_MIN_LEN);
-      lane_span[2*pair+1] = tail.chain ? SEL_SPAN_W'(PATTERN_W) + clamp_length(head.length, 1) :
-          clamp_length(tail.length, PATTERN_MIN_LEN);
+      logic [PATTERN_LEN_W-1:0] head_length;
+      logic [PATTERN_LEN_W-1:0] tail_length;
+      head_length = regs_seq_match_cfg[2*pair].length;
+      tail_length = regs_seq_match_cfg[2*pair+1].length;
+      lane_span[2*pair] = clamp_length(head_length, PATTERN_LEN_W'(PATTERN_MIN_LEN));
+      lane_span[2*pair+1] = regs_seq_match_cfg[2*pair+1].chain ?
+                            SEL_SPAN_W'(PATTERN_W) + clamp_length(head_length, PATTERN_LEN_W'(1)) :
+          clamp_length(tail_length, PATTERN_LEN_W'(PATTERN_MIN_LEN));
     end
     for (int pair = 0; pair < NUM_GROUP_MATCHERS / 2; pair++) begin
       logic [SEL_SPAN_W-1:0] head_bytes;
-      head_bytes = clamp_length(regs_seq_group_cfg[2*pair].match.length, PATTERN_MIN_LEN);
+      head_bytes =
+          clamp_length(regs_seq_group_cfg[2*pair].match.length, PATTERN_LEN_W'(PATTERN_MIN_LEN));
       head_bytes[$clog2(BYTE_W)-1:0] = '0;
       group_span[2*pair] = SEL_SPAN_W'(PATTERN_W);
       group_span[2*pair+1] = regs_seq_group_cfg[2*pair+1].match.chain ?
@@ -99,22 +100,23 @@ module pho_seq_cfg
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int sel = 0; sel < NUM_SELECTORS; sel++) begin
-        pho_selector_cfg_t selector;
-        logic              appears;
-        selector = regs_seq_level_cfg[level].selector[sel];
-        appears  = 1'b0;
+        pho_sel_kind_e                          kind;
+        logic          [LANE_MATCHER_IDX_W-1:0] index;
+        logic                                   appears;
+        kind    = regs_seq_level_cfg[level].selector[sel].kind;
+        index   = regs_seq_level_cfg[level].selector[sel].index;
+        appears = 1'b0;
         for (int row = 1; row < TABLE_ROWS; row++) begin
           if (regs_seq_level_cfg[level].truth_table[row] && ((row >> sel) & 1) == 1) appears = 1'b1;
         end
         if (!appears) begin
           sel_span_q[level][sel] <= '0;
         end else begin
-          unique case (selector.kind)
-            SEL_LANE_MATCH: sel_span_q[level][sel] <= lane_span[selector.index];
-            SEL_GROUP_MATCH:
-            sel_span_q[level][sel] <= group_span[selector.index[GROUP_MATCHER_IDX_W-1:0]];
-            SEL_DICT: sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
-            default: sel_span_q[level][sel] <= '0;
+          unique case (kind)
+            SEL_LANE_MATCH:  sel_span_q[level][sel] <= lane_span[index];
+            SEL_GROUP_MATCH: sel_span_q[level][sel] <= group_span[index[GROUP_MATCHER_IDX_W-1:0]];
+            SEL_DICT:        sel_span_q[level][sel] <= SEL_SPAN_W'(PATTERN_W);
+            default:         sel_span_q[level][sel] <= '0;
           endcase
         end
       end
