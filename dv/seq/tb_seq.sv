@@ -1860,8 +1860,7 @@ module tb_seq;
         end
         if (shadow_writable()) begin
           random_setup(fast);
-          model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg);
-          model.set_group_shadow(tb_seq_group_cfg);
+          model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg, tb_seq_group_cfg);
           commit_due = (random_range(4) == 0) ? 0 : k + random_range(1, 20);
         end
       end
