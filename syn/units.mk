@@ -50,11 +50,11 @@ synth-unit-deskew: TRIG_SDC = $(UNIT_SDC_deskew)
 # blocks of the top that the 4-lane synthesis keeps with the ports of their text, so that the
 # equivalence check proves each alone and the top's own logic around them; those of
 # EQ_BLOCKS_LANES take the build's lane count
-EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_deskew_top pho_lane_match_array pho_group_match_top \
+EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_prbs_checker pho_deskew_top pho_lane_match_array pho_group_match_top \
   pho_dict_top pho_event_merge pho_seq_top pho_trig_io pho_regs pho_capture_top
 EQ_BLOCKS_LANES = pho_deskew_top pho_lane_match_array pho_group_match_top pho_event_merge pho_regs \
   pho_capture_top
 
 # parts of the layout, one block of EQ_BLOCKS each, largest first
 PNR_PARTS = pho_seq_top pho_lane_match_array pho_deskew_top pho_regs pho_group_match_top pho_dict_top \
-  pho_event_merge pho_capture_top pho_trig_io pho_lane_ingress pho_sync_reset
+  pho_event_merge pho_capture_top pho_trig_io pho_prbs_checker pho_lane_ingress pho_sync_reset
