@@ -4,7 +4,9 @@ Lane ingress and deskew
 The deskew aligns the lanes of each group to the UI and delivers one aligned
 word per lane and group at stage 3. It has no backpressure and never stalls.
 Each lane has a marker comparator, a raw-word FIFO of 18 entries in flops and a
-shifter at the FIFO output. Each group has a control block, and one cross-lane
+shifter at the FIFO output. Each FIFO entry holds the word and the PRBS error
+vector that the lane's checker gave it, 64 bits in all, and a second shifter
+with the same take aligns the error vector beside the word. Each group has a control block, and one cross-lane
 block scores the lanes during settle and chooses the reference lane.
 
 Pipeline

@@ -606,9 +606,16 @@ group delivers no aligned words and therefore no error events, while its
 checker goes on counting.
 
 A lane that carries only a PRBS signal is placed in a one-lane group with
-``marker_mask`` 0 and ``marker_period`` 0. A marker without compared bits is
-found at offset 0 of every word, so the group locks with byte phase 0 after its
-search and settle intervals, and the marker monitor is off.
+``marker_mask`` 0 and ``marker_period`` 0. A marker without compared bits hits
+at end offset 0 of the first valid word that the search compares, so the group
+locks on that word, its lane is the reference lane and is never shifted, and
+the marker monitor is off. The byte phase is (1 - L) mod 32 for the effective
+marker length L, unless the window of that hit reaches back before the lane's
+first valid word after reset (see `Marker hits`_), in which case the hit moves
+to a later word. The first aligned word follows after the settle interval as
+for every group. With a valid word in every cycle, the stage-3 register that
+first shows LOCKED, loaded 19 edges after the first edge at which the deskew
+samples ``enable`` as 1, also carries the first aligned word.
 
 Groups
 ======
