@@ -607,12 +607,13 @@ checker goes on counting.
 
 A lane that carries only a PRBS signal is placed in a one-lane group with
 ``marker_mask`` 0 and ``marker_period`` 0. A marker without compared bits hits
-at end offset 0 of the first valid word that the search compares, so the group
-locks on that word, its lane is the reference lane and is never shifted, and
-the marker monitor is off. The byte phase is (1 - L) mod 32 for the effective
-marker length L, unless the window of that hit reaches back before the lane's
-first valid word after reset (see `Marker hits`_), in which case the hit moves
-to a later word. The first aligned word follows after the settle interval as
+in the first valid word that the search compares, so the group locks on that
+word, its lane is the reference lane and is never shifted, and the marker
+monitor is off. The hit is at the lowest end offset whose window does not reach
+back before the lane's first valid word after reset (see `Marker hits`_). That
+is offset 0, and the byte phase (1 - L) mod 32 for the effective marker length
+L, except in the lane's first word after reset (and its second for L above 32),
+where it is offset L - 1 or L - 33 and the byte phase is 0. The first aligned word follows after the settle interval as
 for every group. With a valid word in every cycle, the stage-3 register that
 first shows LOCKED, loaded 19 edges after the first edge at which the deskew
 samples ``enable`` as 1, also carries the first aligned word.
