@@ -43,6 +43,19 @@ class pho_ref_prbs;
     cause_e                   cause;
   } change_t;
 
+  // register view of one lane in one reference cycle
+  typedef struct {
+    longint                   cycle;
+    pho_pkg::pho_prbs_cfg_t   cfg;
+    pho_pkg::pho_prbs_state_e state;
+    bit                       sticky;
+    int unsigned              loss_count;
+    longint unsigned          bit_snapshot;
+    longint unsigned          error_snapshot;
+  } view_t;
+
+  localparam int unsigned HISTORY = 64;
+
   pho_phy      phy;
   int unsigned num_lanes;
 
@@ -93,6 +106,15 @@ class pho_ref_prbs;
   longint unsigned offset_events[pho_pkg::WORD_W];
   int unsigned     model_errors;
 
+  // totals since the model was built, kept through resets and clears
+  longint unsigned cause_total[CAUSE_LANE_SETTING + 1];
+  longint unsigned error_bits_total;
+  longint unsigned snapshot_total;
+  longint unsigned clear_total;
+
+  // register views of the last HISTORY reference cycles, by cycle modulo HISTORY
+  protected view_t history_view[LANES][HISTORY];
+
   function new(pho_phy phy, int unsigned num_lanes = LANES);
     this.phy       = phy;
     this.num_lanes = num_lanes;
@@ -100,6 +122,10 @@ class pho_ref_prbs;
     suppressed_bits = 0;
     outside_bits   = 0;
     foreach (offset_events[o]) offset_events[o] = 0;
+    foreach (cause_total[c]) cause_total[c] = 0;
+    error_bits_total = 0;
+    snapshot_total   = 0;
+    clear_total      = 0;
     self_check();
     reset();
   endfunction
@@ -135,6 +161,7 @@ class pho_ref_prbs;
       snapshot_now[l]      = 1'b0;
       clear_now[l]         = 1'b0;
       counted_now[l]       = 1'b0;
+      for (int h = 0; h < HISTORY; h++) history_view[l][h].cycle = -1;
     end
     changes.delete();
     irq_loss = 1'b0;
@@ -243,17 +270,41 @@ class pho_ref_prbs;
 
   // register value at the current state, for reads taken while nothing changes
   function logic [31:0] read(logic [15:0] addr);
+    return read_view(addr, view_now((addr - REG_BASE) / STRIDE, -1));
+  endfunction
+
+  // register value as it stood after the step of reference cycle t, or now when that cycle is
+  // no longer kept
+  function logic [31:0] read_at(logic [15:0] addr, longint t);
     int unsigned lane = (addr - REG_BASE) / STRIDE;
+    view_t view = history_view[lane][t % HISTORY];
+    if (t < 0 || view.cycle != t) view = view_now(lane, t);
+    return read_view(addr, view);
+  endfunction
+
+  protected function view_t view_now(int unsigned lane, longint t);
+    view_t view;
+    view.cycle          = t;
+    view.cfg            = cfg[lane];
+    view.state          = state[lane];
+    view.sticky         = loss_sticky[lane];
+    view.loss_count     = loss_count[lane];
+    view.bit_snapshot   = bit_snapshot[lane];
+    view.error_snapshot = error_snapshot[lane];
+    return view;
+  endfunction
+
+  protected function logic [31:0] read_view(logic [15:0] addr, view_t view);
     case ((addr - REG_BASE) % STRIDE)
-      REG_CONFIG: return pack_config(cfg[lane].enable, cfg[lane].invert, cfg[lane].polynomial,
-                                     cfg[lane].lock_count, cfg[lane].loss_threshold);
-      REG_STATUS: return {30'd0, state[lane]};
-      REG_EVENTS: return {31'd0, loss_sticky[lane]};
-      REG_BITS_LO: return bit_snapshot[lane][31:0];
-      REG_BITS_HI: return bit_snapshot[lane][63:32];
-      REG_ERRORS_LO: return error_snapshot[lane][31:0];
-      REG_ERRORS_HI: return {16'd0, error_snapshot[lane][47:32]};
-      REG_LOSS_COUNT: return {16'd0, 16'(loss_count[lane])};
+      REG_CONFIG: return pack_config(view.cfg.enable, view.cfg.invert, view.cfg.polynomial,
+                                     view.cfg.lock_count, view.cfg.loss_threshold);
+      REG_STATUS: return {30'd0, view.state};
+      REG_EVENTS: return {31'd0, view.sticky};
+      REG_BITS_LO: return view.bit_snapshot[31:0];
+      REG_BITS_HI: return view.bit_snapshot[63:32];
+      REG_ERRORS_LO: return view.error_snapshot[31:0];
+      REG_ERRORS_HI: return {16'd0, view.error_snapshot[47:32]};
+      REG_LOSS_COUNT: return {16'd0, 16'(view.loss_count)};
       default: return '0;
     endcase
   endfunction
@@ -267,6 +318,7 @@ class pho_ref_prbs;
     record.to    = to;
     record.cause = cause;
     changes.push_back(record);
+    cause_total[cause]++;
     state[lane] = to;
   endfunction
 
@@ -320,6 +372,7 @@ class pho_ref_prbs;
         count = popcount(errors);
         bit_count[lane] += 32;
         error_count[lane] = (error_count[lane] + count > ERROR_MAX) ? ERROR_MAX : error_count[lane] + count;
+        error_bits_total += count;
         words_checked[lane]++;
         counted_now[lane] = 1'b1;
         if (count > threshold) lose(t, lane, CAUSE_ERRORS);
@@ -398,6 +451,8 @@ class pho_ref_prbs;
     for (int l = 0; l < LANES; l++) begin
       snapshot_now[l] = pending_snapshot[l];
       clear_now[l]    = pending_clear[l];
+      snapshot_total += pending_snapshot[l];
+      clear_total    += pending_clear[l];
       if (pending_snapshot[l]) begin
         bit_snapshot[l]   = bit_count[l];
         error_snapshot[l] = error_count[l];
@@ -428,6 +483,7 @@ class pho_ref_prbs;
       pending_snapshot[l] = 1'b0;
       pending_clear[l]    = 1'b0;
       pending_lane[l]     = 1'b0;
+      history_view[l][t % HISTORY] = view_now(l, t);
     end
   endfunction
 

@@ -47,6 +47,9 @@ class pho_ref_seq;
   // PRBS error events of the current word, set before each step
   bit [31:0] prbs_error[pho_pkg::MAX_LANES];
 
+  // completions at an offset where a PRBS selector of the level is true
+  longint unsigned prbs_completions;
+
   // results of the last step
   completion_t completions[$];
   bit          restarted;
@@ -60,6 +63,7 @@ class pho_ref_seq;
   protected base_ui_t                       base_ui;
 
   function new();
+    prbs_completions = 0;
     reset();
     trace = $value$plusargs("seq_trace_first=%d", trace_first);
     if (!$value$plusargs("seq_trace_last=%d", trace_last)) trace_last = trace_first + 1000;
@@ -92,6 +96,14 @@ class pho_ref_seq;
     completions.delete();
     restarted = 1'b0;
     foreach (prbs_error[l]) prbs_error[l] = '0;
+  endfunction
+
+  protected function bit prbs_selected(int unsigned l, int unsigned offset);
+    for (int s = 0; s < pho_pkg::NUM_SELECTORS; s++) begin
+      if (active_level[l].selector[s].kind == pho_pkg::SEL_PRBS &&
+          selector_true(active_level[l].selector[s], offset)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void set_shadow(level_cfg_t level_cfg, pho_pkg::pho_seq_cfg_t seq_cfg, match_cfg_t match_cfg);
@@ -277,6 +289,7 @@ class pho_ref_seq;
       occurrences++;
       if (occurrences < needed) continue;
 
+      if (prbs_selected(level, offset)) prbs_completions++;
       completions.push_back('{level, offset, cfg.distance_group, here});
       if (tracing()) $display("seq %0d: o %0d level %0d complete", reference, offset, level);
       if (level == active_seq.final_level || level == pho_pkg::NUM_LEVELS - 1) begin
