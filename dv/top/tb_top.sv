@@ -256,6 +256,7 @@ module tb_top #(
     `include "tb_top_status.svh"
     `include "tb_top_relock.svh"
     `include "tb_top_prbs.svh"
+    `include "tb_top_prbs_random.svh"
   endclass
 
   pho_top_tests tests;

@@ -108,6 +108,7 @@
       quiet[0] = 1'b0;
       for (int s = 1; s < 4; s++) begin
         select[s] = regress_selector();
+        void'(prbs_pick_selector(select[s]));
         quiet[s]  = select[s] == select_lane(NEVER);
       end
       random_level_write(level, select, quiet, regress_groups.size());
@@ -437,6 +438,7 @@
     // lanes, skews and gaps before the clock starts
     regress_plan_groups();
     for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = $urandom_range(30);
+    prbs_plan(regress_groups, 8);
 
     apply_reset(4);
     axi_port_checks = 1'b1;
@@ -453,6 +455,7 @@
                 regress_groups[g].period, regress_groups[g].auto_realign);
       enable_group(g, 1'b1);
     end
+    prbs_random_setup(regress_groups);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     if (random_matchers.size() == 0) random_matchers.push_back(4 * regress_groups[0].first + $urandom_range(2));
     foreach (random_matchers[i]) random_matcher(random_matchers[i]);
@@ -538,6 +541,7 @@
              regress_drop_distance[3], regress_drop_late, regress_drop_markers);
     regress_overflow_report();
     regress_counters();
+    prbs_regress_counters();
     if (DICT_EN) begin
       dict_check_counters("end");
       checks++;
@@ -547,6 +551,7 @@
       end
       if (model.dict.model_errors != 0) fail($sformatf("%0d dictionary model errors", model.dict.model_errors));
     end
+    prbs_random_final();
     if (CAPTURE_EN) capture_end_checks(0, 0);
     else final_checks(0);
   endtask

@@ -726,6 +726,7 @@
           select[s] = select_lane(NEVER);
           quiet[s]  = 1'b1;
         end
+        if (prbs_pick_selector(select[s])) quiet[s] = 1'b0;
       end
       random_level_write(level, select, quiet, random_groups.size());
     end
@@ -755,6 +756,7 @@
     while (waited < cycles) begin
       int unsigned step = 6 + $urandom_range(6);
       if (step > cycles - waited) step = cycles - waited;
+      prbs_random_tick();
       random_place();
       wait_cycles(step);
       waited += step;
@@ -789,6 +791,7 @@
       next_lane += group.count + $urandom_range(1);
     end
     for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = $urandom_range(50);
+    prbs_plan(random_groups, 0);
 
     apply_reset(4);
     foreach (random_groups[g]) begin
@@ -802,6 +805,7 @@
                 random_groups[g].period, random_groups[g].auto_realign);
       enable_group(g, 1'b1);
     end
+    prbs_random_setup(random_groups);
     if (random_matchers.size() == 0) random_matchers.push_back(4 * random_groups[0].first + $urandom_range(2));
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     foreach (random_matchers[i]) random_matcher(random_matchers[i]);
@@ -858,6 +862,7 @@
     end
     checks++;
     if (rearm_completions == 0) fail("model: no completion after the rearm");
+    prbs_random_final();
     final_checks(1);
   endtask
 
