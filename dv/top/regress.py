@@ -20,7 +20,7 @@ import simulators  # noqa: E402
 # stimulus that every seed takes: dictionary windows of every length, dense levels, stops in
 # settle, and groups held lost whose lanes drop words before a realign
 COMMON = {"inject_percent": 60, "dense_percent": 30, "settle_stop_percent": 4, "drop_percent": 8,
-          "held_percent": 40}
+          "held_percent": 40, "prbs_percent": 40}
 
 # knob sets, taken in turn by the seeds, each over the common knobs
 PROFILES = [
@@ -40,7 +40,11 @@ COUNTERS = ["loss_slip", "loss_stop", "loss_overflow", "realign_auto", "realign_
 # printed but not required: a lane holds at most 14 unread words while its group searches (4 at
 # its marker hit and one for each of the 10 window cycles), so it cannot overflow there
 UNREACHABLE = {"overflow_search"}
-COUNTER_LINE = re.compile(r"^regress: counters (.*)$")
+# the PRBS checkers' own line
+PRBS_COUNTERS = ["prbs_lock", "prbs_loss_errors", "prbs_loss_down", "prbs_loss_setting", "prbs_restart",
+                 "prbs_error_bits", "prbs_events", "prbs_suppressed", "prbs_outside", "prbs_snapshot",
+                 "prbs_clear", "prbs_snapshot_clear", "prbs_completions", "prbs_zero_mask_locks"]
+COUNTER_LINE = re.compile(r"^regress: (?:prbs )?counters (.*)$")
 
 FILELIST = "dv/top/top.f"
 TOP = "tb_top"
@@ -126,16 +130,18 @@ def build_locked(out, names, jobs, timeout, lock):
     return problems
 
 def read_counters(log):
+    counters = None
     try:
         with open(log, errors="replace") as handle:
             for line in handle:
                 found = COUNTER_LINE.match(line.strip())
                 if found:
-                    return {name: int(value) for name, value in
-                            (item.split("=", 1) for item in found.group(1).split())}
+                    counters = counters or {}
+                    counters.update((name, int(value)) for name, value in
+                                    (item.split("=", 1) for item in found.group(1).split()))
     except OSError:
         pass
-    return None
+    return counters
 
 
 def main():
@@ -250,7 +256,7 @@ def report(records, profile_of, status, began):
     # totals of every seed that printed its counters, failed or not
     missing = []
     for simulator in sorted(set(record["simulator"] for record in records)):
-        totals = dict.fromkeys(COUNTERS, 0)
+        totals = dict.fromkeys(COUNTERS + PRBS_COUNTERS, 0)
         counted = 0
         for record in records:
             if record["simulator"] != simulator:
@@ -259,10 +265,10 @@ def report(records, profile_of, status, began):
             if counters is None:
                 continue
             counted += 1
-            for name in COUNTERS:
+            for name in totals:
                 totals[name] += counters.get(name, 0)
         print("regress: counter totals under %s over %d seeds" % (simulator, counted))
-        for name in COUNTERS:
+        for name in totals:
             print("  %-16s %d" % (name, totals[name]))
             if totals[name] == 0 and name not in UNREACHABLE:
                 missing.append("%s under %s" % (name, simulator))
