@@ -116,6 +116,27 @@ without a marker period (a third of the groups) and an overflow in SETTLE needs
 a lane stopped in the settle of a realign. ``make regress`` fails when no seed
 reaches one of these counters, except the overflow in SEARCH, which cannot
 occur because a searching lane holds at most 14 unread words.
+With ``prbs_percent`` each lane of the drawn groups sends a PRBS sequence at
+that rate, with its group's marker still inserted. A free lane can also get a
+one-lane group with ``marker_mask`` 0 and no marker, and the other free lanes
+send a sequence outside every group. Each sequence, polarity, lock count,
+loss threshold and error rate is drawn per lane. Thresholds of 0 to 4 are
+exceeded by the marker words and by bursts of errors within 16 UI, and one
+checker in twenty expects the other polarity and never locks. Single errors
+are flipped at drawn UIs, never on a marker UI, so that no group loses its
+alignment to them. A quarter of the selectors after s0 select a PRBS lane and
+are never quiet, so the levels still complete on s0. At drawn steps a
+``snapshot``, a ``clear`` or both are written to a lane and its registers are
+read back, the checker of a lane is restarted or disabled, or the polarity
+and bit order of a lane outside every group are changed. The settings and
+snapshots must read exactly. The state, ``loss`` and the sync-loss count may
+read any model value from 16 cycles before the setup phase, but not from
+before the lane's last write, to the completion. Every lane is read after a
+last snapshot at the end. ``make regress`` sets ``prbs_percent`` to 40 and also
+fails when no seed reaches a counter of the mix's PRBS line (locks, each cause
+of sync loss, restarts, counted error bits, error events, suppressed and
+outside error bits, each command, completions on a PRBS selector and locks of
+the one-lane group).
 Dictionary commands during traffic use IDs with bit 10 set, which no level
 selects, so that a lookup that may go either way during a command cannot
 change a trigger. A failing seed is kept as a named test in
@@ -907,7 +928,8 @@ offset o of the aligned word that carries its UI.
        after it
      - ``top_prbs_reset``, ``top_trig_only_prbs_reset``
    * - PRBS lanes and selectors in the random tests and the regression mix
-     - not covered
+     - ``top_random_prbs``, ``top_lanes4_random_prbs``,
+       ``top_trig_only_random_prbs``, ``make regress``
 
 RAM wrappers
 ------------
