@@ -337,8 +337,10 @@
       cover_prbs_command = new();
     end
     if (high_run >= 3 && model.cycle == edge_count) begin
+      // a declaration in an always block is static, so its initializer would run once at time 0
       foreach (model.prbs.changes[i]) begin
-        pho_ref_prbs::change_t change = model.prbs.changes[i];
+        pho_ref_prbs::change_t change;
+        change = model.prbs.changes[i];
         cover_prbs_change.sample(change.from, change.to, change.cause);
         if (change.to == PRBS_LOCKED) begin
           cover_prbs_lock.sample(model.prbs.cfg[change.lane].polynomial, model.prbs.cfg[change.lane].invert,
