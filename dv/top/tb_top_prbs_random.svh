@@ -203,9 +203,12 @@
       write_timed(prbs_addr(prbs_lanes[index].lane, pho_ref_prbs::REG_CONFIG),
                   prbs_config_word(prbs_lanes[index], $urandom_range(7) != 0), prbs_write_edge[prbs_lanes[index].lane]);
       prbs_restarts++;
-    end else if (pick < 9 && prbs_lanes[index].group < 0) begin
+    end else if (pick < 10) begin
       // only lanes outside every group, because a group takes a new lane setting from edge W or W+1
-      set_lane(prbs_lanes[index].lane, $urandom_range(1), $urandom_range(1), 0);
+      int unsigned outside[$];
+      foreach (prbs_lanes[i]) if (prbs_lanes[i].group < 0) outside.push_back(prbs_lanes[i].lane);
+      if (outside.size() == 0) return;
+      set_lane(outside[$urandom_range(outside.size() - 1)], $urandom_range(1), $urandom_range(1), 0);
       prbs_lane_writes++;
     end
   endtask
