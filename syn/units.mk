@@ -1,6 +1,6 @@
 # units synthesized alone at the slow corner before integration, with the top's constraints
 # unless a unit names its own
-UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset
+UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset prbs
 
 UNIT_TOP_deskew = pho_deskew_top
 UNIT_SOURCES_deskew = rtl/pho_pkg.sv $(sort $(wildcard rtl/pho_deskew_*.sv))
@@ -35,6 +35,9 @@ UNIT_SOURCES_trig-io = rtl/pho_pkg.sv rtl/pho_trig_io.sv
 UNIT_TOP_sync-reset = pho_sync_reset
 UNIT_SOURCES_sync-reset = rtl/pho_sync_reset.sv
 
+UNIT_TOP_prbs = pho_prbs_checker
+UNIT_SOURCES_prbs = rtl/pho_pkg.sv rtl/pho_prbs_counters.sv rtl/pho_prbs_checker.sv
+
 # the sequencer takes its netlist from synth-seq, which has its own constraints, and is laid out
 # and proved as a unit
 UNIT_TOP_seq = $(SEQ_TOP)
@@ -47,11 +50,11 @@ synth-unit-deskew: TRIG_SDC = $(UNIT_SDC_deskew)
 # blocks of the top that the 4-lane synthesis keeps with the ports of their text, so that the
 # equivalence check proves each alone and the top's own logic around them; those of
 # EQ_BLOCKS_LANES take the build's lane count
-EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_deskew_top pho_lane_match_array pho_group_match_top \
+EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_prbs_checker pho_deskew_top pho_lane_match_array pho_group_match_top \
   pho_dict_top pho_event_merge pho_seq_top pho_trig_io pho_regs pho_capture_top
 EQ_BLOCKS_LANES = pho_deskew_top pho_lane_match_array pho_group_match_top pho_event_merge pho_regs \
   pho_capture_top
 
 # parts of the layout, one block of EQ_BLOCKS each, largest first
 PNR_PARTS = pho_seq_top pho_lane_match_array pho_deskew_top pho_regs pho_group_match_top pho_dict_top \
-  pho_event_merge pho_capture_top pho_trig_io pho_lane_ingress pho_sync_reset
+  pho_event_merge pho_capture_top pho_trig_io pho_prbs_checker pho_lane_ingress pho_sync_reset
