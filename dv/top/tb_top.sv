@@ -258,6 +258,7 @@ module tb_top #(
     `include "tb_top_place.svh"
     `include "tb_top_chain.svh"
     `include "tb_top_prbs.svh"
+    `include "tb_top_prbs_random.svh"
   endclass
 
   pho_top_tests tests;
