@@ -5,7 +5,8 @@ Design review
 The architecture was reviewed before design work began, by working concrete
 cases through it step by step. The detailed rules of the block were later
 reviewed again in the same way. Rows 1 to 9 come from the first review and rows
-10 to 15 from the second. Each row gives the failing case, its severity, the
+10 to 15 from the second. The plans for chained matchers and PRBS checkers were
+reviewed the same way before their design began, which gave rows 16 to 21. Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it.
 
 .. list-table::
@@ -147,3 +148,65 @@ fix now in the specification and the test or run that covers it.
      - UI 0 is bit 0 of the group's first aligned word at or after the arm
        reference cycle.
      - ``top_arm_timestamp``
+   * - 16
+     - PRBS error events taken at the ingress sampling cycle: on a lane that
+       leads its group by 96 UI, an error 10 UI after a matcher pattern of the
+       same lane arrived before the level of the pattern completed and was
+       lost, and in the other order its distance read 106 and passed a
+       maximum of 64. Timestamps were off by the lane's lead.
+     - high
+     - The checker counts on the ingress stream, and its error vector goes
+       through the lane's deskew FIFO and shifter beside the word, so every
+       error event lies at its aligned offset in the reference cycle of its
+       aligned word and is suppressed with the group. A lane outside a LOCKED
+       group gives no events but keeps counting.
+     - ``top_prbs_level_pair``, ``top_prbs_first_error``,
+       ``top_prbs_outside_group``, ``deskew_random``
+   * - 17
+     - An idle lane sending zeros loaded a zero generator state, predicted
+       zeros and locked with no errors, and all ones with ``invert`` did the
+       same, so a dead lane reported a bit error ratio of 0.
+     - high
+     - SYNC locks only from a nonzero generator state.
+     - ``prbs_constant_4``, ``top_prbs_constant``
+   * - 18
+     - A locked checker's lane stopped for 1,000 cycles while the transmitter
+       ran on. The frozen generator then predicted a point 32,000 UI behind,
+       giving false errors and a false first-error trigger, and a polarity
+       write gave 32 false errors.
+     - medium
+     - A lane going down and a lane setting write that changes ``invert`` or
+       ``msb_first`` return the checker to SYNC and count a sync loss.
+     - ``prbs_lane_5``, ``top_prbs_lane_events``
+   * - 19
+     - A 32-bit compared-bit counter saturated after 4.25 hours while the
+       error counter ran on. A read of the low half while the carry of a split
+       add was pending returned 0 for 2^32, and a read latch gave reads a side
+       effect.
+     - medium
+     - The compared-bit counter has 64 bits and the error counter 48 bits
+       with saturation. A snapshot command copies both counters with pending
+       carries in one cycle, a clear drops pending carries, and a write with
+       both snapshots first.
+     - ``prbs_carry_6``, ``prbs_narrow_carry_10``, ``prbs_narrow_saturate_11``,
+       the ``prbs_counts`` proof, ``top_prbs_snapshot_clear``
+   * - 20
+     - A third selector kind did not fit the two bits of ``kind`` without
+       moving released fields, and ``invert`` was ambiguous because O.150
+       sends the signals of 2^15 - 1, 2^23 - 1 and 2^31 - 1 inverted.
+     - low
+     - The third kind bit takes reserved bit 30. Undefined kinds and a PRBS
+       lane index of ``NUM_LANES`` or more are refused with ``pslverr``. The
+       specification gives test vectors for each sequence and the setting that
+       checks each O.150 signal.
+     - ``regs_features``, ``top_prbs_selector_kinds``, ``prbs_vectors_1``
+   * - 21
+     - A chained lane head with a floor of 8 bits made a 65-bit pattern
+       (head length 8 with seven mask bits clear) span and reach back 72 UI.
+       A level 65 UI after the previous one missed its occurrence, and a
+       pattern whose last bit was 65 UI into the group's first word never hit.
+     - low
+     - A chained lane head takes lengths 1 to 64, so a lane pair's span and
+       reach-back equal its length of 65 to 128.
+     - ``top_chain_span``, ``top_chain_realign``, ``seq_span_128``,
+       ``match_chain_5``
