@@ -976,7 +976,8 @@ offset o of the aligned word that carries its UI.
    * - Commit that changes a PRBS selector in a cycle with error events
      - ``top_prbs_commit_error``
    * - Level count of N errors
-     - ``top_prbs_count``, ``top_trig_only_prbs_count``
+     - ``top_prbs_count``, ``top_lanes4_prbs_count``,
+       ``top_trig_only_prbs_count``
    * - Reset in mid-traffic and a ``PRBS_CONFIG`` write in the first cycle
        after it
      - ``top_prbs_reset``, ``top_trig_only_prbs_reset``

@@ -1,6 +1,6 @@
-  // PRBS checkers: group 0 on the first four lanes (two in the 4-lane build leave room for a
-  // lane outside every group), markers sent twice and never monitored, so the sequences run
-  // unbroken after lock
+  // PRBS checkers: group 0 on the first four lanes (three in the 4-lane build, to leave a lane
+  // outside every group), markers sent twice and never monitored, so the sequences run unbroken
+  // after lock
   localparam int unsigned PRBS_MARKERS = 2;
   localparam int unsigned PRBS_PERIOD = 24;
 
@@ -108,8 +108,13 @@
                                            input int unsigned offset, input longint ahead = 160,
                                            input bit expect_event = 1'b1);
     prbs_mark_t mark;
-    longint ui = phy.future_ui(model.align.cfg[g].first_lane, model.align.cfg[g].lane_count,
-                               model.align.byte_phase[g], offset, ahead, 0, 1);
+    longint ui;
+    checks++;
+    if (!model.align.in_group(g, lane)) begin
+      fail($sformatf("lane %0d is outside group %0d, whose timeline places the error", lane, g));
+    end
+    ui = phy.future_ui(model.align.cfg[g].first_lane, model.align.cfg[g].lane_count,
+                       model.align.byte_phase[g], offset, ahead, 0, 1);
     phy.lanes[lane].error_at(ui);
     mark.group        = g;
     mark.lane         = lane;
@@ -485,15 +490,15 @@
 
   // a level that counts N errors
   task automatic test_prbs_count();
-    int unsigned width = prbs_width();
-    prbs_setup(3, 5, 32);
+    int unsigned lane = prbs_width() - 1;
+    prbs_setup(lane, 5, 32);
     command(CMD_ARM);
     for (int round = 0; round < 8; round++) begin
       int unsigned prior = model.completion_log.size();
       int unsigned last_offset = 0;
       for (int e = 0; e < 5; e++) begin
         last_offset = $urandom_range(31);
-        void'(prbs_error_at(0, 3, last_offset, 160 + 64 * e));
+        void'(prbs_error_at(0, lane, last_offset, 160 + 64 * e));
       end
       prbs_wait(80);
       checks++;
