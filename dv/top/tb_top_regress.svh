@@ -121,9 +121,11 @@
   task automatic regress_group_matcher(input int unsigned m);
     int unsigned bytes = 1 + $urandom_range(2);
     logic [63:0] mask = '0;
+    bit not_equal;
+    int unsigned g;
     for (int i = 0; i < 2 + $urandom_range(3); i++) mask[$urandom_range(8 * bytes - 1)] = 1'b1;
-    bit not_equal = $urandom_range(9) == 0;
-    int unsigned g = $urandom_range(regress_groups.size() - 1);
+    not_equal = $urandom_range(9) == 0;
+    g = $urandom_range(regress_groups.size() - 1);
     set_group_matcher(m, {$urandom(), $urandom()}, mask, 8 * bytes, not_equal, g);
     if (chain_draw(m)) begin
       write_reg(16'(pho_ref_group::REG_BASE + pho_ref_group::STRIDE * m + pho_ref_group::REG_MATCH_CONFIG),
