@@ -255,7 +255,7 @@ FAULTS = [
         "what": "a start places the read pointer one word late",
         "mode": "bmc",
         "depth": 10,
-        "caught_by": ["a_head_word", "a_previous_word"],
+        "caught_by": ["a_head_word", "a_previous_word", "a_head_error", "a_previous_error"],
     },
     {
         "name": "fifo_overflow_late",
@@ -291,7 +291,7 @@ FAULTS = [
         "mode": "bmc",
         "engine": "smtbmc yices",
         "depth": 12,
-        "caught_by": ["a_head_word", "a_previous_word"],
+        "caught_by": ["a_head_word", "a_previous_word", "a_head_error", "a_previous_error"],
     },
     {
         "name": "trig_io_extra_stage",
