@@ -924,16 +924,17 @@ PRBS checkers
 -------------
 
 The PHY lane model can send each of the six sequences from an all-ones start,
-inverted or not, through either bit order and polarity, and flips the bits of
-chosen transmitted UIs. The checker model (``pho_ref_prbs.svh``) checks the
-normalized lane words one bit at a time with its own generator, which it
-compares with the first 64 bits of every sequence given in the specification
-when it is built. It predicts the state, counters, snapshots, sticky ``loss``
-and ``prbs_loss`` of every lane and the error vector of every received word,
-and places each error bit on the aligned timeline through the alignment model.
-The tests also check the model against the transmitted UI of each placed
-error, so that an error at offset o of a skewed lane is seen by the model at
-offset o of the aligned word that carries its UI.
+inverted or not, or a constant level, through either bit order and polarity,
+and flips the bits of chosen transmitted UIs. The checker model
+(``pho_ref_prbs.svh``) checks the normalized lane words one bit at a time with
+its own generator, which it compares with the first 64 bits of every sequence
+given in the specification when it is built. It predicts the state, counters,
+snapshots, sticky ``loss`` and ``prbs_loss`` of every lane and the error
+vector of every received word, and places each error bit on the aligned
+timeline through the alignment model. The tests also check the model against
+the transmitted UI of each placed error, so that an error at offset o of a
+skewed lane is seen by the model at offset o of the aligned word that carries
+its UI.
 
 .. list-table::
    :header-rows: 1
@@ -947,6 +948,13 @@ offset o of the aligned word that carries its UI.
    * - Lock after ``lock_count`` good words, restart by a ``PRBS_CONFIG``
        write with the counters kept
      - ``top_prbs_sequences``, ``top_prbs_reset``
+   * - No lock on all zeros or all ones under each sequence, with and without
+       ``invert`` and with a ``lock_count`` of 1, in a one-lane group and
+       outside every group: no compared bit, error, sync loss or completion
+       of a level with a PRBS selector, and a lock and a completion once a
+       lane switches to a sequence
+     - ``top_prbs_constant``, ``top_lanes4_prbs_constant``,
+       ``top_trig_only_prbs_constant``
    * - Sync loss on a word over ``loss_threshold``, on lane down and on a
        ``LANE_CONFIG`` change of ``invert`` or ``msb_first``, and no restart
        for an unchanged write

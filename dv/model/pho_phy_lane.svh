@@ -27,6 +27,11 @@ class pho_phy_lane;
   longint      prbs_start;
   bit          flip[longint];
 
+  // constant source from tx UI constant_start on, in place of the sequence
+  bit          constant_on;
+  bit          constant_value;
+  longint      constant_start;
+
   // record since the last restart, one entry per delivered word
   bit [31:0]   word_data[$];
   longint      word_cycle[$];
@@ -61,6 +66,9 @@ class pho_phy_lane;
     this.prbs_invert   = 1'b0;
     this.prbs_start    = 0;
     this.prbs_history  = '1;
+    this.constant_on   = 1'b0;
+    this.constant_value = 1'b0;
+    this.constant_start = 0;
     this.tx_count      = 0;
     this.rx_count      = 0;
     this.fill_count    = 0;
@@ -108,10 +116,19 @@ class pho_phy_lane;
   // stopping the sequence
   function void set_prbs(int unsigned polynomial, bit invert, longint start);
     prbs_on         = 1'b1;
+    constant_on     = 1'b0;
     prbs_polynomial = polynomial;
     prbs_invert     = invert;
     prbs_start      = start;
     prbs_history    = '1;
+  endfunction
+
+  // every bit from tx UI start on is `value`, markers and bit errors aside
+  function void set_constant(bit value, longint start);
+    prbs_on        = 1'b0;
+    constant_on    = 1'b1;
+    constant_value = value;
+    constant_start = start;
   endfunction
 
   function void error_at(longint tx_index);
@@ -133,9 +150,11 @@ class pho_phy_lane;
     bit b;
     bit sequence_bit = 1'b0;
     bit sequence_active = prbs_on && tx_count >= prbs_start;
+    bit constant_active = constant_on && tx_count >= constant_start;
     if (sequence_active) sequence_bit = prbs_bit();
     if (is_marker_ui(tx_count, k)) b = marker[k];
     else if (sequence_active) b = sequence_bit;
+    else if (constant_active) b = constant_value;
     else b = random_bit();
     if (flip.exists(tx_count)) b = !b;
     tx_last       = b;

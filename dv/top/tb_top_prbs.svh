@@ -571,6 +571,169 @@
     prbs_final(0);
   endtask
 
+  // one-lane group g on `lane` with no compared marker bit, which locks on the lane's first word
+  task automatic prbs_only_group(input int unsigned g, input int unsigned lane);
+    logic [15:0] base = 16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g);
+    set_group(g, lane, 1, 8, 0, 1'b0);
+    write_reg(base + 16'h0C, '0);
+    write_reg(base + 16'h10, '0);
+    enable_group(g, 1'b1);
+  endtask
+
+  // a checker that never locked, after a snapshot: SYNC, nothing compared, counted or lost
+  task automatic prbs_check_unlocked(input int unsigned lane, input string what);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    int unsigned offsets[] = '{pho_ref_prbs::REG_EVENTS, pho_ref_prbs::REG_BITS_LO,
+                               pho_ref_prbs::REG_BITS_HI, pho_ref_prbs::REG_ERRORS_LO,
+                               pho_ref_prbs::REG_ERRORS_HI, pho_ref_prbs::REG_LOSS_COUNT};
+    read_reg(prbs_addr(lane, pho_ref_prbs::REG_STATUS), data, setup_edge, done_edge);
+    checks++;
+    if (data !== {30'd0, PRBS_SYNC}) fail($sformatf("%s: lane %0d PRBS_STATUS reads %08h, not SYNC", what, lane, data));
+    foreach (offsets[i]) begin
+      read_reg(prbs_addr(lane, offsets[i]), data, setup_edge, done_edge);
+      checks++;
+      if (data !== '0) begin
+        fail($sformatf("%s: lane %0d PRBS register %02h reads %08h, expected 0 for a checker that never locked",
+                       what, lane, offsets[i], data));
+      end
+    end
+  endtask
+
+  // zeros and ones on lanes 0 and 1, each in a one-lane group without a marker, and on lanes 2
+  // and 3 outside every group, under every sequence and invert with a lock count of 1; then
+  // lane 0 switches to PRBS11, which must lock and complete the level its errors select
+  task automatic test_prbs_constant();
+    localparam int unsigned LANES = 4;
+    localparam int unsigned WORDS = 3000;
+    logic [31:0] select[4];
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    longint unsigned locks_before;
+    longint start;
+    prbs_mark_t mark;
+    int unsigned polls = 0;
+    bit locked_seen = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      phy.set_domain(l, 1, l, 85, 0);
+      phy.lanes[l].set_constant(l[0], 0);
+    end
+    apply_reset(4);
+    for (int l = 0; l < LANES; l++) set_lane(l, l[1], !l[0], 0);
+    prbs_only_group(0, 0);
+    prbs_only_group(1, 1);
+    wait_locked(0, 200);
+    wait_locked(1, 200);
+
+    // level 0 on an error of either grouped lane, level 1 never
+    set_matcher(NEVER, '0, '0, 8, 1'b1);
+    select[0] = select_prbs(0);
+    select[1] = select_prbs(1);
+    select[2] = select_lane(NEVER);
+    select[3] = select_lane(NEVER);
+    set_level(0, select, 16'h000E, 1, 0, 0, 0, 0, 0);
+    set_simple_level(1, NEVER, 1, 0, 0, 0, 0);
+    set_seq(1, 1'b1);
+    set_trig(0, 1'b1, 0);
+    command(CMD_COMMIT);
+    command(CMD_ARM);
+    locks_before = model.prbs.cause_total[pho_ref_prbs::CAUSE_LOCK];
+
+    for (int round = 0; round < 12; round++) begin
+      int unsigned polynomial = round >> 1;
+      bit invert = round[0];
+      string what = $sformatf("sequence %0d invert %0b", polynomial, invert);
+      int unsigned first_words[LANES];
+      int unsigned fewest = 0;
+      for (int l = 0; l < LANES; l++) begin
+        first_words[l] = phy.lanes[l].words();
+        write_reg(prbs_addr(l, pho_ref_prbs::REG_CONFIG), pho_ref_prbs::pack_config(1'b1, invert, polynomial, 1, 4));
+      end
+      while (fewest < WORDS) begin
+        for (int l = 0; l < LANES; l++) begin
+          read_reg(prbs_addr(l, pho_ref_prbs::REG_STATUS), data, setup_edge, done_edge);
+          polls++;
+          checks++;
+          if (data !== {30'd0, PRBS_SYNC}) begin
+            fail($sformatf("%s: lane %0d PRBS_STATUS reads %08h, not SYNC", what, l, data));
+          end
+        end
+        fewest = WORDS;
+        for (int l = 0; l < LANES; l++) begin
+          if (phy.lanes[l].words() - first_words[l] < fewest) fewest = phy.lanes[l].words() - first_words[l];
+        end
+      end
+      checks++;
+      if (model.prbs.cause_total[pho_ref_prbs::CAUSE_LOCK] != locks_before) begin
+        fail($sformatf("model: a constant lane locked under %s", what));
+      end
+      for (int l = 0; l < LANES; l++) begin
+        checks++;
+        if (model.prbs.words_checked[l] != 0) fail($sformatf("model: lane %0d checked %0d words under %s", l,
+                                                             model.prbs.words_checked[l], what));
+        prbs_check_lane(l, what);
+        prbs_check_unlocked(l, what);
+      end
+    end
+
+    // no sync loss, no completion, no trigger
+    prbs_check_irq("constant lanes");
+    read_reg(pho_ref_top::REG_IRQ_STATUS, data, setup_edge, done_edge);
+    checks++;
+    if (data[pho_ref_prbs::IRQ_LOSS] !== 1'b0) fail("IRQ_STATUS.prbs_loss set by constant lanes");
+    read_reg(pho_ref_top::REG_STATUS, data, setup_edge, done_edge);
+    checks++;
+    if (data[0] !== 1'b1 || data[10:8] !== 3'd0) begin
+      fail($sformatf("constant lanes: STATUS reads armed %0b level %0d, expected armed at level 0", data[0],
+                     data[10:8]));
+    end
+    checks++;
+    if (model.completion_log.size() != 0) begin
+      fail($sformatf("model: %0d completions on constant lanes", model.completion_log.size()));
+    end
+    if (triggers_seen != 0) fail($sformatf("%0d triggers from constant lanes", triggers_seen));
+    $display("constant lanes: %0d PRBS_STATUS reads, none LOCKED", polls);
+
+    // the same checks see a lock, a count and a completion
+    start = phy.lanes[0].tx_position() + 64;
+    phy.lanes[0].set_prbs(2, 1'b0, start);
+    write_reg(prbs_addr(0, pho_ref_prbs::REG_CONFIG), pho_ref_prbs::pack_config(1'b1, 1'b0, 2, 1, 4));
+    for (int r = 0; r < 100 && !locked_seen; r++) begin
+      read_reg(prbs_addr(0, pho_ref_prbs::REG_STATUS), data, setup_edge, done_edge);
+      if (data === {30'd0, PRBS_LOCKED}) locked_seen = 1'b1;
+    end
+    checks++;
+    if (!locked_seen) fail("lane 0 never reads LOCKED after the switch to PRBS11");
+    if (model.prbs.state[0] != PRBS_LOCKED) fail("model: lane 0 not locked after the switch to PRBS11");
+    prbs_wait(20);
+    prbs_check_lane(0, "PRBS11");
+    read_reg(prbs_addr(0, pho_ref_prbs::REG_BITS_LO), data, setup_edge, done_edge);
+    checks++;
+    if (data == '0) fail("lane 0 compared no bit after its lock on PRBS11");
+    // the lane is its group's unshifted reference, so its aligned words start at multiples of 32 UI
+    mark.group        = 0;
+    mark.lane         = 0;
+    mark.offset       = $urandom_range(31);
+    mark.ui           = phy.future_ui(0, 1, 0, mark.offset, 160, 0, 1);
+    mark.expect_event = 1'b1;
+    mark.done         = 1'b0;
+    phy.lanes[0].error_at(mark.ui);
+    prbs_marks.push_back(mark);
+    prbs_wait(60);
+    prbs_marks_done(1);
+    read_reg(pho_ref_top::REG_STATUS, data, setup_edge, done_edge);
+    checks++;
+    if (data[10:8] !== 3'd1) fail($sformatf("STATUS reads level %0d after an error on PRBS11, expected 1", data[10:8]));
+    checks++;
+    if (model.completion_log.size() != 1) begin
+      fail($sformatf("model: %0d completions for one error", model.completion_log.size()));
+    end
+    if (triggers_seen != 1) fail($sformatf("%0d triggers for one error", triggers_seen));
+    prbs_final(1);
+  endtask
+
   task automatic run_prbs_test(input string name, output bit found);
     found = 1'b1;
     prbs_marks.delete();
@@ -588,6 +751,7 @@
       "prbs_count": test_prbs_count();
       "prbs_reset": test_prbs_reset();
       "prbs_snapshot_clear": test_prbs_snapshot_clear();
+      "prbs_constant": test_prbs_constant();
       default: found = 1'b0;
     endcase
   endtask
