@@ -68,11 +68,6 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
 
 # hold repaired with a few picoseconds to spare, so that routing cannot leave the last ones negative
 export HOLD_SLACK_MARGIN = 5
-ifeq ($(DESIGN_NAME),pho_seq_top)
-# The detailed route of the sequencer, whose clock tree has about 900 leaf buffers, left a port to
-# flop hold path 7 ps below its repaired value, so its hold is repaired with 12 ps to spare.
-export HOLD_SLACK_MARGIN = 12
-endif
 
 # per-corner figures for the report script
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_figures.tcl
