@@ -590,7 +590,10 @@ word and software reads them at leisure. Reads have no side effects. The
 sync-loss count to zero, and a word still being added is dropped with them.
 A write with both commands takes the snapshot first and then clears. The
 snapshot registers keep their values until the next snapshot and are zero
-after reset. The sync-loss count is read directly.
+after reset, and a read that starts after the snapshot write has completed
+returns the new values. The state, the ``loss`` bit and the sync-loss count are
+read live, and each shows the effect of a word at most 4 cycles after the
+word's sampling edge.
 
 PRBS error events
 -----------------

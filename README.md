@@ -4,9 +4,12 @@ Phonolite-TRIG is a 16-lane serial pattern trigger engine for ASAP7 at 575 MHz. 
 deserialized words per lane, aligns the lanes of up to four groups to the UI, searches every bit
 offset for programmed patterns, and drives four trigger outputs exactly 18 cycles after the word
 that completed the pattern, each with its UI offset and a 48-bit UI timestamp. Group matchers
-search the de-striped byte stream of each group, a 2,048-pattern hashed dictionary searches one
-group at four byte positions, and a capture buffer keeps the aligned words around the trigger and
-drains them to host memory over AXI4. Software programs the block over APB4.
+search the de-striped byte stream of each group, and pairs of lane or group matchers can be
+chained into patterns of up to 128 bits. A 2,048-pattern hashed dictionary searches one group at
+four byte positions. A PRBS checker on every lane counts the bit errors of the ITU-T O.150
+sequences and places each error on the aligned timeline as an event. A capture buffer keeps the
+aligned words around the trigger and drains them to host memory over AXI4. Software programs the
+block over APB4.
 
 ```
  phy_rx_data/valid (16 lanes)                      xtrig_in (4)
@@ -14,13 +17,13 @@ drains them to host memory over AXI4. Software programs the block over APB4.
  +--------------+   +-------------+   +-------------+   |
  | lane ingress |-->| deskew and  |-->| lane        |   |
  | (x16)        |   | alignment   |   | matchers    |   |
- +--------------+   +-------------+   | (64)        |   |
-                       |     |        +-------------+   |
-                       |     v               |          |
-                       |  group matchers     v          v
-                       |  dictionary ---> +-------------------+
-                       |                  | event merge       |
-                       v                  +-------------------+
+ +--------------+   +-------------+   | (64, pairs) |   |
+        |              ^   |     |    +-------------+   |
+        v              |   |     v           |          |
+ +--------------+      |   |  group matchers v          v
+ | PRBS checker |------+   |  dictionary  +-------------------+
+ | (x16)        | errors   |      ------> | event merge       |
+ +--------------+          v              +-------------------+
                     capture                        |
                     buffer                         v
                        |                  +-------------------+    +------------+
@@ -38,6 +41,8 @@ drains them to host memory over AXI4. Software programs the block over APB4.
 | Lane ingress: polarity, bit order, valid gaps, lane-down detection | built, tested in `dv/deskew` and `dv/top` |
 | Marker search, skew measurement and bit-granular deskew, up to 4 groups | built, own bench `dv/deskew`, tested in `dv/top` |
 | 64 lane matchers, 8 to 64 bits with mask, equal or not equal, all 32 offsets | built, tested in `dv/match` and `dv/top` |
+| Chained pairs of lane matchers (65 to 128 bits) and of group matchers (72 to 128 bits) | built, tested in `dv/match`, `dv/group`, `dv/seq` and `dv/top` |
+| PRBS checker on every lane: PRBS7 to PRBS31, compared-bit and error counters with snapshot, error events on the aligned timeline, the PRBS lane selector | built, own bench `dv/prbs`, tested in `dv/deskew`, `dv/merge`, `dv/regs`, `dv/seq` and `dv/top` |
 | Group de-striper and 8 group matchers at every byte position | built, tested in `dv/group` and `dv/top` |
 | Folded-hash dictionary: four lookup ports with their own table copies, longest hit | built, tested in `dv/dict` and `dv/top` |
 | Dictionary insert engine with cuckoo relocation, bounded at 32 moves | built, own bench `dv/dict_insert`, tested in `dv/top` |
