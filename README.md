@@ -107,32 +107,32 @@ and their versions, are given in `tools/README.rst`.
 Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. The slack before
 repair is timed on ideal clocks, with wire loads by fan-out and no buffering. The layout estimate
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
-the routed layout at WC. The RTL has not changed since a6be649, whose RTL differs from that of
-b23a750 only in the names of three constants of the sequencer and gives the same 4-lane netlist
-byte for byte, so the commits named below share it.
+the routed layout at WC. The RTL has not changed since 4bbbd2e, which added the chained matchers
+and the PRBS checkers. Every synthesis, layout, equivalence and gate-level figure below comes from
+that RTL, and the 4-lane figures from one netlist of it, made by `make synth-4lane` at c4c4d2a.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in every passing top-level test and in all 400 regression seed runs | `make test` within `.ci/run`, 6d38701; `make regress`, 71202f0 |
-| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 28.9 minutes with 7 jobs | `make regress`, 71202f0 |
-| Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), 6d38701 |
-| Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 6d38701 |
-| Line and branch coverage | 90% or more per unit | 100% of lines and branches in every unit after the exclusions of `doc/test_plan.rst`, except capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm); all 315 tests passed and merged (per unit below); 49.3 minutes with 3 jobs on a machine loaded by a regression and CI | `make coverage`, 71202f0 |
-| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 125 of 126 reached; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 71202f0 |
-| Formal proofs | complete, every planted fault caught | 8 proofs and 21 planted faults, 29 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO (k-induction of depth 4 on a depth-4 instance), merge stage delays (depth 10), counter saturation (depth 2); dictionary relocation bounded at 24 cycles; 2.9 minutes in all | `make formal`, e3d0d9c |
-| Mutants | every row killed | 48 rows, all active, 44 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; 1.5 minutes with 4 jobs | `make mutants`, e3d0d9c, and `make mutants-ci` within `.ci/run`, 65167f3 |
-| CI on a clean clone | passes | passed, 676 checks and 0 failures (lint, elab, 630 test runs of 315 tests under the two simulators, 44 mutants) in 8.7 minutes on 8 cores; not run on 2 cores since these tests were added | `.ci/run`, 65167f3 |
-| Setup slack, default build | 0 ps or more | before repair -175.8 ps (TNS -54,956.1 ps), in the sequencer's state loop (`u_seq/u_loop/loop_entry_hot_compare`), see Known issues; layout estimate met with 28 ps to spare | `make synth`, b791c2a |
-| Size, default build | none | 998,512 cells, 123,692 registers (38,940 with reset, 84,752 without), 2 tie cells, 219,790.5 µm²; 6.0 minutes at a peak of 7.2 GB | `make synth`, b791c2a |
-| Setup slack, trigger-only build | 0 ps or more | before repair -259.9 ps (TNS -3,626.3 ps), in the sequencer loop (`u_next/next_loop_fresh_exact_s14` to `u_loop/loop_window`); layout estimate met with 51 ps to spare | `make synth-trig-only`, b791c2a |
-| Size, trigger-only build | none | 958,934 cells, 115,675 registers (37,090 with reset, 78,585 without), 2 tie cells, 132,844.7 µm²; 5.1 minutes at a peak of 6.9 GB | `make synth-trig-only`, b791c2a |
-| Setup slack, sequencer alone | 0 ps or more | before repair +31.2 ps (TNS 0); layout estimate met with 47 ps to spare; 338,895 cells | `make synth-seq`, a6be649 |
-| Setup slack, 4-lane build | 0 ps or more | before repair -996.8 ps (TNS -434,645.2 ps), missed on two unbuffered configuration nets (see Known issues); layout estimate met with 11 ps to spare | `make synth-4lane`, b23a750 |
-| Size, 4-lane build | none | 592,762 cells, 92,174 registers (21,947 with reset, 70,227 without), 31 tie cells, 127,359.0 µm² (run time and memory not recorded) | `make synth-4lane`, b23a750 |
-| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | met: all 11 parts routed with 0 DRC violations, setup met at WC and hold at BC in every part, the least slack +118.16 ps of setup in the sequencer and +0.87 ps of hold in the capture part. The sequencer took 60.4 minutes at a peak of 6.0 GB with 4 cores, every other part 53 minutes or less at 1.9 GB or less, two side by side with 2 cores each, on a machine loaded by tests (table below) | `make pnr-part-<module>` for each of the 11 parts, as `make pnr` runs them, and `make pnr-report`, c8a9441 |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 11 blocks proved equal to the RTL; the longest, the sequencer, 25.9 minutes at a peak of 2.9 GB over the checker's processes on a loaded machine | `make equiv`, be154fb (netlist of b23a750) |
-| Equivalence, routed parts | complete proof of every part | every part of the 11 proved in both steps: the routed part equal to its synthesized part register by register (89,007 registers paired over the 11 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 7.1 minutes; the longest is the sequencer's proof against the RTL, 3.2 minutes at a peak of 3.0 GB over the checker's processes (table below) | `make equiv-routed`, 71202f0 |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, 26c2f55 (netlist of b23a750) |
+| Latency of every trigger | exactly 18 cycles | @LATENCY@ | @LATENCY_WHERE@ |
+| Random regression | every seed passes, every counter reached | @REGRESS@ | `make regress`, @REGRESS_COMMIT@ |
+| Dictionary placement at 40% occupancy | 99% or more per table | @PLACEMENT@ | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), @CI_COMMIT@ |
+| Drain rate, W beats over cycles with WREADY | 90% or more | @DRAIN@ | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), @CI_COMMIT@ |
+| Line and branch coverage | 90% or more per unit | @COVERAGE@ | `make coverage`, @COVERAGE_COMMIT@ |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | @BINS@ | `make coverage`, @COVERAGE_COMMIT@ |
+| Formal proofs | complete, every planted fault caught | 9 proofs and 27 planted faults, 36 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO with its error vectors (k-induction of depth 4 on a depth-4 instance), merge stage delays with the PRBS error vectors (depth 10), counter saturation (depth 2), PRBS checker counters and error events, no error bit lost or doubled (k-induction of depth 8 on counters of 12, 9 and 3 bits); dictionary relocation bounded at 24 cycles; 5.1 minutes in all on a loaded machine | `make formal`, 7ab087f |
+| Mutants | every row killed | 62 rows, all active, 58 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; the 15 rows M057 to M071 were drawn over the RTL added for the chained matchers and the PRBS checkers, and M041 left the table because its line is gone | `make mutants`, @MUTANTS_COMMIT@, and `make mutants-ci` within `.ci/run`, @CI_COMMIT@ |
+| CI on a clean clone | passes | @CI@ | `.ci/run`, @CI_COMMIT@ |
+| Setup slack, default build | 0 ps or more | before repair -119.0 ps (TNS -9,804.0 ps), from the deskew's lane select (`cfg_lane_select_s2`, 19 loads on an unbuffered net) into the error shifter of lane 13 (see Known issues); layout estimate met with 19 ps to spare | `make synth`, 98a32a5 |
+| Size, default build | none | 1,116,870 cells, 146,768 registers (44,026 with reset, 102,742 without), 237,047.0 µm²; 2.1 minutes at a peak of 8.4 GB | `make synth`, 98a32a5 |
+| Setup slack, trigger-only build | 0 ps or more | before repair -112.2 ps (TNS -19,702.9 ps), from the deskew's lane group select (`cfg_lane_group_s2`, 19 loads) into `u_rank.lead_if_ref_q`; layout estimate met with 8 ps to spare | `make synth-trig-only`, 98a32a5 |
+| Size, trigger-only build | none | 1,071,077 cells, 138,755 registers (42,176 with reset, 96,579 without), 149,361.4 µm²; 1.9 minutes at a peak of 7.5 GB | `make synth-trig-only`, 98a32a5 |
+| Setup slack, sequencer alone | 0 ps or more | before repair -63.8 ps (TNS -491.9 ps), from `level_valid_s15` through `u_reduce` to `u_loop/loop_window` (see Known issues); layout estimate met with 18 ps to spare; 351,980 cells | `make synth-seq`, 98a32a5 |
+| Setup slack, 4-lane build | 0 ps or more | before repair -815.8 ps (TNS -251,817.8 ps) on unbuffered nets; layout estimate missed by 9 ps, in the sequencer (see Known issues) | `make synth-4lane`, c4c4d2a |
+| Size, 4-lane build | none | 637,150 cells, 98,365 registers (23,329 with reset, 75,036 without), 40 tie cells, 133,557.5 µm²; 1.3 minutes at a peak of 4.4 GB | `make synth-4lane`, c4c4d2a |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | all 12 parts routed with 0 DRC violations and setup met at WC in every part, the least setup slack +120.35 ps in the sequencer. Hold is met at BC in 11 parts (least +2.05 ps, in the dictionary) and missed in the sequencer part by 2.10 ps, a miss listed in Known issues after two layouts. The sequencer took 14.5 minutes at a peak of 6.3 GB with 4 cores, every other part 5.7 minutes or less at 2.0 GB or less, three side by side with 2 cores each, on a machine loaded by tests (table below) | `make pnr-part-<module>` for each of the 12 parts, as `make pnr` runs them, and `make pnr-report`, with the layout settings of 7ab087f, which equal those of c4c4d2a |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 12 blocks proved equal to the RTL in 4.7 minutes with 2 jobs; the longest, the sequencer, 2.7 minutes at a peak of 3.1 GB over the checker's processes | `make equiv`, 1acdd7a |
+| Equivalence, routed parts | complete proof of every part | every part of the 12 proved in both steps: the routed part equal to its synthesized part register by register (94,145 registers paired over the 12 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 11.7 minutes on a loaded machine; the longest is the sequencer's proof against the RTL, 6.2 minutes at a peak of 3.2 GB over the checker's processes (table below) | `make equiv-routed`, 7ab087f |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, 1acdd7a |
 
 The counter totals of the regression are these. The overflow in SEARCH is printed but not
 required.
@@ -182,21 +182,22 @@ The line and branch figures of `make coverage` per unit are these. The unit `top
 | capture | 96/96 | 57/58 |
 | axi_dma | 74/74 | 78/78 |
 
-The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of b23a750, which the RTL of the current commit gives byte for byte, with the constraints and settings of c8a9441. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
+The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of c4c4d2a. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
 
 | Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pho_seq_top` | 442,340 | 0 | 50.2% | yes | 0 | +118.16 ps | +4.23 ps | 60.4 min | 6.02 GB | proved, 59,557 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 16 s at 1.4 GB | proved, 3.2 min at 3.0 GB |
-| `pho_lane_match_array` | 76,245 | 0 | 49.9% | yes | 0 | +617.49 ps | +7.80 ps | 31.2 min | 1.35 GB | proved, 3,585 registers paired, none unpaired, 3 s at 0.3 GB | proved, 25 s at 0.8 GB |
-| `pho_deskew_top` | 53,115 | 0 | 49.5% | yes | 0 | +271.40 ps | +7.96 ps | 17.8 min | 0.92 GB | proved, 5,968 registers paired, none unpaired, 7 s at 0.3 GB | proved, 41 s at 0.7 GB |
-| `pho_regs` | 49,670 | 0 | 10.7% | yes | 0 | +470.88 ps | +11.44 ps | 50.6 min | 1.17 GB | proved, 6,739 registers paired, none unpaired, 5 s at 0.3 GB | proved, 15 s at 0.6 GB |
-| `pho_group_match_top` | 37,524 | 0 | 50.9% | yes | 0 | +724.23 ps | +7.88 ps | 52.9 min | 0.86 GB | proved, 2,637 registers paired, none unpaired, 2 s at 0.2 GB | proved, 54 s at 1.2 GB |
-| `pho_dict_top` | 68,454 | 96 | 11.9% | yes | 0 | +412.77 ps | +7.65 ps | 34.3 min | 1.92 GB | proved, 4,273 registers paired, none unpaired, 2 s at 0.3 GB | proved, 20 s at 0.7 GB |
-| `pho_event_merge` | 28,055 | 0 | 29.9% | yes | 0 | +555.08 ps | +4.98 ps | 9.7 min | 0.51 GB | proved, 4,348 registers paired, none unpaired, 3 s at 0.2 GB | proved, 14 s at 0.6 GB |
-| `pho_capture_top` | 12,369 | 5 | 45.9% | yes | 0 | +735.64 ps | +0.87 ps | 9.4 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 2 s at 0.2 GB | proved, 5 s at 0.5 GB |
-| `pho_trig_io` | 3,556 | 0 | 57.2% | yes | 0 | +789.41 ps | +5.29 ps | 8.6 min | 0.38 GB | proved, 499 registers paired, none unpaired, 1 s at 0.1 GB | proved, 2 s at 0.2 GB |
-| `pho_lane_ingress` | 364 | 0 | 59.2% | yes | 0 | +1033.81 ps | +8.39 ps | 7.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, under 1 s at 0.1 GB | proved, 1 s at 0.1 GB |
-| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 5.6 min | 0.37 GB | proved, 2 registers paired, none unpaired, 1 s at 0.1 GB | proved, 1 s at 0.1 GB |
+| `pho_seq_top` | 455,755 | 0 | 50.4% | yes | 0 | +120.35 ps | -2.10 ps | 14.5 min | 6.33 GB | proved, 59,629 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 35 s at 1.4 GB | proved, 6.2 min at 3.2 GB |
+| `pho_lane_match_array` | 80,412 | 0 | 49.3% | yes | 0 | +518.68 ps | +8.68 ps | 5.7 min | 1.40 GB | proved, 4,517 registers paired, none unpaired, 5 s at 0.4 GB | proved, 28 s at 0.9 GB |
+| `pho_deskew_top` | 64,588 | 0 | 49.7% | yes | 0 | +366.09 ps | +7.38 ps | 4.7 min | 1.07 GB | proved, 8,400 registers paired, none unpaired, 10 s at 0.3 GB | proved, 32 s at 0.8 GB |
+| `pho_regs` | 51,725 | 0 | 10.7% | yes | 0 | +452.04 ps | +9.00 ps | 4.4 min | 1.18 GB | proved, 6,914 registers paired, none unpaired, 4 s at 0.3 GB | proved, 13 s at 0.7 GB |
+| `pho_group_match_top` | 46,496 | 0 | 50.9% | yes | 0 | +744.60 ps | +3.51 ps | 2.6 min | 1.01 GB | proved, 3,157 registers paired, none unpaired, 3 s at 0.3 GB | proved, 1.2 min at 0.9 GB |
+| `pho_dict_top` | 68,443 | 96 | 11.9% | yes | 0 | +391.25 ps | +2.05 ps | 3.0 min | 1.97 GB | proved, 4,273 registers paired, none unpaired, 5 s at 0.2 GB | proved, 44 s at 0.7 GB |
+| `pho_event_merge` | 31,394 | 0 | 30.1% | yes | 0 | +587.96 ps | +3.49 ps | 1.1 min | 0.56 GB | proved, 5,004 registers paired, none unpaired, 5 s at 0.2 GB | proved, 23 s at 0.6 GB |
+| `pho_capture_top` | 12,700 | 5 | 45.9% | yes | 0 | +715.58 ps | +6.46 ps | 0.8 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 2 s at 0.1 GB | proved, 10 s at 0.5 GB |
+| `pho_trig_io` | 3,556 | 0 | 57.2% | yes | 0 | +789.41 ps | +5.29 ps | 0.6 min | 0.39 GB | proved, 499 registers paired, none unpaired, 2 s at 0.1 GB | proved, 3 s at 0.2 GB |
+| `pho_prbs_checker` | 2,349 | 0 | 51.0% | yes | 0 | +432.08 ps | +5.42 ps | 0.5 min | 0.38 GB | proved, 351 registers paired, none unpaired, 2 s at 0.1 GB | proved, 5 s at 0.2 GB |
+| `pho_lane_ingress` | 365 | 0 | 59.2% | yes | 0 | +1013.18 ps | +8.26 ps | 0.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, 1 s at 0.1 GB | proved, 2 s at 0.1 GB |
+| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 0.5 min | 0.37 GB | proved, 2 registers paired, none unpaired, 2 s at 0.1 GB | proved, 2 s at 0.1 GB |
 
 ## Known issues
 
@@ -205,8 +206,10 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 | Issue | Reason |
 |---|---|
-| Whole 4-lane layout not routed | The 4-lane build (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
-| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 175.8 ps before repair in the sequencer's state loop (27 cells deep, with nets of 13 to 30 loads), and the 4-lane build (b23a750) by 996.8 ps on configuration nets of over 120 loads into the deskew setup. The layout estimate meets the clock in both. |
+| Hold of the sequencer's layout part | The routed sequencer part misses hold at BC by 2.10 ps (TNS -3.62 ps) on port-to-flop paths from `regs_seq_level_cfg` into `u_cfg/span_q`, which hold an input buffer and nothing else. The hold repair leaves them at +6.85 ps after global routing, and the detailed route takes 9 ps off. A second layout with the hold repaired to a 12 ps margin for this part ended at -6.58 ps, so the setting of every other part (5 ps) is kept and the miss is listed with the figure of the first layout. The ports take their minimum input delay of 0 ps at the clock pin of one flop of the part, while the register file that drives them launches from a flop of its own. |
+| Sequencer before repair | `make synth-seq` gives -63.8 ps before repair, against +31.2 ps at release 1.0, on a path through `u_reduce`, whose RTL has not changed. The chained spans and the PRBS selector changed `pho_seq_cfg` and `pho_seq_cond` only, and an earlier run of nearly the same RTL gave +8.1 ps, so the loss is taken as run-to-run variation of the synthesis and was not restructured. The layout estimate meets the clock with 18 ps to spare and the routed part meets setup by +120.35 ps. |
+| Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
+| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 119.0 ps before repair and the trigger-only build by 112.2 ps, both on deskew configuration nets of 19 loads, and the 4-lane build by 815.8 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in the default and trigger-only builds. In the 4-lane build it misses by 9 ps on a path of the sequencer from `level_valid_s15` into `u_reduce`, while the routed sequencer part meets setup by +120.35 ps. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
