@@ -1243,6 +1243,13 @@ File                                 Source text                                
                                                                                              localparams of the XOR trees. They run at
                                                                                              elaboration and have no counters at run
                                                                                              time.
+``rtl/pho_prbs_checker.sv``          ``function automatic int unsigned sequence_length``     The sequence functions only set the
+                                                                                             localparam prediction matrices and state
+                                                                                             masks. They run at elaboration and have
+                                                                                             no counters at run time.
+``rtl/pho_prbs_checker.sv``          ``function automatic int unsigned sequence_tap``        As above.
+``rtl/pho_prbs_checker.sv``          ``function automatic prediction_matrix_t``              As above.
+``rtl/pho_prbs_checker.sv``          ``function automatic logic [STATE_W-1:0] state_mask``   As above.
 ``rtl/pho_regs_apb.sv``              ``APB_RESPOND: begin ... default: begin``               The state is a 2-bit enum whose four
                                                                                              values all have their own arm.
 ``rtl/pho_dict_insert.sv``           ``STATE_RETIRE: begin ... default: begin``              The state is a 3-bit enum whose eight

@@ -828,6 +828,8 @@ module tb_merge #(
         sat_addend[0] = random_sat_addend(SAT_SHORT_ADDEND_W);
         sat_addend[1] = random_sat_addend(SAT_ADDEND_W);
         sat_addend[2] = random_sat_addend(1) & SAT_ADDEND_W'(1);
+        // every other fixed clear of the one-bit counter meets an addend, whatever the draws
+        if (cycle % 3000 == 2999) sat_addend[2] = SAT_ADDEND_W'(1);
         update_counters(cycle);
 
         // reference cycles behind each stage

@@ -676,6 +676,18 @@
         prbs_check_lane(l, what);
         prbs_check_unlocked(l, what);
       end
+
+      // disabled in SYNC before the next round enables them again
+      if (round < 11) begin
+        for (int l = 0; l < LANES; l++) begin
+          write_reg(prbs_addr(l, pho_ref_prbs::REG_CONFIG), pho_ref_prbs::pack_config(1'b0, invert, polynomial, 1, 4));
+          read_reg(prbs_addr(l, pho_ref_prbs::REG_STATUS), data, setup_edge, done_edge);
+          checks++;
+          if (data !== {30'd0, PRBS_OFF}) begin
+            fail($sformatf("%s: lane %0d PRBS_STATUS reads %08h after a disable, not OFF", what, l, data));
+          end
+        end
+      end
     end
 
     // no sync loss, no completion, no trigger

@@ -114,7 +114,7 @@ that RTL, and the 4-lane figures from one netlist of it, made by `make synth-4la
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
 | Latency of every trigger | exactly 18 cycles | @LATENCY@ | @LATENCY_WHERE@ |
-| Random regression | every seed passes, every counter reached | @REGRESS@ | `make regress`, @REGRESS_COMMIT@ |
+| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs (`chain_percent` 25) and PRBS lanes (`prbs_percent` 40), checking its own floor of level completions and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 48.0 minutes with 6 jobs on a machine loaded by layouts and coverage | `make regress`, 7ab087f |
 | Dictionary placement at 40% occupancy | 99% or more per table | @PLACEMENT@ | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), @CI_COMMIT@ |
 | Drain rate, W beats over cycles with WREADY | 90% or more | @DRAIN@ | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), @CI_COMMIT@ |
 | Line and branch coverage | 90% or more per unit | @COVERAGE@ | `make coverage`, @COVERAGE_COMMIT@ |
@@ -139,28 +139,44 @@ required.
 
 | Counter | Team simulator | Optimized Verilator |
 |---|---|---|
-| `loss_slip` | 418 | 400 |
-| `loss_stop` | 418 | 465 |
-| `loss_overflow` | 347 | 333 |
-| `realign_auto` | 395 | 410 |
-| `realign_command` | 788 | 788 |
-| `overflow_locked` | 501 | 474 |
+| `loss_slip` | 380 | 389 |
+| `loss_stop` | 454 | 436 |
+| `loss_overflow` | 328 | 348 |
+| `realign_auto` | 392 | 393 |
+| `realign_command` | 770 | 780 |
+| `overflow_locked` | 468 | 502 |
 | `overflow_search` | 0 | 0 |
-| `overflow_settle` | 17 | 15 |
-| `overflow_lost` | 14,934 | 14,207 |
-| `commit_armed` | 931 | 793 |
-| `dense_words` | 11,617,821 | 12,038,395 |
-| `offset_least` | 47,255,841 | 49,429,822 |
-| `four_advances` | 2,649,105 | 2,329,806 |
-| `xtrig` | 8,427,304 | 7,894,022 |
-| `dict_16` | 5,021 | 5,300 |
-| `dict_32` | 196 | 196 |
-| `dict_48` | 170 | 165 |
-| `dict_64` | 170 | 166 |
-| `slow_drains` | 946 | 921 |
-| `drop_realign_near` | 432 | 441 |
-| `drop_realign_late` | 129 | 135 |
-| `drop_marker` | 53 | 61 |
+| `overflow_settle` | 11 | 8 |
+| `overflow_lost` | 14,237 | 12,941 |
+| `commit_armed` | 826 | 890 |
+| `dense_words` | 13,450,060 | 12,762,914 |
+| `offset_least` | 55,843,661 | 52,520,058 |
+| `four_advances` | 2,817,711 | 2,542,471 |
+| `xtrig` | 8,908,405 | 8,396,141 |
+| `dict_16` | 5,466 | 6,064 |
+| `dict_32` | 194 | 166 |
+| `dict_48` | 207 | 217 |
+| `dict_64` | 188 | 189 |
+| `slow_drains` | 968 | 978 |
+| `drop_realign_near` | 413 | 442 |
+| `drop_realign_late` | 144 | 137 |
+| `drop_marker` | 52 | 74 |
+| `chain_lane_hits` | 205,949,312 | 182,825,855 |
+| `chain_group_hits` | 33,230,252 | 40,267,814 |
+| `prbs_lock` | 1,209,249 | 1,260,486 |
+| `prbs_loss_errors` | 1,206,903 | 1,258,140 |
+| `prbs_loss_down` | 149 | 139 |
+| `prbs_loss_setting` | 175 | 164 |
+| `prbs_restart` | 1,150 | 1,168 |
+| `prbs_error_bits` | 92,563,426 | 83,224,405 |
+| `prbs_events` | 87,910,156 | 80,260,637 |
+| `prbs_suppressed` | 4,210,740 | 2,523,304 |
+| `prbs_outside` | 402,618 | 393,974 |
+| `prbs_snapshot` | 1,408 | 1,369 |
+| `prbs_clear` | 1,398 | 1,385 |
+| `prbs_snapshot_clear` | 1,374 | 1,402 |
+| `prbs_completions` | 89,779 | 80,468 |
+| `prbs_zero_mask_locks` | 99 | 126 |
 
 The line and branch figures of `make coverage` per unit are these. The unit `top` holds
 `pho_trig_top` and the package, which hold no procedural code.
@@ -226,27 +242,36 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Changes
 
-This version is release 1.0. Its RTL is that of a6be649. The 4-lane synthesis, layout and
-equivalence ran on the netlist of b23a750, which that RTL gives byte for byte. The tests, the
-regression, coverage and the gate-level run ran on the testbench and model of 71202f0. The last
-testbench commit (65167f3) only moves the level setup shared by the random test and the regression
-mix into two tasks, and the random tests and regression seeds 1000 to 1003 print the same setups,
-triggers and checks with it under both simulators.
+This version is release 1.1. Its RTL is that of 4bbbd2e, and the 4-lane synthesis, layout and
+equivalence ran on the netlist that `make synth-4lane` made of it at c4c4d2a. The regression ran
+on the testbench of 7ab087f, and coverage and CI on that of @CI_TB_COMMIT@. One figure of the
+closure misses its target: the hold of the sequencer's layout part, listed in Known issues with
+the figure of the better of its two layouts.
 
-Changes since the previous version:
+Changes since release 1.0:
 
-- The PHY model applies each lane's skew from its first bit. `top_skew_limit` sets lanes exactly
-  256 UI apart in every build and checks the measured skews, the aligned data and the latency, and
-  `top_skew_beyond_limit` checks that a skew of 320 UI locks and one of 321 UI is refused. The skew
-  cover group samples the lags that the lanes carried.
-- The random top-level setups and the regression mix give every level a live matcher whose window
-  the traffic carries, and `test_random` checks that every level completes. The test process and
-  the AXI memory draw from generators of their own, so every build of a simulator draws the same
-  stimulus from one seed.
-- Every top-level test runs on the 4-lane testbench, and every test but the dictionary and capture
-  tests on the trigger-only testbench. `capture_groups` captures a second group alone.
-- Each layout part times its ports from the clock at one of its own flops, as the neighbouring
-  parts on the same tree would drive and sample them, and hold is repaired with 5 ps to spare. The
-  pass that lifted the hold buffer cap is gone, and every part meets setup and hold.
-- The sequencer's shifter has named widths. One signed step in place of the two step buses was
-  tried and not kept, because it lost 33 ps before repair in `make synth-seq`.
+- Lane matchers 4l + 2k and 4l + 2k + 1 of a lane, and group matchers 2k and 2k + 1, can be
+  chained by the `chain` bit of the odd matcher (MATCH_CONFIG bit 12) into one pattern of 65 to
+  128 bits (lane pairs) or 72 to 128 bits (group pairs). Each lane keeps five aligned words of
+  history and each group 15 bytes, and both halves are compared in the same cycle, so a commit
+  applies to whole windows. The sequencer takes the span of a chained tail as 64 plus the head
+  length, so spans and the effective minimum distance reach 128.
+- Every lane has a PRBS checker for PRBS7, PRBS9, PRBS11, PRBS15, PRBS23 and PRBS31 with states
+  OFF, SYNC and LOCKED, a 64-bit compared-bit counter, a 48-bit saturating error counter, a
+  sync-loss count, snapshot and clear commands, and a register block at 0x7000. Its error vectors
+  travel through the deskew FIFO beside their words, so each error is an event at its aligned UI,
+  and the new selector kind 4 (PRBS lane, in SELECT bit 30 and bits 1:0) lets a level count them.
+  IRQ bit 16 reports a sync loss of any lane.
+- The reference model evaluates chained pairs bit by bit and checks the PRBS sequences from the
+  ingress streams. The PHY model sends every sequence with bit errors at chosen UIs and constant
+  data. New tests: `dv/prbs` for the checker, chained cases in `dv/match`, `dv/group` and
+  `dv/seq`, eight `top_chain_` and thirteen `top_prbs_` tests in all three top-level
+  testbenches, and PRBS lines of the random test. The random setups and the regression mix draw
+  chained pairs and PRBS lanes with errors, and the regression reports their counters.
+- The regression checks a floor of level completions for each seed, random windows are placed
+  only on bits that no other forced window holds, the dense levels keep matchers that can hit
+  across commit steps, and a random test without `+seed` stops with a message.
+- The PRBS checker is a block of its own for the equivalence proof and a part of its own in the
+  layout, which now has 12 parts. The formal proofs gain the PRBS counter proof, with six planted
+  faults, and the deskew FIFO and merge proofs cover the error vectors. Fifteen mutant rows were
+  drawn over the new RTL.
