@@ -113,15 +113,15 @@ that RTL, and the 4-lane figures from one netlist of it, made by `make synth-4la
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | @LATENCY@ | @LATENCY_WHERE@ |
+| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in all 546 top-level test runs that print a latency and in all 400 regression seed runs | `make test` within `.ci/run`, 7cafe6f; `make regress`, 7ab087f |
 | Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs (`chain_percent` 25) and PRBS lanes (`prbs_percent` 40), checking its own floor of level completions and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 48.0 minutes with 6 jobs on a machine loaded by layouts and coverage | `make regress`, 7ab087f |
-| Dictionary placement at 40% occupancy | 99% or more per table | @PLACEMENT@ | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), @CI_COMMIT@ |
-| Drain rate, W beats over cycles with WREADY | 90% or more | @DRAIN@ | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), @CI_COMMIT@ |
-| Line and branch coverage | 90% or more per unit | @COVERAGE@ | `make coverage`, @COVERAGE_COMMIT@ |
-| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | @BINS@ | `make coverage`, @COVERAGE_COMMIT@ |
+| Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), 7cafe6f |
+| Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 7cafe6f |
+| Line and branch coverage | 90% or more per unit | 100% of lines in every unit and of branches in every unit but two after the exclusions of `doc/test_plan.rst`: capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm) and the sequencer at 282 of 284 (99.3%, the two `if` arms of `clamp_length` in `pho_seq_cfg` whose only statement is a `return`, a form that Verilator does not count); all 407 tests passed and merged (per unit below); 42.0 minutes with 3 jobs, beside a CI run for its first 15 minutes | `make coverage`, 7cafe6f |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 215 of 216 reached, among them the new bins of chained lane and group pairs, not-equal pairs, spans above 64, commits that change `chain`, every PRBS sequence, each checker state change and cause, error events at every offset and the snapshot and clear cases; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 7cafe6f |
 | Formal proofs | complete, every planted fault caught | 9 proofs and 27 planted faults, 36 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO with its error vectors (k-induction of depth 4 on a depth-4 instance), merge stage delays with the PRBS error vectors (depth 10), counter saturation (depth 2), PRBS checker counters and error events, no error bit lost or doubled (k-induction of depth 8 on counters of 12, 9 and 3 bits); dictionary relocation bounded at 24 cycles; 5.1 minutes in all on a loaded machine | `make formal`, 7ab087f |
-| Mutants | every row killed | 62 rows, all active, 58 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; the 15 rows M057 to M071 were drawn over the RTL added for the chained matchers and the PRBS checkers, and M041 left the table because its line is gone | `make mutants`, @MUTANTS_COMMIT@, and `make mutants-ci` within `.ci/run`, @CI_COMMIT@ |
-| CI on a clean clone | passes | @CI@ | `.ci/run`, @CI_COMMIT@ |
+| Mutants | every row killed | 62 rows, all active, 58 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; the 15 rows M057 to M071 were drawn over the RTL added for the chained matchers and the PRBS checkers, and M041 left the table because its line is gone | `make mutants`, 8c87a69 (M041 left the table at 8e6357b), and `make mutants-ci` within `.ci/run`, 7cafe6f |
+| CI on a clean clone | passes | passed, 874 checks and 0 failures (lint, elab, 814 test runs of 407 tests under the two simulators, 58 mutants) in 14.8 minutes on 8 cores beside a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 7cafe6f |
 | Setup slack, default build | 0 ps or more | before repair -119.0 ps (TNS -9,804.0 ps), from the deskew's lane select (`cfg_lane_select_s2`, 19 loads on an unbuffered net) into the error shifter of lane 13 (see Known issues); layout estimate met with 19 ps to spare | `make synth`, 98a32a5 |
 | Size, default build | none | 1,116,870 cells, 146,768 registers (44,026 with reset, 102,742 without), 237,047.0 µm²; 2.1 minutes at a peak of 8.4 GB | `make synth`, 98a32a5 |
 | Setup slack, trigger-only build | 0 ps or more | before repair -112.2 ps (TNS -19,702.9 ps), from the deskew's lane group select (`cfg_lane_group_s2`, 19 loads) into `u_rank.lead_if_ref_q`; layout estimate met with 8 ps to spare | `make synth-trig-only`, 98a32a5 |
@@ -186,17 +186,18 @@ The line and branch figures of `make coverage` per unit are these. The unit `top
 | sync_reset | 1/1 | 2/2 |
 | ram | 5/5 | 12/12 |
 | ingress | 14/14 | 6/6 |
-| deskew | 468/468 | 162/162 |
-| match | 64/64 | 24/24 |
-| merge | 122/122 | 58/58 |
-| seq | 893/893 | 280/280 |
+| deskew | 470/470 | 164/164 |
+| match | 88/88 | 38/38 |
+| merge | 128/128 | 72/72 |
+| seq | 915/915 | 282/284 |
 | trig_io | 31/31 | 16/16 |
-| regs | 427/427 | 158/158 |
-| group | 111/111 | 34/34 |
+| regs | 482/482 | 174/174 |
+| group | 133/133 | 42/42 |
 | dict | 20/20 | 30/30 |
 | dict_insert | 105/105 | 70/70 |
 | capture | 96/96 | 57/58 |
 | axi_dma | 74/74 | 78/78 |
+| prbs | 72/72 | 46/46 |
 
 The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of c4c4d2a. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
 
@@ -244,7 +245,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 This version is release 1.1. Its RTL is that of 4bbbd2e, and the 4-lane synthesis, layout and
 equivalence ran on the netlist that `make synth-4lane` made of it at c4c4d2a. The regression ran
-on the testbench of 7ab087f, and coverage and CI on that of @CI_TB_COMMIT@. One figure of the
+on the testbench of 7ab087f, and coverage and CI on that of 7cafe6f. One figure of the
 closure misses its target: the hold of the sequencer's layout part, listed in Known issues with
 the figure of the better of its two layouts.
 
