@@ -928,8 +928,8 @@ delivered word. When the first lane of a group held lost drops words (Deskew
 FIFO), the words it drops are not counted, so from then on the value is lower
 than the received-bit index of the first rows by 32 for each dropped word.
 
-At the arm cycle Ta (arm or rearm) each group g takes the anchor
-``A_g = first_lane_ui(Ta)``. For a locked group that is the index of bit 0 of
+At the arm cycle Ta (arm, or rearm while ``segmented`` is 0, see `Arm
+states`_) each group g takes the anchor ``A_g = first_lane_ui(Ta)``. For a locked group that is the index of bit 0 of
 the group's first aligned word at or after Ta, so UI 0 of a timestamp is that
 bit.
 
@@ -1450,7 +1450,7 @@ Arm, disarm, rearm and commit
 
 Arm (or rearm) in reference cycle Ta takes the position anchors, enters level
 0 as a BOUNDARY entry at Ta (E = 0, c = 0, te = Ta) and clears the stopped
-flag. Events of reference cycles Ta and later are processed. Disarm in cycle Td
+flag. A rearm while ``segmented`` is 1 keeps the anchors (see `Arm states`_). Events of reference cycles Ta and later are processed. Disarm in cycle Td
 stops the processing from Td on, and completions of earlier cycles still reach
 the outputs. A commit in cycle Tc while armed and not stopped enters level 0 as
 a BOUNDARY entry at Tc, with the anchors unchanged. The commands and their
@@ -1569,25 +1569,91 @@ delivered none), a lane-valid mask, per-group flags, the reference cycle
 relative to arm, and a trigger marker.
 
 Capture is used when ``capture_enable`` is set at arm. The settings
-``capture_enable``, ``pretrigger_depth`` and ``dma_base`` are read at arm, and
-writing them at other times affects the next arm. Capture starts with the
-first entry of reference cycle Ta or later. The trigger of a capture is the
-first sequencer trigger after arm (see `Processing`_), also in continuous mode. The
-entry of the trigger is the first entry whose reference cycle is the trigger's
-or later, and its trigger marker is set. The capture ends when 2,048 - D
-entries have been written from the trigger entry on, the trigger entry
-included, where D is ``pretrigger_depth``. The buffer then holds the trigger
-entry, the entries after it and up to D entries before it.
+``capture_enable``, ``segment_count``, ``pretrigger_depth`` and ``dma_base``
+are read at arm, and writing them at other times affects the next arm.
 
-When fewer than D entries were written before the trigger entry, the buffer
-holds only those, and ``capture_count`` reports the number of entries held,
-which is the smaller of D and the entries before the trigger entry, plus
-2,048 - D.
+The buffer is divided into S segments (S = ``segment_count``, 1, 2, 4, 8, 16
+or 32) of E = 2,048 / S entries. Segment s owns the RAM entries s E to
+s E + E - 1. Capture starts in segment 0 with the first entry of reference
+cycle Ta or later, where Ta is the cycle of the arm. The i-th entry written to
+a segment since it began (i from 0) is written to RAM entry s E + (i mod E),
+so a segment is written circularly within its own entries. With S = 1 the
+buffer is one segment of 2,048 entries, and the capture behaves and drains as
+in the release that had no segments.
 
-D may be 0 to 2,032. The trigger is known about 13 cycles after its entry is
-written, and the margin of 16 keeps the entries written in that time from
-overwriting the oldest pre-trigger entries. A write of a larger value completes
-with ``pslverr`` and leaves the register unchanged.
+The entry of a sequencer trigger (see `Processing`_) of reference cycle T is
+the first entry whose reference cycle is T or later. A segment's trigger is
+the first trigger of cycle Ta or later whose entry lies in the segment, also
+in continuous mode, and its trigger marker is set. A segment ends when E - D
+entries have been written from its trigger entry on, the trigger entry
+included, where D is ``pretrigger_depth``. The next entry is the first one of
+the next segment. The capture ends when segment S - 1 ends. A segment then
+holds its trigger entry, the entries after it and up to D entries before it.
+
+A trigger whose entry lies in a segment that already has its trigger, or in a
+segment that has ended, is not captured. It still drives the trigger outputs
+and is counted in ``TRIGGERS_NOT_CAPTURED``. Because segments follow each
+other in time, a trigger belongs to the segment that holds its entry, which is
+the next segment when the previous one ended between the trigger's entry and
+its decision. Triggers whose entry comes after the last entry of the capture
+are neither captured nor counted.
+
+When fewer than D entries were written to a segment before its trigger entry,
+the segment holds only those. The entries held by a segment are the smaller of
+D and the entries written before the trigger entry, plus E - D.
+``capture_count`` reports the sum of the entries held by the drained
+segments.
+
+D may be 0 to E - 16 (2,032 at S = 1, 48 at S = 32). The trigger of reference
+cycle T is decided in cycle T + 16, 12 cycles after its entry reaches the
+write stage, and the margin of 16 keeps the entries written in that time from
+overwriting the oldest pre-trigger entries. For the same reason the last entry
+of a segment is known before it is written. A write of ``pretrigger_depth``
+above E - 16 for the current ``segment_count``, or of ``segment_count`` with a
+value that is not a power of two from 1 to 32 or whose E - 16 is below the
+current ``pretrigger_depth``, completes with ``pslverr`` and leaves the
+register unchanged. Software therefore lowers D before it raises S.
+
+Older entries of a segment are overwritten while it waits for its trigger, so
+the drained records are in time order, but they are continuous only where a
+segment's trigger came within D entries of the end of the previous segment. A
+gap shows as a step in the records' reference-cycle field.
+
+Segment table
+-------------
+
+When a segment ends, its row of the segment table is stored. The table has 32
+rows, one per segment, and a row holds the values below. The rows are read
+through ``SEGMENT_INDEX`` and the registers that follow it, and a row of a
+segment that has not ended reads 0.
+
+.. list-table:: Segment table row
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - ``entries_held``
+     - Entries held by the segment, E - D to E.
+   * - ``oldest_entry``
+     - RAM entry of the oldest entry held, s E to s E + E - 1.
+   * - ``offset``
+     - UI offset of the segment's trigger.
+   * - ``timestamp``
+     - 48-bit UI timestamp of the segment's trigger.
+   * - ``group``
+     - Distance group of the segment's trigger.
+
+The offset, timestamp and group are those of the completion report of the
+final level that was the trigger, so they equal the values that a trigger
+output naming that level carries. ``segments_ended`` counts the ended segments
+of the capture. The end of every segment sets the ``segment_done`` interrupt
+status bit.
+
+The table, ``segments_ended`` and the S and D of a capture stay as they are
+through its drain and until an arm starts a new capture, which clears the
+table and ``segments_ended`` and sets ``TRIGGERS_NOT_CAPTURED`` to 0. An arm
+that starts no capture changes none of them.
 
 Capture state
 -------------
@@ -1597,80 +1663,148 @@ capture is abandoned, RUNNING while a capture runs, DRAINING from the end of a
 capture until the last write response of its drain, and DONE from then until
 the next arm.
 
-A capture ends with its last entry, the entry that completes the 2,048 - D
-entries. Tl denotes the reference cycle of that entry. Arm, rearm and disarm
-act on the capture at reference cycle W of their completion edge, like every
-other command. An entry of a cycle before W therefore still belongs to the
-capture that was running, and the capture has ended before the command when Tl
-is earlier than W. Such a capture is always drained. A capture whose last
-entry has not been written yet, for example one without a trigger, counts as
-ending after every command.
+A segment ends with its last entry, the entry that completes the E - D
+entries from its trigger entry. Tl denotes the reference cycle of the last
+entry of a segment, and the capture ends with the last entry of segment
+S - 1. Arm, rearm and disarm act on the capture at reference cycle W of their
+completion edge, like every other command. An entry of a cycle before W
+therefore still belongs to the capture that was running, and a segment has
+ended before the command when its Tl is earlier than W. The ended segments of
+a capture are always drained. A segment whose last entry has not been written
+yet, for example one without a trigger, counts as ending after every command.
 
-The capture state changes at fixed edges, given in the following table.
+A rearm acts on the capture as an arm only while the ``segmented`` control
+state is 0, which it is after every arm with ``capture_enable`` = 0 or S = 1.
+After an arm with ``capture_enable`` = 1 and S above 1, and until the next arm
+or disarm, a rearm acts on the sequencer alone. It changes nothing in the
+capture, and the capture and its triggers keep Ta and the time origin of the
+arm (see `Arm states`_). The word arm in this section includes every rearm
+that acts as an arm.
 
-.. list-table:: Edges at which ``CAPTURE_STATUS`` changes
+The capture state, the table and the counts change at fixed edges, given in
+the following table.
+
+.. list-table:: Edges at which the capture status changes
    :header-rows: 1
    :widths: 45 55
 
    * - Cause
      - Edge and new value
-   * - End of a capture whose last entry is of cycle Tl
-     - Tl + 5. DRAINING, with ``capture_count`` of the drain.
-   * - Arm or rearm of cycle W
-     - W + 5. RUNNING if ``capture_enable`` is set, IDLE if not, with
-       ``capture_count`` 0. No change when a capture has ended before W.
-   * - Disarm of cycle W while a capture runs
-     - W + 5. IDLE, unless the capture has ended before W.
+   * - End of segment s below S - 1, last entry of cycle Tl
+     - Tl + 5. Row s stored, ``segments_ended`` = s + 1, and the next entry
+       is the first of segment s + 1. The ``segment_done`` event is in cycle
+       Tl + 5, so its status bit reads 1 from edge Tl + 6.
+   * - End of segment S - 1 (end of the capture), last entry of cycle Tl
+     - Tl + 5. Row S - 1 stored, ``segments_ended`` = S, and DRAINING with
+       ``capture_count`` of the drain. ``segment_done`` as above.
+   * - Trigger of cycle T taken by a segment
+     - None in the status. The segment's end is known from cycle T + 18.
+   * - Trigger of cycle T not captured
+     - T + 17. ``TRIGGERS_NOT_CAPTURED`` + 1, saturating at 2^32 - 1.
+   * - Arm of cycle W while IDLE or DONE, or while RUNNING with no segment
+       ended before W
+     - W + 5. RUNNING if ``capture_enable`` is set, with the table,
+       ``segments_ended`` and ``TRIGGERS_NOT_CAPTURED`` cleared. IDLE if not,
+       with the table and both counts unchanged. ``capture_count`` 0 and
+       ``capture_skipped`` 0 in both cases.
+   * - Arm of cycle W while RUNNING with a segment ended before W
+     - W + 5. DRAINING with ``capture_count`` of the drain, and
+       ``capture_skipped`` 1. The segment in progress is dropped.
+   * - Arm of cycle W after the capture ended before W
+     - W + 5. ``capture_skipped`` 1, nothing else changes.
+   * - Disarm of cycle W while RUNNING with no segment ended before W
+     - W + 5. IDLE, the capture is abandoned.
+   * - Disarm of cycle W while RUNNING with a segment ended before W
+     - W + 5. DRAINING with ``capture_count`` of the drain. The segment in
+       progress is dropped.
    * - Last write response of a drain
      - DONE, see `AXI bursts`_.
 
-Before edge W + 5 the status still shows the previous state, so a capture
-that ends before W can change it to DRAINING in that time. A read of
-``CAPTURE_STATUS`` that completes at edge R returns the status of cycle R - 3,
-the first cycle of its access phase. The register file refuses an arm or rearm
-when the state is DRAINING in the last wait state of the write, which is cycle
-W - 2 (see the register map).
+With S = 1 the only segment ends with the capture, so the rows that name a
+segment ended before W apply only to a capture that has ended before W, and
+the table reduces to the one of the release without segments.
 
-.. list-table:: Commands that meet a capture whose last entry is of cycle Tl
+A read of ``CAPTURE_STATUS``, ``SEGMENT_STATUS``, ``TRIGGERS_NOT_CAPTURED``
+or of a table row that completes at edge R returns the value of cycle R - 3,
+the first cycle of its access phase. Before edge W + 5 the status still shows
+the previous state, so a capture that ends before W can change it to DRAINING
+in that time. The register file refuses an arm or rearm when the state is
+DRAINING in the last wait state of the write, which is cycle W - 2 (see the
+register map).
+
+A trigger of cycle T is considered by a capture when T is Ta or later and T is
+at most W - 16 for the first arm or disarm of cycle W after Ta. A considered
+trigger is taken by the segment that holds its entry when that segment has no
+trigger yet, and otherwise counted as not captured, as long as its entry lies
+in the capture. A trigger of cycle W - 15 or later meets the capture after the
+command, so it is neither taken nor counted by the capture that was running.
+It cannot have ended a segment before W, because the last entry of a segment
+comes at least 15 cycles after the trigger's cycle.
+
+.. list-table:: Commands that meet a capture, for segments whose last entry is of cycle Tl
    :header-rows: 1
    :widths: 22 18 60
 
    * - Command
      - Cycle W
      - Outcome
-   * - arm or rearm
-     - W <= Tl
-     - The running capture is abandoned without a drain. A new capture starts
-       with the first entry of cycle W or later if ``capture_enable`` is set.
-       ``capture_skipped`` reads 0 from edge W + 5.
-   * - arm or rearm
-     - Tl < W <= Tl + 6
+   * - arm
+     - W <= Tl of every segment
+     - No segment has ended. The running capture is abandoned without a
+       drain. A new capture starts with the first entry of cycle W or later
+       if ``capture_enable`` is set. ``capture_skipped`` reads 0 from edge
+       W + 5.
+   * - arm
+     - Tl < W for some segment below S - 1, W <= Tl for segment S - 1
+     - The write completes without error and acts on the sequencer as usual.
+       The ended segments drain, the segment in progress is dropped, the arm
+       starts no capture, and ``capture_skipped`` reads 1 from edge W + 5.
+   * - arm
+     - Tl < W <= Tl + 6 for segment S - 1
      - The write completes without error and acts on the sequencer as usual.
        The capture drains, the arm starts no capture, and
        ``capture_skipped`` reads 1 from edge W + 5.
-   * - arm or rearm
-     - W >= Tl + 7, until the drain ends
-     - Refused with ``pslverr``, because the state reads DRAINING in cycle
-       W - 2. Nothing in that write takes effect.
+   * - arm
+     - the state reads DRAINING in cycle W - 2
+     - Refused with ``pslverr``. Nothing in that write takes effect. At
+       S = 1 this is W >= Tl + 7 until the drain ends, and at S above 1 also
+       every W >= W' + 7 after an arm or disarm of cycle W' that ended the
+       capture.
    * - disarm
-     - W <= Tl
+     - W <= Tl of every segment
      - The running capture is abandoned without a drain. The state reads
        RUNNING up to edge W + 5 and IDLE from it.
    * - disarm
-     - W > Tl
-     - The capture drains. The disarm does not change the capture state.
+     - Tl < W for some segment
+     - The ended segments drain and the segment in progress is dropped. The
+       state reads DRAINING from edge W + 5, or from edge Tl + 5 when the
+       capture has ended.
+   * - rearm with ``segmented`` = 1
+     - any
+     - No effect on the capture, which goes on in its current segment with
+       its own Ta. Refused like an arm while the state reads DRAINING.
 
-An arm or rearm while the state is IDLE or DONE starts a capture with the
-first entry of cycle W or later if ``capture_enable`` is set, and sets
-``capture_skipped`` to 0 from edge W + 5. A capture that has no trigger runs
-until a disarm or the next arm.
+An arm while the state is IDLE or DONE starts a capture with the first entry
+of cycle W or later if ``capture_enable`` is set, and sets
+``capture_skipped`` to 0 from edge W + 5. A capture runs until its last
+segment ends, a disarm or the next arm. A single-shot sequencer stops at a
+trigger, also at one that is not captured, so with segments it is rearmed
+after each ``segment_done`` to fill the next segment. A continuous sequencer
+fills the segments without software.
 
 Host records
 ------------
 
-The drain starts when the capture ends. It writes the entries oldest first, as
-one record each, in a gap-free stream of 16-byte beats from ``dma_base``
-upwards. A record is ``B = ceil(NUM_LANES / 4) + 1`` beats long (5 beats, 80
+The drain starts when the capture ends, or when an arm or disarm ends it with
+ended segments. It writes the ended segments in order from segment 0, each
+segment's entries oldest first from its ``oldest_entry`` for its
+``entries_held``, as one record each, in a gap-free stream of 16-byte beats
+from ``dma_base`` upwards. Within a segment the RAM entry after s E + E - 1 is
+s E. The records of one segment follow those of the previous one without a
+gap in the stream, and each segment's trigger entry has its trigger marker
+set. The S, D, ``dma_base`` and table of the capture being drained are kept
+until the drain ends, whatever is written to the settings and whatever arm
+comes in that time. A record is ``B = ceil(NUM_LANES / 4) + 1`` beats long (5 beats, 80
 bytes, at 16 lanes).
 
 .. list-table:: Lane beats of a record (beats 0 to B-2)
@@ -1702,9 +1836,10 @@ bytes, at 16 lanes).
    * - ``[30:28]``
      - 0
    * - ``[31]``
-     - Trigger marker, set in the trigger entry only.
+     - Trigger marker, set in the trigger entry of each segment only.
    * - ``[79:32]``
-     - Reference cycle of the entry minus Ta, modulo 2^48.
+     - Reference cycle of the entry minus Ta of the arm that started the
+       capture, modulo 2^48.
    * - ``[127:80]``
      - 0
 
@@ -1750,7 +1885,9 @@ response handshake, and at most 32 bursts are outstanding. Out of reset
 ``m_axi_bready`` is high at all times, and a response that matches no
 outstanding burst is ignored. While draining, the DMA keeps ``m_axi_wvalid``
 high in at least 90% of the cycles in which the memory is ready, against a
-memory with 500 ns write-response latency and random backpressure.
+memory with 500 ns write-response latency and random backpressure. This holds
+for a drain of several segments too, because the move from one segment to the
+next leaves no gap in the beat stream.
 
 A response of SLVERR or DECERR is counted in ``dma_error_count`` (32 bits,
 saturating, cleared when a drain starts) and sets the ``drain_error``
@@ -1776,8 +1913,10 @@ has no effect:
   index beyond its kind's range (``4 * NUM_LANES`` lane matchers, 8 group
   matchers, 4 cross-trigger inputs, ``NUM_LANES`` PRBS lanes), a PRBS
   ``polynomial`` of 6 or 7, disarm written together with arm or rearm, a pre-trigger depth above
-  2,032, a DMA base that is not 256-byte aligned, arm or rearm while a drain
-  runs, or a dictionary command while the engine is busy
+  E - 16 for the current segment count, a segment count that is not a power
+  of two from 1 to 32 or whose E - 16 is below the current pre-trigger depth,
+  a DMA base that is not 256-byte aligned, arm or rearm while a drain runs, or
+  a dictionary command while the engine is busy
 
 Reads have no side effects. Command bits read as 0. A shadowed register reads
 back its shadow value, which is the value last written and not necessarily the
@@ -1840,9 +1979,14 @@ Arm states
      - RUNNING from cycle W, new anchors, level 0. Capture starts if enabled
        and no capture has ended before W (see `Capture state`_). Refused
        while the capture state reads DRAINING.
-   * - rearm
+   * - rearm, ``segmented`` = 0
      - RUNNING, STOPPED
      - Same as arm.
+   * - rearm, ``segmented`` = 1
+     - RUNNING, STOPPED
+     - RUNNING from cycle W and level 0 as a BOUNDARY entry at W, as at a
+       commit, with the anchors of the arm unchanged. The capture is not
+       affected. Refused while the capture state reads DRAINING.
    * - rearm
      - DISARMED
      - Ignored.
@@ -1862,6 +2006,14 @@ Arm states
 
 A write that sets disarm together with arm or rearm is refused with
 ``pslverr``.
+
+The control state ``segmented`` is set by an arm at which ``capture_enable``
+is 1 and ``segment_count`` is above 1, cleared by every other arm and by a
+disarm, and 0 after reset. It takes its new value in cycle W of the command.
+In a build without capture it is always 0. It keeps the time origin of a
+segmented capture, so that every row's timestamp and every record's cycle
+field are counted from the arm while a single-shot sequencer is rearmed for
+each segment.
 
 Interrupts
 ----------
@@ -1895,6 +2047,9 @@ set. The per-group status bits ``loss_event``, ``error_event``,
      - An error response during a drain.
    * - ``prbs_loss``
      - A sync loss of the PRBS checker of any lane (`PRBS checkers`_).
+   * - ``segment_done``
+     - The end of a capture segment, the cycle its row is stored
+       (`Capture state`_).
 
 Counters
 --------
@@ -1937,8 +2092,42 @@ Concurrent requests
    * - Counter clear in the cycle of a hit
      - The hits that meet the clear are counted after it (see `Suppression and
        hit counters`_).
-   * - Pre-trigger depth above 2,032
-     - Refused with ``pslverr``. The register keeps its value.
+   * - Pre-trigger depth above E - 16, or a segment count that would put
+       E - 16 below the current depth
+     - Refused with ``pslverr``. The register keeps its value, so software
+       lowers the depth before it raises the segment count.
+   * - Trigger decision and segment end in one cycle
+     - Decided by the trigger's entry alone. A trigger whose entry lies in
+       the ending segment is counted as not captured, and one whose entry is
+       the first of the next segment is that segment's trigger.
+   * - Arm or disarm of cycle W and the end of a segment whose last entry is
+       of cycle W - 1
+     - The segment has ended before the command. Its row is stored at edge
+       W + 4, and the command drains it.
+   * - Arm or disarm of cycle W and the end of a segment whose last entry
+       would be of cycle W or later
+     - The segment is dropped, its row is not stored and ``segment_done`` is
+       not set.
+   * - Arm or disarm of cycle W and a trigger of cycle T
+     - Taken or counted by the running capture when T <= W - 16 and its entry
+       lies in the capture, ignored otherwise. A trigger of cycle W or later is
+       the new capture's.
+   * - Rearm while ``segmented`` is 1, in the cycle of a segment end or of a
+       trigger decision
+     - The capture is not affected. The sequencer enters level 0 at W.
+   * - Capture setting (``capture_enable``, ``segment_count``,
+       ``pretrigger_depth``, ``dma_base``) written during a segmented capture
+       or drain
+     - Takes effect at the next arm. The running capture and the drain keep
+       their S, D, base and table.
+   * - Arm that starts no capture while a segmented drain runs (written
+       before the state reads DRAINING in cycle W - 2)
+     - The drain keeps its S, D, base and table. ``capture_skipped`` reads 1
+       from edge W + 5.
+   * - Reset during a segmented capture or drain
+     - The capture or drain is abandoned. The state reads IDLE, the table
+       reads 0, ``segments_ended``, ``TRIGGERS_NOT_CAPTURED`` and
+       ``segmented`` are 0, and ``segment_count`` is 1.
    * - Realign while searching or settling
      - The search restarts from scratch in cycle W. Hits before W are
        forgotten.
@@ -1956,7 +2145,8 @@ Concurrent requests
    * - Arm and commit in one write
      - Ta = Tc = W. Level 0 at W under the new setup.
    * - Rearm while RUNNING
-     - A new acquisition, as arm.
+     - A new acquisition, as arm, while ``segmented`` is 0. With
+       ``segmented`` = 1 a restart of the sequencer at level 0 only.
    * - Arm while armed
      - A new acquisition.
    * - Disarm with arm or rearm in one write

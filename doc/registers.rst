@@ -13,7 +13,7 @@ access to the capture window (0x6000 to 0x6FFF), answers with ``pslverr``.
 In the access column, RW registers read back what was written, RO registers
 refuse writes, WO registers hold commands and read as 0, and W1C bits are
 sticky status bits cleared by writing 1. All reset values are 0 except those
-of ``ID``, ``BUILD`` and ``DICT_POSITION``.
+of ``ID``, ``BUILD``, ``DICT_POSITION`` and ``SEGMENT_COUNT``.
 
 Transfer timing
 ~~~~~~~~~~~~~~~
@@ -41,8 +41,11 @@ The following writes are refused with ``pslverr`` and have no effect:
 * a ``CONTROL`` value with ``arm`` or ``rearm`` while the capture state is
   DRAINING
 * a ``DICT_COMMAND`` value with a nonzero ``op`` while the dictionary is busy
-* a ``PRETRIGGER_DEPTH`` value above 2,032, where the whole word is compared,
-  so a value with reserved bits set is refused too
+* a ``PRETRIGGER_DEPTH`` value above E - 16 for the current
+  ``segment_count`` S (E = 2,048 / S, so 2,032 at S = 1), where the whole word
+  is compared, so a value with reserved bits set is refused too
+* a ``SEGMENT_COUNT`` value other than 1, 2, 4, 8, 16 or 32 (the whole word
+  is compared), or one whose E - 16 is below the current ``pretrigger_depth``
 * a ``DMA_BASE_LO`` value with any of bits 7:0 set
 
 The capture state and the dictionary busy flag come from other units and can
@@ -76,8 +79,8 @@ Address  Register         Field                          Bits     Reset         
 \        \                ``stopped``                    1        0             RO      no
 \        \                ``commit_busy``                2        0             RO      no
 \        \                ``level``                      10:8     0             RO      no
-0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          16:0     0             W1C     no
-0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          16:0     0             RW      no
+0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          19:0     0             W1C     no
+0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          19:0     0             RW      no
 0x0018   ``SEQ_CONFIG``   ``final_level``                2:0      0             RW      yes
 \        \                ``continuous``                 8        0             RW      yes
 =======  ===============  =============================  =======  ============  ======  ========
@@ -111,11 +114,13 @@ Bit    Name                Set by
 14     ``drain_done``      the last write response of a drain
 15     ``drain_error``     a SLVERR or DECERR response during a drain
 16     ``prbs_loss``       a sync loss of the PRBS checker of any lane
+17     ``segment_done``    the end of a capture segment, in the cycle its row
+                           is stored
 =====  ==================  ====================================================
 
 In a build without the dictionary, ``dict_done`` and its enable bit read as 0
-and ignore writes, and so do ``drain_done`` and ``drain_error`` and their
-enable bits in a build without capture.
+and ignore writes, and so do ``drain_done``, ``drain_error`` and
+``segment_done`` and their enable bits in a build without capture.
 
 An event sets its status bit at the end of its cycle, and ``irq`` follows one
 cycle later. A status bit is cleared at the completion edge of a write of 1 to
@@ -342,23 +347,43 @@ Capture and DMA registers
 
 The capture block is at 0x6000 and exists only with ``CAPTURE_EN`` = 1.
 
-======  =======================  ====================  =====  =====  ======  ========
-Offset  Register                 Field                 Bits   Reset  Access  Shadowed
-======  =======================  ====================  =====  =====  ======  ========
-0x00    ``CAPTURE_CONFIG``       ``capture_enable``    0      0      RW      no
-0x04    ``PRETRIGGER_DEPTH``     ``pretrigger_depth``  10:0   0      RW      no
-0x08    ``DMA_BASE_LO``          ``dma_base``          31:0   0      RW      no
-0x0C    ``DMA_BASE_HI``          ``dma_base``          63:32  0      RW      no
-0x10    ``CAPTURE_STATUS``       ``state``             1:0    0      RO      no
-\       \                        ``capture_skipped``   2      0      RO      no
-\       \                        ``capture_count``     27:16  0      RO      no
-0x14    ``DMA_ERROR_COUNT``      ``dma_error_count``   31:0   0      RO      no
-======  =======================  ====================  =====  =====  ======  ========
+======  =========================  ====================  ======  ======  ======  ========
+Offset  Register                   Field                 Bits    Reset   Access  Shadowed
+======  =========================  ====================  ======  ======  ======  ========
+0x00    ``CAPTURE_CONFIG``         ``capture_enable``    0       0       RW      no
+0x04    ``PRETRIGGER_DEPTH``       ``pretrigger_depth``  10:0    0       RW      no
+0x08    ``DMA_BASE_LO``            ``dma_base``          31:0    0       RW      no
+0x0C    ``DMA_BASE_HI``            ``dma_base``          63:32   0       RW      no
+0x10    ``CAPTURE_STATUS``         ``state``             1:0     0       RO      no
+\       \                          ``capture_skipped``   2       0       RO      no
+\       \                          ``capture_count``     27:16   0       RO      no
+0x14    ``DMA_ERROR_COUNT``        ``dma_error_count``   31:0    0       RO      no
+0x18    ``SEGMENT_COUNT``          ``segment_count``     5:0     1       RW      no
+0x1C    ``SEGMENT_STATUS``         ``segments_ended``    5:0     0       RO      no
+0x20    ``TRIGGERS_NOT_CAPTURED``  ``count``             31:0    0       RO      no
+0x24    ``SEGMENT_INDEX``          ``index``             4:0     0       RW      no
+0x28    ``SEGMENT_ENTRIES``        ``entries_held``      11:0    0       RO      no
+\       \                          ``oldest_entry``      26:16   0       RO      no
+0x2C    ``SEGMENT_TRIGGER``        ``offset``            4:0     0       RO      no
+\       \                          ``group``             9:8     0       RO      no
+0x30    ``SEGMENT_TIMESTAMP_LO``   ``timestamp``         31:0    0       RO      no
+0x34    ``SEGMENT_TIMESTAMP_HI``   ``timestamp``         47:32   0       RO      no
+======  =========================  ====================  ======  ======  ======  ========
 
 ``state`` encodes IDLE as 0, RUNNING as 1, DRAINING as 2 and DONE as 3.
 ``capture_skipped`` is 1 when the last arm or rearm that completed without
 error came after the last entry of the running capture, so that the capture
 drained and the arm started none. The edges at which both fields change are
 given in `Capture state`_. The settings are read at arm, so a write at other
-times affects the next arm, and a refused depth or base leaves the register
-unchanged.
+times affects the next arm, and a refused depth, segment count or base leaves
+the register unchanged.
+
+``SEGMENT_COUNT`` holds S, the number of capture segments. ``segments_ended``
+counts the ended segments of the capture shown, and ``TRIGGERS_NOT_CAPTURED``
+counts, saturating at 2^32 - 1, the triggers whose entry lay in a segment
+that already had its trigger (`Capture buffer`_). Both are cleared when an
+arm starts a capture. ``SEGMENT_ENTRIES``, ``SEGMENT_TRIGGER`` and the two
+timestamp words read the row of the segment table selected by
+``SEGMENT_INDEX``, and every field of a row whose segment has not ended
+reads 0. A write of ``SEGMENT_INDEX`` applies to every read that starts after
+it completes.

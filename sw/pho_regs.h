@@ -44,7 +44,8 @@
 #define PHO_IRQ_DRAIN_DONE                      0x00004000u
 #define PHO_IRQ_DRAIN_ERROR                     0x00008000u
 #define PHO_IRQ_PRBS_LOSS                       0x00010000u
-#define PHO_IRQ_ALL                             0x0001FFFFu
+#define PHO_IRQ_SEGMENT_DONE                    0x00020000u
+#define PHO_IRQ_ALL                             0x0003FFFFu
 
 #define PHO_SEQ_CONFIG                          0x0018u
 #define PHO_SEQ_CONFIG_FINAL_LEVEL_SHIFT        0
@@ -215,6 +216,7 @@
 #define PHO_CAPTURE_CONFIG_ENABLE               0x00000001u
 #define PHO_PRETRIGGER_DEPTH                    0x6004u
 #define PHO_PRETRIGGER_DEPTH_MAX                2032u
+#define PHO_PRETRIGGER_MARGIN                   16u
 #define PHO_DMA_BASE_LO                         0x6008u
 #define PHO_DMA_BASE_ALIGN                      0x00000100u
 #define PHO_DMA_BASE_HI                         0x600Cu
@@ -229,6 +231,29 @@
 #define PHO_CAPTURE_STATE_DRAINING              2u
 #define PHO_CAPTURE_STATE_DONE                  3u
 #define PHO_DMA_ERROR_COUNT                     0x6014u
+#define PHO_SEGMENT_COUNT                       0x6018u
+#define PHO_SEGMENT_COUNT_MASK                  0x0000003Fu
+#define PHO_SEGMENT_COUNT_MAX                   32u
+#define PHO_SEGMENT_ENTRIES_OF(s)               (2048u / (uint32_t)(s))
+#define PHO_PRETRIGGER_DEPTH_MAX_OF(s)          (PHO_SEGMENT_ENTRIES_OF(s) - PHO_PRETRIGGER_MARGIN)
+#define PHO_SEGMENT_STATUS                      0x601Cu
+#define PHO_SEGMENT_STATUS_ENDED_MASK           0x0000003Fu
+#define PHO_TRIGGERS_NOT_CAPTURED               0x6020u
+#define PHO_SEGMENT_INDEX                       0x6024u
+#define PHO_SEGMENT_INDEX_MASK                  0x0000001Fu
+#define PHO_SEGMENT_ENTRIES                     0x6028u
+#define PHO_SEGMENT_ENTRIES_HELD_SHIFT          0
+#define PHO_SEGMENT_ENTRIES_HELD_MASK           0x00000FFFu
+#define PHO_SEGMENT_ENTRIES_OLDEST_SHIFT        16
+#define PHO_SEGMENT_ENTRIES_OLDEST_MASK         0x07FF0000u
+#define PHO_SEGMENT_TRIGGER                     0x602Cu
+#define PHO_SEGMENT_TRIGGER_OFFSET_SHIFT        0
+#define PHO_SEGMENT_TRIGGER_OFFSET_MASK         0x0000001Fu
+#define PHO_SEGMENT_TRIGGER_GROUP_SHIFT         8
+#define PHO_SEGMENT_TRIGGER_GROUP_MASK          0x00000300u
+#define PHO_SEGMENT_TIMESTAMP_LO                0x6030u
+#define PHO_SEGMENT_TIMESTAMP_HI                0x6034u
+#define PHO_SEGMENT_TIMESTAMP_HI_MASK           0x0000FFFFu
 
 /* PRBS checkers, l below NUM_LANES */
 #define PHO_PRBS_BASE(l)                        (0x7000u + 0x40u * (uint32_t)(l))
