@@ -10,9 +10,13 @@ module pho_axi_dma
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       buffer_dma_start,
-    input  logic [  CAPTURE_IDX_W-1:0] buffer_dma_oldest,
     input  logic [CAPTURE_COUNT_W-1:0] buffer_dma_count,
-    input  logic [  CAPTURE_IDX_W-1:0] buffer_dma_trigger_index,
+    input  logic [CAPTURE_COUNT_W-1:0] buffer_dma_room,
+    input  logic [  CAPTURE_IDX_W-1:0] buffer_dma_offset_mask,
+    input  logic [SEGMENT_COUNT_W-1:0] buffer_dma_segments,
+    output logic [  SEGMENT_IDX_W-1:0] dma_buffer_row_index,
+    input  logic [  CAPTURE_IDX_W-1:0] buffer_dma_row_oldest,
+    input  logic [CAPTURE_COUNT_W-1:0] buffer_dma_row_held,
     // the base is burst aligned, and OKAY and EXOKAY differ only in bit 0 of the response
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ AXI_ADDR_WIDTH-1:0] buffer_dma_base,
@@ -109,18 +113,21 @@ module pho_axi_dma
       .NUM_LANES(NUM_LANES),
       .ENTRY_W  (ENTRY_W)
   ) u_prefetch (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .buffer_prefetch_start        (buffer_dma_start),
-      .buffer_prefetch_oldest       (buffer_dma_oldest),
-      .buffer_prefetch_count        (buffer_dma_count),
-      .buffer_prefetch_trigger_index(buffer_dma_trigger_index),
-      .prefetch_ram_read            (dma_ram_read),
-      .prefetch_ram_index           (dma_ram_index),
-      .ram_prefetch_entry           (ram_dma_entry),
-      .prefetch_dma_valid           (prefetch_dma_valid),
-      .prefetch_dma_beat            (prefetch_dma_beat),
-      .dma_prefetch_take            (w_load)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .buffer_prefetch_start      (buffer_dma_start),
+      .buffer_prefetch_room       (buffer_dma_room),
+      .buffer_prefetch_offset_mask(buffer_dma_offset_mask),
+      .buffer_prefetch_segments   (buffer_dma_segments),
+      .prefetch_buffer_row_index  (dma_buffer_row_index),
+      .buffer_prefetch_row_oldest (buffer_dma_row_oldest),
+      .buffer_prefetch_row_held   (buffer_dma_row_held),
+      .prefetch_ram_read          (dma_ram_read),
+      .prefetch_ram_index         (dma_ram_index),
+      .ram_prefetch_entry         (ram_dma_entry),
+      .prefetch_dma_valid         (prefetch_dma_valid),
+      .prefetch_dma_beat          (prefetch_dma_beat),
+      .dma_prefetch_take          (w_load)
   );
 
   // beats and bursts of the whole drain

@@ -7,9 +7,12 @@ module pho_axi_dma_prefetch
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       buffer_prefetch_start,
-    input  logic [  CAPTURE_IDX_W-1:0] buffer_prefetch_oldest,
-    input  logic [CAPTURE_COUNT_W-1:0] buffer_prefetch_count,
-    input  logic [  CAPTURE_IDX_W-1:0] buffer_prefetch_trigger_index,
+    input  logic [CAPTURE_COUNT_W-1:0] buffer_prefetch_room,
+    input  logic [  CAPTURE_IDX_W-1:0] buffer_prefetch_offset_mask,
+    input  logic [SEGMENT_COUNT_W-1:0] buffer_prefetch_segments,
+    output logic [  SEGMENT_IDX_W-1:0] prefetch_buffer_row_index,
+    input  logic [  CAPTURE_IDX_W-1:0] buffer_prefetch_row_oldest,
+    input  logic [CAPTURE_COUNT_W-1:0] buffer_prefetch_row_held,
     output logic                       prefetch_ram_read,
     output logic [  CAPTURE_IDX_W-1:0] prefetch_ram_index,
     input  logic [        ENTRY_W-1:0] ram_prefetch_entry,
@@ -33,13 +36,16 @@ module pho_axi_dma_prefetch
     logic [ENTRY_W-1:0] entry;
   } slot_t;
 
-  // reads
+  // reads, segment by segment
   logic                   [  CAPTURE_COUNT_W-1:0]                 read_left_q;
   logic                   [    CAPTURE_IDX_W-1:0]                 read_index_q;
-  logic                   [    CAPTURE_IDX_W-1:0]                 trigger_index_q;
+  logic                   [    CAPTURE_IDX_W-1:0]                 read_index_step;
+  logic                   [  SEGMENT_COUNT_W-1:0]                 segments_left_q;
+  logic                   [    SEGMENT_IDX_W-1:0]                 row_index_q;
   logic                                                           read_pending_q;
   logic                                                           marker_pending_q;
   logic                                                           read_now;
+  logic                                                           segment_move;
 
   // entry queue
   slot_t                                                          slot_q           [DEPTH];
@@ -61,28 +67,46 @@ module pho_axi_dma_prefetch
   assign read_now = (read_left_q != '0) &&
       ((LEVEL_W + 1)'(level_q) + (LEVEL_W + 1)'(read_pending_q) < (LEVEL_W + 1)'(DEPTH));
 
+  // the index wraps inside its segment, and after a segment's last read the row of the next
+  // segment is loaded in place of the decrement, so the next read follows without a gap
+  assign read_index_step = (read_index_q & ~buffer_prefetch_offset_mask) |
+      ((read_index_q + 1'b1) & buffer_prefetch_offset_mask);
+  assign segment_move = read_now && (read_left_q == CAPTURE_COUNT_W'(1)) && (segments_left_q != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_left_q     <= '0;
       read_index_q    <= '0;
-      trigger_index_q <= '0;
+      segments_left_q <= '0;
+      row_index_q     <= '0;
     end else if (buffer_prefetch_start) begin
-      read_left_q     <= buffer_prefetch_count;
-      read_index_q    <= buffer_prefetch_oldest;
-      trigger_index_q <= buffer_prefetch_trigger_index;
+      read_left_q     <= buffer_prefetch_row_held;
+      read_index_q    <= buffer_prefetch_row_oldest;
+      segments_left_q <= buffer_prefetch_segments - 1'b1;
+      row_index_q     <= SEGMENT_IDX_W'(1);
+    end else if (segment_move) begin
+      read_left_q     <= buffer_prefetch_row_held;
+      read_index_q    <= buffer_prefetch_row_oldest;
+      segments_left_q <= segments_left_q - 1'b1;
+      row_index_q     <= row_index_q + 1'b1;
     end else if (read_now) begin
       read_left_q  <= read_left_q - 1'b1;
-      read_index_q <= read_index_q + 1'b1;
+      read_index_q <= read_index_step;
+    end else if (read_left_q == '0) begin
+      row_index_q <= '0;
     end
   end
 
+  assign prefetch_buffer_row_index = row_index_q;
+
+  // a segment's trigger entry is followed by room - 1 entries, whatever its depth held
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending_q   <= 1'b0;
       marker_pending_q <= 1'b0;
     end else begin
       read_pending_q   <= read_now;
-      marker_pending_q <= read_now && (read_index_q == trigger_index_q);
+      marker_pending_q <= read_now && (read_left_q == buffer_prefetch_room);
     end
   end
 

@@ -15,18 +15,30 @@ module pho_capture_buffer
     input  pho_aligned_word_t  [      NUM_LANES-1:0] deskew_capture_word_s3,
     input  pho_group_align_t   [     NUM_GROUPS-1:0] deskew_capture_align_s3,
     input  logic                                     seq_capture_trigger_s16,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the complete bit comes on its own port
+    input  pho_level_report_t                        seq_capture_report_s16,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     dma_buffer_done,
     output logic                                     buffer_ram_write_s4,
     output logic               [  CAPTURE_IDX_W-1:0] buffer_ram_index_s4,
     output logic               [        ENTRY_W-1:0] buffer_ram_entry_s4,
     output logic                                     buffer_dma_start,
-    output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_oldest,
     output logic               [CAPTURE_COUNT_W-1:0] buffer_dma_count,
-    output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_trigger_index,
+    output logic               [CAPTURE_COUNT_W-1:0] buffer_dma_room,
+    output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_offset_mask,
+    output logic               [SEGMENT_COUNT_W-1:0] buffer_dma_segments,
+    input  logic               [  SEGMENT_IDX_W-1:0] dma_buffer_row_index,
+    output logic               [  CAPTURE_IDX_W-1:0] buffer_dma_row_oldest,
+    output logic               [CAPTURE_COUNT_W-1:0] buffer_dma_row_held,
     output logic               [         ADDR_W-1:0] buffer_dma_base,
     output pho_capture_state_e                       buffer_regs_state,
     output logic               [CAPTURE_COUNT_W-1:0] buffer_regs_count,
-    output logic                                     buffer_regs_skipped
+    output logic                                     buffer_regs_skipped,
+    output logic                                     buffer_regs_segment_done,
+    output logic               [SEGMENT_COUNT_W-1:0] buffer_regs_segments_ended,
+    output logic               [      COUNTER_W-1:0] buffer_regs_not_captured,
+    output pho_segment_row_t                         buffer_regs_row
 );
 
   localparam int unsigned WRITE_STAGE = STAGE_ALIGNED + 1;
@@ -37,16 +49,26 @@ module pho_capture_buffer
   localparam int unsigned CYCLE_PART_W = TIMESTAMP_W / CYCLE_PARTS;
   localparam int unsigned BURST_ALIGN_W = 8;
 
+  // write position of the next entry, as seen by a trigger of the same reference cycle
   typedef struct packed {
-    logic                full;
-    logic [WRITES_W-1:0] writes;
+    logic                     open;
+    logic [SEGMENT_IDX_W-1:0] segment;
+    logic                     full;
+    logic [WRITES_W-1:0]      writes;
   } write_mark_t;
 
   typedef struct packed {
-    logic                     enable;
-    logic [CAPTURE_IDX_W-1:0] depth;
-    logic [ADDR_W-1:0]        base;
+    logic                       enable;
+    logic [SEGMENT_SHIFT_W-1:0] segment_shift;
+    logic [CAPTURE_IDX_W-1:0]   depth;
+    logic [ADDR_W-1:0]          base;
   } arm_setup_t;
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0]    offset;
+    logic [GROUP_IDX_W-1:0] group;
+    logic [TIMESTAMP_W-1:0] timestamp;
+  } trigger_report_t;
 
   // commands, delayed to the write stage
   logic                                                               arm_s0;
@@ -56,21 +78,26 @@ module pho_capture_buffer
   arm_setup_t                                                         arm_setup_q;
   logic                                                               arm_s4;
   logic                                                               disarm_s4;
+  logic                                                               cut_ready_s4;
   logic                                                               ended_s4;
   logic                                                               switch_s4;
   logic                                                               start_s4;
+  logic                                                               cut_s4;
   logic                                                               stop_s4;
   logic               [TRIGGER_STAGE:WRITE_STAGE+1]                   start_q;
 
-  // settings of the running capture
+  // settings of the running capture, kept through its drain
   logic               [          CAPTURE_IDX_W-1:0]                   depth_q;
   logic               [        CAPTURE_COUNT_W-1:0]                   room_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   entries_q;
+  logic               [          CAPTURE_IDX_W-1:0]                   offset_mask_q;
+  logic               [          SEGMENT_IDX_W-1:0]                   last_segment_q;
   logic               [                 ADDR_W-1:0]                   base_q;
 
   // state
   pho_capture_state_e                                                 state_q;
   pho_capture_state_e                                                 state_next;
-  logic                                                               waiting_q;
+  logic                                                               considered_q;
   logic                                                               skipped_q;
   logic               [        CAPTURE_COUNT_W-1:0]                   count_status_q;
 
@@ -90,33 +117,68 @@ module pho_capture_buffer
   // write position
   logic                                                               write_s4;
   logic               [               WRITES_W-1:0]                   writes_q;
+  logic               [               WRITES_W-1:0]                   writes_next;
   logic                                                               full_q;
+  logic               [          SEGMENT_IDX_W-1:0]                   segment_q;
+  logic               [          CAPTURE_IDX_W-1:0]                   segment_base_q;
+  logic               [          CAPTURE_IDX_W-1:0]                   segment_base_next_q;
+  logic                                                               last_segment_now_q;
   write_mark_t        [              TRIGGER_LAG:1]                   mark_q;
 
-  // trigger, end of capture and drain setup
+  // trigger decision and the end of the segment
+  write_mark_t                                                        trigger_mark;
+  logic                                                               considered_s16;
   logic                                                               accept_s16;
+  logic                                                               refuse_s16;
+  logic                                                               taken_q;
   logic                                                               trigger_s17;
-  write_mark_t                                                        trigger_mark_s17;
+  logic                                                               trigger_full_s17;
+  logic               [               WRITES_W-1:0]                   trigger_writes_s17;
+  trigger_report_t                                                    trigger_report_s17;
   logic               [        CAPTURE_COUNT_W-1:0]                   depth_wide;
   logic               [        CAPTURE_COUNT_W-1:0]                   before_available;
   logic                                                               depth_held;
+  logic               [          CAPTURE_IDX_W-1:0]                   trigger_offset;
   logic               [          CAPTURE_IDX_W-1:0]                   oldest_deep;
   logic               [          CAPTURE_IDX_W-1:0]                   oldest_short;
   logic               [        CAPTURE_COUNT_W-1:0]                   count_short;
+  logic               [        CAPTURE_COUNT_W-1:0]                   total_short;
   logic                                                               end_valid_q;
+  logic                                                               end_valid_next;
   logic               [               WRITES_W-1:0]                   last_writes_q;
+  logic               [               WRITES_W-1:0]                   last_writes_next;
+  logic                                                               at_last_q;
   logic               [          CAPTURE_IDX_W-1:0]                   oldest_q;
   logic               [        CAPTURE_COUNT_W-1:0]                   count_q;
-  logic               [          CAPTURE_IDX_W-1:0]                   trigger_index_q;
   logic                                                               capture_open_s3;
   logic                                                               capture_open_s4;
   logic                                                               ending_s4;
+  logic                                                               final_end_s4;
+
+  // ended segments, the drain and the counts
+  pho_segment_row_t   [           MAX_SEGMENTS-1:0]                   table_q;
+  logic               [        SEGMENT_COUNT_W-1:0]                   ended_q;
+  logic                                                               ended_any_q;
+  logic                                                               ended_any_next;
+  logic               [        CAPTURE_COUNT_W-1:0]                   ended_sum_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   room_plus_sum_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   entries_plus_sum_q;
+  logic               [        CAPTURE_COUNT_W-1:0]                   drain_count_q;
+  logic                                                               segment_done_q;
+  logic               [              COUNTER_W-1:0]                   not_captured_q;
   logic                                                               start_dma_q;
+  logic               [                        2:1]                   cut_dma_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the drain reads the entry fields of a row
+  pho_segment_row_t                                                   dma_row;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // commands
   // an arm, rearm or disarm of reference cycle W reaches the capture at the write stage of W, so
-  // the entries of earlier cycles can still end the running capture, which is then drained
-  assign arm_s0    = regs_capture_ctrl_s0.arm || regs_capture_ctrl_s0.rearm;
+  // the entries of earlier cycles can still end the running capture, which is then drained; a
+  // rearm of a segmented capture restarts the sequencer alone and is not a command here
+  assign arm_s0 = regs_capture_ctrl_s0.arm ||
+      (regs_capture_ctrl_s0.rearm && !regs_capture_ctrl_s0.segmented);
   assign disarm_s0 = regs_capture_ctrl_s0.disarm;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,17 +197,21 @@ module pho_capture_buffer
       arm_setup_q <= '0;
     end else if (arm_s0) begin
       arm_setup_q.enable <= regs_capture_cfg.enable;
-      arm_setup_q.depth  <= regs_capture_cfg.pretrigger_depth;
-      arm_setup_q.base   <= {regs_capture_cfg.dma_base[ADDR_W-1:BURST_ALIGN_W], BURST_ALIGN_W'(0)};
+      arm_setup_q.segment_shift <= regs_capture_cfg.segment_shift;
+      arm_setup_q.depth <= regs_capture_cfg.pretrigger_depth;
+      arm_setup_q.base <= {regs_capture_cfg.dma_base[ADDR_W-1:BURST_ALIGN_W], BURST_ALIGN_W'(0)};
     end
   end
 
-  assign arm_s4    = arm_q[WRITE_STAGE];
-  assign disarm_s4 = disarm_q[WRITE_STAGE];
-  assign ended_s4  = (state_q == CAPTURE_DRAINING);
-  assign switch_s4 = arm_s4 && !ended_s4;
-  assign start_s4  = switch_s4 && arm_setup_q.enable;
-  assign stop_s4   = disarm_s4 && (state_q == CAPTURE_RUNNING);
+  // a running capture with an ended segment is cut by a command and drains what has ended
+  assign arm_s4       = arm_q[WRITE_STAGE];
+  assign disarm_s4    = disarm_q[WRITE_STAGE];
+  assign cut_ready_s4 = (state_q == CAPTURE_RUNNING) && ended_any_q;
+  assign ended_s4     = (state_q == CAPTURE_DRAINING) || cut_ready_s4;
+  assign switch_s4    = arm_s4 && !ended_s4;
+  assign start_s4     = switch_s4 && arm_setup_q.enable;
+  assign cut_s4       = (arm_s4 || disarm_s4) && cut_ready_s4;
+  assign stop_s4      = disarm_s4 && (state_q == CAPTURE_RUNNING) && !ended_any_q;
 
   // start of a capture, carried on to the trigger stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,15 +224,24 @@ module pho_capture_buffer
     end
   end
 
+  // the first entry of a capture is written in the cycle these load, at offset 0 of segment 0,
+  // where a stale mask gives the same index and no wrap as long as the mask is never 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      depth_q <= '0;
-      room_q  <= '0;
-      base_q  <= '0;
+      depth_q        <= '0;
+      room_q         <= '0;
+      entries_q      <= '0;
+      offset_mask_q  <= '1;
+      last_segment_q <= '0;
+      base_q         <= '0;
     end else if (start_s4) begin
       depth_q <= arm_setup_q.depth;
-      room_q  <= CAPTURE_COUNT_W'(CAPTURE_ENTRIES) - CAPTURE_COUNT_W'(arm_setup_q.depth);
-      base_q  <= arm_setup_q.base;
+      room_q <= (CAPTURE_COUNT_W'(CAPTURE_ENTRIES) >> arm_setup_q.segment_shift) -
+          CAPTURE_COUNT_W'(arm_setup_q.depth);
+      entries_q <= CAPTURE_COUNT_W'(CAPTURE_ENTRIES) >> arm_setup_q.segment_shift;
+      offset_mask_q <= CAPTURE_IDX_W'({CAPTURE_IDX_W{1'b1}} >> arm_setup_q.segment_shift);
+      last_segment_q <= SEGMENT_IDX_W'((1 << arm_setup_q.segment_shift) - 1);
+      base_q <= arm_setup_q.base;
     end
   end
 
@@ -234,10 +309,13 @@ module pho_capture_buffer
   // write; the entry of the command's own cycle already belongs to the new acquisition. The
   // capture is open in a cycle if it runs and meets no command there, or if a command starts it,
   // and the flag is registered from the next state to keep the state decode off the RAM enable
+  assign ended_any_next = (state_next == CAPTURE_RUNNING) && !switch_s4 &&
+      (ended_any_q || ending_s4);
+
   always_comb begin
     capture_open_s3 = (state_next == CAPTURE_RUNNING) && !disarm_q[WRITE_STAGE-1];
     if (arm_q[WRITE_STAGE-1]) begin
-      capture_open_s3 = arm_setup_q.enable && (state_next != CAPTURE_DRAINING);
+      capture_open_s3 = arm_setup_q.enable && (state_next != CAPTURE_DRAINING) && !ended_any_next;
     end
   end
 
@@ -249,50 +327,109 @@ module pho_capture_buffer
     end
   end
 
-  assign write_s4  = entry_valid_s4 && capture_open_s4;
-  assign ending_s4 = write_s4 && end_valid_q && (writes_q == last_writes_q);
+  // the last entry of a segment is known a cycle ahead, so its write meets no compare
+  assign write_s4     = entry_valid_s4 && capture_open_s4;
+  assign ending_s4    = write_s4 && at_last_q;
+  assign final_end_s4 = ending_s4 && last_segment_now_q;
+
+  always_comb begin
+    writes_next = writes_q;
+    if (arm_q[WRITE_STAGE-1] || (ending_s4 && !last_segment_now_q)) begin
+      writes_next = '0;
+    end else if (write_s4) begin
+      writes_next = writes_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_q <= '0;
       full_q   <= 1'b0;
-    end else if (arm_q[WRITE_STAGE-1]) begin
-      writes_q <= '0;
-      full_q   <= 1'b0;
-    end else if (write_s4) begin
-      writes_q <= writes_q + 1'b1;
-      if (&writes_q[CAPTURE_IDX_W-1:0]) begin
+    end else begin
+      writes_q <= writes_next;
+      if (arm_q[WRITE_STAGE-1] || (ending_s4 && !last_segment_now_q)) begin
+        full_q <= 1'b0;
+      end else if (write_s4 && ((writes_q[CAPTURE_IDX_W-1:0] & offset_mask_q) == offset_mask_q)) begin
         full_q <= 1'b1;
       end
     end
   end
 
+  // segment being written, its first RAM entry and the next segment's
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_q           <= '0;
+      segment_base_q      <= '0;
+      segment_base_next_q <= '0;
+      last_segment_now_q  <= 1'b0;
+    end else if (arm_q[WRITE_STAGE-1]) begin
+      segment_q           <= '0;
+      segment_base_q      <= '0;
+      segment_base_next_q <= CAPTURE_IDX_W'(CAPTURE_ENTRIES >> arm_setup_q.segment_shift);
+      last_segment_now_q  <= (arm_setup_q.segment_shift == '0);
+    end else if (ending_s4 && !last_segment_now_q) begin
+      segment_q           <= segment_q + 1'b1;
+      segment_base_q      <= segment_base_next_q;
+      segment_base_next_q <= segment_base_next_q + CAPTURE_IDX_W'(entries_q);
+      last_segment_now_q  <= (segment_q + 1'b1 == last_segment_q);
+    end
+  end
+
   assign buffer_ram_write_s4 = write_s4;
-  assign buffer_ram_index_s4 = writes_q[CAPTURE_IDX_W-1:0];
+  assign buffer_ram_index_s4 = segment_base_q | (writes_q[CAPTURE_IDX_W-1:0] & offset_mask_q);
   assign buffer_ram_entry_s4 = ENTRY_W'({meta_s4, lane_valid_s4, lane_data_s4});
 
   // write position of each reference cycle, carried to the trigger stage
-  // a trigger is accepted only after a start has passed the whole line, so no reset is needed
+  // a trigger is considered only after a start has passed the whole line, so no reset is needed
   always_ff @(posedge clk) begin
-    mark_q[1].writes <= writes_q;
-    mark_q[1].full   <= full_q;
+    mark_q[1].open    <= capture_open_s4;
+    mark_q[1].segment <= segment_q;
+    mark_q[1].full    <= full_q;
+    mark_q[1].writes  <= writes_q;
     for (int stage = 2; stage <= TRIGGER_LAG; stage++) begin
       mark_q[stage] <= mark_q[stage-1];
     end
   end
 
-  // first trigger of reference cycle Ta or later; a trigger of a cycle before W-15 can still
-  // end the capture before a command of cycle W, so it is taken up to the command's own cycle
-  assign accept_s16 = seq_capture_trigger_s16 && (waiting_q || start_q[TRIGGER_STAGE]) &&
-      (state_q == CAPTURE_RUNNING);
+  assign trigger_mark = mark_q[TRIGGER_LAG];
+
+  // triggers of reference cycle Ta or later are considered until the next command; one whose
+  // entry lies in the segment being written takes it if it has no trigger yet, and any other
+  // whose entry lies in the capture is counted. A trigger of a cycle before W-15 can still end
+  // a segment before a command of cycle W, so it is considered up to the command's own cycle
+  assign considered_s16 = seq_capture_trigger_s16 && (considered_q || start_q[TRIGGER_STAGE]) &&
+      trigger_mark.open;
+  assign accept_s16 = considered_s16 && (trigger_mark.segment == segment_q) && !taken_q;
+  assign refuse_s16 = considered_s16 && !accept_s16;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q <= 1'b0;
-    end else if (arm_s0 || disarm_s0 || accept_s16 || (state_q != CAPTURE_RUNNING)) begin
-      waiting_q <= 1'b0;
+      considered_q <= 1'b0;
+    end else if (arm_s0 || disarm_s0) begin
+      considered_q <= 1'b0;
     end else if (start_q[TRIGGER_STAGE]) begin
-      waiting_q <= 1'b1;
+      considered_q <= 1'b1;
+    end
+  end
+
+  // the last segment keeps its taken flag after it ends, so later triggers are only counted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else if (arm_q[WRITE_STAGE-1] || (ending_s4 && !last_segment_now_q)) begin
+      taken_q <= 1'b0;
+    end else if (accept_s16) begin
+      taken_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_captured_q <= '0;
+    end else if (start_s4) begin
+      not_captured_q <= '0;
+    end else if (refuse_s16 && (not_captured_q != '1)) begin
+      not_captured_q <= not_captured_q + 1'b1;
     end
   end
 
@@ -306,47 +443,132 @@ module pho_capture_buffer
 
   always_ff @(posedge clk) begin
     if (accept_s16) begin
-      trigger_mark_s17 <= mark_q[TRIGGER_LAG];
+      trigger_full_s17             <= trigger_mark.full;
+      trigger_writes_s17           <= trigger_mark.writes;
+      trigger_report_s17.offset    <= seq_capture_report_s16.offset;
+      trigger_report_s17.group     <= seq_capture_report_s16.group;
+      trigger_report_s17.timestamp <= seq_capture_report_s16.timestamp;
     end
   end
 
   // entries kept before the trigger entry, and the last write after it; the depth and the
-  // entries written are compared beside the sums, so the result is a select of the two
+  // entries written are compared beside the sums, so the result is a select of the two. The
+  // segment of an accepted trigger is the one being written until its end is known
   assign depth_wide = CAPTURE_COUNT_W'(depth_q);
-  assign before_available = trigger_mark_s17.full ? CAPTURE_COUNT_W'(CAPTURE_ENTRIES) :
-      trigger_mark_s17.writes;
+  assign before_available = trigger_full_s17 ? entries_q : trigger_writes_s17;
   assign depth_held = (depth_wide < before_available);
-  assign oldest_deep = trigger_mark_s17.writes[CAPTURE_IDX_W-1:0] - depth_q;
-  assign oldest_short = trigger_mark_s17.full ? trigger_mark_s17.writes[CAPTURE_IDX_W-1:0] : '0;
+  assign trigger_offset = trigger_writes_s17[CAPTURE_IDX_W-1:0] & offset_mask_q;
+  assign oldest_deep = segment_base_q |
+      ((trigger_writes_s17[CAPTURE_IDX_W-1:0] - depth_q) & offset_mask_q);
+  assign oldest_short = trigger_full_s17 ? (segment_base_q | trigger_offset) : segment_base_q;
   assign count_short = before_available + room_q;
+  assign total_short = before_available + room_plus_sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_valid_q     <= 1'b0;
-      last_writes_q   <= '0;
-      oldest_q        <= '0;
-      count_q         <= '0;
-      trigger_index_q <= '0;
-    end else if (arm_q[WRITE_STAGE-1]) begin
-      end_valid_q <= 1'b0;
+      oldest_q      <= '0;
+      count_q       <= '0;
+      drain_count_q <= '0;
     end else if (trigger_s17) begin
-      end_valid_q     <= 1'b1;
-      last_writes_q   <= trigger_mark_s17.writes + room_q - 1'b1;
-      oldest_q        <= depth_held ? oldest_deep : oldest_short;
-      count_q         <= depth_held ? CAPTURE_COUNT_W'(CAPTURE_ENTRIES) : count_short;
-      trigger_index_q <= trigger_mark_s17.writes[CAPTURE_IDX_W-1:0];
+      oldest_q      <= depth_held ? oldest_deep : oldest_short;
+      count_q       <= depth_held ? entries_q : count_short;
+      drain_count_q <= depth_held ? entries_plus_sum_q : total_short;
+    end else if (cut_s4) begin
+      drain_count_q <= ended_sum_q;
     end
   end
+
+  always_comb begin
+    end_valid_next   = end_valid_q;
+    last_writes_next = last_writes_q;
+    if (arm_q[WRITE_STAGE-1] || ending_s4) begin
+      end_valid_next = 1'b0;
+    end else if (trigger_s17) begin
+      end_valid_next   = 1'b1;
+      last_writes_next = trigger_writes_s17 + room_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q   <= 1'b0;
+      last_writes_q <= '0;
+      at_last_q     <= 1'b0;
+    end else begin
+      end_valid_q   <= end_valid_next;
+      last_writes_q <= last_writes_next;
+      at_last_q     <= end_valid_next && (writes_next == last_writes_next);
+    end
+  end
+
+  // segment table, written at each segment end; rows past the ended count read 0
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < MAX_SEGMENTS; row++) begin
+      if (ending_s4 && (segment_q == SEGMENT_IDX_W'(row))) begin
+        table_q[row].entries_held <= count_q;
+        table_q[row].oldest_entry <= oldest_q;
+        table_q[row].offset       <= trigger_report_s17.offset;
+        table_q[row].group        <= trigger_report_s17.group;
+        table_q[row].timestamp    <= trigger_report_s17.timestamp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q     <= '0;
+      ended_any_q <= 1'b0;
+      ended_sum_q <= '0;
+    end else if (start_s4) begin
+      ended_q     <= '0;
+      ended_any_q <= 1'b0;
+      ended_sum_q <= '0;
+    end else begin
+      ended_any_q <= ended_any_next;
+      if (ending_s4) begin
+        ended_q     <= ended_q + 1'b1;
+        ended_sum_q <= ended_sum_q + count_q;
+      end
+    end
+  end
+
+  // sums for the drain count of the last segment, a cycle behind the ended sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_plus_sum_q    <= '0;
+      entries_plus_sum_q <= '0;
+    end else begin
+      room_plus_sum_q    <= room_q + ended_sum_q;
+      entries_plus_sum_q <= entries_q + ended_sum_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_done_q <= 1'b0;
+    end else begin
+      segment_done_q <= ending_s4;
+    end
+  end
+
+  always_comb begin
+    buffer_regs_row = '0;
+    if (SEGMENT_COUNT_W'(regs_capture_cfg.segment_index) < ended_q) begin
+      buffer_regs_row = table_q[regs_capture_cfg.segment_index];
+    end
+  end
+
+  assign dma_row = table_q[dma_buffer_row_index];
 
   // capture state
   always_comb begin
     state_next = state_q;
     if (switch_s4) begin
       state_next = arm_setup_q.enable ? CAPTURE_RUNNING : CAPTURE_IDLE;
+    end else if (cut_s4 || final_end_s4) begin
+      state_next = CAPTURE_DRAINING;
     end else if (stop_s4) begin
       state_next = CAPTURE_IDLE;
-    end else if (ending_s4) begin
-      state_next = CAPTURE_DRAINING;
     end else if ((state_q == CAPTURE_DRAINING) && dma_buffer_done) begin
       state_next = CAPTURE_DONE;
     end
@@ -368,11 +590,14 @@ module pho_capture_buffer
     end
   end
 
+  // a drain cut by a command starts once its count has reached the DMA's registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_dma_q <= 1'b0;
+      cut_dma_q   <= '0;
     end else begin
-      start_dma_q <= ending_s4;
+      cut_dma_q   <= {cut_dma_q[1], cut_s4};
+      start_dma_q <= final_end_s4 || cut_dma_q[2];
     end
   end
 
@@ -381,18 +606,26 @@ module pho_capture_buffer
       count_status_q <= '0;
     end else if (switch_s4) begin
       count_status_q <= '0;
-    end else if (ending_s4) begin
-      count_status_q <= count_q;
+    end else if (final_end_s4) begin
+      count_status_q <= drain_count_q;
+    end else if (cut_s4) begin
+      count_status_q <= ended_sum_q;
     end
   end
 
-  assign buffer_dma_start         = start_dma_q;
-  assign buffer_dma_oldest        = oldest_q;
-  assign buffer_dma_count         = count_q;
-  assign buffer_dma_trigger_index = trigger_index_q;
-  assign buffer_dma_base          = base_q;
-  assign buffer_regs_state        = state_q;
-  assign buffer_regs_count        = count_status_q;
-  assign buffer_regs_skipped      = skipped_q;
+  assign buffer_dma_start           = start_dma_q;
+  assign buffer_dma_count           = drain_count_q;
+  assign buffer_dma_room            = room_q;
+  assign buffer_dma_offset_mask     = offset_mask_q;
+  assign buffer_dma_segments        = ended_q;
+  assign buffer_dma_row_oldest      = dma_row.oldest_entry;
+  assign buffer_dma_row_held        = dma_row.entries_held;
+  assign buffer_dma_base            = base_q;
+  assign buffer_regs_state          = state_q;
+  assign buffer_regs_count          = count_status_q;
+  assign buffer_regs_skipped        = skipped_q;
+  assign buffer_regs_segment_done   = segment_done_q;
+  assign buffer_regs_segments_ended = ended_q;
+  assign buffer_regs_not_captured   = not_captured_q;
 
 endmodule

@@ -111,7 +111,8 @@ module pho_event_merge
     end else begin
       anchor_load <= {
         anchor_load[ANCHOR_DEPTH-1:1],
-        regs_merge_ctrl_s0.arm || (regs_merge_ctrl_s0.rearm && regs_merge_ctrl_s0.armed)
+        regs_merge_ctrl_s0.arm ||
+            (regs_merge_ctrl_s0.rearm && regs_merge_ctrl_s0.armed && !regs_merge_ctrl_s0.segmented)
       };
     end
   end

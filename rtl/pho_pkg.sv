@@ -389,6 +389,10 @@ package pho_pkg;
   localparam int unsigned CAPTURE_COUNT_W = 12;
   localparam int unsigned PRETRIGGER_MARGIN = 16;
   localparam int unsigned PRETRIGGER_MAX = CAPTURE_ENTRIES - PRETRIGGER_MARGIN;
+  localparam int unsigned MAX_SEGMENTS = 32;
+  localparam int unsigned SEGMENT_IDX_W = 5;
+  localparam int unsigned SEGMENT_COUNT_W = SEGMENT_IDX_W + 1;
+  localparam int unsigned SEGMENT_SHIFT_W = 3;
   localparam int unsigned HOST_ADDR_W = 64;
   localparam int unsigned AXI_DATA_W = 128;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
@@ -402,12 +406,24 @@ package pho_pkg;
   localparam int unsigned AXI_MAX_OUTSTANDING = 32;
   /* verilator lint_on UNUSEDPARAM */
 
-  // capture and DMA settings, read at arm
+  // capture and DMA settings, read at arm, and the table row shown to software; the segment
+  // count S is kept as log2(S)
   typedef struct packed {
-    logic                     enable;
-    logic [CAPTURE_IDX_W-1:0] pretrigger_depth;
-    logic [HOST_ADDR_W-1:0]   dma_base;
+    logic                       enable;
+    logic [SEGMENT_SHIFT_W-1:0] segment_shift;
+    logic [CAPTURE_IDX_W-1:0]   pretrigger_depth;
+    logic [HOST_ADDR_W-1:0]     dma_base;
+    logic [SEGMENT_IDX_W-1:0]   segment_index;
   } pho_capture_cfg_t;
+
+  // one row of the segment table
+  typedef struct packed {
+    logic [CAPTURE_COUNT_W-1:0] entries_held;
+    logic [CAPTURE_IDX_W-1:0]   oldest_entry;
+    logic [OFFSET_W-1:0]        offset;
+    logic [GROUP_IDX_W-1:0]     group;
+    logic [TIMESTAMP_W-1:0]     timestamp;
+  } pho_segment_row_t;
 
   typedef enum logic [1:0] {
     CAPTURE_IDLE     = 2'd0,
@@ -416,7 +432,7 @@ package pho_pkg;
     CAPTURE_DONE     = 2'd3
   } pho_capture_state_e;
 
-  // capture status; drain_done and drain_error are one-cycle pulses
+  // capture status; drain_done, drain_error and segment_done are one-cycle pulses
   typedef struct packed {
     pho_capture_state_e         state;
     logic                       skipped;
@@ -424,6 +440,10 @@ package pho_pkg;
     logic [COUNTER_W-1:0]       error_count;
     logic                       drain_done;
     logic                       drain_error;
+    logic                       segment_done;
+    logic [SEGMENT_COUNT_W-1:0] segments_ended;
+    logic [COUNTER_W-1:0]       not_captured;
+    pho_segment_row_t           row;
   } pho_capture_status_t;
 
   // per-entry fields kept beside the lane words in the capture RAM
@@ -482,7 +502,10 @@ package pho_pkg;
   } pho_trigger_t;
 
   // arm and commit control, each a reference-cycle pulse at stage 0
+  // segmented is a level like armed, set by an arm with capture enabled and more than one
+  // segment; while it is set a rearm leaves the capture and the time origin alone
   typedef struct packed {
+    logic segmented;
     logic armed;
     logic arm;
     logic disarm;

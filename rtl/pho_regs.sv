@@ -82,6 +82,7 @@ module pho_regs
   logic                                                      global_apb_commit_hold;
   logic                                                      dict_apb_busy;
   logic                                                      capture_apb_draining;
+  logic                                                      capture_global_segmented;
   logic                                                      prbs_global_loss_event;
   /* verilator lint_off UNUSEDSIGNAL */
   // the lane matcher bank has no group field
@@ -114,7 +115,8 @@ module pho_regs
       .apb_bank_write         (apb_bank_write),
       .global_apb_commit_hold (global_apb_commit_hold),
       .dict_apb_busy          (dict_apb_busy),
-      .capture_apb_draining   (capture_apb_draining)
+      .capture_apb_draining   (capture_apb_draining),
+      .capture_apb_cfg        (regs_capture_cfg)
   );
 
   // bank codes without registers read as 0
@@ -145,6 +147,8 @@ module pho_regs
       .dict_regs_done             (dict_regs_status.done),
       .capture_regs_drain_done    (capture_regs_status.drain_done),
       .capture_regs_drain_error   (capture_regs_status.drain_error),
+      .capture_regs_segment_done  (capture_regs_status.segment_done),
+      .capture_global_segmented   (capture_global_segmented),
       .prbs_global_loss_event     (prbs_global_loss_event),
       .irq                        (irq)
   );
@@ -249,9 +253,12 @@ module pho_regs
     );
 
     assign capture_apb_draining = (capture_regs_status.state == CAPTURE_DRAINING);
+    assign capture_global_segmented = regs_capture_cfg.enable &&
+        (regs_capture_cfg.segment_shift != '0);
   end else begin : g_no_capture
     assign bank_apb_read_word_p2[BANK_CAPTURE] = '0;
     assign capture_apb_draining                = 1'b0;
+    assign capture_global_segmented            = 1'b0;
     assign regs_capture_cfg                    = '0;
   end
 

@@ -30,7 +30,12 @@ module pho_regs_apb
     // commit token, and unit states that refuse a command
     input logic global_apb_commit_hold,
     input logic dict_apb_busy,
-    input logic capture_apb_draining
+    input logic capture_apb_draining,
+
+    // capture settings that bound each other
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pho_capture_cfg_t capture_apb_cfg
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [1:0] {
@@ -63,6 +68,10 @@ module pho_regs_apb
   logic                                    decode_error_p2;
   logic                                    decode_holds_p2;
   logic                                    command_refused_p2;
+
+  logic                                    segment_count_legal_p1;
+  logic                   [APB_DATA_W-1:0] segment_depth_limit_p1;
+  logic                   [APB_DATA_W-1:0] depth_limit_p1;
 
   logic                                    request_start;
   logic                                    decode_done;
@@ -220,11 +229,13 @@ module pho_regs_apb
       end
       WINDOW_CAPTURE: begin
         decode_select_p1.bank = BANK_CAPTURE;
-        decode_select_p1.offset = BANK_WORD_W'(request_addr_p1[4:2]);
+        decode_select_p1.offset = request_addr_p1[5:2];
         decode_mapped_p1        = CAPTURE_EN
-                                && (request_addr_p1[11:5] == '0)
-                                && (32'(request_addr_p1[4:2]) < CAPTURE_WORDS);
-        decode_writable_p1 = (BANK_WORD_W'(request_addr_p1[4:2]) < CAPTURE_STATUS);
+                                && (request_addr_p1[11:6] == '0)
+                                && (32'(request_addr_p1[5:2]) < CAPTURE_WORDS);
+        decode_writable_p1      = (request_addr_p1[5:2] < CAPTURE_STATUS)
+                                || (request_addr_p1[5:2] == CAPTURE_SEGMENT_COUNT)
+                                || (request_addr_p1[5:2] == CAPTURE_SEGMENT_INDEX);
       end
       WINDOW_PRBS: begin
         decode_select_p1.bank = BANK_PRBS;
@@ -244,10 +255,25 @@ module pho_regs_apb
   end
 
   // refused values
-  assign request_control_p1      = pho_regs_control_t'(request_data_p1);
-  assign request_selector_p1     = pho_regs_select_word_t'(request_data_p1);
+  assign request_control_p1 = pho_regs_control_t'(request_data_p1);
+  assign request_selector_p1 = pho_regs_select_word_t'(request_data_p1);
   assign request_dict_command_p1 = pho_regs_dict_command_t'(request_data_p1);
-  assign request_prbs_config_p1  = pho_regs_prbs_config_t'(request_data_p1);
+  assign request_prbs_config_p1 = pho_regs_prbs_config_t'(request_data_p1);
+
+  // the pre-trigger depth is at most E - 16 for the segment count in force or requested
+  assign depth_limit_p1 = APB_DATA_W'(
+      (CAPTURE_ENTRIES >> capture_apb_cfg.segment_shift) - PRETRIGGER_MARGIN);
+
+  always_comb begin
+    segment_count_legal_p1 = 1'b0;
+    segment_depth_limit_p1 = '0;
+    for (int shift = 0; shift < $clog2(MAX_SEGMENTS) + 1; shift++) begin
+      if (request_data_p1 == (APB_DATA_W'(1) << shift)) begin
+        segment_count_legal_p1 = 1'b1;
+        segment_depth_limit_p1 = APB_DATA_W'((CAPTURE_ENTRIES >> shift) - PRETRIGGER_MARGIN);
+      end
+    end
+  end
 
   always_comb begin
     decode_refused_p1 = 1'b0;
@@ -284,7 +310,11 @@ module pho_regs_apb
     end
     if (decode_select_p1.bank == BANK_CAPTURE) begin
       if (decode_select_p1.offset == CAPTURE_PRETRIGGER_DEPTH) begin
-        decode_refused_p1 = request_data_p1 > APB_DATA_W'(PRETRIGGER_MAX);
+        decode_refused_p1 = request_data_p1 > depth_limit_p1;
+      end
+      if (decode_select_p1.offset == CAPTURE_SEGMENT_COUNT) begin
+        decode_refused_p1 = !segment_count_legal_p1 ||
+            (APB_DATA_W'(capture_apb_cfg.pretrigger_depth) > segment_depth_limit_p1);
       end
       if (decode_select_p1.offset == CAPTURE_DMA_BASE_LO) begin
         decode_refused_p1 = request_data_p1[DMA_BASE_ALIGN_W-1:0] != '0;

@@ -30,6 +30,8 @@ module pho_regs_global
     input  logic                                 dict_regs_done,
     input  logic                                 capture_regs_drain_done,
     input  logic                                 capture_regs_drain_error,
+    input  logic                                 capture_regs_segment_done,
+    input  logic                                 capture_global_segmented,
     input  logic                                 prbs_global_loss_event,
     output logic                                 irq
 );
@@ -45,6 +47,7 @@ module pho_regs_global
   logic                                      seq_config_write_valid;
 
   logic                                      armed_q;
+  logic                                      segmented_q;
   logic                 [COMMIT_COUNT_W-1:0] commit_count_q;
   logic                                      commit_busy;
 
@@ -104,7 +107,17 @@ module pho_regs_global
     end
   end
 
-  assign regs_all_ctrl_s0.armed = armed_q;
+  // an arm of a capture with several segments sets it, every other arm and a disarm clear it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segmented_q <= 1'b0;
+    end else if (control_write_valid && (control_write.arm || control_write.disarm)) begin
+      segmented_q <= control_write.arm && capture_global_segmented;
+    end
+  end
+
+  assign regs_all_ctrl_s0.armed     = armed_q;
+  assign regs_all_ctrl_s0.segmented = segmented_q;
 
   // commit token in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,20 +156,22 @@ module pho_regs_global
 
   // bits of units this build leaves out stay 0
   always_comb begin
-    irq_built             = '1;
-    irq_built.dict_done   = DICT_EN;
-    irq_built.drain_done  = CAPTURE_EN;
-    irq_built.drain_error = CAPTURE_EN;
+    irq_built              = '1;
+    irq_built.dict_done    = DICT_EN;
+    irq_built.drain_done   = CAPTURE_EN;
+    irq_built.drain_error  = CAPTURE_EN;
+    irq_built.segment_done = CAPTURE_EN;
   end
 
   always_comb begin
-    irq_event             = '0;
-    irq_event.trigger     = io_regs_trigger;
-    irq_event.seq_stopped = seq_regs_stopped && !seq_stopped_q;
-    irq_event.dict_done   = dict_regs_done;
-    irq_event.drain_done  = capture_regs_drain_done;
-    irq_event.drain_error = capture_regs_drain_error;
-    irq_event.prbs_loss   = prbs_global_loss_event;
+    irq_event              = '0;
+    irq_event.trigger      = io_regs_trigger;
+    irq_event.seq_stopped  = seq_regs_stopped && !seq_stopped_q;
+    irq_event.dict_done    = dict_regs_done;
+    irq_event.drain_done   = capture_regs_drain_done;
+    irq_event.drain_error  = capture_regs_drain_error;
+    irq_event.segment_done = capture_regs_segment_done;
+    irq_event.prbs_loss    = prbs_global_loss_event;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       irq_event.group_loss[group] = deskew_regs_status[group].loss_event;
       irq_event.group_error[group] = deskew_regs_status[group].error_event

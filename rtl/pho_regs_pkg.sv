@@ -111,7 +111,15 @@ package pho_regs_pkg;
   localparam logic [BANK_WORD_W-1:0] CAPTURE_DMA_BASE_HI = 4'd3;
   localparam logic [BANK_WORD_W-1:0] CAPTURE_STATUS = 4'd4;
   localparam logic [BANK_WORD_W-1:0] CAPTURE_DMA_ERROR_COUNT = 4'd5;
-  localparam int unsigned CAPTURE_WORDS = 6;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_COUNT = 4'd6;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_STATUS = 4'd7;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_NOT_CAPTURED = 4'd8;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_INDEX = 4'd9;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_ENTRIES = 4'd10;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_TRIGGER = 4'd11;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_TIMESTAMP_LO = 4'd12;
+  localparam logic [BANK_WORD_W-1:0] CAPTURE_SEGMENT_TIMESTAMP_HI = 4'd13;
+  localparam int unsigned CAPTURE_WORDS = 14;
 
   // word offsets in a PRBS checker block
   localparam logic [BANK_WORD_W-1:0] PRBS_CONFIG = 4'd0;
@@ -190,6 +198,7 @@ package pho_regs_pkg;
   } pho_regs_status_t;
 
   typedef struct packed {
+    logic                    segment_done;
     logic                    prbs_loss;
     logic                    drain_error;
     logic                    drain_done;
@@ -290,6 +299,20 @@ package pho_regs_pkg;
     logic                       skipped;
     pho_capture_state_e         state;
   } pho_regs_capture_status_t;
+
+  typedef struct packed {
+    logic [4:0]                 reserved_high;
+    logic [CAPTURE_IDX_W-1:0]   oldest_entry;
+    logic [3:0]                 reserved_low;
+    logic [CAPTURE_COUNT_W-1:0] entries_held;
+  } pho_regs_segment_entries_t;
+
+  typedef struct packed {
+    logic [21:0]            reserved_high;
+    logic [GROUP_IDX_W-1:0] group;
+    logic [2:0]             reserved_low;
+    logic [OFFSET_W-1:0]    offset;
+  } pho_regs_segment_trigger_t;
 
   typedef struct packed {
     logic [9:0]                   reserved_high;

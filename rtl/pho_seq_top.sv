@@ -10,7 +10,7 @@ module pho_seq_top
     input  pho_ctrl_t                                     regs_seq_ctrl_s0,
     input  pho_events_t                                   merge_seq_events_s8,
     output pho_level_report_t    [        NUM_LEVELS-1:0] seq_io_report_s16,
-    output logic                                          seq_capture_trigger_s16,
+    output pho_level_report_t                             seq_capture_trigger_s16,
     output logic                 [       LEVEL_IDX_W-1:0] seq_regs_level,
     output logic                                          seq_regs_stopped
 );
@@ -606,12 +606,20 @@ module pho_seq_top
                           loop_top_trigger_s15 ? trigger_level_s15 : stop_level;
 
   // stage 16: one report per completed level, with its timestamp, and the trigger for capture
+  // with the report of the level that triggered, which stop_level holds in that cycle
+  logic capture_trigger_s16;
+
+  always_comb begin
+    seq_capture_trigger_s16          = capture_trigger_s16 ? seq_io_report_s16[stop_level] : '0;
+    seq_capture_trigger_s16.complete = capture_trigger_s16;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_io_report_s16       <= '0;
-      seq_capture_trigger_s16 <= 1'b0;
+      seq_io_report_s16   <= '0;
+      capture_trigger_s16 <= 1'b0;
     end else begin
-      seq_capture_trigger_s16 <= loop_top_trigger_s15;
+      capture_trigger_s16 <= loop_top_trigger_s15;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         logic [LEVEL_IDX_W-1:0] rank;
         logic                   complete;

@@ -93,7 +93,7 @@ module pho_trig_top
   pho_dict_cmd_t                                                regs_dict_cmd;
   pho_capture_cfg_t                                             regs_capture_cfg;
   pho_group_stream_t                                            group_dict_stream_s4;
-  logic                                                         seq_capture_trigger_s16;
+  pho_level_report_t                                            seq_capture_trigger_s16;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // datapath
@@ -343,7 +343,8 @@ module pho_trig_top
         .regs_capture_ctrl_s0   (regs_all_ctrl_s0),
         .deskew_capture_word_s3 (deskew_match_word_s3),
         .deskew_capture_align_s3(deskew_merge_align_s3),
-        .seq_capture_trigger_s16(seq_capture_trigger_s16),
+        .seq_capture_trigger_s16(seq_capture_trigger_s16.complete),
+        .seq_capture_report_s16 (seq_capture_trigger_s16),
         .capture_regs_status    (capture_regs_status),
         .m_axi_awvalid          (m_axi_awvalid),
         .m_axi_awready          (m_axi_awready),

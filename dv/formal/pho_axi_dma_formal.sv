@@ -11,9 +11,12 @@ module pho_axi_dma_formal
     input logic                       clk,
     input logic                       rst_n,
     input logic                       buffer_dma_start,
-    input logic [  CAPTURE_IDX_W-1:0] buffer_dma_oldest,
     input logic [CAPTURE_COUNT_W-1:0] buffer_dma_count,
-    input logic [  CAPTURE_IDX_W-1:0] buffer_dma_trigger_index,
+    input logic [CAPTURE_COUNT_W-1:0] buffer_dma_room,
+    input logic [  CAPTURE_IDX_W-1:0] buffer_dma_offset_mask,
+    input logic [SEGMENT_COUNT_W-1:0] buffer_dma_segments,
+    input logic [  CAPTURE_IDX_W-1:0] buffer_dma_row_oldest,
+    input logic [CAPTURE_COUNT_W-1:0] buffer_dma_row_held,
     input logic [ AXI_ADDR_WIDTH-1:0] buffer_dma_base,
     input logic [        ENTRY_W-1:0] ram_dma_entry,
     input logic                       m_axi_awready,
@@ -34,6 +37,7 @@ module pho_axi_dma_formal
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
 
+  logic [ SEGMENT_IDX_W-1:0] dma_buffer_row_index;
   logic                      dma_ram_read;
   logic [ CAPTURE_IDX_W-1:0] dma_ram_index;
   logic                      dma_buffer_done;
@@ -64,9 +68,13 @@ module pho_axi_dma_formal
       .clk                     (clk),
       .rst_n                   (rst_n),
       .buffer_dma_start        (buffer_dma_start),
-      .buffer_dma_oldest       (buffer_dma_oldest),
       .buffer_dma_count        (buffer_dma_count),
-      .buffer_dma_trigger_index(buffer_dma_trigger_index),
+      .buffer_dma_room         (buffer_dma_room),
+      .buffer_dma_offset_mask  (buffer_dma_offset_mask),
+      .buffer_dma_segments     (buffer_dma_segments),
+      .dma_buffer_row_index    (dma_buffer_row_index),
+      .buffer_dma_row_oldest   (buffer_dma_row_oldest),
+      .buffer_dma_row_held     (buffer_dma_row_held),
       .buffer_dma_base         (buffer_dma_base),
       .dma_ram_read            (dma_ram_read),
       .dma_ram_index           (dma_ram_index),

@@ -23,9 +23,17 @@ module pho_capture_checker
     input logic                [    CAPTURE_IDX_W:0] buffer_writes,
     input logic                                      buffer_full,
     input logic                                      buffer_end_valid,
-    input logic                [  CAPTURE_IDX_W-1:0] buffer_oldest,
-    input logic                [  CAPTURE_IDX_W-1:0] buffer_trigger_index,
     input logic                [CAPTURE_COUNT_W-1:0] buffer_count,
+    input logic                [CAPTURE_COUNT_W-1:0] buffer_room,
+    input logic                [CAPTURE_COUNT_W-1:0] buffer_entries,
+    input logic                [  CAPTURE_IDX_W-1:0] buffer_offset_mask,
+    input logic                [  CAPTURE_IDX_W-1:0] buffer_ram_index_s4,
+    input logic                [  SEGMENT_IDX_W-1:0] buffer_segment,
+    input logic                [  SEGMENT_IDX_W-1:0] buffer_last_segment,
+    input logic                [  CAPTURE_IDX_W-1:0] buffer_segment_base,
+    input logic                                      buffer_ending_s4,
+    input logic                                      buffer_ended_any,
+    input logic                [SEGMENT_COUNT_W-1:0] buffer_ended,
     input logic                [                1:0] prefetch_level,
     input logic                                      prefetch_push,
     input logic                                      prefetch_pop,
@@ -39,14 +47,12 @@ module pho_capture_checker
 
   localparam int unsigned PREFETCH_DEPTH = 2;
 
-  pho_capture_state_e                     state;
-  logic                                   any_lane_s3;
-  logic                                   any_group_s3;
-  logic               [CAPTURE_IDX_W-1:0] held_before;
-  logic                                   command_s0;
+  pho_capture_state_e state;
+  logic               any_lane_s3;
+  logic               any_group_s3;
+  logic               command_s0;
 
-  assign state       = capture_regs_status.state;
-  assign held_before = buffer_trigger_index - buffer_oldest;
+  assign state = capture_regs_status.state;
 
   always_comb begin
     any_lane_s3  = 1'b0;
@@ -89,22 +95,53 @@ module pho_capture_checker
 
   a_disarm_stops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_disarm_s4 && !buffer_arm_s4 && (state == CAPTURE_RUNNING) |=> (state == CAPTURE_IDLE));
+    buffer_disarm_s4 && !buffer_arm_s4 && (state == CAPTURE_RUNNING) |=>
+      (state == ($past(
+      buffer_ended_any
+  ) ? CAPTURE_DRAINING : CAPTURE_IDLE)));
 
   // pointer and count bounds
   a_depth_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (state == CAPTURE_RUNNING) |-> (buffer_depth <= CAPTURE_IDX_W'(PRETRIGGER_MAX)));
+    (state == CAPTURE_RUNNING) |->
+      (CAPTURE_COUNT_W'(buffer_depth) + CAPTURE_COUNT_W'(PRETRIGGER_MARGIN) <= buffer_entries));
 
   a_writes_before_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !buffer_full |-> (buffer_writes < (CAPTURE_IDX_W + 1)'(CAPTURE_ENTRIES)));
+    (state == CAPTURE_RUNNING) && !buffer_full |-> (buffer_writes < buffer_entries));
 
   a_held_before_trigger :
   assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_end_valid |-> ((held_before <= buffer_depth) &&
-                          (buffer_count == CAPTURE_COUNT_W'(held_before) +
-                           CAPTURE_COUNT_W'(CAPTURE_ENTRIES) - CAPTURE_COUNT_W'(buffer_depth))));
+    buffer_end_valid |-> ((buffer_count >= buffer_room) && (buffer_count <= buffer_entries) &&
+                          (buffer_count - buffer_room <= CAPTURE_COUNT_W'(buffer_depth))));
+
+  // segments: every write stays inside the segment being written, which follows the ended ones,
+  // and each end stores one row and counts it once
+  a_segment_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == CAPTURE_RUNNING) |->
+      (buffer_segment_base == CAPTURE_IDX_W'(buffer_segment * buffer_entries)));
+
+  a_write_own_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_ram_write_s4 && !buffer_start |->
+      ((buffer_ram_index_s4 & ~buffer_offset_mask) == buffer_segment_base));
+
+  a_no_ended_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_ram_write_s4 && !buffer_start |-> (SEGMENT_COUNT_W'(buffer_segment) == buffer_ended));
+
+  a_row_stored_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_ending_s4 |->
+      (SEGMENT_COUNT_W'(buffer_segment) == buffer_ended) && (buffer_segment <= buffer_last_segment)
+      ##1 (buffer_ended == $past(
+      buffer_ended
+  ) + 1'b1));
+
+  a_ended_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_ended <= SEGMENT_COUNT_W'(buffer_last_segment) + 1'b1);
 
   a_held_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,9 +156,7 @@ module pho_capture_checker
   // drain follows capture
   a_drain_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_dma_start |-> ((state == CAPTURE_DRAINING) && $past(
-      state == CAPTURE_RUNNING
-  )));
+    buffer_dma_start |-> ((state == CAPTURE_DRAINING) && (buffer_ended != '0)));
 
   a_drain_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,6 +166,11 @@ module pho_capture_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (capture_regs_status.drain_done || capture_regs_status.drain_error) |->
       (state == CAPTURE_DRAINING));
+
+  a_segment_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_regs_status.segment_done |-> $past(
+      buffer_ending_s4
+  ));
 
   // prefetch queue
   a_prefetch_level :
@@ -182,9 +222,17 @@ bind pho_capture_top pho_capture_checker #(
     .buffer_writes          (u_buffer.writes_q),
     .buffer_full            (u_buffer.full_q),
     .buffer_end_valid       (u_buffer.end_valid_q),
-    .buffer_oldest          (u_buffer.oldest_q),
-    .buffer_trigger_index   (u_buffer.trigger_index_q),
     .buffer_count           (u_buffer.count_q),
+    .buffer_room            (u_buffer.room_q),
+    .buffer_entries         (u_buffer.entries_q),
+    .buffer_offset_mask     (u_buffer.offset_mask_q),
+    .buffer_ram_index_s4    (buffer_ram_index_s4),
+    .buffer_segment         (u_buffer.segment_q),
+    .buffer_last_segment    (u_buffer.last_segment_q),
+    .buffer_segment_base    (u_buffer.segment_base_q),
+    .buffer_ending_s4       (u_buffer.ending_s4),
+    .buffer_ended_any       (u_buffer.ended_any_q),
+    .buffer_ended           (u_buffer.ended_q),
     .prefetch_level         (u_dma.u_prefetch.level_q),
     .prefetch_push          (u_dma.u_prefetch.read_pending_q),
     .prefetch_pop           (u_dma.u_prefetch.pop_now),

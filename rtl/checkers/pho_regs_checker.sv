@@ -177,6 +177,11 @@ module pho_regs_checker
     regs_all_ctrl_s0.rearm |-> regs_all_ctrl_s0.armed)
   else $error("rearm pulse while disarmed");
 
+  a_segmented_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_all_ctrl_s0.segmented |-> regs_all_ctrl_s0.armed && CAPTURE_EN)
+  else $error("segmented while disarmed or without capture");
+
   // dictionary commands
   a_dict_command_op :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -150,7 +150,7 @@ bind pho_seq_top pho_seq_checker u_seq_checker (
     .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
     .cfg_loop_final           (cfg_loop_final),
     .seq_io_report_s16        (seq_io_report_s16),
-    .seq_capture_trigger_s16  (seq_capture_trigger_s16),
+    .seq_capture_trigger_s16  (seq_capture_trigger_s16.complete),
     .seq_regs_level           (seq_regs_level),
     .seq_regs_stopped         (seq_regs_stopped)
 );
