@@ -194,6 +194,24 @@ module pho_capture_checker
   c_arm_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) buffer_arm_s4 && (state == CAPTURE_DRAINING));
 
+  // segments
+  c_segment_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    buffer_ending_s4 && (buffer_segment != buffer_last_segment));
+
+  c_last_segment_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    buffer_ending_s4 && (buffer_segment == buffer_last_segment) && (buffer_segment != '0));
+
+  c_command_cuts_capture :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (buffer_arm_s4 || buffer_disarm_s4) && (state == CAPTURE_RUNNING) && buffer_ended_any);
+
+  c_trigger_not_captured :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_regs_status.not_captured != $past(
+      capture_regs_status.not_captured
+  ));
+
   c_arm_while_draining :
   cover property (@(posedge clk) disable iff (!rst_n)
     regs_capture_ctrl_s0.arm && (state == CAPTURE_DRAINING));
