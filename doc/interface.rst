@@ -1724,9 +1724,12 @@ With S = 1 the only segment ends with the capture, so the rows that name a
 segment ended before W apply only to a capture that has ended before W, and
 the table reduces to the one of the release without segments.
 
-A read of ``CAPTURE_STATUS``, ``SEGMENT_STATUS``, ``TRIGGERS_NOT_CAPTURED``
-or of a table row that completes at edge R returns the value of cycle R - 3,
-the first cycle of its access phase. Before edge W + 5 the status still shows
+A read of ``CAPTURE_STATUS``, ``SEGMENT_STATUS`` or ``TRIGGERS_NOT_CAPTURED``
+that completes at edge R returns the value of cycle R - 3, the first cycle of
+its access phase. A read of a table row returns the row selected by
+``SEGMENT_INDEX`` in cycle R - 4, as stored and counted in that cycle, so a row
+stored at edge Tl + 5 is read by a transfer that completes at edge Tl + 9 or
+later. Before edge W + 5 the status still shows
 the previous state, so a capture that ends before W can change it to DRAINING
 in that time. The register file refuses an arm or rearm when the state is
 DRAINING in the last wait state of the write, which is cycle W - 2 (see the

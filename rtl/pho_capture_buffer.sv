@@ -157,6 +157,7 @@ module pho_capture_buffer
 
   // ended segments, the drain and the counts
   pho_segment_row_t   [           MAX_SEGMENTS-1:0]                   table_q;
+  pho_segment_row_t                                                   row_shown_q;
   logic               [        SEGMENT_COUNT_W-1:0]                   ended_q;
   logic                                                               ended_any_q;
   logic                                                               ended_any_next;
@@ -551,10 +552,11 @@ module pho_capture_buffer
     end
   end
 
-  always_comb begin
-    buffer_regs_row = '0;
+  // the row shown to software is registered, to keep the table select off the read mux
+  always_ff @(posedge clk) begin
+    row_shown_q <= '0;
     if (SEGMENT_COUNT_W'(regs_capture_cfg.segment_index) < ended_q) begin
-      buffer_regs_row = table_q[regs_capture_cfg.segment_index];
+      row_shown_q <= table_q[regs_capture_cfg.segment_index];
     end
   end
 
@@ -627,5 +629,6 @@ module pho_capture_buffer
   assign buffer_regs_segment_done   = segment_done_q;
   assign buffer_regs_segments_ended = ended_q;
   assign buffer_regs_not_captured   = not_captured_q;
+  assign buffer_regs_row            = row_shown_q;
 
 endmodule
