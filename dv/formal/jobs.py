@@ -158,7 +158,7 @@ FAULTS = [
         "what": "the segment number is not advanced at a segment end",
         "mode": "bmc",
         "depth": 60,
-        "caught_by": "a_no_ended_overwritten",
+        "caught_by": ["a_no_ended_overwritten", "a_segment_base"],
     },
     {
         "name": "capture_writes_after_end",
