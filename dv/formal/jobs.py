@@ -161,6 +161,17 @@ FAULTS = [
         "caught_by": ["a_no_ended_overwritten", "a_segment_base"],
     },
     {
+        "name": "capture_end_counted_twice",
+        "proof": "capture_segments",
+        "file": "pho_capture_buffer.sv",
+        "find": "ended_q     <= ended_q + 1'b1;",
+        "replace": "ended_q     <= ended_q + 2'd2;",
+        "what": "a segment end counts two ended segments",
+        "mode": "bmc",
+        "depth": 60,
+        "caught_by": ["a_row_counted_once", "a_row_stored_once"],
+    },
+    {
         "name": "capture_writes_after_end",
         "proof": "capture_segments",
         "file": "pho_capture_buffer.sv",
