@@ -37,6 +37,7 @@ module tb_seq;
   pho_events_t                            tb_seq_events_s8;
   pho_level_report_t [NUM_LEVELS-1:0]     seq_tb_report_s16;
   logic                                   seq_tb_trigger_s16;
+  pho_level_report_t                      seq_tb_capture_s16;
   logic [LEVEL_IDX_W-1:0]                 seq_tb_level;
   logic                                   seq_tb_stopped;
 
@@ -50,10 +51,12 @@ module tb_seq;
     .regs_seq_ctrl_s0       (tb_seq_ctrl_s0),
     .merge_seq_events_s8    (tb_seq_events_s8),
     .seq_io_report_s16      (seq_tb_report_s16),
-    .seq_capture_trigger_s16(seq_tb_trigger_s16),
+    .seq_capture_trigger_s16(seq_tb_capture_s16),
     .seq_regs_level         (seq_tb_level),
     .seq_regs_stopped       (seq_tb_stopped)
   );
+
+  assign seq_tb_trigger_s16 = seq_tb_capture_s16.complete;
 
   pho_ref_seq model;
 
