@@ -1578,8 +1578,7 @@ s E + E - 1. Capture starts in segment 0 with the first entry of reference
 cycle Ta or later, where Ta is the cycle of the arm. The i-th entry written to
 a segment since it began (i from 0) is written to RAM entry s E + (i mod E),
 so a segment is written circularly within its own entries. With S = 1 the
-buffer is one segment of 2,048 entries, and the capture behaves and drains as
-in the release that had no segments.
+buffer is one segment of 2,048 entries.
 
 The entry of a sequencer trigger (see `Processing`_) of reference cycle T is
 the first entry whose reference cycle is T or later. A segment's trigger is
