@@ -22,11 +22,17 @@ Events come from four kinds of source:
 * the PRBS checker of each lane, whose bit errors are events at their UI
 * the dictionary, four tables of exact 16, 32, 48 and 64-bit patterns looked
   up at four byte positions of one group per cycle
-* four cross-trigger inputs, which are word-granular
+* four cross-trigger inputs, which are word-granular and take either a pin or
+  a receive link of the cross-trigger link
 
 The search path never stalls. Each stage takes one word per lane in each
 cycle, so the latency of an event depends neither on the data nor on the event
 density.
+
+The cross-trigger link connects instances that run from clocks of one
+frequency. A trigger of one instance is sent with a tag of its link time and
+becomes a cross-trigger event of the receiving instances a fixed number of
+cycles later, whatever the delay between them up to a programmed limit.
 
 Parameters and constants
 ========================
@@ -132,6 +138,21 @@ The following numbers are fixed in all builds.
    * - Largest pre-trigger depth (2,048 minus a margin of 16)
      - 2,032
      - entries
+   * - Link time width
+     - 8
+     - bits
+   * - Receive links, ring slots per link
+     - 4, 64
+     -
+   * - Release pipeline k of the on-time limit
+     - 1
+     - cycles
+   * - Link latency L
+     - 2 to 63
+     - cycles
+   * - Link drop count per link
+     - 16
+     - bits
 
 Ports
 =====
@@ -140,10 +161,12 @@ All ports are synchronous to the rising edge of ``clk``. Inputs are sampled at
 the rising edge, and the trigger outputs change only just after a rising edge.
 
 Every input other than ``rst_n`` is sampled straight into flops, the
-cross-trigger inputs included, so its source must be synchronous to ``clk``.
-The timing constraints assume that each input settles no later than 348 ps
-(a fifth of the period) after a rising edge and holds until that edge has
-passed (an input delay of 0 to 348 ps). A cross-trigger source in another
+cross-trigger inputs and ``sync_in`` included, so its source must be
+synchronous to ``clk``. The link receive inputs are the exception, because
+their age check lies before the flops of the release ring, and they take the
+same input timing. The timing constraints assume that each input settles no
+later than 348 ps (a fifth of the period) after a rising edge and holds until
+that edge has passed (an input delay of 0 to 348 ps). A cross-trigger source in another
 clock domain must be synchronized to ``clk`` before the pin, and its event
 then belongs to the reference cycle of the edge that samples the synchronized
 level.
@@ -198,6 +221,35 @@ level.
      - 4 x 2
      - Group that the offset and timestamp refer to. Meaningful while
        ``trig_valid[k]`` is high.
+   * - ``sync_in``
+     - in
+     - 1
+     - Link sync pulse, a timed input sampled at each rising edge without a
+       synchronizer (see `Sync pulse`_).
+   * - ``xlink_tx_valid``
+     - out
+     - 1
+     - Link message, registered with ``trig_valid``.
+   * - ``xlink_tx_mask``
+     - out
+     - 4
+     - The ``trig_valid`` bits of the message's edge. 0 without a message.
+   * - ``xlink_tx_tag``
+     - out
+     - 8
+     - Link time of the message's edge. 0 without a message.
+   * - ``xlink_rx_valid[i]``
+     - in
+     - 4
+     - Message on receive link i, sampled at each rising edge.
+   * - ``xlink_rx_mask[i]``
+     - in
+     - 4 x 4
+     - Output mask of the message on link i.
+   * - ``xlink_rx_tag[i]``
+     - in
+     - 4 x 8
+     - Tag of the message on link i.
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
@@ -253,8 +305,8 @@ level.
      - Interrupt, active high, level. It is the OR of the enabled interrupt
        status bits.
 
-The block has no read channels on AXI. The AXI, PHY and cross-trigger ports
-are all in the ``clk`` domain.
+The block has no read channels on AXI. The AXI, PHY, cross-trigger and link
+ports are all in the ``clk`` domain.
 
 Clock and reset
 ===============
@@ -279,15 +331,18 @@ edge can move R by one cycle.
      - 0
    * - ``trig_valid``, ``trig_offset``, ``trig_timestamp``, ``trig_group``
      - 0
+   * - ``xlink_tx_valid``, ``xlink_tx_mask``, ``xlink_tx_tag``
+     - 0
    * - ``irq``
      - 0
    * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``
      - Low. The other AXI outputs are 0.
-   * - ``phy_rx_data``, ``phy_rx_valid``, ``xtrig_in``
+   * - ``phy_rx_data``, ``phy_rx_valid``, ``xtrig_in``, ``sync_in``,
+       ``xlink_rx_valid``, ``xlink_rx_mask``, ``xlink_rx_tag``
      - Ignored.
 
-The first lane words and cross-trigger samples that the block takes are those
-sampled at edge R+1. An APB transfer whose setup phase lies in the cycle after
+The first lane words, cross-trigger samples and ``sync_in`` samples that the
+block takes are those sampled at edge R+1. An APB transfer whose setup phase lies in the cycle after
 edge R is handled as usual. A transfer that waited through the reset completes
 after it as an ordinary access to the reset state (a write takes effect, a
 read returns the reset value).
@@ -322,7 +377,8 @@ T+K+1. The input register is stage 0 and the trigger output register is stage
    * - Stage
      - Content
    * - 0
-     - Input registers (lane words, valids, cross-trigger inputs)
+     - Input registers (lane words, valids, cross-trigger inputs), link release
+       registers
    * - 1
      - PRBS error vectors beside the lane words
    * - 3
@@ -1210,8 +1266,10 @@ reference cycles that begin after ``dict_busy`` has fallen.
 Cross-trigger inputs
 ====================
 
-Input i sampled at edge n is an event of reference cycle n. Its settings are
-shadowed.
+Input i takes its value for reference cycle n either from its pin, sampled at
+edge n, or from receive link i of the cross-trigger link (see `Release`_), and
+gives an event of reference cycle n. Its settings are shadowed, and the setup of
+cycle n is the one committed at a commit cycle Tc of n or earlier.
 
 .. list-table::
    :header-rows: 1
@@ -1229,14 +1287,290 @@ shadowed.
    * - ``edge_detect``
      - 1
      - Event on a rising edge only.
+   * - ``source``
+     - 1
+     - 0 takes the pin ``xtrig_in[i]``, 1 takes receive link i.
+   * - ``link_mask``
+     - 4
+     - The peer's trigger outputs that count when ``source`` is 1.
 
-Let x(n) be the input sampled at edge n, complemented when ``invert`` is set
-for reference cycle n. With ``edge_detect`` = 0 the event is x(n). With
-``edge_detect`` = 1 it is x(n) AND NOT x(n-1), where x(n-1) is the input
-sampled at edge n-1, complemented when ``invert`` is set for cycle n, whether
-or not the input was enabled then. A commit that changes ``invert`` therefore
-gives no edge by itself. The sample before the first one after reset counts
-as 0.
+Let v(n) be the value of the source that the setup of cycle n selects. For the
+pin, v(n) is ``xtrig_in[i]`` sampled at edge n. For the link, v(n) is the OR
+over k of bit k of the released value r_i(n) of link i for cycle n AND bit k of
+``link_mask``. Let x(n) be v(n), complemented when ``invert`` is set for
+reference cycle n. With ``edge_detect`` = 0 the event is x(n). With
+``edge_detect`` = 1 it is x(n) AND NOT x(n-1), where x(n-1) is v(n-1) of the
+same source (the pin sampled at edge n-1, or r_i(n-1) with the ``link_mask``
+of cycle n), complemented when ``invert`` is set for cycle n, whether or not
+the input was enabled then. Each source thus keeps a previous value of its own.
+A commit that changes ``invert`` gives no edge by itself, and a commit that
+changes ``source`` gives an edge only when the new source rises at Tc. The pin
+sample and the released value before the first ones after reset count as 0.
+
+Cross-trigger link
+==================
+
+Each instance keeps a link time LT, an 8-bit cycle count. A sync pulse that
+every instance samples at a known edge aligns the link times of the
+instances. A trigger is sent with the link time of its output edge as its tag,
+and every receiving instance releases it into its cross-trigger input at the
+cycle whose link time is the tag plus the link latency L. A trigger whose
+outputs pulse at edge t in one instance is therefore an event of reference
+cycle t + L in every receiving instance with the same link time, and a level
+that completes on it pulses its output at edge t + L + 18. The delay between the
+instances does not enter, as long as it is at most L - 1 cycles.
+
+LT(e) denotes the link time held after rising edge e. It is 0 in reset and
+after edge R, and it advances by 1 modulo 256 at every edge, except at the load
+edge of an aligning pulse. synced(e) denotes the ``synced`` flag after edge e.
+
+Sync pulse
+----------
+
+``sync_in`` is a timed input. It is sampled straight into a flop without a
+synchronizer, and it must meet the input timing of every other input (see
+`Ports`_). The system must distribute it with the clock, as the system
+reference of a deterministic-latency serial link is distributed, so that each
+instance samples a given pulse at one fixed edge on every power-up. A constant
+difference between the edges at which two instances sample one pulse is
+cancelled by their ``sync_load`` values. Pulses must be low for at least one
+sample between them, and periodic pulses must come a multiple of 256 cycles
+apart. A pulse that misses the input timing can be taken one edge early or
+late, and then the link times of the instances differ by a cycle. A later
+pulse taken at the right edge sets ``sync_error`` when it is checked, and an
+offset that stays shows in the message ages (see `Ages`_).
+
+A pulse is a rising edge of the samples. Let q(s) be ``sync_in`` sampled at
+edge s. A pulse is sampled at edge s when q(s) = 1 and q(s-1) = 0, where the
+sample before the first one after reset counts as 0. A pulse wider than one
+cycle is therefore one pulse. Edge s+1 is the load edge of the pulse, and its
+pulse time P is LT(s) + 1 modulo 256, the value that LT takes at the load edge
+without a load.
+
+A pulse sampled at edge s is taken under the settings held after edge s. While
+``sync_enable`` is 0, pulses are ignored. While it is 1, each pulse aligns, is
+checked, or both:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - ``continuous``
+     - synced(s)
+     - Pulse sampled at edge s
+   * - 0 (one-shot)
+     - 0
+     - Aligns.
+   * - 0 (one-shot)
+     - 1
+     - Is checked.
+   * - 1 (continuous)
+     - 0
+     - Aligns.
+   * - 1 (continuous)
+     - 1
+     - Is checked and aligns.
+
+An aligning pulse loads the link time at its load edge, so LT(s+1) =
+``sync_load``. The load changes the link time when P differs from
+``sync_load``. A checked pulse with P different from ``sync_load`` sets the
+``sync_error`` bit of ``LINK_EVENTS`` and interrupt status bit 18 at edge s+2.
+The first alignment after reset or after ``sync_enable`` is set is never
+checked. Every pulse taken while ``sync_enable`` is 1 loads its P into
+``pulse_time`` at its load edge.
+
+synced(e) is 1 when ``sync_enable`` was 1 after edge e-1 and either synced(e-1)
+was 1 or the pulse sampled at edge e-1 aligned. The flag therefore rises at the
+load edge of the first aligning pulse and falls at edge W+1 when a write
+clears ``sync_enable`` at edge W. A write that sets ``sync_enable`` at edge W
+lets the pulse sampled at edge W align.
+
+Transmit
+--------
+
+The link outputs are registered at the same edge t as ``trig_valid``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Value after edge t
+   * - ``xlink_tx_valid``
+     - 1 when synced(t) is 1 and any bit of ``trig_valid`` is 1 after edge t
+   * - ``xlink_tx_mask``
+     - the four ``trig_valid`` bits after edge t when ``xlink_tx_valid`` is
+       1, otherwise 0
+   * - ``xlink_tx_tag``
+     - LT(t) when ``xlink_tx_valid`` is 1, otherwise 0
+
+An instance sends at most one message a cycle, and none while it is not synced
+or in reset. A trigger at the load edge of an aligning pulse is sent with the
+new link time, and one at the edge at which ``synced`` rises is sent.
+
+Receive
+-------
+
+Each cross-trigger input i has receive link i, with the inputs
+``xlink_rx_valid[i]``, ``xlink_rx_mask[i]`` and ``xlink_rx_tag[i]`` and the
+enable ``rx_enable[i]``. A message is a sample of ``xlink_rx_valid[i]`` as 1.
+No register lies between the inputs and the ring, so a message sampled at edge
+a is judged at edge a on LT(a), the link time after any load at that edge. Its
+age is LT(a) minus its tag, modulo 256. The message is on time when its age is
+at most L - k, with the release pipeline k = 1, that is at most L - 1. The
+enable and L are taken as held after edge a-1, and synced as synced(a).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Message sampled at edge a
+     - Outcome
+   * - ``rx_enable[i]`` 0
+     - Ignored. Not counted, no age taken.
+   * - Enabled, synced(a) 0
+     - Dropped and counted. No age taken.
+   * - Enabled, synced(a) 1, age L or more
+     - Late. Dropped and counted, age taken.
+   * - Enabled, synced(a) 1, age at most L - 1
+     - On time. Its mask is ORed into slot (tag + L) modulo 64 of the ring
+       of link i at edge a, and its age is taken.
+
+A tag ahead of the link time gives an age near 256 and is late. A message with
+a mask of 0 is judged like any other and releases nothing.
+
+Release
+-------
+
+Each receive link has a ring of 64 slots of 4 bits. The released value r_i(n)
+of link i for reference cycle n is the slot LT(n-1) + 1 modulo 64, which is
+read in cycle n-1 and loaded into the release register at edge n, at the stage
+of a pin sample. The slot is cleared at that edge. Without a load at edge n
+the slot is LT(n) modulo 64. An on-time message of tag T is therefore released
+in the cycle n with LT(n) = T + L modulo 256, between 1 and L cycles after its
+sampling edge.
+
+For two instances with the same link time, a trigger at edge t of the sender
+is sampled at edge t + d by the receiver, where d is the delay of the link in
+cycles (1 or more), with the age d. It is on time for d up to L - 1 and is
+released in reference cycle t + L for every such d, so the delay of each
+message may differ from the last. Messages that reach one slot are merged by
+OR and released together.
+
+Clears and drops
+----------------
+
+A load that changes the link time at edge s+1 clears every ring at that edge
+and drops every message that the rings hold, since their slots belong to the
+old time. This includes the slot P that is read for the release register at
+edge s+1, so the released value of every link for reference cycle s+1 is 0. A
+message sampled at edge s is judged on the old time and, when on time, is
+written at edge s and dropped at edge s+1. A message sampled at the load edge
+itself is judged on the new time. A load that leaves the link time unchanged
+clears nothing.
+
+A write that clears ``rx_enable[i]`` at edge W leaves the messages sampled up to
+edge W to be judged as on an enabled link. The ring of link i is cleared at
+edge W+1 and stays empty while the link is disabled, and r_i(n) is 0 for n of
+W+1 and later. The messages that the disable clears are not counted.
+
+A dropped message counts 1, and at a clear by a load each occupied slot counts
+1, so messages merged into one slot count once. Each link has a 16-bit drop
+count that saturates at 65,535. The drops of edge a are in the count, set the
+link's ``drop`` bit of ``LINK_EVENTS`` and set interrupt status bit 19 at edge
+a+2. A ``clear_drops`` command written at edge W sets the count to the drops
+of edge W-1, so the drops of edge W-1 and later are counted after the clear.
+
+Ages
+----
+
+Each link keeps the smallest and the largest age of the messages judged while
+it is enabled and synced, on time or late, since its ages were cleared, and
+``age_seen`` shows whether there was any. The age of a message sampled at edge
+a is in ``min_age`` and ``max_age`` from edge a+1. A ``clear_ages`` command
+written at edge W clears them at edge W+1, where they keep only a message
+sampled at edge W. Reset clears them too.
+
+With link times aligned, the age of a message is the delay of its link in
+cycles. When the link time of the receiver runs c cycles ahead of the sender's,
+every age on that link grows by c and every age on the link back shrinks by c.
+With equal delays both ways, half the difference between the ages of the two
+directions is therefore the error of ``sync_load``.
+
+Settings and reads
+------------------
+
+The link settings (``sync_enable``, ``continuous``, ``sync_load``,
+``rx_enable`` and L) are not shadowed. A write at edge W applies to the pulse
+sampled at edge W and later pulses, and to the messages sampled at edge W+1 and
+later. L can be written only while every ``rx_enable`` bit is 0, and only with
+a value of 2 (k + 1) to 63. Any other write of ``LINK_LATENCY`` is refused with
+``pslverr`` and leaves L unchanged, so no message meets two values of L.
+Instances that listen to one sender must have one L for their releases to
+coincide.
+
+A read that completes at edge W returns the status of the link as it was after
+edge W-3, so ``link_time`` reads LT(W-3).
+
+Reset
+-----
+
+A reset of the instance clears its link time, rings, drop counts, ages and
+release registers, leaves it unsynced with ``sync_enable`` and every
+``rx_enable`` at 0, and holds its link outputs at 0. Messages and pulses that
+arrive during the reset are ignored. A reset of one instance alone leaves its
+peers as they are. They keep their link time and ``synced``, their messages
+to the instance that was reset are ignored until software enables its links
+again, and it sends nothing until it is synced again. After software sets its
+``sync_enable`` again, the next pulse aligns it, while peers in one-shot mode
+only check that pulse. Periodic pulses a multiple of 256 cycles apart therefore
+bring it back to the common link time without moving the others.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Pulse sampled at edge s and a message in the same cycle
+     - The message of edge s is judged on the old time. When the load changes
+       the link time it is dropped at edge s+1 with the rest of the ring. A
+       message of edge s+1 is judged on the new time.
+   * - Pulse during a release
+     - A load that changes the link time at edge s+1 gives the release value 0
+       for cycle s+1 and counts the message of slot P as dropped. Releases from
+       edge s+2 on follow the new time. A load that does not change it has no
+       effect on releases.
+   * - Trigger in the cycles around a load
+     - A trigger up to edge s carries the old time, and one at edge s+1 or
+       later the new time. In the first alignment nothing is sent before edge
+       s+1.
+   * - Link disabled with messages in its ring
+     - The ring is cleared at edge W+1 without counting, and nothing more is
+       released.
+   * - ``sync_enable`` cleared with messages in the rings
+     - ``synced`` falls at edge W+1. The rings keep their messages and release
+       them on time, and new messages are dropped while unsynced.
+   * - Commit that changes ``source`` in the cycle of a release
+     - The release of cycle Tc is taken under the new setup. With ``source``
+       set to 1 at Tc it is an event of cycle Tc, and with ``source`` set to 0
+       at Tc it is lost, because the slot is cleared as always.
+   * - Write of L while a link is enabled, or of a value outside 2 to 63
+     - Refused with ``pslverr``. L keeps its value.
+   * - Write of ``rx_enable`` and a message at the completion edge W
+     - The message is judged under the old enable.
+   * - Checked pulse that is off, in continuous mode
+     - ``sync_error`` is set and the pulse aligns, clearing the rings.
+   * - Reset of one instance alone
+     - See `Reset`_. An APB transfer in the first cycle after the reset is an
+       ordinary access to the reset state.
+   * - Drop or ``sync_error`` in the cycle of a W1C clear of its bit
+     - The bit stays set.
+   * - Drop count at 65,535
+     - Stays there until ``clear_drops``.
 
 Suppression and hit counters
 ============================
@@ -1777,7 +2111,8 @@ has no effect:
   matchers, 4 cross-trigger inputs, ``NUM_LANES`` PRBS lanes), a PRBS
   ``polynomial`` of 6 or 7, disarm written together with arm or rearm, a pre-trigger depth above
   2,032, a DMA base that is not 256-byte aligned, arm or rearm while a drain
-  runs, or a dictionary command while the engine is busy
+  runs, a dictionary command while the engine is busy, or a link latency
+  outside 2 to 63 or written while a receive link is enabled
 
 Reads have no side effects. Command bits read as 0. A shadowed register reads
 back its shadow value, which is the value last written and not necessarily the
@@ -1793,8 +2128,8 @@ Shadow and commit
 
 The lane matchers, the group matchers, the dictionary search setup, the
 sequencer levels and global settings, the trigger outputs and the cross-trigger
-inputs are shadowed. Lanes, groups, capture and DMA settings, interrupt enables
-and commands are not. Dictionary contents change only through its commands.
+inputs are shadowed. Lanes, groups, capture and DMA settings, the link
+settings, interrupt enables and commands are not. Dictionary contents change only through its commands.
 
 A commit command written at edge W has the commit cycle Tc = W. Events of
 reference cycle Tc or later are evaluated under the new setup, and events of
@@ -1808,9 +2143,10 @@ that arrives while a commit is in flight is held with ``pready`` low until the
 first commit completes, and then proceeds. Other registers are not held.
 
 A command or an unshadowed setting written at edge W acts on reference cycle W
-and later, with two exceptions. The lane settings ``invert`` and ``msb_first``
-may apply to the word sampled at edge W or only from edge W+1 on, and the
-counter clears follow the rule in `Suppression and hit counters`_.
+and later, with three exceptions. The lane settings ``invert`` and ``msb_first``
+may apply to the word sampled at edge W or only from edge W+1 on, the
+counter clears follow the rule in `Suppression and hit counters`_, and the link
+settings and commands follow `Settings and reads`_.
 
 Arm states
 ----------
@@ -1895,6 +2231,11 @@ set. The per-group status bits ``loss_event``, ``error_event``,
      - An error response during a drain.
    * - ``prbs_loss``
      - A sync loss of the PRBS checker of any lane (`PRBS checkers`_).
+   * - ``sync_error``
+     - A checked link sync pulse that finds the link time off (`Sync
+       pulse`_).
+   * - ``link_drop``
+     - A dropped message on any receive link (`Clears and drops`_).
 
 Counters
 --------

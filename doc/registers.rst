@@ -13,7 +13,7 @@ access to the capture window (0x6000 to 0x6FFF), answers with ``pslverr``.
 In the access column, RW registers read back what was written, RO registers
 refuse writes, WO registers hold commands and read as 0, and W1C bits are
 sticky status bits cleared by writing 1. All reset values are 0 except those
-of ``ID``, ``BUILD`` and ``DICT_POSITION``.
+of ``ID``, ``BUILD``, ``DICT_POSITION`` and ``LINK_LATENCY``.
 
 Transfer timing
 ~~~~~~~~~~~~~~~
@@ -44,6 +44,8 @@ The following writes are refused with ``pslverr`` and have no effect:
 * a ``PRETRIGGER_DEPTH`` value above 2,032, where the whole word is compared,
   so a value with reserved bits set is refused too
 * a ``DMA_BASE_LO`` value with any of bits 7:0 set
+* a ``LINK_LATENCY`` value outside 2 to 63, where the whole word is compared,
+  or any ``LINK_LATENCY`` write while a bit of ``rx_enable`` is 1
 
 The capture state and the dictionary busy flag come from other units and can
 change while a transfer waits. Both refusals take the state of the last wait
@@ -76,8 +78,8 @@ Address  Register         Field                          Bits     Reset         
 \        \                ``stopped``                    1        0             RO      no
 \        \                ``commit_busy``                2        0             RO      no
 \        \                ``level``                      10:8     0             RO      no
-0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          16:0     0             W1C     no
-0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          16:0     0             RW      no
+0x0010   ``IRQ_STATUS``   see `Interrupt bits`_          19:0     0             W1C     no
+0x0014   ``IRQ_ENABLE``   see `Interrupt bits`_          19:0     0             RW      no
 0x0018   ``SEQ_CONFIG``   ``final_level``                2:0      0             RW      yes
 \        \                ``continuous``                 8        0             RW      yes
 =======  ===============  =============================  =======  ============  ======  ========
@@ -111,6 +113,9 @@ Bit    Name                Set by
 14     ``drain_done``      the last write response of a drain
 15     ``drain_error``     a SLVERR or DECERR response during a drain
 16     ``prbs_loss``       a sync loss of the PRBS checker of any lane
+18     ``sync_error``      a checked link sync pulse that finds the link time
+                           off
+19     ``link_drop``       a dropped message on any receive link
 =====  ==================  ====================================================
 
 In a build without the dictionary, ``dict_done`` and its enable bit read as 0
@@ -236,7 +241,12 @@ Address                  Register                 Field            Bits   Reset 
 0x3010 + 0x4 * i         ``XTRIG_CONFIGi``        ``enable``       0      0      RW      yes
 \                        \                        ``invert``       1      0      RW      yes
 \                        \                        ``edge_detect``  2      0      RW      yes
+\                        \                        ``source``       3      0      RW      yes
+\                        \                        ``link_mask``    7:4    0      RW      yes
 =======================  =======================  ===============  =====  =====  ======  ========
+
+``source`` selects the pin (0) or receive link i (1), and ``link_mask`` the
+peer's trigger outputs that count on the link (see `Cross-trigger inputs`_).
 
 Group matcher registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -362,3 +372,41 @@ drained and the arm started none. The edges at which both fields change are
 given in `Capture state`_. The settings are read at arm, so a write at other
 times affects the next arm, and a refused depth or base leaves the register
 unchanged.
+
+Cross-trigger link registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link block is at 0x8000 in every build. Registers 0x20 to 0x3C are
+repeated for the receive links i from 0 to 3.
+
+===============  ======================  ===============  =====  =====  ======  ========
+Offset           Register                Field            Bits   Reset  Access  Shadowed
+===============  ======================  ===============  =====  =====  ======  ========
+0x00             ``LINK_SYNC``           ``sync_enable``  0      0      RW      no
+\                \                       ``continuous``   1      0      RW      no
+\                \                       ``sync_load``    15:8   0      RW      no
+0x04             ``LINK_LATENCY``        ``latency``      5:0    63     RW      no
+0x08             ``LINK_RX_ENABLE``      ``rx_enable``    3:0    0      RW      no
+0x0C             ``LINK_STATUS``         ``synced``       0      0      RO      no
+\                \                       ``link_time``    15:8   0      RO      no
+\                \                       ``pulse_time``   23:16  0      RO      no
+0x10             ``LINK_EVENTS``         ``sync_error``   0      0      W1C     no
+\                \                       ``drop``         7:4    0      W1C     no
+0x14             ``LINK_COMMAND``        ``clear_ages``   3:0    0      WO      no
+\                \                       ``clear_drops``  11:8   0      WO      no
+0x20 + 0x04 * i  ``LINK_DROP_COUNTi``    ``count``        15:0   0      RO      no
+0x30 + 0x04 * i  ``LINK_AGESi``          ``min_age``      7:0    0      RO      no
+\                \                       ``max_age``      15:8   0      RO      no
+\                \                       ``age_seen``     16     0      RO      no
+===============  ======================  ===============  =====  =====  ======  ========
+
+``latency`` is L, and ``LINK_LATENCY`` accepts a write only while every bit of
+``rx_enable`` is 0 and only with a value of 2 to 63. ``link_time`` is the link
+time LT and ``pulse_time`` the pulse time P of the last pulse taken while
+``sync_enable`` was 1. Bit i of ``drop`` is set by every dropped message of link
+i and follows the rule of the interrupt status bits, and it is separate from
+``link_drop``, so clearing one leaves the other set. Bit i of each
+``LINK_COMMAND`` field gives a one-cycle pulse for link i in cycle W after the
+completion edge W, and writing 0 has no effect. ``min_age`` and ``max_age``
+read 0 while ``age_seen`` is 0. The timing of every field is given in
+`Cross-trigger link`_.

@@ -44,7 +44,9 @@
 #define PHO_IRQ_DRAIN_DONE                      0x00004000u
 #define PHO_IRQ_DRAIN_ERROR                     0x00008000u
 #define PHO_IRQ_PRBS_LOSS                       0x00010000u
-#define PHO_IRQ_ALL                             0x0001FFFFu
+#define PHO_IRQ_SYNC_ERROR                      0x00040000u
+#define PHO_IRQ_LINK_DROP                       0x00080000u
+#define PHO_IRQ_ALL                             0x000FFFFFu
 
 #define PHO_SEQ_CONFIG                          0x0018u
 #define PHO_SEQ_CONFIG_FINAL_LEVEL_SHIFT        0
@@ -160,6 +162,9 @@
 #define PHO_XTRIG_CONFIG_ENABLE                 0x00000001u
 #define PHO_XTRIG_CONFIG_INVERT                 0x00000002u
 #define PHO_XTRIG_CONFIG_EDGE_DETECT            0x00000004u
+#define PHO_XTRIG_CONFIG_SOURCE_LINK            0x00000008u
+#define PHO_XTRIG_CONFIG_LINK_MASK_SHIFT        4
+#define PHO_XTRIG_CONFIG_LINK_MASK_MASK         0x000000F0u
 
 /* group matchers m, from 0 to 7 */
 #define PHO_GROUP_MATCH_BASE(m)                 (0x4000u + 0x20u * (uint32_t)(m))
@@ -267,5 +272,41 @@
 #define PHO_PRBS_LOSS_COUNT(l)                  (PHO_PRBS_BASE(l) + 0x20u)
 #define PHO_PRBS_LOSS_COUNT_SHIFT               0
 #define PHO_PRBS_LOSS_COUNT_MASK                0x0000FFFFu
+
+/* cross-trigger link, receive links i from 0 to 3 */
+#define PHO_LINK_BASE                           0x8000u
+#define PHO_LINK_SYNC                           (PHO_LINK_BASE + 0x00u)
+#define PHO_LINK_SYNC_ENABLE                    0x00000001u
+#define PHO_LINK_SYNC_CONTINUOUS                0x00000002u
+#define PHO_LINK_SYNC_LOAD_SHIFT                8
+#define PHO_LINK_SYNC_LOAD_MASK                 0x0000FF00u
+#define PHO_LINK_LATENCY                        (PHO_LINK_BASE + 0x04u)
+#define PHO_LINK_LATENCY_SHIFT                  0
+#define PHO_LINK_LATENCY_MASK                   0x0000003Fu
+#define PHO_LINK_LATENCY_MIN                    2u
+#define PHO_LINK_LATENCY_MAX                    63u
+#define PHO_LINK_RX_ENABLE                      (PHO_LINK_BASE + 0x08u)
+#define PHO_LINK_RX_ENABLE_LINK(i)              (0x00000001u << (i))
+#define PHO_LINK_STATUS                         (PHO_LINK_BASE + 0x0Cu)
+#define PHO_LINK_STATUS_SYNCED                  0x00000001u
+#define PHO_LINK_STATUS_LINK_TIME_SHIFT         8
+#define PHO_LINK_STATUS_LINK_TIME_MASK          0x0000FF00u
+#define PHO_LINK_STATUS_PULSE_TIME_SHIFT        16
+#define PHO_LINK_STATUS_PULSE_TIME_MASK         0x00FF0000u
+#define PHO_LINK_EVENTS                         (PHO_LINK_BASE + 0x10u)
+#define PHO_LINK_EVENTS_SYNC_ERROR              0x00000001u
+#define PHO_LINK_EVENTS_DROP(i)                 (0x00000010u << (i))
+#define PHO_LINK_COMMAND                        (PHO_LINK_BASE + 0x14u)
+#define PHO_LINK_COMMAND_CLEAR_AGES(i)          (0x00000001u << (i))
+#define PHO_LINK_COMMAND_CLEAR_DROPS(i)         (0x00000100u << (i))
+#define PHO_LINK_DROP_COUNT(i)                  (PHO_LINK_BASE + 0x20u + 0x4u * (uint32_t)(i))
+#define PHO_LINK_DROP_COUNT_SHIFT               0
+#define PHO_LINK_DROP_COUNT_MASK                0x0000FFFFu
+#define PHO_LINK_AGES(i)                        (PHO_LINK_BASE + 0x30u + 0x4u * (uint32_t)(i))
+#define PHO_LINK_AGES_MIN_AGE_SHIFT             0
+#define PHO_LINK_AGES_MIN_AGE_MASK              0x000000FFu
+#define PHO_LINK_AGES_MAX_AGE_SHIFT             8
+#define PHO_LINK_AGES_MAX_AGE_MASK              0x0000FF00u
+#define PHO_LINK_AGES_AGE_SEEN                  0x00010000u
 
 #endif
