@@ -273,6 +273,65 @@ package pho_pkg;
     logic edge_detect;
   } pho_xtrig_cfg_t;
 
+  // link source of a cross-trigger input, shadowed with the rest of its setup
+  typedef struct packed {
+    logic                    source;
+    logic [NUM_TRIG_OUT-1:0] link_mask;
+  } pho_xtrig_link_cfg_t;
+
+  // cross-trigger link
+  localparam int unsigned LINK_TIME_W = 8;
+  localparam int unsigned LINK_SLOTS = 64;
+  localparam int unsigned LINK_SLOT_W = $clog2(LINK_SLOTS);
+  localparam int unsigned NUM_LINKS = NUM_XTRIG;
+  localparam int unsigned LINK_RELEASE_CYCLES = 1;
+  localparam int unsigned LINK_LATENCY_W = 6;
+  localparam int unsigned LINK_LATENCY_MIN = LINK_RELEASE_CYCLES + 1;
+  localparam int unsigned LINK_LATENCY_MAX = 63;
+  localparam int unsigned LINK_LATENCY_RESET = LINK_LATENCY_MAX;
+  localparam int unsigned LINK_DROP_COUNT_W = 16;
+
+  // link settings, not shadowed
+  typedef struct packed {
+    logic                      sync_enable;
+    logic continuous;
+    logic [LINK_TIME_W-1:0]    sync_load;
+    logic [LINK_LATENCY_W-1:0] latency;
+    logic [NUM_LINKS-1:0]      rx_enable;
+  } pho_xlink_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] clear_ages;
+    logic [NUM_LINKS-1:0] clear_drops;
+  } pho_xlink_cmd_t;
+
+  // one message on a link
+  typedef struct packed {
+    logic                    valid;
+    logic [NUM_TRIG_OUT-1:0] mask;
+    logic [LINK_TIME_W-1:0]  tag;
+  } pho_link_message_t;
+
+  typedef struct packed {
+    logic                   seen;
+    logic [LINK_TIME_W-1:0] min_age;
+    logic [LINK_TIME_W-1:0] max_age;
+  } pho_link_ages_t;
+
+  typedef struct packed {
+    logic                         drop_event;
+    logic [LINK_DROP_COUNT_W-1:0] drop_count;
+    pho_link_ages_t               ages;
+  } pho_link_status_t;
+
+  typedef struct packed {
+    logic                             synced;
+    logic [LINK_TIME_W-1:0]           link_time;
+    logic [LINK_TIME_W-1:0]           pulse_time;
+    logic                             sync_error_event;
+    pho_link_status_t [NUM_LINKS-1:0] link;
+  } pho_xlink_status_t;
+
   // dictionary hit of one lookup port
   typedef struct packed {
     logic                 hit;

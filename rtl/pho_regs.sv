@@ -40,6 +40,7 @@ module pho_regs
     output pho_seq_cfg_t                                  regs_seq_shadow_cfg,
     output pho_trig_out_cfg_t    [      NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
     output pho_xtrig_cfg_t       [         NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg,
+    output pho_xtrig_link_cfg_t  [         NUM_XTRIG-1:0] regs_io_shadow_xtrig_link_cfg,
 
     // dictionary commands and capture settings
     output pho_dict_cmd_t    regs_dict_cmd,
@@ -48,6 +49,10 @@ module pho_regs
     // PRBS checker settings and commands, not shadowed
     output pho_prbs_cfg_t [MAX_LANES-1:0] regs_prbs_cfg,
     output pho_prbs_cmd_t [MAX_LANES-1:0] regs_prbs_cmd,
+
+    // link settings and commands, not shadowed
+    output pho_xlink_cfg_t regs_xlink_cfg,
+    output pho_xlink_cmd_t regs_xlink_cmd,
 
     // commands
     output pho_ctrl_t regs_all_ctrl_s0,
@@ -71,6 +76,7 @@ module pho_regs
     input  logic                                                        seq_regs_stopped,
     input  logic                [      NUM_TRIG_OUT-1:0]                io_regs_trigger,
     input  pho_prbs_status_t    [         MAX_LANES-1:0]                prbs_regs_status,
+    input  pho_xlink_status_t                                           xlink_regs_status,
     output logic                                                        irq
 );
 
@@ -83,6 +89,9 @@ module pho_regs
   logic                                                      dict_apb_busy;
   logic                                                      capture_apb_draining;
   logic                                                      prbs_global_loss_event;
+  logic                                                      xlink_apb_rx_enabled;
+  logic                                                      xlink_global_sync_error;
+  logic                                                      xlink_global_drop;
   /* verilator lint_off UNUSEDSIGNAL */
   // the lane matcher bank has no group field
   logic            [ NUM_LANE_MATCHERS-1:0][GROUP_IDX_W-1:0] match_shadow_group;
@@ -114,7 +123,8 @@ module pho_regs
       .apb_bank_write         (apb_bank_write),
       .global_apb_commit_hold (global_apb_commit_hold),
       .dict_apb_busy          (dict_apb_busy),
-      .capture_apb_draining   (capture_apb_draining)
+      .capture_apb_draining   (capture_apb_draining),
+      .xlink_apb_rx_enabled   (xlink_apb_rx_enabled)
   );
 
   // bank codes without registers read as 0
@@ -146,6 +156,8 @@ module pho_regs
       .capture_regs_drain_done    (capture_regs_status.drain_done),
       .capture_regs_drain_error   (capture_regs_status.drain_error),
       .prbs_global_loss_event     (prbs_global_loss_event),
+      .xlink_global_sync_error    (xlink_global_sync_error),
+      .xlink_global_drop          (xlink_global_drop),
       .irq                        (irq)
   );
 
@@ -287,14 +299,31 @@ module pho_regs
 
   // trigger outputs and cross-trigger inputs
   pho_regs_io u_io (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .apb_bank_read_offset_p1 (apb_bank_read_offset_p1),
-      .apb_bank_read_enable_p1 (apb_bank_read_enable_p1),
-      .io_apb_read_word_p2     (bank_apb_read_word_p2[BANK_IO]),
-      .apb_bank_write          (apb_bank_write),
-      .regs_io_shadow_trig_cfg (regs_io_shadow_trig_cfg),
-      .regs_io_shadow_xtrig_cfg(regs_io_shadow_xtrig_cfg)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .apb_bank_read_offset_p1      (apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1      (apb_bank_read_enable_p1),
+      .io_apb_read_word_p2          (bank_apb_read_word_p2[BANK_IO]),
+      .apb_bank_write               (apb_bank_write),
+      .regs_io_shadow_trig_cfg      (regs_io_shadow_trig_cfg),
+      .regs_io_shadow_xtrig_cfg     (regs_io_shadow_xtrig_cfg),
+      .regs_io_shadow_xtrig_link_cfg(regs_io_shadow_xtrig_link_cfg)
+  );
+
+  // cross-trigger link
+  pho_regs_xlink u_xlink (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
+      .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .xlink_apb_read_word_p2 (bank_apb_read_word_p2[BANK_XLINK]),
+      .apb_bank_write         (apb_bank_write),
+      .xlink_apb_rx_enabled   (xlink_apb_rx_enabled),
+      .regs_xlink_cfg         (regs_xlink_cfg),
+      .regs_xlink_cmd         (regs_xlink_cmd),
+      .xlink_regs_status      (xlink_regs_status),
+      .xlink_global_sync_error(xlink_global_sync_error),
+      .xlink_global_drop      (xlink_global_drop)
   );
 
 endmodule

@@ -30,7 +30,8 @@ module pho_regs_apb
     // commit token, and unit states that refuse a command
     input logic global_apb_commit_hold,
     input logic dict_apb_busy,
-    input logic capture_apb_draining
+    input logic capture_apb_draining,
+    input logic xlink_apb_rx_enabled
 );
 
   typedef enum logic [1:0] {
@@ -237,6 +238,15 @@ module pho_regs_apb
                                 || (request_addr_p1[5:2] == PRBS_COMMAND)
                                 || (request_addr_p1[5:2] == PRBS_EVENTS);
       end
+      WINDOW_XLINK: begin
+        decode_select_p1.bank = BANK_XLINK;
+        decode_select_p1.offset = request_addr_p1[5:2];
+        decode_mapped_p1        = (request_addr_p1[11:6] == '0)
+                                && (request_addr_p1[5:2] != 4'd6)
+                                && (request_addr_p1[5:2] != 4'd7);
+        decode_writable_p1      = (request_addr_p1[5:2] <= XLINK_COMMAND)
+                                && (request_addr_p1[5:2] != XLINK_STATUS);
+      end
       default: begin
         decode_mapped_p1 = 1'b0;
       end
@@ -281,6 +291,12 @@ module pho_regs_apb
     end
     if (decode_select_p1.bank == BANK_PRBS && decode_select_p1.offset == PRBS_CONFIG) begin
       decode_refused_p1 = request_prbs_config_p1.polynomial >= PRBS_POLYNOMIAL_LIMIT;
+    end
+    // the latency changes only while no message can be in a ring
+    if (decode_select_p1.bank == BANK_XLINK && decode_select_p1.offset == XLINK_LATENCY) begin
+      decode_refused_p1 = xlink_apb_rx_enabled
+                        || (request_data_p1 < APB_DATA_W'(LINK_LATENCY_MIN))
+                        || (request_data_p1 > APB_DATA_W'(LINK_LATENCY_MAX));
     end
     if (decode_select_p1.bank == BANK_CAPTURE) begin
       if (decode_select_p1.offset == CAPTURE_PRETRIGGER_DEPTH) begin

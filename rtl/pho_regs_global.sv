@@ -31,6 +31,8 @@ module pho_regs_global
     input  logic                                 capture_regs_drain_done,
     input  logic                                 capture_regs_drain_error,
     input  logic                                 prbs_global_loss_event,
+    input  logic                                 xlink_global_sync_error,
+    input  logic                                 xlink_global_drop,
     output logic                                 irq
 );
 
@@ -157,6 +159,8 @@ module pho_regs_global
     irq_event.drain_done  = capture_regs_drain_done;
     irq_event.drain_error = capture_regs_drain_error;
     irq_event.prbs_loss   = prbs_global_loss_event;
+    irq_event.sync_error  = xlink_global_sync_error;
+    irq_event.link_drop   = xlink_global_drop;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       irq_event.group_loss[group] = deskew_regs_status[group].loss_event;
       irq_event.group_error[group] = deskew_regs_status[group].error_event

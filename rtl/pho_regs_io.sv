@@ -12,8 +12,9 @@ module pho_regs_io
     input  pho_regs_write_t                   apb_bank_write,
 
     // trigger output and cross-trigger setup
-    output pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
-    output pho_xtrig_cfg_t    [   NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg
+    output pho_trig_out_cfg_t   [NUM_TRIG_OUT-1:0] regs_io_shadow_trig_cfg,
+    output pho_xtrig_cfg_t      [   NUM_XTRIG-1:0] regs_io_shadow_xtrig_cfg,
+    output pho_xtrig_link_cfg_t [   NUM_XTRIG-1:0] regs_io_shadow_xtrig_link_cfg
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,6 +81,17 @@ module pho_regs_io
       config_word.enable      = regs_io_shadow_xtrig_cfg[input_index].enable;
       config_word.invert      = regs_io_shadow_xtrig_cfg[input_index].invert;
       config_word.edge_detect = regs_io_shadow_xtrig_cfg[input_index].edge_detect;
+      config_word.source      = regs_io_shadow_xtrig_link_cfg[input_index].source;
+      config_word.link_mask   = regs_io_shadow_xtrig_link_cfg[input_index].link_mask;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_io_shadow_xtrig_link_cfg[input_index] <= '0;
+      end else if (write_valid) begin
+        regs_io_shadow_xtrig_link_cfg[input_index].source    <= xtrig_write.source;
+        regs_io_shadow_xtrig_link_cfg[input_index].link_mask <= xtrig_write.link_mask;
+      end
     end
 
     assign io_words[IO_XTRIG_CONFIG0+input_index] = config_word;

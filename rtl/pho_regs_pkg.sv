@@ -25,7 +25,8 @@ package pho_regs_pkg;
     BANK_GROUP_MATCH = 4'd7,
     BANK_DICT        = 4'd8,
     BANK_CAPTURE     = 4'd9,
-    BANK_PRBS        = 4'd10
+    BANK_PRBS        = 4'd10,
+    BANK_XLINK       = 4'd11
   } pho_regs_bank_e;
 
   // address windows in bits 15:12, and the blocks of the first window in bits 11:8
@@ -41,7 +42,8 @@ package pho_regs_pkg;
     WINDOW_GROUP_MATCH = 4'h4,
     WINDOW_DICT        = 4'h5,
     WINDOW_CAPTURE     = 4'h6,
-    WINDOW_PRBS        = 4'h7
+    WINDOW_PRBS        = 4'h7,
+    WINDOW_XLINK       = 4'h8
   } pho_regs_window_e;
 
   typedef enum logic [WINDOW_W-1:0] {
@@ -51,7 +53,7 @@ package pho_regs_pkg;
   } pho_regs_block_e;
 
   localparam int unsigned NUM_READ_BANKS = 1 << $bits(pho_regs_bank_e);
-  localparam int unsigned FIRST_FREE_BANK = 32'(BANK_PRBS) + 1;
+  localparam int unsigned FIRST_FREE_BANK = 32'(BANK_XLINK) + 1;
   localparam int unsigned BANK_INDEX_W = 6;
   localparam int unsigned BANK_WORD_W = 4;
 
@@ -125,6 +127,17 @@ package pho_regs_pkg;
   localparam logic [BANK_WORD_W-1:0] PRBS_LOSS_COUNT = 4'd8;
   localparam int unsigned PRBS_WORDS = 9;
 
+  // word offsets in the link block, the last eight two registers per receive link
+  localparam logic [BANK_WORD_W-1:0] XLINK_SYNC = 4'd0;
+  localparam logic [BANK_WORD_W-1:0] XLINK_LATENCY = 4'd1;
+  localparam logic [BANK_WORD_W-1:0] XLINK_RX_ENABLE = 4'd2;
+  localparam logic [BANK_WORD_W-1:0] XLINK_STATUS = 4'd3;
+  localparam logic [BANK_WORD_W-1:0] XLINK_EVENTS = 4'd4;
+  localparam logic [BANK_WORD_W-1:0] XLINK_COMMAND = 4'd5;
+  localparam logic [BANK_WORD_W-1:0] XLINK_DROP_COUNT0 = 4'd8;
+  localparam logic [BANK_WORD_W-1:0] XLINK_AGES0 = 4'd12;
+  localparam int unsigned XLINK_WORDS = 16;
+
   // polynomial codes from here up are refused
   localparam int unsigned PRBS_POLYNOMIAL_W = $bits(pho_prbs_sequence_e);
   localparam logic [PRBS_POLYNOMIAL_W-1:0] PRBS_POLYNOMIAL_LIMIT = 3'd6;
@@ -190,6 +203,9 @@ package pho_regs_pkg;
   } pho_regs_status_t;
 
   typedef struct packed {
+    logic                    link_drop;
+    logic                    sync_error;
+    logic                    segment_done;
     logic                    prbs_loss;
     logic                    drain_error;
     logic                    drain_done;
@@ -343,10 +359,59 @@ package pho_regs_pkg;
   } pho_regs_trig_out_config_t;
 
   typedef struct packed {
-    logic [28:0] reserved;
-    logic        edge_detect;
-    logic        invert;
-    logic        enable;
+    logic [23:0]             reserved;
+    logic [NUM_TRIG_OUT-1:0] link_mask;
+    logic                    source;
+    logic                    edge_detect;
+    logic                    invert;
+    logic                    enable;
   } pho_regs_xtrig_config_t;
+
+  typedef struct packed {
+    logic [15:0]            reserved_high;
+    logic [LINK_TIME_W-1:0] sync_load;
+    logic [5:0]             reserved_low;
+    logic continuous;
+    logic                   sync_enable;
+  } pho_regs_xlink_sync_t;
+
+  typedef struct packed {
+    logic [25:0]               reserved;
+    logic [LINK_LATENCY_W-1:0] latency;
+  } pho_regs_xlink_latency_t;
+
+  typedef struct packed {
+    logic [27:0]          reserved;
+    logic [NUM_LINKS-1:0] rx_enable;
+  } pho_regs_xlink_rx_enable_t;
+
+  typedef struct packed {
+    logic [7:0]             reserved_high;
+    logic [LINK_TIME_W-1:0] pulse_time;
+    logic [LINK_TIME_W-1:0] link_time;
+    logic [6:0]             reserved_low;
+    logic                   synced;
+  } pho_regs_xlink_status_t;
+
+  typedef struct packed {
+    logic [23:0]          reserved_high;
+    logic [NUM_LINKS-1:0] drop;
+    logic [2:0]           reserved_low;
+    logic                 sync_error;
+  } pho_regs_xlink_events_t;
+
+  typedef struct packed {
+    logic [19:0]          reserved_high;
+    logic [NUM_LINKS-1:0] clear_drops;
+    logic [3:0]           reserved_low;
+    logic [NUM_LINKS-1:0] clear_ages;
+  } pho_regs_xlink_command_t;
+
+  typedef struct packed {
+    logic [14:0]            reserved;
+    logic                   age_seen;
+    logic [LINK_TIME_W-1:0] max_age;
+    logic [LINK_TIME_W-1:0] min_age;
+  } pho_regs_xlink_ages_t;
 
 endpackage

@@ -40,6 +40,8 @@ rtl/pho_seq_reduce.sv
 rtl/pho_seq_shift.sv
 rtl/pho_seq_top.sv
 rtl/pho_trig_io.sv
+rtl/pho_xlink_ring.sv
+rtl/pho_xlink.sv
 rtl/pho_regs.sv
 rtl/pho_regs_apb.sv
 rtl/pho_regs_config.sv
@@ -50,6 +52,7 @@ rtl/pho_regs_match.sv
 rtl/pho_regs_dict.sv
 rtl/pho_regs_capture.sv
 rtl/pho_regs_prbs.sv
+rtl/pho_regs_xlink.sv
 rtl/pho_capture_buffer.sv
 rtl/pho_axi_dma_prefetch.sv
 rtl/pho_axi_dma.sv

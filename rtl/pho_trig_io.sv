@@ -1,40 +1,48 @@
 module pho_trig_io
   import pho_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]                  regs_io_trig_cfg,
-    input  pho_xtrig_cfg_t    [   NUM_XTRIG-1:0]                  regs_io_xtrig_cfg,
-    input  logic                                                  regs_io_commit_s0,
-    input  logic              [   NUM_XTRIG-1:0]                  xtrig_io_in,
-    output logic              [   NUM_XTRIG-1:0]                  io_merge_xtrig_s0,
-    input  pho_level_report_t [  NUM_LEVELS-1:0]                  seq_io_report_s16,
-    output logic              [NUM_TRIG_OUT-1:0]                  io_out_valid,
-    output logic              [NUM_TRIG_OUT-1:0][   OFFSET_W-1:0] io_out_offset,
-    output logic              [NUM_TRIG_OUT-1:0][TIMESTAMP_W-1:0] io_out_timestamp,
-    output logic              [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] io_out_group,
-    output logic              [NUM_TRIG_OUT-1:0]                  io_regs_trigger
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  pho_trig_out_cfg_t   [NUM_TRIG_OUT-1:0]                   regs_io_trig_cfg,
+    input  pho_xtrig_cfg_t      [   NUM_XTRIG-1:0]                   regs_io_xtrig_cfg,
+    input  pho_xtrig_link_cfg_t [   NUM_XTRIG-1:0]                   regs_io_xtrig_link_cfg,
+    input  logic                                                     regs_io_commit_s0,
+    input  logic                [   NUM_XTRIG-1:0]                   xtrig_io_in,
+    input  logic                [   NUM_LINKS-1:0][NUM_TRIG_OUT-1:0] xlink_io_release_s0,
+    output logic                [   NUM_XTRIG-1:0]                   io_merge_xtrig_s0,
+    input  pho_level_report_t   [  NUM_LEVELS-1:0]                   seq_io_report_s16,
+    output logic                [NUM_TRIG_OUT-1:0]                   io_out_valid,
+    output logic                [NUM_TRIG_OUT-1:0][    OFFSET_W-1:0] io_out_offset,
+    output logic                [NUM_TRIG_OUT-1:0][ TIMESTAMP_W-1:0] io_out_timestamp,
+    output logic                [NUM_TRIG_OUT-1:0][ GROUP_IDX_W-1:0] io_out_group,
+    output logic                [NUM_TRIG_OUT-1:0]                   io_regs_trigger,
+    output logic                [NUM_TRIG_OUT-1:0]                   io_xlink_trigger_s17
 );
 
   localparam int unsigned COMMIT_DEPTH = STAGE_LEVEL_REPORT - STAGE_INGRESS;
 
-  logic              [   NUM_XTRIG-1:0] xtrig_sample_s0;
-  logic              [   NUM_XTRIG-1:0] xtrig_sample_s1;
-  pho_xtrig_cfg_t    [   NUM_XTRIG-1:0] xtrig_active_cfg;
-  pho_xtrig_cfg_t    [   NUM_XTRIG-1:0] xtrig_cfg_s0;
-  logic              [COMMIT_DEPTH-1:1] commit_delay;
-  pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0] trig_active_cfg;
-  pho_trigger_t      [NUM_TRIG_OUT-1:0] trigger_s16;
-  pho_trigger_t      [NUM_TRIG_OUT-1:0] trigger_s17;
+  logic                [   NUM_XTRIG-1:0]                   xtrig_sample_s0;
+  logic                [   NUM_XTRIG-1:0]                   xtrig_sample_s1;
+  logic                [   NUM_LINKS-1:0][NUM_TRIG_OUT-1:0] link_release_s1;
+  pho_xtrig_cfg_t      [   NUM_XTRIG-1:0]                   xtrig_active_cfg;
+  pho_xtrig_cfg_t      [   NUM_XTRIG-1:0]                   xtrig_cfg_s0;
+  pho_xtrig_link_cfg_t [   NUM_XTRIG-1:0]                   link_active_cfg;
+  pho_xtrig_link_cfg_t [   NUM_XTRIG-1:0]                   link_cfg_s0;
+  logic                [COMMIT_DEPTH-1:1]                   commit_delay;
+  pho_trig_out_cfg_t   [NUM_TRIG_OUT-1:0]                   trig_active_cfg;
+  pho_trigger_t        [NUM_TRIG_OUT-1:0]                   trigger_s16;
+  pho_trigger_t        [NUM_TRIG_OUT-1:0]                   trigger_s17;
 
   // cross-trigger sampling on the lane word edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xtrig_sample_s0 <= '0;
       xtrig_sample_s1 <= '0;
+      link_release_s1 <= '0;
     end else begin
       xtrig_sample_s0 <= xtrig_io_in;
       xtrig_sample_s1 <= xtrig_sample_s0;
+      link_release_s1 <= xlink_io_release_s0;
     end
   end
 
@@ -42,19 +50,29 @@ module pho_trig_io
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xtrig_active_cfg <= '0;
+      link_active_cfg  <= '0;
     end else if (regs_io_commit_s0) begin
       xtrig_active_cfg <= regs_io_xtrig_cfg;
+      link_active_cfg  <= regs_io_xtrig_link_cfg;
     end
   end
 
   assign xtrig_cfg_s0 = regs_io_commit_s0 ? regs_io_xtrig_cfg : xtrig_active_cfg;
+  assign link_cfg_s0  = regs_io_commit_s0 ? regs_io_xtrig_link_cfg : link_active_cfg;
 
   always_comb begin
     for (int i = 0; i < NUM_XTRIG; i++) begin
       logic level;
       logic level_before;
-      level = xtrig_sample_s0[i] ^ xtrig_cfg_s0[i].invert;
-      level_before = xtrig_sample_s1[i] ^ xtrig_cfg_s0[i].invert;
+      if (link_cfg_s0[i].source) begin
+        level        = |(xlink_io_release_s0[i] & link_cfg_s0[i].link_mask);
+        level_before = |(link_release_s1[i] & link_cfg_s0[i].link_mask);
+      end else begin
+        level        = xtrig_sample_s0[i];
+        level_before = xtrig_sample_s1[i];
+      end
+      level = level ^ xtrig_cfg_s0[i].invert;
+      level_before = level_before ^ xtrig_cfg_s0[i].invert;
       io_merge_xtrig_s0[i] = xtrig_cfg_s0[i].enable && level &&
                              !(xtrig_cfg_s0[i].edge_detect && level_before);
     end
@@ -123,5 +141,9 @@ module pho_trig_io
   end
 
   assign io_regs_trigger = io_out_valid;
+
+  for (genvar k = 0; k < NUM_TRIG_OUT; k++) begin : g_link_trigger
+    assign io_xlink_trigger_s17[k] = trigger_s17[k].valid;
+  end
 
 endmodule

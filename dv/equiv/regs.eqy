@@ -1,8 +1,8 @@
 [gold]
-read_slang gold/rtl/pho_pkg.sv gold/rtl/pho_regs_pkg.sv gold/rtl/pho_regs_apb.sv gold/rtl/pho_regs_global.sv gold/rtl/pho_regs_config.sv gold/rtl/pho_regs_match.sv gold/rtl/pho_regs_level.sv gold/rtl/pho_regs_io.sv gold/rtl/pho_regs_prbs.sv gold/rtl/pho_regs_dict.sv gold/rtl/pho_regs_capture.sv gold/rtl/pho_regs.sv --top pho_regs
+read_slang gold/rtl/pho_pkg.sv gold/rtl/pho_regs_pkg.sv gold/rtl/pho_regs_apb.sv gold/rtl/pho_regs_global.sv gold/rtl/pho_regs_config.sv gold/rtl/pho_regs_match.sv gold/rtl/pho_regs_level.sv gold/rtl/pho_regs_io.sv gold/rtl/pho_regs_prbs.sv gold/rtl/pho_regs_dict.sv gold/rtl/pho_regs_capture.sv gold/rtl/pho_regs_xlink.sv gold/rtl/pho_regs.sv --top pho_regs
 
 [gate]
-read_slang gate/rtl/pho_pkg.sv gate/rtl/pho_regs_pkg.sv gate/rtl/pho_regs_apb.sv gate/rtl/pho_regs_global.sv gate/rtl/pho_regs_config.sv gate/rtl/pho_regs_match.sv gate/rtl/pho_regs_level.sv gate/rtl/pho_regs_io.sv gate/rtl/pho_regs_prbs.sv gate/rtl/pho_regs_dict.sv gate/rtl/pho_regs_capture.sv gate/rtl/pho_regs.sv --top pho_regs
+read_slang gate/rtl/pho_pkg.sv gate/rtl/pho_regs_pkg.sv gate/rtl/pho_regs_apb.sv gate/rtl/pho_regs_global.sv gate/rtl/pho_regs_config.sv gate/rtl/pho_regs_match.sv gate/rtl/pho_regs_level.sv gate/rtl/pho_regs_io.sv gate/rtl/pho_regs_prbs.sv gate/rtl/pho_regs_dict.sv gate/rtl/pho_regs_capture.sv gate/rtl/pho_regs_xlink.sv gate/rtl/pho_regs.sv --top pho_regs
 
 [script]
 hierarchy -top pho_regs

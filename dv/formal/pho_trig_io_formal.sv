@@ -7,6 +7,7 @@ module pho_trig_io_formal
     input pho_xtrig_cfg_t    [   NUM_XTRIG-1:0]   regs_io_xtrig_cfg,
     input logic                                   regs_io_commit_s0,
     input logic              [   NUM_XTRIG-1:0]   xtrig_io_in,
+    input logic [NUM_LINKS-1:0][NUM_TRIG_OUT-1:0] xlink_io_release_s0,
     input pho_level_report_t [  NUM_LEVELS-1:0]   seq_io_report_s16
 );
 
@@ -18,21 +19,25 @@ module pho_trig_io_formal
   logic [NUM_TRIG_OUT-1:0][TIMESTAMP_W-1:0] io_out_timestamp;
   logic [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] io_out_group;
   logic [NUM_TRIG_OUT-1:0]                  io_regs_trigger;
+  logic [NUM_TRIG_OUT-1:0]                  io_xlink_trigger_s17;
 
   pho_trig_io u_io (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_io_trig_cfg (regs_io_trig_cfg),
       .regs_io_xtrig_cfg(regs_io_xtrig_cfg),
+      .regs_io_xtrig_link_cfg('0),
       .regs_io_commit_s0(regs_io_commit_s0),
       .xtrig_io_in      (xtrig_io_in),
+      .xlink_io_release_s0(xlink_io_release_s0),
       .io_merge_xtrig_s0(io_merge_xtrig_s0),
       .seq_io_report_s16(seq_io_report_s16),
       .io_out_valid     (io_out_valid),
       .io_out_offset    (io_out_offset),
       .io_out_timestamp (io_out_timestamp),
       .io_out_group     (io_out_group),
-      .io_regs_trigger  (io_regs_trigger)
+      .io_regs_trigger  (io_regs_trigger),
+      .io_xlink_trigger_s17(io_xlink_trigger_s17)
   );
 
   // reset in the first cycle only

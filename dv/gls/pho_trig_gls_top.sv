@@ -26,6 +26,15 @@ module pho_trig_top
     output logic [NUM_TRIG_OUT-1:0][TIMESTAMP_W-1:0] trig_timestamp,
     output logic [NUM_TRIG_OUT-1:0][GROUP_IDX_W-1:0] trig_group,
 
+    // cross-trigger link
+    input  logic                                      sync_in,
+    output logic                                      xlink_tx_valid,
+    output logic [NUM_TRIG_OUT-1:0]                   xlink_tx_mask,
+    output logic [ LINK_TIME_W-1:0]                   xlink_tx_tag,
+    input  logic [   NUM_LINKS-1:0]                   xlink_rx_valid,
+    input  logic [   NUM_LINKS-1:0][NUM_TRIG_OUT-1:0] xlink_rx_mask,
+    input  logic [   NUM_LINKS-1:0][ LINK_TIME_W-1:0] xlink_rx_tag,
+
     // APB4 slave
     input  logic                  psel,
     input  logic                  penable,
@@ -79,6 +88,13 @@ module pho_trig_top
       .trig_offset   (trig_offset),
       .trig_timestamp(trig_timestamp),
       .trig_group    (trig_group),
+      .sync_in       (sync_in),
+      .xlink_tx_valid(xlink_tx_valid),
+      .xlink_tx_mask (xlink_tx_mask),
+      .xlink_tx_tag  (xlink_tx_tag),
+      .xlink_rx_valid(xlink_rx_valid),
+      .xlink_rx_mask (xlink_rx_mask),
+      .xlink_rx_tag  (xlink_rx_tag),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
@@ -138,6 +154,9 @@ module pho_trig_top
       if ($isunknown(trig_offset)) $error("trig_offset unknown after reset");
       if ($isunknown(trig_timestamp)) $error("trig_timestamp unknown after reset");
       if ($isunknown(trig_group)) $error("trig_group unknown after reset");
+      if ($isunknown(xlink_tx_valid)) $error("xlink_tx_valid unknown after reset");
+      if ($isunknown(xlink_tx_mask)) $error("xlink_tx_mask unknown after reset");
+      if ($isunknown(xlink_tx_tag)) $error("xlink_tx_tag unknown after reset");
       if ($isunknown(prdata)) $error("prdata unknown after reset");
       if ($isunknown(pready)) $error("pready unknown after reset");
       if ($isunknown(pslverr)) $error("pslverr unknown after reset");

@@ -90,13 +90,16 @@ module tb_merge #(
       .regs_io_xtrig_cfg(xtrig_cfg),
       .regs_io_commit_s0(commit_s0),
       .xtrig_io_in      (xtrig_in),
+      .regs_io_xtrig_link_cfg('0),
+      .xlink_io_release_s0('0),
       .io_merge_xtrig_s0(xtrig_s0),
       .seq_io_report_s16(report_s16),
       .io_out_valid     (out_valid),
       .io_out_offset    (out_offset),
       .io_out_timestamp (out_timestamp),
       .io_out_group     (out_group),
-      .io_regs_trigger  (out_interrupt)
+      .io_regs_trigger  (out_interrupt),
+      .io_xlink_trigger_s17()
   );
 
   // narrower copies of the hit and suppressed counters reach saturation within the test

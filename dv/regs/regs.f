@@ -9,6 +9,7 @@ rtl/pho_regs_capture.sv
 rtl/pho_regs_prbs.sv
 rtl/pho_regs_level.sv
 rtl/pho_regs_io.sv
+rtl/pho_regs_xlink.sv
 rtl/pho_regs.sv
 rtl/checkers/pho_regs_checker.sv
 dv/regs/tb_regs.sv

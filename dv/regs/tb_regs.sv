@@ -300,10 +300,13 @@ module tb_regs
     .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
     .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
     .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
+    .regs_io_shadow_xtrig_link_cfg(),
     .regs_dict_cmd              (regs_dict_cmd),
     .regs_capture_cfg           (regs_capture_cfg),
     .regs_prbs_cfg              (regs_prbs_cfg),
     .regs_prbs_cmd              (regs_prbs_cmd),
+    .regs_xlink_cfg             (),
+    .regs_xlink_cmd             (),
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
@@ -320,6 +323,7 @@ module tb_regs
     .seq_regs_stopped           (seq_regs_stopped),
     .io_regs_trigger            (io_regs_trigger),
     .prbs_regs_status           (prbs_regs_status),
+    .xlink_regs_status          ('0),
     .irq                        (irq)
   );
 

@@ -106,6 +106,19 @@ module tb_top #(
   logic [3:0]                               m_axi_bid;
   logic [1:0]                               m_axi_bresp;
   logic                                     irq;
+  logic                                     sync_in;
+  logic                                     xlink_tx_valid;
+  logic [3:0]                               xlink_tx_mask;
+  logic [7:0]                               xlink_tx_tag;
+  logic [3:0]                               xlink_rx_valid;
+  logic [3:0][3:0]                          xlink_rx_mask;
+  logic [3:0][7:0]                          xlink_rx_tag;
+
+  // link inputs idle
+  assign sync_in        = 1'b0;
+  assign xlink_rx_valid = '0;
+  assign xlink_rx_mask  = '0;
+  assign xlink_rx_tag   = '0;
 
   pho_trig_top #(
     .NUM_LANES (NUM_LANES),
@@ -121,6 +134,13 @@ module tb_top #(
     .trig_offset   (trig_offset),
     .trig_timestamp(trig_timestamp),
     .trig_group    (trig_group),
+    .sync_in       (sync_in),
+    .xlink_tx_valid(xlink_tx_valid),
+    .xlink_tx_mask (xlink_tx_mask),
+    .xlink_tx_tag  (xlink_tx_tag),
+    .xlink_rx_valid(xlink_rx_valid),
+    .xlink_rx_mask (xlink_rx_mask),
+    .xlink_rx_tag  (xlink_rx_tag),
     .psel          (psel),
     .penable       (penable),
     .pwrite        (pwrite),
