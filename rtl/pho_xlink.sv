@@ -31,6 +31,7 @@ module pho_xlink
   logic                   load_clear;
 
   logic [LINK_TIME_W-1:0] link_time_q;
+  logic [LINK_TIME_W-1:0] link_time_count_q;
   logic [LINK_TIME_W-1:0] link_time_next;
   logic                   synced_q;
   logic                   synced_next;
@@ -51,7 +52,7 @@ module pho_xlink
   // align or check on a rising edge
   assign pulse_taken    = regs_xlink_cfg.sync_enable && sync_sample_q && !sync_before_q;
   assign pulse_aligns   = pulse_taken && (regs_xlink_cfg.continuous || !synced_q);
-  assign pulse_time     = link_time_q + 1'b1;
+  assign pulse_time     = link_time_count_q;
   assign pulse_off      = (pulse_time != regs_xlink_cfg.sync_load);
   assign load_clear     = pulse_aligns && pulse_off;
 
@@ -60,13 +61,15 @@ module pho_xlink
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_time_q  <= '0;
-      synced_q     <= 1'b0;
-      sync_error_q <= 1'b0;
+      link_time_q       <= '0;
+      link_time_count_q <= LINK_TIME_W'(1);
+      synced_q          <= 1'b0;
+      sync_error_q      <= 1'b0;
     end else begin
-      link_time_q  <= link_time_next;
-      synced_q     <= synced_next;
-      sync_error_q <= pulse_taken && synced_q && pulse_off;
+      link_time_q       <= link_time_next;
+      link_time_count_q <= link_time_next + 1'b1;
+      synced_q          <= synced_next;
+      sync_error_q      <= pulse_taken && synced_q && pulse_off;
     end
   end
 
@@ -100,7 +103,9 @@ module pho_xlink
         .regs_ring_latency     (regs_xlink_cfg.latency),
         .regs_ring_clear_ages  (regs_xlink_cmd.clear_ages[link]),
         .regs_ring_clear_drops (regs_xlink_cmd.clear_drops[link]),
-        .sync_ring_time_next   (link_time_next),
+        .sync_ring_time_count  (link_time_count_q),
+        .sync_ring_time_load   (regs_xlink_cfg.sync_load),
+        .sync_ring_time_loads  (pulse_aligns),
         .sync_ring_synced_next (synced_next),
         .sync_ring_load_clear  (load_clear),
         .sync_ring_release_slot(LINK_SLOT_W'(pulse_time)),

@@ -16,8 +16,10 @@ module pho_xlink_ring
     input logic                 regs_ring_clear_ages,
     input logic                 regs_ring_clear_drops,
 
-    // link time after the coming edge, and the slot read for it
-    input logic [TIME_W-1:0] sync_ring_time_next,
+    // link time after the coming edge, counted or loaded, and the slot read for it
+    input logic [TIME_W-1:0] sync_ring_time_count,
+    input logic [TIME_W-1:0] sync_ring_time_load,
+    input logic              sync_ring_time_loads,
     input logic              sync_ring_synced_next,
     input logic              sync_ring_load_clear,
     input logic [SLOT_W-1:0] sync_ring_release_slot,
@@ -39,8 +41,11 @@ module pho_xlink_ring
   localparam int unsigned SUM_W = $clog2(SLOTS + 2);
   localparam int unsigned TOTAL_W = COUNT_W + 1;
 
+  logic [ TIME_W-1:0]                   age_count;
+  logic [ TIME_W-1:0]                   age_load;
   logic [ TIME_W-1:0]                   message_age;
   logic [ TIME_W-1:0]                   on_time_limit;
+  logic                                 message_on_time;
   logic                                 message_taken;
   logic                                 message_judged;
   logic                                 message_write;
@@ -62,15 +67,20 @@ module pho_xlink_ring
   logic                                 age_valid_q;
   logic [ TIME_W-1:0]                   age_q;
 
-  // judge on the link time after the edge that writes the ring
-  assign message_age    = sync_ring_time_next - peer_ring_tag;
-  assign on_time_limit  = TIME_W'(regs_ring_latency) - TIME_W'(LINK_RELEASE_CYCLES);
-  assign message_taken  = peer_ring_valid && regs_ring_enable;
+  // judge on the link time after the edge that writes the ring; both ages are formed ahead of
+  // the load decision, which only selects one, to keep the sync logic off the subtract
+  assign on_time_limit = TIME_W'(regs_ring_latency) - TIME_W'(LINK_RELEASE_CYCLES);
+  assign age_count = sync_ring_time_count - peer_ring_tag;
+  assign age_load = sync_ring_time_load - peer_ring_tag;
+  assign message_age = sync_ring_time_loads ? age_load : age_count;
+  assign message_on_time = sync_ring_time_loads ? (age_load <= on_time_limit)
+                                                : (age_count <= on_time_limit);
+  assign message_taken = peer_ring_valid && regs_ring_enable;
   assign message_judged = message_taken && sync_ring_synced_next;
-  assign message_write  = message_judged && (message_age <= on_time_limit);
-  assign message_drop   = message_taken && !message_write;
-  assign write_slot     = SLOT_W'(peer_ring_tag) + SLOT_W'(regs_ring_latency);
-  assign ring_clear     = sync_ring_load_clear || !regs_ring_enable;
+  assign message_write = message_judged && message_on_time;
+  assign message_drop = message_taken && !message_write;
+  assign write_slot = SLOT_W'(peer_ring_tag) + SLOT_W'(regs_ring_latency);
+  assign ring_clear = sync_ring_load_clear || !regs_ring_enable;
 
   // release ring, one slot per release cycle
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot

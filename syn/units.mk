@@ -1,6 +1,7 @@
 # units synthesized alone at the slow corner before integration, with the top's constraints
 # unless a unit names its own
-UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset prbs
+UNITS_ALONE := deskew group dict dict-insert capture ingress lane-match merge regs trig-io sync-reset prbs \
+  xlink
 
 UNIT_TOP_deskew = pho_deskew_top
 UNIT_SOURCES_deskew = rtl/pho_pkg.sv $(sort $(wildcard rtl/pho_deskew_*.sv))
@@ -38,6 +39,9 @@ UNIT_SOURCES_sync-reset = rtl/pho_sync_reset.sv
 UNIT_TOP_prbs = pho_prbs_checker
 UNIT_SOURCES_prbs = rtl/pho_pkg.sv rtl/pho_prbs_counters.sv rtl/pho_prbs_checker.sv
 
+UNIT_TOP_xlink = pho_xlink
+UNIT_SOURCES_xlink = rtl/pho_pkg.sv rtl/pho_xlink_ring.sv rtl/pho_xlink.sv
+
 # the sequencer takes its netlist from synth-seq, which has its own constraints, and is laid out
 # and proved as a unit
 UNIT_TOP_seq = $(SEQ_TOP)
@@ -51,10 +55,10 @@ synth-unit-deskew: TRIG_SDC = $(UNIT_SDC_deskew)
 # equivalence check proves each alone and the top's own logic around them; those of
 # EQ_BLOCKS_LANES take the build's lane count
 EQ_BLOCKS = pho_sync_reset pho_lane_ingress pho_prbs_checker pho_deskew_top pho_lane_match_array pho_group_match_top \
-  pho_dict_top pho_event_merge pho_seq_top pho_trig_io pho_regs pho_capture_top
+  pho_dict_top pho_event_merge pho_seq_top pho_trig_io pho_regs pho_capture_top pho_xlink
 EQ_BLOCKS_LANES = pho_deskew_top pho_lane_match_array pho_group_match_top pho_event_merge pho_regs \
   pho_capture_top
 
 # parts of the layout, one block of EQ_BLOCKS each, largest first
 PNR_PARTS = pho_seq_top pho_lane_match_array pho_deskew_top pho_regs pho_group_match_top pho_dict_top \
-  pho_event_merge pho_capture_top pho_trig_io pho_prbs_checker pho_lane_ingress pho_sync_reset
+  pho_event_merge pho_capture_top pho_xlink pho_trig_io pho_prbs_checker pho_lane_ingress pho_sync_reset
