@@ -13,3 +13,4 @@ rtl/checkers/pho_dict_insert_checker.sv
 rtl/checkers/pho_dict_checker.sv
 rtl/checkers/pho_group_match_checker.sv
 rtl/checkers/pho_prbs_checker_checker.sv
+rtl/checkers/pho_xlink_checker.sv
