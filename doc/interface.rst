@@ -1551,6 +1551,8 @@ Requests that meet
    * - Link disabled with messages in its ring
      - The ring is cleared at edge W+1 without counting, and nothing more is
        released.
+   * - Load that changes the link time at edge W+1 of such a disable
+     - The ring is cleared and its messages are not counted.
    * - ``sync_enable`` cleared with messages in the rings
      - ``synced`` falls at edge W+1. The rings keep their messages and release
        them on time, and new messages are dropped while unsynced.
