@@ -49,18 +49,27 @@ module pho_xlink_checker
   ));
 
   // link time, checked against copies taken at the edge
+  logic                   warm_q;
   logic                   aligns_q;
   logic [LINK_TIME_W-1:0] load_value_q;
   logic [LINK_TIME_W-1:0] time_before_q;
 
-  always_ff @(posedge clk) begin
-    aligns_q      <= pulse_aligns;
-    load_value_q  <= regs_xlink_cfg.sync_load;
-    time_before_q <= link_time_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_q        <= 1'b0;
+      aligns_q      <= 1'b0;
+      load_value_q  <= '0;
+      time_before_q <= '0;
+    end else begin
+      warm_q        <= 1'b1;
+      aligns_q      <= pulse_aligns;
+      load_value_q  <= regs_xlink_cfg.sync_load;
+      time_before_q <= link_time_q;
+    end
   end
 
   a_time_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1
+  assert property (@(posedge clk) disable iff (!rst_n) warm_q |->
       link_time_q == (aligns_q ? load_value_q : time_before_q + 1'b1));
 
   a_synced_needs_enable :
@@ -92,8 +101,12 @@ module pho_xlink_checker
     assign due_time = link_time_q + 1'b1;
     assign cleared = load_clear || !regs_xlink_cfg.rx_enable[link];
 
-    always_ff @(posedge clk) begin
-      clear_only_q <= load_clear && !(taken && on_time);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clear_only_q <= 1'b0;
+      end else begin
+        clear_only_q <= load_clear && !(taken && on_time);
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
