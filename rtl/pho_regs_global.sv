@@ -145,10 +145,11 @@ module pho_regs_global
 
   // bits of units this build leaves out stay 0
   always_comb begin
-    irq_built             = '1;
-    irq_built.dict_done   = DICT_EN;
-    irq_built.drain_done  = CAPTURE_EN;
-    irq_built.drain_error = CAPTURE_EN;
+    irq_built              = '1;
+    irq_built.dict_done    = DICT_EN;
+    irq_built.drain_done   = CAPTURE_EN;
+    irq_built.drain_error  = CAPTURE_EN;
+    irq_built.segment_done = 1'b0;
   end
 
   always_comb begin

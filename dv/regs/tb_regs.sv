@@ -14,7 +14,7 @@ module tb_regs
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned PRETRIGGER_LIMIT = 2032;
   localparam logic [31:0] POSITION_RESET = 32'h0302_0100;
-  localparam logic [16:0] IRQ_MASK = {1'b1, CAPTURE_EN, CAPTURE_EN, DICT_EN, 13'h1FFF};
+  localparam logic [19:0] IRQ_MASK = {3'b110, 1'b1, CAPTURE_EN, CAPTURE_EN, DICT_EN, 13'h1FFF};
   localparam int unsigned IRQ_PRBS_LOSS = 16;
   localparam int unsigned PRBS_KINDS = 4;
   localparam int unsigned PRBS_RESTART = 0;
@@ -47,6 +47,9 @@ module tb_regs
   localparam logic [15:0] A_DMA_ERROR_COUNT = 16'h6014;
   localparam logic [15:0] A_PRBS = 16'h7000;
   localparam logic [15:0] A_PRBS_END = 16'h7400;
+  localparam logic [15:0] A_LINK = 16'h8000;
+  localparam logic [15:0] A_LINK_LATENCY = 16'h8004;
+  localparam logic [15:0] A_LINK_RX_ENABLE = 16'h8008;
   localparam logic [5:0] O_PRBS_CONFIG = 6'h00;
   localparam logic [5:0] O_PRBS_COMMAND = 6'h04;
   localparam logic [5:0] O_PRBS_STATUS = 6'h08;
@@ -543,7 +546,7 @@ module tb_regs
     end else if (addr >= 16'h3000 && addr < 16'h3020) begin
       result.shadowed = 1'b1;
       result.access   = ACC_RW;
-      result.mask     = (addr < 16'h3010) ? 32'h0000_0701 : 32'h0000_0007;
+      result.mask     = (addr < 16'h3010) ? 32'h0000_0701 : 32'h0000_00FF;
     end else if (addr >= 16'h4000 && addr < 16'h4100) begin
       offset = int'(addr[4:0]);
       if (offset <= 'h0C) result = '{access: ACC_RW, mask: '1, shadowed: 1'b1, group_setup: 1'b0};
@@ -585,6 +588,16 @@ module tb_regs
       if (addr[5:0] == O_PRBS_CONFIG) result.mask = 32'h003F_FF73;
       if (addr[5:0] == O_PRBS_COMMAND) result.mask = 32'h0000_0003;
       if (addr[5:0] == O_PRBS_EVENTS) result.mask = 32'h0000_0001;
+    end else if (addr >= A_LINK && addr < 16'h8040) begin
+      unique case (addr[5:0])
+        6'h00: result = '{access: ACC_RW, mask: 32'h0000_FF03, shadowed: 1'b0, group_setup: 1'b0};
+        6'h04: result = '{access: ACC_RW, mask: 32'h0000_003F, shadowed: 1'b0, group_setup: 1'b0};
+        6'h08: result = '{access: ACC_RW, mask: 32'h0000_000F, shadowed: 1'b0, group_setup: 1'b0};
+        6'h10: result = '{access: ACC_W1C, mask: 32'h0000_00F1, shadowed: 1'b0, group_setup: 1'b0};
+        6'h14: result = '{access: ACC_WO, mask: 32'h0000_0F0F, shadowed: 1'b0, group_setup: 1'b0};
+        6'h18, 6'h1C: result.access = ACC_NONE;
+        default: result.access = ACC_RO;
+      endcase
     end
     return result;
   endfunction
@@ -616,6 +629,7 @@ module tb_regs
       return index >= selector_limit({data[30], data[1:0]});
     end
     if (addr >= A_PRBS && addr < A_PRBS_END && addr[5:0] == O_PRBS_CONFIG) return data[6:4] >= 3'd6;
+    if (addr == A_LINK_LATENCY) return data < 2 || data > 63 || stored(A_LINK_RX_ENABLE) != '0;
     return 1'b0;
   endfunction
 
@@ -633,6 +647,7 @@ module tb_regs
   function automatic logic [31:0] stored(input logic [15:0] addr);
     if (model_value.exists(int'(addr))) return model_value[int'(addr)];
     if (addr == A_DICT_POSITION && DICT_EN) return POSITION_RESET;
+    if (addr == A_LINK_LATENCY) return 32'd63;
     return '0;
   endfunction
 
@@ -931,7 +946,8 @@ module tb_regs
     value = data;
     if (addr == A_PRETRIGGER_DEPTH) value = data % (PRETRIGGER_LIMIT + 1);
     if (addr == A_DMA_BASE_LO) value[7:0] = '0;
-    if (refused(addr, value) && addr >= A_PRBS) value[6] = 1'b0;
+    if (addr == A_LINK_LATENCY) value = 32'(2 + data % 62);
+    if (refused(addr, value) && addr >= A_PRBS && addr < A_PRBS_END) value[6] = 1'b0;
     if (refused(addr, value)) {value[30], value[1:0]} = 3'd2;
     return value;
   endfunction
@@ -1012,7 +1028,8 @@ module tb_regs
     logic [15:0] unit_holes[$];
 
     unit_holes = '{16'h4018, 16'h401C, 16'h40F8, 16'h4100, 16'h4FFC, 16'h7024, 16'h703C, 16'h73FC,
-                   16'h7400, 16'h7FFC, 16'h8000, 16'hFFFC};
+                   16'h7400, 16'h7FFC, 16'h8018, 16'h801C, 16'h8040, 16'h8FFC, 16'h9000,
+                   16'hFFFC};
     if (NUM_LANES < MAX_LANES) begin
       unit_holes = {unit_holes, prbs_addr(NUM_LANES, O_PRBS_CONFIG),
                     prbs_addr(NUM_LANES, O_PRBS_STATUS), prbs_addr(NUM_LANES, O_PRBS_LOSS_COUNT)};

@@ -265,7 +265,9 @@ module pho_regs_checker
   // transfer timing and error responses, also proved on the APB slave alone (dv/formal)
   logic unmapped_address;
 
-  assign unmapped_address = (paddr[15:12] > 4'h7)
+  assign unmapped_address = (paddr[15:12] > 4'h8)
+                          || (paddr[15:12] == 4'h8 && paddr[11:6] != '0)
+                          || (paddr[15:12] == 4'h8 && paddr[5:3] == 3'b011)
                           || (paddr[15:12] == 4'h7 && paddr[11:10] != '0)
                           || (paddr[15:12] == 4'h0 && paddr[11:8] > 4'h2);
 
