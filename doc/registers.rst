@@ -13,7 +13,8 @@ access to the capture window (0x6000 to 0x6FFF), answers with ``pslverr``.
 In the access column, RW registers read back what was written, RO registers
 refuse writes, WO registers hold commands and read as 0, and W1C bits are
 sticky status bits cleared by writing 1. All reset values are 0 except those
-of ``ID``, ``BUILD``, ``DICT_POSITION`` and ``SEGMENT_COUNT``.
+of ``ID``, ``BUILD``, ``DICT_POSITION``, ``SEGMENT_COUNT`` and
+``LINK_LATENCY``.
 
 Transfer timing
 ~~~~~~~~~~~~~~~
@@ -47,6 +48,8 @@ The following writes are refused with ``pslverr`` and have no effect:
 * a ``SEGMENT_COUNT`` value other than 1, 2, 4, 8, 16 or 32 (the whole word
   is compared), or one whose E - 16 is below the current ``pretrigger_depth``
 * a ``DMA_BASE_LO`` value with any of bits 7:0 set
+* a ``LINK_LATENCY`` value outside 2 to 63, where the whole word is compared,
+  or any ``LINK_LATENCY`` write while a bit of ``rx_enable`` is 1
 
 The capture state and the dictionary busy flag come from other units and can
 change while a transfer waits. Both refusals take the state of the last wait
@@ -116,6 +119,9 @@ Bit    Name                Set by
 16     ``prbs_loss``       a sync loss of the PRBS checker of any lane
 17     ``segment_done``    the end of a capture segment, in the cycle its row
                            is stored
+18     ``sync_error``      a checked link sync pulse that finds the link time
+                           off
+19     ``link_drop``       a dropped message on any receive link
 =====  ==================  ====================================================
 
 In a build without the dictionary, ``dict_done`` and its enable bit read as 0
@@ -241,7 +247,12 @@ Address                  Register                 Field            Bits   Reset 
 0x3010 + 0x4 * i         ``XTRIG_CONFIGi``        ``enable``       0      0      RW      yes
 \                        \                        ``invert``       1      0      RW      yes
 \                        \                        ``edge_detect``  2      0      RW      yes
+\                        \                        ``source``       3      0      RW      yes
+\                        \                        ``link_mask``    7:4    0      RW      yes
 =======================  =======================  ===============  =====  =====  ======  ========
+
+``source`` selects the pin (0) or receive link i (1), and ``link_mask`` the
+peer's trigger outputs that count on the link (see `Cross-trigger inputs`_).
 
 Group matcher registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,3 +398,41 @@ timestamp words read the row of the segment table selected by
 ``SEGMENT_INDEX``, and every field of a row whose segment has not ended
 reads 0. A write of ``SEGMENT_INDEX`` applies to every read that starts after
 it completes.
+
+Cross-trigger link registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link block is at 0x8000 in every build. Registers 0x20 to 0x3C are
+repeated for the receive links i from 0 to 3.
+
+===============  ======================  ===============  =====  =====  ======  ========
+Offset           Register                Field            Bits   Reset  Access  Shadowed
+===============  ======================  ===============  =====  =====  ======  ========
+0x00             ``LINK_SYNC``           ``sync_enable``  0      0      RW      no
+\                \                       ``continuous``   1      0      RW      no
+\                \                       ``sync_load``    15:8   0      RW      no
+0x04             ``LINK_LATENCY``        ``latency``      5:0    63     RW      no
+0x08             ``LINK_RX_ENABLE``      ``rx_enable``    3:0    0      RW      no
+0x0C             ``LINK_STATUS``         ``synced``       0      0      RO      no
+\                \                       ``link_time``    15:8   0      RO      no
+\                \                       ``pulse_time``   23:16  0      RO      no
+0x10             ``LINK_EVENTS``         ``sync_error``   0      0      W1C     no
+\                \                       ``drop``         7:4    0      W1C     no
+0x14             ``LINK_COMMAND``        ``clear_ages``   3:0    0      WO      no
+\                \                       ``clear_drops``  11:8   0      WO      no
+0x20 + 0x04 * i  ``LINK_DROP_COUNTi``    ``count``        15:0   0      RO      no
+0x30 + 0x04 * i  ``LINK_AGESi``          ``min_age``      7:0    0      RO      no
+\                \                       ``max_age``      15:8   0      RO      no
+\                \                       ``age_seen``     16     0      RO      no
+===============  ======================  ===============  =====  =====  ======  ========
+
+``latency`` is L, and ``LINK_LATENCY`` accepts a write only while every bit of
+``rx_enable`` is 0 and only with a value of 2 to 63. ``link_time`` is the link
+time LT and ``pulse_time`` the pulse time P of the last pulse taken while
+``sync_enable`` was 1. Bit i of ``drop`` is set by every dropped message of link
+i and follows the rule of the interrupt status bits, and it is separate from
+``link_drop``, so clearing one leaves the other set. Bit i of each
+``LINK_COMMAND`` field gives a one-cycle pulse for link i in cycle W after the
+completion edge W, and writing 0 has no effect. ``min_age`` and ``max_age``
+read 0 while ``age_seen`` is 0. The timing of every field is given in
+`Cross-trigger link`_.

@@ -33,6 +33,8 @@ module pho_regs_global
     input  logic                                 capture_regs_segment_done,
     input  logic                                 capture_global_segmented,
     input  logic                                 prbs_global_loss_event,
+    input  logic                                 xlink_global_sync_error,
+    input  logic                                 xlink_global_drop,
     output logic                                 irq
 );
 
@@ -172,6 +174,8 @@ module pho_regs_global
     irq_event.drain_error  = capture_regs_drain_error;
     irq_event.segment_done = capture_regs_segment_done;
     irq_event.prbs_loss    = prbs_global_loss_event;
+    irq_event.sync_error   = xlink_global_sync_error;
+    irq_event.link_drop    = xlink_global_drop;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       irq_event.group_loss[group] = deskew_regs_status[group].loss_event;
       irq_event.group_error[group] = deskew_regs_status[group].error_event
