@@ -327,10 +327,16 @@ module pho_seq_reduce
   // the window of the next word for each way of entry, chosen by the mode only at the end
   always_comb begin
     logic        [     OFFSET_W-1:0]              offset;
-    logic signed [   SEQ_LEFT_W-1:0]              low_difference;
+    logic signed [   SEQ_LEFT_W-1:0]              entry_difference;
+    logic                                         entry_under;
+    logic        [      COUNT_W-1:0]              entry_open;
+    logic        [      COUNT_W-1:0]              entry_limit;
+    logic                                         entry_wrap;
+    logic        [      COUNT_W-1:0]              gap_open;
+    logic        [      COUNT_W-1:0]              gap_limit;
+    logic                                         gap_wrap;
     logic signed [   SEQ_LEFT_W-1:0]              later_difference;
     logic signed [   SEQ_LEFT_W-1:0]              latest_difference;
-    logic                                         under;
     logic                                         later_under;
     logic                                         latest_under;
     // a boundary entry opens at offset 0, so its open offset is never read
@@ -360,28 +366,36 @@ module pho_seq_reduce
     logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
     logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
 
-    offset                     = back_valid ? loop_reduce_entry_offset : '0;
+    offset = back_valid ? loop_reduce_entry_offset : '0;
 
     // level that stays: distance prepared in the previous cycle
-    mode_open[MODE_PERSIST]    = open_of(reduce_span_left, ahead_valid);
-    mode_limit[MODE_PERSIST]   = limit_of(reduce_max_left, ahead_valid);
-    mode_wrap[MODE_PERSIST]    = reduce_wrap && ahead_valid;
+    mode_open[MODE_PERSIST] = open_of(reduce_span_left, ahead_valid);
+    mode_limit[MODE_PERSIST] = limit_of(reduce_max_left, ahead_valid);
+    mode_wrap[MODE_PERSIST] = reduce_wrap && ahead_valid;
     mode_wrap_at[MODE_PERSIST] = reduce_wrap_at;
 
     // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
     // a distance below 32 steps back, a huge distance modulo 2^48.
-    low_difference             = $signed(SEQ_LEFT_W'(fresh_low)) - $signed(SEQ_LEFT_W'(offset));
-    under                      = fresh_near_zero && low_difference < 0;
-    if (under) begin
-      mode_open[MODE_FRESH]  = '0;
-      mode_limit[MODE_FRESH] = '0;
-    end else begin
-      mode_open[MODE_FRESH]  = open_of(fresh_span_left + SEQ_LEFT_W'(offset), ahead_valid);
-      mode_limit[MODE_FRESH] = limit_of(fresh_max_left + SEQ_LEFT_W'(offset), ahead_valid);
-    end
-    mode_wrap[MODE_FRESH] = (under || (fresh_near_wrap && low_difference > SEQ_LEFT_W'(signed'(WORD_W)))) &&
-                            ahead_valid;
-    mode_wrap_at[MODE_FRESH] = FULL - COUNT_W'(low_difference[OFFSET_W-1:0]);
+    entry_difference = $signed(SEQ_LEFT_W'(fresh_low)) -
+        $signed(SEQ_LEFT_W'(loop_reduce_entry_offset));
+    entry_under = fresh_near_zero && entry_difference < 0;
+    entry_open = entry_under ? '0 :
+        open_of(fresh_span_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_valid);
+    entry_limit = entry_under ? '0 :
+        limit_of(fresh_max_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_valid);
+    entry_wrap = entry_under || (fresh_near_wrap && entry_difference > SEQ_LEFT_W'(signed'(WORD_W)));
+
+    // Without a valid previous word the offset is zero and the distance never steps back. The
+    // valid of the level picks between both forms at the end, because it arrives late.
+    gap_open = open_of(fresh_span_left, ahead_valid);
+    gap_limit = limit_of(fresh_max_left, ahead_valid);
+    gap_wrap = fresh_near_wrap && fresh_low > FULL;
+
+    mode_open[MODE_FRESH] = back_valid ? entry_open : gap_open;
+    mode_limit[MODE_FRESH] = back_valid ? entry_limit : gap_limit;
+    mode_wrap[MODE_FRESH] = (back_valid ? entry_wrap : gap_wrap) && ahead_valid;
+    mode_wrap_at[MODE_FRESH] = FULL - (back_valid ? COUNT_W'(entry_difference[OFFSET_W-1:0]) :
+                                                    COUNT_W'(fresh_low[OFFSET_W-1:0]));
 
     // boundary entry of this word
     mode_open[MODE_BOUNDARY] = '0;
