@@ -82,81 +82,101 @@ module pho_seq_reduce
     return COUNT_W'(left) + COUNT_W'(1);
   endfunction
 
+  // The prior count at the offset where a fresh window opens, equal to prior[open_of(left + entry)].
+  // Every offset inside the word is matched against the distance for each entry offset, so the
+  // count is not selected behind the adder, which only decides the ends.
+  function automatic logic [COUNT_W-1:0] entry_count_of(
+      logic signed [SEQ_LEFT_W-1:0] left, logic [OFFSET_W-1:0] entry, logic word_valid,
+      logic [WORD_W:0][COUNT_W-1:0] prior);
+    logic        [    WORD_W-1:0] entry_hot;
+    logic signed [SEQ_LEFT_W-1:0] sum;
+    logic        [   COUNT_W-1:0] count;
+    entry_hot = WORD_W'(1) << entry;
+    sum       = left + SEQ_LEFT_W'(entry);
+    count     = '0;
+    for (int open = 1; open < WORD_W; open++) begin
+      logic opens;
+      opens = 1'b0;
+      for (int start = 0; start < WORD_W; start++) begin
+        if (entry_hot[start] && left == SEQ_LEFT_W'(open - start)) opens = 1'b1;
+      end
+      if (opens) count = count | prior[open];
+    end
+    if (sum > 0 && (!word_valid || sum >= SEQ_LEFT_W'(signed'(WORD_W)))) count = prior[WORD_W];
+    return count;
+  endfunction
+
   // Narrow state of a level that stays, written every cycle and read only after a cycle in which the
   // level stayed: the distance of the next word against the setup, the remaining count and the
   // cycles left. The borrow of a counter's low part selects an upper part decremented a cycle
   // ahead, or the one loaded with the entry in the first word of a stay.
-  logic                                                 reduce_stayed;
-  logic signed [      SEQ_LEFT_W-1:0]                   reduce_first_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   reduce_first_max_left;
-  logic                                                 reduce_first_wrap;
-  logic        [         COUNT_W-1:0]                   reduce_first_wrap_at;
-  logic        [REMAINING_HIGH_W-1:0]                   remaining_high_less_ahead;
-  logic                                                 remaining_high_zero_ahead;
-  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high_less_ahead;
-  logic                                                 cycles_high_zero_ahead;
-  logic signed [      SEQ_LEFT_W-1:0]                   reduce_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   reduce_max_left;
-  logic                                                 reduce_wrap;
-  logic        [         COUNT_W-1:0]                   reduce_wrap_at;
-  logic        [    SEQ_TARGET_W-1:0]                   reduce_remaining_low;
-  logic        [REMAINING_HIGH_W-1:0]                   reduce_remaining_high;
-  logic        [REMAINING_HIGH_W-1:0]                   reduce_remaining_high_less;
-  logic                                                 reduce_remaining_high_zero;
-  logic        [    CYCLES_LOW_W-1:0]                   reduce_cycles_low;
-  logic        [   CYCLES_HIGH_W-1:0]                   reduce_cycles_high;
-  logic        [   CYCLES_HIGH_W-1:0]                   reduce_cycles_high_less;
-  logic                                                 reduce_cycles_high_zero;
+  logic                                            reduce_stayed;
+  logic signed [      SEQ_LEFT_W-1:0]              reduce_first_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              reduce_first_max_left;
+  logic                                            reduce_first_wrap;
+  logic        [         COUNT_W-1:0]              reduce_first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]              remaining_high_less_ahead;
+  logic                                            remaining_high_zero_ahead;
+  logic        [   CYCLES_HIGH_W-1:0]              cycles_high_less_ahead;
+  logic                                            cycles_high_zero_ahead;
+  logic signed [      SEQ_LEFT_W-1:0]              reduce_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              reduce_max_left;
+  logic                                            reduce_wrap;
+  logic        [         COUNT_W-1:0]              reduce_wrap_at;
+  logic        [    SEQ_TARGET_W-1:0]              reduce_remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]              reduce_remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]              reduce_remaining_high_less;
+  logic                                            reduce_remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]              reduce_cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]              reduce_cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]              reduce_cycles_high_less;
+  logic                                            reduce_cycles_high_zero;
 
-  logic signed [      SEQ_LEFT_W-1:0]                   span_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   max_left;
-  logic                                                 wrap_next;
-  logic        [         COUNT_W-1:0]                   wrap_at_next;
-  logic signed [      SEQ_LEFT_W-1:0]                   first_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   first_max_left;
-  logic                                                 first_wrap;
-  logic        [         COUNT_W-1:0]                   first_wrap_at;
-  logic        [REMAINING_HIGH_W-1:0]                   remaining_high_less_now;
-  logic                                                 remaining_high_zero_now;
-  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high_less_now;
-  logic                                                 cycles_high_zero_now;
-  logic        [    SEQ_TARGET_W-1:0]                   remaining_low;
-  logic        [REMAINING_HIGH_W-1:0]                   remaining_high;
-  logic        [REMAINING_HIGH_W-1:0]                   remaining_high_less;
-  logic                                                 remaining_high_zero;
-  logic        [    CYCLES_LOW_W-1:0]                   cycles_low;
-  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high;
-  logic        [   CYCLES_HIGH_W-1:0]                   cycles_high_less;
-  logic                                                 cycles_high_zero;
+  logic signed [      SEQ_LEFT_W-1:0]              span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              max_left;
+  logic                                            wrap_next;
+  logic        [         COUNT_W-1:0]              wrap_at_next;
+  logic signed [      SEQ_LEFT_W-1:0]              first_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              first_max_left;
+  logic                                            first_wrap;
+  logic        [         COUNT_W-1:0]              first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]              remaining_high_less_now;
+  logic                                            remaining_high_zero_now;
+  logic        [   CYCLES_HIGH_W-1:0]              cycles_high_less_now;
+  logic                                            cycles_high_zero_now;
+  logic        [    SEQ_TARGET_W-1:0]              remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]              remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]              remaining_high_less;
+  logic                                            remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]              cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]              cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]              cycles_high_less;
+  logic                                            cycles_high_zero;
 
-  logic                                                 span_wide;
-  logic        [          OFFSET_W:0]                   span_low;
-  logic                                                 timeout_two;
-  logic                                                 timeout_three;
-  logic                                                 max_zero;
-  logic                                                 ahead_valid;
-  logic                                                 back_valid;
-  logic signed [      SEQ_LEFT_W-1:0]                   bound_max_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   fresh_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   fresh_max_left;
-  logic        [          OFFSET_W:0]                   fresh_low;
-  logic                                                 fresh_near_zero;
-  logic                                                 fresh_near_wrap;
-  logic signed [      SEQ_LEFT_W-1:0]                   bound_later_max_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   fresh_later_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]                   fresh_later_max_left;
-  logic        [          OFFSET_W:0]                   fresh_later_low;
-  logic                                                 fresh_later_near_zero;
-  logic                                                 fresh_later_near_wrap;
-  logic        [          WORD_W-1:0][      OFFSET_W:0] prior_next;
-  logic        [    SEQ_TARGET_W-1:0]                   carried;
-  logic        [            WORD_W:0][SEQ_TARGET_W-1:0] candidate;
-  logic        [            WORD_W:0]                   candidate_small;
-  logic        [            WORD_W:0][SEQ_TARGET_W-1:0] candidate_carried;
-  logic        [            WORD_W:0][     COUNT_W-1:0] open_step;
-  logic        [         COUNT_W-1:0]                   open_offset;
-  logic        [            WORD_W:0][     COUNT_W-1:0] prior;
-  logic                                                 reload;
+  logic                                            span_wide;
+  logic        [          OFFSET_W:0]              span_low;
+  logic                                            timeout_two;
+  logic                                            timeout_three;
+  logic                                            max_zero;
+  logic                                            ahead_valid;
+  logic                                            back_valid;
+  logic signed [      SEQ_LEFT_W-1:0]              bound_max_left;
+  logic signed [      SEQ_LEFT_W-1:0]              fresh_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              fresh_max_left;
+  logic        [          OFFSET_W:0]              fresh_low;
+  logic                                            fresh_near_zero;
+  logic                                            fresh_near_wrap;
+  logic signed [      SEQ_LEFT_W-1:0]              bound_later_max_left;
+  logic signed [      SEQ_LEFT_W-1:0]              fresh_later_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              fresh_later_max_left;
+  logic        [          OFFSET_W:0]              fresh_later_low;
+  logic                                            fresh_later_near_zero;
+  logic                                            fresh_later_near_wrap;
+  logic        [          WORD_W-1:0][ OFFSET_W:0] prior_next;
+  logic        [    SEQ_TARGET_W-1:0]              carried;
+  logic        [         COUNT_W-1:0]              open_count;
+  logic        [            WORD_W:0][COUNT_W-1:0] prior;
+  logic                                            reload;
 
   // setup and narrow distances of the current level, each group of loads on its own copy of the level
   always_comb begin
@@ -329,20 +349,17 @@ module pho_seq_reduce
     logic        [     OFFSET_W-1:0]              offset;
     logic signed [   SEQ_LEFT_W-1:0]              entry_difference;
     logic                                         entry_under;
-    logic        [      COUNT_W-1:0]              entry_open;
+    logic        [      COUNT_W-1:0]              entry_count;
     logic        [      COUNT_W-1:0]              entry_limit;
     logic                                         entry_wrap;
-    logic        [      COUNT_W-1:0]              gap_open;
+    logic        [      COUNT_W-1:0]              gap_count_open;
     logic        [      COUNT_W-1:0]              gap_limit;
     logic                                         gap_wrap;
     logic signed [   SEQ_LEFT_W-1:0]              later_difference;
     logic signed [   SEQ_LEFT_W-1:0]              latest_difference;
     logic                                         later_under;
     logic                                         latest_under;
-    // a boundary entry opens at offset 0, so its open offset is never read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_open;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic        [      COUNT_W-1:0]              persist_count;
     logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_limit;
     logic        [    SEQ_MODES-1:0]              mode_wrap;
     logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_wrap_at;
@@ -366,10 +383,14 @@ module pho_seq_reduce
     logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
     logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
 
-    offset = back_valid ? loop_reduce_entry_offset : '0;
+    offset   = back_valid ? loop_reduce_entry_offset : '0;
+    prior[0] = '0;
+    for (int place = 1; place <= WORD_W; place++) begin
+      prior[place] = prior_next[place-1];
+    end
 
     // level that stays: distance prepared in the previous cycle
-    mode_open[MODE_PERSIST] = open_of(reduce_span_left, ahead_valid);
+    persist_count = prior[open_of(reduce_span_left, ahead_valid)];
     mode_limit[MODE_PERSIST] = limit_of(reduce_max_left, ahead_valid);
     mode_wrap[MODE_PERSIST] = reduce_wrap && ahead_valid;
     mode_wrap_at[MODE_PERSIST] = reduce_wrap_at;
@@ -379,35 +400,32 @@ module pho_seq_reduce
     entry_difference = $signed(SEQ_LEFT_W'(fresh_low)) -
         $signed(SEQ_LEFT_W'(loop_reduce_entry_offset));
     entry_under = fresh_near_zero && entry_difference < 0;
-    entry_open = entry_under ? '0 :
-        open_of(fresh_span_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_valid);
+    entry_count = entry_under ? '0 :
+        entry_count_of(fresh_span_left, loop_reduce_entry_offset, ahead_valid, prior);
     entry_limit = entry_under ? '0 :
         limit_of(fresh_max_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_valid);
     entry_wrap = entry_under || (fresh_near_wrap && entry_difference > SEQ_LEFT_W'(signed'(WORD_W)));
 
     // Without a valid previous word the offset is zero and the distance never steps back. The
     // valid of the level picks between both forms at the end, because it arrives late.
-    gap_open = open_of(fresh_span_left, ahead_valid);
+    gap_count_open = entry_count_of(fresh_span_left, '0, ahead_valid, prior);
     gap_limit = limit_of(fresh_max_left, ahead_valid);
     gap_wrap = fresh_near_wrap && fresh_low > FULL;
 
-    mode_open[MODE_FRESH] = back_valid ? entry_open : gap_open;
     mode_limit[MODE_FRESH] = back_valid ? entry_limit : gap_limit;
     mode_wrap[MODE_FRESH] = (back_valid ? entry_wrap : gap_wrap) && ahead_valid;
     mode_wrap_at[MODE_FRESH] = FULL - (back_valid ? COUNT_W'(entry_difference[OFFSET_W-1:0]) :
                                                     COUNT_W'(fresh_low[OFFSET_W-1:0]));
 
-    // boundary entry of this word
-    mode_open[MODE_BOUNDARY] = '0;
+    // boundary entry of this word, which opens at offset 0
     mode_limit[MODE_BOUNDARY] = limit_of(bound_max_left, ahead_valid);
     mode_wrap[MODE_BOUNDARY] = 1'b0;
     mode_wrap_at[MODE_BOUNDARY] = '0;
 
-    open_offset = '0;
+    open_count = '0;
     reduce_loop_limit = '0;
-    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary)
-      open_offset = mode_open[MODE_PERSIST];
-    if (loop_reduce_mode_hot[MODE_FRESH]) open_offset = mode_open[MODE_FRESH];
+    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary) open_count = persist_count;
+    if (loop_reduce_mode_hot[MODE_FRESH]) open_count = back_valid ? entry_count : gap_count_open;
     for (int mode = 0; mode < SEQ_MODES; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end
@@ -512,10 +530,6 @@ module pho_seq_reduce
     end
 
     // A count too large for the narrow form is loaded from the wide register once it gets small.
-    prior[0] = '0;
-    for (int place = 1; place <= WORD_W; place++) begin
-      prior[place] = prior_next[place-1];
-    end
     reload = !loop_reduce_exact && loop_reduce_mode_hot[MODE_PERSIST] && remaining_high_zero_now &&
              !reduce_remaining_low[SEQ_TARGET_W-1];
     if (loop_reduce_exact) begin
@@ -525,16 +539,6 @@ module pho_seq_reduce
     end
     carried_more = carried[SEQ_TARGET_W-1:COUNT_W] + MIDDLE_W'(1);
     carried_less = carried[SEQ_TARGET_W-1:COUNT_W] - MIDDLE_W'(1);
-
-    // count target for every opening offset, picked once the offset is known
-    for (int open = 0; open <= WORD_W; open++) begin
-      open_step[open] = prior[WORD_W] - prior[open];
-    end
-    for (int open = 0; open <= WORD_W; open++) begin
-      candidate[open]         = more_of(carried, carried_more, prior[open]);
-      candidate_small[open]   = small_of(carried, prior[open]);
-      candidate_carried[open] = less_of(carried, carried_less, open_step[open]);
-    end
     reduce_loop_exact = loop_reduce_exact || reload;
 
     // A distance that steps back wraps to zero within the next word. The occurrences before the
@@ -566,12 +570,10 @@ module pho_seq_reduce
       reduce_loop_step    = prior[WORD_W] - gap_count;
       reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - gap_count);
     end else begin
-      reduce_loop_target = open_offset[OFFSET_W] ? candidate[WORD_W] : candidate[open_offset[OFFSET_W-1:0]];
-      reduce_loop_ok = reduce_loop_exact &&
-                       (open_offset[OFFSET_W] ? candidate_small[WORD_W] : candidate_small[{1'b0, open_offset[OFFSET_W-1:0]}]);
-      reduce_loop_step = prior[WORD_W] - (open_offset[OFFSET_W] ? prior[WORD_W] : prior[open_offset[OFFSET_W-1:0]]);
-      reduce_loop_carried = open_offset[OFFSET_W] ? candidate_carried[WORD_W] :
-                                                    candidate_carried[open_offset[OFFSET_W-1:0]];
+      reduce_loop_target  = more_of(carried, carried_more, open_count);
+      reduce_loop_ok      = reduce_loop_exact && small_of(carried, open_count);
+      reduce_loop_step    = prior[WORD_W] - open_count;
+      reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - open_count);
     end
     reduce_loop_last = (loop_reduce_mode_hot[MODE_PERSIST] && cycles_high_zero_now &&
                         reduce_cycles_low == CYCLES_LOW_W'(2)) ||
