@@ -31,6 +31,7 @@ module pho_seq_cfg
     output logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_span_over,
     output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_span_under,
     output logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
+    output logic [NUM_LEVELS-1:0] cfg_reduce_span_wide,
     output logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_max_over,
     output logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_max_under,
     output logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_max_low,
@@ -254,6 +255,7 @@ module pho_seq_cfg
       cfg_reduce_span_under <= '0;
       cfg_reduce_max_under  <= '0;
       cfg_reduce_max_low    <= '0;
+      cfg_reduce_span_wide  <= '0;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         cfg_reduce_span_over[level] <= (DISTANCE_W + 1)'(MIN_DISTANCE_UI + LEFT_HIGH + 1);
         cfg_reduce_span_low[level]  <= SEQ_LEFT_W'(MIN_DISTANCE_UI);
@@ -264,6 +266,7 @@ module pho_seq_cfg
         cfg_reduce_span_over[level]  <= span_wide_over_q[level];
         cfg_reduce_span_under[level] <= span_wide_under_q[level];
         cfg_reduce_span_low[level]   <= span_q[level][SEQ_LEFT_W-1:0];
+        cfg_reduce_span_wide[level]  <= span_q[level] >= DISTANCE_W'(WORD_W);
         cfg_reduce_max_over[level]   <= max_wide_over_q[level];
         cfg_reduce_max_under[level]  <= max_wide_under_q[level];
         cfg_reduce_max_low[level]    <= max_q[level][SEQ_LEFT_W-1:0];

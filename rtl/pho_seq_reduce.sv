@@ -8,6 +8,9 @@ module pho_seq_reduce
     input logic [NUM_LEVELS-1:0] cfg_loop_max_zero,
     input logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_loop_count,
     input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_loop_timeout,
+    input logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
+    input logic [NUM_LEVELS-1:0] cfg_reduce_span_wide,
+    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s12,
     input logic [NUM_LEVELS-1:0] top_reduce_ahead_valid_s13,
     input logic [NUM_LEVELS-1:0] top_reduce_back_valid_s15,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
@@ -265,6 +268,39 @@ module pho_seq_reduce
     end
   end
 
+  // Prior count of every level at the offset where the minimum opens again after a wrap at each
+  // offset, taken a stage ahead from the setup copy that loads a cycle before the loop's copy.
+  logic [NUM_LEVELS-1:0][   WORD_W:0][COUNT_W-1:0] reopen_s13;
+  logic [      WORD_W:0][COUNT_W-1:0]              reopen;
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [    WORD_W:0][COUNT_W-1:0] count;
+      logic [2*WORD_W-1:0][COUNT_W-1:0] reach;
+      logic [  OFFSET_W:0]              span;
+      span     = cfg_reduce_span_low[level][OFFSET_W:0];
+      count[0] = '0;
+      for (int place = 1; place <= WORD_W; place++) begin
+        count[place] = top_reduce_prefix_s12[level][place-1];
+      end
+      for (int place = 0; place < 2 * WORD_W; place++) begin
+        reach[place] = count[(place<WORD_W)?place : WORD_W];
+      end
+      // a span of 32 or more reopens at the end of the word
+      for (int at = 0; at <= WORD_W; at++) begin
+        reopen_s13[level][at] <= (cfg_reduce_span_wide[level] || span[OFFSET_W]) ? count[WORD_W] :
+            reach[at+int'(span[OFFSET_W-1:0])];
+      end
+    end
+  end
+
+  always_comb begin
+    reopen = '0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      if (loop_reduce_level_hot_wide[level]) reopen = reopen | reopen_s13[level];
+    end
+  end
+
   // count and timeout of a fresh or boundary entry, split where the loop selects them
   logic [    SEQ_TARGET_W-1:0] count_low;
   logic [        MIDDLE_W-1:0] count_middle_less;
@@ -363,10 +399,11 @@ module pho_seq_reduce
     logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_limit;
     logic        [    SEQ_MODES-1:0]              mode_wrap;
     logic        [    SEQ_MODES-1:0][COUNT_W-1:0] mode_wrap_at;
+    logic        [         WORD_W:0][COUNT_W-1:0] wrap_gap;
+    logic        [         WORD_W:0][COUNT_W-1:0] wrap_rest;
+    logic        [      COUNT_W-1:0]              wrap_rest_count;
     logic                                         boundary_kind;
     logic                                         wrap;
-    logic        [      COUNT_W-1:0]              wrap_at;
-    logic        [      COUNT_W-1:0]              wrap_open;
     logic        [      COUNT_W-1:0]              first_count;
     logic        [      COUNT_W-1:0]              gap_count;
     logic        [ SEQ_TARGET_W-1:0]              wrap_target;
@@ -546,29 +583,37 @@ module pho_seq_reduce
     // because a set maximum has already passed at offset 0.
     boundary_kind = loop_reduce_mode_hot[MODE_BOUNDARY] || (loop_reduce_mode_hot[MODE_PERSIST] && loop_reduce_boundary);
     wrap = 1'b0;
-    wrap_at = '0;
     for (int mode = 0; mode < SEQ_MODES; mode++) begin
-      if (loop_reduce_mode_hot[mode]) begin
-        wrap    = wrap | mode_wrap[mode];
-        wrap_at = wrap_at | mode_wrap_at[mode];
-      end
+      if (loop_reduce_mode_hot[mode]) wrap = wrap | mode_wrap[mode];
     end
     wrap = wrap && !boundary_kind && max_zero;
-    if (span_wide || wrap_at + span_low > COUNT_W'(WORD_W)) begin
-      wrap_open = COUNT_W'(WORD_W);
-    end else begin
-      wrap_open = wrap_at + span_low;
+
+    // counts of a wrap at every offset, each picked by the wrap offset of its mode
+    for (int at = 0; at <= WORD_W; at++) begin
+      wrap_gap[at]  = reopen[at] - prior[at];
+      wrap_rest[at] = prior[WORD_W] - wrap_gap[at];
     end
-    first_count = wrap_at[OFFSET_W] ? prior[WORD_W] : prior[wrap_at[OFFSET_W-1:0]];
-    gap_count = (wrap_open[OFFSET_W] ? prior[WORD_W] : prior[wrap_open[OFFSET_W-1:0]]) - first_count;
+    first_count     = '0;
+    gap_count       = '0;
+    wrap_rest_count = '0;
+    for (int mode = 0; mode < SEQ_MODES; mode++) begin
+      logic [COUNT_W-1:0] at;
+      at = mode_wrap_at[mode];
+      if (loop_reduce_mode_hot[mode]) begin
+        first_count = first_count | (at[OFFSET_W] ? prior[WORD_W] : prior[at[OFFSET_W-1:0]]);
+        gap_count = gap_count | (at[OFFSET_W] ? wrap_gap[WORD_W] : wrap_gap[at[OFFSET_W-1:0]]);
+        wrap_rest_count = wrap_rest_count |
+            (at[OFFSET_W] ? wrap_rest[WORD_W] : wrap_rest[at[OFFSET_W-1:0]]);
+      end
+    end
     carried_within = carried[SEQ_TARGET_W-1:COUNT_W] == '0 && carried[COUNT_W-1:0] <= first_count;
-    wrap_target = carried_within ? carried : more_of(carried, carried_more, gap_count);
+    wrap_target    = carried_within ? carried : more_of(carried, carried_more, gap_count);
 
     if (wrap) begin
       reduce_loop_target  = wrap_target;
       reduce_loop_ok      = reduce_loop_exact && (carried_within || small_of(carried, gap_count));
-      reduce_loop_step    = prior[WORD_W] - gap_count;
-      reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - gap_count);
+      reduce_loop_step    = wrap_rest_count;
+      reduce_loop_carried = less_of(carried, carried_less, wrap_rest_count);
     end else begin
       reduce_loop_target  = more_of(carried, carried_more, open_count);
       reduce_loop_ok      = reduce_loop_exact && small_of(carried, open_count);

@@ -123,6 +123,7 @@ module pho_seq_top
   logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_span_over;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_span_under;
   logic              [NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_span_low;
+  logic              [NUM_LEVELS-1:0]                         cfg_reduce_span_wide;
   logic              [NUM_LEVELS-1:0][          DISTANCE_W:0] cfg_reduce_max_over;
   logic              [NUM_LEVELS-1:0][        DISTANCE_W-1:0] cfg_reduce_max_under;
   logic              [NUM_LEVELS-1:0][        SEQ_LEFT_W-1:0] cfg_reduce_max_low;
@@ -167,6 +168,7 @@ module pho_seq_top
       .cfg_reduce_span_over (cfg_reduce_span_over),
       .cfg_reduce_span_under(cfg_reduce_span_under),
       .cfg_reduce_span_low  (cfg_reduce_span_low),
+      .cfg_reduce_span_wide (cfg_reduce_span_wide),
       .cfg_reduce_max_over  (cfg_reduce_max_over),
       .cfg_reduce_max_under (cfg_reduce_max_under),
       .cfg_reduce_max_low   (cfg_reduce_max_low),
@@ -505,6 +507,9 @@ module pho_seq_top
       .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at),
       .top_reduce_ahead_valid_s13    (level_valid_s13),
       .top_reduce_back_valid_s15     (level_valid_s15),
+      .cfg_reduce_span_low           (cfg_reduce_span_low),
+      .cfg_reduce_span_wide          (cfg_reduce_span_wide),
+      .top_reduce_prefix_s12         (entry_top_prefix_s12),
       .top_reduce_prefix_s13         (prefix_s13),
       .loop_reduce_level_hot         (loop_reduce_level_hot),
       .loop_reduce_level_hot_prior   (loop_reduce_level_hot_prior),
