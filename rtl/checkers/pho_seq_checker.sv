@@ -1,19 +1,23 @@
 module pho_seq_checker
   import pho_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     loop_top_valid_s15,
-    input logic              [       LEVEL_IDX_W-1:0]               loop_top_level_s15,
-    input logic                                                     loop_top_first_s15,
-    input logic              [          OFFSET_W-1:0]               loop_top_first_offset_s15,
-    input logic              [       SEQ_CHAIN_W-1:0]               loop_top_chain_count_s15,
-    input logic              [SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] loop_top_chain_offset_s15,
-    input logic              [        NUM_LEVELS-1:0]               cfg_loop_final,
-    input pho_level_report_t [        NUM_LEVELS-1:0]               seq_io_report_s16,
-    input logic                                                     seq_capture_trigger_s16,
-    input logic              [       LEVEL_IDX_W-1:0]               seq_regs_level,
-    input logic                                                     seq_regs_stopped
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       loop_top_valid_s15,
+    input logic              [       LEVEL_IDX_W-1:0]                 loop_top_level_s15,
+    input logic                                                       loop_top_first_s15,
+    input logic              [          OFFSET_W-1:0]                 loop_top_first_offset_s15,
+    input logic              [       SEQ_CHAIN_W-1:0]                 loop_top_chain_count_s15,
+    input logic              [SEQ_CHAIN_ADVANCES-1:0][  OFFSET_W-1:0] loop_top_chain_offset_s15,
+    input logic              [        NUM_LEVELS-1:0]                 cfg_loop_final,
+    input logic              [        NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
+    input logic              [        NUM_LEVELS-1:0]                 cfg_reduce_span_wide,
+    input logic              [        NUM_LEVELS-1:0][    OFFSET_W:0] cfg_loop_span_low,
+    input logic              [        NUM_LEVELS-1:0]                 cfg_loop_span_wide,
+    input pho_level_report_t [        NUM_LEVELS-1:0]                 seq_io_report_s16,
+    input logic                                                       seq_capture_trigger_s16,
+    input logic              [       LEVEL_IDX_W-1:0]                 seq_regs_level,
+    input logic                                                       seq_regs_stopped
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -112,6 +116,23 @@ module pho_seq_checker
       loop_top_valid_s15 && loop_top_first_s15
   ));
 
+  // The reduction builds its reopen table from the span copy of the previous cycle, so the loop's
+  // copy must follow it by exactly one cycle.
+  logic [NUM_LEVELS-1:0][OFFSET_W:0] reduce_span_low_q;
+  logic [NUM_LEVELS-1:0]             reduce_span_wide_q;
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      reduce_span_low_q[level] <= cfg_reduce_span_low[level][OFFSET_W:0];
+    end
+    reduce_span_wide_q <= cfg_reduce_span_wide;
+  end
+
+  a_reopen_span :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> reduce_span_low_q == cfg_loop_span_low && reduce_span_wide_q == cfg_loop_span_wide);
+
   // a single-shot stop reads the highest level completed in the trigger word, and holds it
   logic                   stopped_q;
   logic [LEVEL_IDX_W-1:0] level_q;
@@ -149,6 +170,10 @@ bind pho_seq_top pho_seq_checker u_seq_checker (
     .loop_top_chain_count_s15 (loop_top_chain_count_s15),
     .loop_top_chain_offset_s15(loop_top_chain_offset_s15),
     .cfg_loop_final           (cfg_loop_final),
+    .cfg_reduce_span_low      (cfg_reduce_span_low),
+    .cfg_reduce_span_wide     (cfg_reduce_span_wide),
+    .cfg_loop_span_low        (cfg_loop_span_low),
+    .cfg_loop_span_wide       (cfg_loop_span_wide),
     .seq_io_report_s16        (seq_io_report_s16),
     .seq_capture_trigger_s16  (seq_capture_trigger_s16),
     .seq_regs_level           (seq_regs_level),
