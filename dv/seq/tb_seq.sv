@@ -33,6 +33,12 @@ module tb_seq;
   pho_seq_cfg_t                           tb_seq_cfg;
   pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] tb_seq_match_cfg;
   pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] tb_seq_group_cfg;
+
+  // the shadow that the design sees, written only where the register file would accept it
+  pho_level_cfg_t [NUM_LEVELS-1:0]        shadow_level_cfg;
+  pho_seq_cfg_t                           shadow_seq_cfg;
+  pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] shadow_match_cfg;
+  pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] shadow_group_cfg;
   pho_ctrl_t                              tb_seq_ctrl_s0;
   pho_events_t                            tb_seq_events_s8;
   pho_level_report_t [NUM_LEVELS-1:0]     seq_tb_report_s16;
@@ -43,10 +49,10 @@ module tb_seq;
   pho_seq_top u_seq (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .regs_seq_level_cfg     (tb_seq_level_cfg),
-    .regs_seq_cfg           (tb_seq_cfg),
-    .regs_seq_match_cfg     (tb_seq_match_cfg),
-    .regs_seq_group_cfg     (tb_seq_group_cfg),
+    .regs_seq_level_cfg     (shadow_level_cfg),
+    .regs_seq_cfg           (shadow_seq_cfg),
+    .regs_seq_match_cfg     (shadow_match_cfg),
+    .regs_seq_group_cfg     (shadow_group_cfg),
     .regs_seq_ctrl_s0       (tb_seq_ctrl_s0),
     .merge_seq_events_s8    (tb_seq_events_s8),
     .seq_io_report_s16      (seq_tb_report_s16),
@@ -170,9 +176,17 @@ module tb_seq;
   endfunction
 
   // shadow changes wait for the commit in flight
+  function automatic void write_shadow();
+    shadow_level_cfg = tb_seq_level_cfg;
+    shadow_seq_cfg   = tb_seq_cfg;
+    shadow_match_cfg = tb_seq_match_cfg;
+    shadow_group_cfg = tb_seq_group_cfg;
+    model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg, tb_seq_group_cfg);
+  endfunction
+
   task automatic publish_setup();
     while (cycle - last_commit < COMMIT_GUARD) idle(1);
-    model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg, tb_seq_group_cfg);
+    write_shadow();
   endtask
 
   function automatic bit shadow_writable();
@@ -1860,7 +1874,7 @@ module tb_seq;
         end
         if (shadow_writable()) begin
           random_setup(fast);
-          model.set_shadow(tb_seq_level_cfg, tb_seq_cfg, tb_seq_match_cfg, tb_seq_group_cfg);
+          write_shadow();
           commit_due = (random_range(4) == 0) ? 0 : k + random_range(1, 20);
         end
       end
