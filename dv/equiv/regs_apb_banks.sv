@@ -21,6 +21,7 @@ module pho_regs_apb_banks
     input  logic                                                 global_apb_commit_hold,
     input  logic                                                 dict_apb_busy,
     input  logic                                                 capture_apb_draining,
+    input  pho_capture_cfg_t                                     capture_apb_cfg,
     output logic                                                 read_enable,
     output logic                                                 write_valid,
     output logic            [    APB_DATA_W-1:0]                 write_data,
@@ -61,7 +62,8 @@ module pho_regs_apb_banks
       .apb_bank_write         (bank_write),
       .global_apb_commit_hold (global_apb_commit_hold),
       .dict_apb_busy          (dict_apb_busy),
-      .capture_apb_draining   (capture_apb_draining)
+      .capture_apb_draining   (capture_apb_draining),
+      .capture_apb_cfg        (capture_apb_cfg)
   );
 
   // bank read words, registered at the read enable as in the banks

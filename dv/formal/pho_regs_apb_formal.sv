@@ -17,7 +17,8 @@ module pho_regs_apb_formal
     input logic [NUM_READ_BANKS-1:0][APB_DATA_W-1:0] bank_apb_read_word_p2,
     input logic                                     global_apb_commit_hold,
     input logic                                     dict_apb_busy,
-    input logic                                     capture_apb_draining
+    input logic                                     capture_apb_draining,
+    input pho_capture_cfg_t                         capture_apb_cfg
 );
 
   logic            [  APB_DATA_W-1:0] prdata;
@@ -51,7 +52,8 @@ module pho_regs_apb_formal
       .apb_bank_write         (apb_bank_write),
       .global_apb_commit_hold (global_apb_commit_hold),
       .dict_apb_busy          (dict_apb_busy),
-      .capture_apb_draining   (capture_apb_draining)
+      .capture_apb_draining   (capture_apb_draining),
+      .capture_apb_cfg        (capture_apb_cfg)
   );
 
   // reset in the first cycle only
