@@ -18,7 +18,8 @@ module pho_regs_apb_formal
     input logic                                     global_apb_commit_hold,
     input logic                                     dict_apb_busy,
     input logic                                     capture_apb_draining,
-    input logic                                     xlink_apb_rx_enabled
+    input logic                                     xlink_apb_rx_enabled,
+    input pho_capture_cfg_t                         capture_apb_cfg
 );
 
   logic            [  APB_DATA_W-1:0] prdata;
@@ -53,7 +54,8 @@ module pho_regs_apb_formal
       .global_apb_commit_hold (global_apb_commit_hold),
       .dict_apb_busy          (dict_apb_busy),
       .capture_apb_draining   (capture_apb_draining),
-      .xlink_apb_rx_enabled   (xlink_apb_rx_enabled)
+      .xlink_apb_rx_enabled   (xlink_apb_rx_enabled),
+      .capture_apb_cfg        (capture_apb_cfg)
   );
 
   // reset in the first cycle only
