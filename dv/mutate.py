@@ -45,6 +45,7 @@ UNITS = {
     "capture": (["rtl/pho_capture*.sv"], "dv/capture/tests.list"),
     "axi_dma": (["rtl/pho_axi_dma*.sv"], "dv/capture/tests.list"),
     "prbs": (["rtl/pho_prbs_*.sv"], "dv/prbs/tests.list"),
+    "xlink": (["rtl/pho_xlink*.sv"], "dv/xlink/tests.list"),
 }
 
 DECLARATION = re.compile(
