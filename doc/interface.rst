@@ -2369,5 +2369,5 @@ and the DMA are not built. The AXI outputs stay at 0 with ``m_axi_bready``
 low. Their interrupt status bits stay 0. The register windows of units that are
 not built answer every access with ``pslverr`` (see the register map).
 A dictionary selector is always false, and arm starts no capture. The lane
-and group matchers, the sequencer and the trigger outputs behave as in the full
-build, with the same 18-cycle latency.
+and group matchers, the sequencer, the trigger outputs and the cross-trigger
+link behave as in the full build, with the same 18-cycle latency.
