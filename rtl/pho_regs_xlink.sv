@@ -60,7 +60,7 @@ module pho_regs_xlink
   assign events_write_valid = bank_write_valid && (apb_bank_write.select.offset == XLINK_EVENTS);
   assign command_write_valid = bank_write_valid && (apb_bank_write.select.offset == XLINK_COMMAND);
 
-  // settings; a refused latency never reaches here
+  // settings, refused latencies never reach here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_xlink_cfg.sync_enable <= 1'b0;

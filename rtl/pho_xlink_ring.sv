@@ -67,8 +67,8 @@ module pho_xlink_ring
   logic                                 age_valid_q;
   logic [ TIME_W-1:0]                   age_q;
 
-  // judge on the link time after the edge that writes the ring; both ages are formed ahead of
-  // the load decision, which only selects one, to keep the sync logic off the subtract
+  // Both ages are formed ahead of the load decision, which only selects one. This keeps the sync
+  // logic off the subtract, which the message pins reach late.
   assign on_time_limit = TIME_W'(regs_ring_latency) - TIME_W'(LINK_RELEASE_CYCLES);
   assign age_count = sync_ring_time_count - peer_ring_tag;
   assign age_load = sync_ring_time_load - peer_ring_tag;
