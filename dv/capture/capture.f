@@ -7,6 +7,7 @@ rtl/pho_capture_top.sv
 -f rtl/macros/pho_macros.f
 rtl/checkers/pho_capture_checker.sv
 rtl/checkers/pho_axi_checker.sv
++incdir+dv/model
 +incdir+dv/capture
 dv/capture/tb_capture.sv
 dv/capture/tb_capture_lanes4.sv

@@ -1,3 +1,7 @@
+`include "pho_phy_lane.svh"
+`include "pho_ref_align.svh"
+`include "pho_ref_capture.svh"
+
 module tb_capture #(
     parameter int unsigned NUM_LANES = 16
 );
@@ -50,6 +54,7 @@ module tb_capture #(
   pho_aligned_word_t   [ NUM_LANES-1:0] word_s3;
   pho_group_align_t    [NUM_GROUPS-1:0] align_s3;
   logic                                 trigger_s16;
+  pho_level_report_t                    report_s16;
   pho_capture_status_t                  status;
   logic                                 awvalid;
   logic                                 awready;
@@ -85,6 +90,7 @@ module tb_capture #(
       .deskew_capture_word_s3 (word_s3),
       .deskew_capture_align_s3(align_s3),
       .seq_capture_trigger_s16(trigger_s16),
+      .seq_capture_report_s16 (report_s16),
       .capture_regs_status    (status),
       .m_axi_awvalid          (awvalid),
       .m_axi_awready          (awready),
@@ -124,6 +130,7 @@ module tb_capture #(
   int unsigned                              spurious_permille;
   bit                                       check_rate;
   real                                      worst_rate;
+  real                                      last_rate;
 
   // lane ranges of the groups
   int unsigned                              group_first_lane  [NUM_GROUPS];
@@ -156,6 +163,21 @@ module tb_capture #(
   int unsigned                              model_trigger_pos;
   entry_t                                   model_list        [         $];
   longint                                   model_entries;
+
+  // segment model, stepped in every cycle; it gives the expected drain in segment mode and is
+  // checked against the model above in the other tests
+  pho_ref_capture                           capture_model;
+  bit                                       segment_mode;
+  bit                                       segmented;
+  int unsigned                              model_drains;
+  pho_level_report_t                        ring_report       [      RING];
+  int unsigned                              row_index;
+  int unsigned                              row_index_age;
+  logic               [SEGMENT_IDX_W-1:0]   index_sampled;
+  longint                                   index_since;
+  int unsigned                              segment_done_seen;
+  int unsigned                              rows_checked;
+  int unsigned                              order_checked;
 
   // expected drain
   bit                                       expect_valid;
@@ -369,6 +391,10 @@ module tb_capture #(
 
   // the capture at reference-cycle level
   function automatic void model_cycle(longint cycle, entry_t entry, bit trigger);
+    if (segment_mode) begin
+      follow_segment_model(cycle, entry);
+      return;
+    end
     // a capture that ended before the arm drains, and the arm starts none
     if ((arm_now || rearm_now) && model_state == CAPTURE_DRAINING) begin
       model_skipped = 1'b1;
@@ -416,6 +442,203 @@ module tb_capture #(
     end
   endfunction
 
+  // report of the final level; the capture keeps it in the segment's row
+  function automatic pho_level_report_t make_report(bit trigger);
+    pho_level_report_t report;
+    report = '0;
+    if (!trigger) return report;
+    report.complete  = 1'b1;
+    report.offset    = OFFSET_W'($urandom);
+    report.group     = GROUP_IDX_W'($urandom);
+    report.timestamp = {$urandom, $urandom};
+    return report;
+  endfunction
+
+  function automatic pho_ref_capture::entry_t model_entry(entry_t entry);
+    pho_ref_capture::entry_t converted;
+    converted.data        = '0;
+    converted.lane_valid  = '0;
+    converted.group_valid = entry.group_valid;
+    converted.group_first = entry.group_first;
+    converted.group_lost  = entry.group_lost;
+    converted.trigger     = 1'b0;
+    converted.cycle       = entry.cycle;
+    converted.index       = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      converted.lane_valid[lane] = entry.lane_valid[lane];
+      converted.data[lane]       = entry.data[lane];
+    end
+    return converted;
+  endfunction
+
+  function automatic entry_t bench_entry(pho_ref_capture::entry_t held);
+    entry_t entry;
+    entry = '0;
+    entry.cycle       = held.cycle;
+    entry.group_valid = held.group_valid;
+    entry.group_first = held.group_first;
+    entry.group_lost  = held.group_lost;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      entry.lane_valid[lane] = held.lane_valid[lane];
+      entry.data[lane]       = held.data[lane];
+    end
+    return entry;
+  endfunction
+
+  // the settings as the capture would read them at an arm of this cycle
+  function automatic void step_segment_model(longint cycle, entry_t entry, pho_level_report_t report);
+    capture_model.enable        = cfg.enable;
+    capture_model.depth         = int'(cfg.pretrigger_depth);
+    capture_model.dma_base      = 64'(cfg.dma_base[ADDR_W-1:0]);
+    capture_model.segment_count = 1 << cfg.segment_shift;
+    capture_model.step_entry(cycle, entry.group_valid != '0, model_entry(entry), arm_now, rearm_now,
+                             disarm_now, report);
+    if (!segment_mode) begin
+      model_drains = capture_model.captures_ended;
+      return;
+    end
+    if (capture_model.model_errors != 0) $fatal(1, "segment model error");
+  endfunction
+
+  // state, skip flag and drain of the reference cycle from the segment model
+  function automatic void follow_segment_model(longint cycle, entry_t entry);
+    model_skipped = capture_model.status_log[$].skipped;
+    arms_skipped  = capture_model.arms_skipped;
+    model_ta      = capture_model.arm_cycle;
+    model_depth   = capture_model.active_depth;
+    model_triggered = capture_model.triggered;
+    if (capture_model.state == CAPTURE_RUNNING && entry.group_valid != '0) model_entries++;
+    if (capture_model.captures_ended != model_drains) begin
+      model_drains = capture_model.captures_ended;
+      expect_records.delete();
+      foreach (capture_model.held[k]) expect_records.push_back(bench_entry(capture_model.held[k]));
+      expect_marker = 0;
+      expect_count = capture_model.count;
+      expect_ta = capture_model.image_arm_cycle;
+      expect_base = longint'(capture_model.image_base[ADDR_W-1:0]);
+      expect_end_cycle = cycle;
+      expect_valid = 1'b1;
+      aw_bursts = 0;
+      drain_seen = 1'b0;
+      measuring = 1'b0;
+      errors_expected = 0;
+      error_pulses = 0;
+      done_pulse = 1'b0;
+    end
+    set_model_state(capture_model.state);
+  endfunction
+
+  // the row index as the design saw it; a test that sets the settings between edges may change it
+  always @(posedge clk) begin
+    if (cfg.segment_index != index_sampled) index_since = edge_count + 1;
+    index_sampled = cfg.segment_index;
+  end
+
+  // a new row index every few cycles, most often one of a stored row
+  function automatic void drive_row_index();
+    row_index_age++;
+    if (row_index_age >= 4) begin
+      row_index_age = 0;
+      if ($urandom_range(3) != 0 && capture_model.rows.size() != 0) row_index = $urandom_range(capture_model.rows.size() - 1);
+      else row_index = $urandom_range(pho_ref_capture::SEGMENTS_MAX - 1);
+    end
+    cfg.segment_index = SEGMENT_IDX_W'(row_index);
+  endfunction
+
+  // the segment status at edge c, which shows the changes of edge c and before
+  function automatic void check_segment_status(longint cycle);
+    pho_ref_capture::segment_row_t row;
+    pho_ref_capture::segment_row_t earlier;
+    bit present;
+    bit earlier_present;
+    bit stable;
+    check(status.segments_ended == SEGMENT_COUNT_W'(capture_model.segments_ended_at(cycle)), $sformatf(
+          "segments_ended %0d at edge %0d, model %0d", status.segments_ended, cycle,
+          capture_model.segments_ended_at(cycle)));
+    check(status.not_captured == COUNTER_W'(capture_model.not_captured_at(cycle)), $sformatf(
+          "triggers not captured %0d at edge %0d, model %0d", status.not_captured, cycle,
+          capture_model.not_captured_at(cycle)));
+    check(status.segment_done == capture_model.segment_done_in(cycle), $sformatf(
+          "segment_done %0b at edge %0d, model %0b", status.segment_done, cycle,
+          capture_model.segment_done_in(cycle)));
+    if (status.segment_done) segment_done_seen++;
+
+    // the row is compared once its index and its value have held for three cycles, so that
+    // the selection may take up to that many cycles
+    if (index_sampled != SEGMENT_IDX_W'(row_index) || cycle < index_since + 3) return;
+    row = capture_model.row_at(cycle, row_index, present);
+    stable = 1'b1;
+    for (int back = 1; back <= 3; back++) begin
+      earlier = capture_model.row_at(cycle - back, row_index, earlier_present);
+      if (earlier_present != present || present && earlier != row) stable = 1'b0;
+    end
+    if (!stable) return;
+    rows_checked++;
+    if (!present) begin
+      check(status.row == '0, $sformatf("row %0d reads %0h before its segment ended", row_index, status.row));
+      return;
+    end
+    check(status.row.entries_held == CAPTURE_COUNT_W'(row.entries) &&
+              status.row.oldest_entry == CAPTURE_IDX_W'(row.oldest) && status.row.offset == row.offset &&
+              status.row.group == row.group && status.row.timestamp == row.timestamp, $sformatf(
+          "row %0d: %0d entries from %0d, offset %0d group %0d timestamp %0h; model %0d from %0d, %0d %0d %0h",
+          row_index, status.row.entries_held, status.row.oldest_entry, status.row.offset, status.row.group,
+          status.row.timestamp, row.entries, row.oldest, row.offset, row.group, row.timestamp));
+  endfunction
+
+  // the drained records walked from the table rows in RAM order, apart from the model's lists:
+  // segment s from its oldest entry for its count, wrapping inside s E to s E + E - 1, with the
+  // marker E - D records before the segment's last
+  function automatic void check_drain_order();
+    int unsigned span;
+    int unsigned depth;
+    int unsigned record;
+    int unsigned mismatches;
+    span = capture_model.shown_span;
+    depth = capture_model.shown_depth;
+    record = 0;
+    mismatches = 0;
+    foreach (capture_model.rows[s]) begin
+      pho_ref_capture::segment_row_t row;
+      row = capture_model.rows[s];
+      check(row.oldest >= s * span && row.oldest < (s + 1) * span && row.entries >= span - depth &&
+                row.entries <= span, $sformatf(
+            "model row %0d: %0d entries from %0d in segments of %0d", s, row.entries, row.oldest, span));
+      for (int unsigned k = 0; k < row.entries; k++) begin
+        int unsigned index;
+        bit marker;
+        pho_ref_capture::entry_t stored;
+        index = s * span + (row.oldest - s * span + k) % span;
+        marker = (k == row.entries - (span - depth));
+        stored = capture_model.ram[index];
+        stored.trigger = marker;
+        checks++;
+        if (record >= capture_model.held.size() || capture_model.held[record].index != index ||
+            capture_model.held[record].trigger != marker || !capture_model.ram_written[index] ||
+            capture_model.ram[index].cycle != capture_model.held[record].cycle) begin
+          mismatches++;
+          if (mismatches <= 4) fail($sformatf("record %0d: the table walk gives entry %0d%s, the model's list another",
+                                              record, index, marker ? " with the marker" : ""));
+        end
+        for (int unsigned beat = 0; beat < RECORD_BEATS; beat++) begin
+          longint address;
+          logic [127:0] expected;
+          address = expect_base + longint'(record * RECORD_BEATS + beat) * BEAT_BYTES;
+          expected = record_beat(bench_entry(stored), beat, marker, expect_ta);
+          checks++;
+          if (!host_memory.exists(address) || host_memory[address] !== expected) begin
+            mismatches++;
+            if (mismatches <= 4) fail($sformatf("record %0d beat %0d differs from RAM entry %0d of segment %0d",
+                                                record, beat, index, s));
+          end
+        end
+        record++;
+      end
+    end
+    check(record == expect_count, $sformatf("the table rows hold %0d records, %0d drained", record, expect_count));
+    order_checked++;
+  endfunction
+
   function automatic logic [127:0] record_beat(entry_t entry, int unsigned beat, bit marker,
                                                longint ta);
     logic [127:0] value;
@@ -455,7 +678,8 @@ module tb_capture #(
         longint address;
         logic [127:0] expected;
         address  = expect_base + longint'(k * RECORD_BEATS + beat) * BEAT_BYTES;
-        expected = record_beat(expect_records[k], beat, k == expect_marker, expect_ta);
+        expected = record_beat(expect_records[k], beat,
+                               segment_mode ? capture_model.held[k].trigger : k == expect_marker, expect_ta);
         checks++;
         if (!host_memory.exists(address)) begin
           mismatches++;
@@ -475,6 +699,24 @@ module tb_capture #(
       end
     end
     if (mismatches > 4) fail($sformatf("%0d beats differ in all", mismatches));
+
+    // the segment model against the host memory in every test
+    check(capture_model.state == CAPTURE_DRAINING && capture_model.count == expect_count, $sformatf(
+          "segment model %0s with %0d records at the end of a drain of %0d", capture_model.state.name(),
+          capture_model.count, expect_count));
+    mismatches = 0;
+    foreach (capture_model.image[j]) begin
+      longint address;
+      address = expect_base + longint'(j) * BEAT_BYTES;
+      checks++;
+      if (!host_memory.exists(address) || host_memory[address] !== capture_model.image[j]) begin
+        mismatches++;
+        if (mismatches <= 4) fail($sformatf("segment model: beat %0d, %s", j, capture_model.describe(j)));
+      end
+    end
+    check_drain_order();
+    capture_model.drain_finished(edge_count);
+
     check(host_memory.size() == expect_count * RECORD_BEATS, $sformatf(
           "%0d beats written, expected %0d", host_memory.size(), expect_count * RECORD_BEATS));
     check(done_error_status == errors_expected, $sformatf(
@@ -486,6 +728,7 @@ module tb_capture #(
         "drain %0d: %0d records, %0d beats, %0d errors, rate %.4f (%0d beats over %0d ready cycles)",
         drains_checked, expect_count, expect_count * RECORD_BEATS, errors_expected, rate,
         beats_at_last_b, ready_at_last_b);
+    last_rate = rate;
     if (check_rate && expect_count == CAPTURE_ENTRIES) begin
       check(rate >= RATE_TARGET, $sformatf("drain rate %.4f below %.2f", rate, RATE_TARGET));
       if (rate < worst_rate) worst_rate = rate;
@@ -525,24 +768,33 @@ module tb_capture #(
     ring_entry[slot] = entry;
     for (int lane = 0; lane < NUM_LANES; lane++) ring_noise[slot][lane] = $urandom;
     ring_trigger[slot] = trigger_now;
+    ring_report[slot] = make_report(trigger_now);
+    step_segment_model(cycle, entry, ring_report[slot]);
     model_cycle(cycle, entry, trigger_now);
     ring_state[slot]   = model_state;
     ring_skipped[slot] = model_skipped;
 
+    // segmented is the level before this cycle's command, which a rearm is judged by
     ctrl_s0 = '0;
     ctrl_s0.arm = arm_now;
     ctrl_s0.rearm = rearm_now;
     ctrl_s0.disarm = disarm_now;
     ctrl_s0.armed = armed;
+    ctrl_s0.segmented = segmented;
+    if (arm_now || (rearm_now && !segmented)) segmented = cfg.enable && cfg.segment_shift != 0;
+    if (disarm_now) segmented = 1'b0;
 
     // the settings are read at arm only, so they change in every other cycle
     if (!arm_now && !rearm_now) begin
       cfg.enable = 1'($urandom);
       cfg.pretrigger_depth = CAPTURE_IDX_W'($urandom);
       cfg.dma_base = {$urandom, $urandom};
+      cfg.segment_shift = SEGMENT_SHIFT_W'($urandom_range(5));
     end
+    drive_row_index();
     drive_aligned(ring_entry[(cycle+RING-3)%RING], ring_noise[(cycle+RING-3)%RING]);
     trigger_s16 = ring_trigger[(cycle+RING-16)%RING];
+    report_s16 = ring_report[(cycle+RING-16)%RING];
     arm_now = 1'b0;
     rearm_now = 1'b0;
     disarm_now = 1'b0;
@@ -562,6 +814,7 @@ module tb_capture #(
             "state %0d, model %0d", int'(status.state), int'(model_state)));
     end
     check_status_edge(cycle);
+    check_segment_status(cycle);
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
   endfunction
 
@@ -655,11 +908,14 @@ module tb_capture #(
     armed = 1'b0;
     model_list.delete();
     model_triggered = 1'b0;
+    capture_model.reset();
+    segmented = 1'b0;
     set_model_state(CAPTURE_IDLE);
     model_skipped = 1'b0;
     for (int slot = 0; slot < RING; slot++) begin
       ring_entry[slot]   = '0;
       ring_trigger[slot] = 1'b0;
+      ring_report[slot]  = '0;
       ring_state[slot]   = CAPTURE_IDLE;
       ring_skipped[slot] = 1'b0;
     end
@@ -857,6 +1113,7 @@ module tb_capture #(
   endtask
 
   `include "tb_capture_wrap.svh"
+  `include "tb_capture_segment.svh"
 
   task automatic test_random(int unsigned rounds);
     check_rate = 1'b1;
@@ -925,7 +1182,20 @@ module tb_capture #(
     bvalid = 1'b0;
     bid = '0;
     bresp = '0;
+    capture_model = new(NUM_LANES);
+    segment_mode = 1'b0;
+    segmented = 1'b0;
+    model_drains = 0;
+    row_index = 0;
+    row_index_age = 0;
+    index_sampled = '0;
+    index_since = 0;
+    segment_done_seen = 0;
+    rows_checked = 0;
+    order_checked = 0;
+    report_s16 = '0;
     for (int slot = 0; slot < RING; slot++) begin
+      ring_report[slot]  = '0;
       ring_entry[slot]   = '0;
       ring_noise[slot]   = '0;
       ring_trigger[slot] = 1'b0;
@@ -969,12 +1239,23 @@ module tb_capture #(
       "random": test_random(8);
       "long":   test_long();
       "cycle_wrap": test_cycle_wrap();
+      "segment_counts": test_segment_counts();
+      "segment_wrap": test_segment_wrap();
+      "segment_short": test_segment_short();
+      "segment_lag": test_segment_lag();
+      "segment_commands": test_segment_commands();
+      "segment_reset": test_segment_reset();
+      "segment_random": test_segment_random(12);
+      "segment_rate": test_segment_rate();
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     run(50);
 
     check(drains_checked != 0, "no drain was checked");
-    $display("%0d drains checked, %0d checks", drains_checked, checks);
+    check(rows_checked != 0 && order_checked == drains_checked, $sformatf(
+          "%0d row reads and %0d drain orders checked", rows_checked, order_checked));
+    $display("%0d drains checked, %0d checks, %0d row reads, %0d segment_done pulses", drains_checked, checks,
+             rows_checked, segment_done_seen);
     if (errors == 0 && checks != 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;

@@ -498,7 +498,9 @@ class pho_ref_capture;
   // the ended segments go to the host, oldest segment first; status from edge since on
   protected function void finish(longint t, longint since);
     held.delete();
-    foreach (rows[s]) foreach (segment_records[s][i]) held.push_back(segment_records[s][i]);
+    for (int unsigned s = 0; s < rows.size(); s++) begin
+      foreach (segment_records[s][i]) held.push_back(segment_records[s][i]);
+    end
     count         = held.size();
     end_cycle     = t;
     image_base    = active_base;
@@ -665,6 +667,7 @@ class pho_ref_capture;
         status_change(t + STATUS_DELAY, 1'b0, state, 1'b0, 0, 1'b1, 1'b1);
       end else begin
         if (enable) start(t);
+        else state = pho_pkg::CAPTURE_IDLE;
         status_change(t + STATUS_DELAY, 1'b1, enable ? pho_pkg::CAPTURE_RUNNING : pho_pkg::CAPTURE_IDLE,
                       1'b1, 0, 1'b1, 1'b0);
       end
