@@ -80,12 +80,14 @@ synth-4lane: synth-4lane-run
 # one unit alone, before integration
 $(addprefix synth-,$(UNITS_ALONE)): synth-%: synth-unit-%
 
-# dictionary placement at 40% occupancy and the capture drain rate, each a test of the suite
+# dictionary placement at 40% occupancy and the capture drain rate, each a test of the suite, the
+# drain rate for the full buffer and for 32 segments of 64 entries
 dict-placement:
 	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/dict-placement --only top_dict_placement --show '^(placement|miss):'
 
 drain-rate:
-	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/drain-rate --only top_capture_rate --show '^drain rate:'
+	$(PYTHON) dv/run_tests.py --out $(BUILD_DIR)/drain-rate --only top_capture_rate --only capture_segment_rate \
+	  --show '^drain rate:'
 
 mutants:
 	$(PYTHON) dv/mutate.py run $(MUTANT_ARGS)
