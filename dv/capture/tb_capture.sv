@@ -164,8 +164,7 @@ module tb_capture #(
   entry_t                                   model_list        [         $];
   longint                                   model_entries;
 
-  // segment model, stepped in every cycle; it gives the expected drain in segment mode and is
-  // checked against the model above in the other tests
+  // segment model, run in every test, which gives the expected drain in segment mode
   pho_ref_capture                           capture_model;
   bit                                       segment_mode;
   bit                                       segmented;
@@ -442,7 +441,7 @@ module tb_capture #(
     end
   endfunction
 
-  // report of the final level; the capture keeps it in the segment's row
+  // completion report of the final level
   function automatic pho_level_report_t make_report(bit trigger);
     pho_level_report_t report;
     report = '0;
@@ -528,7 +527,8 @@ module tb_capture #(
     set_model_state(capture_model.state);
   endfunction
 
-  // the row index as the design saw it; a test that sets the settings between edges may change it
+  // row index as the design sampled it, because a test that sets the settings between edges
+  // changes it too
   always @(posedge clk) begin
     if (cfg.segment_index != index_sampled) index_since = edge_count + 1;
     index_sampled = cfg.segment_index;
@@ -545,7 +545,7 @@ module tb_capture #(
     cfg.segment_index = SEGMENT_IDX_W'(row_index);
   endfunction
 
-  // the segment status at edge c, which shows the changes of edge c and before
+  // segment status after edge c
   function automatic void check_segment_status(longint cycle);
     pho_ref_capture::segment_row_t row;
     pho_ref_capture::segment_row_t earlier;
@@ -586,9 +586,9 @@ module tb_capture #(
           status.row.timestamp, row.entries, row.oldest, row.offset, row.group, row.timestamp));
   endfunction
 
-  // the drained records walked from the table rows in RAM order, apart from the model's lists:
-  // segment s from its oldest entry for its count, wrapping inside s E to s E + E - 1, with the
-  // marker E - D records before the segment's last
+  // drained records against a walk of the table rows in RAM order, kept apart from the model's
+  // lists. Segment s is read from its oldest entry for its count within s E to s E + E - 1, and
+  // its marker lies E - D records before its last.
   function automatic void check_drain_order();
     int unsigned span;
     int unsigned depth;
@@ -700,7 +700,7 @@ module tb_capture #(
     end
     if (mismatches > 4) fail($sformatf("%0d beats differ in all", mismatches));
 
-    // the segment model against the host memory in every test
+    // segment model against the host memory
     check(capture_model.state == CAPTURE_DRAINING && capture_model.count == expect_count, $sformatf(
           "segment model %0s with %0d records at the end of a drain of %0d", capture_model.state.name(),
           capture_model.count, expect_count));
@@ -774,7 +774,7 @@ module tb_capture #(
     ring_state[slot]   = model_state;
     ring_skipped[slot] = model_skipped;
 
-    // segmented is the level before this cycle's command, which a rearm is judged by
+    // segmented is driven as the level before this cycle's command, which a rearm is judged by
     ctrl_s0 = '0;
     ctrl_s0.arm = arm_now;
     ctrl_s0.rearm = rearm_now;

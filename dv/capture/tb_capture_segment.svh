@@ -174,8 +174,8 @@
     finish_capture("short pre-trigger");
   endtask
 
-  // segment ends within the decision lag: a trigger of a cycle up to Tl is decided after the
-  // segment ended and is counted, one of a later cycle is taken by the next segment
+  // segment ends within the decision lag. A trigger of a cycle up to Tl is decided after its
+  // segment ended and is counted, and one of a later cycle is taken by the next segment.
   task automatic test_segment_lag();
     int offsets[6] = '{0, -1, -12, -15, 1, 13};
     deliver_percent = 100;
@@ -211,7 +211,7 @@
       finish_capture("lag");
     end
 
-    // the last segment: a trigger up to Tl is counted, one after it is not
+    // in the last segment a trigger up to Tl is counted and one after it is not
     arm_segments(2, 0, random_base());
     trigger_after(5);
     wait_segment_end();
@@ -286,15 +286,20 @@
     check(capture_model.rows.size() == 3 && capture_model.shown_span == segment_span(8), "test: table kept through the drain");
     finish_capture("arm after three segments");
 
-    // the rearm of a segmented capture leaves Ta and the segment in progress alone
+    // the rearm of a segmented capture leaves Ta and the segment in progress alone, and it is
+    // no command for the triggers before it, so the trigger five cycles before it counts
     arm_segments(4, 30, random_base());
     ta = model_ta;
     trigger_after(200);
     run(100);
+    trigger_now = 1'b1;
+    step();
+    run(4);
     rearm_now = 1'b1;
     step();
-    check(capture_model.arm_cycle == ta && capture_model.segment == 0 && capture_model.triggered,
-          "test: rearm of a segmented capture changed it");
+    run(DECISION_LAG + 4);
+    check(capture_model.arm_cycle == ta && capture_model.segment == 0 && capture_model.triggered &&
+              capture_model.not_captured == 1, "test: rearm of a segmented capture changed it");
     wait_segment_end();
     trigger_after(50);
     wait_segment_end();
@@ -329,8 +334,8 @@
     end
     finish_capture("rearm as arm");
 
-    // triggers of W - 16 and of W - 15 to W - 1 before an arm or a disarm of cycle W: the first
-    // is counted, the others are not
+    // a trigger of W - 16 before an arm or disarm of cycle W is counted, and those of W - 15 to
+    // W - 1 are not
     for (int unsigned kind = 0; kind < 2; kind++) begin
       longint command;
       deliver_percent = 100;
@@ -355,8 +360,7 @@
       check(model_state == CAPTURE_IDLE, "test: capture before the command was not abandoned");
     end
 
-    // the command in the cycles around a segment end: up to Tl it ends the capture without the
-    // segment, after it the segment drains
+    // a command up to Tl ends the capture without that segment, and one after Tl drains it
     for (int offset = -2; offset <= 3; offset++) begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
         longint last;

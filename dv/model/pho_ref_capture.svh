@@ -25,8 +25,8 @@ class pho_ref_capture;
   localparam int unsigned REFUSAL_LAG = 2;
   // the edge of DONE after the last response is not given to the cycle
   localparam int unsigned DONE_SLACK = 3;
-  // a segment's row and count change at Tl + 5 and a trigger that is not captured counts at
-  // T + 17; an arm or disarm of cycle W forgets the triggers of cycle W - 15 and later
+  // a segment's row and count change at Tl + 5, and a trigger that is not captured counts at
+  // T + 17. An arm or disarm of cycle W forgets the triggers of cycle W - 15 and later.
   localparam int unsigned ROW_DELAY = 5;
   localparam int unsigned MISSED_DELAY = 17;
   localparam int unsigned COMMAND_WINDOW = 16;
@@ -119,8 +119,8 @@ class pho_ref_capture;
   int unsigned          segment_count;
   int unsigned          segment_index;
 
-  // set by an arm with capture enabled and more than one segment, cleared by the next arm or
-  // disarm; while set a rearm acts on the sequencer alone
+  // set by an arm with capture enabled and more than one segment until the next arm or disarm,
+  // and while it is set a rearm acts on the sequencer alone
   bit                   segmented;
 
   // capture state
@@ -137,7 +137,7 @@ class pho_ref_capture;
   entry_t               pre[$];
   entry_t               post[$];
 
-  // segments of the running capture; the fields above belong to the current segment
+  // segments of the running capture, whose current segment the fields above describe
   int unsigned          active_segments;
   int unsigned          span;
   int unsigned          segment;
@@ -375,7 +375,7 @@ class pho_ref_capture;
     return found;
   endfunction
 
-  // row `index` in cycle c; present is 0 for a segment that has not ended
+  // row `index` in cycle c, with present 0 for a segment that has not ended
   function segment_row_t row_at(longint c, int unsigned index, output bit present);
     int unsigned shown = shown_at(c);
     segment_row_t row = '{default: 0};
@@ -495,11 +495,11 @@ class pho_ref_capture;
     if (shown_log.size() > VIEW_LOG_SIZE) void'(shown_log.pop_front());
   endfunction
 
-  // the ended segments go to the host, oldest segment first; status from edge since on
+  // the ended segments drain in order, with the status from edge since on
   protected function void finish(longint t, longint since);
     held.delete();
     for (int unsigned s = 0; s < rows.size(); s++) begin
-      foreach (segment_records[s][i]) held.push_back(segment_records[s][i]);
+      for (int unsigned i = 0; i < segment_records[s].size(); i++) held.push_back(segment_records[s][i]);
     end
     count         = held.size();
     end_cycle     = t;
@@ -559,8 +559,8 @@ class pho_ref_capture;
     end
   endfunction
 
-  // a running capture meets an arm or a disarm of cycle t: ended segments drain, the one in
-  // progress is dropped, and a capture with none ended is abandoned
+  // an arm or disarm of cycle t ends a running capture. Its ended segments drain and the one in
+  // progress is dropped, and a capture with none ended is abandoned.
   protected function bit end_by_command(longint t);
     if (rows.size() == 0) begin
       state = pho_pkg::CAPTURE_IDLE;
@@ -598,7 +598,7 @@ class pho_ref_capture;
     end
   endfunction
 
-  // the entry of reference cycle t as the alignment delivers it; present is 0 without one
+  // entry of reference cycle t as the alignment delivers it, present 0 without one
   function entry_t entry_of(longint t, pho_ref_align align, output bit present);
     entry_t entry;
     present           = 1'b0;
@@ -625,16 +625,16 @@ class pho_ref_capture;
     return entry;
   endfunction
 
-  // reference cycle t as released; acquire is an accepted arm or rearm, trigger a completion of
-  // the final level
+  // reference cycle t through the released call, where acquire is an accepted arm or rearm and
+  // trigger a completion of the final level
   function void step(longint t, pho_ref_align align, bit acquire, bit disarm, bit trigger);
     pho_pkg::pho_level_report_t report = '0;
     report.complete = trigger;
     step_segmented(t, align, acquire, 1'b0, disarm, report);
   endfunction
 
-  // reference cycle t; arm is an accepted arm, rearm an accepted rearm of an armed block, and
-  // trigger the completion report of the final level
+  // reference cycle t, where arm is an accepted arm, rearm an accepted rearm of an armed block
+  // and trigger the completion report of the final level
   function void step_segmented(longint t, pho_ref_align align, bit arm, bit rearm, bit disarm,
                                pho_pkg::pho_level_report_t trigger);
     entry_t entry;
