@@ -360,6 +360,31 @@
       check(model_state == CAPTURE_IDLE, "test: capture before the command was not abandoned");
     end
 
+    // a command shortly after the capture ended by itself still forgets a trigger of W - 15 or
+    // later, here one decided after the end
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      longint last;
+      deliver_percent = 100;
+      arm_segments(2, 4, random_base());
+      trigger_after(9);
+      wait_segment_end();
+      trigger_after(20);
+      last = segment_last_cycle();
+      trigger_at(last - 20);
+      trigger_at(last - 2);
+      run_until(last + 3);
+      if (kind == 0) begin
+        disarm_now = 1'b1;
+      end else begin
+        arm_now = 1'b1;
+      end
+      step();
+      run(40);
+      check(capture_model.not_captured == 1 && model_state == CAPTURE_DRAINING, $sformatf(
+            "test: %0d triggers counted with command %0d after the end", capture_model.not_captured, kind));
+      finish_capture("command after the end");
+    end
+
     // a command up to Tl ends the capture without that segment, and one after Tl drains it
     for (int offset = -2; offset <= 3; offset++) begin
       for (int unsigned kind = 0; kind < 2; kind++) begin
