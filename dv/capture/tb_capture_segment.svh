@@ -211,6 +211,21 @@
       finish_capture("lag");
     end
 
+    // a trigger in every cycle of a segment's post-trigger part, several hundred not captured
+    arm_segments(2, 0, random_base());
+    trigger_after(3);
+    for (int unsigned k = 0; k < 700; k++) begin
+      trigger_now = 1'b1;
+      step();
+    end
+    run(DECISION_LAG + 4);
+    check(capture_model.not_captured == 700, $sformatf("test: %0d triggers not captured, 700 expected",
+                                                       capture_model.not_captured));
+    wait_segment_end();
+    trigger_after(1);
+    wait_segment_end();
+    finish_capture("many triggers not captured");
+
     // in the last segment a trigger up to Tl is counted and one after it is not
     arm_segments(2, 0, random_base());
     trigger_after(5);
