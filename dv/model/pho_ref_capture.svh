@@ -155,8 +155,6 @@ class pho_ref_capture;
   longint unsigned      not_captured;
   missed_t              missed[$];
   missed_t              missed_pending[$];
-  longint               segment_end_log[$];
-  int unsigned          segments_dropped;
 
   // register view of the table and counts, with the edges of their changes
   int unsigned          shown_id;
@@ -196,7 +194,6 @@ class pho_ref_capture;
     this.captures_ended     = 0;
     this.captures_abandoned = 0;
     this.arms_skipped       = 0;
-    this.segments_dropped   = 0;
     reset();
   endfunction
 
@@ -460,7 +457,6 @@ class pho_ref_capture;
   protected function void clear_table();
     rows.delete();
     foreach (segment_records[s]) segment_records[s].delete();
-    segment_end_log.delete();
   endfunction
 
   // the state of a segment that has not seen an entry yet
@@ -536,7 +532,6 @@ class pho_ref_capture;
     if (row_log.size() > VIEW_LOG_SIZE) void'(row_log.pop_front());
     foreach (pre[i]) segment_records[segment].push_back(pre[i]);
     foreach (post[i]) segment_records[segment].push_back(post[i]);
-    segment_end_log.push_back(t);
     irq_segment = 1'b1;
     if (segment + 1 == active_segments) finish(t, t + STATUS_DELAY);
     else open_segment(segment + 1);
@@ -574,7 +569,6 @@ class pho_ref_capture;
       captures_abandoned++;
       return 1'b0;
     end
-    segments_dropped++;
     finish(t, t + STATUS_DELAY);
     return 1'b1;
   endfunction
