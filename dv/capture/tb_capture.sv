@@ -211,6 +211,8 @@ module tb_capture #(
   longint                                   accepted_beats;
   longint                                   ready_at_last_b;
   longint                                   beats_at_last_b;
+  longint                                   w_bubbles;
+  longint                                   last_bubbles;
 
   function automatic void fail(string message);
     errors++;
@@ -268,10 +270,12 @@ module tb_capture #(
           measuring = 1'b1;
           ready_cycles = 0;
           accepted_beats = 0;
+          w_bubbles = 0;
         end
       end
       if (measuring) begin
         if (wready) ready_cycles++;
+        if (wready && !wvalid && accepted_beats != 0 && accepted_beats < expect_count * RECORD_BEATS) w_bubbles++;
         if (wvalid && wready) accepted_beats++;
       end
       // a beat may come with its burst's address handshake, never before it
@@ -725,9 +729,10 @@ module tb_capture #(
           "%0d drain_error pulses, expected %0d", error_pulses, errors_expected));
     rate = (ready_at_last_b == 0) ? 0.0 : real'(beats_at_last_b) / real'(ready_at_last_b);
     $display(
-        "drain %0d: %0d records, %0d beats, %0d errors, rate %.4f (%0d beats over %0d ready cycles)",
+        "drain %0d: %0d records, %0d beats, %0d errors, rate %.4f (%0d beats over %0d ready cycles), %0d ready cycles without a beat inside the stream",
         drains_checked, expect_count, expect_count * RECORD_BEATS, errors_expected, rate,
-        beats_at_last_b, ready_at_last_b);
+        beats_at_last_b, ready_at_last_b, w_bubbles);
+    last_bubbles = w_bubbles;
     last_rate = rate;
     if (check_rate && expect_count == CAPTURE_ENTRIES) begin
       check(rate >= RATE_TARGET, $sformatf("drain rate %.4f below %.2f", rate, RATE_TARGET));
@@ -1166,6 +1171,8 @@ module tb_capture #(
     expect_valid = 1'b0;
     drain_seen = 1'b0;
     measuring = 1'b0;
+    w_bubbles = 0;
+    last_bubbles = 0;
     w_beat = 0;
     aw_bursts = 0;
     aw_waiting = 1'b0;

@@ -503,6 +503,7 @@
     int unsigned percents[3] = '{100, 80, 50};
     real worst_full;
     real worst_segments;
+    longint full_bubbles;
     check_rate = 1'b1;
     error_percent = 5;
     worst_full = 1.0;
@@ -515,8 +516,10 @@
       trigger_after(1500);
       wait_segment_end();
       finish_capture("full buffer");
-      $display("drain rate: full buffer, memory ready %0d%%: %.2f%%", percents[k], 100.0 * last_rate);
+      $display("drain rate: full buffer, memory ready %0d%%: %.2f%%, %0d ready cycles without a beat", percents[k],
+               100.0 * last_rate, last_bubbles);
       if (last_rate < worst_full) worst_full = last_rate;
+      full_bubbles = last_bubbles;
 
       arm_segments(32, 48, random_base());
       for (int unsigned s = 0; s < 32; s++) begin
@@ -525,8 +528,15 @@
       end
       finish_capture("32 segments");
       check(expect_count == CAPTURE_ENTRIES, $sformatf("test: 32 segments drained %0d records", expect_count));
-      $display("drain rate: 32 segments of 64 entries, memory ready %0d%%: %.2f%%", percents[k], 100.0 * last_rate);
+      $display("drain rate: 32 segments of 64 entries, memory ready %0d%%: %.2f%%, %0d ready cycles without a beat",
+               percents[k], 100.0 * last_rate, last_bubbles);
       if (last_rate < worst_segments) worst_segments = last_rate;
+
+      // the move to the next segment adds no cycle without a beat to those of the full buffer
+      if (full_bubbles == 0) begin
+        check(last_bubbles == 0, $sformatf("%0d ready cycles without a beat in the drain of 32 segments",
+                                           last_bubbles));
+      end
     end
     $display("drain rate: lowest %.2f%% for the full buffer and %.2f%% for 32 segments of 64 entries, target %.0f%%",
              100.0 * worst_full, 100.0 * worst_segments, 100.0 * RATE_TARGET);
