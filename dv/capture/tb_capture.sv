@@ -26,6 +26,7 @@ module tb_capture #(
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [1:0] RESP_DECERR = 2'd3;
   localparam real RATE_TARGET = 0.90;
+  localparam int unsigned COMMAND_SPACING = 4;
 
   typedef struct packed {
     logic [63:0]                cycle;
@@ -143,6 +144,7 @@ module tb_capture #(
   bit                                       disarm_now;
   bit                                       trigger_now;
   bit                                       armed;
+  longint                                   last_command;
 
   // stimulus rings, indexed by reference cycle
   entry_t                                   ring_entry        [      RING];
@@ -767,6 +769,7 @@ module tb_capture #(
     cycle = edge_count;
     if (arm_now || rearm_now) armed = 1'b1;
     if (disarm_now) armed = 1'b0;
+    if (arm_now || rearm_now || disarm_now) last_command = cycle;
     if (trigger_now && !armed) trigger_now = 1'b0;
     entry = make_entry(cycle);
     slot = int'(cycle % RING);
@@ -1163,6 +1166,7 @@ module tb_capture #(
     disarm_now = 1'b0;
     trigger_now = 1'b0;
     armed = 1'b0;
+    last_command = -COMMAND_SPACING;
     model_state = CAPTURE_IDLE;
     model_state_since = 0;
     model_skipped = 1'b0;

@@ -24,6 +24,11 @@
     step();
   endtask
 
+  // the register file spaces commands, so a command of the next cycle must keep that spacing
+  function automatic bit command_allowed();
+    return edge_count + 1 >= last_command + COMMAND_SPACING;
+  endfunction
+
   // the next step() takes reference cycle edge_count + 1
   task automatic run_until(longint cycle);
     while (edge_count + 1 < cycle) step();
@@ -481,14 +486,15 @@
       limit = edge_count + 60000;
       while (model_state == CAPTURE_RUNNING && edge_count < limit) begin
         if ($urandom_range(999) < density) trigger_now = 1'b1;
-        if ($urandom_range(19999) == 0) begin
+        if (command_allowed() && $urandom_range(19999) == 0) begin
           if ($urandom_range(1)) disarm_now = 1'b1;
           else arm_segments(SEGMENT_COUNTS[$urandom_range(5)], 0, random_base());
         end
-        if (segmented && $urandom_range(1999) == 0) rearm_now = 1'b1;
+        if (command_allowed() && segmented && $urandom_range(1999) == 0) rearm_now = 1'b1;
         step();
       end
       if (model_state == CAPTURE_RUNNING) begin
+        while (!command_allowed()) step();
         disarm_now = 1'b1;
         step();
       end
