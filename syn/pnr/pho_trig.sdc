@@ -25,6 +25,10 @@ set_input_delay -clock clk -reference_pin $reference_pin -min 0 $data_inputs
 set_output_delay -clock clk -reference_pin $reference_pin -max $io_delay_max $data_outputs
 set_output_delay -clock clk -reference_pin $reference_pin -min 0 $data_outputs
 
+# Every data input is driven in the top by a register of a neighbouring part, so the port takes the
+# drive and clock-to-output delay of the library's flop instead of an ideal edge.
+set_driving_cell -lib_cell DFFHQNx1_ASAP7_75t_R -pin QN $data_inputs
+
 # The reset synchronizer's rst_n is asynchronous and clears only its two flops, so the port is
 # cut there. Every other part takes the synchronized reset on rst_n, which is released in step
 # with clk and stays timed for recovery and removal as an input.
