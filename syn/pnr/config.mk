@@ -69,5 +69,12 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_DIR)data_pins_only.tcl
 # hold repaired with a few picoseconds to spare, so that routing cannot leave the last ones negative
 export HOLD_SLACK_MARGIN = 5
 
+# The detailed route took up to 13 ps of hold slack off port paths in the sequencer (the long net of
+# an input buffer) and 6 ps in the event merge (the port net before its hold buffer), where the
+# estimates after the global route overstate the wire, so these two keep more in hand.
+ifneq ($(filter $(DESIGN_NAME),pho_seq_top pho_event_merge),)
+export HOLD_SLACK_MARGIN = 15
+endif
+
 # per-corner figures for the report script
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_figures.tcl
