@@ -6,8 +6,10 @@ The architecture was reviewed before design work began, by working concrete
 cases through it step by step. The detailed rules of the block were later
 reviewed again in the same way. Rows 1 to 9 come from the first review and rows
 10 to 15 from the second. The plans for chained matchers and PRBS checkers were
-reviewed the same way before their design began, which gave rows 16 to 21. Each row gives the failing case, its severity, the
-fix now in the specification and the test or run that covers it.
+reviewed the same way before their design began, which gave rows 16 to 21, and so were the plans
+for segmented capture and the cross-trigger link between instances, which gave rows 22 to 30.
+Each row gives the failing case, its severity, the fix now in the specification and the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -210,3 +212,87 @@ fix now in the specification and the test or run that covers it.
        reach-back equal its length of 65 to 128.
      - ``top_chain_span``, ``top_chain_realign``, ``seq_span_128``,
        ``match_chain_5``
+   * - 22
+     - Single-shot capture of four segments, filled by rearms. A trigger at
+       cycle 1,000 and a rearm at 5,000 took new anchors, so the next row's
+       timestamp started near 0 again and the records' cycle field stepped
+       back inside segment 1.
+     - medium
+     - With more than one segment a rearm acts on the sequencer alone. The
+       group UI counters and the capture's Ta keep the arm's origin, and the
+       sequencer enters level 0 at the rearm's cycle as at a commit restart.
+     - ``top_segment_rearm``, ``capture_segment_commands``
+   * - 23
+     - The final level completes on a cross-trigger input in cycle W - 1,
+       which has no entry, and an arm follows at W. The trigger's entry is
+       the first entry of the new capture, which took a trigger from before
+       its arm.
+     - medium
+     - A segment's trigger is the first trigger of reference cycle Ta or
+       later whose entry lies in the segment.
+     - ``top_segment_arm_after_gap_1``, ``top_segment_arm_after_gap_4``
+   * - 24
+     - Two segments with D = 0 and a rearm on the stop flag soon after the
+       trigger. The pattern recurs in the post-trigger part of segment 0, the
+       sequencer stops there, and segment 1 waits with nothing to show why.
+     - low
+     - Software rearms after ``segment_done``, and triggers not captured are
+       counted in ``TRIGGERS_NOT_CAPTURED``.
+     - ``top_segment_early_rearm``, ``capture_segment_lag``
+   * - 25
+     - Two segments of 1,024 entries with D = 100. Segment 1's trigger came
+       2,000 entries after segment 0 ended, and the entries between them
+       were overwritten inside segment 1 while the drained stream was called
+       gap-free.
+     - low
+     - The drained stream is in time order and continuous only when each
+       trigger comes within D entries of the previous segment's end, and the
+       gap shows in the records' cycle field. The drain keeps the S, D and
+       table of its capture when an arm starts no capture.
+     - ``top_segment_late``, ``capture_segment_commands``
+   * - 26
+     - The sync pulse retimed on one of two cards is sampled one edge late on
+       some power-ups, so one trigger is released at t + L in one instance and
+       t + L + 1 in the other. A one-cycle error of ``sync_load`` could not be
+       seen, and a pulse of two cycles aligned twice in continuous mode.
+     - high
+     - ``sync_in`` is a timed input without a synchronizer, sampled at a
+       stated edge, and only its rising edge counts. The pulse time and each
+       link's smallest and largest message age are readable.
+     - ``xlink2_skew``, ``xlink2_wide_pulse``, ``xlink2_miscalibrated``,
+       ``xlink_wide_7``
+   * - 27
+     - Continuous mode with L = 20. A message at the on-time limit, judged on
+       the old link time, reached the ring at the edge of a realigning load and
+       either vanished uncounted or was released about 64 cycles late, and a
+       trigger between the pulse and the load left with a tag of the old time.
+     - medium
+     - The load edge is the only boundary. A message is judged on the link
+       time of the edge that writes it into the ring, every message judged on
+       the old time is dropped and counted, and sending uses the new time from
+       the load edge.
+     - ``xlink2_realign``, ``xlink_continuous_6``, the ``xlink_ring`` proof
+   * - 28
+     - Two receivers with link delays 3 and 30 change L from 40 to 50 at one
+       edge, and one trigger is released at t + 40 in one and t + 50 in the
+       other. Lowering L merged or reordered releases without a drop.
+     - medium
+     - L can be written only while every receive link is disabled, and
+       disabling a link clears its ring.
+     - ``xlink2_latency_change``, ``top_xlink_registers``, ``xlink_disable_8``
+   * - 29
+     - The link time runs from 0 after reset, so the first aligning pulse
+       found it different from ``sync_load`` in 255 of 256 cases and set
+       ``sync_error`` at every bring-up.
+     - low
+     - Only a pulse that finds the instance already synced is checked, and
+       the first alignment sets ``synced``.
+     - ``xlink_oneshot_5``, ``top_xlink_sync``
+   * - 30
+     - With L at or below the receive path's depth no message is ever on
+       time, and an on-time limit formed modulo 256 wraps and releases
+       messages about 64 cycles late.
+     - low
+     - L ranges from 2 to 63 (k + 1 with k = 1), and other values are refused
+       with ``pslverr``.
+     - ``xlink2_min_latency``, ``top_xlink_registers``
