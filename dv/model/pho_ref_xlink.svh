@@ -1,9 +1,9 @@
 `ifndef PHO_REF_XLINK_SVH
 `define PHO_REF_XLINK_SVH
 
-// One instance's cross-trigger link, one rising clock edge per step(). The settings members hold
-// the values that the link sees at the edge of the next step, so a register write that completes
-// at edge W is given to write() after step(W) and acts from step(W + 1).
+// One instance's cross-trigger link, one rising clock edge per step(). The settings members are
+// the values held after the previous edge, so a register write that completes at edge W is given
+// to write() after step(W) and acts from step(W + 1), and reset() stands for edge R.
 class pho_ref_xlink;
 
   localparam int unsigned TIME_W = 8;
@@ -38,15 +38,15 @@ class pho_ref_xlink;
   localparam int unsigned CAUSES = 3;
 
   typedef struct packed {
-    logic                  valid;
-    logic [OUTPUTS-1:0]    mask;
-    logic [TIME_W-1:0]     tag;
+    logic               valid;
+    logic [OUTPUTS-1:0] mask;
+    logic [TIME_W-1:0]  tag;
   } message_t;
 
   typedef message_t links_t[LINKS];
   typedef logic [OUTPUTS-1:0] masks_t[LINKS];
 
-  // what happened to one received message
+  // what happened to the message of one link at the last edge
   typedef enum int {
     RX_NONE,
     RX_IGNORED,
@@ -55,71 +55,79 @@ class pho_ref_xlink;
     RX_UNSYNCED
   } verdict_e;
 
-  // settings as the link sees them at the next edge
-  bit                     sync_enable;
-  bit                     continuous;
-  bit [TIME_W-1:0]        sync_load;
-  bit [LINKS-1:0]         rx_enable;
-  int unsigned            latency;
+  // settings held after the last edge
+  bit              sync_enable;
+  bit              continuous;
+  bit [TIME_W-1:0] sync_load;
+  bit [ LINKS-1:0] rx_enable;
+  int unsigned     latency;
 
   // link time and sync
-  bit [TIME_W-1:0]        link_time;
-  bit                     synced;
-  bit [TIME_W-1:0]        pulse_time;
-  bit                     sync_error;
-  protected bit           sample_last;
-  protected bit           rise_pending;
+  bit [TIME_W-1:0] link_time;
+  bit              synced;
+  bit [TIME_W-1:0] pulse_time;
+  bit              sync_error;
+  protected bit    sample_last;
+  protected bit    rise_pending;
+  protected bit    sync_error_pending;
 
-  // receive rings, with the number of messages merged into each slot
-  protected bit [OUTPUTS-1:0] ring_mask[LINKS][SLOTS];
+  // receive rings, with the number of messages merged into each slot for the totals
+  protected bit [OUTPUTS-1:0] ring_mask    [LINKS][SLOTS];
   protected int unsigned      ring_messages[LINKS][SLOTS];
 
-  // per-link status
-  int unsigned            drop_count[LINKS];
-  bit                     drop_flag[LINKS];
-  bit [TIME_W-1:0]        min_age[LINKS];
-  bit [TIME_W-1:0]        max_age[LINKS];
-  bit                     age_seen[LINKS];
+  // per-link status as the registers show it after the last edge
+  int unsigned     drop_count[LINKS];
+  bit              drop_flag [LINKS];
+  bit [TIME_W-1:0] min_age   [LINKS];
+  bit [TIME_W-1:0] max_age   [LINKS];
+  bit              age_seen  [LINKS];
 
-  // interrupt status bits, set by the events below and cleared by write_irq_status()
-  bit                     irq_sync_error;
-  bit                     irq_link_drop;
+  // drops of the last two edges and the age of the last edge, not yet in the status
+  protected int unsigned     drops_last    [LINKS];
+  protected int unsigned     drops_before  [LINKS];
+  protected bit              age_last_valid[LINKS];
+  protected bit [TIME_W-1:0] age_last      [LINKS];
 
-  // commands of a register write, applied at the next edge
+  // interrupt status bits, set with the status bits and cleared by write_irq_status()
+  bit irq_sync_error;
+  bit irq_link_drop;
+
+  // commands written at the last edge, applied at the next one
   protected bit [LINKS-1:0] pending_clear_ages;
   protected bit [LINKS-1:0] pending_clear_drops;
-  protected bit [LINKS-1:0] pending_clear_flags;
-  protected bit             pending_clear_sync_error;
 
   // results of the last step
-  message_t               tx;
-  masks_t                 release_mask;
-  int unsigned            release_messages[LINKS];
-  verdict_e               verdict[LINKS];
-  bit [TIME_W-1:0]        age_now[LINKS];
-  bit                     pulse_now;
-  bit                     align_now;
-  bit                     load_changed_now;
-  bit                     sync_error_now;
-  int unsigned            drops_now[LINKS][CAUSES];
-  bit                     drop_now;
+  message_t        tx;
+  masks_t          release_mask;
+  int unsigned     release_messages[LINKS];
+  verdict_e        verdict         [LINKS];
+  bit [TIME_W-1:0] age_now         [LINKS];
+  bit              pulse_now;
+  bit              align_now;
+  bit              load_changed_now;
+  bit              sync_error_now;
+  bit              sync_error_set_now;
+  int unsigned     drops_now       [LINKS][CAUSES];
+  bit [ LINKS-1:0] drop_flag_set_now;
 
   // totals since the model was built, kept through resets
-  longint unsigned        edges;
-  longint unsigned        drop_total[LINKS][CAUSES];
-  longint unsigned        released_total[LINKS];
-  longint unsigned        on_time_total[LINKS];
-  longint unsigned        age_total[LINKS][TIMES];
-  longint unsigned        align_total;
-  longint unsigned        realign_change_total;
-  longint unsigned        sync_error_total;
-  longint unsigned        sent_total;
+  longint unsigned edges;
+  longint unsigned drop_total          [LINKS][CAUSES];
+  longint unsigned released_total      [LINKS];
+  longint unsigned on_time_total       [LINKS];
+  longint unsigned age_total           [LINKS][TIMES];
+  longint unsigned align_total;
+  longint unsigned realign_change_total;
+  longint unsigned sync_error_total;
+  longint unsigned sent_total;
 
   function new();
-    foreach (drop_total[i, c]) drop_total[i][c] = 0;
-    foreach (released_total[i]) released_total[i] = 0;
-    foreach (on_time_total[i]) on_time_total[i] = 0;
-    foreach (age_total[i, a]) age_total[i][a] = 0;
+    for (int i = 0; i < LINKS; i++) begin
+      for (int c = 0; c < CAUSES; c++) drop_total[i][c] = 0;
+      for (int a = 0; a < TIMES; a++) age_total[i][a] = 0;
+      released_total[i] = 0;
+      on_time_total[i]  = 0;
+    end
     edges                = 0;
     align_total          = 0;
     realign_change_total = 0;
@@ -128,42 +136,46 @@ class pho_ref_xlink;
     reset();
   endfunction
 
-  // asynchronous reset: state, status and settings to their reset values
+  // state, status and settings as after edge R
   function void reset();
-    sync_enable  = 1'b0;
-    continuous   = 1'b0;
-    sync_load    = '0;
-    rx_enable    = '0;
-    latency      = LATENCY_RESET;
-    link_time    = '0;
-    synced       = 1'b0;
-    pulse_time   = '0;
-    sync_error   = 1'b0;
-    sample_last  = 1'b0;
-    rise_pending = 1'b0;
+    sync_enable        = 1'b0;
+    continuous         = 1'b0;
+    sync_load          = '0;
+    rx_enable          = '0;
+    latency            = LATENCY_RESET;
+    link_time          = '0;
+    synced             = 1'b0;
+    pulse_time         = '0;
+    sync_error         = 1'b0;
+    sample_last        = 1'b0;
+    rise_pending       = 1'b0;
+    sync_error_pending = 1'b0;
     for (int i = 0; i < LINKS; i++) begin
       clear_ring(i);
+      clear_ages(i);
       drop_count[i]       = 0;
       drop_flag[i]        = 1'b0;
+      drops_last[i]       = 0;
+      drops_before[i]     = 0;
+      age_last_valid[i]   = 1'b0;
+      age_last[i]         = '0;
       release_mask[i]     = '0;
       release_messages[i] = 0;
       verdict[i]          = RX_NONE;
       age_now[i]          = '0;
-      clear_ages(i);
       for (int c = 0; c < CAUSES; c++) drops_now[i][c] = 0;
     end
-    irq_sync_error           = 1'b0;
-    irq_link_drop            = 1'b0;
-    pending_clear_ages       = '0;
-    pending_clear_drops      = '0;
-    pending_clear_flags      = '0;
-    pending_clear_sync_error = 1'b0;
-    tx                       = '0;
-    pulse_now                = 1'b0;
-    align_now                = 1'b0;
-    load_changed_now         = 1'b0;
-    sync_error_now           = 1'b0;
-    drop_now                 = 1'b0;
+    irq_sync_error      = 1'b0;
+    irq_link_drop       = 1'b0;
+    pending_clear_ages  = '0;
+    pending_clear_drops = '0;
+    tx                  = '0;
+    pulse_now           = 1'b0;
+    align_now           = 1'b0;
+    load_changed_now    = 1'b0;
+    sync_error_now      = 1'b0;
+    sync_error_set_now  = 1'b0;
+    drop_flag_set_now   = '0;
   endfunction
 
   protected function void clear_ring(int unsigned link);
@@ -179,26 +191,51 @@ class pho_ref_xlink;
     age_seen[link] = 1'b0;
   endfunction
 
-  protected function void drop(int unsigned link, drop_cause_e cause, int unsigned messages);
-    if (messages == 0) return;
-    drops_now[link][cause] += messages;
-    drop_total[link][cause] += messages;
-    drop_count[link] = (drop_count[link] + messages > DROP_COUNT_MAX) ? DROP_COUNT_MAX :
-        drop_count[link] + messages;
-    drop_flag[link] = 1'b1;
-    drop_now        = 1'b1;
+  protected function void drop(int unsigned link, drop_cause_e cause, int unsigned count);
+    drops_now[link][cause]  += count;
+    drop_total[link][cause] += count;
   endfunction
 
   protected function void record_age(int unsigned link, bit [TIME_W-1:0] age);
     if (!age_seen[link] || age < min_age[link]) min_age[link] = age;
     if (!age_seen[link] || age > max_age[link]) max_age[link] = age;
     age_seen[link] = 1'b1;
-    age_total[link][age]++;
   endfunction
 
-  // One rising edge. sync_sample is sync_in as sampled at the edge, trig the trig_valid bits
+  // status of the events of earlier edges, in the order of the specification
+  protected function void update_status();
+    sync_error_set_now = sync_error_pending;
+    if (sync_error_pending) begin
+      sync_error     = 1'b1;
+      irq_sync_error = 1'b1;
+    end
+    sync_error_pending = 1'b0;
+
+    drop_flag_set_now = '0;
+    for (int i = 0; i < LINKS; i++) begin
+      int unsigned total;
+      total = pending_clear_drops[i] ? 0 : drop_count[i];
+      total += drops_before[i];
+      drop_count[i] = (total > DROP_COUNT_MAX) ? DROP_COUNT_MAX : total;
+      if (drops_before[i] != 0) begin
+        drop_flag[i]         = 1'b1;
+        drop_flag_set_now[i] = 1'b1;
+        irq_link_drop        = 1'b1;
+      end
+      drops_before[i] = drops_last[i];
+      drops_last[i]   = 0;
+
+      if (pending_clear_ages[i]) clear_ages(i);
+      if (age_last_valid[i]) record_age(i, age_last[i]);
+      age_last_valid[i] = 1'b0;
+    end
+    pending_clear_ages  = '0;
+    pending_clear_drops = '0;
+  endfunction
+
+  // One rising edge. sync_sample is sync_in sampled at the edge, trig the trig_valid bits
   // registered at it and rx the message of each link sampled at it. Returns the transmit message
-  // registered at the edge; release_mask holds the masks released for this reference cycle.
+  // registered at the edge; release_mask holds the values released for this reference cycle.
   function message_t step(bit sync_sample, logic [OUTPUTS-1:0] trig, links_t rx);
     bit [TIME_W-1:0] next_time;
     bit [TIME_W-1:0] pulse;
@@ -208,27 +245,15 @@ class pho_ref_xlink;
     align_now        = 1'b0;
     load_changed_now = 1'b0;
     sync_error_now   = 1'b0;
-    drop_now         = 1'b0;
     for (int i = 0; i < LINKS; i++) begin
       for (int c = 0; c < CAUSES; c++) drops_now[i][c] = 0;
       verdict[i]          = RX_NONE;
       age_now[i]          = '0;
       release_messages[i] = 0;
     end
+    update_status();
 
-    // commands written before this edge
-    if (pending_clear_sync_error) sync_error = 1'b0;
-    for (int i = 0; i < LINKS; i++) begin
-      if (pending_clear_ages[i]) clear_ages(i);
-      if (pending_clear_drops[i]) drop_count[i] = 0;
-      if (pending_clear_flags[i]) drop_flag[i] = 1'b0;
-    end
-    pending_clear_ages       = '0;
-    pending_clear_drops      = '0;
-    pending_clear_flags      = '0;
-    pending_clear_sync_error = 1'b0;
-
-    // load edge of a rising edge sampled at the previous edge
+    // load edge of a pulse sampled at the previous edge
     pulse       = link_time + 1'b1;
     next_time   = pulse;
     next_synced = synced && sync_enable;
@@ -236,8 +261,8 @@ class pho_ref_xlink;
       pulse_now  = 1'b1;
       pulse_time = pulse;
       if (synced && pulse != sync_load) begin
-        sync_error     = 1'b1;
-        sync_error_now = 1'b1;
+        sync_error_now     = 1'b1;
+        sync_error_pending = 1'b1;
         sync_error_total++;
       end
       if (continuous || !synced) begin
@@ -252,23 +277,23 @@ class pho_ref_xlink;
       end
     end
 
-    // release of this reference cycle; a changing load drops everything held on the old time
+    // release of this reference cycle; a changing load drops every occupied slot instead
     for (int i = 0; i < LINKS; i++) begin
       int unsigned slot;
-      slot = pulse % SLOTS;
+      slot            = pulse % SLOTS;
       release_mask[i] = '0;
       if (!rx_enable[i]) begin
         clear_ring(i);
       end else if (load_changed_now) begin
-        int unsigned held;
-        held = 0;
-        for (int s = 0; s < SLOTS; s++) held += ring_messages[i][s];
-        drop(i, DROP_CLEARED, held);
+        int unsigned occupied;
+        occupied = 0;
+        for (int s = 0; s < SLOTS; s++) if (ring_mask[i][s] != '0) occupied++;
+        drop(i, DROP_CLEARED, occupied);
         clear_ring(i);
       end else begin
-        release_mask[i]      = ring_mask[i][slot];
-        release_messages[i]  = ring_messages[i][slot];
-        released_total[i]   += ring_messages[i][slot];
+        release_mask[i]        = ring_mask[i][slot];
+        release_messages[i]    = ring_messages[i][slot];
+        released_total[i]     += ring_messages[i][slot];
         ring_mask[i][slot]     = '0;
         ring_messages[i][slot] = 0;
       end
@@ -286,13 +311,15 @@ class pho_ref_xlink;
         drop(i, DROP_UNSYNCED, 1);
         continue;
       end
-      age_now[i] = next_time - rx[i].tag;
-      record_age(i, age_now[i]);
-      if (age_now[i] <= latency - RELEASE_CYCLES) begin
+      age_now[i]        = next_time - rx[i].tag;
+      age_last_valid[i] = 1'b1;
+      age_last[i]       = age_now[i];
+      age_total[i][age_now[i]]++;
+      if (int'(age_now[i]) <= int'(latency - RELEASE_CYCLES)) begin
         int unsigned slot;
-        slot                   = (rx[i].tag + latency) % SLOTS;
-        verdict[i]             = RX_ON_TIME;
-        ring_mask[i][slot]    |= rx[i].mask;
+        slot                    = (int'(rx[i].tag) + latency) % SLOTS;
+        verdict[i]              = RX_ON_TIME;
+        ring_mask[i][slot]     |= rx[i].mask;
         ring_messages[i][slot] += 1;
         on_time_total[i]++;
       end else begin
@@ -300,9 +327,10 @@ class pho_ref_xlink;
         drop(i, DROP_LATE, 1);
       end
     end
-
-    if (sync_error_now) irq_sync_error = 1'b1;
-    if (drop_now) irq_link_drop = 1'b1;
+    for (int i = 0; i < LINKS; i++) begin
+      drops_last[i] = drops_now[i][DROP_LATE] + drops_now[i][DROP_UNSYNCED] +
+          drops_now[i][DROP_CLEARED];
+    end
 
     // transmit
     tx       = '0;
@@ -320,6 +348,12 @@ class pho_ref_xlink;
     return tx;
   endfunction
 
+  // link time after the next edge with the current settings, for tags of a given age
+  function bit [TIME_W-1:0] next_link_time();
+    if (rise_pending && sync_enable && (continuous || !synced)) return sync_load;
+    return link_time + 1'b1;
+  endfunction
+
   // messages waiting in a link's ring
   function int unsigned held(int unsigned link);
     int unsigned count;
@@ -328,9 +362,9 @@ class pho_ref_xlink;
     return count;
   endfunction
 
-  // the reference cycle offset at which a message of tag T judged now would be released
-  function int unsigned release_delay(bit [TIME_W-1:0] tag);
-    return ((tag + latency) - link_time) % TIMES;
+  // drops judged but not yet in the count
+  function int unsigned drops_pending(int unsigned link);
+    return drops_last[link] + drops_before[link];
   endfunction
 
   function bit latency_refused(int unsigned value);
@@ -351,7 +385,8 @@ class pho_ref_xlink;
     endcase
   endfunction
 
-  // a write that completes after the last step; returns the expected PSLVERR
+  // A write that completes at the edge of the last step; returns the expected PSLVERR. A W1C
+  // clear keeps a bit that the same edge set.
   function bit write(logic [15:0] addr, logic [31:0] data);
     case (int'(addr - REG_BASE))
       REG_SYNC: begin
@@ -360,13 +395,15 @@ class pho_ref_xlink;
         sync_load   = data[15:8];
       end
       REG_LATENCY: begin
-        if (latency_refused(data[5:0])) return 1'b1;
+        if (latency_refused(data[5:0]) || data[31:6] != '0) return 1'b1;
         latency = data[5:0];
       end
       REG_RX_ENABLE: rx_enable = data[3:0];
       REG_EVENTS: begin
-        pending_clear_sync_error |= data[0];
-        pending_clear_flags      |= data[7:4];
+        if (data[0] && !sync_error_set_now) sync_error = 1'b0;
+        for (int i = 0; i < LINKS; i++) begin
+          if (data[4+i] && !drop_flag_set_now[i]) drop_flag[i] = 1'b0;
+        end
       end
       REG_COMMAND: begin
         pending_clear_ages  |= data[3:0];
@@ -378,10 +415,11 @@ class pho_ref_xlink;
   endfunction
 
   function void write_irq_status(logic [31:0] data);
-    if (data[IRQ_SYNC_ERROR]) irq_sync_error = 1'b0;
-    if (data[IRQ_LINK_DROP]) irq_link_drop = 1'b0;
+    if (data[IRQ_SYNC_ERROR] && !sync_error_set_now) irq_sync_error = 1'b0;
+    if (data[IRQ_LINK_DROP] && drop_flag_set_now == '0) irq_link_drop = 1'b0;
   endfunction
 
+  // register value after the last step
   function logic [31:0] read(logic [15:0] addr);
     int unsigned offset;
     int unsigned link;
