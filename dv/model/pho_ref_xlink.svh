@@ -362,6 +362,15 @@ class pho_ref_xlink;
     return count;
   endfunction
 
+  // events of the unit after the last step, one edge before the status bits that they set
+  function bit sync_error_event();
+    return sync_error_pending;
+  endfunction
+
+  function bit drop_event(int unsigned link);
+    return drops_before[link] != 0;
+  endfunction
+
   // drops judged but not yet in the count
   function int unsigned drops_pending(int unsigned link);
     return drops_last[link] + drops_before[link];
