@@ -411,6 +411,22 @@ module tb_xlink;
     if (model.sync_error_total != errors_seen + 2 || model.align_total != aligns + 2) begin
       fail("first pulse after enable did not align alone");
     end
+
+    // sync_enable set at the edge that samples the pulse, and one edge after it
+    for (int late = 0; late < 2; late++) begin
+      sync_enable = 1'b0;
+      peer_traffic(10, 50, '{1, 1, 1, 1}, '{19, 19, 19, 19});
+      aligns  = model.align_total;
+      sync_in = 1'b1;
+      tick();
+      sync_in = 1'b0;
+      if (late) tick();
+      sync_enable = 1'b1;
+      peer_traffic(40, 50, '{1, 1, 1, 1}, '{19, 19, 19, 19});
+      if (model.align_total != aligns + (late ? 0 : 1)) fail("sync_enable around a pulse");
+    end
+    pulse();
+    peer_traffic(40, 50, '{1, 1, 1, 1}, '{19, 19, 19, 19});
   endtask
 
   // every rising edge aligns; one that moves the time drops the messages in every ring
