@@ -194,17 +194,19 @@ module tb_xlink;
     return OUTPUTS'($urandom_range((1 << OUTPUTS) - 1, 1));
   endfunction
 
-  task automatic reset_all();
+  // With noise, messages and a high sync_in arrive during the reset, and sync_in stays high
+  // into the first edge after it.
+  task automatic reset_all(bit noise = 1'b0);
     rst_n            = 1'b0;
-    sync_in          = 1'b0;
-    trig             = '0;
-    rx_valid         = '0;
-    rx_mask          = '0;
+    sync_in          = noise;
+    trig             = noise ? '1 : '0;
+    rx_valid         = noise ? '1 : '0;
+    rx_mask          = '1;
     rx_tag           = '0;
-    sync_enable      = 1'b0;
+    sync_enable      = noise;
     continuous       = 1'b0;
     sync_load        = '0;
-    rx_enable        = '0;
+    rx_enable        = noise ? '1 : '0;
     latency          = 6'(LATENCY_MAX);
     clear_ages       = '0;
     clear_drops      = '0;
@@ -213,11 +215,16 @@ module tb_xlink;
       arrivals[i].delete();
       last_arrival[i] = cycle;
     end
-    repeat (2) @(posedge clk);
-    #3;
-    check_reset_outputs();
+    repeat (2) begin
+      @(posedge clk);
+      #3;
+      check_reset_outputs();
+      rx_tag = LINKS * TIME_W'($urandom());
+    end
     @(negedge clk);
-    rst_n = 1'b1;
+    rx_valid = '0;
+    trig     = '0;
+    rst_n    = 1'b1;
   endtask
 
   function automatic void check_reset_outputs();
@@ -552,6 +559,7 @@ module tb_xlink;
   // an asynchronous reset in the middle of traffic, then the first pulse after it
   task automatic run_reset();
     longint unsigned errors_seen;
+    longint unsigned aligns;
     latency   = 6'(25);
     rx_enable = '1;
     align(TIME_W'($urandom()));
@@ -567,6 +575,20 @@ module tb_xlink;
     model.reset();
     #1;
     check_reset_outputs();
+    aligns      = model.align_total;
+    errors_seen = model.sync_error_total;
+    reset_all(1'b1);
+    sync_load = TIME_W'($urandom());
+    latency   = 6'(25);
+    tick();
+    sync_in = 1'b0;
+    peer_traffic(20, 50, '{1, 1, 1, 1}, '{4, 4, 4, 4});
+    if (model.align_total != aligns + 1 || model.sync_error_total != errors_seen) begin
+      fail("a sync_in high through the reset did not align once at its first sample");
+    end
+    peer_traffic(300, 60, '{1, 1, 1, 1}, '{24, 30, 20, 10});
+
+    // a quiet reset, then the first pulse after it
     reset_all();
     idle($urandom_range(30, 1));
     latency   = 6'(25);
