@@ -521,6 +521,28 @@ module tb_xlink;
     idle(LATENCY_MAX);
   endtask
 
+  // a disable, a clear of the drops and a clear of the ages at the edge of a changing load
+  task automatic run_meet();
+    latency   = 6'(30);
+    rx_enable = '1;
+    align(TIME_W'($urandom()), 1'b1);
+    for (int round = 0; round < 16; round++) begin
+      peer_traffic(60, 60, '{2, 2, 2, 2}, '{12, 12, 12, 12});
+      sync_load = model.link_time + 8'd77;
+      sync_in   = 1'b1;
+      peer_traffic(1, 100, '{1, 1, 1, 1}, '{1, 1, 1, 1});
+      sync_in = 1'b0;
+      rx_enable[round % LINKS] = 1'b0;
+      clear_drops = LINKS'($urandom());
+      clear_ages  = LINKS'($urandom());
+      if (model.held(round % LINKS) == 0) fail("meet: no message in the ring");
+      peer_traffic(1, 100, '{1, 1, 1, 1}, '{1, 1, 1, 1});
+      if (!model.load_changed_now) fail("meet: the load did not change the link time");
+      rx_enable = '1;
+    end
+    idle(LATENCY_MAX);
+  endtask
+
   // clear commands meeting drops and ages, and the sticky flags
   task automatic run_clear();
     latency   = 6'(8);
@@ -669,6 +691,7 @@ module tb_xlink;
     if (scenario == "all" || scenario == "wide") run_wide();
     if (scenario == "all" || scenario == "disable") run_disable();
     if (scenario == "all" || scenario == "clear") run_clear();
+    if (scenario == "all" || scenario == "meet") run_meet();
     if (scenario == "saturate") run_saturate();
     if (scenario == "all" || scenario == "reset") run_reset();
     if (scenario == "all" || scenario == "random") run_random(cycles);
