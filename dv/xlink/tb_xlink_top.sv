@@ -264,10 +264,15 @@ module tb_xlink_top;
   endtask
 
   // messages drawn around the link time, one link at a time, while transfers go on
-  bit traffic_on;
+  bit     traffic_on;
+  bit     traffic_late;
+  longint late_edge;
   always @(negedge clk) begin
     xlink_rx_valid = '0;
-    if (traffic_on) begin
+    if (traffic_late || cycle + 1 == late_edge) begin
+      xlink_rx_valid = '1;
+      for (int i = 0; i < LINKS; i++) xlink_rx_tag[i] = model.next_link_time() + 8'd100;
+    end else if (traffic_on) begin
       for (int i = 0; i < LINKS; i++) begin
         if ($urandom_range(3) == 0) begin
           xlink_rx_valid[i] = 1'b1;
@@ -325,6 +330,27 @@ module tb_xlink_top;
     traffic_on = 1'b0;
     repeat (8) @(negedge clk);
     check_all();
+
+    // A late message on every link sets the drop bits and interrupt bit 19 at the completion
+    // edge of their clear, which leaves them set. A transfer started after edge E completes at
+    // edge E + 4.
+    write_link(pho_ref_xlink::REG_RX_ENABLE, 4'b1111);
+    write_link(pho_ref_xlink::REG_SYNC, {16'd0, 8'd40, 6'd0, 1'b0, 1'b1});
+    repeat (8) @(negedge clk);
+    @(posedge clk);
+    #2;
+    late_edge = cycle + 2;
+    write_link(pho_ref_xlink::REG_EVENTS, 32'hF1);
+    check_all();
+    late_edge = cycle + 2;
+    write_irq_status(32'h000C_0000);
+    check_all();
+    for (int i = 0; i < LINKS; i++) begin
+      if (!model.drop_flag[i] || !model.irq_link_drop) fail("drop bits cleared at their set edge");
+    end
+    write_link(pho_ref_xlink::REG_EVENTS, 32'hF1);
+    write_irq_status(32'h000C_0000);
+    check_all();
   endtask
 
   initial begin
@@ -339,6 +365,8 @@ module tb_xlink_top;
     refused    = 0;
     accepted   = 0;
     traffic_on = 1'b0;
+    traffic_late = 1'b0;
+    late_edge  = -1;
     rst_n      = 1'b0;
     sync_in    = 1'b0;
     psel       = 1'b0;
