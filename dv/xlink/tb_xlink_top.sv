@@ -267,7 +267,10 @@ module tb_xlink_top;
   bit     traffic_on;
   bit     traffic_late;
   longint late_edge;
+  longint pulse_edge;
   always @(negedge clk) begin
+    if (cycle + 1 == pulse_edge) sync_in = 1'b1;
+    if (cycle == pulse_edge) sync_in = 1'b0;
     xlink_rx_valid = '0;
     if (traffic_late || cycle + 1 == late_edge) begin
       xlink_rx_valid = '1;
@@ -336,6 +339,7 @@ module tb_xlink_top;
     // edge E + 4.
     write_link(pho_ref_xlink::REG_RX_ENABLE, 4'b1111);
     write_link(pho_ref_xlink::REG_SYNC, {16'd0, 8'd40, 6'd0, 1'b0, 1'b1});
+    pulse_edge = cycle + 2;
     repeat (8) @(negedge clk);
     @(posedge clk);
     #2;
@@ -349,6 +353,25 @@ module tb_xlink_top;
       if (!model.drop_flag[i] || !model.irq_link_drop) fail("drop bits cleared at their set edge");
     end
     write_link(pho_ref_xlink::REG_EVENTS, 32'hF1);
+    write_irq_status(32'h000C_0000);
+    check_all();
+
+    // the same for sync_error, set two edges after a checked pulse that is off
+    if (!model.synced) fail("not synced before the sync_error clear");
+    write_link(pho_ref_xlink::REG_SYNC, {16'd0, model.link_time + 8'd100, 6'd0, 1'b0, 1'b1});
+    @(posedge clk);
+    #2;
+    pulse_edge = cycle + 2;
+    write_link(pho_ref_xlink::REG_EVENTS, 32'h01);
+    check_all();
+    repeat (4) @(negedge clk);
+    @(posedge clk);
+    #2;
+    pulse_edge = cycle + 2;
+    write_irq_status(32'h000C_0000);
+    check_all();
+    if (!model.sync_error || !model.irq_sync_error) fail("sync_error cleared at its set edge");
+    write_link(pho_ref_xlink::REG_EVENTS, 32'h01);
     write_irq_status(32'h000C_0000);
     check_all();
   endtask
@@ -367,6 +390,7 @@ module tb_xlink_top;
     traffic_on = 1'b0;
     traffic_late = 1'b0;
     late_edge  = -1;
+    pulse_edge = -1;
     rst_n      = 1'b0;
     sync_in    = 1'b0;
     psel       = 1'b0;
