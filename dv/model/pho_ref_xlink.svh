@@ -71,7 +71,8 @@ class pho_ref_xlink;
   protected bit    rise_pending;
   protected bit    sync_error_pending;
 
-  // receive rings, with the number of messages merged into each slot for the totals
+  // Receive rings, with the number of messages merged into each slot. A slot that holds only
+  // messages with a mask of 0 is occupied too, because such a message is judged like any other.
   protected bit [OUTPUTS-1:0] ring_mask    [LINKS][SLOTS];
   protected int unsigned      ring_messages[LINKS][SLOTS];
 
@@ -287,7 +288,7 @@ class pho_ref_xlink;
       end else if (load_changed_now) begin
         int unsigned occupied;
         occupied = 0;
-        for (int s = 0; s < SLOTS; s++) if (ring_mask[i][s] != '0) occupied++;
+        for (int s = 0; s < SLOTS; s++) if (ring_messages[i][s] != 0) occupied++;
         drop(i, DROP_CLEARED, occupied);
         clear_ring(i);
       end else begin

@@ -459,9 +459,11 @@ module tb_xlink;
       peer_traffic(40, 60, '{1, 1, 1, 1}, '{31, 31, 31, 31});
     end
 
-    // two messages merged into one slot count once when a load clears them
+    // two messages merged into one slot count once when a load clears them, and a message with
+    // a mask of 0 counts too
     idle(LATENCY_MAX);
     sync_load = model.link_time + 8'd100;
+    send_now(3, 2, 4'b0000);
     send_now(1, 3, 4'b0001);
     send_now(2, 5, any_mask());
     tick();
@@ -472,7 +474,8 @@ module tb_xlink;
     sync_in = 1'b0;
     tick();
     if (!model.load_changed_now || model.drops_now[1][pho_ref_xlink::DROP_CLEARED] != 1 ||
-        model.drops_now[2][pho_ref_xlink::DROP_CLEARED] != 2) begin
+        model.drops_now[2][pho_ref_xlink::DROP_CLEARED] != 2 ||
+        model.drops_now[3][pho_ref_xlink::DROP_CLEARED] != 1) begin
       fail("merged slot not cleared as one drop in the model");
     end
     idle(LATENCY_MAX);
