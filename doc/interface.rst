@@ -2349,7 +2349,10 @@ A write that sets disarm together with arm or rearm is refused with
 
 The control state ``segmented`` is set by an arm at which ``capture_enable``
 is 1 and ``segment_count`` is above 1, cleared by every other arm and by a
-disarm, and 0 after reset. It takes its new value in cycle W of the command.
+disarm, and 0 after reset. A rearm while it is 0 acts as an arm and sets or
+clears it in the same way. A disarm clears it in cycle W of the command, and
+an arm or a rearm acting as one gives it the new value in cycle W + 1, so that
+the rearm's own cycle still sees the old value.
 In a build without capture it is always 0. It keeps the time origin of a
 segmented capture, so that every row's timestamp and every record's cycle
 field are counted from the arm while a single-shot sequencer is rearmed for

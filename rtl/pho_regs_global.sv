@@ -50,6 +50,9 @@ module pho_regs_global
 
   logic                                      armed_q;
   logic                                      segmented_q;
+  logic                                      rearm_as_arm;
+  logic                                      segmented_update_q;
+  logic                                      segmented_next_q;
   logic                 [COMMIT_COUNT_W-1:0] commit_count_q;
   logic                                      commit_busy;
 
@@ -109,12 +112,35 @@ module pho_regs_global
     end
   end
 
-  // an arm of a capture with several segments sets it, every other arm and a disarm clear it
+  // an arm of a capture with several segments sets it, every other arm and a disarm clear it.
+  // A rearm while it is clear acts as an arm and must see the old value in its own pulse cycle,
+  // so arms and such rearms update it one cycle after their pulse.
+  assign rearm_as_arm = control_write.rearm && armed_q && !segmented_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segmented_update_q <= 1'b0;
+    end else begin
+      segmented_update_q <= control_write_valid && !control_write.disarm &&
+                            (control_write.arm || rearm_as_arm);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segmented_next_q <= 1'b0;
+    end else if (control_write_valid) begin
+      segmented_next_q <= capture_global_segmented;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       segmented_q <= 1'b0;
-    end else if (control_write_valid && (control_write.arm || control_write.disarm)) begin
-      segmented_q <= control_write.arm && capture_global_segmented;
+    end else if (control_write_valid && control_write.disarm) begin
+      segmented_q <= 1'b0;
+    end else if (segmented_update_q) begin
+      segmented_q <= segmented_next_q;
     end
   end
 
