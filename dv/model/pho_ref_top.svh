@@ -119,6 +119,12 @@ class pho_ref_top;
   bit                              xtrig_last[XTRIGS];
   bit [XTRIGS-1:0]                 xtrig_event;
 
+  // set by an arm with capture enabled and more than one segment, until the next arm or disarm
+  bit                              segmented;
+  int unsigned                     segmented_rearms;
+  // arm, disarm and accepted rearm of the last step, in bits 0 to 2
+  bit [2:0]                        step_commands;
+
   // results
   longint      first_cycle;
   longint      cycle;
@@ -169,6 +175,7 @@ class pho_ref_top;
       first_lost_overflow[g] = -1;
     end
     foreach (offset_events[o]) offset_events[o] = 0;
+    segmented_rearms = 0;
     reset(0);
   endfunction
 
@@ -272,6 +279,7 @@ class pho_ref_top;
       xtrig_last[i]   = 1'b0;
     end
     xtrig_event = '0;
+    segmented   = 1'b0;
     for (int m = 0; m < MATCHERS; m++) begin
       hit_count[m] = 0;
       lane_hit[m]  = '0;
@@ -746,8 +754,13 @@ class pho_ref_top;
       xtrig_last[i] = xtrig[i];
     end
 
-    // positions, anchored at arm
-    acquire = cmd_arm || (cmd_rearm && seq.armed);
+    // positions, anchored at arm; a segmented rearm keeps the arm's origin and restarts the
+    // sequencer alone, which the sequencer model does for every rearm
+    if (cmd_arm) segmented = capture.built && capture.enable && capture.segment_count > 1;
+    else if (cmd_disarm) segmented = 1'b0;
+    acquire = cmd_arm || (cmd_rearm && seq.armed && !segmented);
+    if (!cmd_arm && cmd_rearm && seq.armed && segmented) segmented_rearms++;
+    step_commands = {cmd_rearm && seq.armed, cmd_disarm, cmd_arm};
     for (int g = 0; g < GROUPS; g++) begin
       if (acquire) anchor[g] = align.align[g].first_lane_ui;
       position_base[g] = align.align[g].first_lane_ui - anchor[g];

@@ -20,7 +20,8 @@ import simulators  # noqa: E402
 # stimulus that every seed takes: dictionary windows of every length, dense levels, stops in
 # settle, groups held lost whose lanes drop words before a realign, and chained matcher pairs
 COMMON = {"inject_percent": 60, "dense_percent": 30, "settle_stop_percent": 4, "drop_percent": 8,
-          "held_percent": 40, "chain_percent": 25, "prbs_percent": 40}
+          "held_percent": 40, "chain_percent": 25, "prbs_percent": 40,
+          "segment_percent": 50}
 
 # knob sets, taken in turn by the seeds, each over the common knobs
 PROFILES = [
@@ -45,7 +46,9 @@ UNREACHABLE = {"overflow_search"}
 PRBS_COUNTERS = ["prbs_lock", "prbs_loss_errors", "prbs_loss_down", "prbs_loss_setting", "prbs_restart",
                  "prbs_error_bits", "prbs_events", "prbs_suppressed", "prbs_outside", "prbs_snapshot",
                  "prbs_clear", "prbs_snapshot_clear", "prbs_completions", "prbs_zero_mask_locks"]
-COUNTER_LINE = re.compile(r"^regress: (?:prbs )?counters (.*)$")
+# the segmented captures' own line
+SEGMENT_COUNTERS = ["segment_captures", "segment_rows", "segment_missed", "segment_rearms"]
+COUNTER_LINE = re.compile(r"^regress: (?:prbs |segment )?counters (.*)$")
 
 FILELIST = "dv/top/top.f"
 TOP = "tb_top"
@@ -257,7 +260,7 @@ def report(records, profile_of, status, began):
     # totals of every seed that printed its counters, failed or not
     missing = []
     for simulator in sorted(set(record["simulator"] for record in records)):
-        totals = dict.fromkeys(COUNTERS + PRBS_COUNTERS, 0)
+        totals = dict.fromkeys(COUNTERS + PRBS_COUNTERS + SEGMENT_COUNTERS, 0)
         counted = 0
         for record in records:
             if record["simulator"] != simulator:

@@ -259,6 +259,7 @@ module tb_top #(
     `include "tb_top_chain.svh"
     `include "tb_top_prbs.svh"
     `include "tb_top_prbs_random.svh"
+    `include "tb_top_segment.svh"
   endclass
 
   pho_top_tests tests;

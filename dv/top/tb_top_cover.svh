@@ -435,3 +435,84 @@
       end
     end
   end
+
+  // segmented capture
+  localparam int unsigned COVER_SEGMENT_LAG = 16;
+
+  covergroup cg_segment_count with function sample (int unsigned count);
+    cp_count: coverpoint count {bins count[] = {1, 2, 4, 8, 16, 32};}
+  endgroup
+
+  // trigger cycle minus the cycle of a segment end, for the triggers that the capture decides
+  // after that end: left out of the ended segment, or taken by the next one
+  covergroup cg_segment_lag with function sample (int distance);
+    cp_distance: coverpoint distance {
+      bins left_out = {[-int'(COVER_SEGMENT_LAG) + 1 : 0]};
+      bins next_segment = {[1 : COVER_SEGMENT_LAG - 1]};
+    }
+  endgroup
+
+  covergroup cg_segment_missed with function sample (longint unsigned count);
+    cp_missed: coverpoint count {
+      bins first = {1};
+      bins more = {[2 : $]};
+    }
+  endgroup
+
+  covergroup cg_segment_command with function sample (bit [2:0] commands);
+    cp_arm: coverpoint commands[0] {bins at_end = {1};}
+    cp_disarm: coverpoint commands[1] {bins at_end = {1};}
+    cp_rearm: coverpoint commands[2] {bins at_end = {1};}
+  endgroup
+
+  cg_segment_count cover_segment_count;
+  cg_segment_lag cover_segment_lag;
+  cg_segment_missed cover_segment_missed;
+  cg_segment_command cover_segment_command;
+  int unsigned cover_segments_ended;
+  longint unsigned cover_segments_missed;
+  longint cover_segment_end;
+  longint cover_segment_left_out;
+
+  always @(negedge clk) begin
+    if (cover_segment_count == null) begin
+      cover_segment_count = new();
+      cover_segment_lag = new();
+      cover_segment_missed = new();
+      cover_segment_command = new();
+    end
+    if (high_run == 2) begin
+      cover_segments_ended = 0;
+      cover_segments_missed = 0;
+      cover_segment_end = -1;
+      cover_segment_left_out = -1;
+    end
+    if (CAPTURE_EN && high_run >= 3 && model.cycle == edge_count) begin
+      // a declaration in an always block is static, so the values are assigned
+      bit ended;
+      bit trigger;
+      ended = tests.segment_ended() > cover_segments_ended;
+      trigger = model.final_completion() && model.capture.state == CAPTURE_RUNNING &&
+                tests.segment_active_count() > 1;
+      if (model.capture.state == CAPTURE_RUNNING && model.capture.arm_cycle == edge_count) begin
+        cover_segment_count.sample(tests.segment_active_count());
+      end
+      if (tests.segment_missed() > cover_segments_missed) begin
+        cover_segment_missed.sample(tests.segment_missed());
+        cover_segment_left_out = edge_count;
+      end
+      if (ended) begin
+        cover_segment_end = edge_count;
+        if (cover_segment_left_out >= 0 && edge_count - cover_segment_left_out < COVER_SEGMENT_LAG) begin
+          cover_segment_lag.sample(int'(cover_segment_left_out - edge_count));
+        end
+        if (model.step_commands != '0) cover_segment_command.sample(model.step_commands);
+      end
+      if (trigger && !ended && cover_segment_end >= 0 && edge_count - cover_segment_end < COVER_SEGMENT_LAG &&
+          tests.segment_has_trigger() && tests.segment_trigger_cycle() == edge_count) begin
+        cover_segment_lag.sample(int'(edge_count - cover_segment_end));
+      end
+      cover_segments_ended = tests.segment_ended();
+      cover_segments_missed = tests.segment_missed();
+    end
+  end

@@ -14,6 +14,7 @@
   int unsigned regress_settle_stop_percent;
   int unsigned regress_drop_percent;
   int unsigned regress_held_percent;
+  int unsigned regress_segment_percent;
 
   // what the run did, printed at its end
   int unsigned regress_commits;
@@ -31,6 +32,9 @@
   int unsigned regress_drop_late;
   int unsigned regress_drop_markers;
   int unsigned regress_drop_distance[4];
+  int unsigned regress_segment_captures;
+  int unsigned regress_segment_rows;
+  longint unsigned regress_segment_missed;
 
   // drops already counted at a realign, and a marker forced near the drops of a group
   int unsigned regress_drops_seen[NUM_LANES];
@@ -249,15 +253,46 @@
         regress_capture = 0;
         return;
       end
+      if (regress_segment_percent != 0 && segment_active_count() > 1) begin
+        regress_segment_captures++;
+        regress_segment_rows += segment_ended();
+        regress_segment_missed += segment_missed();
+      end
+      if (regress_segment_percent != 0) segment_check_table($sformatf("capture %0d", regress_captures - 1));
       rearm = 1'b1;
+    end
+    // software's rearm after segment_done, which a single-shot sequencer waits for
+    if (regress_segment_percent != 0 && model.segmented && model.seq.stopped &&
+        model.capture.state == CAPTURE_RUNNING) begin
+      command(CMD_REARM);
     end
     if (!rearm) return;
     memory_timing(20 + $urandom_range(80), 20 + $urandom_range(80), $urandom_range(64));
     regress_slow_memory = axi_mem.aw_ready_percent < 50 || axi_mem.w_ready_percent < 50;
-    capture_settings(1'b1, $urandom_range(3) == 0 ? 2032 : $urandom_range(2032),
-                     CAPTURE_BASE + 64'({$urandom_range(255), 12'h000}));
-    capture_arm(model.seq.armed ? CMD_REARM : CMD_ARM);
+    if (regress_segment_percent != 0) begin
+      regress_segment_draw();
+    end else begin
+      capture_settings(1'b1, $urandom_range(3) == 0 ? 2032 : $urandom_range(2032),
+                       CAPTURE_BASE + 64'({$urandom_range(255), 12'h000}));
+    end
+    // a segmented rearm starts no capture
+    capture_arm((model.seq.armed && !model.segmented) ? CMD_REARM : CMD_ARM);
   endtask
+
+  // S and D of the next capture, S = 1 in the rest of the draws
+  task automatic regress_segment_draw();
+    int unsigned count = 1;
+    int unsigned limit;
+    if ($urandom_range(99) < regress_segment_percent) count = 2 << $urandom_range(4);
+    limit = segment_depth_max(count);
+    segment_settings(1'b1, count, $urandom_range(3) == 0 ? limit : $urandom_range(limit),
+                     CAPTURE_BASE + 64'({$urandom_range(255), 12'h000}));
+  endtask
+
+  function automatic void regress_segment_counters();
+    $display("regress: segment counters segment_captures=%0d segment_rows=%0d segment_missed=%0d segment_rearms=%0d",
+             regress_segment_captures, regress_segment_rows, regress_segment_missed, model.segmented_rearms);
+  endfunction
 
   task automatic regress_slip();
     int unsigned g = $urandom_range(regress_groups.size() - 1);
@@ -430,6 +465,10 @@
     regress_settle_stop_percent = regress_knob("settle_stop_percent", 0);
     regress_drop_percent   = regress_knob("drop_percent", 0);
     regress_held_percent   = regress_knob("held_percent", 0);
+    regress_segment_percent = CAPTURE_EN ? regress_knob("segment_percent", 0) : 0;
+    regress_segment_captures = 0;
+    regress_segment_rows   = 0;
+    regress_segment_missed = 0;
     regress_drop_steps     = 0;
     regress_drop_near      = 0;
     regress_drop_late      = 0;
@@ -533,7 +572,7 @@
         regress_settle_stop();
       end else if (pick < 95) begin
         command(CMD_CLEAR_HITS | CMD_CLEAR_SUPPRESSED);
-      end else if (!(CAPTURE_EN && regress_capture)) begin
+      end else if (!(CAPTURE_EN && regress_capture) || model.segmented) begin
         command(CMD_REARM);
       end
       regress_realign();
@@ -562,6 +601,7 @@
     regress_overflow_report();
     regress_counters();
     prbs_regress_counters();
+    if (regress_segment_percent != 0) regress_segment_counters();
     regress_check_floor(final_level);
     if (DICT_EN) begin
       dict_check_counters("end");
