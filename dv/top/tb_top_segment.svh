@@ -466,14 +466,14 @@
 
     // the next arm takes the settings written in the drain
     capture_arm(CMD_ARM);
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < int'(segment_active_count()); k++) begin
       wait_cycles(20 + $urandom_range(300));
       xtrig_pulse();
-      segment_wait_ended(k + 1, "eight segments");
+      segment_wait_ended(k + 1, "segments after the drain");
     end
-    capture_check("eight segments after the drain", 0);
-    segment_check_origin("eight segments after the drain", 1'b1);
-    capture_end_checks(3, 11);
+    capture_check("segments after the drain", 0);
+    segment_check_origin("segments after the drain", 1'b1);
+    capture_end_checks(3, 9);
   endtask
 
   // disarm with two of four segments ended and a trigger in the third; a disarm with none ended
@@ -811,7 +811,7 @@
         wait_cycles(20);
       end
     end
-    capture_end_checks(3, 6);
+    capture_end_checks(9, 18);
   endtask
 
   // the build without capture answers every capture address with an error, the new ones too
