@@ -358,7 +358,7 @@
 
   // reset values, read back, refused values that keep the register, read-only and unmapped addresses
   task automatic test_capture_registers();
-    logic [15:0] unmapped[6] = '{16'h6018, 16'h601C, 16'h6100, 16'h6FFC, 16'h6002, 16'h6011};
+    logic [15:0] unmapped[6] = '{16'h6038, 16'h603C, 16'h6100, 16'h6FFC, 16'h6002, 16'h6011};
     logic [31:0] data;
     logic err;
     longint setup_edge;

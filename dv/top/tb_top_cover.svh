@@ -506,7 +506,10 @@
         if (cover_segment_left_out >= 0 && edge_count - cover_segment_left_out < COVER_SEGMENT_LAG) begin
           cover_segment_lag.sample(int'(cover_segment_left_out - edge_count));
         end
-        if (model.step_commands != '0) cover_segment_command.sample(model.step_commands);
+      end
+      // a command in the cycle of a segment's last entry or in the cycle after it
+      if (model.step_commands != '0 && cover_segment_end >= 0 && edge_count - cover_segment_end <= 1) begin
+        cover_segment_command.sample(model.step_commands);
       end
       if (trigger && !ended && cover_segment_end >= 0 && edge_count - cover_segment_end < COVER_SEGMENT_LAG &&
           tests.segment_has_trigger() && tests.segment_trigger_cycle() == edge_count) begin
