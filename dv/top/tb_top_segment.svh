@@ -241,8 +241,9 @@
 
   // one event whose cycle has `entries` entries of the segment in progress before its entry
   task automatic segment_trigger_after(input int unsigned entries, input string what);
+    int unsigned waited = 0;
     @(negedge clk);
-    while (segment_written() + 1 < entries) @(negedge clk);
+    while (segment_written() + 1 < entries && waited++ < 2 * pho_ref_capture::ENTRIES) @(negedge clk);
     xtrig_density[0] = 100;
     xtrig_hold(1'b0);
     wait_cycles(2);
