@@ -119,8 +119,7 @@ class pho_ref_top;
   bit                              xtrig_last[XTRIGS];
   bit [XTRIGS-1:0]                 xtrig_event;
 
-  // set by an arm with capture enabled and more than one segment, until the next arm or disarm
-  bit                              segmented;
+  // rearms that acted on the sequencer alone during a segmented capture
   int unsigned                     segmented_rearms;
   // arm, disarm and accepted rearm of the last step, in bits 0 to 2
   bit [2:0]                        step_commands;
@@ -240,12 +239,22 @@ class pho_ref_top;
 
   // a completion of the final level in the last step, the trigger of a capture
   function bit final_completion();
+    return final_report().complete;
+  endfunction
+
+  // its report, which a segment's row keeps
+  function pho_pkg::pho_level_report_t final_report();
+    pho_pkg::pho_level_report_t report = '0;
     foreach (seq.completions[i]) begin
       if (seq.completions[i].level == seq.active_seq.final_level || seq.completions[i].level == LEVELS - 1) begin
-        return 1'b1;
+        report.complete  = 1'b1;
+        report.offset    = seq.completions[i].offset;
+        report.group     = seq.completions[i].group;
+        report.timestamp = seq.completions[i].timestamp;
+        return report;
       end
     end
-    return 1'b0;
+    return report;
   endfunction
 
   // reset of the block; the first reference cycle after it is first
@@ -279,7 +288,6 @@ class pho_ref_top;
       xtrig_last[i]   = 1'b0;
     end
     xtrig_event = '0;
-    segmented   = 1'b0;
     for (int m = 0; m < MATCHERS; m++) begin
       hit_count[m] = 0;
       lane_hit[m]  = '0;
@@ -667,6 +675,7 @@ class pho_ref_top;
     pho_ref_seq::match_cfg_t            match_shadow;
     pho_ref_seq::group_match_cfg_t      group_match_shadow;
     bit                                 acquire;
+    bit                                 rearm;
     int unsigned                        overflows_before[GROUPS];
     bit                                 lost_before[GROUPS];
 
@@ -754,13 +763,12 @@ class pho_ref_top;
       xtrig_last[i] = xtrig[i];
     end
 
-    // positions, anchored at arm; a segmented rearm keeps the arm's origin and restarts the
-    // sequencer alone, which the sequencer model does for every rearm
-    if (cmd_arm) segmented = capture.built && capture.enable && capture.segment_count > 1;
-    else if (cmd_disarm) segmented = 1'b0;
-    acquire = cmd_arm || (cmd_rearm && seq.armed && !segmented);
-    if (!cmd_arm && cmd_rearm && seq.armed && segmented) segmented_rearms++;
-    step_commands = {cmd_rearm && seq.armed, cmd_disarm, cmd_arm};
+    // positions, anchored at arm; a rearm of a segmented capture keeps the arm's origin and
+    // enters level 0 as a commit restart does, which the sequencer model does for every rearm
+    rearm   = cmd_rearm && seq.armed;
+    acquire = cmd_arm || (rearm && !capture.segmented);
+    if (!cmd_arm && rearm && capture.segmented) segmented_rearms++;
+    step_commands = {rearm, cmd_disarm, cmd_arm};
     for (int g = 0; g < GROUPS; g++) begin
       if (acquire) anchor[g] = align.align[g].first_lane_ui;
       position_base[g] = align.align[g].first_lane_ui - anchor[g];
@@ -783,7 +791,7 @@ class pho_ref_top;
     if (!seq.armed) level_snapshot[slot(t)] = 0;
     else level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
     tally_events();
-    capture.step(t, align, acquire, cmd_disarm, final_completion());
+    capture.step_segmented(t, align, cmd_arm, rearm, cmd_disarm, final_report());
 
     // trigger outputs
     foreach (seq.completions[i]) begin

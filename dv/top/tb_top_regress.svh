@@ -262,7 +262,7 @@
       rearm = 1'b1;
     end
     // software's rearm after segment_done, which a single-shot sequencer waits for
-    if (regress_segment_percent != 0 && model.segmented && model.seq.stopped &&
+    if (regress_segment_percent != 0 && model.capture.segmented && model.seq.stopped &&
         model.capture.state == CAPTURE_RUNNING) begin
       command(CMD_REARM);
     end
@@ -276,7 +276,7 @@
                        CAPTURE_BASE + 64'({$urandom_range(255), 12'h000}));
     end
     // a segmented rearm starts no capture
-    capture_arm((model.seq.armed && !model.segmented) ? CMD_REARM : CMD_ARM);
+    capture_arm((model.seq.armed && !model.capture.segmented) ? CMD_REARM : CMD_ARM);
   endtask
 
   // S and D of the next capture, S = 1 in the rest of the draws
@@ -572,7 +572,7 @@
         regress_settle_stop();
       end else if (pick < 95) begin
         command(CMD_CLEAR_HITS | CMD_CLEAR_SUPPRESSED);
-      end else if (!(CAPTURE_EN && regress_capture) || model.segmented) begin
+      end else if (!(CAPTURE_EN && regress_capture) || model.capture.segmented) begin
         command(CMD_REARM);
       end
       regress_realign();

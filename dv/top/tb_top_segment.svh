@@ -22,7 +22,7 @@
 
   // model view
   function automatic int unsigned segment_ended();
-    return model.capture.segments_ended;
+    return model.capture.rows.size();
   endfunction
 
   function automatic longint unsigned segment_missed();
@@ -46,7 +46,7 @@
 
   // entries written into the segment in progress, and whether its trigger entry is among them
   function automatic int unsigned segment_written();
-    return model.capture.entries_before + model.capture.post.size();
+    return model.capture.segment_written;
   endfunction
 
   function automatic bit segment_has_trigger();
@@ -88,49 +88,41 @@
     write_reg(pho_ref_capture::REG_DMA_HI, base[63:32]);
   endtask
 
+  // a segment register against the model's value of the read's first access cycle
+  task automatic segment_read_check(input logic [15:0] addr, input string what, output logic [31:0] data);
+    longint setup_edge;
+    longint done_edge;
+    logic [31:0] want;
+    read_reg(addr, data, setup_edge, done_edge);
+    want = model.capture.segment_read(addr, done_edge, model.capture.segment_index);
+    checks++;
+    if (data !== want) begin
+      fail($sformatf("%s: %04h (row %0d) reads %08h, model %08h", what, addr, model.capture.segment_index, data, want));
+    end
+  endtask
+
   // one table row through the index register
-  task automatic segment_read_row(input int unsigned index, output segment_row_t row);
+  task automatic segment_read_row(input int unsigned index, input string what, output segment_row_t row);
     logic [31:0] data;
     write_reg(SEGMENT_INDEX_ADDR, index);
-    capture_read(SEGMENT_ENTRIES_ADDR, data);
+    segment_read_check(SEGMENT_ENTRIES_ADDR, what, data);
     row.entries = data[11:0];
     row.oldest  = data[26:16];
-    checks++;
-    if (data[15:12] !== '0 || data[31:27] !== '0) fail($sformatf("row %0d entries word %08h has reserved bits", index, data));
-    capture_read(SEGMENT_TRIGGER_ADDR, data);
+    segment_read_check(SEGMENT_TRIGGER_ADDR, what, data);
     row.offset = data[4:0];
     row.group  = data[9:8];
-    checks++;
-    if (data[7:5] !== '0 || data[31:10] !== '0) fail($sformatf("row %0d trigger word %08h has reserved bits", index, data));
-    capture_read(SEGMENT_STAMP_LO_ADDR, data);
+    segment_read_check(SEGMENT_STAMP_LO_ADDR, what, data);
     row.timestamp = data;
-    capture_read(SEGMENT_STAMP_HI_ADDR, data);
+    segment_read_check(SEGMENT_STAMP_HI_ADDR, what, data);
     row.timestamp[47:32] = data[15:0];
-    checks++;
-    if (data[31:16] !== '0) fail($sformatf("row %0d timestamp high word %08h has reserved bits", index, data));
   endtask
 
   // ended count, triggers not captured and every row against the model
   task automatic segment_table_check(input string what, output segment_row_t rows[SEGMENT_ROWS]);
     logic [31:0] data;
-    capture_read(SEGMENT_STATUS_ADDR, data);
-    checks++;
-    if (data !== 32'(segment_ended())) fail($sformatf("%s: %0d segments ended, model %0d", what, data, segment_ended()));
-    capture_read(SEGMENT_MISSED_ADDR, data);
-    checks++;
-    if (data !== 32'(segment_missed())) begin
-      fail($sformatf("%s: %0d triggers not captured, model %0d", what, data, segment_missed()));
-    end
-    for (int unsigned i = 0; i < SEGMENT_ROWS; i++) begin
-      segment_row_t want = segment_model_row(i);
-      segment_read_row(i, rows[i]);
-      checks++;
-      if (rows[i] != want) begin
-        fail($sformatf("%s: row %0d reads %0d entries from %0d, offset %0d group %0d timestamp %0d; model %0d from %0d, offset %0d group %0d timestamp %0d",
-                       what, i, rows[i].entries, rows[i].oldest, rows[i].offset, rows[i].group, rows[i].timestamp,
-                       want.entries, want.oldest, want.offset, want.group, want.timestamp));
-      end
-    end
+    segment_read_check(SEGMENT_STATUS_ADDR, what, data);
+    segment_read_check(SEGMENT_MISSED_ADDR, what, data);
+    for (int unsigned i = 0; i < SEGMENT_ROWS; i++) segment_read_row(i, what, rows[i]);
   endtask
 
   task automatic segment_check_table(input string what);
@@ -199,6 +191,7 @@
     end
     if (!clear) return;
     write_reg(pho_ref_top::REG_IRQ_STATUS, IRQ_SEGMENT_BIT);
+    model.capture.irq_segment = 1'b0;
     read_irq_drain(data);
     checks++;
     if (data[IRQ_SEGMENT_DONE] !== segment_irq()) begin
@@ -218,6 +211,7 @@
     checks++;
     if (!data[IRQ_SEGMENT_DONE]) fail($sformatf("%s: no segment_done after %0d polls", what, polls));
     write_reg(pho_ref_top::REG_IRQ_STATUS, IRQ_SEGMENT_BIT);
+    model.capture.irq_segment = 1'b0;
     checks++;
     if (segment_ended() != ended) fail($sformatf("%s: model has %0d segments ended, the test wants %0d", what, segment_ended(), ended));
   endtask
@@ -361,6 +355,7 @@
       segment_check_origin(what, 1'b0);
       clear_irq_drain(what);
       write_reg(pho_ref_top::REG_IRQ_STATUS, IRQ_SEGMENT_BIT);
+      model.capture.irq_segment = 1'b0;
     end
     checks++;
     if (hits < 2) fail($sformatf("test: only %0d of %0d arms followed a trigger without an entry", hits, tries));
@@ -383,14 +378,12 @@
       wait_cycles(30 + $urandom_range(40));
       xtrig_pulse();
       wait_cycles(30);
-      capture_read(SEGMENT_MISSED_ADDR, data);
+      segment_read_check(SEGMENT_MISSED_ADDR, $sformatf("early rearm %0d", i), data);
       checks++;
-      if (data !== 32'(segment_missed()) || segment_missed() != i + 1) begin
-        fail($sformatf("early rearm %0d: %0d triggers not captured, model %0d", i, data, segment_missed()));
-      end
-      capture_read(SEGMENT_STATUS_ADDR, data);
+      if (data != i + 1) fail($sformatf("early rearm %0d: %0d triggers not captured, %0d expected", i, data, i + 1));
+      segment_read_check(SEGMENT_STATUS_ADDR, $sformatf("early rearm %0d", i), data);
       checks++;
-      if (data !== 32'd0 || segment_ended() != 0) fail($sformatf("early rearm %0d: %0d segments ended", i, data));
+      if (data !== 32'd0) fail($sformatf("early rearm %0d: %0d segments ended", i, data));
     end
 
     // the stopped sequencer waits for software
@@ -737,7 +730,7 @@
     // the index keeps five bits, and rows of a capture never run read 0
     for (int unsigned i = 0; i < SEGMENT_ROWS; i += 7) begin
       segment_row_t row;
-      segment_read_row(i, row);
+      segment_read_row(i, "before any capture", row);
       checks++;
       if (row != '0) fail($sformatf("row %0d not 0 before any capture", i));
       capture_read(SEGMENT_INDEX_ADDR, data);
@@ -809,6 +802,7 @@
         end
         clear_irq_drain(what);
         write_reg(pho_ref_top::REG_IRQ_STATUS, IRQ_SEGMENT_BIT);
+        model.capture.irq_segment = 1'b0;
         wait_cycles(20);
       end
     end
