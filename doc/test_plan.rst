@@ -1222,6 +1222,18 @@ fails the run unless it is listed below with its reason.
        sizes 9 to 15 with their complements over one PHY domain and checks
        the group status, the injected group matcher hits and the triggers.
        ``top_lanes4_group_sizes`` does the same with sizes 1 to 3.
+   * - ``cg_segment_count``
+     - Each segment count 1, 2, 4, 8, 16 and 32 at an arm that starts a
+       capture.
+   * - ``cg_segment_lag``
+     - A trigger decided after a segment ended, within 15 cycles of that
+       end, in both cases: one whose entry lies in the ended segment and is
+       not captured, and one whose entry is the first of the next segment.
+   * - ``cg_segment_missed``
+     - The first and a later trigger not captured in one capture.
+   * - ``cg_segment_command``
+     - An arm, a disarm and a rearm in the cycle of a segment's last entry or
+       in the cycle after it.
 
 Coverage exclusions
 -------------------
