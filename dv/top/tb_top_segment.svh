@@ -320,15 +320,15 @@
   endtask
 
   // arm in the cycle after a trigger of a cycle without an entry; the sequencer runs before the
-  // capture is enabled, and arms repeat until the gaps of the group place one there
+  // capture is enabled, and the PHY holds every lane's valid low for the one cycle before the arm
   task automatic test_segment_arm_after_gap(input int unsigned count);
     int unsigned hits = 0;
     int unsigned tries = 0;
-    segment_setup(1, 1'b1, 65);
+    segment_setup(1, 1'b1);
     capture_settings(1'b0, 0, CAPTURE_BASE);
     command(CMD_ARM);
     segment_settings(1'b1, count, segment_depth_max(count), CAPTURE_BASE);
-    while (hits < 2 && tries < 24) begin
+    while (hits < 3 && tries < 6) begin
       longint arm_edge;
       bit gap;
       bit trigger = 1'b0;
@@ -337,9 +337,21 @@
       wait_cycles(3 + $urandom_range(4));
       axi_mem.clear();
       axi_errors_passed = 0;
-      write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+
+      // a write placed after edge P completes at edge P + 5, and the words of edge P + 4 are
+      // driven at edge P + 3
+      @(negedge clk);
+      fork
+        write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+        begin
+          repeat (2) @(negedge clk);
+          phy.domain_rate[0] = 0;
+          @(negedge clk);
+          phy.domain_rate[0] = 100;
+        end
+      join
       gap = 1'b1;
-      foreach (word_cycles[0][i]) if (word_cycles[0][i] == arm_edge - 1) gap = 1'b0;
+      for (int i = 0; i < word_cycles[0].size(); i++) if (word_cycles[0][i] == arm_edge - 1) gap = 1'b0;
       foreach (model.trigger_cycles[i]) if (model.trigger_cycles[i] == arm_edge - 1) trigger = 1'b1;
       wait_cycles($urandom_range(3));
       xtrig_hold(1'b0);
@@ -358,7 +370,7 @@
       model.capture.irq_segment = 1'b0;
     end
     checks++;
-    if (hits < 2) fail($sformatf("test: only %0d of %0d arms followed a trigger without an entry", hits, tries));
+    if (hits < 3) fail($sformatf("test: only %0d of %0d arms followed a trigger without an entry", hits, tries));
     $display("arm after a trigger without an entry: %0d of %0d arms", hits, tries);
     capture_end_checks(hits, hits);
   endtask
