@@ -163,6 +163,7 @@ class pho_ref_capture;
   shown_t               shown_log[$];
   logged_row_t          row_log[$];
   missed_t              missed_log[$];
+  longint unsigned      missed_folded[int unsigned];
 
   // the capture that ended last, as the host should receive it
   entry_t               held[$];
@@ -245,6 +246,7 @@ class pho_ref_capture;
     shown_log.push_back('{shown: 0, since: 0});
     row_log.delete();
     missed_log.delete();
+    missed_folded.delete();
     status_log.delete();
     status_log.push_back('{since: 0, state: pho_pkg::CAPTURE_IDLE, count: 0, skipped: 1'b0, done: 1'b0});
   endfunction
@@ -401,7 +403,7 @@ class pho_ref_capture;
 
   function longint unsigned not_captured_at(longint c);
     int unsigned shown = shown_at(c);
-    longint unsigned found = 0;
+    longint unsigned found = missed_folded.exists(shown) ? missed_folded[shown] : 0;
     foreach (missed_log[i]) begin
       if (missed_log[i].shown == shown && missed_log[i].cycle + MISSED_DELAY <= c && found != NOT_CAPTURED_MAX) found++;
     end
@@ -554,7 +556,12 @@ class pho_ref_capture;
       missed_t miss = missed_pending.pop_front();
       missed.push_back(miss);
       missed_log.push_back(miss);
-      if (missed_log.size() > VIEW_LOG_SIZE) void'(missed_log.pop_front());
+      // the oldest entry leaves the log as a count of its capture, long after it is readable
+      if (missed_log.size() > VIEW_LOG_SIZE) begin
+        missed_t old = missed_log.pop_front();
+        if (!missed_folded.exists(old.shown)) missed_folded[old.shown] = 0;
+        if (missed_folded[old.shown] != NOT_CAPTURED_MAX) missed_folded[old.shown]++;
+      end
       if (not_captured != NOT_CAPTURED_MAX) not_captured++;
     end
   endfunction
