@@ -479,7 +479,27 @@
     end
     capture_check("segments after the drain", 0);
     segment_check_origin("segments after the drain", 1'b1);
-    capture_end_checks(3, 9);
+    clear_irq_drain("segments after the drain");
+
+    // an arm a few cycles after the last segment's end, before the state reads DRAINING
+    segment_settings(1'b1, 2, 300, CAPTURE_BASE + 64'h00C0_0000);
+    capture_arm(CMD_ARM);
+    segment_trigger_after(100, "segment 0 of 2");
+    segment_wait_ended(1, "segment 0 of 2");
+    segment_command_at_end(CMD_ARM, 3, "arm after the last segment");
+    wait_cycles(10);
+    read_reg(pho_ref_capture::REG_STATUS, data, setup_edge, done_edge);
+    checks++;
+    if (!capture_status_matches(data, done_edge, "arm after the last segment") || data[2] !== 1'b1 ||
+        data[1:0] != CAPTURE_DRAINING) begin
+      fail($sformatf("arm after the last segment: status %08h, draining and skipped wanted", data));
+    end
+    segment_settings(1'b1, 32, 40, CAPTURE_BASE + 64'h0100_0000);
+    capture_check("arm after the last segment", 0);
+    segment_check_origin("arm after the last segment", 1'b1);
+    checks++;
+    if (segment_active_count() != 2 || segment_ended() != 2) fail("model: the drain is not the two segments of the last capture");
+    capture_end_checks(4, 11);
   endtask
 
   // disarm with two of four segments ended and a trigger in the third; a disarm with none ended
@@ -770,7 +790,7 @@
     longint trigger_cycle;
     longint end_cycle;
     longint done_edge;
-    int unsigned post = pho_ref_capture::ENTRIES / 4 - 100;
+    int unsigned post = pho_ref_capture::ENTRIES / segment_active_count() - model.capture.active_depth;
     segment_trigger_after(50 + $urandom_range(50), what);
     trigger_cycle = segment_trigger_cycle();
     end_cycle = trigger_cycle + post - 1;
