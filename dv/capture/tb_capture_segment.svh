@@ -24,6 +24,11 @@
     step();
   endtask
 
+  // the register file spaces commands, so a command of the next cycle must keep that spacing
+  function automatic bit command_allowed();
+    return edge_count + 1 >= last_command + COMMAND_SPACING;
+  endfunction
+
   // the next step() takes reference cycle edge_count + 1
   task automatic run_until(longint cycle);
     while (edge_count + 1 < cycle) step();
@@ -481,14 +486,15 @@
       limit = edge_count + 60000;
       while (model_state == CAPTURE_RUNNING && edge_count < limit) begin
         if ($urandom_range(999) < density) trigger_now = 1'b1;
-        if ($urandom_range(19999) == 0) begin
+        if (command_allowed() && $urandom_range(19999) == 0) begin
           if ($urandom_range(1)) disarm_now = 1'b1;
           else arm_segments(SEGMENT_COUNTS[$urandom_range(5)], 0, random_base());
         end
-        if (segmented && $urandom_range(1999) == 0) rearm_now = 1'b1;
+        if (command_allowed() && segmented && $urandom_range(1999) == 0) rearm_now = 1'b1;
         step();
       end
       if (model_state == CAPTURE_RUNNING) begin
+        while (!command_allowed()) step();
         disarm_now = 1'b1;
         step();
       end
@@ -503,6 +509,7 @@
     int unsigned percents[3] = '{100, 80, 50};
     real worst_full;
     real worst_segments;
+    longint full_bubbles;
     check_rate = 1'b1;
     error_percent = 5;
     worst_full = 1.0;
@@ -515,8 +522,10 @@
       trigger_after(1500);
       wait_segment_end();
       finish_capture("full buffer");
-      $display("drain rate: full buffer, memory ready %0d%%: %.2f%%", percents[k], 100.0 * last_rate);
+      $display("drain rate: full buffer, memory ready %0d%%: %.2f%%, %0d ready cycles without a beat", percents[k],
+               100.0 * last_rate, last_bubbles);
       if (last_rate < worst_full) worst_full = last_rate;
+      full_bubbles = last_bubbles;
 
       arm_segments(32, 48, random_base());
       for (int unsigned s = 0; s < 32; s++) begin
@@ -525,8 +534,15 @@
       end
       finish_capture("32 segments");
       check(expect_count == CAPTURE_ENTRIES, $sformatf("test: 32 segments drained %0d records", expect_count));
-      $display("drain rate: 32 segments of 64 entries, memory ready %0d%%: %.2f%%", percents[k], 100.0 * last_rate);
+      $display("drain rate: 32 segments of 64 entries, memory ready %0d%%: %.2f%%, %0d ready cycles without a beat",
+               percents[k], 100.0 * last_rate, last_bubbles);
       if (last_rate < worst_segments) worst_segments = last_rate;
+
+      // the move to the next segment adds no cycle without a beat to those of the full buffer
+      if (full_bubbles == 0) begin
+        check(last_bubbles == 0, $sformatf("%0d ready cycles without a beat in the drain of 32 segments",
+                                           last_bubbles));
+      end
     end
     $display("drain rate: lowest %.2f%% for the full buffer and %.2f%% for 32 segments of 64 entries, target %.0f%%",
              100.0 * worst_full, 100.0 * worst_segments, 100.0 * RATE_TARGET);
