@@ -873,6 +873,66 @@
     final_checks(6);
   endtask
 
+  // a rearm right behind the arm that set the segmented state, and a few cycles later
+  task automatic test_segment_rearm_after_arm();
+    int unsigned gaps[3] = '{0, 3, 12};
+    segment_setup(1, 1'b1);
+    foreach (gaps[i]) begin
+      string what = $sformatf("rearm %0d cycles after the arm's write", gaps[i]);
+      segment_settings(1'b1, 2, 100, CAPTURE_BASE + 64'h0010_0000 * i);
+      capture_arm(CMD_ARM);
+      wait_cycles(gaps[i]);
+      command(CMD_REARM);
+      for (int k = 0; k < 2; k++) begin
+        if (k != 0) wait_cycles(40 + $urandom_range(40));
+        xtrig_pulse();
+        segment_wait_ended(k + 1, what);
+      end
+      capture_check(what, 0);
+      segment_check_origin(what, 1'b1);
+      clear_irq_drain(what);
+    end
+
+    // the segmented state lasts past the drain, until the next arm or disarm
+    segment_settings(1'b1, 2, 1000, CAPTURE_BASE);
+    capture_arm(CMD_ARM);
+    for (int k = 0; k < 2; k++) begin
+      wait_cycles(30);
+      xtrig_pulse();
+      segment_wait_ended(k + 1, "short segments");
+    end
+    capture_check("short segments", 0);
+    checks++;
+    if (!model.capture.segmented) fail("model: segmented state cleared by the drain");
+    command(CMD_REARM);
+    xtrig_pulse();
+    wait_cycles(40);
+    wait_cycles(200);
+    xtrig_pulse();
+    wait_cycles(40);
+
+    // a rearm while the state is 0 acts as an arm, so with S above 1 it sets the state, and the
+    // next rearm keeps its origin
+    command(CMD_DISARM);
+    segment_settings(1'b1, 1, 1000, CAPTURE_BASE);
+    capture_arm(CMD_ARM);
+    wait_cycles(50);
+    command(CMD_DISARM);
+    command(CMD_ARM);
+    segment_settings(1'b1, 2, 1000, CAPTURE_BASE);
+    capture_arm(CMD_REARM);
+    checks++;
+    if (!model.capture.segmented) fail("model: a rearm acting as an arm with S 2 left the segmented state 0");
+    wait_cycles(200);
+    command(CMD_REARM);
+    xtrig_pulse();
+    wait_cycles(300);
+    xtrig_pulse();
+    capture_check("rearm acting as an arm", 0);
+    segment_check_origin("rearm acting as an arm", 1'b1);
+    capture_end_checks(5, 12);
+  endtask
+
   task automatic run_segment_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -891,6 +951,7 @@
       "segment_registers": test_segment_registers();
       "segment_command_end": test_segment_command_end();
       "segment_trig_only": test_segment_trig_only();
+      "segment_rearm_after_arm": test_segment_rearm_after_arm();
       default: found = 1'b0;
     endcase
   endtask
