@@ -35,6 +35,7 @@ class pho_ref_top;
   localparam logic [31:0] ID_VALUE = 32'h5048_4F54;
   localparam int unsigned ACCESS_CYCLES = 3;
   localparam int unsigned COMMIT_HOLD = 21;
+  localparam int unsigned LINKS = pho_pkg::NUM_LINKS;
 
   // control bits
   localparam int unsigned CTRL_ARM = 0;
@@ -78,6 +79,7 @@ class pho_ref_top;
   pho_ref_group group;
   pho_ref_capture capture;
   pho_ref_prbs  prbs;
+  pho_ref_xlink link;
   int unsigned  num_lanes;
   bit           dict_en;
 
@@ -118,6 +120,31 @@ class pho_ref_top;
   logic [pho_pkg::TIMESTAMP_W-1:0] position_base[GROUPS];
   bit                              xtrig_last[XTRIGS];
   bit [XTRIGS-1:0]                 xtrig_event;
+
+  // link sources of the cross-trigger inputs
+  bit                              xtrig_source_shadow[XTRIGS];
+  bit                              xtrig_source_active[XTRIGS];
+  logic [OUTPUTS-1:0]              link_mask_shadow[XTRIGS];
+  logic [OUTPUTS-1:0]              link_mask_active[XTRIGS];
+  bit                              link_value[XTRIGS];
+  logic [OUTPUTS-1:0]              link_last[XTRIGS];
+
+  // link ports sampled at the edge of the next step, and the transmit port expected at its edge
+  bit                                                  link_sync_in;
+  logic [LINKS-1:0]                                    link_rx_valid;
+  logic [LINKS-1:0][OUTPUTS-1:0]                       link_rx_mask;
+  logic [LINKS-1:0][pho_pkg::LINK_TIME_W-1:0]          link_rx_tag;
+  bit                                                  link_tx_valid;
+  logic [OUTPUTS-1:0]                                  link_tx_mask;
+  logic [pho_pkg::LINK_TIME_W-1:0]                     link_tx_tag;
+  logic [OUTPUTS-1:0]                                  link_released[LINKS];
+
+  // releases that met a commit of their input's source, by the input's source after it
+  longint      link_commit_meets[$];
+  int unsigned link_source_events;
+  protected logic [31:0] link_snapshot[HISTORY][16];
+  protected logic [15:0] link_write_addr[$];
+  protected logic [31:0] link_write_data[$];
 
   // results
   longint      first_cycle;
@@ -163,6 +190,7 @@ class pho_ref_top;
     this.group     = new();
     this.capture   = new(num_lanes);
     this.prbs      = new(phy, num_lanes);
+    this.link      = new();
     this.dict_en   = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       for (int k = 0; k < 4; k++) overflow_in_state[g][k] = 0;
@@ -270,7 +298,14 @@ class pho_ref_top;
       xtrig_shadow[i] = '0;
       xtrig_active[i] = '0;
       xtrig_last[i]   = 1'b0;
+      xtrig_source_shadow[i] = 1'b0;
+      xtrig_source_active[i] = 1'b0;
+      link_mask_shadow[i]    = '0;
+      link_mask_active[i]    = '0;
+      link_value[i]          = 1'b0;
+      link_last[i]           = '0;
     end
+    link_reset();
     xtrig_event = '0;
     for (int m = 0; m < MATCHERS; m++) begin
       hit_count[m] = 0;
@@ -356,6 +391,7 @@ class pho_ref_top;
     end
     if (addr >= pho_ref_capture::REG_BASE && addr < pho_ref_capture::REG_END) return access_e'(capture.access_code(addr));
     if (pho_ref_prbs::mapped_block(addr, LANES)) return access_e'(prbs.access_code(addr));
+    if (link_mapped(addr)) return link_access(addr);
     return ACCESS_NONE;
   endfunction
 
@@ -424,8 +460,9 @@ class pho_ref_top;
     return {21'd0, 3'(level), 7'd0, enable};
   endfunction
 
-  static function logic [31:0] pack_xtrig(bit enable, bit invert, bit edge_detect);
-    return {29'd0, edge_detect, invert, enable};
+  static function logic [31:0] pack_xtrig(bit enable, bit invert, bit edge_detect, bit source = 1'b0,
+                                          logic [3:0] link_mask = '0);
+    return {24'd0, link_mask, source, edge_detect, invert, enable};
   endfunction
 
   static function int lane_skew_field(logic [31:0] data);
@@ -442,6 +479,7 @@ class pho_ref_top;
     if (addr >= pho_ref_dict::REG_BASE && addr < pho_ref_dict::REG_END) return dict.write(addr, data);
     if (addr >= pho_ref_capture::REG_BASE && addr < pho_ref_capture::REG_END) return capture.write(addr, data);
     if (pho_ref_prbs::mapped_block(addr, LANES)) return prbs.write(addr, data);
+    if (link_mapped(addr)) return link_write(addr, data);
     if (pho_ref_group::mapped(addr)) begin
       group.write(addr, data);
       return 1'b0;
@@ -459,6 +497,7 @@ class pho_ref_top;
       return 1'b0;
     end
     if (addr == REG_IRQ_STATUS) prbs.write_irq_status(data);
+    if (addr == REG_IRQ_STATUS) link.write_irq_status(data);
     if (addr == REG_IRQ_ENABLE || addr == REG_IRQ_STATUS) return 1'b0;
     if (addr == REG_SEQ_CONFIG) begin
       seq_shadow.final_level = data[2:0];
@@ -557,6 +596,8 @@ class pho_ref_top;
       xtrig_shadow[index].enable      = data[0];
       xtrig_shadow[index].invert      = data[1];
       xtrig_shadow[index].edge_detect = data[2];
+      xtrig_source_shadow[index]      = data[3];
+      link_mask_shadow[index]         = data[7:4];
       return 1'b0;
     end
     return 1'b0;
@@ -665,6 +706,9 @@ class pho_ref_top;
     if (t != cycle + 1) $fatal(1, "model: reference cycle %0d after %0d", t, cycle);
     cycle = t;
 
+    // link: the ring and the release of this cycle, and the message sent at this edge
+    link_step(t);
+
     // alignment under the settings of this cycle
     for (int g = 0; g < GROUPS; g++) begin
       align.cfg_port[g] = group_cfg[g];
@@ -692,7 +736,12 @@ class pho_ref_top;
       dict.commit();
       group.commit();
       for (int k = 0; k < OUTPUTS; k++) trig_active[k] = trig_shadow[k];
-      for (int i = 0; i < XTRIGS; i++) xtrig_active[i] = xtrig_shadow[i];
+      for (int i = 0; i < XTRIGS; i++) begin
+        if (xtrig_source_active[i] != xtrig_source_shadow[i] && link_released[i] != '0) link_commit_meets.push_back(t);
+        xtrig_active[i]        = xtrig_shadow[i];
+        xtrig_source_active[i] = xtrig_source_shadow[i];
+        link_mask_active[i]    = link_mask_shadow[i];
+      end
       commit_log.push_back(t);
       if (seq.armed) commits_armed++;
     end
@@ -737,13 +786,20 @@ class pho_ref_top;
     end
     for (int l = 0; l < LANES; l++) skew_snapshot[slot(t)][l] = align.skew_reg[l];
 
-    // cross-trigger events; the previous sample is complemented under this cycle's setting
+    for (int i = 0; i < XTRIGS; i++) link_value[i] = (link_released[i] & link_mask_active[i]) != '0;
+
+    // cross-trigger events; the previous sample is complemented under this cycle's setting, and
+    // a link source keeps its own previous value
     for (int i = 0; i < XTRIGS; i++) begin
-      bit level = xtrig[i] ^ xtrig_active[i].invert;
-      bit previous = xtrig_last[i] ^ xtrig_active[i].invert;
+      bit sample = xtrig_source_active[i] ? link_value[i] : xtrig[i];
+      bit held = xtrig_source_active[i] ? (link_last[i] & link_mask_active[i]) != '0 : xtrig_last[i];
+      bit level = sample ^ xtrig_active[i].invert;
+      bit previous = held ^ xtrig_active[i].invert;
       xtrig_event[i] = xtrig_active[i].enable &&
                        (xtrig_active[i].edge_detect ? (level && !previous) : level);
+      if (xtrig_source_active[i] && xtrig_event[i]) link_source_events++;
       xtrig_last[i] = xtrig[i];
+      link_last[i]  = link_released[i];
     end
 
     // positions, anchored at arm
@@ -803,6 +859,91 @@ class pho_ref_top;
     cmd_clear_hits       = 1'b0;
     cmd_clear_suppressed = 1'b0;
     for (int g = 0; g < GROUPS; g++) cmd_realign[g] = 1'b0;
+  endfunction
+
+  // outputs that pulse at edge t, from the triggers already predicted for it
+  function logic [OUTPUTS-1:0] outputs_at(longint t);
+    logic [OUTPUTS-1:0] mask = '0;
+    foreach (expected[i]) begin
+      if (expected[i].out_edge > t) break;
+      if (expected[i].out_edge == t) mask[expected[i].out] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // the link model behind the register window and the ports
+  function void link_reset();
+    link.reset();
+    link_write_addr.delete();
+    link_write_data.delete();
+    link_sync_in  = 1'b0;
+    link_rx_valid = '0;
+    link_rx_mask  = '0;
+    link_rx_tag   = '0;
+    link_tx_valid = 1'b0;
+    link_tx_mask  = '0;
+    link_tx_tag   = '0;
+    for (int i = 0; i < LINKS; i++) link_released[i] = '0;
+  endfunction
+
+  function bit link_mapped(logic [15:0] addr);
+    return addr >= pho_ref_xlink::REG_BASE && addr < pho_ref_xlink::REG_BASE + 16'h40;
+  endfunction
+
+  function access_e link_access(logic [15:0] addr);
+    return access_e'(link.access_code(addr));
+  endfunction
+
+  // The link model takes a write after the step of its completion edge, so it waits for
+  // link_step. LINK_LATENCY compares the whole word, so a value with reserved bits is refused.
+  function bit link_write(logic [15:0] addr, logic [31:0] data);
+    if (addr == pho_ref_xlink::REG_BASE + pho_ref_xlink::REG_LATENCY &&
+        (data > pho_ref_xlink::LATENCY_MAX || link.latency_refused(data))) return 1'b1;
+    link_write_addr.push_back(addr);
+    link_write_data.push_back(data);
+    return 1'b0;
+  endfunction
+
+  function logic [31:0] link_read(logic [15:0] addr);
+    return link.read(addr);
+  endfunction
+
+  function void link_step(longint t);
+    pho_ref_xlink::links_t    rx;
+    pho_ref_xlink::message_t  tx;
+    for (int i = 0; i < LINKS; i++) begin
+      rx[i].valid = link_rx_valid[i];
+      rx[i].mask  = link_rx_mask[i];
+      rx[i].tag   = link_rx_tag[i];
+    end
+    tx = link.step(link_sync_in, outputs_at(t), rx);
+    for (int i = 0; i < LINKS; i++) link_released[i] = link.release_mask[i];
+    link_tx_valid = tx.valid;
+    link_tx_mask  = tx.mask;
+    link_tx_tag   = tx.tag;
+    while (link_write_addr.size() != 0) begin
+      void'(link.write(link_write_addr.pop_front(), link_write_data.pop_front()));
+    end
+    for (int r = 0; r < 16; r++) link_snapshot[slot(t)][r] = link.read(16'(pho_ref_xlink::REG_BASE + 4 * r));
+  endfunction
+
+  // link registers as they read after the step of cycle c
+  function logic [31:0] link_read_at(logic [15:0] addr, longint c);
+    if (c < first_cycle) return link.read(addr);
+    if (!in_history(c)) $fatal(1, "model: link registers of cycle %0d not kept", c);
+    return link_snapshot[slot(c)][(addr - pho_ref_xlink::REG_BASE) / 4];
+  endfunction
+
+  function bit link_synced();
+    return link.synced;
+  endfunction
+
+  function logic [pho_pkg::LINK_TIME_W-1:0] link_time();
+    return link.link_time;
+  endfunction
+
+  function bit link_sync_error();
+    return link.sync_error;
   endfunction
 
 endclass

@@ -7,8 +7,10 @@
 `include "pho_ref_dict.svh"
 `include "pho_ref_capture.svh"
 `include "pho_ref_prbs.svh"
+`include "pho_ref_xlink.svh"
 `include "pho_ref_top.svh"
 `include "pho_axi_mem.svh"
+`include "pho_link_delay.svh"
 `include "pho_top_phy.svh"
 
 // APB host requests, served by the edge process of tb_top
@@ -106,6 +108,13 @@ module tb_top #(
   logic [3:0]                               m_axi_bid;
   logic [1:0]                               m_axi_bresp;
   logic                                     irq;
+  logic                                     sync_in;
+  logic                                     xlink_tx_valid;
+  logic [NUM_TRIG_OUT-1:0]                  xlink_tx_mask;
+  logic [LINK_TIME_W-1:0]                   xlink_tx_tag;
+  logic [NUM_LINKS-1:0]                     xlink_rx_valid;
+  logic [NUM_LINKS-1:0][NUM_TRIG_OUT-1:0]   xlink_rx_mask;
+  logic [NUM_LINKS-1:0][LINK_TIME_W-1:0]    xlink_rx_tag;
 
   pho_trig_top #(
     .NUM_LANES (NUM_LANES),
@@ -150,7 +159,14 @@ module tb_top #(
     .m_axi_bready  (m_axi_bready),
     .m_axi_bid     (m_axi_bid),
     .m_axi_bresp   (m_axi_bresp),
-    .irq           (irq)
+    .irq           (irq),
+    .sync_in       (sync_in),
+    .xlink_tx_valid(xlink_tx_valid),
+    .xlink_tx_mask (xlink_tx_mask),
+    .xlink_tx_tag  (xlink_tx_tag),
+    .xlink_rx_valid(xlink_rx_valid),
+    .xlink_rx_mask (xlink_rx_mask),
+    .xlink_rx_tag  (xlink_rx_tag)
   );
 
   // testbench state
@@ -240,6 +256,8 @@ module tb_top #(
     if (latency > latency_max) latency_max = latency;
   endfunction
 
+  `include "tb_top_xlink_ports.svh"
+
   // Module tasks are inlined by Verilator at every call site, which put every test into one
   // coroutine that took half an hour to verilate, so the stimulus, checks and tests are methods of
   // a class. A new test is a task of a tb_top_*.svh file included here, with a line in run_test.
@@ -259,6 +277,7 @@ module tb_top #(
     `include "tb_top_chain.svh"
     `include "tb_top_prbs.svh"
     `include "tb_top_prbs_random.svh"
+    `include "tb_top_xlink.svh"
   endclass
 
   pho_top_tests tests;
@@ -368,9 +387,11 @@ module tb_top #(
     if (high_run <= 2) begin
       model.expected.delete();
       if (powered) check_reset_outputs();
+      if (powered) check_link_outputs(edge_count - 1, 1'b1);
       if (!rst_n) powered = 1'b1;
     end else begin
       check_outputs(edge_count - 1);
+      check_link_outputs(edge_count - 1, 1'b0);
       for (int k = 0; k < NUM_TRIG_OUT; k++) begin
         pho_ref_top::trigger_t pulse;
         if (!record_seen || trig_valid[k] !== 1'b1) continue;
@@ -451,6 +472,7 @@ module tb_top #(
       phy.restart_record();
       model.reset(edge_count + 1);
     end else if (high_run >= 3) begin
+      link_sample();
       model.step(edge_count, xtrig_in);
       check_injections(edge_count);
       count_commit_hits(edge_count);

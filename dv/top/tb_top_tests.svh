@@ -1712,6 +1712,7 @@
         if (!found) run_relock_test(name, found);
         if (!found) run_chain_test(name, found);
         if (!found) run_prbs_test(name, found);
+        if (!found) run_xlink_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase

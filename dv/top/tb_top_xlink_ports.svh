@@ -1,0 +1,86 @@
+  // cross-trigger link ports: the transmit port looped back to the receive links through one
+  // delay model per link, and the sync input driven by the tests
+  pho_link_delay             link_delay[NUM_LINKS];
+  bit                        link_loop[NUM_LINKS];
+  bit                        link_direct[NUM_LINKS];
+  logic [NUM_LINKS-1:0]      link_rx_valid_driven;
+  logic [NUM_TRIG_OUT-1:0]   link_rx_mask_driven[NUM_LINKS];
+  logic [LINK_TIME_W-1:0]    link_rx_tag_driven[NUM_LINKS];
+  bit                        sync_level;
+  longint                    link_edge;
+  int unsigned               link_tx_checked;
+  int unsigned               link_tx_sent;
+
+  assign sync_in = sync_level;
+
+  for (genvar i = 0; i < NUM_LINKS; i++) begin : g_link_loop
+    assign xlink_rx_valid[i] = link_direct[i] ? xlink_tx_valid : link_rx_valid_driven[i];
+    assign xlink_rx_mask[i]  = link_direct[i] ? xlink_tx_mask : link_rx_mask_driven[i];
+    assign xlink_rx_tag[i]   = link_direct[i] ? xlink_tx_tag : link_rx_tag_driven[i];
+  end
+
+  initial begin
+    sync_level           = 1'b0;
+    link_edge            = 0;
+    link_tx_checked      = 0;
+    link_tx_sent         = 0;
+    link_rx_valid_driven = '0;
+    for (int i = 0; i < NUM_LINKS; i++) begin
+      link_delay[i]          = new(1, 1);
+      link_loop[i]           = 1'b0;
+      link_direct[i]         = 1'b0;
+      link_rx_mask_driven[i] = '0;
+      link_rx_tag_driven[i]  = '0;
+    end
+  end
+
+  // the delay models draw from their own generator, like the AXI memory
+  initial begin
+    process      link_process;
+    int unsigned link_seed;
+    link_process = process::self();
+    if (!$value$plusargs("seed=%d", link_seed)) $fatal(1, "no +seed, so the link delays cannot reseed their generator");
+    link_process.srandom(link_seed ^ 32'h4C49_4E4B);
+    forever begin
+      @(posedge clk);
+      link_edge++;
+      for (int i = 0; i < NUM_LINKS; i++) begin
+        logic [NUM_TRIG_OUT-1:0] predicted = (model == null) ? '0 : model.outputs_at(link_edge);
+        link_delay[i].step(link_edge, xlink_tx_valid === 1'b1, xlink_tx_mask, xlink_tx_tag, predicted);
+        link_direct[i]          <= link_loop[i] && link_delay[i].direct;
+        link_rx_valid_driven[i] <= link_loop[i] && link_delay[i].rx_valid;
+        link_rx_mask_driven[i]  <= link_delay[i].rx_mask;
+        link_rx_tag_driven[i]   <= link_delay[i].rx_tag;
+      end
+    end
+  end
+
+  // link inputs of the reference cycle stepped at this edge
+  function automatic void link_sample();
+    model.link_sync_in  = sync_in;
+    model.link_rx_valid = xlink_rx_valid;
+    model.link_rx_mask  = xlink_rx_mask;
+    model.link_rx_tag   = xlink_rx_tag;
+  endfunction
+
+  // transmit port registered at edge at_edge, against the model's step of that edge
+  function automatic void check_link_outputs(longint at_edge, bit in_reset);
+    checks++;
+    if (in_reset) begin
+      if (xlink_tx_valid !== 1'b0 || xlink_tx_mask !== '0 || xlink_tx_tag !== '0) begin
+        fail($sformatf("link transmit port not 0 in reset: valid %b mask %b tag %0h", xlink_tx_valid,
+                       xlink_tx_mask, xlink_tx_tag));
+      end
+      return;
+    end
+    if (model.cycle != at_edge) return;
+    link_tx_checked++;
+    if (xlink_tx_valid !== model.link_tx_valid ||
+        (model.link_tx_valid && (xlink_tx_mask !== model.link_tx_mask || xlink_tx_tag !== model.link_tx_tag))) begin
+      fail($sformatf("link message of edge %0d: valid %b mask %b tag %0d, expected valid %0b mask %b tag %0d",
+                     at_edge, xlink_tx_valid, xlink_tx_mask, xlink_tx_tag, model.link_tx_valid,
+                     model.link_tx_mask, model.link_tx_tag));
+    end else if (model.link_tx_valid) begin
+      link_tx_sent++;
+    end
+  endfunction
