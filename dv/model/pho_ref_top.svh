@@ -142,6 +142,17 @@ class pho_ref_top;
   // releases that met a commit of their input's source, by the input's source after it
   longint      link_commit_meets[$];
   int unsigned link_source_events;
+
+  // what the link did in the last step, for coverage and the regression counters: the age class
+  // of each judged message (0 up to L-2, 1 at L-1, 2 at L, 3 beyond, -1 none), the sync mode of
+  // an aligning pulse (-1 none), and a commit in the cycle of a release on a link input
+  int              link_age_class_now[LINKS];
+  int              link_align_mode_now;
+  bit              link_commit_meet_now;
+  bit              link_commit_source_now;
+  longint unsigned link_age_class_total[4];
+  longint unsigned link_align_mode_total[2];
+  longint unsigned link_commit_meet_total;
   protected logic [31:0] link_snapshot[HISTORY][16];
   protected logic [15:0] link_write_addr[$];
   protected logic [31:0] link_write_data[$];
@@ -197,6 +208,9 @@ class pho_ref_top;
       first_lost_overflow[g] = -1;
     end
     foreach (offset_events[o]) offset_events[o] = 0;
+    foreach (link_age_class_total[c]) link_age_class_total[c] = 0;
+    foreach (link_align_mode_total[m]) link_align_mode_total[m] = 0;
+    link_commit_meet_total = 0;
     reset(0);
   endfunction
 
@@ -737,13 +751,18 @@ class pho_ref_top;
       group.commit();
       for (int k = 0; k < OUTPUTS; k++) trig_active[k] = trig_shadow[k];
       for (int i = 0; i < XTRIGS; i++) begin
-        if (xtrig_source_active[i] != xtrig_source_shadow[i] && link_released[i] != '0) link_commit_meets.push_back(t);
+        if (xtrig_source_active[i] != xtrig_source_shadow[i] && link_released[i] != '0) begin
+          link_commit_meets.push_back(t);
+          link_commit_source_now = 1'b1;
+        end
+        if ((xtrig_source_active[i] || xtrig_source_shadow[i]) && link_released[i] != '0) link_commit_meet_now = 1'b1;
         xtrig_active[i]        = xtrig_shadow[i];
         xtrig_source_active[i] = xtrig_source_shadow[i];
         link_mask_active[i]    = link_mask_shadow[i];
       end
       commit_log.push_back(t);
       if (seq.armed) commits_armed++;
+      if (link_commit_meet_now) link_commit_meet_total++;
     end
     match.step(align.word);
     dict.step(t, align, cmd_clear_hits);
@@ -883,7 +902,13 @@ class pho_ref_top;
     link_tx_valid = 1'b0;
     link_tx_mask  = '0;
     link_tx_tag   = '0;
-    for (int i = 0; i < LINKS; i++) link_released[i] = '0;
+    for (int i = 0; i < LINKS; i++) begin
+      link_released[i]      = '0;
+      link_age_class_now[i] = -1;
+    end
+    link_align_mode_now    = -1;
+    link_commit_meet_now   = 1'b0;
+    link_commit_source_now = 1'b0;
   endfunction
 
   function bit link_mapped(logic [15:0] addr);
@@ -917,7 +942,20 @@ class pho_ref_top;
       rx[i].tag   = link_rx_tag[i];
     end
     tx = link.step(link_sync_in, outputs_at(t), rx);
-    for (int i = 0; i < LINKS; i++) link_released[i] = link.release_mask[i];
+    for (int i = 0; i < LINKS; i++) begin
+      link_released[i]      = link.release_mask[i];
+      link_age_class_now[i] = -1;
+      if (link.verdict[i] == pho_ref_xlink::RX_ON_TIME || link.verdict[i] == pho_ref_xlink::RX_LATE) begin
+        int unsigned age = link.age_now[i];
+        link_age_class_now[i] = (age + 1 < link.latency) ? 0 : (age + 1 == link.latency) ? 1 :
+                                (age == link.latency) ? 2 : 3;
+        link_age_class_total[link_age_class_now[i]]++;
+      end
+    end
+    link_align_mode_now    = link.align_now ? int'(link.continuous) : -1;
+    link_commit_meet_now   = 1'b0;
+    link_commit_source_now = 1'b0;
+    if (link.align_now) link_align_mode_total[link.continuous]++;
     link_tx_valid = tx.valid;
     link_tx_mask  = tx.mask;
     link_tx_tag   = tx.tag;

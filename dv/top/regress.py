@@ -20,7 +20,7 @@ import simulators  # noqa: E402
 # stimulus that every seed takes: dictionary windows of every length, dense levels, stops in
 # settle, groups held lost whose lanes drop words before a realign, and chained matcher pairs
 COMMON = {"inject_percent": 60, "dense_percent": 30, "settle_stop_percent": 4, "drop_percent": 8,
-          "held_percent": 40, "chain_percent": 25, "prbs_percent": 40}
+          "held_percent": 40, "chain_percent": 25, "prbs_percent": 40, "xlink_percent": 60}
 
 # knob sets, taken in turn by the seeds, each over the common knobs
 PROFILES = [
@@ -45,7 +45,12 @@ UNREACHABLE = {"overflow_search"}
 PRBS_COUNTERS = ["prbs_lock", "prbs_loss_errors", "prbs_loss_down", "prbs_loss_setting", "prbs_restart",
                  "prbs_error_bits", "prbs_events", "prbs_suppressed", "prbs_outside", "prbs_snapshot",
                  "prbs_clear", "prbs_snapshot_clear", "prbs_completions", "prbs_zero_mask_locks"]
-COUNTER_LINE = re.compile(r"^regress: (?:prbs )?counters (.*)$")
+# the link's own line; a seed draws the link with the percent knob, and runs it in those seeds only
+XLINK_COUNTERS = ["xlink_runs", "xlink_sent", "xlink_released", "xlink_age_well", "xlink_age_limit",
+                  "xlink_age_over", "xlink_drop_late", "xlink_drop_unsynced", "xlink_drop_cleared",
+                  "xlink_align_one_shot", "xlink_align_continuous", "xlink_sync_errors", "xlink_source_events",
+                  "xlink_release_commits", "xlink_latency_changes"]
+COUNTER_LINE = re.compile(r"^regress: (?:prbs |xlink )?counters (.*)$")
 
 FILELIST = "dv/top/top.f"
 TOP = "tb_top"
@@ -257,7 +262,7 @@ def report(records, profile_of, status, began):
     # totals of every seed that printed its counters, failed or not
     missing = []
     for simulator in sorted(set(record["simulator"] for record in records)):
-        totals = dict.fromkeys(COUNTERS + PRBS_COUNTERS, 0)
+        totals = dict.fromkeys(COUNTERS + PRBS_COUNTERS + XLINK_COUNTERS, 0)
         counted = 0
         for record in records:
             if record["simulator"] != simulator:

@@ -495,6 +495,7 @@
       set_trig(k, k == 0 || $urandom_range(9) != 0, $urandom_range(final_level));
     end
     for (int i = 0; i < NUM_XTRIG; i++) set_xtrig(i, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    xlink_random_setup();
     command(CMD_COMMIT);
     foreach (regress_groups[g]) wait_locked(g, 800);
     if (CAPTURE_EN && regress_capture) regress_capture_turn(1'b1);
@@ -562,6 +563,7 @@
     regress_overflow_report();
     regress_counters();
     prbs_regress_counters();
+    xlink_regress_counters();
     regress_check_floor(final_level);
     if (DICT_EN) begin
       dict_check_counters("end");
@@ -573,6 +575,7 @@
       if (model.dict.model_errors != 0) fail($sformatf("%0d dictionary model errors", model.dict.model_errors));
     end
     prbs_random_final();
+    xlink_random_final();
     if (CAPTURE_EN) capture_end_checks(0, 0);
     else final_checks(0);
   endtask

@@ -770,6 +770,7 @@
       int unsigned step = 6 + $urandom_range(6);
       if (step > cycles - waited) step = cycles - waited;
       prbs_random_tick();
+      xlink_random_tick();
       random_place();
       wait_cycles(step);
       waited += step;
@@ -826,6 +827,7 @@
     set_seq(final_level, $urandom_range(4) != 0);
     for (int k = 0; k < NUM_TRIG_OUT; k++) set_trig(k, k == 0 || $urandom_range(9) != 0, $urandom_range(final_level));
     for (int i = 0; i < NUM_XTRIG; i++) set_xtrig(i, $urandom_range(1), $urandom_range(1), $urandom_range(1));
+    xlink_random_setup();
     command(CMD_COMMIT);
     $display("random setup: %0d groups, final level %0d, matchers %p, first selectors %0d %0d %0d %0d",
              random_groups.size(), final_level, random_matchers, level_matcher[0], level_matcher[1],
@@ -876,6 +878,7 @@
     checks++;
     if (rearm_completions == 0) fail("model: no completion after the rearm");
     prbs_random_final();
+    xlink_random_final();
     final_checks(1);
   endtask
 

@@ -579,6 +579,142 @@
     final_checks(4);
   endtask
 
+  // Link draws of the random test and the regression mix. They come from a generator of their
+  // own, so that a run without the link keeps the draws and the timing of the rest.
+  int unsigned xlink_percent;
+  bit          xlink_random_active;
+  int unsigned xlink_draw_state;
+  bit          xlink_sync_held_off;
+  int unsigned xlink_random_pulses;
+  int unsigned xlink_random_sync_offs;
+  int unsigned xlink_random_delay_changes;
+  int unsigned xlink_random_latency_changes;
+  int unsigned xlink_random_mode_changes;
+  int unsigned xlink_random_commands;
+
+  function automatic int unsigned xlink_draw(input int unsigned high);
+    xlink_draw_state ^= xlink_draw_state << 13;
+    xlink_draw_state ^= xlink_draw_state >> 17;
+    xlink_draw_state ^= xlink_draw_state << 5;
+    return xlink_draw_state % (high + 1);
+  endfunction
+
+  // delays mostly on time, with late ones on some links
+  function automatic void xlink_random_delays(input int unsigned link);
+    int unsigned low = 1 + xlink_draw(xlink_latency - 1);
+    int unsigned high = low + xlink_draw(6);
+    if (xlink_draw(3) != 0 && high > xlink_latency - 1) high = (low > xlink_latency - 1) ? low : xlink_latency - 1;
+    link_delay[link].set_range(low, high);
+    link_delay[link].plan_mask = '0;
+  endfunction
+
+  // before the first commit: L, sync mode and load, looped links and link sources of inputs
+  task automatic xlink_random_setup();
+    int unsigned seed;
+    logic [3:0] enable = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("xlink_percent=%d", xlink_percent)) xlink_percent = 50;
+    xlink_draw_state = seed * 32'h9E37_79B9 ^ 32'h5A17_C3E1;
+    if (xlink_draw_state == 0) xlink_draw_state = 1;
+    xlink_random_active          = xlink_draw(99) < xlink_percent;
+    xlink_sync_held_off          = 1'b0;
+    xlink_random_pulses          = 0;
+    xlink_random_sync_offs       = 0;
+    xlink_random_delay_changes   = 0;
+    xlink_random_latency_changes = 0;
+    xlink_random_mode_changes    = 0;
+    xlink_random_commands        = 0;
+    if (!xlink_random_active) return;
+
+    xlink_set_latency(xlink_draw(1) ? 2 + xlink_draw(14) : 16 + xlink_draw(47));
+    xlink_set_sync(1'b1, xlink_draw(1), 8'(xlink_draw(255)));
+    for (int i = 0; i < NUM_LINKS; i++) begin
+      link_loop[i] = xlink_draw(3) != 0;
+      xlink_random_delays(i);
+      enable[i] = link_loop[i] || xlink_draw(3) == 0;
+    end
+    for (int i = 0; i < NUM_XTRIG; i++) begin
+      if (xlink_draw(1)) set_xtrig_link(i, xlink_draw(3) != 0, xlink_draw(1), xlink_draw(1), 1'b1, 4'(1 + xlink_draw(14)));
+    end
+    xlink_sync_pulse(1 + xlink_draw(2));
+    wait_cycles(3);
+    xlink_set_rx(enable);
+    $display("xlink random setup: L %0d, %s, rx_enable %b, loops %0b%0b%0b%0b", xlink_latency,
+             xlink_continuous ? "continuous" : "one-shot", enable, link_loop[3], link_loop[2], link_loop[1], link_loop[0]);
+  endtask
+
+  // one traffic step: now and then a sync pulse, sync_enable off or on, new delays, a change of
+  // L, a change of mode, or commands with the registers read back
+  task automatic xlink_random_tick();
+    int unsigned pick;
+    logic err;
+    if (!xlink_random_active) return;
+    pick = xlink_draw(999);
+    if (pick < 15) begin
+      xlink_sync_pulse(1 + xlink_draw(3));
+      xlink_random_pulses++;
+    end else if (pick < 20 || (xlink_sync_held_off && pick < 60)) begin
+      xlink_sync_held_off = !xlink_sync_held_off;
+      xlink_set_sync(!xlink_sync_held_off, xlink_continuous, xlink_load);
+      xlink_random_sync_offs++;
+    end else if (pick < 26) begin
+      xlink_random_delays(xlink_draw(NUM_LINKS - 1));
+      xlink_random_delay_changes++;
+    end else if (pick < 29) begin
+      logic [3:0] enable = xlink_rx_enable;
+      if (enable != '0) begin
+        xlink_write(XLINK_LATENCY, 2 + xlink_draw(61), err);
+        checks++;
+        if (!err) fail("latency written with a receive link enabled");
+      end
+      xlink_set_rx('0);
+      xlink_set_latency(2 + xlink_draw(61));
+      for (int i = 0; i < NUM_LINKS; i++) xlink_random_delays(i);
+      xlink_set_rx(enable);
+      xlink_random_latency_changes++;
+    end else if (pick < 32) begin
+      xlink_set_sync(!xlink_sync_held_off, !xlink_continuous, xlink_load);
+      xlink_random_mode_changes++;
+    end else if (pick < 37) begin
+      write_reg(XLINK_EVENTS, {24'd0, 4'(xlink_draw(15)), 3'd0, 1'(xlink_draw(1))});
+      write_reg(XLINK_COMMAND, {20'd0, 4'(xlink_draw(15)), 4'd0, 4'(xlink_draw(15))});
+      xlink_check_all("traffic");
+      xlink_random_commands++;
+    end
+  endtask
+
+  task automatic xlink_random_final();
+    if (!xlink_random_active) return;
+    wait_cycles(80);
+    xlink_check_all("end");
+    $display("xlink random: %0d pulses, %0d sync_enable changes, %0d delay changes, %0d latency changes, %0d mode changes, %0d commands, %0d messages sent and checked",
+             xlink_random_pulses, xlink_random_sync_offs, xlink_random_delay_changes, xlink_random_latency_changes,
+             xlink_random_mode_changes, xlink_random_commands, link_tx_sent);
+  endtask
+
+  // the mix's link counter line, added up by the regression script like the others
+  function automatic void xlink_regress_counters();
+    string line = "regress: xlink counters";
+    string names[$] = '{"xlink_runs", "xlink_sent", "xlink_released", "xlink_age_well", "xlink_age_limit",
+                        "xlink_age_over", "xlink_drop_late", "xlink_drop_unsynced", "xlink_drop_cleared",
+                        "xlink_align_one_shot", "xlink_align_continuous", "xlink_sync_errors",
+                        "xlink_source_events", "xlink_release_commits", "xlink_latency_changes"};
+    longint unsigned values[$];
+    longint unsigned released = 0;
+    longint unsigned drops[pho_ref_xlink::CAUSES] = '{0, 0, 0};
+    for (int i = 0; i < NUM_LINKS; i++) begin
+      released += model.link.released_total[i];
+      for (int c = 0; c < pho_ref_xlink::CAUSES; c++) drops[c] += model.link.drop_total[i][c];
+    end
+    values = '{xlink_random_active, model.link.sent_total, released, model.link_age_class_total[0],
+               model.link_age_class_total[1], model.link_age_class_total[2], drops[pho_ref_xlink::DROP_LATE],
+               drops[pho_ref_xlink::DROP_UNSYNCED], drops[pho_ref_xlink::DROP_CLEARED], model.link_align_mode_total[0],
+               model.link_align_mode_total[1], model.link.sync_error_total, model.link_source_events,
+               model.link_commit_meet_total, xlink_random_latency_changes};
+    foreach (names[i]) line = {line, $sformatf(" %s=%0d", names[i], values[i])};
+    $display("%s", line);
+  endfunction
+
   task automatic run_xlink_test(input string name, output bit found);
     found = 1'b1;
     case (name)

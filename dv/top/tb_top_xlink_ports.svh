@@ -84,3 +84,61 @@
       link_tx_sent++;
     end
   endfunction
+
+  // verilator coverage_on
+  covergroup cg_xlink_age with function sample (int unsigned age_class);
+    cp_class: coverpoint age_class {
+      bins well_on_time = {0};
+      bins at_limit = {1};
+      bins one_over = {2};
+    }
+  endgroup
+
+  covergroup cg_xlink_drop with function sample (int unsigned cause);
+    cp_cause: coverpoint cause {
+      bins late = {pho_ref_xlink::DROP_LATE};
+      bins unsynced = {pho_ref_xlink::DROP_UNSYNCED};
+      bins cleared_by_load = {pho_ref_xlink::DROP_CLEARED};
+    }
+  endgroup
+
+  covergroup cg_xlink_sync with function sample (bit continuous);
+    cp_mode: coverpoint continuous {
+      bins one_shot = {0};
+      bins continuous = {1};
+    }
+  endgroup
+
+  covergroup cg_xlink_commit with function sample (bit source_changed);
+    cp_release: coverpoint source_changed {
+      bins same_source = {0};
+      bins source_changed = {1};
+    }
+  endgroup
+  // verilator coverage_off
+
+  cg_xlink_age    cover_xlink_age;
+  cg_xlink_drop   cover_xlink_drop;
+  cg_xlink_sync   cover_xlink_sync;
+  cg_xlink_commit cover_xlink_commit;
+
+  always @(negedge clk) begin
+    if (cover_xlink_age == null) begin
+      cover_xlink_age    = new();
+      cover_xlink_drop   = new();
+      cover_xlink_sync   = new();
+      cover_xlink_commit = new();
+    end
+    if (model != null && high_run >= 3 && model.cycle == edge_count) begin
+      for (int i = 0; i < NUM_LINKS; i++) begin
+        if (model.link_age_class_now[i] >= 0 && model.link_age_class_now[i] <= 2) begin
+          cover_xlink_age.sample(model.link_age_class_now[i]);
+        end
+        for (int c = 0; c < pho_ref_xlink::CAUSES; c++) begin
+          if (model.link.drops_now[i][c] != 0) cover_xlink_drop.sample(c);
+        end
+      end
+      if (model.link_align_mode_now >= 0) cover_xlink_sync.sample(model.link_align_mode_now[0]);
+      if (model.link_commit_meet_now) cover_xlink_commit.sample(model.link_commit_source_now);
+    end
+  end
