@@ -130,6 +130,13 @@ module tb_top #(
     .trig_offset   (trig_offset),
     .trig_timestamp(trig_timestamp),
     .trig_group    (trig_group),
+    .sync_in       (sync_in),
+    .xlink_tx_valid(xlink_tx_valid),
+    .xlink_tx_mask (xlink_tx_mask),
+    .xlink_tx_tag  (xlink_tx_tag),
+    .xlink_rx_valid(xlink_rx_valid),
+    .xlink_rx_mask (xlink_rx_mask),
+    .xlink_rx_tag  (xlink_rx_tag),
     .psel          (psel),
     .penable       (penable),
     .pwrite        (pwrite),
@@ -159,14 +166,7 @@ module tb_top #(
     .m_axi_bready  (m_axi_bready),
     .m_axi_bid     (m_axi_bid),
     .m_axi_bresp   (m_axi_bresp),
-    .irq           (irq),
-    .sync_in       (sync_in),
-    .xlink_tx_valid(xlink_tx_valid),
-    .xlink_tx_mask (xlink_tx_mask),
-    .xlink_tx_tag  (xlink_tx_tag),
-    .xlink_rx_valid(xlink_rx_valid),
-    .xlink_rx_mask (xlink_rx_mask),
-    .xlink_rx_tag  (xlink_rx_tag)
+    .irq           (irq)
   );
 
   // testbench state
