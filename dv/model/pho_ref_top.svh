@@ -968,7 +968,7 @@ class pho_ref_top;
   // link registers as they read after the step of cycle c
   function logic [31:0] link_read_at(logic [15:0] addr, longint c);
     if (c < first_cycle) return link.read(addr);
-    if (!in_history(c)) $fatal(1, "model: link registers of cycle %0d not kept", c);
+    if (c > cycle || c <= cycle - longint'(HISTORY)) $fatal(1, "model: link registers of cycle %0d not kept at cycle %0d", c, cycle);
     return link_snapshot[slot(c)][(addr - pho_ref_xlink::REG_BASE) / 4];
   endfunction
 

@@ -26,6 +26,7 @@ class pho_link_delay;
   int unsigned       delay_min;
   int unsigned       delay_max;
   bit                junk_when_idle;
+  bit                ignore_tx;
 
   message_t          in_flight[$];
   message_t          log[$];
@@ -47,6 +48,7 @@ class pho_link_delay;
     this.delay_max      = delay_max;
     this.plan_mask      = '0;
     this.junk_when_idle = 1'b1;
+    this.ignore_tx      = 1'b0;
     clear();
   endfunction
 
@@ -68,6 +70,23 @@ class pho_link_delay;
     delay_max = high;
   endfunction
 
+  // A message of a sender that the testbench stands in for, sent at edge send_edge, given between
+  // that edge and the next, so its delay is 2 or more.
+  function void inject(longint send_edge, logic [MASK_W-1:0] mask, logic [TIME_W-1:0] tag, int unsigned delay);
+    message_t message;
+    message.send_edge   = send_edge;
+    message.delay       = delay;
+    message.arrive_edge = send_edge + longint'(delay);
+    message.raised      = 1'b0;
+    message.mask        = mask;
+    message.tag         = tag;
+    if (delay < 2 || message.arrive_edge <= last_arrival) $fatal(1, "link delay: injected message of edge %0d cannot arrive at %0d", send_edge, message.arrive_edge);
+    last_arrival = message.arrive_edge;
+    sent++;
+    log.push_back(message);
+    in_flight.push_back(message);
+  endfunction
+
   // Edge e. tx_* hold what the sender registered at edge e-1, and predicted is the mask that
   // it is expected to send at edge e, which chooses the delay for the wire case.
   function void step(longint e, bit tx_valid, logic [MASK_W-1:0] tx_mask, logic [TIME_W-1:0] tx_tag,
@@ -75,11 +94,11 @@ class pho_link_delay;
     int unsigned delay;
 
     // the message of edge e-1
-    if (tx_valid) begin
+    if (tx_valid && !ignore_tx) begin
       message_t message;
       message.send_edge   = e - 1;
       message.delay       = drawn;
-      message.arrive_edge = e - 1 + drawn;
+      message.arrive_edge = e - 1 + longint'(drawn);
       message.raised      = 1'b0;
       message.mask        = tx_mask;
       message.tag         = tx_tag;
@@ -100,9 +119,9 @@ class pho_link_delay;
     drawn_planned = (predicted & plan_mask) != '0 && planned.size() != 0;
     if (drawn_planned) delay = planned[0];
     else delay = delay_min + $urandom_range(delay_max - delay_min);
-    if (e + delay <= last_arrival) delay = int'(last_arrival + 1 - e);
+    if (e + longint'(delay) <= last_arrival) delay = int'(last_arrival + 1 - e);
     drawn  = delay;
-    direct = (delay == 1);
+    direct = (delay == 1) && !ignore_tx;
 
     // the receive port sampled at edge e+1
     rx_valid = 1'b0;

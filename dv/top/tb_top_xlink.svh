@@ -121,7 +121,7 @@
   // output 1. Output 1 is left out of the link mask, so a release never loops again.
   task automatic xlink_chain(input int unsigned count, input bit invert, input bit edge_detect);
     xlink_level(0, 0, 1, 0);
-    xlink_level(1, XLINK_LOOP_LINK, count, xlink_latency + 60);
+    xlink_level(1, XLINK_LOOP_LINK, count, pho_ref_xlink::LATENCY_MAX + 100);
     set_seq(1, 1'b1);
     set_trig(0, 1'b1, 0);
     set_trig(1, 1'b1, 1);
@@ -152,9 +152,10 @@
     xlink_spread_count = 0;
   endtask
 
-  // pin input 0 sampled high at `width` edges, the first the second edge after the call
-  task automatic xlink_pin_pulse(input int unsigned width);
+  // pin input 0 sampled high at `width` edges from edge `first`
+  task automatic xlink_pin_pulse(input int unsigned width, output longint first);
     @(negedge clk);
+    first = edge_count + 2;
     xtrig_density[0] = 100;
     repeat (width) @(negedge clk);
     xtrig_density[0] = 0;
@@ -221,11 +222,15 @@
   // a sweep of one message a delay over 1 to limit, each a chain of pin, output 0, the looped link
   // and output 1
   task automatic xlink_sweep(input int unsigned first, input int unsigned last, input int unsigned gap);
+    longint c;
     for (int unsigned d = first; d <= last; d++) link_delay[XLINK_LOOP_LINK].planned.push_back(d);
     for (int unsigned d = first; d <= last; d++) begin
-      xlink_pin_pulse(1);
+      xlink_pin_pulse(1, c);
       wait_cycles(xlink_latency + gap + $urandom_range(9));
     end
+    // the late message leaves the final level waiting for its timeout
+    command(CMD_REARM);
+    wait_cycles(4);
     checks++;
     if (link_delay[XLINK_LOOP_LINK].planned.size() != 0) begin
       fail($sformatf("%0d planned delays left unsent", link_delay[XLINK_LOOP_LINK].planned.size()));
@@ -233,10 +238,18 @@
     end
   endtask
 
-  function automatic void xlink_print_spread();
-    $display("%s: link latency spread over %0d looped messages: %0d to %0d cycles (L = %0d), spread %0d", test_name,
+  // the measured link latency of the looped messages at one L, printed, then started again
+  function automatic void xlink_check_spread();
+    $display("%s: link latency over %0d looped messages from %0d to %0d cycles at L = %0d, spread %0d", test_name,
              xlink_spread_count, xlink_spread_min, xlink_spread_max, xlink_latency,
              (xlink_spread_count == 0) ? 0 : xlink_spread_max - xlink_spread_min);
+    checks++;
+    if (xlink_spread_count == 0 || xlink_spread_min != int'(xlink_latency) || xlink_spread_max != int'(xlink_latency)) begin
+      fail($sformatf("link latency from %0d to %0d at L = %0d", xlink_spread_min, xlink_spread_max, xlink_latency));
+    end
+    xlink_spread_min   = 1 << 30;
+    xlink_spread_max   = -(1 << 30);
+    xlink_spread_count = 0;
   endfunction
 
   // every on-time delay and the first late one at a small L, jitter, then the same edges at L = 63
@@ -246,6 +259,7 @@
     int unsigned late;
     int unsigned late_total;
     logic err;
+    longint c;
     xlink_bring_up(latency, 1, latency - 1);
     xlink_chain(1, 1'b0, 1'b0);
     command(CMD_COMMIT);
@@ -254,7 +268,7 @@
 
     xlink_sweep(1, latency, 90);
     for (int round = 0; round < 24; round++) begin
-      xlink_pin_pulse(1);
+      xlink_pin_pulse(1, c);
       wait_cycles(latency + 60 + $urandom_range(30));
     end
     wait_cycles(latency + 40);
@@ -268,6 +282,7 @@
     if (late_total != 1) fail($sformatf("%0d late messages on the looped link at L = %0d, one planned", late_total, latency));
     xlink_read_drops(XLINK_LOOP_LINK, late_total, "small L");
     xlink_check_all("small L");
+    xlink_check_spread();
 
     // L is refused while the link is enabled, then taken with it disabled
     xlink_write(XLINK_LATENCY, 63, err);
@@ -289,9 +304,7 @@
     end
     xlink_read_drops(XLINK_LOOP_LINK, late_total, "L = 63");
     xlink_check_all("L = 63");
-    xlink_print_spread();
-    checks++;
-    if (xlink_spread_count == 0 || xlink_spread_min != xlink_spread_max) fail("link latency spread is not zero");
+    xlink_check_spread();
     final_checks(2 * (latency + 24 + 4));
   endtask
 
@@ -332,8 +345,7 @@
       wait_cycles(24);
       command((round == 0) ? CMD_ARM : CMD_REARM);
       wait_cycles(4 + $urandom_range(8));
-      c = edge_count + 2;
-      xlink_pin_pulse(2);
+      xlink_pin_pulse(2, c);
       wait_cycles(2 * latency + 80);
       case (mode)
         0: want = c + 18 + latency + 1;
@@ -344,8 +356,10 @@
       want += TRIGGER_LATENCY;
       checks++;
       if (!xlink_seen_at(1, want)) begin
-        fail($sformatf("round %0d invert %0b edge_detect %0b: no output 1 at edge %0d for the pulse sampled at %0d",
-                       round, invert, edge_detect, want, c));
+        string near = "";
+        foreach (seen[i]) if (seen[i].out_edge >= c && seen[i].out_edge < c + 120) near = {near, $sformatf(" %0d:%0d", seen[i].out, seen[i].out_edge - c)};
+        fail($sformatf("round %0d invert %0b edge_detect %0b: no output 1 at edge %0d for the pulse sampled at %0d, outputs:edges after it%s",
+                       round, invert, edge_detect, want, c, near));
       end else begin
         hits++;
       end
@@ -366,15 +380,25 @@
     landed = done_edge == target;
   endtask
 
-  // Commits that change `source` of input 1 in the cycle of a release and next to it. The pin of
-  // input 1 is held at a level of the round, so a commit to the pin shows as an event or none.
+  // Commits that change `source` of input 1 in the cycle of a release and next to it. Level 0
+  // takes input 1 alone, because a commit enters level 0 in its cycle. The testbench stands in
+  // for a peer with the same link time and sends one message a round, and the pin of input 1 is
+  // high around the release in half of the rounds.
   task automatic test_xlink_commit_release();
     int unsigned latency = 12 + $urandom_range(12);
     int unsigned landed_count = 0;
     int unsigned on_release = 0;
     bit source = 1'b0;
-    xlink_bring_up(latency, 1, latency - 1);
-    xlink_chain(1, 1'b0, 1'b0);
+    xlink_bring_up(latency, 2, latency - 1);
+    link_delay[XLINK_LOOP_LINK].ignore_tx = 1'b1;
+    xlink_level(0, XLINK_LOOP_LINK, 1, 0);
+    set_seq(0, 1'b1);
+    set_trig(0, 1'b0, 0);
+    set_trig(1, 1'b1, 0);
+    set_trig(2, 1'b0, 0);
+    set_trig(3, 1'b0, 0);
+    set_xtrig(0, 1'b0, 1'b0, 1'b0);
+    set_xtrig_link(XLINK_LOOP_LINK, 1'b1, 1'b0, 1'b0, source, 4'b0001);
     command(CMD_COMMIT);
     wait_locked(0, 600);
     command(CMD_ARM);
@@ -384,39 +408,58 @@
       bit pin = round[2];
       bit edge_detect = round[3];
       bit landed;
-      longint c;
+      longint t;
       longint n;
       int unsigned meets = model.link_commit_meets.size();
 
-      // the setup before the commit: the other source, edge_detect drawn per round
-      xtrig_density[XLINK_LOOP_LINK] = pin ? 100 : 0;
+      // the other source first, then the new one in the shadow
       set_xtrig_link(XLINK_LOOP_LINK, 1'b1, 1'b0, edge_detect, source, 4'b0001);
       command(CMD_COMMIT);
       wait_cycles(24);
       source = !source;
       set_xtrig_link(XLINK_LOOP_LINK, 1'b1, 1'b0, edge_detect, source, 4'b0001);
       wait_cycles(24);
-      if (model.level_at(edge_count) != 0) command(CMD_REARM);
-      wait_cycles(4);
-      c = edge_count + 2;
-      xlink_pin_pulse(1);
-      n = c + TRIGGER_LATENCY + latency;
-      xlink_commit_at(n + delta, landed);
+
+      // one message of the link time of edge t, released in cycle n = t + L
+      @(negedge clk);
+      t = edge_count;
+      n = t + latency;
+      link_delay[XLINK_LOOP_LINK].inject(t, 4'(1 + 2 * $urandom_range(7)), model.link_time(),
+                                         2 + $urandom_range(latency - 3));
+      fork
+        if (pin) begin
+          while (edge_count < n - 3) @(negedge clk);
+          xtrig_density[XLINK_LOOP_LINK] = 100;
+          repeat (3) @(negedge clk);
+          xtrig_density[XLINK_LOOP_LINK] = 0;
+        end
+        xlink_commit_at(n + delta, landed);
+      join
       if (landed) landed_count++;
       if (landed && delta == 0) on_release++;
-      wait_cycles(latency + 70);
+      wait_cycles(latency + 40);
       checks++;
       if (landed && delta == 0 && model.link_commit_meets.size() == meets) begin
         fail($sformatf("model: the commit at %0d did not meet the release of cycle %0d", n + delta, n));
       end
+
+      // In the commit cycle the new source decides: the release is an event, or the pin, high
+      // since n-1, is one without edge_detect.
+      if (landed && delta == 0) begin
+        bit want = source || (pin && !edge_detect);
+        checks++;
+        if (xlink_seen_at(1, n + TRIGGER_LATENCY) != want) begin
+          fail($sformatf("commit of source %0b in release cycle %0d (pin %0b, edge_detect %0b): output 1 at %0d %0b, wanted %0b",
+                         source, n, pin, edge_detect, n + TRIGGER_LATENCY, !want, want));
+        end
+      end
     end
-    xtrig_density[XLINK_LOOP_LINK] = 0;
     $display("%s: %0d of 24 commits landed where aimed, %0d on the release cycle, %0d releases met a commit of source",
              test_name, landed_count, on_release, model.link_commit_meets.size());
     checks++;
-    if (on_release < 4) fail($sformatf("only %0d commits landed on a release", on_release));
+    if (on_release < 8) fail($sformatf("only %0d commits landed on a release", on_release));
     xlink_check_all("end");
-    final_checks(24);
+    final_checks(8);
   endtask
 
   // the registers of the link block, and L refused with a link enabled or below 2
@@ -425,6 +468,7 @@
     longint setup_edge;
     longint done_edge;
     logic err;
+    longint c;
     int unsigned refused[] = '{0, 1, 64, 66, 32'h0001_0002};
     int unsigned taken[] = '{2, 63, 17, 40};
     xlink_phy();
@@ -494,7 +538,7 @@
     xlink_set_sync(1'b1, 1'b0, 8'h10);
     xlink_sync_pulse(1);
     wait_cycles(4);
-    xlink_pin_pulse(1);
+    xlink_pin_pulse(1, c);
     wait_cycles(40);
     xlink_check_all("synced");
 
@@ -514,7 +558,7 @@
     link_delay[XLINK_LOOP_LINK].set_range(39, 39);
     xlink_set_rx(4'b0010);
     wait_cycles(100);
-    xlink_pin_pulse(1);
+    xlink_pin_pulse(1, c);
     wait_cycles(TRIGGER_LATENCY + 6);
     xlink_set_sync(1'b0, 1'b0, 8'h10);
     wait_cycles(60);

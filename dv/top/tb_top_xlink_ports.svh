@@ -45,7 +45,8 @@
       @(posedge clk);
       link_edge++;
       for (int i = 0; i < NUM_LINKS; i++) begin
-        logic [NUM_TRIG_OUT-1:0] predicted = (model == null) ? '0 : model.outputs_at(link_edge);
+        logic [NUM_TRIG_OUT-1:0] predicted;
+        predicted = (model == null) ? '0 : model.outputs_at(link_edge);
         link_delay[i].step(link_edge, xlink_tx_valid === 1'b1, xlink_tx_mask, xlink_tx_tag, predicted);
         link_direct[i]          <= link_loop[i] && link_delay[i].direct;
         link_rx_valid_driven[i] <= link_loop[i] && link_delay[i].rx_valid;

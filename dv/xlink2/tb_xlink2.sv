@@ -431,7 +431,8 @@ module tb_xlink2;
       link_edge++;
       sync_history <= {sync_history[SKEW_MAX-1:0], sync_level};
       for (int n = 0; n < NODES; n++) begin
-        logic [NUM_TRIG_OUT-1:0] predicted = model[n].outputs_at(link_edge);
+        logic [NUM_TRIG_OUT-1:0] predicted;
+        predicted = model[n].outputs_at(link_edge);
         link_delay[n].step(link_edge, xlink_tx_valid[n] === 1'b1, xlink_tx_mask[n], xlink_tx_tag[n], predicted);
         link_direct[n]       <= link_delay[n].direct;
         link_valid_driven[n] <= link_delay[n].rx_valid;

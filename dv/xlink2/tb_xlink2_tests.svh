@@ -219,9 +219,9 @@
   // the pulse sampled first at edge g by a node without skew
   task automatic sync_pulse_at(input longint g, input int unsigned width);
     longint at;
-    while (edge_count < g - 1) @(negedge clk);
-    if (edge_count != g - 1) fail($sformatf("test: sync pulse for edge %0d too late", g));
+    while (edge_count < g - 2) @(negedge clk);
     sync_pulse(width, at);
+    if (at != g) fail($sformatf("test: sync pulse for edge %0d sampled first at %0d", g, at));
   endtask
 
   // the first edge of a pulse a whole number of link time periods after the last aligning one
