@@ -64,33 +64,29 @@
               pho_ref_top::pack_xtrig(enable, invert, edge_detect, source, link_mask));
   endtask
 
-  // A register of the link block read against the model, as it was after edge W-3 for a read
-  // that completes at edge W. The event bits are set two edges after their cause, which the
-  // model does not delay, so they may also match the model at W-5 or W-4.
-  task automatic xlink_check_reg(input logic [15:0] addr, input bit live, input string what);
+  // a register of the link block against the model, as after edge W-3 for a read completing at W
+  task automatic xlink_check_reg(input logic [15:0] addr, input string what);
     logic [31:0] data;
     longint setup_edge;
     longint done_edge;
-    bit found = 1'b0;
     read_reg(addr, data, setup_edge, done_edge);
-    for (longint c = done_edge - (live ? 5 : 3); c <= done_edge - 3; c++) begin
-      if (model.link_read_at(addr, c) === data) found = 1'b1;
-    end
     xlink_reads++;
     checks++;
-    if (!found) fail($sformatf("%s: link register %04h reads %08h, model %08h after edge %0d", what, addr, data,
-                               model.link_read_at(addr, done_edge - 3), done_edge - 3));
+    if (data !== model.link_read_at(addr, done_edge - 3)) begin
+      fail($sformatf("%s: link register %04h reads %08h, model %08h after edge %0d", what, addr, data,
+                     model.link_read_at(addr, done_edge - 3), done_edge - 3));
+    end
   endtask
 
   task automatic xlink_check_all(input string what);
-    xlink_check_reg(XLINK_SYNC, 1'b0, what);
-    xlink_check_reg(XLINK_LATENCY, 1'b0, what);
-    xlink_check_reg(XLINK_RX_ENABLE, 1'b0, what);
-    xlink_check_reg(XLINK_STATUS, 1'b0, what);
-    xlink_check_reg(XLINK_EVENTS, 1'b1, what);
+    xlink_check_reg(XLINK_SYNC, what);
+    xlink_check_reg(XLINK_LATENCY, what);
+    xlink_check_reg(XLINK_RX_ENABLE, what);
+    xlink_check_reg(XLINK_STATUS, what);
+    xlink_check_reg(XLINK_EVENTS, what);
     for (int i = 0; i < NUM_LINKS; i++) begin
-      xlink_check_reg(16'(XLINK_DROP_BASE + 4 * i), 1'b0, what);
-      xlink_check_reg(16'(XLINK_AGES_BASE + 4 * i), 1'b0, what);
+      xlink_check_reg(16'(XLINK_DROP_BASE + 4 * i), what);
+      xlink_check_reg(16'(XLINK_AGES_BASE + 4 * i), what);
     end
   endtask
 

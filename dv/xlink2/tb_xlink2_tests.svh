@@ -345,15 +345,12 @@
   task automatic check_reg(input int unsigned n, input logic [15:0] addr, input string what,
                            output logic [31:0] data);
     longint done_edge;
-    bit found = 1'b0;
-    int unsigned span = (addr == LINK_EVENTS) ? 2 : 0;
     read_reg(n, addr, data, done_edge);
-    for (longint c = done_edge - 3 - span; c <= done_edge - 3; c++) begin
-      if (model[n].link_read_at(addr, c) === data) found = 1'b1;
-    end
     checks++;
-    if (!found) fail($sformatf("%s: node %0d link register %04h reads %08h, model %08h after edge %0d", what, n, addr,
-                               data, model[n].link_read_at(addr, done_edge - 3), done_edge - 3));
+    if (data !== model[n].link_read_at(addr, done_edge - 3)) begin
+      fail($sformatf("%s: node %0d link register %04h reads %08h, model %08h after edge %0d", what, n, addr, data,
+                     model[n].link_read_at(addr, done_edge - 3), done_edge - 3));
+    end
   endtask
 
   task automatic check_link(input int unsigned n, input string what);
