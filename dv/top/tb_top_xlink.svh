@@ -379,7 +379,7 @@
   // Commits that change `source` of input 1 in the cycle of a release and next to it. Level 0
   // takes input 1 alone, because a commit enters level 0 in its cycle. The testbench stands in
   // for a peer with the same link time and sends one message a round, and the pin of input 1 is
-  // high around the release in half of the rounds.
+  // high around the release in half of the rounds. Three commits in a release keep the source.
   task automatic test_xlink_commit_release();
     int unsigned latency = 12 + $urandom_range(12);
     int unsigned landed_count = 0;
@@ -403,6 +403,7 @@
       int delta = (round % 3) - 1;
       bit pin = round[2];
       bit edge_detect = round[3];
+      bit flip = !(round == 7 || round == 16 || round == 19);
       bit landed;
       longint t;
       longint n;
@@ -412,7 +413,7 @@
       set_xtrig_link(XLINK_LOOP_LINK, 1'b1, 1'b0, edge_detect, source, 4'b0001);
       command(CMD_COMMIT);
       wait_cycles(24);
-      source = !source;
+      if (flip) source = !source;
       set_xtrig_link(XLINK_LOOP_LINK, 1'b1, 1'b0, edge_detect, source, 4'b0001);
       wait_cycles(24);
 
@@ -435,7 +436,7 @@
       if (landed && delta == 0) on_release++;
       wait_cycles(latency + 40);
       checks++;
-      if (landed && delta == 0 && model.link_commit_meets.size() == meets) begin
+      if (landed && delta == 0 && flip && model.link_commit_meets.size() == meets) begin
         fail($sformatf("model: the commit at %0d did not meet the release of cycle %0d", n + delta, n));
       end
 
@@ -450,10 +451,13 @@
         end
       end
     end
-    $display("%s: %0d of 24 commits landed where aimed, %0d on the release cycle, %0d releases met a commit of source",
-             test_name, landed_count, on_release, model.link_commit_meets.size());
+    $display("%s: %0d of 24 commits landed where aimed, %0d on the release cycle, %0d releases met a commit of source, %0d one that kept it",
+             test_name, landed_count, on_release, model.link_commit_meets.size(),
+             model.link_commit_meet_total - model.link_commit_meets.size());
     checks++;
-    if (on_release < 8) fail($sformatf("only %0d commits landed on a release", on_release));
+    if (on_release < 8 || model.link_commit_meets.size() < 5 || model.link_commit_meet_total < model.link_commit_meets.size() + 2) begin
+      fail($sformatf("only %0d commits landed on a release", on_release));
+    end
     xlink_check_all("end");
     final_checks(8);
   endtask

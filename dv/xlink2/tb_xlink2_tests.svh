@@ -447,7 +447,7 @@
     $display("%s: skews %0d and %0d, L %0d, ages %0d to %0d and %0d to %0d", test_name, sync_skew[0], sync_skew[1],
              latency, min_age[0], max_age[0], min_age[1], max_age[1]);
 
-    // a later pulse 256 cycles after the first is only checked, and finds both in time
+    // a later pulse whole periods after the first is only checked, and finds both in time
     sync_pulse_at(next_period_edge(), 1);
     wait_cycles(SKEW_MAX + 8);
     for (int n = 0; n < NODES; n++) begin
