@@ -8,6 +8,7 @@
   logic [LINK_TIME_W-1:0]    link_rx_tag_driven[NUM_LINKS];
   bit                        sync_level;
   longint                    link_edge;
+  int unsigned               link_seed;
   int unsigned               link_tx_checked;
   int unsigned               link_tx_sent;
 
@@ -25,8 +26,10 @@
     link_tx_checked      = 0;
     link_tx_sent         = 0;
     link_rx_valid_driven = '0;
+    if (!$value$plusargs("seed=%d", link_seed)) link_seed = 1;
     for (int i = 0; i < NUM_LINKS; i++) begin
       link_delay[i]          = new(1, 1);
+      link_delay[i].seed(link_seed * (i + 1));
       link_loop[i]           = 1'b0;
       link_direct[i]         = 1'b0;
       link_rx_mask_driven[i] = '0;
@@ -34,25 +37,17 @@
     end
   end
 
-  // the delay models draw from their own generator, like the AXI memory
-  initial begin
-    process      link_process;
-    int unsigned link_seed;
-    link_process = process::self();
-    if (!$value$plusargs("seed=%d", link_seed)) $fatal(1, "no +seed, so the link delays cannot reseed their generator");
-    link_process.srandom(link_seed ^ 32'h4C49_4E4B);
-    forever begin
-      @(posedge clk);
-      link_edge++;
-      for (int i = 0; i < NUM_LINKS; i++) begin
-        logic [NUM_TRIG_OUT-1:0] predicted;
-        predicted = (model == null) ? '0 : model.outputs_at(link_edge);
-        link_delay[i].step(link_edge, xlink_tx_valid === 1'b1, xlink_tx_mask, xlink_tx_tag, predicted);
-        link_direct[i]          <= link_loop[i] && link_delay[i].direct;
-        link_rx_valid_driven[i] <= link_loop[i] && link_delay[i].rx_valid;
-        link_rx_mask_driven[i]  <= link_delay[i].rx_mask;
-        link_rx_tag_driven[i]   <= link_delay[i].rx_tag;
-      end
+  // an edge process like the one of tb_top, so that it reads the ports as sampled at the edge
+  always @(posedge clk) begin
+    link_edge++;
+    for (int i = 0; i < NUM_LINKS; i++) begin
+      logic [NUM_TRIG_OUT-1:0] predicted;
+      predicted = (model == null) ? '0 : model.outputs_at(link_edge);
+      link_delay[i].step(link_edge, xlink_tx_valid === 1'b1, xlink_tx_mask, xlink_tx_tag, predicted);
+      link_direct[i]          <= link_loop[i] && link_delay[i].direct;
+      link_rx_valid_driven[i] <= link_loop[i] && link_delay[i].rx_valid;
+      link_rx_mask_driven[i]  <= link_delay[i].rx_mask;
+      link_rx_tag_driven[i]   <= link_delay[i].rx_tag;
     end
   end
 

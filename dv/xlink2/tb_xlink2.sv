@@ -419,30 +419,24 @@ module tb_xlink2;
     if (edge_count > cycle_limit) $fatal(1, "watchdog: test %s still running at edge %0d", test_name, edge_count);
   end
 
-  // links and the sync line, drawing from their own generator
-  initial begin
-    process      link_process;
-    int unsigned link_seed;
-    link_process = process::self();
-    if (!$value$plusargs("seed=%d", link_seed)) $fatal(1, "no +seed, so the link delays cannot reseed their generator");
-    link_process.srandom(link_seed ^ 32'h4C49_4E4B);
-    forever begin
-      @(posedge clk);
-      link_edge++;
-      sync_history <= {sync_history[SKEW_MAX-1:0], sync_level};
-      for (int n = 0; n < NODES; n++) begin
-        logic [NUM_TRIG_OUT-1:0] predicted;
-        predicted = model[n].outputs_at(link_edge);
-        link_delay[n].step(link_edge, xlink_tx_valid[n] === 1'b1, xlink_tx_mask[n], xlink_tx_tag[n], predicted);
-        link_direct[n]       <= link_delay[n].direct;
-        link_valid_driven[n] <= link_delay[n].rx_valid;
-        link_mask_driven[n]  <= link_delay[n].rx_mask;
-        link_tag_driven[n]   <= link_delay[n].rx_tag;
-      end
+  // links and the sync line, stepped like the nodes
+  always @(posedge clk) begin
+    link_edge++;
+    sync_history <= {sync_history[SKEW_MAX-1:0], sync_level};
+    for (int n = 0; n < NODES; n++) begin
+      logic [NUM_TRIG_OUT-1:0] predicted;
+      predicted = model[n].outputs_at(link_edge);
+      link_delay[n].step(link_edge, xlink_tx_valid[n] === 1'b1, xlink_tx_mask[n], xlink_tx_tag[n], predicted);
+      link_direct[n]       <= link_delay[n].direct;
+      link_valid_driven[n] <= link_delay[n].rx_valid;
+      link_mask_driven[n]  <= link_delay[n].rx_mask;
+      link_tag_driven[n]   <= link_delay[n].rx_tag;
     end
   end
 
   initial begin
+    int unsigned seed_value;
+    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     errors        = 0;
     checks        = 0;
     latency_min   = 1 << 30;
@@ -475,6 +469,7 @@ module tb_xlink2;
       xtrig_in[n]        = '0;
       sync_skew[n]       = 0;
       link_delay[n]      = new(1, 1);
+      link_delay[n].seed(seed_value * (n + 1));
       link_direct[n]     = 1'b0;
       link_valid_driven[n] = 1'b0;
       link_mask_driven[n]  = '0;

@@ -234,10 +234,9 @@
   // skews drawn and cancelled by sync_load, so that both link times agree
   function automatic void draw_skews();
     load_base = 8'($urandom());
-    for (int n = 0; n < NODES; n++) begin
-      sync_skew[n] = $urandom_range(SKEW_MAX);
-      load[n]      = load_base + 8'(sync_skew[n]);
-    end
+    sync_skew[0] = $urandom_range(SKEW_MAX);
+    sync_skew[1] = (sync_skew[0] + 1 + $urandom_range(SKEW_MAX - 1)) % (SKEW_MAX + 1);
+    for (int n = 0; n < NODES; n++) load[n] = load_base + 8'(sync_skew[n]);
   endfunction
 
   // reset, groups locked, L set, synced by one pulse, the peer links enabled
