@@ -40,7 +40,6 @@ class pho_link_delay;
   logic [TIME_W-1:0] rx_tag;
 
   protected longint      last_arrival;
-  protected int unsigned state;
   protected int unsigned drawn;
   protected bit          drawn_planned;
 
@@ -50,7 +49,6 @@ class pho_link_delay;
     this.plan_mask      = '0;
     this.junk_when_idle = 1'b1;
     this.ignore_tx      = 1'b0;
-    this.state          = 32'h2545_F491;
     clear();
   endfunction
 
@@ -64,20 +62,6 @@ class pho_link_delay;
     rx_valid      = 1'b0;
     rx_mask       = '0;
     rx_tag        = '0;
-  endfunction
-
-  // The delays come from a generator of the model's own, so that the process that steps it
-  // keeps its random draws.
-  function void seed(int unsigned value);
-    state = value ^ 32'h2545_F491;
-    if (state == 0) state = 1;
-  endfunction
-
-  protected function int unsigned draw(int unsigned high);
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return (high == 32'hFFFF_FFFF) ? state : state % (high + 1);
   endfunction
 
   function void set_range(int unsigned low, int unsigned high);
@@ -134,15 +118,15 @@ class pho_link_delay;
     // the delay of a message sent at edge e
     drawn_planned = (predicted & plan_mask) != '0 && planned.size() != 0;
     if (drawn_planned) delay = planned[0];
-    else delay = delay_min + draw(delay_max - delay_min);
+    else delay = delay_min + $urandom_range(delay_max - delay_min);
     if (e + longint'(delay) <= last_arrival) delay = int'(last_arrival + 1 - e);
     drawn  = delay;
     direct = (delay == 1) && !ignore_tx;
 
     // the receive port sampled at edge e+1
     rx_valid = 1'b0;
-    rx_mask  = junk_when_idle ? MASK_W'(draw(32'hFFFF_FFFF)) : '0;
-    rx_tag   = junk_when_idle ? TIME_W'(draw(32'hFFFF_FFFF)) : '0;
+    rx_mask  = junk_when_idle ? MASK_W'($urandom()) : '0;
+    rx_tag   = junk_when_idle ? TIME_W'($urandom()) : '0;
     while (in_flight.size() != 0 && in_flight[0].arrive_edge <= e + 1) begin
       message_t message = in_flight.pop_front();
       if (message.arrive_edge != e + 1) $fatal(1, "link delay: message of edge %0d passed its arrival", message.send_edge);

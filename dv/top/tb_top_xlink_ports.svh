@@ -2,13 +2,12 @@
   // delay model per link, and the sync input driven by the tests
   pho_link_delay             link_delay[NUM_LINKS];
   bit                        link_loop[NUM_LINKS];
-  bit                        link_direct[NUM_LINKS];
-  logic [NUM_LINKS-1:0]      link_rx_valid_driven;
-  logic [NUM_TRIG_OUT-1:0]   link_rx_mask_driven[NUM_LINKS];
-  logic [LINK_TIME_W-1:0]    link_rx_tag_driven[NUM_LINKS];
+  logic [NUM_LINKS-1:0]                   link_direct;
+  logic [NUM_LINKS-1:0]                   link_rx_valid_driven;
+  logic [NUM_LINKS-1:0][NUM_TRIG_OUT-1:0] link_rx_mask_driven;
+  logic [NUM_LINKS-1:0][LINK_TIME_W-1:0]  link_rx_tag_driven;
   bit                        sync_level;
   longint                    link_edge;
-  int unsigned               link_seed;
   int unsigned               link_tx_checked;
   int unsigned               link_tx_sent;
 
@@ -26,28 +25,44 @@
     link_tx_checked      = 0;
     link_tx_sent         = 0;
     link_rx_valid_driven = '0;
-    if (!$value$plusargs("seed=%d", link_seed)) link_seed = 1;
+    link_direct          = '0;
+    link_rx_mask_driven  = '0;
+    link_rx_tag_driven   = '0;
     for (int i = 0; i < NUM_LINKS; i++) begin
-      link_delay[i]          = new(1, 1);
-      link_delay[i].seed(link_seed * (i + 1));
-      link_loop[i]           = 1'b0;
-      link_direct[i]         = 1'b0;
-      link_rx_mask_driven[i] = '0;
-      link_rx_tag_driven[i]  = '0;
+      link_delay[i] = new(1, 1);
+      link_loop[i]  = 1'b0;
     end
   end
 
-  // an edge process like the one of tb_top, so that it reads the ports as sampled at the edge
-  always @(posedge clk) begin
-    link_edge++;
-    for (int i = 0; i < NUM_LINKS; i++) begin
-      logic [NUM_TRIG_OUT-1:0] predicted;
+  // The delay models draw from their own generator, like the AXI memory. Verilator drops a
+  // nonblocking write to an element of an array in this process, so whole packed values are
+  // written.
+  initial begin
+    process                  link_process;
+    int unsigned             link_seed;
+    logic [NUM_LINKS-1:0]                   valid_next;
+    logic [NUM_LINKS-1:0]                   direct_next;
+    logic [NUM_LINKS-1:0][NUM_TRIG_OUT-1:0] mask_next;
+    logic [NUM_LINKS-1:0][LINK_TIME_W-1:0]  tag_next;
+    logic [NUM_TRIG_OUT-1:0] predicted;
+    link_process = process::self();
+    if (!$value$plusargs("seed=%d", link_seed)) $fatal(1, "no +seed, so the link delays cannot reseed their generator");
+    link_process.srandom(link_seed ^ 32'h4C49_4E4B);
+    forever begin
+      @(posedge clk);
+      link_edge++;
       predicted = (model == null) ? '0 : model.outputs_at(link_edge);
-      link_delay[i].step(link_edge, xlink_tx_valid === 1'b1, xlink_tx_mask, xlink_tx_tag, predicted);
-      link_direct[i]          <= link_loop[i] && link_delay[i].direct;
-      link_rx_valid_driven[i] <= link_loop[i] && link_delay[i].rx_valid;
-      link_rx_mask_driven[i]  <= link_delay[i].rx_mask;
-      link_rx_tag_driven[i]   <= link_delay[i].rx_tag;
+      for (int i = 0; i < NUM_LINKS; i++) begin
+        link_delay[i].step(link_edge, xlink_tx_valid === 1'b1, xlink_tx_mask, xlink_tx_tag, predicted);
+        direct_next[i] = link_loop[i] && link_delay[i].direct;
+        valid_next[i]  = link_loop[i] && link_delay[i].rx_valid;
+        mask_next[i]   = link_delay[i].rx_mask;
+        tag_next[i]    = link_delay[i].rx_tag;
+      end
+      link_direct          <= direct_next;
+      link_rx_valid_driven <= valid_next;
+      link_rx_mask_driven  <= mask_next;
+      link_rx_tag_driven   <= tag_next;
     end
   end
 

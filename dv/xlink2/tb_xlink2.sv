@@ -192,10 +192,10 @@ module tb_xlink2;
 
   // links both ways and the sync distribution
   pho_link_delay    link_delay[NODES];
-  bit               link_direct[NODES];
-  bit               link_valid_driven[NODES];
-  logic [NUM_TRIG_OUT-1:0] link_mask_driven[NODES];
-  logic [LINK_TIME_W-1:0]  link_tag_driven[NODES];
+  logic [NODES-1:0]                   link_direct;
+  logic [NODES-1:0]                   link_valid_driven;
+  logic [NODES-1:0][NUM_TRIG_OUT-1:0] link_mask_driven;
+  logic [NODES-1:0][LINK_TIME_W-1:0]  link_tag_driven;
   longint           link_edge;
   bit               sync_level;
   logic [SKEW_MAX:0] sync_history;
@@ -419,24 +419,39 @@ module tb_xlink2;
     if (edge_count > cycle_limit) $fatal(1, "watchdog: test %s still running at edge %0d", test_name, edge_count);
   end
 
-  // links and the sync line, stepped like the nodes
-  always @(posedge clk) begin
-    link_edge++;
-    sync_history <= {sync_history[SKEW_MAX-1:0], sync_level};
-    for (int n = 0; n < NODES; n++) begin
-      logic [NUM_TRIG_OUT-1:0] predicted;
-      predicted = model[n].outputs_at(link_edge);
-      link_delay[n].step(link_edge, xlink_tx_valid[n] === 1'b1, xlink_tx_mask[n], xlink_tx_tag[n], predicted);
-      link_direct[n]       <= link_delay[n].direct;
-      link_valid_driven[n] <= link_delay[n].rx_valid;
-      link_mask_driven[n]  <= link_delay[n].rx_mask;
-      link_tag_driven[n]   <= link_delay[n].rx_tag;
+  // links and the sync line, drawing from their own generator and written as whole packed values
+  // as in tb_top
+  initial begin
+    process                  link_process;
+    int unsigned             link_seed;
+    logic [NODES-1:0]                   direct_next;
+    logic [NODES-1:0]                   valid_next;
+    logic [NODES-1:0][NUM_TRIG_OUT-1:0] mask_next;
+    logic [NODES-1:0][LINK_TIME_W-1:0]  tag_next;
+    logic [NUM_TRIG_OUT-1:0] predicted;
+    link_process = process::self();
+    if (!$value$plusargs("seed=%d", link_seed)) $fatal(1, "no +seed, so the link delays cannot reseed their generator");
+    link_process.srandom(link_seed ^ 32'h4C49_4E4B);
+    forever begin
+      @(posedge clk);
+      link_edge++;
+      sync_history <= {sync_history[SKEW_MAX-1:0], sync_level};
+      for (int n = 0; n < NODES; n++) begin
+        predicted = model[n].outputs_at(link_edge);
+        link_delay[n].step(link_edge, xlink_tx_valid[n] === 1'b1, xlink_tx_mask[n], xlink_tx_tag[n], predicted);
+        direct_next[n] = link_delay[n].direct;
+        valid_next[n]  = link_delay[n].rx_valid;
+        mask_next[n]   = link_delay[n].rx_mask;
+        tag_next[n]    = link_delay[n].rx_tag;
+      end
+      link_direct       <= direct_next;
+      link_valid_driven <= valid_next;
+      link_mask_driven  <= mask_next;
+      link_tag_driven   <= tag_next;
     end
   end
 
   initial begin
-    int unsigned seed_value;
-    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     errors        = 0;
     checks        = 0;
     latency_min   = 1 << 30;
@@ -445,6 +460,10 @@ module tb_xlink2;
     link_edge     = 0;
     sync_level    = 1'b0;
     sync_history  = '0;
+    link_direct       = '0;
+    link_valid_driven = '0;
+    link_mask_driven  = '0;
+    link_tag_driven   = '0;
     first_access_checked = 0;
     apb_bus[0]    = apb_node0;
     apb_bus[1]    = apb_node1;
@@ -469,11 +488,6 @@ module tb_xlink2;
       xtrig_in[n]        = '0;
       sync_skew[n]       = 0;
       link_delay[n]      = new(1, 1);
-      link_delay[n].seed(seed_value * (n + 1));
-      link_direct[n]     = 1'b0;
-      link_valid_driven[n] = 1'b0;
-      link_mask_driven[n]  = '0;
-      link_tag_driven[n]   = '0;
       for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[n][i] = 0;
       phy[n]   = new();
       model[n] = new(phy[n], NUM_LANES);
