@@ -194,17 +194,19 @@ module tb_xlink;
     return OUTPUTS'($urandom_range((1 << OUTPUTS) - 1, 1));
   endfunction
 
-  task automatic reset_all();
+  // With noise, messages and a high sync_in arrive during the reset, and sync_in stays high
+  // into the first edge after it.
+  task automatic reset_all(bit noise = 1'b0);
     rst_n            = 1'b0;
-    sync_in          = 1'b0;
-    trig             = '0;
-    rx_valid         = '0;
-    rx_mask          = '0;
+    sync_in          = noise;
+    trig             = noise ? '1 : '0;
+    rx_valid         = noise ? '1 : '0;
+    rx_mask          = '1;
     rx_tag           = '0;
-    sync_enable      = 1'b0;
+    sync_enable      = noise;
     continuous       = 1'b0;
     sync_load        = '0;
-    rx_enable        = '0;
+    rx_enable        = noise ? '1 : '0;
     latency          = 6'(LATENCY_MAX);
     clear_ages       = '0;
     clear_drops      = '0;
@@ -213,11 +215,16 @@ module tb_xlink;
       arrivals[i].delete();
       last_arrival[i] = cycle;
     end
-    repeat (2) @(posedge clk);
-    #3;
-    check_reset_outputs();
+    repeat (2) begin
+      @(posedge clk);
+      #3;
+      check_reset_outputs();
+      rx_tag = LINKS * TIME_W'($urandom());
+    end
     @(negedge clk);
-    rst_n = 1'b1;
+    rx_valid = '0;
+    trig     = '0;
+    rst_n    = 1'b1;
   endtask
 
   function automatic void check_reset_outputs();
@@ -452,9 +459,11 @@ module tb_xlink;
       peer_traffic(40, 60, '{1, 1, 1, 1}, '{31, 31, 31, 31});
     end
 
-    // two messages merged into one slot count once when a load clears them
+    // two messages merged into one slot count once when a load clears them, and a message with
+    // a mask of 0 counts too
     idle(LATENCY_MAX);
     sync_load = model.link_time + 8'd100;
+    send_now(3, 2, 4'b0000);
     send_now(1, 3, 4'b0001);
     send_now(2, 5, any_mask());
     tick();
@@ -465,7 +474,8 @@ module tb_xlink;
     sync_in = 1'b0;
     tick();
     if (!model.load_changed_now || model.drops_now[1][pho_ref_xlink::DROP_CLEARED] != 1 ||
-        model.drops_now[2][pho_ref_xlink::DROP_CLEARED] != 2) begin
+        model.drops_now[2][pho_ref_xlink::DROP_CLEARED] != 2 ||
+        model.drops_now[3][pho_ref_xlink::DROP_CLEARED] != 1) begin
       fail("merged slot not cleared as one drop in the model");
     end
     idle(LATENCY_MAX);
@@ -514,6 +524,28 @@ module tb_xlink;
     idle(LATENCY_MAX);
   endtask
 
+  // a disable, a clear of the drops and a clear of the ages at the edge of a changing load
+  task automatic run_meet();
+    latency   = 6'(30);
+    rx_enable = '1;
+    align(TIME_W'($urandom()), 1'b1);
+    for (int round = 0; round < 16; round++) begin
+      peer_traffic(60, 60, '{2, 2, 2, 2}, '{12, 12, 12, 12});
+      sync_load = model.link_time + 8'd77;
+      sync_in   = 1'b1;
+      peer_traffic(1, 100, '{1, 1, 1, 1}, '{1, 1, 1, 1});
+      sync_in = 1'b0;
+      rx_enable[round % LINKS] = 1'b0;
+      clear_drops = LINKS'($urandom());
+      clear_ages  = LINKS'($urandom());
+      if (model.held(round % LINKS) == 0) fail("meet: no message in the ring");
+      peer_traffic(1, 100, '{1, 1, 1, 1}, '{1, 1, 1, 1});
+      if (!model.load_changed_now) fail("meet: the load did not change the link time");
+      rx_enable = '1;
+    end
+    idle(LATENCY_MAX);
+  endtask
+
   // clear commands meeting drops and ages, and the sticky flags
   task automatic run_clear();
     latency   = 6'(8);
@@ -552,6 +584,7 @@ module tb_xlink;
   // an asynchronous reset in the middle of traffic, then the first pulse after it
   task automatic run_reset();
     longint unsigned errors_seen;
+    longint unsigned aligns;
     latency   = 6'(25);
     rx_enable = '1;
     align(TIME_W'($urandom()));
@@ -567,6 +600,20 @@ module tb_xlink;
     model.reset();
     #1;
     check_reset_outputs();
+    aligns      = model.align_total;
+    errors_seen = model.sync_error_total;
+    reset_all(1'b1);
+    sync_load = TIME_W'($urandom());
+    latency   = 6'(25);
+    tick();
+    sync_in = 1'b0;
+    peer_traffic(20, 50, '{1, 1, 1, 1}, '{4, 4, 4, 4});
+    if (model.align_total != aligns + 1 || model.sync_error_total != errors_seen) begin
+      fail("a sync_in high through the reset did not align once at its first sample");
+    end
+    peer_traffic(300, 60, '{1, 1, 1, 1}, '{24, 30, 20, 10});
+
+    // a quiet reset, then the first pulse after it
     reset_all();
     idle($urandom_range(30, 1));
     latency   = 6'(25);
@@ -647,6 +694,7 @@ module tb_xlink;
     if (scenario == "all" || scenario == "wide") run_wide();
     if (scenario == "all" || scenario == "disable") run_disable();
     if (scenario == "all" || scenario == "clear") run_clear();
+    if (scenario == "all" || scenario == "meet") run_meet();
     if (scenario == "saturate") run_saturate();
     if (scenario == "all" || scenario == "reset") run_reset();
     if (scenario == "all" || scenario == "random") run_random(cycles);
