@@ -7,8 +7,10 @@
 `include "pho_ref_dict.svh"
 `include "pho_ref_capture.svh"
 `include "pho_ref_prbs.svh"
+`include "pho_ref_xlink.svh"
 `include "pho_ref_top.svh"
 `include "pho_axi_mem.svh"
+`include "pho_link_delay.svh"
 `include "pho_top_phy.svh"
 
 // APB host requests, served by the edge process of tb_top
@@ -108,17 +110,11 @@ module tb_top #(
   logic                                     irq;
   logic                                     sync_in;
   logic                                     xlink_tx_valid;
-  logic [3:0]                               xlink_tx_mask;
-  logic [7:0]                               xlink_tx_tag;
-  logic [3:0]                               xlink_rx_valid;
-  logic [3:0][3:0]                          xlink_rx_mask;
-  logic [3:0][7:0]                          xlink_rx_tag;
-
-  // link inputs idle
-  assign sync_in        = 1'b0;
-  assign xlink_rx_valid = '0;
-  assign xlink_rx_mask  = '0;
-  assign xlink_rx_tag   = '0;
+  logic [NUM_TRIG_OUT-1:0]                  xlink_tx_mask;
+  logic [LINK_TIME_W-1:0]                   xlink_tx_tag;
+  logic [NUM_LINKS-1:0]                     xlink_rx_valid;
+  logic [NUM_LINKS-1:0][NUM_TRIG_OUT-1:0]   xlink_rx_mask;
+  logic [NUM_LINKS-1:0][LINK_TIME_W-1:0]    xlink_rx_tag;
 
   pho_trig_top #(
     .NUM_LANES (NUM_LANES),
@@ -260,6 +256,8 @@ module tb_top #(
     if (latency > latency_max) latency_max = latency;
   endfunction
 
+  `include "tb_top_xlink_ports.svh"
+
   // Module tasks are inlined by Verilator at every call site, which put every test into one
   // coroutine that took half an hour to verilate, so the stimulus, checks and tests are methods of
   // a class. A new test is a task of a tb_top_*.svh file included here, with a line in run_test.
@@ -280,6 +278,7 @@ module tb_top #(
     `include "tb_top_prbs.svh"
     `include "tb_top_prbs_random.svh"
     `include "tb_top_segment.svh"
+    `include "tb_top_xlink.svh"
   endclass
 
   pho_top_tests tests;
@@ -389,9 +388,11 @@ module tb_top #(
     if (high_run <= 2) begin
       model.expected.delete();
       if (powered) check_reset_outputs();
+      if (powered) check_link_outputs(edge_count - 1, 1'b1);
       if (!rst_n) powered = 1'b1;
     end else begin
       check_outputs(edge_count - 1);
+      check_link_outputs(edge_count - 1, 1'b0);
       for (int k = 0; k < NUM_TRIG_OUT; k++) begin
         pho_ref_top::trigger_t pulse;
         if (!record_seen || trig_valid[k] !== 1'b1) continue;
@@ -472,6 +473,7 @@ module tb_top #(
       phy.restart_record();
       model.reset(edge_count + 1);
     end else if (high_run >= 3) begin
+      link_sample();
       model.step(edge_count, xtrig_in);
       check_injections(edge_count);
       count_commit_hits(edge_count);
