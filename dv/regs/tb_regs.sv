@@ -12,9 +12,12 @@ module tb_regs
   localparam int unsigned ACCESS_CYCLES = 3;
   localparam logic [31:0] ID_VALUE = 32'h5048_4F54;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  localparam int unsigned PRETRIGGER_LIMIT = 2032;
+  localparam int unsigned BUFFER_ENTRIES = 2048;
+  localparam int unsigned DEPTH_MARGIN = 16;
   localparam logic [31:0] POSITION_RESET = 32'h0302_0100;
-  localparam logic [19:0] IRQ_MASK = {3'b110, 1'b1, CAPTURE_EN, CAPTURE_EN, DICT_EN, 13'h1FFF};
+  localparam logic [19:0] IRQ_MASK = {2'b11, CAPTURE_EN, 1'b1, CAPTURE_EN, CAPTURE_EN, DICT_EN,
+                                      13'h1FFF};
+  localparam int unsigned UNIT_PULSES = 5 + NUM_LINKS;
   localparam int unsigned IRQ_PRBS_LOSS = 16;
   localparam int unsigned PRBS_KINDS = 4;
   localparam int unsigned PRBS_RESTART = 0;
@@ -45,11 +48,23 @@ module tb_regs
   localparam logic [15:0] A_DMA_BASE_HI = 16'h600C;
   localparam logic [15:0] A_CAPTURE_STATUS = 16'h6010;
   localparam logic [15:0] A_DMA_ERROR_COUNT = 16'h6014;
+  localparam logic [15:0] A_SEGMENT_COUNT = 16'h6018;
+  localparam logic [15:0] A_SEGMENT_STATUS = 16'h601C;
+  localparam logic [15:0] A_TRIGGERS_NOT_CAPTURED = 16'h6020;
+  localparam logic [15:0] A_SEGMENT_INDEX = 16'h6024;
+  localparam logic [15:0] A_SEGMENT_ENTRIES = 16'h6028;
+  localparam logic [15:0] A_SEGMENT_TRIGGER = 16'h602C;
+  localparam logic [15:0] A_SEGMENT_TIMESTAMP_LO = 16'h6030;
+  localparam logic [15:0] A_SEGMENT_TIMESTAMP_HI = 16'h6034;
+  localparam logic [15:0] A_CAPTURE_END = 16'h6038;
   localparam logic [15:0] A_PRBS = 16'h7000;
   localparam logic [15:0] A_PRBS_END = 16'h7400;
   localparam logic [15:0] A_LINK = 16'h8000;
   localparam logic [15:0] A_LINK_LATENCY = 16'h8004;
   localparam logic [15:0] A_LINK_RX_ENABLE = 16'h8008;
+  localparam logic [15:0] A_LINK_STATUS = 16'h800C;
+  localparam logic [15:0] A_LINK_EVENTS = 16'h8010;
+  localparam logic [15:0] A_LINK_COMMAND = 16'h8014;
   localparam logic [5:0] O_PRBS_CONFIG = 6'h00;
   localparam logic [5:0] O_PRBS_COMMAND = 6'h04;
   localparam logic [5:0] O_PRBS_STATUS = 6'h08;
@@ -119,6 +134,9 @@ module tb_regs
   pho_seq_cfg_t                                regs_seq_shadow_cfg;
   pho_trig_out_cfg_t [NUM_TRIG_OUT-1:0]        regs_io_shadow_trig_cfg;
   pho_xtrig_cfg_t [NUM_XTRIG-1:0]              regs_io_shadow_xtrig_cfg;
+  pho_xtrig_link_cfg_t [NUM_XTRIG-1:0]         regs_io_shadow_xtrig_link_cfg;
+  pho_xlink_cfg_t                              regs_xlink_cfg;
+  pho_xlink_cmd_t                              regs_xlink_cmd;
   pho_prbs_cfg_t [MAX_LANES-1:0]               regs_prbs_cfg;
   pho_prbs_cmd_t [MAX_LANES-1:0]               regs_prbs_cmd;
   pho_ctrl_t                                   regs_all_ctrl_s0;
@@ -140,6 +158,7 @@ module tb_regs
   logic                                        seq_regs_stopped = 1'b0;
   logic [NUM_TRIG_OUT-1:0]                     io_regs_trigger;
   pho_prbs_status_t [MAX_LANES-1:0]            prbs_regs_status;
+  pho_xlink_status_t                           xlink_regs_status;
 
   // PRBS checker status, set by the tests, and loss pulses placed on chosen cycles
   logic [MAX_LANES-1:0][1:0]                   prbs_state = '0;
@@ -160,15 +179,26 @@ module tb_regs
   logic [NUM_GROUPS-1:0][3:0]                  inject_group = '0;
   logic [NUM_TRIG_OUT-1:0]                     inject_trigger = '0;
 
-  // unit pulses for the interrupt bits 13 to 15: dict_done, drain_done, drain_error
-  logic [2:0]                                  unit_pulse = '0;
-  logic [2:0]                                  inject_unit = '0;
+  // unit pulses: dict_done, drain_done, drain_error, segment_done, sync_error, then the drop
+  // of each receive link
+  logic [UNIT_PULSES-1:0]                      unit_pulse = '0;
+  logic [UNIT_PULSES-1:0]                      inject_unit = '0;
 
   // capture state, set by the tests
   pho_capture_state_e                          capture_state = CAPTURE_IDLE;
   logic [CAPTURE_COUNT_W-1:0]                  capture_count = '0;
   logic                                        capture_skipped = 1'b0;
   logic [COUNTER_W-1:0]                        capture_errors = '0;
+  logic [SEGMENT_COUNT_W-1:0]                  segments_ended = '0;
+  logic [COUNTER_W-1:0]                        not_captured = '0;
+  pho_segment_row_t                            segment_rows[MAX_SEGMENTS] = '{default: '0};
+
+  // link unit status, set by the tests
+  logic                                        link_synced = 1'b0;
+  logic [LINK_TIME_W-1:0]                      link_time = '0;
+  logic [LINK_TIME_W-1:0]                      link_pulse_time = '0;
+  logic [NUM_LINKS-1:0][LINK_DROP_COUNT_W-1:0] link_drop_count = '0;
+  pho_link_ages_t [NUM_LINKS-1:0]              link_ages = '0;
 
   // dictionary engine: busy through its clear after reset and for engine_cycles after each
   // command pulse, then one done pulse with the chosen result in the first idle cycle
@@ -213,6 +243,21 @@ module tb_regs
     capture_regs_status.error_count = capture_errors;
     capture_regs_status.drain_done  = unit_pulse[1];
     capture_regs_status.drain_error = unit_pulse[2];
+    capture_regs_status.segment_done   = unit_pulse[3];
+    capture_regs_status.segments_ended = segments_ended;
+    capture_regs_status.not_captured   = not_captured;
+    capture_regs_status.row            = segment_rows[regs_capture_cfg.segment_index];
+
+    xlink_regs_status                  = '0;
+    xlink_regs_status.synced           = link_synced;
+    xlink_regs_status.link_time        = link_time;
+    xlink_regs_status.pulse_time       = link_pulse_time;
+    xlink_regs_status.sync_error_event = unit_pulse[4];
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      xlink_regs_status.link[link].drop_event = unit_pulse[5+link];
+      xlink_regs_status.link[link].drop_count = link_drop_count[link];
+      xlink_regs_status.link[link].ages       = link_ages[link];
+    end
 
     for (int lane = 0; lane < MAX_LANES; lane++) begin
       prbs_regs_status[lane].state          = pho_prbs_state_e'(prbs_state[lane]);
@@ -303,13 +348,13 @@ module tb_regs
     .regs_seq_shadow_cfg        (regs_seq_shadow_cfg),
     .regs_io_shadow_trig_cfg    (regs_io_shadow_trig_cfg),
     .regs_io_shadow_xtrig_cfg   (regs_io_shadow_xtrig_cfg),
-    .regs_io_shadow_xtrig_link_cfg(),
+    .regs_io_shadow_xtrig_link_cfg(regs_io_shadow_xtrig_link_cfg),
     .regs_dict_cmd              (regs_dict_cmd),
     .regs_capture_cfg           (regs_capture_cfg),
     .regs_prbs_cfg              (regs_prbs_cfg),
     .regs_prbs_cmd              (regs_prbs_cmd),
-    .regs_xlink_cfg             (),
-    .regs_xlink_cmd             (),
+    .regs_xlink_cfg             (regs_xlink_cfg),
+    .regs_xlink_cmd             (regs_xlink_cmd),
     .regs_all_ctrl_s0           (regs_all_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
@@ -326,7 +371,7 @@ module tb_regs
     .seq_regs_stopped           (seq_regs_stopped),
     .io_regs_trigger            (io_regs_trigger),
     .prbs_regs_status           (prbs_regs_status),
-    .xlink_regs_status          ('0),
+    .xlink_regs_status          (xlink_regs_status),
     .irq                        (irq)
   );
 
@@ -479,7 +524,9 @@ module tb_regs
   // register map model
   logic [31:0] model_value[int];
   bit          model_armed;
-  logic [16:0] model_irq_status;
+  bit          model_segmented;
+  logic [19:0] model_irq_status;
+  logic [7:0]  model_link_events;
   logic [NUM_GROUPS-1:0][3:0] model_group_events;
   logic [MAX_LANES-1:0] model_prbs_events;
 
@@ -565,7 +612,7 @@ module tb_regs
                                     group_setup: 1'b0};
         default: result.access = ACC_RO;
       endcase
-    end else if (CAPTURE_EN && addr >= 16'h6000 && addr < 16'h6018) begin
+    end else if (CAPTURE_EN && addr >= 16'h6000 && addr < A_CAPTURE_END) begin
       unique case (addr)
         A_CAPTURE_CONFIG: result = '{access: ACC_RW, mask: 32'h1, shadowed: 1'b0,
                                      group_setup: 1'b0};
@@ -573,6 +620,10 @@ module tb_regs
                                        group_setup: 1'b0};
         A_DMA_BASE_LO, A_DMA_BASE_HI: result = '{access: ACC_RW, mask: '1, shadowed: 1'b0,
                                                  group_setup: 1'b0};
+        A_SEGMENT_COUNT: result = '{access: ACC_RW, mask: 32'h3F, shadowed: 1'b0,
+                                    group_setup: 1'b0};
+        A_SEGMENT_INDEX: result = '{access: ACC_RW, mask: 32'h1F, shadowed: 1'b0,
+                                    group_setup: 1'b0};
         default: result.access = ACC_RO;
       endcase
     end else if (addr >= A_PRBS && addr < A_PRBS_END && int'(addr[9:6]) < NUM_LANES) begin
@@ -602,6 +653,11 @@ module tb_regs
     return result;
   endfunction
 
+  // deepest pretrigger_depth that S segments leave room for
+  function automatic logic [31:0] depth_limit(input logic [31:0] segments);
+    return 32'(BUFFER_ENTRIES) / segments - 32'(DEPTH_MARGIN);
+  endfunction
+
   // first index that each selector kind refuses; kinds 5 to 7 refuse every index
   function automatic int unsigned selector_limit(input logic [2:0] kind);
     unique case (kind)
@@ -621,7 +677,11 @@ module tb_regs
       if (data[1] && (data[0] || data[2])) return 1'b1;
       return CAPTURE_EN && (data[0] || data[2]) && capture_state == CAPTURE_DRAINING;
     end
-    if (addr == A_PRETRIGGER_DEPTH) return data > PRETRIGGER_LIMIT;
+    if (addr == A_PRETRIGGER_DEPTH) return data > depth_limit(stored(A_SEGMENT_COUNT));
+    if (addr == A_SEGMENT_COUNT) begin
+      if (!(data inside {32'd1, 32'd2, 32'd4, 32'd8, 32'd16, 32'd32})) return 1'b1;
+      return depth_limit(data) < stored(A_PRETRIGGER_DEPTH);
+    end
     if (addr == A_DMA_BASE_LO) return data[7:0] != '0;
     if (addr == A_DICT_COMMAND) return data[1:0] != 2'd0 && dict_busy_view();
     if (addr >= 16'h2000 && addr < 16'h2200 && addr[5:0] <= 6'h0C) begin
@@ -648,6 +708,7 @@ module tb_regs
     if (model_value.exists(int'(addr))) return model_value[int'(addr)];
     if (addr == A_DICT_POSITION && DICT_EN) return POSITION_RESET;
     if (addr == A_LINK_LATENCY) return 32'd63;
+    if (addr == A_SEGMENT_COUNT) return 32'd1;
     return '0;
   endfunction
 
@@ -711,6 +772,26 @@ module tb_regs
     end
     if (addr == A_CAPTURE_STATUS) return {4'd0, capture_count, 13'd0, capture_skipped, capture_state};
     if (addr == A_DMA_ERROR_COUNT) return capture_errors;
+    if (CAPTURE_EN && addr >= A_SEGMENT_STATUS && addr < A_CAPTURE_END) begin
+      pho_segment_row_t row;
+      row = segment_rows[stored(A_SEGMENT_INDEX)];
+      unique case (addr)
+        A_SEGMENT_STATUS: return 32'(segments_ended);
+        A_TRIGGERS_NOT_CAPTURED: return not_captured;
+        A_SEGMENT_ENTRIES: return {5'd0, row.oldest_entry, 4'd0, row.entries_held};
+        A_SEGMENT_TRIGGER: return {22'd0, row.group, 3'd0, row.offset};
+        A_SEGMENT_TIMESTAMP_LO: return row.timestamp[31:0];
+        A_SEGMENT_TIMESTAMP_HI: return {16'd0, row.timestamp[47:32]};
+        default: ;
+      endcase
+    end
+    if (addr == A_LINK_STATUS) return {8'd0, link_pulse_time, link_time, 7'd0, link_synced};
+    if (addr == A_LINK_EVENTS) return 32'(model_link_events);
+    if (addr >= 16'h8020 && addr < 16'h8030) return 32'(link_drop_count[int'(addr[3:2])]);
+    if (addr >= 16'h8030 && addr < 16'h8040) begin
+      index = int'(addr[3:2]);
+      return {15'd0, link_ages[index].seen, link_ages[index].max_age, link_ages[index].min_age};
+    end
     if (addr >= A_PRBS && addr < A_PRBS_END) begin
       index = int'(addr[9:6]);
       unique case (addr[5:0])
@@ -831,7 +912,9 @@ module tb_regs
       word = stored(16'(16'h3010 + 4 * index));
       check(regs_io_shadow_xtrig_cfg[index].enable == word[0]
             && regs_io_shadow_xtrig_cfg[index].invert == word[1]
-            && regs_io_shadow_xtrig_cfg[index].edge_detect == word[2],
+            && regs_io_shadow_xtrig_cfg[index].edge_detect == word[2]
+            && regs_io_shadow_xtrig_link_cfg[index].source == word[3]
+            && regs_io_shadow_xtrig_link_cfg[index].link_mask == word[7:4],
             $sformatf("%s: cross-trigger %0d setup", what, index));
     end
     for (int matcher = 0; matcher < NUM_GROUP_MATCHERS; matcher++) begin
@@ -863,7 +946,9 @@ module tb_regs
     if (CAPTURE_EN) begin
       check(regs_capture_cfg.enable == stored(A_CAPTURE_CONFIG)
             && regs_capture_cfg.pretrigger_depth == stored(A_PRETRIGGER_DEPTH)
-            && regs_capture_cfg.dma_base == {stored(A_DMA_BASE_HI), stored(A_DMA_BASE_LO)},
+            && regs_capture_cfg.dma_base == {stored(A_DMA_BASE_HI), stored(A_DMA_BASE_LO)}
+            && (32'd1 << regs_capture_cfg.segment_shift) == stored(A_SEGMENT_COUNT)
+            && regs_capture_cfg.segment_index == stored(A_SEGMENT_INDEX),
             $sformatf("%s: capture setup", what));
     end else begin
       check(regs_capture_cfg == '0, $sformatf("%s: capture outputs of the trigger-only build",
@@ -878,7 +963,14 @@ module tb_regs
             && regs_prbs_cfg[lane].loss_threshold == word[21:16],
             $sformatf("%s: PRBS checker %0d settings", what, lane));
     end
+    word = stored(A_LINK);
+    check(regs_xlink_cfg.sync_enable == word[0] && regs_xlink_cfg.continuous == word[1]
+          && regs_xlink_cfg.sync_load == word[15:8]
+          && regs_xlink_cfg.latency == stored(A_LINK_LATENCY)
+          && regs_xlink_cfg.rx_enable == stored(A_LINK_RX_ENABLE),
+          $sformatf("%s: link settings", what));
     check(regs_all_ctrl_s0.armed == model_armed, $sformatf("%s: armed level", what));
+    check(regs_all_ctrl_s0.segmented == model_segmented, $sformatf("%s: segmented level", what));
     outputs_check_busy = 1'b0;
   end
 
@@ -908,6 +1000,18 @@ module tb_regs
     capture_count  = CAPTURE_COUNT_W'($urandom);
     capture_skipped = 1'($urandom);
     capture_errors = $urandom;
+    segments_ended = SEGMENT_COUNT_W'($urandom);
+    not_captured   = $urandom;
+    foreach (segment_rows[row]) begin
+      segment_rows[row] = $bits(pho_segment_row_t)'({$urandom, $urandom, $urandom});
+    end
+    link_synced     = 1'($urandom);
+    link_time       = LINK_TIME_W'($urandom);
+    link_pulse_time = LINK_TIME_W'($urandom);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      link_drop_count[link] = LINK_DROP_COUNT_W'($urandom);
+      link_ages[link]       = 1'($urandom) ? {1'b1, 16'($urandom)} : '0;
+    end
     for (int group = 0; group < NUM_GROUPS; group++) begin
       merge_regs_suppressed_count[group] = $urandom;
       group_state[group]    = pho_align_state_e'(2'($urandom));
@@ -923,10 +1027,22 @@ module tb_regs
     end
   endtask
 
+  function automatic void model_arm();
+    model_armed     = 1'b1;
+    model_segmented = CAPTURE_EN && stored(A_CAPTURE_CONFIG)[0] && stored(A_SEGMENT_COUNT) > 1;
+  endfunction
+
+  function automatic void model_disarm();
+    model_armed     = 1'b0;
+    model_segmented = 1'b0;
+  endfunction
+
   function automatic void reset_model();
     model_value.delete();
     model_armed        = 1'b0;
+    model_segmented    = 1'b0;
     model_irq_status   = '0;
+    model_link_events  = '0;
     model_group_events = '0;
     model_prbs_events  = '0;
   endfunction
@@ -944,7 +1060,11 @@ module tb_regs
   function automatic logic [31:0] acceptable(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] value;
     value = data;
-    if (addr == A_PRETRIGGER_DEPTH) value = data % (PRETRIGGER_LIMIT + 1);
+    if (addr == A_PRETRIGGER_DEPTH) value = data % (depth_limit(stored(A_SEGMENT_COUNT)) + 1);
+    if (addr == A_SEGMENT_COUNT) begin
+      value = 32'd1 << (data % 6);
+      while (refused(addr, value)) value >>= 1;
+    end
     if (addr == A_DMA_BASE_LO) value[7:0] = '0;
     if (addr == A_LINK_LATENCY) value = 32'(2 + data % 62);
     if (refused(addr, value) && addr >= A_PRBS && addr < A_PRBS_END) value[6] = 1'b0;
@@ -1035,7 +1155,7 @@ module tb_regs
                     prbs_addr(NUM_LANES, O_PRBS_STATUS), prbs_addr(NUM_LANES, O_PRBS_LOSS_COUNT)};
     end
     if (DICT_EN) unit_holes = {unit_holes, 16'h5030, 16'h503C, 16'h5100, 16'h5FFC};
-    if (CAPTURE_EN) unit_holes = {unit_holes, 16'h6018, 16'h601C, 16'h6100, 16'h6FFC};
+    if (CAPTURE_EN) unit_holes = {unit_holes, 16'h6038, 16'h603C, 16'h6100, 16'h6FFC};
 
     rw_addr = '{16'h0014, 16'h0100, 16'h0204, 16'h1000, 16'h2014, 16'h3000, 16'h4010, 16'h7000};
     if (DICT_EN) rw_addr.push_back(A_DICT_POSITION);
@@ -1071,13 +1191,14 @@ module tb_regs
     end
     for (int addr = 32'h5000; addr < 32'h7000; addr += 4) begin
       if ((addr < 32'h6000 && DICT_EN) || (addr >= 32'h6000 && CAPTURE_EN)) continue;
-      if ((addr % 32'h100) >= 32'h30) continue;
+      if ((addr % 32'h100) >= 32'h40) continue;
       read_reg(16'(addr), data, err);
       check(err && data == '0, $sformatf("window of a unit not built: read %h accepted", addr));
       write_reg(16'(addr), 32'h0000_0101, err);
       check(err, $sformatf("window of a unit not built: write %h accepted", addr));
     end
     check_outputs("after unit window errors");
+    if (!CAPTURE_EN) test_capture_absent();
 
     // refused selector indexes, with the highest accepted ones
     write_reg(16'h2000, {24'd0, 6'd8, 2'd1}, err);
@@ -1325,7 +1446,7 @@ module tb_regs
     clear_logs();
     write_ok(A_CONTROL, C_ARM);
     complete = last_complete_cycle;
-    model_armed = 1'b1;
+    model_arm();
     step(2);
     expect_pulse(P_ARM, complete + 1, "arm");
     check(regs_all_ctrl_s0.armed, "armed after arm");
@@ -1338,7 +1459,7 @@ module tb_regs
 
     write_ok(A_CONTROL, C_DISARM);
     complete = last_complete_cycle;
-    model_armed = 1'b0;
+    model_disarm();
     expect_pulse(P_DISARM, complete + 1, "disarm");
     check(!regs_all_ctrl_s0.armed, "disarmed");
 
@@ -1356,7 +1477,7 @@ module tb_regs
 
     // arm and commit together pulse in one cycle
     write_ok(A_CONTROL, C_ARM | C_COMMIT);
-    model_armed = 1'b1;
+    model_arm();
     expect_pulse(P_ARM, last_complete_cycle + 1, "arm with commit");
     expect_pulse(P_COMMIT, last_complete_cycle + 1, "commit with arm");
     step(FLIGHT);
@@ -1374,7 +1495,7 @@ module tb_regs
     check_outputs("after commands");
 
     write_ok(A_CONTROL, C_DISARM);
-    model_armed = 1'b0;
+    model_disarm();
     expect_pulse(P_DISARM, last_complete_cycle + 1, "final disarm");
   endtask
 
@@ -1487,7 +1608,10 @@ module tb_regs
     if (DICT_EN) held = {held, A_DICT_SEARCH, A_DICT_POSITION};
     passing = '{};
     if (DICT_EN) passing = {passing, A_DICT_TABLE, A_DICT_PATTERN_LO, A_DICT_ID};
-    if (CAPTURE_EN) passing = {passing, A_CAPTURE_CONFIG, A_PRETRIGGER_DEPTH, A_DMA_BASE_HI};
+    if (CAPTURE_EN) begin
+      passing = {passing, A_CAPTURE_CONFIG, A_PRETRIGGER_DEPTH, A_DMA_BASE_HI, A_SEGMENT_COUNT,
+                 A_SEGMENT_INDEX};
+    end
 
     foreach (held[position]) begin
       write_ok(A_CONTROL, C_COMMIT);
@@ -1649,6 +1773,8 @@ module tb_regs
     logic [31:0] bases[$];
     int unsigned setup;
 
+    write_ok(A_SEGMENT_COUNT, 32'd1);
+    model_write(A_SEGMENT_COUNT, 32'd1);
     depths = '{32'd2033, 32'h7FF, 32'h800, 32'hFFFF_FFFF, 32'h8000_0000};
     foreach (depths[position]) begin
       write_reg(A_PRETRIGGER_DEPTH, depths[position], err);
@@ -1725,11 +1851,11 @@ module tb_regs
     step(FLIGHT);
     capture_state = CAPTURE_DONE;
     write_ok(A_CONTROL, C_ARM);
-    model_armed = 1'b1;
+    model_arm();
     expect_pulse(P_ARM, last_complete_cycle + 1, "arm after the drain");
     capture_state = CAPTURE_DRAINING;
     write_ok(A_CONTROL, C_DISARM);
-    model_armed = 1'b0;
+    model_disarm();
     expect_pulse(P_DISARM, last_complete_cycle + 1, "disarm while draining");
 
     // a drain that starts or ends near the transfer: the last wait cycle decides
@@ -1749,7 +1875,7 @@ module tb_regs
               $sformatf("arm with the drain %s at offset %0d: pslverr %0d",
                         ending ? "ending" : "starting", offset, err));
         if (!err) begin
-          model_armed = 1'b1;
+          model_arm();
           expect_pulse(P_ARM, last_complete_cycle + 1, "arm near a drain");
         end else begin
           step(2);
@@ -1759,30 +1885,211 @@ module tb_regs
     end
     capture_state = CAPTURE_IDLE;
     write_ok(A_CONTROL, C_DISARM);
-    model_armed = 1'b0;
+    model_disarm();
     step(2);
     check_outputs("after capture tests");
     clear_logs();
   endtask
 
+  // segment count against the pretrigger depth, the table rows and the segmented level
+  task automatic write_expect(input logic [15:0] addr, input logic [31:0] data,
+                              input bit expected_err, input string what);
+    bit err;
+    check(refused(addr, data) == expected_err, $sformatf("%s: model disagrees", what));
+    write_reg(addr, data, err);
+    check(err == expected_err, $sformatf("%s: write %h of %h pslverr %0d", what, addr, data, err));
+    if (!err) model_write(addr, data);
+    check_read(addr, what);
+  endtask
+
+  task automatic test_segments();
+    logic [31:0] bad_counts[$];
+    logic [31:0] limit;
+    logic [31:0] unused;
+    bit err;
+
+    write_expect(A_PRETRIGGER_DEPTH, 32'd0, 1'b0, "depth 0");
+    write_expect(A_SEGMENT_COUNT, 32'd1, 1'b0, "one segment");
+    bad_counts = '{32'd0, 32'd3, 32'd5, 32'd6, 32'd12, 32'd31, 32'd33, 32'd64, 32'h102,
+                   32'h8000_0004, 32'hFFFF_FFFF};
+    foreach (bad_counts[position]) begin
+      write_expect(A_SEGMENT_COUNT, bad_counts[position], 1'b1,
+                   $sformatf("segment count %h", bad_counts[position]));
+    end
+    apb(1'b1, A_SEGMENT_COUNT, 32'd2, 4'h7, unused, err);
+    check(err, "segment count with a strobe low accepted");
+    check_read(A_SEGMENT_COUNT, "segment count after a strobe low");
+    check_outputs("refused segment counts");
+
+    // each count with the depth at its limit, one above, and the next count refused
+    for (int shift = 0; shift <= 5; shift++) begin
+      write_expect(A_PRETRIGGER_DEPTH, 32'd0, 1'b0, "depth 0 before a count");
+      write_expect(A_SEGMENT_COUNT, 32'd1 << shift, 1'b0, $sformatf("count %0d", 1 << shift));
+      limit = depth_limit(32'd1 << shift);
+      write_expect(A_PRETRIGGER_DEPTH, limit + 1, 1'b1, $sformatf("depth %0d above the limit",
+                                                                 limit + 1));
+      write_expect(A_PRETRIGGER_DEPTH, limit, 1'b0, $sformatf("depth %0d at the limit", limit));
+      if (shift < 5) begin
+        write_expect(A_SEGMENT_COUNT, 32'd2 << shift, 1'b1,
+                     $sformatf("count %0d over depth %0d", 2 << shift, limit));
+      end
+      write_expect(A_SEGMENT_COUNT, 32'd1 << shift, 1'b0, "same count again");
+      check_outputs($sformatf("count %0d", 1 << shift));
+    end
+
+    // raising S first is refused, lowering D first lets it through
+    write_expect(A_SEGMENT_COUNT, 32'd1, 1'b0, "back to one segment");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd2032, 1'b0, "full depth");
+    write_expect(A_SEGMENT_COUNT, 32'd32, 1'b1, "32 segments over the full depth");
+    check_outputs("count raised first");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd48, 1'b0, "depth lowered to 48");
+    write_expect(A_SEGMENT_COUNT, 32'd32, 1'b0, "32 segments after the depth");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd49, 1'b1, "depth 49 with 32 segments");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd2032, 1'b1, "full depth with 32 segments");
+    write_expect(A_SEGMENT_COUNT, 32'd1, 1'b0, "count lowered first");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd2032, 1'b0, "full depth after the count");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd1008, 1'b0, "depth 1008");
+    write_expect(A_SEGMENT_COUNT, 32'd2, 1'b0, "two segments at depth 1008");
+    write_expect(A_SEGMENT_COUNT, 32'd4, 1'b1, "four segments at depth 1008");
+    write_expect(A_PRETRIGGER_DEPTH, 32'd1009, 1'b1, "depth 1009 with two segments");
+    check_outputs("after the count and depth orders");
+
+    // rows of the table follow SEGMENT_INDEX
+    for (int round = 0; round < 2; round++) begin
+      randomize_inputs();
+      check_read(A_SEGMENT_STATUS, "segments ended");
+      check_read(A_TRIGGERS_NOT_CAPTURED, "triggers not captured");
+      for (int index = 0; index < MAX_SEGMENTS; index++) begin
+        write_expect(A_SEGMENT_INDEX, 32'(index) | ($urandom & 32'hFFFF_FFE0), 1'b0,
+                     $sformatf("segment index %0d", index));
+        for (logic [15:0] addr = A_SEGMENT_ENTRIES; addr < A_CAPTURE_END; addr += 4) begin
+          check_read(addr, $sformatf("row %0d", index));
+        end
+        write_reg(A_SEGMENT_ENTRIES, $urandom, err);
+        check(err, "SEGMENT_ENTRIES write accepted");
+      end
+      check_outputs("segment index");
+    end
+
+    // segmented is taken at arm from the settings of that moment
+    capture_state = CAPTURE_IDLE;
+    clear_logs();
+    write_expect(A_CAPTURE_CONFIG, 32'd1, 1'b0, "capture enabled");
+    write_expect(A_SEGMENT_COUNT, 32'd2, 1'b0, "two segments");
+    write_ok(A_CONTROL, C_ARM);
+    model_arm();
+    expect_pulse(P_ARM, last_complete_cycle + 1, "segmented arm");
+    check_outputs("armed with two segments");
+    write_expect(A_SEGMENT_COUNT, 32'd1, 1'b0, "one segment while armed");
+    write_ok(A_CONTROL, C_REARM);
+    expect_pulse(P_REARM, last_complete_cycle + 1, "segmented rearm");
+    check_outputs("rearm keeps segmented");
+    write_ok(A_CONTROL, C_ARM);
+    model_arm();
+    expect_pulse(P_ARM, last_complete_cycle + 1, "arm with one segment");
+    check_outputs("armed with one segment");
+    write_expect(A_SEGMENT_COUNT, 32'd2, 1'b0, "two segments again");
+    write_ok(A_CONTROL, C_ARM);
+    model_arm();
+    expect_pulse(P_ARM, last_complete_cycle + 1, "second segmented arm");
+    check_outputs("armed with two segments again");
+    write_ok(A_CONTROL, C_DISARM);
+    model_disarm();
+    expect_pulse(P_DISARM, last_complete_cycle + 1, "segmented disarm");
+    check_outputs("disarmed");
+    write_expect(A_CAPTURE_CONFIG, 32'd0, 1'b0, "capture disabled");
+    write_ok(A_CONTROL, C_ARM);
+    model_arm();
+    expect_pulse(P_ARM, last_complete_cycle + 1, "arm without capture");
+    check_outputs("armed with capture disabled");
+    write_ok(A_CONTROL, C_DISARM);
+    model_disarm();
+    expect_pulse(P_DISARM, last_complete_cycle + 1, "final disarm");
+    write_expect(A_SEGMENT_COUNT, 32'd1, 1'b0, "one segment at the end");
+    check_outputs("after segment tests");
+    clear_logs();
+  endtask
+
+  // without a capture unit every capture address answers pslverr and changes nothing
+  task automatic test_capture_absent();
+    logic [31:0] data;
+    bit err;
+    for (logic [15:0] addr = A_CAPTURE_CONFIG; addr < A_CAPTURE_END; addr += 4) begin
+      read_reg(addr, data, err);
+      check(err && data == '0, $sformatf("trigger-only build: read %h accepted", addr));
+      write_reg(addr, (addr == A_SEGMENT_COUNT) ? 32'd2 : 32'd1, err);
+      check(err, $sformatf("trigger-only build: write %h accepted", addr));
+    end
+    check_outputs("capture writes in the trigger-only build");
+    clear_logs();
+    write_ok(A_CONTROL, C_ARM);
+    model_arm();
+    expect_pulse(P_ARM, last_complete_cycle + 1, "arm in the trigger-only build");
+    check_outputs("trigger-only build armed");
+    write_ok(A_CONTROL, C_DISARM);
+    model_disarm();
+    expect_pulse(P_DISARM, last_complete_cycle + 1, "disarm in the trigger-only build");
+  endtask
+
   // interrupt bits of the dictionary and capture, and their absence in the trigger-only build
+  function automatic int unsigned unit_irq_bit(input int unsigned index);
+    if (index < 3) return 13 + index;
+    if (index == 3) return 17;
+    if (index == 4) return 18;
+    return 19;
+  endfunction
+
+  // LINK_EVENTS bit of a link pulse, none for the capture and dictionary pulses
+  function automatic logic [7:0] unit_link_event(input int unsigned index);
+    if (index == 4) return 8'h01;
+    if (index >= 5) return 8'(1) << (4 + index - 5);
+    return '0;
+  endfunction
+
   task automatic test_unit_irq();
-    logic [15:0] bit_mask;
-    clear_with_event(A_IRQ_STATUS, 32'hFFFF, -5, '0, '0);
+    logic [19:0] bit_mask;
+    logic [7:0] event_mask;
+    int unsigned irq_bit;
+
+    clear_with_event(A_IRQ_STATUS, 32'hF_FFFF, -5, '0, '0);
     model_irq_status = '0;
-    for (int index = 0; index < 3; index++) begin
-      bit_mask = 16'(1) << (13 + index);
-      inject_unit = 3'(1 << index);
+    clear_with_event(A_LINK_EVENTS, 32'hFF, -5, '0, '0);
+    model_link_events = '0;
+    check_read(A_LINK_EVENTS, "link events cleared");
+    for (int index = 0; index < UNIT_PULSES; index++) begin
+      irq_bit    = unit_irq_bit(index);
+      bit_mask   = 20'(1) << irq_bit;
+      event_mask = unit_link_event(index);
+      inject_unit = UNIT_PULSES'(1) << index;
       pulse_events('0, '0);
       model_irq_status |= bit_mask & IRQ_MASK;
-      check_read(A_IRQ_STATUS, $sformatf("unit interrupt %0d set", 13 + index));
+      model_link_events |= event_mask;
+      check_read(A_IRQ_STATUS, $sformatf("unit pulse %0d sets interrupt %0d", index, irq_bit));
+      check_read(A_LINK_EVENTS, $sformatf("unit pulse %0d link events", index));
       for (int offset = -1; offset <= 1; offset++) begin
         clear_with_event(A_IRQ_STATUS, 32'(bit_mask), offset, '0, '0);
         if (offset < 0) model_irq_status &= ~bit_mask;
         check_read(A_IRQ_STATUS, $sformatf("unit interrupt %0d, event at clear offset %0d",
-                                           13 + index, offset));
+                                           irq_bit, offset));
+        check_read(A_LINK_EVENTS, "link events kept by the interrupt clear");
         model_irq_status |= bit_mask & IRQ_MASK;
         pulse_events('0, '0);
+      end
+      if (event_mask != '0) begin
+        clear_with_event(A_LINK_EVENTS, 32'h0, 0, '0, '0);
+        check_read(A_LINK_EVENTS, "zero write keeps the link events");
+        for (int offset = -1; offset <= 1; offset++) begin
+          clear_with_event(A_LINK_EVENTS, 32'hFFFF_FFFF, offset, '0, '0);
+          if (offset < 0) model_link_events &= ~event_mask;
+          check_read(A_LINK_EVENTS, $sformatf("link event %02h at clear offset %0d", event_mask,
+                                              offset));
+          check_read(A_IRQ_STATUS, "interrupt kept by the link event clear");
+          model_link_events |= event_mask;
+          pulse_events('0, '0);
+        end
+        clear_with_event(A_LINK_EVENTS, 32'(event_mask), -5, '0, '0);
+        model_link_events &= ~event_mask;
+        check_read(A_LINK_EVENTS, "link event cleared");
       end
       inject_unit = '0;
     end
@@ -1791,12 +2098,25 @@ module tb_regs
     write_ok(A_IRQ_ENABLE, 32'hFFFF_E000);
     model_write(A_IRQ_ENABLE, 32'hFFFF_E000);
     check_read(A_IRQ_ENABLE, "unit interrupt enables");
+    write_ok(A_IRQ_ENABLE, 32'h0003_E000);
+    model_write(A_IRQ_ENABLE, 32'h0003_E000);
     step(2);
     check(irq == (DICT_EN || CAPTURE_EN), "irq from the unit bits");
-    clear_with_event(A_IRQ_STATUS, 32'hFFFF, -5, '0, '0);
+    write_ok(A_IRQ_ENABLE, 32'h0002_0000);
+    model_write(A_IRQ_ENABLE, 32'h0002_0000);
+    step(2);
+    check(irq == CAPTURE_EN, "irq from segment_done");
+    for (int link_bit = 18; link_bit <= 19; link_bit++) begin
+      write_ok(A_IRQ_ENABLE, 32'(1) << link_bit);
+      model_write(A_IRQ_ENABLE, 32'(1) << link_bit);
+      step(2);
+      check(irq, $sformatf("irq from interrupt %0d", link_bit));
+    end
+    clear_with_event(A_IRQ_STATUS, 32'hF_FFFF, -5, '0, '0);
     model_irq_status = '0;
     step(2);
     check(!irq, "irq after clearing the unit bits");
+    check_read(A_IRQ_STATUS, "unit bits cleared");
     write_ok(A_IRQ_ENABLE, 32'h0);
     model_write(A_IRQ_ENABLE, 32'h0);
 
@@ -1805,10 +2125,10 @@ module tb_regs
       clear_logs();
       capture_state = CAPTURE_DRAINING;
       write_ok(A_CONTROL, C_ARM);
-      model_armed = 1'b1;
+      model_arm();
       expect_pulse(P_ARM, last_complete_cycle + 1, "arm in the trigger-only build");
       write_ok(A_CONTROL, C_DISARM);
-      model_armed = 1'b0;
+      model_disarm();
       expect_pulse(P_DISARM, last_complete_cycle + 1, "disarm in the trigger-only build");
       capture_state = CAPTURE_IDLE;
     end
@@ -2225,6 +2545,10 @@ module tb_regs
       write = 1'($urandom);
       data  = $urandom;
       if (reg_info.group_setup && ($urandom % 4) == 0) data[0] = 1'b0;
+      if (addr == A_SEGMENT_COUNT && ($urandom % 2) == 0) data = 32'd1 << ($urandom % 7);
+      if (addr == A_PRETRIGGER_DEPTH && ($urandom % 2) == 0) begin
+        data = 32'($urandom % 2100) >> ($urandom % 6);
+      end
       if (($urandom % 8) == 0) data[1:0] = 2'($urandom);
       strb  = (($urandom % 12) == 0) ? 4'($urandom) : 4'hF;
       if (!write) strb = 4'h0;
@@ -2270,6 +2594,7 @@ module tb_regs
       test_unit_commit();
       test_unit_irq();
       if (CAPTURE_EN) test_capture();
+      if (CAPTURE_EN) test_segments();
       if (DICT_EN) test_dict();
       test_reset();
     end else if (mode == "features") begin
