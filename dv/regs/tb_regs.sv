@@ -395,7 +395,9 @@ module tb_regs
   localparam int unsigned P_CLEAR_HITS = 4;
   localparam int unsigned P_CLEAR_SUPPRESSED = 5;
   localparam int unsigned P_REALIGN = 6;
-  localparam int unsigned PULSE_KINDS = P_REALIGN + NUM_GROUPS;
+  localparam int unsigned P_CLEAR_AGES = P_REALIGN + NUM_GROUPS;
+  localparam int unsigned P_CLEAR_DROPS = P_CLEAR_AGES + NUM_LINKS;
+  localparam int unsigned PULSE_KINDS = P_CLEAR_DROPS + NUM_LINKS;
 
   int unsigned pulse_log[PULSE_KINDS][$];
   int unsigned prbs_log[MAX_LANES][PRBS_KINDS][$];
@@ -413,6 +415,10 @@ module tb_regs
       if (regs_merge_clear_suppressed) pulse_log[P_CLEAR_SUPPRESSED].push_back(cycle);
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (regs_deskew_realign[group]) pulse_log[P_REALIGN+group].push_back(cycle);
+      end
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (regs_xlink_cmd.clear_ages[link]) pulse_log[P_CLEAR_AGES+link].push_back(cycle);
+        if (regs_xlink_cmd.clear_drops[link]) pulse_log[P_CLEAR_DROPS+link].push_back(cycle);
       end
       for (int lane = 0; lane < MAX_LANES; lane++) begin
         if (regs_prbs_cmd[lane].restart) prbs_log[lane][PRBS_RESTART].push_back(cycle);
@@ -1000,10 +1006,11 @@ module tb_regs
     capture_count  = CAPTURE_COUNT_W'($urandom);
     capture_skipped = 1'($urandom);
     capture_errors = $urandom;
-    segments_ended = SEGMENT_COUNT_W'($urandom);
+    segments_ended = SEGMENT_COUNT_W'($urandom % (MAX_SEGMENTS + 1));
     not_captured   = $urandom;
     foreach (segment_rows[row]) begin
       segment_rows[row] = $bits(pho_segment_row_t)'({$urandom, $urandom, $urandom});
+      if (row >= segments_ended) segment_rows[row] = '0;
     end
     link_synced     = 1'($urandom);
     link_time       = LINK_TIME_W'($urandom);
@@ -2010,6 +2017,53 @@ module tb_regs
     clear_logs();
   endtask
 
+  // link commands and the latency refusals
+  task automatic test_link();
+    logic [31:0] command;
+    logic [31:0] latencies[$];
+
+    write_expect(A_LINK_RX_ENABLE, 32'h0, 1'b0, "links disabled");
+    latencies = '{32'd0, 32'd1, 32'd64, 32'h0000_0105, 32'hFFFF_FFFF};
+    foreach (latencies[position]) begin
+      write_expect(A_LINK_LATENCY, latencies[position], 1'b1,
+                   $sformatf("latency %h", latencies[position]));
+    end
+    write_expect(A_LINK_LATENCY, 32'd2, 1'b0, "shortest latency");
+    write_expect(A_LINK_LATENCY, 32'd63, 1'b0, "longest latency");
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      write_expect(A_LINK_RX_ENABLE, 32'(1) << link, 1'b0, $sformatf("link %0d enabled", link));
+      write_expect(A_LINK_LATENCY, 32'd20, 1'b1, $sformatf("latency with link %0d enabled", link));
+    end
+    write_expect(A_LINK_RX_ENABLE, 32'hFFFF_FFF0, 1'b0, "reserved enable bits only");
+    write_expect(A_LINK_LATENCY, 32'd20, 1'b0, "latency after the links are disabled");
+    write_expect(A_LINK, 32'hFFFF_FFFF, 1'b0, "sync settings");
+    check_outputs("link settings");
+
+    // each command bit pulses its own link once, and a write of 0 pulses nothing
+    clear_logs();
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        command = 32'(1) << (8 * kind + link);
+        write_ok(A_LINK_COMMAND, command | 32'hFFFF_F0F0);
+        expect_pulse((kind == 0 ? P_CLEAR_AGES : P_CLEAR_DROPS) + link, last_complete_cycle + 1,
+                     $sformatf("link command %h", command));
+        check_read(A_LINK_COMMAND, "LINK_COMMAND reads 0");
+      end
+    end
+    write_ok(A_LINK_COMMAND, 32'h0000_0F0F);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      expect_pulse(P_CLEAR_AGES + link, last_complete_cycle + 1, "every clear_ages bit");
+      expect_pulse(P_CLEAR_DROPS + link, last_complete_cycle + 1, "every clear_drops bit");
+    end
+    write_ok(A_LINK_COMMAND, 32'hFFFF_F0F0);
+    step(2);
+    for (int kind = P_CLEAR_AGES; kind < PULSE_KINDS; kind++) begin
+      check(pulse_log[kind].size() == 0, "link command without a command bit pulsed");
+    end
+    check_outputs("after link commands");
+    clear_logs();
+  endtask
+
   // without a capture unit every capture address answers pslverr and changes nothing
   task automatic test_capture_absent();
     logic [31:0] data;
@@ -2595,6 +2649,7 @@ module tb_regs
       test_unit_irq();
       if (CAPTURE_EN) test_capture();
       if (CAPTURE_EN) test_segments();
+      test_link();
       if (DICT_EN) test_dict();
       test_reset();
     end else if (mode == "features") begin
