@@ -1961,6 +1961,39 @@ module tb_regs
     write_expect(A_PRETRIGGER_DEPTH, 32'd1009, 1'b1, "depth 1009 with two segments");
     check_outputs("after the count and depth orders");
 
+    // the segment status reads return the first cycle of their access phase
+    for (int offset = 0; offset <= 3; offset++) begin
+      logic [31:0] data;
+      logic [31:0] data_count;
+      int unsigned setup;
+      segments_ended = 6'd3;
+      not_captured   = 32'd100;
+      setup = cycle;
+      fork
+        read_reg(A_SEGMENT_STATUS, data, err);
+        begin
+          while (cycle < setup + 32'(offset)) step();
+          segments_ended = 6'd4;
+          not_captured   = 32'd101;
+        end
+      join
+      check(!err && data == ((offset <= 1) ? 32'd4 : 32'd3),
+            $sformatf("segments_ended changed in cycle %0d of the read reads %0d", offset, data));
+      segments_ended = 6'd3;
+      not_captured   = 32'd100;
+      setup = cycle;
+      fork
+        read_reg(A_TRIGGERS_NOT_CAPTURED, data_count, err);
+        begin
+          while (cycle < setup + 32'(offset)) step();
+          segments_ended = 6'd4;
+          not_captured   = 32'hFFFF_FFFF;
+        end
+      join
+      check(!err && data_count == ((offset <= 1) ? 32'hFFFF_FFFF : 32'd100), $sformatf(
+            "not_captured changed in cycle %0d of the read reads %0d", offset, data_count));
+    end
+
     // rows of the table follow SEGMENT_INDEX
     for (int round = 0; round < 2; round++) begin
       randomize_inputs();
