@@ -38,7 +38,23 @@ or a clear, has not yet settled. The capture bench drives aligned words and
 triggers into ``pho_capture_top``, answers the AXI4 master with random
 backpressure, error responses and responses that match no burst, and compares
 every record in host memory, the counts and the drain rate with a model of the
-capture.
+capture. Its segmented tests also compare every row of the segment table and
+the count of triggers not captured.
+
+The link bench drives the cross-trigger link unit (``pho_xlink`` with its ring
+``pho_xlink_ring``) and compares after every edge the transmitted message, the
+released value of each receive link, the link time, ``synced``,
+``pulse_time``, every drop count and age and the sticky events with the link
+model (``pho_ref_xlink.svh``). Messages reach each link through a delay that
+keeps their order, so a message can wait behind the one before it. A second
+top, ``tb_xlink_top``, reaches the unit through the APB port of a 4-lane
+``pho_trig_top`` without dictionary and capture, and reads every link register
+and interrupt bits 18 and 19 against the same model. The two-instance
+testbench (``tb_xlink2``) is a test configuration and not a shipped build. It
+connects two 4-lane instances without dictionary and capture both ways through
+link delay models (``pho_link_delay.svh``), checks each instance with its own
+top-level reference model, and lets each instance sample the shared sync pulse
+at its own skew, which the tests cancel with ``sync_load``.
 
 The top-level testbench drives the ports of ``pho_trig_top`` through the PHY
 lane models, an APB host and an AXI4 memory model (``pho_axi_mem.svh``). It
@@ -48,7 +64,11 @@ the transaction-level reference model (``pho_ref_top.svh``). That model
 combines the alignment, matcher and sequencer models with the de-striping and
 group matcher model (``pho_ref_group.svh``), the dictionary model with its own
 insert engine and bit-serial lookup (``pho_ref_dict.svh``) and the capture and
-drain model (``pho_ref_capture.svh``), and shares no code with the RTL. The
+drain model (``pho_ref_capture.svh``) and the link model, and shares no code
+with the RTL. The transmit port of the link is looped back to the receive links
+through one delay model per link, or the tests drive a receive link as a peer
+would. The transmit port is compared with the model after every edge of every
+test, and must be 0 in reset. The
 memory model accepts bursts with random ready, gives each write response 288
 cycles (about 500 ns) after the last beat of its burst, and can return SLVERR,
 DECERR and responses that match no burst. It records every beat and counts
@@ -137,6 +157,17 @@ fails when no seed reaches a counter of the mix's PRBS line (locks, each cause
 of sync loss, restarts, counted error bits, error events, suppressed and
 outside error bits, each command, completions on a PRBS selector and locks of
 the one-lane group).
+With ``segment_percent`` a capture of the mix takes 2 to 32 segments at that
+rate, and a single-shot sequencer is rearmed after each segment end. The table
+of every finished capture is read back. With ``xlink_percent`` a seed runs the
+link at that rate, with draws from a generator of its own so that the other
+draws of the seed stay the same. It draws L, the sync mode and load, the looped
+links and the link sources of the inputs, and the traffic then takes sync
+pulses, ``sync_enable`` cleared and set, new link delays, changes of L and of
+the mode, and link commands with the registers read back. ``make regress``
+sets ``segment_percent`` to 50 and ``xlink_percent`` to 60, and also fails when
+no seed reaches a counter of the segment line (``SEGMENT_COUNTERS`` in
+``dv/top/regress.py``) or of the link line (``XLINK_COUNTERS``).
 Dictionary commands during traffic use IDs with bit 10 set, which no level
 selects, so that a lookup that may go either way during a command cannot
 change a trigger. A failing seed is kept as a named test in
@@ -213,16 +244,31 @@ Testbenches
      - ``capture_basic``, ``capture_short``, ``capture_disarm``,
        ``capture_errors``, ``capture_rate``, ``capture_reset``,
        ``capture_random``, ``capture_lanes4``, ``capture_long``,
-       ``capture_cycle_wrap``, ``capture_end_commands``
+       ``capture_cycle_wrap``, ``capture_end_commands``, every
+       ``capture_segment_`` test
    * - ``tb_regs``, ``tb_regs_trig_only``
      - ``pho_regs``
      - register map model in the bench
      - ``regs_directed``, ``regs_random``, ``regs_random_3``,
-       ``regs_trig_only``, ``regs_trig_only_random``
+       ``regs_features``, ``regs_trig_only``, ``regs_trig_only_random``,
+       ``regs_trig_only_features``
    * - ``tb_ram``
      - ``pho_ram_1r1w``, ``pho_ram_1p``
      - memory array in the bench
      - ``ram_random``, ``ram_random_init``
+   * - ``tb_xlink``
+     - ``pho_xlink``, ``pho_xlink_ring``
+     - ``pho_ref_xlink``
+     - every ``xlink_`` test but the ``xlink_top_`` tests
+   * - ``tb_xlink_top``
+     - ``pho_trig_top``, 4 lanes, without dictionary and capture
+     - ``pho_ref_xlink``
+     - ``xlink_top_registers_15``, ``xlink_top_registers_17``
+   * - ``tb_xlink2``
+     - two ``pho_trig_top`` instances of 4 lanes without dictionary and
+       capture, linked both ways
+     - ``pho_ref_top`` for each instance, ``pho_link_delay``
+     - every ``xlink2_`` test
    * - ``tb_top``
      - ``pho_trig_top``, 16 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
@@ -237,7 +283,8 @@ Testbenches
        ``top_group_lanes4``, every ``top_dict_`` test, every
        ``top_capture_`` test, every ``top_plan_`` test, every
        ``top_drop_realign_`` test, every ``top_relock_`` test, every
-       ``top_chain_`` test
+       ``top_chain_`` test, every ``top_segment_`` test, every
+       ``top_xlink_`` test, ``top_random_xlink``
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
@@ -250,10 +297,11 @@ Testbenches
    * - ``tb_top_trig_only``
      - ``pho_trig_top`` without dictionary and capture
      - ``pho_ref_top``
-     - ``top_trig_only``, ``top_trig_only_dict_false`` and a
-       ``top_trig_only_`` test for every ``tb_top`` test but the
-       ``top_dict_``, ``top_capture_`` and ``top_plan_capture_`` tests, which
-       need the units that this build leaves out
+     - ``top_trig_only``, ``top_trig_only_dict_false``,
+       ``top_trig_only_segment`` and a ``top_trig_only_`` test for every
+       ``tb_top`` test but the ``top_dict_``, ``top_capture_``,
+       ``top_plan_capture_`` and ``top_segment_`` tests, which need the units
+       that this build leaves out
 
 .. list-table:: Bound checkers
    :header-rows: 1
@@ -283,6 +331,8 @@ Testbenches
      - ``pho_capture_top``
    * - ``pho_axi_checker``
      - ``pho_axi_dma``
+   * - ``pho_xlink_checker``
+     - ``pho_xlink``
 
 Coverage of the specification
 =============================
@@ -671,6 +721,119 @@ Cross-trigger inputs
        complemented under the setting of cycle n
      - ``top_plan_xtrig_invert``
 
+Cross-trigger link
+------------------
+
+The unit tests compare the link with ``pho_ref_xlink`` after every edge. The
+top-level tests check every trigger that a release causes at its cycle,
+offset and timestamp, so that an on-time message of a trigger at edge t must
+pulse the receiving level's output at edge t + L + 18. The two-instance tests
+do the same across the two instances and read the link registers of both
+against their models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - Link time 0 after reset, advancing by 1 modulo 256, and ring slots
+       wrapping through 63 while messages wait
+     - ``xlink_wrap_2``, every ``xlink_`` test through the link time read
+       after each edge
+   * - A pulse is a rising edge of the samples, a wide pulse aligns once, and
+       ``pulse_time`` takes P at the load edge
+     - ``xlink_wide_7``, ``xlink2_wide_pulse``, ``top_xlink_sync``
+   * - In one-shot mode the first pulse after reset or after ``sync_enable``
+       is set aligns without a check, and later pulses are only checked
+     - ``xlink_oneshot_5``, ``top_xlink_sync``, ``xlink2_skew``
+   * - ``sync_enable`` set at the edge that samples the pulse and one edge
+       after it, messages before the first alignment
+     - ``xlink_oneshot_5``
+   * - In continuous mode every pulse is checked and aligns
+     - ``xlink_continuous_6``, ``xlink2_wide_pulse``, ``top_xlink_sync``
+   * - A checked pulse off the link time sets ``sync_error`` at edge s + 2
+       and interrupt status bit 18
+     - ``xlink_oneshot_5``, ``xlink_continuous_6``, ``top_xlink_registers``,
+       ``xlink_top_registers_15``
+   * - A load that changes the link time clears every ring and counts each
+       occupied slot once, messages merged in a slot and a mask of 0
+       included, and the release of cycle s + 1 is 0
+     - ``xlink_continuous_6``, ``xlink2_realign``, ``top_xlink_sync``
+   * - A load that keeps the link time clears nothing, with pulses a multiple
+       of 256 cycles apart
+     - ``xlink2_wide_pulse``, ``top_xlink_sync``
+   * - Pulse and message in one cycle, a message at the load edge, and
+       triggers around the load edge sent with the old and new time
+     - ``xlink2_realign``, ``xlink_continuous_6``
+   * - ``synced`` falls at W + 1 after ``sync_enable`` is cleared, and
+       messages while unsynced are dropped and counted
+     - ``top_xlink_registers``, ``top_xlink_sync``, ``xlink_oneshot_5``
+   * - Valid, mask and tag of the transmit port registered with
+       ``trig_valid``, and nothing sent while unsynced or in reset
+     - every ``xlink_`` test, every ``top_`` test through the transmit port
+       monitor
+   * - Age of every value up to L - 1 on time and of L or more late, a tag
+       ahead of the link time late, on every link and several values of L
+     - ``xlink_ages_1``, ``top_xlink_delays``
+   * - Release in the cycle whose link time is the tag plus L, whatever the
+       delay of the message up to L - 1, with delays that change from one
+       message to the next
+     - ``xlink_jitter_3``, ``top_xlink_delays``, ``xlink2_skew``,
+       ``top_random_xlink``
+   * - At the smallest L of 2 only a delay of 1 is on time
+     - ``xlink2_min_latency``
+   * - All four outputs sent in one message, and four links released in one
+       cycle
+     - ``xlink_four_4``
+   * - Messages of one slot merged by OR, and counted once when a load
+       clears them
+     - ``xlink_continuous_6``
+   * - A disabled link ignores its messages, and a disable clears its ring at
+       W + 1 without counting, also at the edge of a load
+     - ``xlink_disable_8``, ``xlink_meet_16``
+   * - Drop count of 16 bits saturating at 65,535, the ``drop`` bit of
+       ``LINK_EVENTS`` and interrupt status bit 19 at edge a + 2
+     - ``xlink_saturate_10``, ``xlink_clear_9``, ``top_xlink_registers``,
+       ``xlink_top_registers_15``
+   * - ``clear_drops`` keeping the drops of edge W - 1, and ``clear_ages``
+       keeping the message of edge W, also at the edge of a load
+     - ``xlink_clear_9``, ``xlink_meet_16``
+   * - ``min_age``, ``max_age`` and ``age_seen`` from edge a + 1
+     - every ``xlink_`` test, ``xlink2_skew``
+   * - Ages both ways equal the link delays with the times aligned, and show
+       the error of a ``sync_load`` that is off until a corrected load
+     - ``xlink2_skew``, ``xlink2_miscalibrated``
+   * - Sync skews of two instances cancelled by ``sync_load``
+     - ``xlink2_skew``, and every ``xlink2_`` test at bring-up
+   * - L refused with ``pslverr`` while a link is enabled or outside 2 to
+       63, and taken with the links disabled
+     - ``top_xlink_delays``, ``top_xlink_registers``,
+       ``xlink2_latency_change``, ``xlink_top_registers_15``,
+       ``regs_directed``
+   * - Link registers read as after edge W - 3
+     - ``xlink_top_registers_15``, ``xlink_top_registers_17``,
+       ``top_xlink_registers``, and every ``xlink2_`` test
+   * - ``source`` and ``link_mask`` of ``XTRIG_CONFIG``, with ``invert`` and
+       ``edge_detect`` on a release of two successive cycles
+     - ``top_xlink_edges``
+   * - Commit that changes ``source`` in the cycle of a release and next to
+       it, and commits that keep it
+     - ``top_xlink_commit_release``
+   * - Reset in mid-traffic, with messages and a high ``sync_in`` during the
+       reset, and the first pulse after it
+     - ``xlink_reset_11``
+   * - Reset of one instance alone, with a read in the first cycle after it,
+       and the next periodic pulse aligning it while its peer only checks
+     - ``xlink2_reset_one``
+   * - Random settings, pulses, delays and commands
+     - ``xlink_random_12``, ``xlink_random_13``, ``xlink_random_long_18``,
+       ``top_random_xlink``, ``top_lanes4_random_xlink``,
+       ``top_trig_only_random_xlink``, ``make regress``
+   * - An on-time message released exactly once in the cycle of its tag
+       plus L, a late or dropped one never
+     - the proof ``xlink_ring`` of ``make formal``, and every ``xlink_`` test
+
 Sequencer
 ---------
 
@@ -831,6 +994,101 @@ Capture and DMA
    * - Reset during a drain
      - ``capture_reset``, ``top_capture_reset_drain``
 
+The segmented tests compare every host record, every row of the segment table,
+``segments_ended``, ``TRIGGERS_NOT_CAPTURED`` and each status read with the
+capture model. The top-level tests also check that each segment's records hold
+exactly one trigger record and that the rows' timestamps and the records'
+reference cycles share the time origin of the arm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Tests
+   * - S of 1, 2, 4, 8, 16 and 32, each segment written circularly within its
+       own E entries
+     - ``capture_segment_counts``, ``capture_segment_counts_lanes4``,
+       ``top_segment_continuous_2``, ``top_segment_continuous_4``,
+       ``top_segment_continuous_32``, and the proof ``capture_segments``
+   * - Segments written around their own entries several times before the
+       trigger, with trigger entries on the first and the last entry of a
+       segment
+     - ``capture_segment_wrap``, ``top_segment_wrap``
+   * - A segment ends when E - D entries from its trigger entry on are
+       written, and the next entry is the first of the next segment
+     - every ``capture_segment_`` and ``top_segment_`` test
+   * - D of 0 and of E - 16 at every S
+     - ``capture_segment_counts``, ``capture_segment_counts_lanes4``, and
+       E - 16 with S of 2, 4 and 32 in ``top_segment_continuous_2``,
+       ``top_segment_continuous_4`` and ``top_segment_continuous_32``
+   * - A segment with fewer than D entries before its trigger entry holds
+       only those
+     - ``capture_segment_short``, ``top_segment_wrap``
+   * - A second trigger in a segment is not captured and counts in
+       ``TRIGGERS_NOT_CAPTURED``, in single-shot and continuous mode
+     - ``capture_segment_counts``, ``top_segment_continuous_2``,
+       ``top_segment_continuous_4``, ``top_segment_continuous_32``,
+       ``top_segment_early_rearm``, ``top_segment_wrap``
+   * - A trigger decided after its segment ended is counted when its entry
+       lies in the ended segment and taken by the next segment otherwise,
+       and a trigger after the last entry of the capture is neither
+     - ``capture_segment_lag``, with a trigger in every cycle of a
+       segment's post-trigger part
+   * - Trigger of cycle W - 16 considered by a capture ended by an arm or
+       disarm of cycle W, and those of W - 15 to W - 1 neither taken nor
+       counted, also after a capture that ended by itself
+     - ``capture_segment_commands``
+   * - Arm in the cycle after a trigger of a cycle without an entry
+     - ``top_segment_arm_after_gap_1``, ``top_segment_arm_after_gap_4``
+   * - Commit before, in and after the cycle of the event that decides a
+       segment's trigger
+     - ``top_segment_commit``
+   * - Segment table rows, ``segments_ended``, rows of segments that have not
+       ended reading 0, and ``SEGMENT_INDEX`` of five bits
+     - every ``capture_segment_`` and ``top_segment_`` test,
+       ``top_segment_registers``
+   * - ``segment_done`` at Tl + 5 and interrupt status bit 17
+     - ``top_segment_continuous_2``, ``top_segment_continuous_4``,
+       ``top_segment_continuous_32``, ``top_segment_rearm``,
+       ``regs_directed``
+   * - Single-shot sequencer rearmed after each ``segment_done``, and rearms
+       before a segment ends stopping on triggers of its post-trigger part
+     - ``top_segment_rearm``, ``top_segment_early_rearm``
+   * - Rearm of a segmented capture acting on the sequencer alone and keeping
+       Ta, a rearm while ``segmented`` is 0 acting as an arm, and
+       ``segmented`` lasting through the drain until the next arm or disarm
+     - ``capture_segment_commands``, ``top_segment_rearm_after_arm``
+   * - An arm with segments ended drains them with the settings of their
+       capture, drops the segment in progress and sets ``capture_skipped``
+     - ``capture_segment_commands``, ``top_segment_late``
+   * - Disarm with segments ended drains them, and one with none ended
+       abandons the capture
+     - ``capture_segment_commands``, ``top_segment_disarm``
+   * - Arm, disarm and rearm one cycle before, in and after the cycle of a
+       segment's last entry
+     - ``top_segment_command_end``, ``capture_segment_commands``
+   * - Table and counts kept through the drain and by an arm that starts no
+       capture, cleared by an arm that starts one, and settings written
+       during a drain taken by the next arm
+     - ``capture_segment_commands``, ``top_segment_late``,
+       ``top_segment_disarm``
+   * - Arm and segmented rearm during a segmented drain
+     - ``capture_segment_commands``
+   * - Records in time order, a gap showing as a step in the reference
+       cycle
+     - every ``capture_segment_`` and ``top_segment_`` test, through the
+       records compared with the model
+   * - Drain of 32 segments adds no cycle without a beat to that of one full
+       buffer
+     - ``capture_segment_rate``
+   * - Reset in mid-capture and in mid-drain, with a read in the first cycle
+       after it
+     - ``capture_segment_reset``, ``top_segment_reset``
+   * - Random S, D, delivery, triggers and commands
+     - ``capture_segment_random``, ``capture_segment_lanes4``,
+       ``top_segment_regress``, ``make regress``
+
 Registers, commit, arm and interrupts
 -------------------------------------
 
@@ -879,6 +1137,42 @@ Registers, commit, arm and interrupts
    * - ``DICT_STATUS`` result and moves taken from the engine from the edge at
        which its busy falls, a command accepted in the next cycle
      - ``regs_directed``
+   * - ``segment_count`` other than a power of two from 1 to 32, or whose
+       E - 16 is below D, and ``pretrigger_depth`` above E - 16 refused, so
+       that S is raised only after D is lowered
+     - ``regs_directed``, ``top_segment_registers``
+   * - ``SEGMENT_STATUS`` and ``TRIGGERS_NOT_CAPTURED`` reads return the
+       first cycle of the access phase, and a row read follows
+       ``SEGMENT_INDEX`` of cycle R - 4
+     - ``regs_directed``, every ``top_segment_`` test
+   * - ``segmented`` taken at arm from the settings of that cycle
+     - ``regs_directed``
+   * - Reset values of the segment registers, partial strobes refused, and
+       read-only and unmapped addresses among them
+     - ``top_segment_registers``, ``top_segment_reset``
+   * - Every capture address, the segment registers included, answered with
+       ``pslverr`` in the build without capture
+     - ``regs_trig_only``, ``top_trig_only_segment``
+   * - ``LINK_LATENCY`` of 0, 1, 64 and above refused, 2 and 63 taken, and a
+       write refused while any ``rx_enable`` bit is set
+     - ``regs_directed``, ``top_xlink_registers``, ``xlink_top_registers_15``
+   * - ``LINK_COMMAND`` bits pulsing ``clear_ages`` and ``clear_drops`` of
+       their own link once, a write without a command bit pulsing nothing,
+       and the register reading 0
+     - ``regs_directed``
+   * - ``LINK_EVENTS`` bits set by their link pulses and kept by an interrupt
+       clear, each W1C cleared, and an event in the clear cycle kept
+     - ``regs_directed``, ``xlink_top_registers_15``
+   * - Interrupt status bits 17 (``segment_done``), 18 (``sync_error``) and
+       19 (link drop), and ``irq`` from them
+     - ``regs_directed``, ``regs_trig_only``, ``xlink_top_registers_15``,
+       ``top_xlink_registers``, ``top_segment_continuous_2``
+   * - Link register reset values and settings read back
+     - ``top_xlink_registers``, ``xlink_top_registers_15``
+   * - Each selector kind 0 to 7 at index 0, 63 and the limit of its kind,
+       ``chain`` kept on odd matchers and reserved on even ones in both
+       matcher banks, and the PRBS commands of a lane
+     - ``regs_features``, ``regs_trig_only_features``
    * - ``irq`` at the top-level port outside reset
      - ``top_capture_basic``, ``top_capture_bresp``, ``top_trig_only``
    * - ``BUILD`` fields and the map at ``NUM_LANES`` = 4 without dictionary
@@ -1118,6 +1412,16 @@ each of the following.
        with each of its causes. An error event at every offset, and a
        suppressed one. ``snapshot``, ``clear`` and both, each in a cycle
        with and without a counted word.
+   * - Segmented capture
+     - Each segment count at an arm. A trigger decided within 15 cycles after
+       a segment end, left out of the ended segment and taken by the next
+       one. The first and a later trigger not captured. An arm, a disarm and
+       a rearm in the cycle of a segment's last entry or the cycle after it.
+   * - Cross-trigger link
+     - A message judged at an age of L - 2 or less, of exactly L - 1 and of
+       exactly L. A drop of each cause. An alignment in each sync mode. A
+       commit in the cycle of a release, with and without a change of
+       ``source``.
 
 Coverage
 ========
@@ -1152,9 +1456,10 @@ counted as lines only. Logic that a build parameter removes is not
 elaborated in that build and has no counters there. The target is 90% of the
 lines and 90% of the branches in every unit.
 
-The covergroups of the top-level testbench (``tb_top_cover.svh``) are sampled
-after the model's update of each cycle, from the model, the PHY lane models
-and the AXI memory model, and the write responses at the port. An empty bin
+The covergroups of the top-level testbench (``tb_top_cover.svh`` and, for the
+link, ``tb_top_xlink_ports.svh``) are sampled after the model's update of each
+cycle, from the model, the PHY lane models and the AXI memory model, and the
+write responses at the port. An empty bin
 fails the run unless it is listed below with its reason.
 
 .. list-table::
@@ -1234,6 +1539,21 @@ fails the run unless it is listed below with its reason.
    * - ``cg_segment_command``
      - An arm, a disarm and a rearm in the cycle of a segment's last entry or
        in the cycle after it.
+   * - ``cg_xlink_age``
+     - A message judged on an enabled and synced link with an age of L - 2 or
+       less (``well_on_time``), of exactly L - 1 (``at_limit``) and of exactly
+       L (``one_over``).
+   * - ``cg_xlink_drop``
+     - A drop of a late message (``late``), of a message while unsynced
+       (``unsynced``) and of a slot cleared by a load that changes the link
+       time (``cleared_by_load``).
+   * - ``cg_xlink_sync``
+     - An aligning pulse in one-shot mode (``one_shot``) and in continuous
+       mode (``continuous``).
+   * - ``cg_xlink_commit``
+     - A commit in a cycle with a release on an input whose active or
+       shadowed ``source`` is the link, keeping ``source`` on every such input
+       (``same_source``) or changing it on one (``source_changed``).
 
 Coverage exclusions
 -------------------
@@ -1383,6 +1703,20 @@ given, and simulation covers the rest.
    * - Merge stage delays (``latency_merge``)
      - Complete by k-induction of depth 10, on a 4-lane instance.
      - every ``merge_`` and ``top_`` test at 16 lanes
+   * - Every write of a segmented capture stays in the segment being
+       written, which follows the ended segments, no write falls in a drain,
+       and each segment end stores and counts its row once
+       (``capture_segments``)
+     - Complete by PDR with a depth of 20, on a capture buffer of one lane
+       at every segment count. The design has up to 16 lanes.
+     - every ``capture_segment_`` and ``top_segment_`` test
+   * - An on-time link message is released once, in the cycle whose link
+       time is its tag plus L, and a late or dropped one never
+       (``xlink_ring``)
+     - Complete by k-induction of depth 4, on a ring of 16 slots with a link
+       time of 5 bits and L of 2 to 15, not on the 64 slots, 8-bit link time
+       and L of 2 to 63 of the design.
+     - every ``xlink_`` and ``xlink2_`` test, every ``top_xlink_`` test
    * - Equivalence of a sequencer mutant (``seq`` of ``dv/equiv``)
      - Bounded model check of 14 cycles from reset; the induction step does
        not finish. No row of ``dv/known_issues.list`` rests on it.
