@@ -8,28 +8,30 @@ search the de-striped byte stream of each group, and pairs of lane or group matc
 chained into patterns of up to 128 bits. A 2,048-pattern hashed dictionary searches one group at
 four byte positions. A PRBS checker on every lane counts the bit errors of the ITU-T O.150
 sequences and places each error on the aligned timeline as an event. A capture buffer keeps the
-aligned words around the trigger and drains them to host memory over AXI4. Software programs the
-block over APB4.
+aligned words around the trigger, in up to 32 segments of one trigger each, and drains them to
+host memory over AXI4. A cross-trigger link sends every trigger to other instances, which take it
+as a cross-trigger event exactly L cycles later whatever the delay of the wiring up to that limit.
+Software programs the block over APB4.
 
-```
- phy_rx_data/valid (16 lanes)                      xtrig_in (4)
-        |                                               |
- +--------------+   +-------------+   +-------------+   |
- | lane ingress |-->| deskew and  |-->| lane        |   |
- | (x16)        |   | alignment   |   | matchers    |   |
- +--------------+   +-------------+   | (64, pairs) |   |
-        |              ^   |     |    +-------------+   |
-        v              |   |     v           |          |
- +--------------+      |   |  group matchers v          v
- | PRBS checker |------+   |  dictionary  +-------------------+
- | (x16)        | errors   |      ------> | event merge       |
- +--------------+          v              +-------------------+
-                    capture                        |
-                    buffer                         v
-                       |                  +-------------------+    +------------+
-                       v                  | sequencer         |--->| trigger    |--> trig_valid,
-                    AXI4 DMA              | (8 levels)        |    | outputs    |    offset, timestamp,
-                       |                  +-------------------+    +------------+    group
+ phy_rx_data/valid (16 lanes)                      xtrig_in (4)   xlink_rx (4)   sync_in
+        |                                               |              |             |
+ +--------------+   +-------------+   +-------------+   |       +----------------------+
+ | lane ingress |-->| deskew and  |-->| lane        |   |       | cross-trigger link   |
+ | (x16)        |   | alignment   |   | matchers    |   |       | (link time, rings)   |
+ +--------------+   +-------------+   | (64, pairs) |   |       +----------------------+
+        |              ^   |     |    +-------------+   |          |              ^
+        v              |   |     v           |          |  releases|              |
+ +--------------+      |   |  group matchers v          v          v              |
+ | PRBS checker |------+   |  dictionary  +-------------------------------+       |
+ | (x16)        | errors   |      ------> | event merge                   |       |
+ +--------------+          v              +-------------------------------+       |
+                    capture                        |                              |
+                    buffer                         v                              |
+                    (segments)            +-------------------+    +------------+ |
+                       |                  | sequencer         |--->| trigger    |-+--> trig_valid,
+                       v                  | (8 levels)        |    | outputs    |      offset, timestamp,
+                    AXI4 DMA              +-------------------+    +------------+      group, xlink_tx
+                       |
                        v
                  m_axi_* (128-bit)          APB4 register file (shadow and commit)
 ```
@@ -50,8 +52,10 @@ block over APB4.
 | 8-level sequencer with counts, distances, timeouts, restarts and bit-order resolution | built, own bench `dv/seq`, tested in `dv/top` |
 | Trigger outputs and cross-trigger inputs | built, tested in `dv/merge` and `dv/top` |
 | Capture buffer of 2,048 entries with pre-trigger depth | built, tested in `dv/capture` and `dv/top` |
+| Segmented capture: 1 to 32 segments of one trigger each, segment table, triggers not captured, rearm that keeps the arm's time origin | built, tested in `dv/capture`, `dv/regs` and `dv/top` |
 | AXI4 capture DMA, 256-byte bursts, 32 outstanding | built, tested in `dv/capture` and `dv/top` |
 | APB4 register file with shadow, commit, arm and interrupts | built, tested in `dv/regs` and `dv/top` |
+| Cross-trigger link between instances: link time aligned by `sync_in`, trigger messages out, four receive links with release rings at a latency of 2 to 63 cycles, drop counts and message ages | built, own benches `dv/xlink` (the link) and `dv/xlink2` (two instances), tested in `dv/regs` and `dv/top` |
 
 The specification is `doc/interface.rst` with the register map in `doc/registers.rst`. The unit
 notes are `doc/deskew.rst` and `doc/sequencer.rst`, the test plan is `doc/test_plan.rst` and the
@@ -68,6 +72,9 @@ parameters.
 | trigger-only | `DICT_EN=0`, `CAPTURE_EN=0` |
 | 4-lane (layout size) | `NUM_LANES=4` |
 
+The cross-trigger link is in every build. The two-instance testbench of `dv/xlink2` joins two
+4-lane instances without dictionary and capture, a test configuration only.
+
 The simulation models of the ASAP7 macros are listed in `rtl/macros/pho_macros.f` and the bound
 checkers in `dv/checkers.f`. Neither goes to synthesis.
 
@@ -79,9 +86,9 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make format` | formats `rtl/` and the bound checkers in place |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every test in `dv/*/tests.list` under both simulators, ending with `N passed, N failed` |
-| `make dict-placement`, `drain-rate` | the dictionary placement test or the capture drain-rate test alone, printing its figures |
+| `make dict-placement`, `drain-rate` | the dictionary placement test, or the capture drain-rate tests (a full buffer at the top level and 32 segments of 64 entries in the capture bench), printing their figures |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/` with the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
-| `make synth-seq`, `synth-<unit>` | the sequencer or one unit alone at the slow corner (units: `deskew`, `group`, `dict`, `dict-insert`, `capture`, `ingress`, `lane-match`, `merge`, `regs`, `trig-io`, `sync-reset`, `prbs`) |
+| `make synth-seq`, `synth-<unit>` | the sequencer or one unit alone at the slow corner (units: `deskew`, `group`, `dict`, `dict-insert`, `capture`, `ingress`, `lane-match`, `merge`, `regs`, `trig-io`, `sync-reset`, `prbs`, `xlink`) |
 | `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, setup slack at WC, hold slack at BC, run time and peak memory. It fails when a part misses or a figure cannot be read |
 | `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
