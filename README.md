@@ -114,78 +114,100 @@ and their versions, are given in `tools/README.rst`.
 Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. The slack before
 repair is timed on ideal clocks, with wire loads by fan-out and no buffering. The layout estimate
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
-the routed layout at WC. The RTL has not changed since 4bbbd2e, which added the chained matchers
-and the PRBS checkers. Every synthesis, layout, equivalence and gate-level figure below comes from
-that RTL, and the 4-lane figures from one netlist of it, made by `make synth-4lane` at c4c4d2a.
+the routed layout at WC. The RTL is that of beba1b5, which holds segmented capture, the
+cross-trigger link and the restructured sequencer reduction. Every synthesis, layout, equivalence
+and gate-level figure below comes from that RTL, and the 4-lane figures from one netlist of it,
+made by `make synth-4lane`. The tests ran on the testbench of 388ebad.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in all 546 top-level test runs that print a latency and in all 400 regression seed runs | `make test` within `.ci/run`, 7cafe6f; `make regress`, 7ab087f |
-| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs (`chain_percent` 25) and PRBS lanes (`prbs_percent` 40), checking its own floor of level completions and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur (totals below); 48.0 minutes with 6 jobs on a machine loaded by layouts and coverage | `make regress`, 7ab087f |
-| Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test` within `.ci/run` (the test of `make dict-placement`), 7cafe6f |
-| Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% under both simulators, 32 bursts outstanding at the peak | `top_capture_rate` in `make test` within `.ci/run` (the test of `make drain-rate`), 7cafe6f |
-| Line and branch coverage | 90% or more per unit | 100% of lines in every unit and of branches in every unit but two after the exclusions of `doc/test_plan.rst`: capture at 57 of 58 branches (98.3%, the carry into the top part of the cycle count, 2^32 cycles after arm) and the sequencer at 282 of 284 (99.3%, the two `if` arms of `clamp_length` in `pho_seq_cfg` whose only statement is a `return`, a form that Verilator does not count); all 407 tests passed and merged (per unit below); 42.0 minutes with 3 jobs, beside a CI run for its first 15 minutes | `make coverage`, 7cafe6f |
-| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 215 of 216 reached, among them the new bins of chained lane and group pairs, not-equal pairs, spans above 64, commits that change `chain`, every PRBS sequence, each checker state change and cause, error events at every offset and the snapshot and clear cases; `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` is empty and listed as unreachable | `make coverage`, 7cafe6f |
-| Formal proofs | complete, every planted fault caught | 9 proofs and 27 planted faults, 36 passed and 0 failed: AXI4 write master (k-induction of depth 4, with 32 and with 4 bursts outstanding), APB4 slave and trigger output delay (property-directed reachability), deskew FIFO with its error vectors (k-induction of depth 4 on a depth-4 instance), merge stage delays with the PRBS error vectors (depth 10), counter saturation (depth 2), PRBS checker counters and error events, no error bit lost or doubled (k-induction of depth 8 on counters of 12, 9 and 3 bits); dictionary relocation bounded at 24 cycles; 5.1 minutes in all on a loaded machine | `make formal`, 7ab087f |
-| Mutants | every row killed | 62 rows, all active, 58 killed and M011, M012, M015 and M028 proved equivalent without bound; none waived; the 15 rows M057 to M071 were drawn over the RTL added for the chained matchers and the PRBS checkers, and M041 left the table because its line is gone | `make mutants`, 8c87a69 (M041 left the table at 8e6357b), and `make mutants-ci` within `.ci/run`, 7cafe6f |
-| CI on a clean clone | passes | passed, 874 checks and 0 failures (lint, elab, 814 test runs of 407 tests under the two simulators, 58 mutants) in 14.8 minutes on 8 cores beside a coverage run; not run on 2 cores since these tests were added | `.ci/run`, 7cafe6f |
-| Setup slack, default build | 0 ps or more | before repair -119.0 ps (TNS -9,804.0 ps), from the deskew's lane select (`cfg_lane_select_s2`, 19 loads on an unbuffered net) into the error shifter of lane 13 (see Known issues); layout estimate met with 19 ps to spare | `make synth`, 98a32a5 |
-| Size, default build | none | 1,116,870 cells, 146,768 registers (44,026 with reset, 102,742 without), 237,047.0 µm²; 2.1 minutes at a peak of 8.4 GB | `make synth`, 98a32a5 |
-| Setup slack, trigger-only build | 0 ps or more | before repair -112.2 ps (TNS -19,702.9 ps), from the deskew's lane group select (`cfg_lane_group_s2`, 19 loads) into `u_rank.lead_if_ref_q`; layout estimate met with 8 ps to spare | `make synth-trig-only`, 98a32a5 |
-| Size, trigger-only build | none | 1,071,077 cells, 138,755 registers (42,176 with reset, 96,579 without), 149,361.4 µm²; 1.9 minutes at a peak of 7.5 GB | `make synth-trig-only`, 98a32a5 |
-| Setup slack, sequencer alone | 0 ps or more | before repair -63.8 ps (TNS -491.9 ps), from `level_valid_s15` through `u_reduce` to `u_loop/loop_window` (see Known issues); layout estimate met with 18 ps to spare; 351,980 cells | `make synth-seq`, 98a32a5 |
-| Setup slack, 4-lane build | 0 ps or more | before repair -815.8 ps (TNS -251,817.8 ps) on unbuffered nets; layout estimate missed by 9 ps, in the sequencer (see Known issues) | `make synth-4lane`, c4c4d2a |
-| Size, 4-lane build | none | 637,150 cells, 98,365 registers (23,329 with reset, 75,036 without), 40 tie cells, 133,557.5 µm²; 1.3 minutes at a peak of 4.4 GB | `make synth-4lane`, c4c4d2a |
-| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | all 12 parts routed with 0 DRC violations and setup met at WC in every part, the least setup slack +120.35 ps in the sequencer. Hold is met at BC in 11 parts (least +2.05 ps, in the dictionary) and missed in the sequencer part by 2.10 ps, a miss listed in Known issues after two layouts. The sequencer took 14.5 minutes at a peak of 6.3 GB with 4 cores, every other part 5.7 minutes or less at 2.0 GB or less, three side by side with 2 cores each, on a machine loaded by tests (table below) | `make pnr-part-<module>` for each of the 12 parts, as `make pnr` runs them, and `make pnr-report`, with the layout settings of 7ab087f, which equal those of c4c4d2a |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 12 blocks proved equal to the RTL in 4.7 minutes with 2 jobs; the longest, the sequencer, 2.7 minutes at a peak of 3.1 GB over the checker's processes | `make equiv`, 1acdd7a |
-| Equivalence, routed parts | complete proof of every part | every part of the 12 proved in both steps: the routed part equal to its synthesized part register by register (94,145 registers paired over the 12 parts, 3,038 unpaired in the sequencer's synthesized part and none elsewhere), and the synthesized part equal to the RTL, in 11.7 minutes on a loaded machine; the longest is the sequencer's proof against the RTL, 6.2 minutes at a peak of 3.2 GB over the checker's processes (table below) | `make equiv-routed`, 7ab087f |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, 1acdd7a |
+| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in all 662 test runs with triggers that print a latency, and in all 400 regression seed runs | `make test`, 8b621f7 (testbench of 388ebad but the register bench); `make regress`, 388ebad |
+| Latency of the cross-trigger link | exactly L, zero spread | L in every looped and two-instance message, spread 0 in all 28 runs that print it (L = 2, 8, 14, 15, 16, 23, 24, 25, 62 and 63) | `make test`, 8b621f7 |
+| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, 388ebad |
+| Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test`, 8b621f7 |
+| Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% for a full buffer under both simulators, 32 bursts outstanding at the peak; for 32 segments of 64 entries against a memory of 288 cycles' response latency, 97.15% (team simulator) and 97.19% (Verilator) at the lowest of three ready rates, with no ready cycle without a beat inside the stream | `top_capture_rate` and `capture_segment_rate` (the tests of `make drain-rate`) in `make test`, 8b621f7 |
+| Line and branch coverage | 90% or more per unit | not measured on this RTL: the run was stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. The figures of release 1.1 (7cafe6f) are in the table below. The link's own bench gives the link unit 38 of 38 lines and 48 of 48 branches | `make coverage`, stopped at 388ebad |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | not measured on this RTL (the coverage run above was stopped); the bins of segmented capture and of the link are listed in `doc/test_plan.rst` | `make coverage`, stopped at 388ebad |
+| Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed. New: `capture_segments` (property directed reachability, complete, one lane and every segment count, no entry of another segment written and no ended segment overwritten, 29 minutes on a loaded machine, 5 faults caught) and `xlink_ring` (k-induction of depth 4, complete, on a ring of 16 slots with a 5-bit link time and L of 2 to 15, every on-time message released once at tag + L and no late or dropped one, 6 faults caught) | `make formal`, 388ebad |
+| Mutants | every row killed | 72 rows. The 12 new rows M072 to M083 were drawn by the script over lines changed since release 1.1 and added before any run, and all 12 are killed (M080 and M081 survived `regs_features` and are killed by `regs_directed`); all 68 active rows were killed in `make mutants-ci`; M011 and M012 were proved equivalent again on the new address decode (complete, under a minute each), M015's matcher is unchanged, and M028 was proved equivalent again on the prefetch that walks the segment table (complete, property directed reachability, 31 minutes on a loaded machine); M054 and M056 left the table because their lines are gone | `make mutants-ci`, 388ebad; `dv/equiv/miter.sh` for M011, M012 and M028 |
+| CI on a clean clone | passes | not completed: a run of `.ci/run` on a clean clone of 1875e0e was stopped in its lint step to free the machine for the closure. Its steps ran one by one on the same commit's tree: lint and elab clean, `make test` 984 of 986 runs passed (the two failures were the register bench built before its update; all 14 of its runs passed on 38faa7a), and `make mutants-ci` 68 of 68 | `make lint`, `make elab`, `make test`, `make mutants-ci` |
+| Setup slack, default build | 0 ps or more | before repair -192.7 ps (TNS -16,602.8 ps), on the deskew FIFO level of lane 13 from a group's check flag of many loads (see Known issues); layout estimate met with 44 ps to spare | `make synth`, beba1b5 |
+| Size, default build | none | 1,147,814 cells, 153,067 registers (44,695 with reset, 108,372 without), 241,321.8 µm²; peak 8.2 GB | `make synth`, beba1b5 |
+| Setup slack, trigger-only build | 0 ps or more | before repair -145.4 ps (TNS -46,716.0 ps), in the sequencer loop through an unbuffered inverter of 32 loads (see Known issues); layout estimate met with 5 ps to spare | `make synth-trig-only`, beba1b5 |
+| Size, trigger-only build | none | 1,094,239 cells, 142,214 registers (42,709 with reset, 99,505 without), 152,410.2 µm²; peak 7.4 GB | `make synth-trig-only`, beba1b5 |
+| Setup slack, sequencer alone | 0 ps or more | before repair +17.2 ps (TNS 0), layout estimate met with 6 ps to spare; 361,526 cells, 57,512 registers; at release 1.1 it was -63.8 ps | `make synth-seq`, 22e1712 (sequencer RTL equal to beba1b5) |
+| Setup slack, link unit alone | 0 ps or more | before repair +25.7 ps, layout estimate met with 141 ps to spare; 6,861 cells | `make synth-xlink`, beba1b5 |
+| Setup slack, 4-lane build | 0 ps or more | before repair -839.0 ps (TNS -267,103.5 ps) on configuration nets of the register file into the deskew setup; layout estimate met with 2 ps to spare, where release 1.1 missed it by 9 ps in the sequencer | `make synth-4lane`, beba1b5 |
+| Size, 4-lane build | none | 668,894 cells, 104,728 registers (24,063 with reset, 80,665 without), 138,031.6 µm²; peak 4.5 GB | `make synth-4lane`, beba1b5 |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | all 13 parts routed with 0 DRC violations, setup met at WC in every part (least +105.22 ps, the sequencer) and hold met at BC in every part (least +3.69 ps, the group matchers; the sequencer +7.23 ps). The parts were laid out from one netlist: ten from the first `synth-4lane` of this closure, whose part netlists were compared with those of the final netlist and found identical, and the sequencer, register file and capture again from the final one, because a fix of the register file changed their part netlists. Run times are on a machine loaded by tests and the regression, two cores a part (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, beba1b5 |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL; the longest, the sequencer, 13.1 minutes at a peak of 3.3 GB over the checker's processes. The proof of the link block `pho_xlink` had not decided after 48 minutes of its 60-minute budget when the closure ended, which is no pass (see Known issues); the link unit's own netlist is proved equal to the RTL in 9 s (`make equiv-unit-xlink`, beba1b5) | `make equiv`, beba1b5 |
+| Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal to the part that its layout read, register by register (100,439 registers paired, 3,107 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`; and 12 of the 13 synthesized parts proved equal to the RTL by the run of `make equiv` above on the same netlist, the link's being the undecided proof (table below) | `make equiv-routed`, beba1b5 |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, beba1b5 |
 
 The counter totals of the regression are these. The overflow in SEARCH is printed but not
 required.
 
 | Counter | Team simulator | Optimized Verilator |
 |---|---|---|
-| `loss_slip` | 380 | 389 |
-| `loss_stop` | 454 | 436 |
-| `loss_overflow` | 328 | 348 |
-| `realign_auto` | 392 | 393 |
-| `realign_command` | 770 | 780 |
-| `overflow_locked` | 468 | 502 |
+| `loss_slip` | 387 | 406 |
+| `loss_stop` | 404 | 424 |
+| `loss_overflow` | 334 | 351 |
+| `realign_auto` | 376 | 412 |
+| `realign_command` | 749 | 769 |
+| `overflow_locked` | 485 | 501 |
 | `overflow_search` | 0 | 0 |
-| `overflow_settle` | 11 | 8 |
-| `overflow_lost` | 14,237 | 12,941 |
-| `commit_armed` | 826 | 890 |
-| `dense_words` | 13,450,060 | 12,762,914 |
-| `offset_least` | 55,843,661 | 52,520,058 |
-| `four_advances` | 2,817,711 | 2,542,471 |
-| `xtrig` | 8,908,405 | 8,396,141 |
-| `dict_16` | 5,466 | 6,064 |
-| `dict_32` | 194 | 166 |
-| `dict_48` | 207 | 217 |
-| `dict_64` | 188 | 189 |
-| `slow_drains` | 968 | 978 |
-| `drop_realign_near` | 413 | 442 |
-| `drop_realign_late` | 144 | 137 |
-| `drop_marker` | 52 | 74 |
-| `chain_lane_hits` | 205,949,312 | 182,825,855 |
-| `chain_group_hits` | 33,230,252 | 40,267,814 |
-| `prbs_lock` | 1,209,249 | 1,260,486 |
-| `prbs_loss_errors` | 1,206,903 | 1,258,140 |
-| `prbs_loss_down` | 149 | 139 |
-| `prbs_loss_setting` | 175 | 164 |
-| `prbs_restart` | 1,150 | 1,168 |
-| `prbs_error_bits` | 92,563,426 | 83,224,405 |
-| `prbs_events` | 87,910,156 | 80,260,637 |
-| `prbs_suppressed` | 4,210,740 | 2,523,304 |
-| `prbs_outside` | 402,618 | 393,974 |
-| `prbs_snapshot` | 1,408 | 1,369 |
-| `prbs_clear` | 1,398 | 1,385 |
-| `prbs_snapshot_clear` | 1,374 | 1,402 |
-| `prbs_completions` | 89,779 | 80,468 |
-| `prbs_zero_mask_locks` | 99 | 126 |
+| `overflow_settle` | 14 | 11 |
+| `overflow_lost` | 12,646 | 13,676 |
+| `commit_armed` | 870 | 837 |
+| `dense_words` | 13,332,385 | 12,964,362 |
+| `offset_least` | 53,597,959 | 53,153,271 |
+| `four_advances` | 3,128,769 | 2,558,458 |
+| `xtrig` | 9,804,937 | 10,210,549 |
+| `dict_16` | 6,419 | 6,314 |
+| `dict_32` | 187 | 177 |
+| `dict_48` | 199 | 211 |
+| `dict_64` | 189 | 197 |
+| `slow_drains` | 812 | 797 |
+| `drop_realign_near` | 411 | 401 |
+| `drop_realign_late` | 131 | 144 |
+| `drop_marker` | 48 | 56 |
+| `chain_lane_hits` | 217,403,118 | 185,239,454 |
+| `chain_group_hits` | 29,144,323 | 37,108,012 |
+| `prbs_lock` | 1,206,977 | 1,284,564 |
+| `prbs_loss_errors` | 1,204,660 | 1,282,207 |
+| `prbs_loss_down` | 128 | 140 |
+| `prbs_loss_setting` | 190 | 150 |
+| `prbs_restart` | 1,132 | 1,173 |
+| `prbs_error_bits` | 92,284,472 | 95,815,934 |
+| `prbs_events` | 88,415,536 | 93,300,917 |
+| `prbs_suppressed` | 3,425,722 | 2,027,818 |
+| `prbs_outside` | 403,045 | 433,089 |
+| `prbs_snapshot` | 1,433 | 1,361 |
+| `prbs_clear` | 1,429 | 1,406 |
+| `prbs_snapshot_clear` | 1,446 | 1,290 |
+| `prbs_completions` | 116,186 | 103,052 |
+| `prbs_zero_mask_locks` | 96 | 120 |
+| `segment_captures` | 659 | 622 |
+| `segment_rows` | 7,708 | 6,952 |
+| `segment_missed` | 202,564 | 194,156 |
+| `segment_rearms` | 734 | 595 |
+| `xlink_runs` | 113 | 113 |
+| `xlink_sent` | 2,180,364 | 2,006,833 |
+| `xlink_released` | 5,945,728 | 5,602,469 |
+| `xlink_age_well` | 4,890,522 | 4,947,422 |
+| `xlink_age_limit` | 1,063,483 | 663,541 |
+| `xlink_age_over` | 575,370 | 462,106 |
+| `xlink_drop_late` | 811,265 | 709,987 |
+| `xlink_drop_unsynced` | 4,560 | 4,960 |
+| `xlink_drop_cleared` | 5,295 | 5,708 |
+| `xlink_align_one_shot` | 172 | 169 |
+| `xlink_align_continuous` | 641 | 646 |
+| `xlink_sync_errors` | 848 | 852 |
+| `xlink_source_events` | 3,515,941 | 3,447,543 |
+| `xlink_release_commits` | 86 | 90 |
+| `xlink_latency_changes` | 206 | 202 |
 
-The line and branch figures of `make coverage` per unit are these. The unit `top` holds
+The line and branch figures of `make coverage` per unit are those of release 1.1 (7cafe6f), because the run on this RTL was stopped. They do not cover the link unit or the segment logic. The unit `top` holds
 `pho_trig_top` and the package, which hold no procedural code.
 
 | Unit | Lines | Branches |
@@ -206,22 +228,23 @@ The line and branch figures of `make coverage` per unit are these. The unit `top
 | axi_dma | 74/74 | 78/78 |
 | prbs | 72/72 | 46/46 |
 
-The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of c4c4d2a. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part.
+The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of beba1b5. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part. The routed parts were proved equal to their synthesized parts by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL by the run of `make equiv` on the same netlist, the two steps that `make equiv-routed` runs.
 
 | Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `pho_seq_top` | 455,755 | 0 | 50.4% | yes | 0 | +120.35 ps | -2.10 ps | 14.5 min | 6.33 GB | proved, 59,629 registers paired, 3,038 of the synthesized part and 0 of the routed one unpaired, 35 s at 1.4 GB | proved, 6.2 min at 3.2 GB |
-| `pho_lane_match_array` | 80,412 | 0 | 49.3% | yes | 0 | +518.68 ps | +8.68 ps | 5.7 min | 1.40 GB | proved, 4,517 registers paired, none unpaired, 5 s at 0.4 GB | proved, 28 s at 0.9 GB |
-| `pho_deskew_top` | 64,588 | 0 | 49.7% | yes | 0 | +366.09 ps | +7.38 ps | 4.7 min | 1.07 GB | proved, 8,400 registers paired, none unpaired, 10 s at 0.3 GB | proved, 32 s at 0.8 GB |
-| `pho_regs` | 51,725 | 0 | 10.7% | yes | 0 | +452.04 ps | +9.00 ps | 4.4 min | 1.18 GB | proved, 6,914 registers paired, none unpaired, 4 s at 0.3 GB | proved, 13 s at 0.7 GB |
-| `pho_group_match_top` | 46,496 | 0 | 50.9% | yes | 0 | +744.60 ps | +3.51 ps | 2.6 min | 1.01 GB | proved, 3,157 registers paired, none unpaired, 3 s at 0.3 GB | proved, 1.2 min at 0.9 GB |
-| `pho_dict_top` | 68,443 | 96 | 11.9% | yes | 0 | +391.25 ps | +2.05 ps | 3.0 min | 1.97 GB | proved, 4,273 registers paired, none unpaired, 5 s at 0.2 GB | proved, 44 s at 0.7 GB |
-| `pho_event_merge` | 31,394 | 0 | 30.1% | yes | 0 | +587.96 ps | +3.49 ps | 1.1 min | 0.56 GB | proved, 5,004 registers paired, none unpaired, 5 s at 0.2 GB | proved, 23 s at 0.6 GB |
-| `pho_capture_top` | 12,700 | 5 | 45.9% | yes | 0 | +715.58 ps | +6.46 ps | 0.8 min | 0.45 GB | proved, 1,356 registers paired, none unpaired, 2 s at 0.1 GB | proved, 10 s at 0.5 GB |
-| `pho_trig_io` | 3,556 | 0 | 57.2% | yes | 0 | +789.41 ps | +5.29 ps | 0.6 min | 0.39 GB | proved, 499 registers paired, none unpaired, 2 s at 0.1 GB | proved, 3 s at 0.2 GB |
-| `pho_prbs_checker` | 2,349 | 0 | 51.0% | yes | 0 | +432.08 ps | +5.42 ps | 0.5 min | 0.38 GB | proved, 351 registers paired, none unpaired, 2 s at 0.1 GB | proved, 5 s at 0.2 GB |
-| `pho_lane_ingress` | 365 | 0 | 59.2% | yes | 0 | +1013.18 ps | +8.26 ps | 0.5 min | 0.37 GB | proved, 43 registers paired, none unpaired, 1 s at 0.1 GB | proved, 2 s at 0.1 GB |
-| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 0.5 min | 0.37 GB | proved, 2 registers paired, none unpaired, 2 s at 0.1 GB | proved, 2 s at 0.1 GB |
+| `pho_seq_top` | 484,405 | 0 | 51.1% | yes | 0 | +105.22 ps | +7.23 ps | 48.7 min | 6.61 GB | proved, 61,165 registers paired, 3,107 of the synthesized part and 0 of the routed one unpaired, 13 s at 1.5 GB | proved, 13.1 min at 3.3 GB |
+| `pho_lane_match_array` | 80,050 | 0 | 49.3% | yes | 0 | +497.95 ps | +3.91 ps | 3.9 min | 1.39 GB | proved, 4,517 registers paired, none unpaired, 3 s at 0.4 GB | proved, 3.6 min at 0.8 GB |
+| `pho_deskew_top` | 63,764 | 0 | 48.9% | yes | 0 | +310.24 ps | +6.02 ps | 2.9 min | 1.08 GB | proved, 8,400 registers paired, none unpaired, 6 s at 0.5 GB | proved, 2.8 min at 0.7 GB |
+| `pho_regs` | 53,880 | 0 | 10.9% | yes | 0 | +415.71 ps | +8.44 ps | 6.4 min | 1.26 GB | proved, 7,016 registers paired, none unpaired, 3 s at 0.3 GB | proved, 22 s at 0.7 GB |
+| `pho_group_match_top` | 45,571 | 0 | 50.2% | yes | 0 | +696.67 ps | +3.69 ps | 2.4 min | 0.94 GB | proved, 3,157 registers paired, none unpaired, 1 s at 0.3 GB | proved, 3.1 min at 1.0 GB |
+| `pho_dict_top` | 67,097 | 96 | 11.9% | yes | 0 | +368.28 ps | +6.87 ps | 5.3 min | 1.94 GB | proved, 4,273 registers paired, none unpaired, 2 s at 0.2 GB | proved, 57 s at 0.7 GB |
+| `pho_event_merge` | 31,135 | 0 | 29.6% | yes | 0 | +524.40 ps | +7.28 ps | 2.5 min | 0.55 GB | proved, 5,004 registers paired, none unpaired, 2 s at 0.2 GB | proved, 43 s at 0.6 GB |
+| `pho_capture_top` | 22,318 | 5 | 45.9% | yes | 0 | +566.52 ps | +7.04 ps | 3.2 min | 0.57 GB | proved, 4,176 registers paired, none unpaired, 1 s at 0.2 GB | proved, 36 s at 0.6 GB |
+| `pho_xlink` | 10,247 | 0 | 48.3% | yes | 0 | +349.13 ps | +7.72 ps | 0.9 min | 0.41 GB | proved, 1,800 registers paired, none unpaired, 1 s at 0.2 GB | not decided after 48 minutes of its 60-minute budget when the closure ended (see Known issues) |
+| `pho_trig_io` | 3,636 | 0 | 56.0% | yes | 0 | +630.12 ps | +3.87 ps | 0.8 min | 0.39 GB | proved, 535 registers paired, none unpaired, 1 s at 0.1 GB | proved, 2 s at 0.2 GB |
+| `pho_prbs_checker` | 2,330 | 0 | 50.6% | yes | 0 | +435.47 ps | +4.27 ps | 0.9 min | 0.38 GB | proved, 351 registers paired, none unpaired, 1 s at 0.1 GB | proved, 12 s at 0.2 GB |
+| `pho_lane_ingress` | 366 | 0 | 59.3% | yes | 0 | +997.21 ps | +13.65 ps | 0.8 min | 0.37 GB | proved, 43 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
+| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 0.6 min | 0.37 GB | proved, 2 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
 
 ## Known issues
 
@@ -230,10 +253,8 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 | Issue | Reason |
 |---|---|
-| Hold of the sequencer's layout part | The routed sequencer part misses hold at BC by 2.10 ps (TNS -3.62 ps) on port-to-flop paths from `regs_seq_level_cfg` into `u_cfg/span_q`, which hold an input buffer and nothing else. The hold repair leaves them at +6.85 ps after global routing, and the detailed route takes 9 ps off. A second layout with the hold repaired to a 12 ps margin for this part ended at -6.58 ps, so the setting of every other part (5 ps) is kept and the miss is listed with the figure of the first layout. The ports take their minimum input delay of 0 ps at the clock pin of one flop of the part, while the register file that drives them launches from a flop of its own. |
-| Sequencer before repair | `make synth-seq` gives -63.8 ps before repair, against +31.2 ps at release 1.0, on a path through `u_reduce`, whose RTL has not changed. The chained spans and the PRBS selector changed `pho_seq_cfg` and `pho_seq_cond` only, and an earlier run of nearly the same RTL gave +8.1 ps, so the loss is taken as run-to-run variation of the synthesis and was not restructured. The layout estimate meets the clock with 18 ps to spare and the routed part meets setup by +120.35 ps. |
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
-| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 119.0 ps before repair and the trigger-only build by 112.2 ps, both on deskew configuration nets of 19 loads, and the 4-lane build by 815.8 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in the default and trigger-only builds. In the 4-lane build it misses by 9 ps on a path of the sequencer from `level_valid_s15` into `u_reduce`, while the routed sequencer part meets setup by +120.35 ps. |
+| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 839.0 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 2 ps), and every routed part of the 4-lane build meets setup at WC. The sequencer synthesized alone meets before repair. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
@@ -247,16 +268,64 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Random streams of the testbench | The test process and the AXI memory reseed their own generators from `+seed`, and a run without it stops with a message. The edge process (PHY data, cross-trigger inputs) stays on the simulator's default stream, so an object built outside a seeded process in only one build would shift its draws. |
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
+| Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. Line, branch and covergroup figures on the RTL with segmented capture and the link are not known, and the release is not marked until they are. |
+| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist had not decided after 48 minutes of its 60-minute budget when the closure ended, which is no pass. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
+| CI on a clean clone | `.ci/run` on a clean clone of this version was stopped in its lint step to free the machine for the closure, so its steps were run one by one on the same tree (see Results). |
+| Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
+| Saturation of the new counts | The 32-bit count of triggers not captured and the 16-bit link drop counts saturate in the RTL, but no test reaches 2^32 - 1 triggers, and 65,535 drops are reached only in the link bench (`xlink_saturate_10`), not at the top level. |
+| Link proof on a reduced ring | The `xlink_ring` proof is complete on a ring of 16 slots with a 5-bit link time and L of 2 to 15. The full ring of 64 slots and 8 bits had not finished after 15 minutes. Drop counts and ages are outside the proof and are checked against the link model in simulation. |
+| Row read of the segment table in the register bench | The register bench answers a row in the cycle of its index, so the read timing of a row (the row selected in cycle R - 4) is checked only by the top-level and capture tests. |
 
 ## Changes
 
-This version is release 1.1. Its RTL is that of 4bbbd2e, and the 4-lane synthesis, layout and
-equivalence ran on the netlist that `make synth-4lane` made of it at c4c4d2a. The regression ran
-on the testbench of 7ab087f, and coverage and CI on that of 7cafe6f. One figure of the
-closure misses its target: the hold of the sequencer's layout part, listed in Known issues with
-the figure of the better of its two layouts.
+This version is release 1.1 with segmented capture and the cross-trigger link added, and is not
+marked as a release. Its RTL is that of beba1b5 and its testbench that of 388ebad, and the 4-lane
+synthesis, layout and equivalence ran on the netlist that `make synth-4lane` made of that RTL.
+The closure of the two features ran except line, branch and covergroup coverage, whose run was
+stopped before it finished, and `.ci/run` on a clean clone, which was stopped in its lint step and
+replaced by its steps run one by one (see Results). The next release is marked once both have
+run.
 
-Changes since release 1.0:
+Changes since release 1.1:
+
+- Segmented capture. `SEGMENT_COUNT` (0x6018) splits the capture buffer into 1, 2, 4, 8, 16 or 32
+  segments of E = 2,048 / S entries, each written circularly and ended E - D entries after its
+  own trigger, so one arm captures up to S triggers with their pre-trigger entries. A 32-row
+  segment table (entries held, oldest entry, trigger offset, timestamp and group) is read through
+  `SEGMENT_INDEX`, with the count of ended segments, the count of triggers not captured and the
+  `segment_done` interrupt (IRQ bit 17). The drain walks the table and sends the ended segments
+  back to back in one gap-free beat stream. `pretrigger_depth` and `segment_count` are checked
+  against each other (D at most E - 16). While a segmented capture is armed a rearm restarts the
+  sequencer alone and keeps the arm's time origin, and a rearm that acts as an arm takes the
+  segment settings. With one segment the capture behaves and drains as in release 1.1.
+- Cross-trigger link between instances. A new unit, `pho_xlink`, keeps an 8-bit link time aligned
+  by the timed input `sync_in` (one-shot or continuous, with `sync_load`, `synced`, `sync_error`
+  and the pulse time), sends every trigger on `xlink_tx` with the link time as its tag, and holds
+  four receive links, each with a ring of 64 slots that releases a message at tag + L (L from 2 to
+  63), so a trigger of one instance at edge t is a cross-trigger event of reference cycle t + L in
+  every receiver. Late, unsynced and realigned messages are dropped and counted, and each link
+  reports its smallest and largest message age. The link block is at 0x8000, IRQ bits 18 and 19
+  report a sync error and a drop, and `XTRIG_CONFIG` gains a shadowed `source` and `link_mask`.
+  The link is a block of its own for the equivalence proof and a part of its own in the layout,
+  which now has 13 parts.
+- The sequencer's reduction takes the prior counts of a wrapped window from a table of every level
+  built a stage earlier, so the sequencer synthesized alone meets the clock before repair again.
+- Every layout part's data inputs are driven by a flop of the library in the layout constraints,
+  and the sequencer and event merge parts repair hold with 15 ps to spare, which meets hold at BC
+  in the sequencer part.
+- New tests: segment tests in the capture bench and `make drain-rate` (32 segments of 64 entries),
+  sixteen `top_segment_` tests in the default and 4-lane testbenches and a capture-window test in
+  the trigger-only one, the link bench `dv/xlink` with its own link model, six `top_xlink_` tests
+  in all three top-level testbenches with the transmit port looped back through delay models, the
+  two-instance testbench `dv/xlink2`, the register bench for every new register, segment and link
+  draws in the random test and the regression mix, and new cover points. The formal proofs gain
+  `capture_segments` and `xlink_ring`. Twelve mutant rows were drawn over the new and changed RTL,
+  and M054 and M056 left the table because their lines are gone. The design review gains rows 22
+  to 30.
+- The released register tests `top_capture_registers` and the register bench listed 0x6018 and
+  0x601C as unmapped addresses. Those are now registers, so the tests take 0x6038 and 0x603C.
+
+Release 1.1 changed, since release 1.0:
 
 - Lane matchers 4l + 2k and 4l + 2k + 1 of a lane, and group matchers 2k and 2k + 1, can be
   chained by the `chain` bit of the odd matcher (MATCH_CONFIG bit 12) into one pattern of 65 to
