@@ -723,12 +723,17 @@ effect. Setting ``enable`` is refused when the lane range leaves the lanes that
 exist (``first_lane + lane_count > NUM_LANES``), when ``lane_count`` is 0, or
 when the range overlaps an enabled group. Then ``overlap_refused`` is set.
 It is also refused when ``marker_period`` is nonzero and below 20, and then
-``period_refused`` is set. A refused enable leaves the group DISABLED, and the
+``period_refused`` is set. When both rules are broken, only
+``overlap_refused`` is set. A refused enable leaves the group DISABLED, and the
 APB write completes without error. The other fields written by the same write
 take effect. Both status bits are sticky and write-one-to-clear. The
 ``enable`` field keeps the value written, so software retries a refused enable
-by writing ``enable`` as 0 and then as 1. The reference lane is reported as an
-absolute lane number.
+by writing ``enable`` as 0 and then as 1. A group counts as enabled for its own
+setting writes while its ``enable`` field is 1, also after a refused enable, so
+software writes ``enable`` as 0 before it corrects a refused group and then
+writes it as 1. For the overlap check of another group only a group that is
+not DISABLED counts. The reference lane is reported as an absolute lane
+number.
 
 Alignment
 =========
@@ -981,8 +986,9 @@ none since reset. λ changes from reference cycle t_end+1 on. The value
 
 While the group stays LOCKED the value advances by exactly 32 for each
 delivered word. When the first lane of a group held lost drops words (Deskew
-FIFO), the words it drops are not counted, so from then on the value is lower
-than the received-bit index of the first rows by 32 for each dropped word.
+FIFO), the words it drops are not counted, so until the group leaves LOCKED
+the value is lower than the received-bit index of the first rows by 32 for
+each dropped word. A new lock counts every received bit again.
 
 At the arm cycle Ta (arm, or rearm while ``segmented`` is 0, see `Arm
 states`_) each group g takes the anchor ``A_g = first_lane_ui(Ta)``. For a locked group that is the index of bit 0 of
@@ -1641,7 +1647,8 @@ Levels 0 to ``final_level`` are used. The fields below are shadowed.
      - Cycles allowed in the level. 0 is no timeout.
    * - ``restart_level``
      - 3
-     - Level entered after a timeout or a passed maximum. A level above
+     - Level entered after a timeout, a passed maximum or, in continuous mode,
+       a trigger of this level. A level above
        ``final_level`` is entered as programmed, the levels above
        ``final_level`` then advance like any other, and level 7 acts as
        final.
@@ -2169,8 +2176,8 @@ bytes, at 16 lanes).
      - Group first, bit g set for the first delivered word of group g after a
        lock.
    * - ``[27:24]``
-     - Group lost, bit g set when the events of group g in this cycle were
-       suppressed.
+     - Group lost, bit g set in every cycle in which group g is suppressed,
+       whether or not it delivered a word.
    * - ``[30:28]``
      - 0
    * - ``[31]``

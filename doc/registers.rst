@@ -60,7 +60,9 @@ described in `Capture state`_.
 
 A write to the setup of an enabled group is not refused. It completes without
 error and changes only the ``enable`` bit of ``GROUP_CONFIG``, so the other
-setup registers of the group keep their values until it is disabled.
+setup registers of the group keep their values until it is disabled. A group
+counts as enabled here while its ``enable`` field is 1, also after a refused
+enable (see Groups in the interface specification).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -95,9 +97,9 @@ no pulse. ``stopped`` and ``level`` show the sequencer's stopped flag and
 the level that will process the next reference cycle, after any pending
 restart. After a single-shot trigger, ``level`` reads the level whose
 completion was the trigger until the next arm, rearm or disarm, and a commit
-while stopped leaves it unchanged. While the block is disarmed, ``level``
-reads 0, the level that the next arm enters, whatever state the disarm came
-from.
+while stopped leaves it unchanged. While the block is disarmed, ``stopped``
+reads 0 and ``level`` reads 0, the level that the next arm enters, whatever
+state the disarm came from.
 Both lag the reference cycle by the pipeline depth, so software reads
 them as status, not as a timestamped record. ``commit_busy`` is 1 from cycle W of a commit through cycle
 W+19.
@@ -184,6 +186,8 @@ Offset  Register                    Field                Bits   Reset  Access  S
 ======  ==========================  ===================  =====  =====  ======  ========
 
 ``state`` encodes DISABLED as 0, SEARCH as 1, SETTLE as 2 and LOCKED as 3.
+``byte_phase`` and ``ref_lane`` are loaded at each t_end that passes the skew
+limit and keep their values otherwise.
 The register file passes every ``enable`` write through, and the deskew refuses
 an enable that breaks a group rule by reporting ``period_refused`` or
 ``overlap_refused``. Writing 1 to ``realign`` gives a one-cycle realign pulse
@@ -207,6 +211,8 @@ Offset  Register            Field          Bits   Reset  Access  Shadowed
 \       \                   ``chain``      12     0      RW      yes
 0x14    ``HIT_COUNT``       ``count``      31:0   0      RO      no
 ======  ==================  =============  =====  =====  ======  ========
+
+``chain`` reads 0 and ignores writes in an even matcher.
 
 Sequencer level registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,9 +279,10 @@ Offset  Register            Field          Bits   Reset  Access  Shadowed
 0x14    ``HIT_COUNT``       ``count``      31:0   0      RO      no
 ======  ==================  =============  =====  =====  ======  ========
 
-``length`` is stored as written and the matcher rounds it to whole bytes.
-``HIT_COUNT`` adds the byte hits of the matcher that remain after suppression,
-so several byte hits at one offset count separately.
+``chain`` reads 0 and ignores writes in an even matcher. ``length`` is
+stored as written and the matcher rounds it to whole bytes. ``HIT_COUNT`` adds
+the byte hits of the matcher that remain after suppression, so several byte
+hits at one offset count separately.
 
 PRBS checker registers
 ~~~~~~~~~~~~~~~~~~~~~~
