@@ -8,6 +8,21 @@ export SDC_FILE = $(PNR_DIR)pho_trig.sdc
 export CORNER = WC
 export CORNERS = WC BC
 
+# The block's own ports that a part takes straight from the top's pins, by the part's port names.
+# The constraints time these from the clk port, as the specification gives the block's ports, and
+# every other port from the clock at one of the part's own flops. syn/pnr/block_ports.py checks the
+# lists against the connections of rtl/pho_trig_top.sv before each layout; a part without a line
+# takes no block port.
+PNR_BLOCK_PORTS_pho_sync_reset = rst_n
+PNR_BLOCK_PORTS_pho_lane_ingress = phy_ingress_data phy_ingress_valid
+PNR_BLOCK_PORTS_pho_trig_io = xtrig_io_in io_out_valid io_out_offset io_out_timestamp io_out_group
+PNR_BLOCK_PORTS_pho_xlink = sync_xlink_pulse peer_xlink_message xlink_peer_message
+PNR_BLOCK_PORTS_pho_regs = psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr irq
+PNR_BLOCK_PORTS_pho_capture_top = m_axi_awvalid m_axi_awready m_axi_awid m_axi_awaddr m_axi_awlen \
+  m_axi_awsize m_axi_awburst m_axi_awlock m_axi_awcache m_axi_awprot m_axi_wvalid m_axi_wready \
+  m_axi_wdata m_axi_wstrb m_axi_wlast m_axi_bvalid m_axi_bready m_axi_bid m_axi_bresp
+export PNR_BLOCK_PORTS = $(PNR_BLOCK_PORTS_$(DESIGN_NAME))
+
 # RAM macros of the RAM wrappers
 PNR_MACROS = fakeregfile_128x64 fakeram7_256x32 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -27,7 +27,13 @@ def metric(metrics, key):
     return metrics[key]
 
 
+# the four checks of the corner report: setup (max) and hold (min) at the slow and the fast corner
+CHECKS = [("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")]
+CHECK_NAMES = {"max": "setup", "min": "hold"}
+
+
 def corner_figures(report_dir):
+    # every check's worst slack and total negative slack, each a plain number; anything else fails
     path = os.path.join(report_dir, "6_corners.rpt")
     if not os.path.exists(path):
         raise MissingFigure("no corner report %s" % path)
@@ -36,15 +42,21 @@ def corner_figures(report_dir):
         for line in handle:
             match = re.fullmatch(r"(\w+) (max|min) (worst slack|total negative slack) (\S+)\n?", line)
             if match:
+                if not re.fullmatch(r"[-+]?\d+(\.\d*)?", match.group(4)):
+                    raise MissingFigure("%s gives no number for %s %s %s: %s"
+                                        % (path, match.group(1), match.group(2), match.group(3), match.group(4)))
                 figures[match.group(1, 2, 3)] = float(match.group(4))
             elif line.startswith("time unit "):
                 figures["unit"] = line.split()[2]
             elif line.strip():
                 raise MissingFigure("unparsed line in %s: %s" % (path, line.strip()))
-    for key in [("WC", "max", "worst slack"), ("WC", "max", "total negative slack"),
-                ("BC", "min", "worst slack"), "unit"]:
-        if key not in figures:
-            raise MissingFigure("%s lacks %s" % (path, key))
+    for corner, check in CHECKS:
+        for figure in ("worst slack", "total negative slack"):
+            if (corner, check, figure) not in figures:
+                raise MissingFigure("%s lacks the %s of %s (%s) at %s"
+                                    % (path, figure, CHECK_NAMES[check], check, corner))
+    if "unit" not in figures:
+        raise MissingFigure("%s lacks its time unit" % path)
     return figures
 
 
@@ -225,7 +237,7 @@ def part_row(part, work):
     # figures of one part and the reasons it misses, with None for a figure that cannot be read
     variant = "asap7/%s/base" % part
     log_dir = os.path.join(work, "logs", variant)
-    row = dict.fromkeys(["cells", "macros", "utilization", "drc", "setup", "hold", "minutes", "peak"])
+    row = dict.fromkeys(["cells", "macros", "utilization", "drc", "minutes", "peak"] + CHECKS)
     row["routed"] = False
     misses = []
 
@@ -249,8 +261,8 @@ def part_row(part, work):
         figures = corner_figures(os.path.join(work, "reports", variant))
         if figures["unit"] != "ps":
             raise MissingFigure("corner report of %s gives times in %s, not ps" % (part, figures["unit"]))
-        row["setup"] = figures[("WC", "max", "worst slack")]
-        row["hold"] = figures[("BC", "min", "worst slack")]
+        for corner, check in CHECKS:
+            row[(corner, check)] = figures[(corner, check, "worst slack")]
 
     def times():
         seconds, peak_kb = whole_run([os.path.join(work, "time_route.txt"), os.path.join(work, "time_finish.txt")])
@@ -265,10 +277,9 @@ def part_row(part, work):
         misses.append("the router left %d violations" % row["drc"])
     if not row["routed"]:
         misses.append("not routed")
-    if row["setup"] is not None and row["setup"] < 0:
-        misses.append("setup at WC misses by %.2f ps" % -row["setup"])
-    if row["hold"] is not None and row["hold"] < 0:
-        misses.append("hold at BC misses by %.2f ps" % -row["hold"])
+    for corner, check in CHECKS:
+        if row[(corner, check)] is not None and row[(corner, check)] < 0:
+            misses.append("%s at %s misses by %.2f ps" % (CHECK_NAMES[check], corner, -row[(corner, check)]))
     return row, misses
 
 
@@ -277,16 +288,17 @@ def part_table(parts):
     def show(value, form):
         return "-" if value is None else form % value
 
-    header = ["part", "cells", "macros", "utilization %", "routed", "DRC", "setup WC ps", "hold BC ps",
-              "run time min", "peak GB"]
+    header = ["part", "cells", "macros", "utilization %", "routed", "DRC"] + \
+        ["%s %s ps" % (CHECK_NAMES[check], corner) for corner, check in CHECKS] + ["run time min", "peak GB"]
     rows = []
     reasons = []
     for entry in parts:
         part, _, work = entry.partition("=")
         row, misses = part_row(part, work)
         rows.append([part, show(row["cells"], "%d"), show(row["macros"], "%d"), show(row["utilization"], "%.1f"),
-                     "yes" if row["routed"] else "no", show(row["drc"], "%d"), show(row["setup"], "%.2f"),
-                     show(row["hold"], "%.2f"), show(row["minutes"], "%.1f"), show(row["peak"], "%.2f")])
+                     "yes" if row["routed"] else "no", show(row["drc"], "%d")] +
+                    [show(row[key], "%.2f") for key in CHECKS] +
+                    [show(row["minutes"], "%.1f"), show(row["peak"], "%.2f")])
         reasons += ["pnr %s: MISSED, %s" % (part, reason) for reason in misses]
     widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
     for row in [header] + rows:
@@ -343,10 +355,11 @@ def main():
         seconds, steps, step_peak_kb = run_time(log_dir)
         ties = tie_cells(netlist, args.tie_cells.split())
         unit = corners["unit"]
-        lines = [
-            "setup WC worst slack: %.2f %s" % (corners[("WC", "max", "worst slack")], unit),
-            "setup WC total negative slack: %.2f %s" % (corners[("WC", "max", "total negative slack")], unit),
-            "hold BC worst slack: %.2f %s" % (corners[("BC", "min", "worst slack")], unit),
+        lines = []
+        for corner, check in CHECKS:
+            lines += ["%s %s %s: %.2f %s" % (CHECK_NAMES[check], corner, figure, corners[(corner, check, figure)], unit)
+                      for figure in ("worst slack", "total negative slack")]
+        lines += [
             "core area: %.0f um2" % metric(final, "finish__design__core__area"),
             "utilization: %.1f %%" % (100 * metric(final, "finish__design__instance__utilization")),
             "standard cells (taps included, fill excluded): %d" % metric(final, "finish__design__instance__count__stdcell"),
