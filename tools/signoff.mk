@@ -35,6 +35,9 @@ $(PART_DIR)/%.v: $(NETLIST_SYNTH)
 # kept after a layout, because the routed proofs compare each layout with the part it read
 .SECONDARY: $(foreach part,$(PNR_PARTS),$(call part_netlist,$(part)))
 
+# the block ports that syn/pnr/config.mk lists for each part, against the connections of the top
+PNR_BLOCK_PORTS_CHECK = $(PYTHON) syn/pnr/block_ports.py --config $(PNR_CONFIG) --top rtl/$(TOP).sv --parts "$(PNR_PARTS)"
+
 PNR_REPORT = $(PYTHON) syn/pnr/pnr_report.py --tie-cells "$(ASAP7_TIE_CELLS)"
 PNR_ROUTE_CHECK = $(PYTHON) syn/pnr/pnr_report.py --route-only
 PNR_TABLE = $(PYTHON) syn/pnr/pnr_report.py --table $(foreach part,$(PNR_PARTS),$(part)=$(call pnr_part_work,$(part)))
@@ -65,6 +68,7 @@ endef
 pnr-part-%: asap7-platform $(PART_DIR)/%.v
 	@test -n "$(filter $*,$(PNR_PARTS))" || { echo "pnr-part-$*: $* is not in PNR_PARTS"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) is not on PATH"; exit 1; }
+	@$(PNR_BLOCK_PORTS_CHECK)
 	rm -rf $(call pnr_part_work,$*) && mkdir -p $(call pnr_part_work,$*)
 	@echo "pnr-part-$*: $(PNR_CORES) cores, log $(call pnr_part_work,$*)/flow.log"
 	$(call pnr_run,$(call pnr_part_work,$*),$(call pnr_flow,$(call pnr_part_work,$*),$(call part_netlist,$*),$*,$*),$*)
