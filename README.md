@@ -89,8 +89,8 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make dict-placement`, `drain-rate` | the dictionary placement test, or the capture drain-rate tests (a full buffer at the top level and 32 segments of 64 entries in the capture bench), printing their figures |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/` with the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
 | `make synth-seq`, `synth-<unit>` | the sequencer or one unit alone at the slow corner (units: `deskew`, `group`, `dict`, `dict-insert`, `capture`, `ingress`, `lane-match`, `merge`, `regs`, `trig-io`, `sync-reset`, `prbs`, `xlink`) |
-| `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, setup slack at WC, hold slack at BC, run time and peak memory. It fails when a part misses or a figure cannot be read |
-| `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
+| `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, worst setup and hold slack at the slow corner (WC) and at the fast corner (BC), run time and peak memory. It fails when a part misses, has a negative slack in any of the four checks, or a figure cannot be read |
+| `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), after a check that the block's own ports listed for each part in `syn/pnr/config.mk` match the connections of the top, stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
 | `make equiv-routed` | every routed part proved equal, register by register, to the part that its layout read (`equiv-layout-part-<module>`), and that part proved equal to the RTL by its proof of `make equiv` (`equiv-block-<module>`). It fails when a part has no routed netlist or was laid out from another netlist, and when a proof fails or ends without an answer |
 | `make gls-synth` | the smoke and a capture test of the 4-lane testbench on the synthesized netlist of `synth-4lane`, from unknown values, failing on any unknown output after reset. The layout is made by parts and leaves no routed whole netlist, so there is no gate-level run after layout |
@@ -230,8 +230,8 @@ The line and branch figures of `make coverage` per unit are those of release 1.1
 
 The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of beba1b5. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part. The routed parts were proved equal to their synthesized parts by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL by the run of `make equiv` on the same netlist, the two steps that `make equiv-routed` runs.
 
-| Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
-|---|---|---|---|---|---|---|---|---|---|---|---|
+| Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL | Hold at WC | Setup at BC |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `pho_seq_top` | 484,405 | 0 | 51.1% | yes | 0 | +105.22 ps | +7.23 ps | 48.7 min | 6.61 GB | proved, 61,165 registers paired, 3,107 of the synthesized part and 0 of the routed one unpaired, 13 s at 1.5 GB | proved, 13.1 min at 3.3 GB |
 | `pho_lane_match_array` | 80,050 | 0 | 49.3% | yes | 0 | +497.95 ps | +3.91 ps | 3.9 min | 1.39 GB | proved, 4,517 registers paired, none unpaired, 3 s at 0.4 GB | proved, 3.6 min at 0.8 GB |
 | `pho_deskew_top` | 63,764 | 0 | 48.9% | yes | 0 | +310.24 ps | +6.02 ps | 2.9 min | 1.08 GB | proved, 8,400 registers paired, none unpaired, 6 s at 0.5 GB | proved, 2.8 min at 0.7 GB |
