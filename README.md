@@ -230,8 +230,8 @@ The line and branch figures of `make coverage` per unit are those of release 1.1
 
 The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of beba1b5. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part. The routed parts were proved equal to their synthesized parts by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL by the run of `make equiv` on the same netlist, the two steps that `make equiv-routed` runs.
 
-| Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL | Hold at WC | Setup at BC |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|
 | `pho_seq_top` | 484,405 | 0 | 51.1% | yes | 0 | +105.22 ps | +7.23 ps | 48.7 min | 6.61 GB | proved, 61,165 registers paired, 3,107 of the synthesized part and 0 of the routed one unpaired, 13 s at 1.5 GB | proved, 13.1 min at 3.3 GB |
 | `pho_lane_match_array` | 80,050 | 0 | 49.3% | yes | 0 | +497.95 ps | +3.91 ps | 3.9 min | 1.39 GB | proved, 4,517 registers paired, none unpaired, 3 s at 0.4 GB | proved, 3.6 min at 0.8 GB |
 | `pho_deskew_top` | 63,764 | 0 | 48.9% | yes | 0 | +310.24 ps | +6.02 ps | 2.9 min | 1.08 GB | proved, 8,400 registers paired, none unpaired, 6 s at 0.5 GB | proved, 2.8 min at 0.7 GB |
@@ -246,6 +246,22 @@ The figures of the layout per part and of the two proofs of `make equiv-routed` 
 | `pho_lane_ingress` | 366 | 0 | 59.3% | yes | 0 | +997.21 ps | +13.65 ps | 0.8 min | 0.37 GB | proved, 43 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
 | `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 0.6 min | 0.37 GB | proved, 2 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
 
+These layouts used the earlier constraints, which timed the block's own ports from the clock pin of
+one of the part's flops, and their report gave only setup at WC and hold at BC. With the present
+constraints, which time the block's own ports from `clk` and report setup and hold at both corners,
+the six parts that take block ports were laid out again from a `make synth-4lane` netlist of the same
+RTL (the same 668,894 cells) by `make pnr-part-<module>` and `make pnr-report`. All six routed with 0
+DRC violations and no negative slack. The seven other parts were not laid out with them.
+
+| Part | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Worst block port path, hold at BC |
+|---|---|---|---|---|---|
+| `pho_regs` | +271.00 ps | +57.34 ps | +880.26 ps | +11.78 ps | `penable`, +114.52 ps |
+| `pho_capture_top` | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | `m_axi_wready`, +60.38 ps |
+| `pho_xlink` | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | +25.17 ps |
+| `pho_trig_io` | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | +27.95 ps |
+| `pho_lane_ingress` | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | `phy_ingress_data[31]`, +9.29 ps |
+| `pho_sync_reset` | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | none (`rst_n` is cut) |
+
 ## Known issues
 
 Each line is one known issue with its reason. Tests and mutants among them are also listed in
@@ -255,6 +271,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
 | Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 839.0 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 2 ps), and every routed part of the 4-lane build meets setup at WC. The sequencer synthesized alone meets before repair. |
+| Layout with the present constraints | Only the six parts that take the block's own ports were laid out with the constraints that time those ports from `clk` and report setup and hold at both corners. The seven other parts were last laid out with the earlier constraints, whose report gave setup at WC and hold at BC only, so their hold at WC and setup at BC are not known. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
