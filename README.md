@@ -89,8 +89,8 @@ checkers in `dv/checkers.f`. Neither goes to synthesis.
 | `make dict-placement`, `drain-rate` | the dictionary placement test, or the capture drain-rate tests (a full buffer at the top level and 32 segments of 64 entries in the capture bench), printing their figures |
 | `make synth`, `synth-trig-only`, `synth-4lane` | a whole build at the slow corner, report in `build/synth*/` with the slack before repair, the layout estimate, the flops with and without reset and the tie cells (`summary.rpt`) |
 | `make synth-seq`, `synth-<unit>` | the sequencer or one unit alone at the slow corner (units: `deskew`, `group`, `dict`, `dict-insert`, `capture`, `ingress`, `lane-match`, `merge`, `regs`, `trig-io`, `sync-reset`, `prbs`, `xlink`) |
-| `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, setup slack at WC, hold slack at BC, run time and peak memory. It fails when a part misses or a figure cannot be read |
-| `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
+| `make pnr` | the 4-lane build laid out by parts in the ASAP7 flow of OpenROAD-flow-scripts (settings in `syn/pnr/`), after `synth-4lane` when its netlist is missing. Every block kept for the equivalence proof is cut from the 4-lane netlist and laid out alone, `PNR_JOBS` parts at a time (1 unless set), and one table follows with a row a part: cells, macros, utilization, routed, DRC count, worst setup and hold slack at the slow corner (WC) and at the fast corner (BC), run time and peak memory. It fails when a part misses, has a negative slack in any of the four checks, or a figure cannot be read |
+| `make pnr-part-<module>`, `pnr-report` | one part laid out alone (for example `pnr-part-pho_seq_top`), after a check that the block's own ports listed for each part in `syn/pnr/config.mk` match the connections of the top, stopping after the detailed route on one line naming their count and layers when the router leaves violations, and the table of the last layouts |
 | `make equiv` | the 4-lane netlist proved equal to the RTL by parts: every block kept in synthesis (`equiv-block-<module>`) and the top's own logic with the blocks as black boxes (`equiv-top`), macros compared at their pins; `equiv-synth` proves the whole synthesized netlist in one run, `equiv-unit-<unit>` one unit's own netlist. Every proof prints its run time and peak memory, and a run that ends without an answer fails |
 | `make equiv-routed` | every routed part proved equal, register by register, to the part that its layout read (`equiv-layout-part-<module>`), and that part proved equal to the RTL by its proof of `make equiv` (`equiv-block-<module>`). It fails when a part has no routed netlist or was laid out from another netlist, and when a proof fails or ends without an answer |
 | `make gls-synth` | the smoke and a capture test of the 4-lane testbench on the synthesized netlist of `synth-4lane`, from unknown values, failing on any unknown output after reset. The layout is made by parts and leaves no routed whole netlist, so there is no gate-level run after layout |
@@ -246,6 +246,22 @@ The figures of the layout per part and of the two proofs of `make equiv-routed` 
 | `pho_lane_ingress` | 366 | 0 | 59.3% | yes | 0 | +997.21 ps | +13.65 ps | 0.8 min | 0.37 GB | proved, 43 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
 | `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 0.6 min | 0.37 GB | proved, 2 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
 
+These layouts used the earlier constraints, which timed the block's own ports from the clock pin of
+one of the part's flops, and their report gave only setup at WC and hold at BC. With the present
+constraints, which time the block's own ports from `clk` and report setup and hold at both corners,
+the six parts that take block ports were laid out again from a `make synth-4lane` netlist of the same
+RTL (the same 668,894 cells) by `make pnr-part-<module>` and `make pnr-report`. All six routed with 0
+DRC violations and no negative slack. The seven other parts were not laid out with them.
+
+| Part | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Worst block port path, hold at BC |
+|---|---|---|---|---|---|
+| `pho_regs` | +271.00 ps | +57.34 ps | +880.26 ps | +11.78 ps | `penable`, +114.52 ps |
+| `pho_capture_top` | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | `m_axi_wready`, +60.38 ps |
+| `pho_xlink` | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | +25.17 ps |
+| `pho_trig_io` | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | +27.95 ps |
+| `pho_lane_ingress` | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | `phy_ingress_data[31]`, +9.29 ps |
+| `pho_sync_reset` | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | none (`rst_n` is cut) |
+
 ## Known issues
 
 Each line is one known issue with its reason. Tests and mutants among them are also listed in
@@ -255,6 +271,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
 | Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 839.0 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 2 ps), and every routed part of the 4-lane build meets setup at WC. The sequencer synthesized alone meets before repair. |
+| Layout with the present constraints | Only the six parts that take the block's own ports were laid out with the constraints that time those ports from `clk` and report setup and hold at both corners. The seven other parts were last laid out with the earlier constraints, whose report gave setup at WC and hold at BC only, so their hold at WC and setup at BC are not known. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
