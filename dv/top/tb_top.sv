@@ -279,6 +279,7 @@ module tb_top #(
     `include "tb_top_prbs_random.svh"
     `include "tb_top_segment.svh"
     `include "tb_top_xlink.svh"
+    `include "tb_top_latency.svh"
   endclass
 
   pho_top_tests tests;

@@ -1717,6 +1717,7 @@
         if (!found) run_prbs_test(name, found);
         if (!found) run_segment_test(name, found);
         if (!found) run_xlink_test(name, found);
+        if (!found) run_latency_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
