@@ -1319,6 +1319,21 @@ cases.
      - every ``top_`` test, and the proofs ``latency_merge`` (stages 0, 3
        and 7 to 8) and ``latency_trig_io`` (stages 16 to 18) of
        ``make formal``
+   * - Latency of 18 from the latest sampling edge of the copies of an
+       event's last bit in the PHY records, and one trigger for each
+       reference cycle with an event, without valid gaps or with gaps
+       common to every lane
+     - ``top_latency_steady``, ``top_lanes4_latency_steady``,
+       ``top_trig_only_latency_steady``
+   * - The same after one valid gap leaves lane 1, 8 UI ahead of lane 0,
+       one word late (fails, listed in ``dv/known_issues.list``)
+     - ``top_latency_wander_gap``, ``top_lanes4_latency_wander_gap``,
+       ``top_trig_only_latency_wander_gap``
+   * - The same with random valid gaps, each lane free to fall one word
+       behind and 4 to 28 UI ahead of the reference lane (fails, listed in
+       ``dv/known_issues.list``)
+     - ``top_latency_wander_random``, ``top_lanes4_latency_wander_random``,
+       ``top_trig_only_latency_wander_random``
    * - Deskew FIFOs neither lose nor duplicate words
      - every ``deskew_`` test (``pho_deskew_fifo_checker``), and the proof
        ``deskew_fifo`` of ``make formal``
