@@ -278,7 +278,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Proofs on reduced instances | The deskew FIFO proof is complete on 4 unread words, not 16, and the merge delay proof on 4 lanes, not 16. The test plan names the tests that cover the rest. |
 | Skew report clamp | The report saturates at -512 and 511, but no settle reaches the clamp, so it is not exercised. |
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words (`top_plan_unread_search`). |
-| Latency at bit granularity | Latency is exactly 18 from the reference cycle of the aligned word. While valid-gap wander makes another lane late, the word that carries a bit on the latest lane can be one cycle earlier. |
+| Latency at bit granularity | The requirement's 18 cycles from the word that carries an event's last bit on the latest lane is missed under valid-gap wander. The design takes every event's reference cycle from its whole aligned word, so an event whose last bit lies below the lead of a leading lane that is late for its word fires one or more cycles late (up to three seen). `top_latency_wander_gap` and `top_latency_wander_random` show it in all three builds against the PHY's sampling edges (30% to 47% of the random test's triggers late), and `top_latency_steady` passes. The mend needs the aligned stream delivered bit by bit at each group's frontier through every event unit and the sequencer. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
