@@ -121,7 +121,7 @@ made by `make synth-4lane`. The tests ran on the testbench of 388ebad.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles, zero spread, in all 662 test runs with triggers that print a latency, and in all 400 regression seed runs | `make test`, 8b621f7 (testbench of 388ebad but the register bench); `make regress`, 388ebad |
+| Latency of every trigger | exactly 18 cycles | missed under valid-gap wander: counted from the sampling edges of each event's last bit on every lane of its group, triggers fire up to three cycles late in `top_latency_wander_gap` and `top_latency_wander_random` of every build, and exactly 18 in `top_latency_steady` (see Known issues). Counted from the reference cycle of the aligned word, 18 cycles with zero spread in all 662 test runs with triggers that print a latency and in all 400 regression seed runs | `make test`, 7aa1c71 for the `top_latency_` tests and 8b621f7 (testbench of 388ebad but the register bench) for the rest; `make regress`, 388ebad |
 | Latency of the cross-trigger link | exactly L, zero spread | L in every looped and two-instance message, spread 0 in all 28 runs that print it (L = 2, 8, 14, 15, 16, 23, 24, 25, 62 and 63) | `make test`, 8b621f7 |
 | Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, 388ebad |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test`, 8b621f7 |
