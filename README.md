@@ -139,7 +139,7 @@ made by `make synth-4lane`. The tests ran on the testbench of 388ebad.
 | Setup slack, link unit alone | 0 ps or more | before repair +25.7 ps, layout estimate met with 141 ps to spare; 6,861 cells | `make synth-xlink`, beba1b5 |
 | Setup slack, 4-lane build | 0 ps or more | before repair -839.0 ps (TNS -267,103.5 ps) on configuration nets of the register file into the deskew setup; layout estimate met with 2 ps to spare, where release 1.1 missed it by 9 ps in the sequencer | `make synth-4lane`, beba1b5 |
 | Size, 4-lane build | none | 668,894 cells, 104,728 registers (24,063 with reset, 80,665 without), 138,031.6 µm²; peak 4.5 GB | `make synth-4lane`, beba1b5 |
-| Layout of the 4-lane build by parts | every part routed, no DRC, no negative slack | all 13 parts routed with 0 DRC violations, setup met at WC in every part (least +105.22 ps, the sequencer) and hold met at BC in every part (least +3.69 ps, the group matchers; the sequencer +7.23 ps). The parts were laid out from one netlist: ten from the first `synth-4lane` of this closure, whose part netlists were compared with those of the final netlist and found identical, and the sequencer, register file and capture again from the final one, because a fix of the register file changed their part netlists. Run times are on a machine loaded by tests and the regression, two cores a part (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, beba1b5 |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +105.22 ps (the sequencer), least hold at WC +28.14 ps (the sequencer), least setup at BC +707.39 ps (the sequencer), least hold at BC +3.51 ps (the trigger outputs). Every routed part was proved equal to the part its layout read (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, constraints of 0e07a0c, RTL of beba1b5 |
 | Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL; the longest, the sequencer, 13.1 minutes at a peak of 3.3 GB over the checker's processes. The proof of the link block `pho_xlink` had not decided after 48 minutes of its 60-minute budget when the closure ended, which is no pass (see Known issues); the link unit's own netlist is proved equal to the RTL in 9 s (`make equiv-unit-xlink`, beba1b5) | `make equiv`, beba1b5 |
 | Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal to the part that its layout read, register by register (100,439 registers paired, 3,107 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`; and 12 of the 13 synthesized parts proved equal to the RTL by the run of `make equiv` above on the same netlist, the link's being the undecided proof (table below) | `make equiv-routed`, beba1b5 |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, beba1b5 |
@@ -249,18 +249,34 @@ The figures of the layout per part and of the two proofs of `make equiv-routed` 
 These layouts used the earlier constraints, which timed the block's own ports from the clock pin of
 one of the part's flops, and their report gave only setup at WC and hold at BC. With the present
 constraints, which time the block's own ports from `clk` and report setup and hold at both corners,
-the six parts that take block ports were laid out again from a `make synth-4lane` netlist of the same
-RTL (the same 668,894 cells) by `make pnr-part-<module>` and `make pnr-report`. All six routed with 0
-DRC violations and no negative slack. The seven other parts were not laid out with them.
+all 13 parts were laid out again from one `make synth-4lane` netlist of the same RTL (668,894 cells,
+as before) by `make pnr-part-<module>` for each part and `make pnr-report`. All 13 routed with 0 DRC
+violations and no negative slack at either corner. Each routed part was proved equal to the part
+that its layout read by `equiv-layout-part-<module>` (the same registers paired as above, each proof
+under 6 s). The proof of the synthesized parts against the RTL (`make equiv`) was not run again on
+this netlist.
 
-| Part | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Worst block port path, hold at BC |
-|---|---|---|---|---|---|
-| `pho_regs` | +271.00 ps | +57.34 ps | +880.26 ps | +11.78 ps | `penable`, +114.52 ps |
-| `pho_capture_top` | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | `m_axi_wready`, +60.38 ps |
-| `pho_xlink` | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | +25.17 ps |
-| `pho_trig_io` | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | +27.95 ps |
-| `pho_lane_ingress` | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | `phy_ingress_data[31]`, +9.29 ps |
-| `pho_sync_reset` | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | none (`rst_n` is cut) |
+| Part | Cells | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Run time |
+|---|---|---|---|---|---|---|
+| `pho_seq_top` | 484,405 | +105.22 ps | +28.14 ps | +707.39 ps | +7.23 ps | 11.6 min |
+| `pho_lane_match_array` | 80,050 | +497.95 ps | +46.86 ps | +957.85 ps | +3.91 ps | 3.5 min |
+| `pho_deskew_top` | 63,764 | +310.24 ps | +46.35 ps | +885.27 ps | +6.02 ps | 3.5 min |
+| `pho_regs` | 57,207 | +271.00 ps | +57.34 ps | +880.26 ps | +11.78 ps | 1.3 min |
+| `pho_group_match_top` | 45,571 | +696.67 ps | +34.81 ps | +1066.56 ps | +3.69 ps | 2.7 min |
+| `pho_dict_top` | 67,097 | +368.28 ps | +40.82 ps | +860.79 ps | +6.87 ps | 2.2 min |
+| `pho_event_merge` | 31,135 | +524.40 ps | +29.71 ps | +958.34 ps | +7.28 ps | 0.7 min |
+| `pho_capture_top` | 22,510 | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | 0.6 min |
+| `pho_xlink` | 10,732 | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | 0.6 min |
+| `pho_trig_io` | 3,657 | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | 0.5 min |
+| `pho_prbs_checker` | 2,330 | +435.47 ps | +37.22 ps | +1100.20 ps | +4.27 ps | 0.4 min |
+| `pho_lane_ingress` | 382 | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | 0.5 min |
+| `pho_sync_reset` | 90 | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | 0.5 min |
+
+The parts that take the block's own ports changed with the constraints, because hold repair now
+buffers the port paths: `pho_regs` took 3,635 hold buffers and its setup at WC fell from +415.71 to
++271.00 ps, and `pho_xlink` fell from +349.13 to +239.34 ps. The worst hold at BC on a path from a
+block port is +9.29 ps (`phy_ingress_data[31]` in `pho_lane_ingress`); `rst_n` stays cut at the
+reset synchronizer.
 
 ## Known issues
 
@@ -271,7 +287,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 |---|---|
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
 | Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 839.0 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 2 ps), and every routed part of the 4-lane build meets setup at WC. The sequencer synthesized alone meets before repair. |
-| Layout with the present constraints | Only the six parts that take the block's own ports were laid out with the constraints that time those ports from `clk` and report setup and hold at both corners. The seven other parts were last laid out with the earlier constraints, whose report gave setup at WC and hold at BC only, so their hold at WC and setup at BC are not known. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
