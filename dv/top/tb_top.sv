@@ -27,6 +27,15 @@ interface pho_apb_request_if (
   logic [15:0] addr;
   logic [31:0] data;
   logic [3:0]  strb;
+
+  // a second transfer, set up follow_gap cycles after the first completes (0: in the cycle right
+  // after the completion edge, back to back)
+  bit          follow;
+  int unsigned follow_gap;
+  bit          follow_write;
+  logic [15:0] follow_addr;
+  logic [31:0] follow_data;
+  logic [3:0]  follow_strb;
 endinterface
 
 // The handshake waits live in a class because Verilator inlines a module task at every call
@@ -42,8 +51,31 @@ class pho_apb_host;
     bus.data        = data;
     bus.strb        = strb;
     bus.after_reset = after_reset;
+    bus.follow      = 1'b0;
     bus.done        = 1'b0;
     bus.valid       = 1'b1;
+    wait (bus.done);
+  endtask
+
+  // two transfers, the second set up `gap` cycles after the completion edge of the first
+  static task transfer_pair(virtual pho_apb_request_if bus, input bit write, input logic [15:0] addr,
+                            input logic [31:0] data, input logic [3:0] strb, input bit follow_write,
+                            input logic [15:0] follow_addr, input logic [31:0] follow_data,
+                            input logic [3:0] follow_strb, input int unsigned gap);
+    while (bus.valid) @(posedge bus.clk);
+    bus.write        = write;
+    bus.addr         = addr;
+    bus.data         = data;
+    bus.strb         = strb;
+    bus.after_reset  = 1'b0;
+    bus.follow       = 1'b1;
+    bus.follow_gap   = gap;
+    bus.follow_write = follow_write;
+    bus.follow_addr  = follow_addr;
+    bus.follow_data  = follow_data;
+    bus.follow_strb  = follow_strb;
+    bus.done         = 1'b0;
+    bus.valid        = 1'b1;
     wait (bus.done);
   endtask
 endclass
@@ -195,6 +227,12 @@ module tb_top #(
   logic [31:0]     apb_rdata;
   logic            apb_err;
   int unsigned     apb_waits;
+  // the first transfer of a pair, and the first edge at which the host may set up the second
+  longint          apb_first_setup_edge;
+  longint          apb_first_done_edge;
+  logic [31:0]     apb_first_rdata;
+  logic            apb_first_err;
+  longint          apb_start_edge;
   longint          last_commit_edge;
   int unsigned     commit_holds;
   bit              apb_trace;
@@ -487,8 +525,22 @@ module tb_top #(
 
     // APB host
     if (completed) begin
-      apb_request.done  = 1'b1;
-      apb_request.valid = 1'b0;
+      if (apb_request.follow) begin
+        // the second transfer of a pair may be set up in the cycle after this edge
+        apb_first_setup_edge = apb_setup_edge;
+        apb_first_done_edge  = apb_done_edge;
+        apb_first_rdata      = apb_rdata;
+        apb_first_err        = apb_err;
+        apb_start_edge       = edge_count + apb_request.follow_gap;
+        apb_request.write    = apb_request.follow_write;
+        apb_request.addr     = apb_request.follow_addr;
+        apb_request.data     = apb_request.follow_data;
+        apb_request.strb     = apb_request.follow_strb;
+        apb_request.follow   = 1'b0;
+      end else begin
+        apb_request.done  = 1'b1;
+        apb_request.valid = 1'b0;
+      end
       apb_phase         = APB_IDLE;
       psel    <= 1'b0;
       penable <= 1'b0;
@@ -496,7 +548,7 @@ module tb_top #(
       apb_phase = APB_ACCESS;
       penable <= 1'b1;
     end
-    if (apb_phase == APB_IDLE && apb_request.valid && !apb_request.done &&
+    if (apb_phase == APB_IDLE && apb_request.valid && !apb_request.done && edge_count >= apb_start_edge &&
         (!apb_request.after_reset || high_run == 2)) begin
       apb_phase = APB_SETUP;
       psel    <= 1'b1;
@@ -671,6 +723,8 @@ module tb_top #(
     apb_phase     = APB_IDLE;
     apb_request.valid = 1'b0;
     apb_request.done  = 1'b0;
+    apb_request.follow = 1'b0;
+    apb_start_edge    = 0;
     last_commit_edge = -1;
     commit_holds  = 0;
     record_seen   = 1'b0;

@@ -10,6 +10,24 @@
     done_edge  = apb_done_edge;
   endtask
 
+  // a write, then a read set up `gap` cycles after the write's completion edge W (gap 0: setup
+  // phase in cycle W, back to back); both must complete without pslverr
+  task automatic write_then_read(input logic [15:0] write_addr, input logic [31:0] data,
+                                 input logic [15:0] read_addr, input int unsigned gap,
+                                 output longint write_done_edge, output logic [31:0] rdata,
+                                 output longint read_setup_edge, output longint read_done_edge);
+    pho_apb_host::transfer_pair(apb_request, 1'b1, write_addr, data, 4'hF, 1'b0, read_addr, '0, 4'h0,
+                                gap);
+    write_done_edge = apb_first_done_edge;
+    rdata           = apb_rdata;
+    read_setup_edge = apb_setup_edge;
+    read_done_edge  = apb_done_edge;
+    checks++;
+    if (apb_first_err !== 1'b0) fail($sformatf("write of %08h to %04h answered with pslverr", data, write_addr));
+    checks++;
+    if (apb_err !== 1'b0) fail($sformatf("read of %04h answered with pslverr", read_addr));
+  endtask
+
   task automatic write_reg(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] rdata;
     logic err;

@@ -571,6 +571,102 @@
     prbs_final(0);
   endtask
 
+  // A snapshot written at edge W, then a read of a snapshot register whose setup phase is in
+  // cycle W + gap, gap 0 being back to back with the write. The read must return the counts of
+  // every word sampled up to edge W, whatever the gap. One bit error per round lands on either
+  // side of W, and a third of the commands also clear.
+  task automatic test_prbs_snapshot_read();
+    localparam int unsigned ROUNDS = 96;
+    localparam int unsigned GAPS = 4;
+    int unsigned lane = (NUM_LANES >= 16) ? 13 : NUM_LANES - 1;
+    int unsigned words[6] = '{pho_ref_prbs::REG_ERRORS_LO, pho_ref_prbs::REG_BITS_LO,
+                              pho_ref_prbs::REG_ERRORS_LO, pho_ref_prbs::REG_ERRORS_HI,
+                              pho_ref_prbs::REG_ERRORS_LO, pho_ref_prbs::REG_BITS_HI};
+    int unsigned changed_errors[GAPS];
+    int unsigned changed_bits[GAPS];
+    int unsigned landed = 0;
+    longint clear_edge;
+    longint start;
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    prbs_setup(lane, 1, 32);
+    foreach (changed_errors[g]) begin
+      changed_errors[g] = 0;
+      changed_bits[g]   = 0;
+    end
+
+    // PRBS7 on the lane, locked with the setting of the report
+    start = phy.tx_front(lane, 1) + 64;
+    phy.lanes[lane].set_prbs(0, 1'b0, start);
+    prbs_wait(12);
+    write_reg(prbs_addr(lane, pho_ref_prbs::REG_CONFIG), 32'h0028_0101);
+    prbs_wait_locked(NUM_LANES, 300);
+    write_timed(prbs_addr(lane, pho_ref_prbs::REG_COMMAND), 32'h2, clear_edge);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int unsigned gap = round % GAPS;
+      int unsigned word = words[(round / GAPS) % 6];
+      bit clear = (round % 3) == 2;
+      logic [15:0] addr = prbs_addr(lane, word);
+      logic [31:0] previous = model.prbs.read(addr);
+      logic [31:0] expected;
+      longint write_edge;
+      longint sum = 0;
+      bit at_edge = 1'b0;
+
+      // one bit error in a word sampled a few cycles before or after the write completes
+      phy.lanes[lane].error_at(phy.lanes[lane].tx_position() + 32 + $urandom_range(160));
+      write_then_read(prbs_addr(lane, pho_ref_prbs::REG_COMMAND), {30'd0, clear, 1'b1}, addr, gap,
+                      write_edge, data, setup_edge, done_edge);
+      checks++;
+      if (setup_edge != write_edge + gap + 1) begin
+        fail($sformatf("read set up in cycle %0d, wanted cycle W + %0d = %0d", setup_edge - 1, gap,
+                       write_edge + gap));
+      end
+
+      // the model's snapshot of edge W, and the errors of the words sampled since the last clear
+      expected = model.prbs.read(addr);
+      for (int i = 0; i < phy.lanes[lane].words(); i++) begin
+        longint sampled = phy.lanes[lane].word_cycle[i];
+        if (sampled <= clear_edge || sampled > write_edge) continue;
+        sum += pho_ref_prbs::popcount(model.prbs.error_word[lane][i]);
+        if (sampled == write_edge && model.prbs.error_word[lane][i] != '0) at_edge = 1'b1;
+      end
+      checks++;
+      if (model.prbs.error_snapshot[lane] != longint'(sum)) begin
+        fail($sformatf("model: error snapshot %0d at edge %0d, the words since the clear at %0d hold %0d",
+                       model.prbs.error_snapshot[lane], write_edge, clear_edge, sum));
+      end
+      checks++;
+      if (data !== expected) begin
+        fail($sformatf({"round %0d: PRBS register %02h of lane %0d read with its setup phase in cycle W + %0d ",
+                        "after a snapshot at edge W = %0d reads %08h, expected %08h (previous snapshot %08h)"},
+                       round, word, lane, gap, write_edge, data, expected, previous));
+      end
+      if (expected != previous && word == pho_ref_prbs::REG_ERRORS_LO) changed_errors[gap]++;
+      if (expected != previous && word == pho_ref_prbs::REG_BITS_LO) changed_bits[gap]++;
+      if (at_edge) landed++;
+      if (clear) clear_edge = write_edge;
+      prbs_wait($urandom_range(6));
+    end
+
+    // the reads could tell the new snapshot from the previous one, also with the error at edge W
+    for (int g = 0; g < GAPS; g++) begin
+      checks++;
+      if (changed_errors[g] < 3 || changed_bits[g] < 3) begin
+        fail($sformatf("only %0d error and %0d bit snapshots changed for reads at W + %0d",
+                       changed_errors[g], changed_bits[g], g));
+      end
+    end
+    checks++;
+    if (landed < 1) fail("no bit error in the word sampled at the snapshot edge");
+    $display("snapshot reads: %0d rounds, error word sampled at edge W in %0d, changed errors %p bits %p",
+             ROUNDS, landed, changed_errors, changed_bits);
+    read_reg(prbs_addr(lane, pho_ref_prbs::REG_LOSS_COUNT), data, setup_edge, done_edge);
+    prbs_final(0);
+  endtask
+
   // one-lane group g on `lane` with no compared marker bit, which locks on the lane's first word
   task automatic prbs_only_group(input int unsigned g, input int unsigned lane);
     logic [15:0] base = 16'(pho_ref_top::REG_GROUP_BASE + pho_ref_top::GROUP_STRIDE * g);
@@ -763,6 +859,7 @@
       "prbs_count": test_prbs_count();
       "prbs_reset": test_prbs_reset();
       "prbs_snapshot_clear": test_prbs_snapshot_clear();
+      "prbs_snapshot_read": test_prbs_snapshot_read();
       "prbs_constant": test_prbs_constant();
       default: found = 1'b0;
     endcase
