@@ -663,7 +663,36 @@
     if (landed < 1) fail("no bit error in the word sampled at the snapshot edge");
     $display("snapshot reads: %0d rounds, error word sampled at edge W in %0d, changed errors %p bits %p",
              ROUNDS, landed, changed_errors, changed_bits);
-    read_reg(prbs_addr(lane, pho_ref_prbs::REG_LOSS_COUNT), data, setup_edge, done_edge);
+
+    // The other commands of the block, read the same way: the sync-loss count after a clear, and
+    // the state after a restart by a PRBS_CONFIG write. A read set up in cycle W + gap returns the
+    // live values of the words sampled up to edge W + gap, so a restart reads SYNC at gap 0.
+    for (int gap = 0; gap < GAPS; gap += 2) begin
+      longint write_edge;
+      logic [15:0] addr = prbs_addr(lane, pho_ref_prbs::REG_LOSS_COUNT);
+      set_lane(lane, 1'b1, gap[1], 0);
+      prbs_wait(8);
+      prbs_wait_locked(NUM_LANES, 300);
+      checks++;
+      if (model.prbs.loss_count[lane] == 0) fail("model: no sync loss after a polarity write");
+      write_then_read(prbs_addr(lane, pho_ref_prbs::REG_COMMAND), 32'h2, addr, gap, write_edge, data,
+                      setup_edge, done_edge);
+      checks++;
+      if (data !== model.prbs.read_at(addr, write_edge + gap) || data !== '0) begin
+        fail($sformatf("PRBS_LOSS_COUNT of lane %0d read at W + %0d after a clear at edge W = %0d reads %08h, expected %08h",
+                       lane, gap, write_edge, data, model.prbs.read_at(addr, write_edge + gap)));
+      end
+      addr = prbs_addr(lane, pho_ref_prbs::REG_STATUS);
+      write_then_read(prbs_addr(lane, pho_ref_prbs::REG_CONFIG), 32'h0028_0101, addr, gap, write_edge, data,
+                      setup_edge, done_edge);
+      checks++;
+      if (data !== model.prbs.read_at(addr, write_edge + gap) || (gap == 0 && data !== {30'd0, PRBS_SYNC})) begin
+        fail($sformatf("PRBS_STATUS of lane %0d read at W + %0d after a restart at edge W = %0d reads %08h, expected %08h",
+                       lane, gap, write_edge, data, model.prbs.read_at(addr, write_edge + gap)));
+      end
+      set_lane(lane, 1'b0, 1'b0, 0);
+      prbs_wait_locked(NUM_LANES, 300);
+    end
     prbs_final(0);
   endtask
 
