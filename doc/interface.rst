@@ -646,10 +646,12 @@ word and software reads them at leisure. Reads have no side effects. The
 sync-loss count to zero, and a word still being added is dropped with them.
 A write with both commands takes the snapshot first and then clears. The
 snapshot registers keep their values until the next snapshot and are zero
-after reset, and a read that starts after the snapshot write has completed
-returns the new values. The state, the ``loss`` bit and the sync-loss count are
-read live, and each shows the effect of a word at most 4 cycles after the
-word's sampling edge.
+after reset. A command written at edge W loads the snapshot registers and
+clears the counts at edge W+2, and a read of a register of the checker block
+that completes at edge R returns its value of cycle R-2, so a read that starts
+after the command write has completed returns the new values. The state, the
+``loss`` bit and the sync-loss count are read live, and each shows the effect
+of a word at most 4 cycles after the word's sampling edge.
 
 PRBS error events
 -----------------
@@ -2519,8 +2521,7 @@ Concurrent requests
      - The snapshot takes the counts first, then the counters are cleared.
    * - PRBS ``clear`` or ``snapshot`` while a word is being added
      - Words sampled up to edge W are in the snapshot and are cleared, later
-       words are counted after the clear. A pending carry is dropped by the
-       clear and included in the snapshot.
+       words are counted after the clear.
    * - PRBS error word over the threshold, lane down and a ``LANE_CONFIG``
        change of ``invert`` or ``msb_first`` together
      - One sync loss.

@@ -1258,6 +1258,12 @@ its UI.
      - ``top_prbs_lane_events``
    * - ``snapshot``, ``clear`` and both in one write while errors flow
      - ``top_prbs_snapshot_clear``, ``top_lanes4_prbs_snapshot_clear``
+   * - A read of a snapshot register set up in the cycle after the command
+       write completes, or 1 to 3 cycles later, with a bit error in the word
+       sampled at the write's edge in some rounds, and the sync-loss count
+       after a clear and the state after a restart read the same way
+     - ``top_prbs_snapshot_read``, ``top_lanes4_prbs_snapshot_read``,
+       ``top_trig_only_prbs_snapshot_read``
    * - Error bit at its aligned offset, timestamp and latency 18 on a skewed
        lane
      - ``top_prbs_first_error``, ``top_lanes4_prbs_first_error``,

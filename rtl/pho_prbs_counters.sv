@@ -21,116 +21,142 @@ module pho_prbs_counters
 
   localparam int unsigned BIT_HIGH_W = BIT_COUNT_W - COUNT_LOW_W;
   localparam int unsigned ERROR_HIGH_W = ERROR_COUNT_W - COUNT_LOW_W;
-
-  logic                     valid_s2_q;
-  logic [     ADDEND_W-1:0] errors_s2_q;
-  logic                     snapshot_s2_q;
-  logic                     clear_s2_q;
-  logic                     snapshot_s3_q;
-  logic                     clear_s3_q;
+  localparam int unsigned ERROR_TAIL_W = COUNT_LOW_W - ADDEND_W;
 
   logic [  COUNT_LOW_W-1:0] bit_low_q;
-  logic [  COUNT_LOW_W-1:0] bit_low_base;
   logic [    COUNT_LOW_W:0] bit_low_sum;
-  logic                     bit_carry_q;
+  logic                     bit_carry;
   logic [   BIT_HIGH_W-1:0] bit_high_q;
+  logic [   BIT_HIGH_W-1:0] bit_high_inc_q;
+  logic                     bit_carry_q;
   logic [   BIT_HIGH_W-1:0] bit_high_next;
   logic [  COUNT_LOW_W-1:0] error_low_q;
-  logic [  COUNT_LOW_W-1:0] error_low_base;
-  logic [    COUNT_LOW_W:0] error_low_sum;
-  logic                     error_carry_q;
+  logic [       ADDEND_W:0] error_head_sum;
+  logic                     error_head_carry;
+  logic                     error_head_carry_q;
+  logic [ ERROR_TAIL_W-1:0] error_tail_inc_q;
+  logic [ ERROR_TAIL_W-1:0] error_tail_next;
+  logic [  COUNT_LOW_W-1:0] error_low_next;
+  logic                     error_carry;
   logic [ ERROR_HIGH_W-1:0] error_high_q;
+  logic [ ERROR_HIGH_W-1:0] error_high_inc_q;
+  logic                     error_carry_q;
   logic [ ERROR_HIGH_W-1:0] error_high_next;
   logic                     error_full_q;
   logic                     error_full_next;
+  // read by the bound checker and the proof only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  BIT_COUNT_W-1:0] bit_total;
   logic [ERROR_COUNT_W-1:0] error_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  BIT_COUNT_W-1:0] bit_total_next;
+  logic [ERROR_COUNT_W-1:0] error_total_next;
   logic [ LOSS_COUNT_W-1:0] loss_count_q;
 
-  // stage 2 carries the word to the low adds, stage 3 holds its carries and its commands
+  // The word of stage 1 is added in its own cycle, so the counters hold every word sampled up to
+  // edge n from edge n+2 on, with no carry left pending, and a snapshot of stage 1 takes them with
+  // that word. The addend reaches only the low half, whose add is the one carry chain of the stage.
+  // The bits above an add take its carry by a select between their value and their increment,
+  // which a register holds ready, so that no second carry chain follows the first.
+  assign bit_low_sum = {1'b0, bit_low_q}
+                     + (COUNT_LOW_W + 1)'(checker_counters_valid_s1 ? WORD_W : 0);
+  assign bit_carry = bit_low_sum[COUNT_LOW_W];
+
+  // The error count of a word follows a popcount in its cycle, so its add is kept to the lowest
+  // ADDEND_W bits of the low half, and the bits above them take its carry by such a select.
+  assign error_head_sum = {1'b0, error_low_q[ADDEND_W-1:0]}
+                        + (ADDEND_W + 1)'(checker_counters_valid_s1 ? checker_counters_errors_s1 : '0);
+  assign error_head_carry = error_head_sum[ADDEND_W];
+  assign error_tail_next = error_head_carry ? error_tail_inc_q : error_low_q[COUNT_LOW_W-1:ADDEND_W];
+  assign error_low_next = {error_tail_next, error_head_sum[ADDEND_W-1:0]};
+  assign error_carry = error_head_carry && (error_low_q[COUNT_LOW_W-1:ADDEND_W] == '1);
+
+  assign bit_high_next = bit_carry ? bit_high_inc_q : bit_high_q;
+  assign error_high_next = error_carry ? error_high_inc_q : error_high_q;
+  assign error_full_next = error_full_q || (error_carry && (error_high_q == '1));
+
+  // counts of every word up to stage 1 before this edge, and with the word of stage 1
+  assign bit_total = {bit_high_q, bit_low_q};
+  assign error_total = error_full_q ? '1 : {error_high_q, error_low_q};
+  assign bit_total_next = {bit_high_next, bit_low_sum[COUNT_LOW_W-1:0]};
+  assign error_total_next = error_full_next ? '1 : {error_high_next, error_low_next};
+
+  // A command of stage 1 meets the word of stage 1, the word sampled at the command's edge W: the
+  // snapshot takes it and the clear drops it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2_q    <= 1'b0;
-      snapshot_s2_q <= 1'b0;
-      clear_s2_q    <= 1'b0;
-      snapshot_s3_q <= 1'b0;
-      clear_s3_q    <= 1'b0;
-    end else begin
-      valid_s2_q    <= checker_counters_valid_s1;
-      snapshot_s2_q <= checker_counters_snapshot_s1;
-      clear_s2_q    <= checker_counters_clear_s1;
-      snapshot_s3_q <= snapshot_s2_q;
-      clear_s3_q    <= clear_s2_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (checker_counters_valid_s1) begin
-      errors_s2_q <= checker_counters_errors_s1;
-    end
-  end
-
-  // A command of the word now in stage 3 acts on the low half that already holds that word, while
-  // the next word is added on top. A clear therefore zeroes the base of that add and drops the
-  // carry still pending for the high half.
-  assign bit_low_base    = clear_s3_q ? '0 : bit_low_q;
-  assign error_low_base  = clear_s3_q ? '0 : error_low_q;
-  assign bit_low_sum     = {1'b0, bit_low_base} + (COUNT_LOW_W + 1)'(WORD_W);
-  assign error_low_sum   = {1'b0, error_low_base} + (COUNT_LOW_W + 1)'(errors_s2_q);
-
-  assign bit_high_next   = bit_high_q + BIT_HIGH_W'(bit_carry_q);
-  assign error_high_next = error_high_q + ERROR_HIGH_W'(error_carry_q);
-  assign error_full_next = error_full_q || (error_carry_q && (error_high_q == '1));
-
-  // counts of every word up to stage 3, pending carries included
-  assign bit_total       = {bit_high_next, bit_low_q};
-  assign error_total     = error_full_next ? '1 : {error_high_next, error_low_q};
-
-  // low halves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bit_low_q     <= '0;
-      bit_carry_q   <= 1'b0;
-      error_low_q   <= '0;
-      error_carry_q <= 1'b0;
-    end else begin
-      if (valid_s2_q || clear_s3_q) begin
-        bit_low_q     <= valid_s2_q ? bit_low_sum[COUNT_LOW_W-1:0] : '0;
-        bit_carry_q   <= valid_s2_q && bit_low_sum[COUNT_LOW_W];
-        error_low_q   <= valid_s2_q ? error_low_sum[COUNT_LOW_W-1:0] : '0;
-        error_carry_q <= valid_s2_q && error_low_sum[COUNT_LOW_W];
-      end else if (bit_carry_q || error_carry_q) begin
-        bit_carry_q   <= 1'b0;
-        error_carry_q <= 1'b0;
-      end
-    end
-  end
-
-  // high halves take the carry one cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bit_high_q   <= '0;
-      error_high_q <= '0;
+      bit_low_q    <= '0;
+      error_low_q  <= '0;
       error_full_q <= 1'b0;
-    end else if (clear_s3_q) begin
-      bit_high_q   <= '0;
-      error_high_q <= '0;
+    end else if (checker_counters_clear_s1) begin
+      bit_low_q    <= '0;
+      error_low_q  <= '0;
       error_full_q <= 1'b0;
-    end else if (bit_carry_q || error_carry_q) begin
-      bit_high_q   <= bit_high_next;
-      error_high_q <= error_high_next;
+    end else if (checker_counters_valid_s1) begin
+      bit_low_q    <= bit_low_sum[COUNT_LOW_W-1:0];
+      error_low_q  <= error_low_next;
       error_full_q <= error_full_next;
     end
   end
 
-  // snapshot before a clear of the same command
+  // A carry loads the increment into the bits above the add, and the increment steps at the next
+  // edge, from the registered carry, so its own add starts at registers. No carry comes in that
+  // cycle: an addend of at most 32 leaves the added bits below 32 after a carry, so that the next
+  // word cannot carry again while they are 6 bits or more (ADDEND_W of 6, and COUNT_LOW_W of 7 or
+  // more, which leaves the error count bits above its add).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_high_q     <= '0;
+      bit_high_inc_q <= BIT_HIGH_W'(1);
+      bit_carry_q    <= 1'b0;
+    end else if (checker_counters_clear_s1) begin
+      bit_high_q     <= '0;
+      bit_high_inc_q <= BIT_HIGH_W'(1);
+      bit_carry_q    <= 1'b0;
+    end else begin
+      if (bit_carry) bit_high_q <= bit_high_inc_q;
+      if (bit_carry_q) bit_high_inc_q <= bit_high_inc_q + 1'b1;
+      bit_carry_q <= bit_carry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_tail_inc_q   <= ERROR_TAIL_W'(1);
+      error_head_carry_q <= 1'b0;
+    end else if (checker_counters_clear_s1) begin
+      error_tail_inc_q   <= ERROR_TAIL_W'(1);
+      error_head_carry_q <= 1'b0;
+    end else begin
+      if (error_head_carry_q) error_tail_inc_q <= error_tail_inc_q + 1'b1;
+      error_head_carry_q <= error_head_carry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_high_q     <= '0;
+      error_high_inc_q <= ERROR_HIGH_W'(1);
+      error_carry_q    <= 1'b0;
+    end else if (checker_counters_clear_s1) begin
+      error_high_q     <= '0;
+      error_high_inc_q <= ERROR_HIGH_W'(1);
+      error_carry_q    <= 1'b0;
+    end else begin
+      if (error_carry) error_high_q <= error_high_inc_q;
+      if (error_carry_q) error_high_inc_q <= error_high_inc_q + 1'b1;
+      error_carry_q <= error_carry;
+    end
+  end
+
+  // snapshot before a clear of the same command, loaded at edge W+2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counters_regs_bit_snapshot   <= '0;
       counters_regs_error_snapshot <= '0;
-    end else if (snapshot_s3_q) begin
-      counters_regs_bit_snapshot   <= bit_total;
-      counters_regs_error_snapshot <= error_total;
+    end else if (checker_counters_snapshot_s1) begin
+      counters_regs_bit_snapshot   <= bit_total_next;
+      counters_regs_error_snapshot <= error_total_next;
     end
   end
 

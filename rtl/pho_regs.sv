@@ -83,6 +83,8 @@ module pho_regs
   logic            [      BANK_INDEX_W-1:0]                  apb_bank_read_index_p1;
   logic            [       BANK_WORD_W-1:0]                  apb_bank_read_offset_p1;
   logic                                                      apb_bank_read_enable_p1;
+  logic            [      BANK_INDEX_W-1:0]                  apb_bank_read_index_p2;
+  logic            [       BANK_WORD_W-1:0]                  apb_bank_read_offset_p2;
   logic            [    NUM_READ_BANKS-1:0][ APB_DATA_W-1:0] bank_apb_read_word_p2;
   pho_regs_write_t                                           apb_bank_write;
   logic                                                      global_apb_commit_hold;
@@ -120,6 +122,8 @@ module pho_regs
       .apb_bank_read_index_p1 (apb_bank_read_index_p1),
       .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
       .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .apb_bank_read_index_p2 (apb_bank_read_index_p2),
+      .apb_bank_read_offset_p2(apb_bank_read_offset_p2),
       .bank_apb_read_word_p2  (bank_apb_read_word_p2),
       .apb_bank_write         (apb_bank_write),
       .global_apb_commit_hold (global_apb_commit_hold),
@@ -280,9 +284,8 @@ module pho_regs
   ) u_prbs (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .apb_bank_read_index_p1 (apb_bank_read_index_p1),
-      .apb_bank_read_offset_p1(apb_bank_read_offset_p1),
-      .apb_bank_read_enable_p1(apb_bank_read_enable_p1),
+      .apb_bank_read_index_p2 (apb_bank_read_index_p2),
+      .apb_bank_read_offset_p2(apb_bank_read_offset_p2),
       .prbs_apb_read_word_p2  (bank_apb_read_word_p2[BANK_PRBS]),
       .apb_bank_write         (apb_bank_write),
       .config_prbs_lane_cfg   (regs_ingress_lane_cfg),

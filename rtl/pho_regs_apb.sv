@@ -24,6 +24,8 @@ module pho_regs_apb
     output logic            [  BANK_INDEX_W-1:0]                 apb_bank_read_index_p1,
     output logic            [   BANK_WORD_W-1:0]                 apb_bank_read_offset_p1,
     output logic                                                 apb_bank_read_enable_p1,
+    output logic            [  BANK_INDEX_W-1:0]                 apb_bank_read_index_p2,
+    output logic            [   BANK_WORD_W-1:0]                 apb_bank_read_offset_p2,
     input  logic            [NUM_READ_BANKS-1:0][APB_DATA_W-1:0] bank_apb_read_word_p2,
     output pho_regs_write_t                                      apb_bank_write,
 
@@ -389,10 +391,14 @@ module pho_regs_apb
     end
   end
 
-  // bank read
+  // Bank read. A bank registers its word in the first cycle of the access phase. A bank whose
+  // state a command changes too late for that cycle selects its word from the held address in
+  // the second cycle instead, and prdata takes that word directly.
   assign apb_bank_read_index_p1  = decode_select_p1.index;
   assign apb_bank_read_offset_p1 = decode_select_p1.offset;
   assign apb_bank_read_enable_p1 = decode_done;
+  assign apb_bank_read_index_p2  = decode_select_p2.index;
+  assign apb_bank_read_offset_p2 = decode_select_p2.offset;
 
   // response
   always_ff @(posedge clk or negedge rst_n) begin

@@ -7,10 +7,9 @@ module pho_regs_prbs
     input logic clk,
     input logic rst_n,
 
-    // register access
-    input  logic            [BANK_INDEX_W-1:0] apb_bank_read_index_p1,
-    input  logic            [ BANK_WORD_W-1:0] apb_bank_read_offset_p1,
-    input  logic                               apb_bank_read_enable_p1,
+    // register access, read in the second cycle of the access phase
+    input  logic            [BANK_INDEX_W-1:0] apb_bank_read_index_p2,
+    input  logic            [ BANK_WORD_W-1:0] apb_bank_read_offset_p2,
     output logic            [  APB_DATA_W-1:0] prbs_apb_read_word_p2,
     input  pho_regs_write_t                    apb_bank_write,
 
@@ -155,23 +154,21 @@ module pho_regs_prbs
 
   assign prbs_global_loss_event = |loss_event;
 
-  // read mux
+  // The read mux works on the address held for the second cycle of the access phase, and prdata
+  // takes its word at the end of that cycle. A snapshot written at edge W loads at edge W+2, so a
+  // read set up in cycle W, whose second access cycle is W+2, already returns it.
   always_comb begin
     read_word = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int word = 0; word < PRBS_WORDS; word++) begin
-        if ((apb_bank_read_index_p1 == BANK_INDEX_W'(lane))
-            && (apb_bank_read_offset_p1 == BANK_WORD_W'(word))) begin
+        if ((apb_bank_read_index_p2 == BANK_INDEX_W'(lane))
+            && (apb_bank_read_offset_p2 == BANK_WORD_W'(word))) begin
           read_word = read_word | prbs_words[lane][word];
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (apb_bank_read_enable_p1) begin
-      prbs_apb_read_word_p2 <= read_word;
-    end
-  end
+  assign prbs_apb_read_word_p2 = read_word;
 
 endmodule

@@ -4,7 +4,7 @@ module pho_prbs_checker_formal
     parameter int unsigned BIT_COUNT_W   = 12,
     parameter int unsigned ERROR_COUNT_W = 9,
     parameter int unsigned LOSS_COUNT_W  = 3,
-    parameter int unsigned COUNT_LOW_W   = 6
+    parameter int unsigned COUNT_LOW_W   = 7
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -14,8 +14,8 @@ module pho_prbs_checker_formal
     input logic          ingress_prbs_down_s0
 );
 
-  localparam int unsigned COUNT_DELAY = 2;
-  localparam int unsigned SNAPSHOT_DELAY = 4;
+  localparam int unsigned SNAPSHOT_DELAY = 2;
+  localparam int unsigned LOSS_CLEAR_DELAY = 2;
   localparam logic [ERROR_COUNT_W-1:0] ERROR_MAX = '1;
   localparam logic [LOSS_COUNT_W-1:0] LOSS_MAX = '1;
 
@@ -109,7 +109,7 @@ module pho_prbs_checker_formal
   end
 
   // a clear two cycles back zeroes the count, else each loss event adds one up to all ones
-  assign loss_expected = clear_delay_q[COUNT_DELAY-1] ? '0 :
+  assign loss_expected = clear_delay_q[LOSS_CLEAR_DELAY-1] ? '0 :
       (prbs_regs_status.loss_event && loss_count_q != LOSS_MAX) ? loss_count_q + 1'b1 : loss_count_q;
 
   // error bits only for words checked in LOCKED
@@ -119,11 +119,12 @@ module pho_prbs_checker_formal
     end
   end
 
-  // the counters, pending carries included, hold every emitted error bit and checked word once
+  // the counters hold every emitted error bit and checked word once, from the next edge on, and a
+  // clear drops the word that meets it
   always_comb begin
-    if (rst_n && warm_q[COUNT_DELAY-1]) begin
-      a_bits_counted : assert (u_checker.u_counters.bit_total == bits_delay_q[COUNT_DELAY-1]);
-      a_errors_counted : assert (u_checker.u_counters.error_total == errors_delay_q[COUNT_DELAY-1]);
+    if (rst_n && warm_q[0]) begin
+      a_bits_counted : assert (u_checker.u_counters.bit_total == bits_q);
+      a_errors_counted : assert (u_checker.u_counters.error_total == errors_q);
     end
   end
 
@@ -134,6 +135,30 @@ module pho_prbs_checker_formal
       a_snapshot_errors :
       assert (prbs_regs_status.error_snapshot ==
               PRBS_ERROR_COUNT_W'(errors_delay_q[SNAPSHOT_DELAY-2]));
+    end
+  end
+
+  // Each increment held beside the bits above an add is their value plus one, or their value in the
+  // cycle after a carry, when the added bits are below 32 and cannot carry again. These make the
+  // induction see only reachable increments.
+  always_comb begin
+    if (rst_n) begin
+      a_bit_increment :
+      assert (u_checker.u_counters.bit_high_inc_q ==
+              u_checker.u_counters.bit_high_q + (u_checker.u_counters.bit_carry_q ? 1'b0 : 1'b1));
+      a_bit_carry_spaced :
+      assert (!u_checker.u_counters.bit_carry_q || (u_checker.u_counters.bit_low_q < 32));
+      a_error_tail_increment :
+      assert (u_checker.u_counters.error_tail_inc_q ==
+              u_checker.u_counters.error_low_q[COUNT_LOW_W-1:6]
+              + (u_checker.u_counters.error_head_carry_q ? 1'b0 : 1'b1));
+      a_error_carry_spaced :
+      assert (!u_checker.u_counters.error_head_carry_q || (u_checker.u_counters.error_low_q[5:0] < 32));
+      a_error_high_increment :
+      assert (u_checker.u_counters.error_high_inc_q ==
+              u_checker.u_counters.error_high_q + (u_checker.u_counters.error_carry_q ? 1'b0 : 1'b1));
+      a_error_high_carry_spaced :
+      assert (!u_checker.u_counters.error_carry_q || u_checker.u_counters.error_head_carry_q);
     end
   end
 

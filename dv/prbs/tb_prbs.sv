@@ -9,7 +9,7 @@ module tb_prbs #(
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned ERROR_LATENCY = 1;
   localparam int unsigned STATUS_LATENCY = 2;
-  localparam int unsigned SNAPSHOT_LATENCY = 4;
+  localparam int unsigned SNAPSHOT_LATENCY = 2;
   localparam int unsigned NUM_SEQUENCES = 6;
   localparam longint unsigned BIT_MASK = (BIT_COUNT_W == 64) ? '1 : (64'd1 << BIT_COUNT_W) - 1;
   localparam longint unsigned ERROR_MAX = (64'd1 << ERROR_COUNT_W) - 1;
@@ -463,21 +463,40 @@ module tb_prbs #(
   endtask
 
   // The low halves are loaded a few words short of their carry, and a snapshot is taken in every
-  // cycle around it. Clears and snapshots then meet the pending carry.
-  // The bound checker keeps its own counts two cycles ahead of the counters, so it is loaded two
-  // cycles earlier.
+  // cycle around it. Clears and snapshots then meet the carry into the high half.
+  // The bound checker keeps its own counts in step with the counters, so both are loaded together,
+  // from the model's counts.
+  task automatic load_low();
+    u_dut.u_prbs_checker_checker.bits_expected_q   = BIT_COUNT_W'(m_bits);
+    u_dut.u_prbs_checker_checker.errors_expected_q = (ERROR_COUNT_W + 1)'(m_errors);
+    // the increment held ready beside the error bits above the add
+    u_dut.u_counters.bit_low_q                     = COUNT_LOW_W'(m_bits);
+    u_dut.u_counters.error_low_q                   = COUNT_LOW_W'(m_errors);
+    u_dut.u_counters.error_tail_inc_q              = (COUNT_LOW_W - 6)'((m_errors >> 6) + 1);
+  endtask
+
   task automatic preload(longint unsigned bits, longint unsigned error_count);
     command(1'b0, 1'b1);
     idle(6);
-    u_dut.u_prbs_checker_checker.bits_expected_q   = BIT_COUNT_W'(bits);
-    u_dut.u_prbs_checker_checker.errors_expected_q = (ERROR_COUNT_W + 1)'(error_count);
+    m_bits   = bits;
+    m_errors = error_count;
+    load_low();
+    // each high half with the increment held ready beside it
+    u_dut.u_counters.bit_high_q       = (BIT_COUNT_W - COUNT_LOW_W)'(bits >> COUNT_LOW_W);
+    u_dut.u_counters.bit_high_inc_q   = (BIT_COUNT_W - COUNT_LOW_W)'((bits >> COUNT_LOW_W) + 1);
+    u_dut.u_counters.error_high_q     = (ERROR_COUNT_W - COUNT_LOW_W)'(error_count >> COUNT_LOW_W);
+    u_dut.u_counters.error_high_inc_q = (ERROR_COUNT_W - COUNT_LOW_W)'((error_count >> COUNT_LOW_W) + 1);
+  endtask
+
+  // The low halves alone are moved up to a few words short of their next carry, so that the high
+  // halves take it from the increments that the counters stepped themselves after the last one.
+  task automatic preload_low(longint unsigned bits_low, longint unsigned errors_low);
+    longint unsigned low_mask;
+    low_mask = (64'd1 << COUNT_LOW_W) - 1;
     idle(2);
-    u_dut.u_counters.bit_low_q    = COUNT_LOW_W'(bits);
-    u_dut.u_counters.bit_high_q   = (BIT_COUNT_W - COUNT_LOW_W)'(bits >> COUNT_LOW_W);
-    u_dut.u_counters.error_low_q  = COUNT_LOW_W'(error_count);
-    u_dut.u_counters.error_high_q = (ERROR_COUNT_W - COUNT_LOW_W)'(error_count >> COUNT_LOW_W);
-    m_bits                        = bits;
-    m_errors                      = error_count;
+    if ((m_bits & low_mask) <= bits_low) m_bits = (m_bits & ~low_mask) | bits_low;
+    if ((m_errors & low_mask) <= errors_low) m_errors = (m_errors & ~low_mask) | errors_low;
+    load_low();
   endtask
 
   task automatic run_carry();
@@ -498,6 +517,18 @@ module tb_prbs #(
             (round == 3 && w == 3) || (round == 4 && w == 4 + $urandom_range(2));
         cmd.snapshot = round != 3 || w != 3;
         drive(round == 5 ? 1'($urandom_range(1)) : 1'b1, data, 1'b0, cmd);
+      end
+      command(1'b1, 1'b0);
+      idle(SNAPSHOT_LATENCY);
+
+      // a second carry into each high half, with a snapshot in every cycle around it
+      preload_low(low_span - 4 * WORD_W, low_span - 40 - round);
+      for (int w = 0; w < 12; w++) begin
+        logic [WORD_W-1:0] data;
+        data = tx_word() ^ WORD_W'($urandom()) & WORD_W'($urandom());
+        cmd  = '0;
+        cmd.snapshot = 1'b1;
+        drive(1'b1, data, 1'b0, cmd);
       end
       command(1'b1, 1'b0);
       idle(SNAPSHOT_LATENCY);

@@ -29,8 +29,7 @@ module pho_prbs_checker_checker
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned COUNT_DELAY = 2;
-  localparam int unsigned SNAPSHOT_DELAY = 4;
+  localparam int unsigned SNAPSHOT_DELAY = 2;
   localparam logic [ERROR_COUNT_W-1:0] ERROR_MAX = '1;
 
   logic [  BIT_COUNT_W-1:0] bits_expected_q;
@@ -41,7 +40,8 @@ module pho_prbs_checker_checker
   logic                     check_s1_q;
   logic                     clear_s1_q;
 
-  // counts of every word emitted at stage 1, kept from the outputs alone
+  // counts of every word emitted at stage 1, kept from the outputs alone; the top bit of the error
+  // count is never set, since the count saturates
   always_comb begin
     bits_through   = bits_expected_q + (check_s1_q ? BIT_COUNT_W'(WORD_W) : '0);
     errors_through = errors_expected_q + (ERROR_COUNT_W + 1)'($countones(prbs_deskew_error_s1));
@@ -100,16 +100,14 @@ module pho_prbs_checker_checker
   a_report_follows :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> mode_report_q == $past(mode_word));
 
-  // no error bit or compared word lost or counted twice, pending carries included
+  // no error bit or compared word lost or counted twice: the counters take the word of stage 1
+  // and a clear of stage 1 at the same edge as the counts kept here
   a_bits_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> ##COUNT_DELAY bit_total == $past(
-      bits_through, COUNT_DELAY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) bit_total == bits_expected_q);
 
   a_errors_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> ##COUNT_DELAY error_total == $past(
-      errors_through_view, COUNT_DELAY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      error_total == errors_expected_q[ERROR_COUNT_W-1:0]);
 
   a_snapshot_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,7 +120,7 @@ module pho_prbs_checker_checker
   // counts never fall except by a clear, and the loss count saturates
   a_bits_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      clear_s1_q, 3
+      clear_s1_q
   ) |-> bit_total >= $past(
       bit_total
   ) || $past(
@@ -131,7 +129,7 @@ module pho_prbs_checker_checker
 
   a_errors_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      clear_s1_q, 3
+      clear_s1_q
   ) |-> error_total >= $past(
       error_total
   ));
