@@ -187,11 +187,12 @@ run that covers it.
        effect.
      - medium
      - The compared-bit counter has 64 bits and the error counter 48 bits
-       with saturation. A snapshot command copies both counters with pending
-       carries in one cycle, a clear drops pending carries, and a write with
-       both snapshots first.
+       with saturation. Each word is added in its own cycle with no carry left
+       pending, a snapshot command copies both counters in one cycle, and a
+       write with both snapshots first.
      - ``prbs_carry_6``, ``prbs_narrow_carry_10``, ``prbs_narrow_saturate_11``,
-       the ``prbs_counts`` proof, ``top_prbs_snapshot_clear``
+       the ``prbs_counts`` proof, ``top_prbs_snapshot_clear``,
+       ``top_prbs_snapshot_read``
    * - 20
      - A third selector kind did not fit the two bits of ``kind`` without
        moving released fields, and ``invert`` was ambiguous because O.150
