@@ -117,7 +117,7 @@ adds wires, the clock tree and the buffers that placement inserts. Neither is si
 the routed layout at WC. The RTL is that of beba1b5, which holds segmented capture, the
 cross-trigger link and the restructured sequencer reduction. Every synthesis, layout, equivalence
 and gate-level figure below comes from that RTL, and the 4-lane figures from one netlist of it,
-made by `make synth-4lane`. The tests ran on the testbench of 388ebad.
+made by `make synth-4lane`. The tests ran on the testbench of 388ebad. The later change of the PRBS counters and of the PRBS register read (merged in 3fddc51's history) was synthesized alone (`make synth-prbs`: +185.3 ps before repair, layout estimate met with 221 ps to spare; `make synth-regs`: +46.3 ps, met with 25 ps to spare), and the whole builds were not synthesized or laid out again with it.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
