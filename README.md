@@ -114,10 +114,13 @@ and their versions, are given in `tools/README.rst`.
 Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. The slack before
 repair is timed on ideal clocks, with wire loads by fan-out and no buffering. The layout estimate
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
-the routed layout at WC. The RTL is that of beba1b5, which holds segmented capture, the
-cross-trigger link and the restructured sequencer reduction. Every synthesis, layout, equivalence
-and gate-level figure below comes from that RTL, and the 4-lane figures from one netlist of it,
-made by `make synth-4lane`. The tests ran on the testbench of 388ebad. The later change of the PRBS counters and of the PRBS register read (merged in 3fddc51's history) was synthesized alone (`make synth-prbs`: +185.3 ps before repair, layout estimate met with 221 ps to spare; `make synth-regs`: +46.3 ps, met with 25 ps to spare), and the whole builds were not synthesized or laid out again with it.
+the routed layout at WC and BC. The 4-lane synthesis, layout, equivalence and gate-level figures
+come from one `make synth-4lane` netlist of the RTL of ded20af, which adds the PRBS counter and
+register read change to that of beba1b5. The figures of the default and trigger-only builds and of
+the sequencer alone come from the RTL of beba1b5, and the two units that changed were synthesized
+alone on ded20af (`make synth-prbs`: +185.3 ps before repair, layout estimate met with 221 ps to
+spare; `make synth-regs`: +46.3 ps, met with 25 ps to spare). The tests ran on the testbench of
+388ebad unless a row names another commit.
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
@@ -129,20 +132,20 @@ made by `make synth-4lane`. The tests ran on the testbench of 388ebad. The later
 | Line and branch coverage | 90% or more per unit | not measured on this RTL: the run was stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. The figures of release 1.1 (7cafe6f) are in the table below. The link's own bench gives the link unit 38 of 38 lines and 48 of 48 branches | `make coverage`, stopped at 388ebad |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | not measured on this RTL (the coverage run above was stopped); the bins of segmented capture and of the link are listed in `doc/test_plan.rst` | `make coverage`, stopped at 388ebad |
 | Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed. New: `capture_segments` (property directed reachability, complete, one lane and every segment count, no entry of another segment written and no ended segment overwritten, 29 minutes on a loaded machine, 5 faults caught) and `xlink_ring` (k-induction of depth 4, complete, on a ring of 16 slots with a 5-bit link time and L of 2 to 15, every on-time message released once at tag + L and no late or dropped one, 6 faults caught) | `make formal`, 388ebad |
-| Mutants | every row killed | 72 rows. The 12 new rows M072 to M083 were drawn by the script over lines changed since release 1.1 and added before any run, and all 12 are killed (M080 and M081 survived `regs_features` and are killed by `regs_directed`); all 68 active rows were killed in `make mutants-ci`; M011 and M012 were proved equivalent again on the new address decode (complete, under a minute each), M015's matcher is unchanged, and M028 was proved equivalent again on the prefetch that walks the segment table (complete, property directed reachability, 31 minutes on a loaded machine); M054 and M056 left the table because their lines are gone | `make mutants-ci`, 388ebad; `dv/equiv/miter.sh` for M011, M012 and M028 |
-| CI on a clean clone | passes | not completed: a run of `.ci/run` on a clean clone of 1875e0e was stopped in its lint step to free the machine for the closure. Its steps ran one by one on the same commit's tree: lint and elab clean, `make test` 984 of 986 runs passed (the two failures were the register bench built before its update; all 14 of its runs passed on 38faa7a), and `make mutants-ci` 68 of 68 | `make lint`, `make elab`, `make test`, `make mutants-ci` |
+| Mutants | every row killed | 72 rows. The 12 new rows M072 to M083 were drawn by the script over lines changed since release 1.1 and added before any run, and all 12 are killed (M080 and M081 survived `regs_features` and are killed by `regs_directed`); all 68 active rows were killed in `make mutants-ci`; M011 and M012 were proved equivalent again on the new address decode (complete, under a minute each), M015's matcher is unchanged, and M028 was proved equivalent again on the prefetch that walks the segment table (complete, property directed reachability, 31 minutes on a loaded machine); M054 and M056 left the table because their lines are gone. With the PRBS counter change M063 left the table (line gone) and M084 and M085 were added; all 69 active rows of the 73 were killed | `make mutants-ci`, 388ebad and, in `.ci/run`, ded20af; `dv/equiv/miter.sh` for M011, M012 and M028 |
+| CI on a clean clone | passes | `.ci/run` on a clean clone of ded20af with an empty HOME, on 8 cores: lint and elab clean, `make test` 998 runs passed and none failed (the twelve runs of the six wander latency tests reported as known issues), `make mutants-ci` 69 of 69 killed; 1069 passed, 0 failed | `.ci/run`, ded20af |
 | Setup slack, default build | 0 ps or more | before repair -192.7 ps (TNS -16,602.8 ps), on the deskew FIFO level of lane 13 from a group's check flag of many loads (see Known issues); layout estimate met with 44 ps to spare | `make synth`, beba1b5 |
 | Size, default build | none | 1,147,814 cells, 153,067 registers (44,695 with reset, 108,372 without), 241,321.8 µm²; peak 8.2 GB | `make synth`, beba1b5 |
 | Setup slack, trigger-only build | 0 ps or more | before repair -145.4 ps (TNS -46,716.0 ps), in the sequencer loop through an unbuffered inverter of 32 loads (see Known issues); layout estimate met with 5 ps to spare | `make synth-trig-only`, beba1b5 |
 | Size, trigger-only build | none | 1,094,239 cells, 142,214 registers (42,709 with reset, 99,505 without), 152,410.2 µm²; peak 7.4 GB | `make synth-trig-only`, beba1b5 |
 | Setup slack, sequencer alone | 0 ps or more | before repair +17.2 ps (TNS 0), layout estimate met with 6 ps to spare; 361,526 cells, 57,512 registers; at release 1.1 it was -63.8 ps | `make synth-seq`, 22e1712 (sequencer RTL equal to beba1b5) |
 | Setup slack, link unit alone | 0 ps or more | before repair +25.7 ps, layout estimate met with 141 ps to spare; 6,861 cells | `make synth-xlink`, beba1b5 |
-| Setup slack, 4-lane build | 0 ps or more | before repair -839.0 ps (TNS -267,103.5 ps) on configuration nets of the register file into the deskew setup; layout estimate met with 2 ps to spare, where release 1.1 missed it by 9 ps in the sequencer | `make synth-4lane`, beba1b5 |
-| Size, 4-lane build | none | 668,894 cells, 104,728 registers (24,063 with reset, 80,665 without), 138,031.6 µm²; peak 4.5 GB | `make synth-4lane`, beba1b5 |
-| Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +105.22 ps (the sequencer), least hold at WC +28.14 ps (the sequencer), least setup at BC +707.39 ps (the sequencer), least hold at BC +3.51 ps (the trigger outputs). Every routed part was proved equal to the part its layout read (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, constraints of 0e07a0c, RTL of beba1b5 |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL; the longest, the sequencer, 13.1 minutes at a peak of 3.3 GB over the checker's processes. The proof of the link block `pho_xlink` had not decided after 48 minutes of its 60-minute budget when the closure ended, which is no pass (see Known issues); the link unit's own netlist is proved equal to the RTL in 9 s (`make equiv-unit-xlink`, beba1b5) | `make equiv`, beba1b5 |
-| Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal to the part that its layout read, register by register (100,439 registers paired, 3,107 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`; and 12 of the 13 synthesized parts proved equal to the RTL by the run of `make equiv` above on the same netlist, the link's being the undecided proof (table below) | `make equiv-routed`, beba1b5 |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, beba1b5 |
+| Setup slack, 4-lane build | 0 ps or more | before repair -518.2 ps (TNS -315,571.3 ps) on a configuration net of the register file into the deskew setup (`cfg_group_reach_two`); layout estimate met with 8 ps to spare | `make synth-4lane`, ded20af |
+| Size, 4-lane build | none | 669,783 cells, 104,952 registers (24,343 with reset, 80,609 without), 138,182.4 µm² | `make synth-4lane`, ded20af |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +98.34 ps (the sequencer), least hold at WC +29.71 ps (the event merge), least setup at BC +690.84 ps (the sequencer), least hold at BC +3.51 ps (the trigger outputs) (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, ded20af |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL, the longest, the sequencer, in 2.0 minutes at a peak of 3.3 GB over the checker's processes; the proof of the link block `pho_xlink` had not decided after 14 minutes of its 60-minute budget when these figures were written, which is no pass (see Known issues) | `make equiv-top` and `make equiv-block-<module>` for each block, ded20af |
+| Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal, register by register, to the part that its layout read (100,471 registers paired, 3,107 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL as in the row above | `equiv-layout-part-<module>` for each part, ded20af |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, ded20af |
 
 The counter totals of the regression are these. The overflow in SEARCH is printed but not
 required.
@@ -228,54 +231,35 @@ The line and branch figures of `make coverage` per unit are those of release 1.1
 | axi_dma | 74/74 | 78/78 |
 | prbs | 72/72 | 46/46 |
 
-The figures of the layout per part and of the two proofs of `make equiv-routed` for each part are these, on the 4-lane netlist of beba1b5. Cells count the standard cells with taps and without fill, and the run time and peak memory are those of the whole run of a part. The routed parts were proved equal to their synthesized parts by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL by the run of `make equiv` on the same netlist, the two steps that `make equiv-routed` runs.
+The layout per part uses constraints that time the block's own ports from `clk` and report setup
+and hold at both corners. All 13 parts were laid out from one `make synth-4lane` netlist of ded20af
+by `make pnr-part-<module>` for each part and `make pnr-report`. Cells count the standard cells with
+taps and without fill, and the run time is that of the whole run of a part, two to four cores a part. Eight of the parts were laid out from the netlist of the RTL
+before the PRBS change, whose part netlists are byte for byte those of the final netlist, and the
+sequencer, deskew, group matcher, register file and PRBS checker parts from the final netlist. All 13
+routed with 0 DRC violations and no negative slack at either corner. Each routed part was proved
+equal to the part that its layout read by `equiv-layout-part-<module>`, and each synthesized part
+equal to the RTL by `equiv-block-<module>` (the link block aside, see the Results table).
 
-| Part | Cells | Macros | Utilization | Routed | DRC | Setup at WC | Hold at BC | Run time | Peak memory | Routed vs. synthesized part | Synthesized part vs. RTL |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `pho_seq_top` | 484,405 | 0 | 51.1% | yes | 0 | +105.22 ps | +7.23 ps | 48.7 min | 6.61 GB | proved, 61,165 registers paired, 3,107 of the synthesized part and 0 of the routed one unpaired, 13 s at 1.5 GB | proved, 13.1 min at 3.3 GB |
-| `pho_lane_match_array` | 80,050 | 0 | 49.3% | yes | 0 | +497.95 ps | +3.91 ps | 3.9 min | 1.39 GB | proved, 4,517 registers paired, none unpaired, 3 s at 0.4 GB | proved, 3.6 min at 0.8 GB |
-| `pho_deskew_top` | 63,764 | 0 | 48.9% | yes | 0 | +310.24 ps | +6.02 ps | 2.9 min | 1.08 GB | proved, 8,400 registers paired, none unpaired, 6 s at 0.5 GB | proved, 2.8 min at 0.7 GB |
-| `pho_regs` | 53,880 | 0 | 10.9% | yes | 0 | +415.71 ps | +8.44 ps | 6.4 min | 1.26 GB | proved, 7,016 registers paired, none unpaired, 3 s at 0.3 GB | proved, 22 s at 0.7 GB |
-| `pho_group_match_top` | 45,571 | 0 | 50.2% | yes | 0 | +696.67 ps | +3.69 ps | 2.4 min | 0.94 GB | proved, 3,157 registers paired, none unpaired, 1 s at 0.3 GB | proved, 3.1 min at 1.0 GB |
-| `pho_dict_top` | 67,097 | 96 | 11.9% | yes | 0 | +368.28 ps | +6.87 ps | 5.3 min | 1.94 GB | proved, 4,273 registers paired, none unpaired, 2 s at 0.2 GB | proved, 57 s at 0.7 GB |
-| `pho_event_merge` | 31,135 | 0 | 29.6% | yes | 0 | +524.40 ps | +7.28 ps | 2.5 min | 0.55 GB | proved, 5,004 registers paired, none unpaired, 2 s at 0.2 GB | proved, 43 s at 0.6 GB |
-| `pho_capture_top` | 22,318 | 5 | 45.9% | yes | 0 | +566.52 ps | +7.04 ps | 3.2 min | 0.57 GB | proved, 4,176 registers paired, none unpaired, 1 s at 0.2 GB | proved, 36 s at 0.6 GB |
-| `pho_xlink` | 10,247 | 0 | 48.3% | yes | 0 | +349.13 ps | +7.72 ps | 0.9 min | 0.41 GB | proved, 1,800 registers paired, none unpaired, 1 s at 0.2 GB | not decided after 48 minutes of its 60-minute budget when the closure ended (see Known issues) |
-| `pho_trig_io` | 3,636 | 0 | 56.0% | yes | 0 | +630.12 ps | +3.87 ps | 0.8 min | 0.39 GB | proved, 535 registers paired, none unpaired, 1 s at 0.1 GB | proved, 2 s at 0.2 GB |
-| `pho_prbs_checker` | 2,330 | 0 | 50.6% | yes | 0 | +435.47 ps | +4.27 ps | 0.9 min | 0.38 GB | proved, 351 registers paired, none unpaired, 1 s at 0.1 GB | proved, 12 s at 0.2 GB |
-| `pho_lane_ingress` | 366 | 0 | 59.3% | yes | 0 | +997.21 ps | +13.65 ps | 0.8 min | 0.37 GB | proved, 43 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
-| `pho_sync_reset` | 90 | 0 | 3.0% | yes | 0 | +1246.27 ps | +11.55 ps | 0.6 min | 0.37 GB | proved, 2 registers paired, none unpaired, 1 s at 0.1 GB | proved, 3 s at 0.1 GB |
+| Part | Cells | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Run time | Registers paired |
+|---|---|---|---|---|---|---|---|
+| `pho_seq_top` | 482,864 | +98.34 ps | +44.18 ps | +690.84 ps | +10.78 ps | 6.7 min | 61,165 (3,107 of the synthesized part unpaired) |
+| `pho_lane_match_array` | 80,050 | +497.95 ps | +46.86 ps | +957.85 ps | +3.91 ps | 3.5 min | 4,517 |
+| `pho_deskew_top` | 63,689 | +348.09 ps | +41.03 ps | +883.92 ps | +7.65 ps | 1.6 min | 8,400 |
+| `pho_regs` | 55,472 | +495.73 ps | +46.23 ps | +988.38 ps | +8.92 ps | 1.6 min | 6,984 |
+| `pho_group_match_top` | 45,280 | +750.44 ps | +37.30 ps | +1086.48 ps | +5.21 ps | 1.5 min | 3,157 |
+| `pho_dict_top` | 67,097 | +368.28 ps | +40.82 ps | +860.79 ps | +6.87 ps | 2.2 min | 4,273 |
+| `pho_event_merge` | 31,135 | +524.40 ps | +29.71 ps | +958.34 ps | +7.28 ps | 0.7 min | 5,004 |
+| `pho_capture_top` | 22,510 | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | 0.6 min | 4,176 |
+| `pho_xlink` | 10,732 | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | 0.6 min | 1,800 |
+| `pho_trig_io` | 3,657 | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | 0.5 min | 535 |
+| `pho_prbs_checker` | 2,631 | +445.21 ps | +38.22 ps | +1062.60 ps | +4.55 ps | 0.4 min | 415 |
+| `pho_lane_ingress` | 382 | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | 0.5 min | 43 |
+| `pho_sync_reset` | 90 | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | 0.5 min | 2 |
 
-These layouts used the earlier constraints, which timed the block's own ports from the clock pin of
-one of the part's flops, and their report gave only setup at WC and hold at BC. With the present
-constraints, which time the block's own ports from `clk` and report setup and hold at both corners,
-all 13 parts were laid out again from one `make synth-4lane` netlist of the same RTL (668,894 cells,
-as before) by `make pnr-part-<module>` for each part and `make pnr-report`. All 13 routed with 0 DRC
-violations and no negative slack at either corner. Each routed part was proved equal to the part
-that its layout read by `equiv-layout-part-<module>` (the same registers paired as above, each proof
-under 6 s). The proof of the synthesized parts against the RTL (`make equiv`) was not run again on
-this netlist.
-
-| Part | Cells | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Run time |
-|---|---|---|---|---|---|---|
-| `pho_seq_top` | 484,405 | +105.22 ps | +28.14 ps | +707.39 ps | +7.23 ps | 11.6 min |
-| `pho_lane_match_array` | 80,050 | +497.95 ps | +46.86 ps | +957.85 ps | +3.91 ps | 3.5 min |
-| `pho_deskew_top` | 63,764 | +310.24 ps | +46.35 ps | +885.27 ps | +6.02 ps | 3.5 min |
-| `pho_regs` | 57,207 | +271.00 ps | +57.34 ps | +880.26 ps | +11.78 ps | 1.3 min |
-| `pho_group_match_top` | 45,571 | +696.67 ps | +34.81 ps | +1066.56 ps | +3.69 ps | 2.7 min |
-| `pho_dict_top` | 67,097 | +368.28 ps | +40.82 ps | +860.79 ps | +6.87 ps | 2.2 min |
-| `pho_event_merge` | 31,135 | +524.40 ps | +29.71 ps | +958.34 ps | +7.28 ps | 0.7 min |
-| `pho_capture_top` | 22,510 | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | 0.6 min |
-| `pho_xlink` | 10,732 | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | 0.6 min |
-| `pho_trig_io` | 3,657 | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | 0.5 min |
-| `pho_prbs_checker` | 2,330 | +435.47 ps | +37.22 ps | +1100.20 ps | +4.27 ps | 0.4 min |
-| `pho_lane_ingress` | 382 | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | 0.5 min |
-| `pho_sync_reset` | 90 | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | 0.5 min |
-
-The parts that take the block's own ports changed with the constraints, because hold repair now
-buffers the port paths: `pho_regs` took 3,635 hold buffers and its setup at WC fell from +415.71 to
-+271.00 ps, and `pho_xlink` fell from +349.13 to +239.34 ps. The worst hold at BC on a path from a
-block port is +9.29 ps (`phy_ingress_data[31]` in `pho_lane_ingress`); `rst_n` stays cut at the
+Hold repair buffers the paths from the block's own ports, and in `pho_xlink` the worst setup path
+runs through those buffers. The worst hold at BC on a path from a
+block port is +9.29 ps (`phy_ingress_data[31]` in `pho_lane_ingress`), and `rst_n` stays cut at the
 reset synchronizer.
 
 ## Known issues
@@ -286,7 +270,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
-| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 839.0 ps on configuration nets of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 2 ps), and every routed part of the 4-lane build meets setup at WC. The sequencer synthesized alone meets before repair. |
+| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 518.2 ps on a configuration net of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 8 ps), and every routed part of the 4-lane build meets setup and hold at WC and BC. The sequencer synthesized alone meets before repair. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
@@ -301,7 +285,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 | Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. Line, branch and covergroup figures on the RTL with segmented capture and the link are not known, and the release is not marked until they are. |
-| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist had not decided after 48 minutes of its 60-minute budget when the closure ended, which is no pass. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
+| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, and on that of ded20af it had not decided when these figures were written, which is no pass. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
 | CI on a clean clone | `.ci/run` on a clean clone of this version was stopped in its lint step to free the machine for the closure, so its steps were run one by one on the same tree (see Results). |
 | Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
 | Saturation of the new counts | The 32-bit count of triggers not captured and the 16-bit link drop counts saturate in the RTL, but no test reaches 2^32 - 1 triggers, and 65,535 drops are reached only in the link bench (`xlink_saturate_10`), not at the top level. |
@@ -311,8 +295,9 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 ## Changes
 
 This version is release 1.1 with segmented capture and the cross-trigger link added, and is not
-marked as a release. Its RTL is that of beba1b5 and its testbench that of 388ebad, and the 4-lane
-synthesis, layout and equivalence ran on the netlist that `make synth-4lane` made of that RTL.
+marked as a release. The closure of the two features ran on the RTL of beba1b5 and the testbench
+of 388ebad. The 4-lane synthesis, layout and equivalence were run again on ded20af, after the
+changes listed last below.
 The closure of the two features ran except line, branch and covergroup coverage, whose run was
 stopped before it finished, and `.ci/run` on a clean clone, which was stopped in its lint step and
 replaced by its steps run one by one (see Results). The next release is marked once both have
@@ -356,6 +341,21 @@ Changes since release 1.1:
   to 30.
 - The released register tests `top_capture_registers` and the register bench listed 0x6018 and
   0x601C as unmapped addresses. Those are now registers, so the tests take 0x6038 and 0x603C.
+
+Changes after that closure:
+
+- A snapshot of the PRBS counters is taken at edge W+2 of a command written at W, because the
+  counters now add each word in its own cycle, and the PRBS register block is read in the second
+  cycle of the access phase, so a read that starts right after a snapshot, clear or restart
+  returns the new values (`top_prbs_snapshot_read`).
+- The layout times the block's own ports from `clk` with the delays of the specification, and
+  reports and enforces setup and hold at both corners.
+- `top_latency_wander_gap`, `top_latency_wander_random` and `top_latency_steady` check every
+  trigger against the PHY's sampling edges of its last bit. The two wander tests fail and are
+  listed as known issues.
+- The specification settles a refused group enable, both group rules broken, the first lane count
+  after a relock, restart after a continuous trigger, `chain` in even matchers, the group lost bit
+  of the host records, the updates of `byte_phase` and `ref_lane`, and `stopped` while disarmed.
 
 Release 1.1 changed, since release 1.0:
 
