@@ -143,7 +143,7 @@ spare; `make synth-regs`: +46.3 ps, met with 25 ps to spare). The tests ran on t
 | Setup slack, 4-lane build | 0 ps or more | before repair -518.2 ps (TNS -315,571.3 ps) on a configuration net of the register file into the deskew setup (`cfg_group_reach_two`); layout estimate met with 8 ps to spare | `make synth-4lane`, ded20af |
 | Size, 4-lane build | none | 669,783 cells, 104,952 registers (24,343 with reset, 80,609 without), 138,182.4 µm² | `make synth-4lane`, ded20af |
 | Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +98.34 ps (the sequencer), least hold at WC +29.71 ps (the event merge), least setup at BC +690.84 ps (the sequencer), least hold at BC +3.51 ps (the trigger outputs) (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, ded20af |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL, the longest, the sequencer, in 2.0 minutes at a peak of 3.3 GB over the checker's processes; the proof of the link block `pho_xlink` had not decided after 14 minutes of its 60-minute budget when these figures were written, which is no pass (see Known issues) | `make equiv-top` and `make equiv-block-<module>` for each block, ded20af |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL, the longest, the sequencer, in 2.0 minutes at a peak of 3.3 GB over the checker's processes; the proof of the link block `pho_xlink` had not decided after 45 minutes of its 60-minute budget when this closure ended, which is no pass (see Known issues) | `make equiv-top` and `make equiv-block-<module>` for each block, ded20af |
 | Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal, register by register, to the part that its layout read (100,471 registers paired, 3,107 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL as in the row above | `equiv-layout-part-<module>` for each part, ded20af |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, ded20af |
 
@@ -285,7 +285,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 | Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. Line, branch and covergroup figures on the RTL with segmented capture and the link are not known, and the release is not marked until they are. |
-| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, and on that of ded20af it had not decided when these figures were written, which is no pass. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
+| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, and on that of ded20af after 45 minutes of 60 when this closure ended, which is no pass. An undecided proof is not counted as proved. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
 | CI on a clean clone | `.ci/run` on a clean clone of this version was stopped in its lint step to free the machine for the closure, so its steps were run one by one on the same tree (see Results). |
 | Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
 | Saturation of the new counts | The 32-bit count of triggers not captured and the 16-bit link drop counts saturate in the RTL, but no test reaches 2^32 - 1 triggers, and 65,535 drops are reached only in the link bench (`xlink_saturate_10`), not at the top level. |
