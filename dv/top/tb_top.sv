@@ -228,9 +228,7 @@ module tb_top #(
   logic            apb_err;
   int unsigned     apb_waits;
   // the first transfer of a pair, and the first edge at which the host may set up the second
-  longint          apb_first_setup_edge;
   longint          apb_first_done_edge;
-  logic [31:0]     apb_first_rdata;
   logic            apb_first_err;
   longint          apb_start_edge;
   longint          last_commit_edge;
@@ -528,9 +526,7 @@ module tb_top #(
     if (completed) begin
       if (apb_request.follow) begin
         // the second transfer of a pair may be set up in the cycle after this edge
-        apb_first_setup_edge = apb_setup_edge;
         apb_first_done_edge  = apb_done_edge;
-        apb_first_rdata      = apb_rdata;
         apb_first_err        = apb_err;
         apb_start_edge       = edge_count + apb_request.follow_gap;
         apb_request.write    = apb_request.follow_write;
