@@ -398,23 +398,36 @@ T+K+1. The input register is stage 0 and the trigger output register is stage
    * - 18
      - Trigger output registers
 
-Once a group is locked, its lanes are delivered as aligned words. The
+Once a group is locked, its lanes deliver the aligned stream bit by bit. The
 boundaries of aligned word n are the ingress word boundaries of the group's
-reference lane (see `Alignment`_). The reference cycle T(n) of aligned word n
-is the latest, over the group's lanes, of the sampling edges of the ingress
-words that hold each lane's copy of aligned bit 31 of word n. In steady state
-that is the sampling of the reference lane's own word. When valid gaps make
-another lane late for a word, that lane's sampling counts. The group's words
-leave the deskew FIFOs at stage 3 of T(n).
+reference lane (see `Alignment`_). The frontier F(T) of a group is the number
+of aligned bits whose copy on every lane of the group has been sampled at edge
+T or earlier, counted from bit 0 of the stream. A bit completes in the reference
+cycle T of the first edge with F(T) greater than its index, and it is delivered
+at stage 3 of that cycle. The advance c(T) = F(T) - F(T-1) is 0 to 32. A cycle
+with c = 0 is a gap of the group. The bits of one cycle can end one aligned word
+and begin the next. In steady state every frontier falls on a word boundary,
+and a cycle delivers one whole aligned word.
 
-An event whose last bit lies in aligned word n belongs to reference cycle
-T(n), and a cross-trigger event belongs to the cycle of its sample. When a
+The 32 window positions of cycle T are the bits F(T) - 32 to F(T) - 1, in time
+order. The positions from s(T) = 32 - c(T) up are new in T, and position i lies
+at aligned offset (F(T) + i) mod 32. The bits of a group in one cycle are the
+word of that group for the sequencer, the commit and the cross-trigger inputs.
+
+An event belongs to the reference cycle and window position of its last bit, and
+a cross-trigger event belongs to the cycle of its sample, at position 31. When a
 level completes in reference cycle T, the trigger output register is updated at
 edge T+18, and ``trig_valid`` is high in the one cycle between edges T+18 and
-T+19. The 18 cycles are counted in rising edges, from the sampling edge of the
-word that completes the event on the latest lane of the group to the output
+T+19. The 18 cycles are counted in rising edges, from the latest sampling edge,
+over the lanes of the group, of the copies of the event's last bit to the output
 register update. They hold for all events in all builds, modes and event
 densities.
+
+Aligned word n is popped from the deskew FIFOs at stage 3 of T(n), the reference
+cycle of its bit 31. T(n) is the latest, over the group's lanes, of the
+sampling edges of the ingress words that hold each lane's copy of aligned bit 31
+of word n. The capture, the marker monitor and ``first_lane_ui`` count popped
+words.
 
 Lane ingress
 ============

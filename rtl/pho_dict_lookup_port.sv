@@ -168,7 +168,7 @@ module pho_dict_lookup_port
       end
     end
     if (hit_s6.hit) begin
-      hit_s6.offset = offset_s6;
+      hit_s6.position = offset_s6;
     end
   end
 

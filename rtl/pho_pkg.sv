@@ -3,6 +3,7 @@ package pho_pkg;
   // geometry
   localparam int unsigned WORD_W = 32;
   localparam int unsigned OFFSET_W = 5;
+  localparam int unsigned WINDOW_START_W = 6;
   localparam int unsigned MAX_LANES = 16;
   localparam int unsigned LANE_IDX_W = 4;
   localparam int unsigned LANE_COUNT_W = 5;
@@ -85,7 +86,8 @@ package pho_pkg;
     ALIGN_LOCKED   = 2'd3
   } pho_align_state_e;
 
-  // group alignment as seen by the matchers and the merge
+  // group alignment as seen by the matchers and the merge; word_valid and first_word describe the
+  // aligned word popped in this cycle, start, phase and word_offset the frontier window
   typedef struct packed {
     pho_align_state_e       state;
     logic                   word_valid;
@@ -94,7 +96,20 @@ package pho_pkg;
     logic [OFFSET_W-1:0]    byte_phase;
     logic [LANE_IDX_W-1:0]  ref_lane;
     logic [TIMESTAMP_W-1:0] first_lane_ui;
+    logic [WINDOW_START_W-1:0] start;
+    logic [OFFSET_W-1:0]    phase;
+    logic [OFFSET_W-1:0]    word_offset;
+    logic                   stream_first;
+    logic [TIMESTAMP_W-1:0] frontier_ui;
   } pho_group_align_t;
+
+  // bits of one lane that end at its group's frontier; positions below start were delivered in
+  // earlier cycles and read as zero
+  typedef struct packed {
+    logic [WINDOW_START_W-1:0] start;
+    logic                      first;
+    logic [WORD_W-1:0]         data;
+  } pho_lane_window_t;
 
   // alignment status for the register file
   typedef struct packed {
@@ -335,7 +350,7 @@ package pho_pkg;
   // dictionary hit of one lookup port
   typedef struct packed {
     logic                 hit;
-    logic [OFFSET_W-1:0]  offset;
+    logic [OFFSET_W-1:0]  position;
     logic [DICT_ID_W-1:0] id;
   } pho_dict_hit_t;
 
@@ -528,13 +543,16 @@ package pho_pkg;
     logic [MAX_LANES-1:0]                          lane_valid;
   } pho_capture_meta_beat_t;
 
-  // per-group position for distances and timestamps
+  // per-group position for distances and timestamps; base_ui is the UI of the first new bit, at
+  // window position start, and word_delivered marks the cycle in which an aligned word was popped
   typedef struct packed {
-    logic                   word_valid;
-    logic [TIMESTAMP_W-1:0] base_ui;
+    logic [WINDOW_START_W-1:0] start;
+    logic [OFFSET_W-1:0]       phase;
+    logic                      word_delivered;
+    logic [TIMESTAMP_W-1:0]    base_ui;
   } pho_group_position_t;
 
-  // events of one reference cycle, in UI offsets, after suppression
+  // events of one reference cycle, by window position, after suppression
   typedef struct packed {
     logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0]  lane_hit;
     logic [NUM_GROUP_MATCHERS-1:0][WORD_W-1:0] group_hit;
@@ -547,6 +565,7 @@ package pho_pkg;
   // completion of one level in one reference cycle
   typedef struct packed {
     logic                   complete;
+    logic                   beyond_word;
     logic [OFFSET_W-1:0]    offset;
     logic [GROUP_IDX_W-1:0] group;
     logic [TIMESTAMP_W-1:0] timestamp;
