@@ -3,18 +3,19 @@ Phonolite-TRIG interface specification
 ========================================
 
 Phonolite-TRIG takes up to 16 serial lanes from a receive PHY as 32-bit words,
-aligns the lanes of each group to the unit interval (UI) and searches all bit
-offsets of each word for programmed patterns. The pattern events drive an
+aligns the lanes of each group to the unit interval (UI) and searches every bit
+of the aligned stream for programmed patterns. The pattern events drive an
 8-level sequencer. A trigger output that names a level pulses 18 clock cycles
-after the word that completed that level, with the bit offset, a 48-bit UI
-timestamp and the group of the completion. A capture buffer keeps the aligned
-words around the trigger and drains them to host memory through an AXI4 write
-master. Software programs the block through an APB4 slave.
+after the edge at which the last bit completing that level has been sampled on
+every lane of its group, with the bit offset, a 48-bit UI timestamp and the
+group of the completion. A capture buffer keeps the aligned words around the
+trigger and drains them to host memory through an AXI4 write master. Software
+programs the block through an APB4 slave.
 
 Events come from four kinds of source:
 
 * 64 lane matchers, four per lane, each comparing a masked pattern of 8 to 64
-  bits at all 32 bit offsets of its lane, where two matchers of a lane can be
+  bits ending at every bit of its lane, where two matchers of a lane can be
   chained into one pattern of 65 to 128 bits
 * 8 group matchers, each comparing a masked pattern of whole bytes at each
   byte of one group's de-striped byte stream, where two matchers can be chained
@@ -22,12 +23,12 @@ Events come from four kinds of source:
 * the PRBS checker of each lane, whose bit errors are events at their UI
 * the dictionary, four tables of exact 16, 32, 48 and 64-bit patterns looked
   up at four byte positions of one group per cycle
-* four cross-trigger inputs, which are word-granular and take either a pin or
+* four cross-trigger inputs, which are cycle-granular and take either a pin or
   a receive link of the cross-trigger link
 
-The search path never stalls. Each stage takes one word per lane in each
-cycle, so the latency of an event depends neither on the data nor on the event
-density.
+The search path never stalls. Each stage takes up to 32 new bits per lane in
+each cycle, so the latency of an event depends neither on the data nor on the
+event density.
 
 The cross-trigger link connects instances that run from clocks of one
 frequency. A trigger of one instance is sent with a tag of its link time and
@@ -382,13 +383,16 @@ T+K+1. The input register is stage 0 and the trigger output register is stage
    * - 1
      - PRBS error vectors beside the lane words
    * - 3
-     - Aligned words and aligned PRBS error vectors
+     - Aligned words, and the window of new bits of each lane with the start,
+       phase and word offset of its group
+   * - 4
+     - PRBS error windows
    * - 6
      - Group matcher hits
    * - 7
      - Lane matcher hits
    * - 7
-     - Dictionary hits, PRBS error vectors into the merge
+     - Dictionary hits, PRBS error windows into the merge
    * - 8
      - Events into the sequencer, after suppression
    * - 16
@@ -400,19 +404,21 @@ T+K+1. The input register is stage 0 and the trigger output register is stage
 
 Once a group is locked, its lanes deliver the aligned stream bit by bit. The
 boundaries of aligned word n are the ingress word boundaries of the group's
-reference lane (see `Alignment`_). The frontier F(T) of a group is the number
-of aligned bits whose copy on every lane of the group has been sampled at edge
-T or earlier, counted from bit 0 of the stream. A bit completes in the reference
-cycle T of the first edge with F(T) greater than its index, and it is delivered
-at stage 3 of that cycle. The advance c(T) = F(T) - F(T-1) is 0 to 32. A cycle
-with c = 0 is a gap of the group. The bits of one cycle can end one aligned word
-and begin the next. In steady state every frontier falls on a word boundary,
-and a cycle delivers one whole aligned word.
+reference lane (see `Alignment`_), and bit k of word n is bit 32n + k of the
+stream. The frontier F(T) of a group is the number of aligned bits whose copy on
+every lane of the group has been sampled at edge T or earlier. A bit b completes
+in the reference cycle T of the first edge with F(T) > b, and it is delivered at
+stage 3 of that cycle. The advance c(T) = F(T) - F(T-1) is 0 to 32. A cycle with
+c = 0 is a gap of the group. The bits of one cycle can end one aligned word and
+begin the next. In steady state every frontier falls on a word boundary, and a
+cycle delivers one whole aligned word.
 
 The 32 window positions of cycle T are the bits F(T) - 32 to F(T) - 1, in time
-order. The positions from s(T) = 32 - c(T) up are new in T, and position i lies
-at aligned offset (F(T) + i) mod 32. The bits of a group in one cycle are the
-word of that group for the sequencer, the commit and the cross-trigger inputs.
+order, so position 31 is the latest bit. The positions from the start
+s(T) = 32 - c(T) up are new in T. The phase of the group is F(T) mod 32, and
+position i lies at aligned offset (F(T) + i) mod 32. For the sequencer, a
+commit and the cross-trigger inputs, the word of a group is the set of bits that
+it delivers in one reference cycle, which can lie in two aligned words.
 
 An event belongs to the reference cycle and window position of its last bit, and
 a cross-trigger event belongs to the cycle of its sample, at position 31. When a
@@ -423,11 +429,11 @@ over the lanes of the group, of the copies of the event's last bit to the output
 register update. They hold for all events in all builds, modes and event
 densities.
 
-Aligned word n is popped from the deskew FIFOs at stage 3 of T(n), the reference
-cycle of its bit 31. T(n) is the latest, over the group's lanes, of the
-sampling edges of the ingress words that hold each lane's copy of aligned bit 31
-of word n. The capture, the marker monitor and ``first_lane_ui`` count popped
-words.
+Aligned word n is delivered whole, popped from the deskew FIFOs, at stage 3 of
+T(n), the reference cycle of its bit 31. T(n) is the latest, over the group's
+lanes, of the sampling edges of the ingress words that hold each lane's copy of
+aligned bit 31 of word n. The capture, the marker monitor and ``first_lane_ui``
+count delivered aligned words.
 
 Lane ingress
 ============
@@ -670,14 +676,15 @@ PRBS error events
 -----------------
 
 The error vector of each word is carried through the lane's deskew FIFO beside
-the word and shifted with it, so each error bit stays with the UI that it
-marks. When aligned word n of a lane is delivered, its PRBS error vector has
-bit o set when the checker found an error in the UI that is bit o of that
-aligned word. Error bits are events of reference cycle T(n) at offset o, like
-lane matcher hits, with the timestamp of that UI. They are suppressed with the
-group (see `Suppression and hit counters`_). A lane that is not in a LOCKED
-group delivers no aligned words and therefore no error events, while its
-checker goes on counting.
+the word and taken into the lane's window with it, so each error bit stays with
+the UI that it marks. The error window of a lane in reference cycle T has bit i
+set when the checker found an error in the UI at window position i and that
+position is new in T. Each error bit is therefore an event of the reference
+cycle in which its UI is delivered, at its window position, like a lane matcher
+hit, with the timestamp of that UI. Error events are suppressed with the group
+(see `Suppression and hit counters`_). A lane that is not in a LOCKED group
+delivers no bits and therefore no error events, while its checker goes on
+counting.
 
 A lane that carries only a PRBS signal is placed in a one-lane group with
 ``marker_mask`` 0 and ``marker_period`` 0. A marker without compared bits hits
@@ -697,7 +704,7 @@ Groups
 
 Group g contains the lanes ``first_lane`` to ``first_lane + lane_count - 1``.
 A lane belongs to at most one enabled group. A lane in no enabled group delivers
-no aligned words, and its matchers do not hit.
+no bits, and its matchers do not hit.
 
 .. list-table:: Group settings (not shadowed)
    :header-rows: 1
@@ -775,8 +782,8 @@ States
        No aligned words.
    * - LOCKED
      - 3
-     - Aligned words are delivered. The flag ``lost`` is set after a loss of
-       alignment when ``auto_realign`` is 0.
+     - The aligned stream is delivered. The flag ``lost`` is set after a loss
+       of alignment when ``auto_realign`` is 0.
 
 Setting ``enable`` moves the group from DISABLED to SEARCH. The search then
 leads to SETTLE and SETTLE to LOCKED, and a failed attempt returns to SEARCH.
@@ -861,12 +868,19 @@ therefore the same transmitted UI on all lanes of the group, and aligned word
 boundaries fall on the reference lane's word boundaries. The locked marker
 instance begins at offset p of aligned word m0.
 
-The words of the settle interval are discarded. The first aligned word
-delivered is the first one whose reference cycle is t_lock+17 or later, and it is
-marked ``first``. Matcher histories begin with it. From then on the group
-delivers aligned word n of all its lanes together in reference cycle T(n), in
-order and without loss or duplication, as long as it stays LOCKED. A reference
-cycle in which the group delivers no word is a gap of the group.
+The words of the settle interval are discarded. The stream of the group begins
+at bit F(t_end), the frontier at the last settle edge, so the bits that complete
+from edge t_lock+17 on are delivered. Windows, histories and the byte stream
+begin at that bit, and the first window after the lock is marked ``first``. The
+aligned word that holds the stream's first bit is the first aligned word whose
+reference cycle is t_lock+17 or later. It is the first aligned word delivered,
+and it is marked ``first`` too. When F(t_end) lies inside that word, its bits
+below F(t_end) are delivered with the word but are never events.
+
+From then on, as long as the group stays LOCKED, its bits are delivered in
+their reference cycles, in order and without loss or duplication, and aligned
+word n of all its lanes is delivered together in T(n). A reference cycle with
+c = 0 is a gap of the group.
 
 Deskew FIFO
 -----------
@@ -958,9 +972,10 @@ extend into the next two aligned words.
 On a loss the group's ``loss_event`` status is set (sticky, write-one-to-clear,
 interrupt source). The group's events of reference cycles T_d and later are
 suppressed and counted (see `Suppression and hit counters`_). Events between a
-bit slip and its detection are not suppressed.
+bit slip and its detection are not suppressed. This includes every event that
+completes before T_d, also when its bits lie after the expected marker.
 
-With ``auto_realign`` = 1 the group delivers the word of T_d with its events
+With ``auto_realign`` = 1 the group delivers the bits of T_d with their events
 suppressed and returns to SEARCH in cycle T_d+1, which counts as the start S
 of the new search. With ``auto_realign`` = 0 the group stays LOCKED with
 ``lost`` set. Its words keep flowing, and all its events are suppressed and
@@ -969,9 +984,12 @@ the monitor makes no further checks.
 
 A realign command written at edge W restarts the search of an enabled group in
 reference cycle W, from any state other than DISABLED, and clears ``lost``.
-The group delivers no aligned word of reference cycle W or later until it is
-LOCKED again. Clearing ``enable`` at edge W returns the group to DISABLED in
-the same way and clears ``lost``. The sticky status bits keep their values.
+The group delivers no bit and no aligned word of reference cycle W or later
+until it is LOCKED again. Clearing ``enable`` at edge W returns the group to
+DISABLED in the same way and clears ``lost``. The sticky status bits keep their
+values. An aligned word whose first bits were delivered before a realign, a
+disable or a return to SEARCH is never delivered whole, so no capture entry
+holds it (see `Capture buffer`_).
 
 Positions and timestamps
 ========================
@@ -1010,19 +1028,29 @@ states`_) each group g takes the anchor ``A_g = first_lane_ui(Ta)``. For a locke
 the group's first aligned word at or after Ta, so UI 0 of a timestamp is that
 bit.
 
-The position of group g at offset o of reference cycle T is
+Let n be the first aligned word that the group has not delivered before
+reference cycle T, so that ``first_lane_ui(T)`` is the index of its bit 0 in
+both LOCKED rows of the table. The word offset of the group is
+e(T) = F(T-1) - 32n, 0 to 31, which is the offset in word n of the first bit
+not delivered before T. The position of group g at window position i of
+reference cycle T is
 
-* ``U_g(T,o) = first_lane_ui(T) - A_g + o`` when the group delivers a word in
-  T
-* ``U_g(T,o) = first_lane_ui(T) - A_g`` when it does not, whatever o is (the
-  next UI)
+``U_g(T,i) = first_lane_ui(T) - A_g + e_g(T) + max(0, i - s_g(T))``
 
-modulo 2^48. The timestamp of an event at offset o of reference cycle T on
-group g is ``U_g(T,o)``. Positions do not decrease while the group stays
-LOCKED. They can step at the change into LOCKED, because the value before it
-is an estimate, and a group armed before its first lock can show timestamps
-that wrap below zero by up to the first lane's lead. Software that needs clean
-timestamps arms after the groups it uses are LOCKED.
+modulo 2^48. A group outside LOCKED has s = 32, e = 0 and phase 0, so its
+position is ``first_lane_ui(T) - A_g`` at every i. A LOCKED group in a gap
+(s = 32) has the position of the next bit at every i. In steady state s and e
+are 0, and the position is ``first_lane_ui(T) - A_g + i``.
+
+The positions from s up name their own bits. A position below s names a bit
+delivered in an earlier cycle and takes the position of the first new bit, so
+positions never decrease while the group stays LOCKED. The timestamp of an
+event at window position i of reference cycle T on group g is ``U_g(T,i)``. For
+a group that has been LOCKED since Ta, ``U_g(T,i)`` modulo 32 is the aligned
+offset of position max(i, s). Positions can step at the change into LOCKED,
+because the value before it is an estimate, and a group armed before its first
+lock can show timestamps that wrap below zero by up to the first lane's lead.
+Software that needs clean timestamps arms after the groups it uses are LOCKED.
 
 Lane matchers
 =============
@@ -1050,19 +1078,20 @@ Matcher m (0 to ``4 * NUM_LANES - 1``) belongs to lane m div 4. Its settings are
      - 1
      - Hit on a difference instead of on equality.
 
-The window at offset o of aligned word n is the ``length`` bits of the lane's
-aligned stream that end at bit o of word n. Window bit k, with k = 0 the
-earliest, is compared with pattern bit k for each k below ``length`` whose
-mask bit is set. In equal mode the matcher hits when all compared bits are
-equal, and in not-equal mode when at least one compared bit differs. A matcher
-whose mask has no set bit within its length never hits in either mode, which
-includes every matcher left at its reset value.
+The window at position i of reference cycle T is the ``length`` bits of the
+lane's aligned stream that end with the bit at window position i. Window bit k,
+with k = 0 the earliest, is compared with pattern bit k for each k below
+``length`` whose mask bit is set. In equal mode the matcher hits when all
+compared bits are equal, and in not-equal mode when at least one compared bit
+differs. A matcher whose mask has no set bit within its length never hits in
+either mode, which includes every matcher left at its reset value.
 
-History advances only on delivered aligned words, so a window spans group gaps
+History advances by the c new bits of each cycle, so a window spans group gaps
 and can reach over three aligned words. A window that reaches back before the
-group's first delivered word after lock does not hit. The matcher produces a
-32-bit hit vector per reference cycle in which bit o is a hit ending at offset
-o.
+first bit of the group's stream after lock does not hit. The matcher produces a
+32-bit hit vector per reference cycle in which bit i is a hit of the window
+ending at position i. Only windows that end on a new bit are compared, so bits
+below s are 0 and each window is compared once.
 
 Chained lane pairs
 ------------------
@@ -1075,21 +1104,21 @@ reserved in the setup of an even matcher.
 While the active setup of the tail has ``chain`` set, the tail compares 64 bits
 whatever its ``length`` holds. The head length Lh is the head's ``length``
 taken as 1 to 64, where 0 acts as 1 and a value above 64 as 64. The pair window
-at offset o of aligned word n is the 64 + Lh bits that end at bit o of word n.
+at position i is the 64 + Lh bits that end with the bit at position i.
 
 * The newest 64 bits of the window are compared with the tail's pattern and
   mask, exactly as a 64-bit matcher compares its window.
-* The oldest Lh bits, which end at bit o of word n-2 (64 UI before the end of
-  the window), are compared with the head's pattern and mask as a matcher of
-  length Lh compares its window.
+* The oldest Lh bits, which end 64 UI before the end of the window, are
+  compared with the head's pattern and mask as a matcher of length Lh compares
+  its window.
 
 The pair differs when a compared bit of either half differs. The tail's
 ``not_equal`` selects the mode, so an equal pair hits when neither half
 differs and a not-equal pair hits when either half does. The head's
 ``not_equal`` is ignored. A pair in which neither half has a compared bit
-never hits. A window that reaches back before the group's first delivered word
-does not hit, so a pair hits only once the group has delivered 64 + Lh bits
-ending at the hit.
+never hits. A window that reaches back before the first bit of the group's
+stream does not hit, so a pair hits only once the group has delivered 64 + Lh
+bits ending at the hit.
 
 The pair's hits appear in the tail's hit vector and are counted by the tail's
 hit counter. The head's hit vector stays zero, so its counter does not count.
@@ -1099,8 +1128,8 @@ compared on the aligned history and never on an earlier result of the head, so
 a window that straddles the commit is compared entirely under the new setup.
 
 For example, a head of length 1 with mask 1 and pattern 1, chained to a tail
-with mask and pattern all ones, hits at offset o of word n when the 65 bits
-ending there are all ones. Its head bit is bit o of word n-2.
+with mask and pattern all ones, hits at a position when the 65 bits ending
+there are all ones. Its head bit lies 64 UI before the bit at that position.
 
 Group matchers
 ==============
@@ -1122,8 +1151,11 @@ A group of N lanes completes 4N bytes per aligned word. Byte j of the group
 word (j = 0 to 4N-1) is byte ``j div N`` completed by lane
 ``first_lane + (j mod N)``, and it ends at offset ``e_(j div N)``. The
 de-striped stream of the group is these bytes in order of j, word after word,
-each byte with its bits in time order. A byte that began before the group's
-first delivered word is invalid.
+each byte with its bits in time order. A byte is delivered in the reference
+cycle of its last bit, at that bit's window position. The frontier is common to
+the lanes of a group, so bytes of different lanes that end on one bit are
+delivered together. A byte that began before the first bit of the group's
+stream is invalid.
 
 For example, with N = 2 and p = 3 the bytes end at offsets 2, 10, 18 and 26.
 Byte 0 is the first lane's byte ending at offset 2 (it began at offset 27 of
@@ -1144,12 +1176,12 @@ de-striped stream ending with the last bit of byte j. The compare is the one of
 a lane matcher. The window can reach back over two previous group words, and a
 window that contains an invalid byte does not hit.
 
-A hit at byte j is an event at offset ``e_(j div N)`` of the group word's
-reference cycle. Bytes of different lanes that end at one offset are
-simultaneous, so several byte hits can fall on one offset. The group matcher's
-32-bit hit vector has bit o set when at least one of its byte hits ends at o,
-and the sequencer sees that as one occurrence. The hit counter of a group
-matcher adds all byte hits.
+A hit at byte j is an event of the reference cycle in which the byte's last
+bit is delivered, at that bit's window position. Bytes of different lanes that
+end at one position are simultaneous, so several byte hits can fall on one
+position. The group matcher's 32-bit hit vector has bit i set when at least one
+of its byte hits ends at position i, and the sequencer sees that as one
+occurrence. The hit counter of a group matcher adds all byte hits.
 
 Chained group pairs
 -------------------
@@ -1168,8 +1200,8 @@ byte j-8 with the head's, each as a single group matcher compares its window.
 A window that contains an invalid byte does not hit, and a window of a
 one-lane group can reach back over four earlier group words. The mode, the
 rule for a pair without compared bits and the counters are those of a lane
-pair. The pair's byte hits lie at the tail's byte positions and offsets, and
-the tail's hit counter adds them.
+pair. The pair's byte hits are those of the tail, at the window positions of
+the bytes' last bits, and the tail's hit counter adds them.
 
 Dictionary
 ==========
@@ -1184,14 +1216,21 @@ at one of its two candidate slots, ``h0(P)`` in half 0 and ``h1(P)`` in half 1.
 
 The dictionary searches the de-striped stream of one group (``dict_group``) at
 four byte positions per cycle (``dict_position[0..3]``, 6 bits each, default 0,
-1, 2 and 3). Both settings are shadowed. Lookup port k takes, at byte
-``dict_position[k]`` of each group word, the windows of 2, 4, 6 and 8 bytes
-that end with the last bit of that byte, and looks each one up in the table of
-its length. A table hits when a valid entry holds a pattern equal to the
-window. The port reports the longest length that hits, with its ID, as an event
-at the offset of the byte's last bit. A window that contains an invalid byte
-does not hit, and a position of 4N or more gives no hits. The four ports work
-independently and can name the same position.
+1, 2 and 3). Both settings are shadowed. Lookup port k takes byte
+``dict_position[k]`` of each group word in the reference cycle in which the
+byte's last bit is delivered, forms the windows of 2, 4, 6 and 8 bytes that end
+with that bit, and looks each one up in the table of its length. A table hits
+when a valid entry holds a pattern equal to the window. The port reports the
+longest length that hits, with its ID, as an event at the window position of
+the byte's last bit. A window that contains an invalid byte does not hit, and a
+position of 4N or more gives no hits. The four ports work independently and can
+name the same position.
+
+The bytes of a position follow the current ``first_lane`` and ``lane_count`` of
+the dictionary group, because the group settings are not shadowed. A group that
+is disabled and enabled again with another ``lane_count`` is searched in the
+byte order of its new N from the first bit of its new stream, without a commit,
+and a position of 4N or more for the new N gives no hits.
 
 Hashes
 ------
@@ -1289,8 +1328,9 @@ Cross-trigger inputs
 
 Input i takes its value for reference cycle n either from its pin, sampled at
 edge n, or from receive link i of the cross-trigger link (see `Release`_), and
-gives an event of reference cycle n. Its settings are shadowed, and the setup of
-cycle n is the one committed at a commit cycle Tc of n or earlier.
+gives an event of reference cycle n at window position 31. Its settings are
+shadowed, and the setup of cycle n is the one committed at a commit cycle Tc of
+n or earlier.
 
 .. list-table::
    :header-rows: 1
@@ -1600,12 +1640,14 @@ Suppression and hit counters
 
 In a reference cycle in which a group is suppressed (from T_d of a loss until
 the next search or disable), the hit vectors of the lane matchers of its lanes,
-of the group matchers bound to it, the dictionary hits of the ports
-when it is the dictionary group, and the PRBS error vectors of its lanes are
-forced to zero before they reach the sequencer and the hit counters. The
-group's 32-bit suppressed counter adds the number of set bits removed (lane and
-group matcher vector bits, and one per dictionary port hit). Removed PRBS error
-bits are not added, because the checker's own error counter counts them.
+of the group matchers bound to it, the dictionary hits of the ports when it is
+the dictionary group, and the PRBS error vectors of its lanes are forced to
+zero before they reach the sequencer and the hit counters. Hit and error
+vectors hold only the positions that are new in their cycle, so every hit is
+counted once. The group's 32-bit suppressed counter adds the number of set bits
+removed (lane and group matcher vector bits, and one per dictionary port hit).
+Removed PRBS error bits are not added, because the checker's own error counter
+counts them.
 
 Each lane matcher has a 32-bit hit counter that adds the number of set bits in
 its hit vector after suppression, and each group matcher one that adds its
@@ -1683,33 +1725,33 @@ Selectors and condition
 
    * - Kind
      - Index
-     - Selector true at offset o of reference cycle T
+     - Selector true at position i of reference cycle T
    * - Lane matcher
      - 0 to 63
-     - Bit o of the matcher's hit vector.
+     - Bit i of the matcher's hit vector.
    * - Group matcher
      - 0 to 7
-     - Bit o of the matcher's hit vector.
+     - Bit i of the matcher's hit vector.
    * - Dictionary
      - ignored
-     - Some port hits at o with ``(id & dict_id_mask) == (dict_id &
+     - Some port hits at i with ``(id & dict_id_mask) == (dict_id &
        dict_id_mask)``. A port reports only its longest hit, so a shorter
        pattern behind a longer one is not seen.
    * - Cross-trigger
      - 0 to 3
-     - The input has an event in T, at all o.
+     - The input has an event in T, at every i.
    * - PRBS lane
      - 0 to ``NUM_LANES - 1``
-     - Bit o of the lane's PRBS error vector after suppression.
+     - Bit i of the lane's PRBS error window after suppression.
 
-The condition of level L at offset o is
+The condition of level L at position i is
 
-``cond_L[o] = truth_table[{s3,s2,s1,s0}] AND (b[o] OR o == 31)``,
+``cond_L[i] = truth_table[{s3,s2,s1,s0}] AND (b[i] OR i == 31)``,
 
-where row 0 always counts as false and b[o] is true when any of the level's
-selectors that is not a cross-trigger input is true at o. A cross-trigger input
-alone therefore makes at most one occurrence per word, at offset 31, and
-together with bit-exact selectors it qualifies their offsets. A selector that
+where row 0 always counts as false and b[i] is true when any of the level's
+selectors that is not a cross-trigger input is true at i. A cross-trigger input
+alone therefore makes at most one occurrence per cycle, at position 31, and
+together with bit-exact selectors it qualifies their positions. A selector that
 is not used is best pointed at a matcher that never hits (mask 0) and left out
 of the true rows.
 
@@ -1739,7 +1781,7 @@ The effective minimum distance of level L is
 ``S_L = max(min_distance, 8, largest span of the appearing selectors)``.
 
 It keeps the pattern that completes a level from overlapping the one that
-completed the level before, and it limits a word to four advances.
+completed the level before, and it limits a cycle to four advances.
 
 Processing
 ----------
@@ -1747,11 +1789,11 @@ Processing
 The sequencer has the state L (current level), E (entry position on the
 distance group of L), the entry kind (ADVANCE or BOUNDARY), the occurrence count
 c, the entry cycle te, a pending restart and the stopped flag. It handles the
-events of one reference cycle at a time, in offset order from 0 to 31, whatever
-their group. Events of different groups at one offset are simultaneous for it.
-Each clock cycle is a reference cycle, including cycles in which no group
-delivers a word. g denotes the distance group of the current level, and all
-arithmetic on positions is modulo 2^48 with d compared unsigned.
+events of one reference cycle at a time, in window position order from 0 to 31,
+whatever their group. Events of different groups at one position are
+simultaneous for it. Each clock cycle is a reference cycle, including cycles in
+which no group delivers a bit. g denotes the distance group of the current
+level, and all arithmetic on positions is modulo 2^48 with d compared unsigned.
 
 ::
 
@@ -1759,79 +1801,93 @@ arithmetic on positions is modulo 2^48 with d compared unsigned.
      if restart pending, or timeout[L] != 0 and T - te >= timeout[L]:
        L = restart_level[L]; kind = BOUNDARY
        E = U_g(T, 0); c = 0; te = T; restart pending = no
-     for o = 0 to 31:
-       d = U_g(T, o) - E
+     for i = 0 to 31:
+       d = U_g(T, i) - E
        if max_distance[L] != 0 and d > max_distance[L]:
          restart pending = yes; end of cycle T
-       if cond_L[o] and (kind == BOUNDARY or d >= S_L):
+       if cond_L[i] and (kind == BOUNDARY or d >= S_L):
          c = c + 1
          if c >= max(count[L], 1):
-           report level L complete at o, group g, timestamp U_g(T, o)
+           report level L complete at i, group g, timestamp U_g(T, i)
            if L == final_level or L == 7:
              trigger
              single-shot: stopped = yes; end of cycle T
              continuous:  restart pending = yes; end of cycle T
            else:
              L = L + 1; kind = ADVANCE
-             E = U_g(T, o) on the new level's group; c = 0; te = T
+             E = U_g(T, i) on the new level's group; c = 0; te = T
 
 A few consequences follow.
 
 * A BOUNDARY entry has no minimum distance, so a level entered at a boundary
-  can count an occurrence at offset 0. An ADVANCE entry needs d of at least
-  S_L, which is at least 8. Each level therefore completes at most once per
-  word, and at most four levels advance in one word.
-* A passed maximum ends the level's counting for the rest of the word, and the
-  restart takes effect at the next word boundary.
+  can count an occurrence at position 0. An ADVANCE entry needs d of at least
+  S_L, which is at least 8. A position is at most one UI above the one before
+  it, so each level completes at most once per cycle, and at most four levels
+  advance in one cycle.
+* A passed maximum ends the level's counting for the rest of the cycle, and a
+  restart, by a maximum or after a continuous trigger, takes effect at the
+  start of the next cycle. The cycles of a group follow its frontier, so a
+  restart can land inside an aligned word, and later bits of that word are
+  counted again (see the examples). The number of triggers that one transmitted
+  stream gives, and the events lost after a passed maximum, can therefore depend
+  on the valid gaps of the lanes. For the same reason up to five completions,
+  and two of one level, can fall in one aligned word.
 * A level entered in cycle te that has not completed by the end of cycle
   te + timeout - 1 restarts at the boundary of cycle te + timeout. A
   completion in the last cycle wins.
-* When the distance group delivers no word in T, d is the same at all offsets
-  (the next UI). An ADVANCE entry in such a cycle needs a later word to reach
-  S_L.
+* d is the same at every position at or below the start s of the distance
+  group, and at all 32 positions in a cycle in which that group has no new bit
+  (s = 32), where the position is the next UI. An ADVANCE entry in such a cycle
+  needs later bits to reach S_L.
 * A negative d (a position that stepped back at a relock) is a very large
   unsigned number, so it meets any minimum and passes any maximum.
 * E keeps the value it was given at the entry, also when the group delivered
-  no word in that cycle and U_g was the estimate before a lock, and d is
-  formed anew at every offset after the position steps. After a step back, d
-  is negative up to the offset at which U_g(T,o) reaches E again and then
-  counts up from 0. An occurrence before that offset therefore meets the
+  no bit in that cycle and U_g was the estimate before a lock, and d is
+  formed anew at every position after the position steps. After a step back, d
+  is negative up to the position at which U_g(T,i) reaches E again and then
+  counts up from 0. An occurrence before that position therefore meets the
   minimum, and one after it needs d of at least S_L again. A set maximum has
   passed at the first negative d, so the level restarts at the next boundary.
-  A step forward adds to d at every offset. A timeout counts reference cycles,
-  so no step of a position moves it. The rule is taken per offset because the
-  sequencer sees positions and no lock state, and it keeps every distance equal
-  to the difference of the two timestamps that a report would carry.
+  A step forward adds to d at every position. A timeout counts reference
+  cycles, so no step of a position moves it. The rule is taken per position
+  because the sequencer sees positions and no lock state, and it keeps every
+  distance equal to the difference of the two timestamps that a report would
+  carry.
 
 Arm, disarm, rearm and commit
 -----------------------------
 
-Arm (or rearm) in reference cycle Ta takes the position anchors, enters level
-0 as a BOUNDARY entry at Ta (E = 0, c = 0, te = Ta) and clears the stopped
-flag. A rearm while ``segmented`` is 1 keeps the anchors (see `Arm states`_). Events of reference cycles Ta and later are processed. Disarm in cycle Td
-stops the processing from Td on, and completions of earlier cycles still reach
-the outputs. A commit in cycle Tc while armed and not stopped enters level 0 as
-a BOUNDARY entry at Tc, with the anchors unchanged. The commands and their
-outcomes in each state are listed in `Arm states`_.
+Arm (or rearm) in reference cycle Ta takes the position anchors, enters level 0
+as a BOUNDARY entry at Ta (E = U_g(Ta, 0), c = 0, te = Ta) and clears the
+stopped flag. With the new anchors E is the word offset e of the distance group
+at Ta, which is 0 when its frontier lies on a word boundary or the group is not
+LOCKED. A rearm while ``segmented`` is 1 keeps the anchors (see `Arm states`_).
+Events of reference cycles Ta and later are processed. Disarm in cycle Td stops
+the processing from Td on, and completions of earlier cycles still reach the
+outputs. A commit in cycle Tc while armed and not stopped enters level 0 as a
+BOUNDARY entry at Tc (E = U_g(Tc, 0)), with the anchors unchanged. The commands
+and their outcomes in each state are listed in `Arm states`_.
 
 Examples
 --------
 
-The examples use distance group 0, which delivers a word in each cycle shown.
-U(T,0) = 1000, each level has count 1, no maximum and no timeout, and the
-selectors not named point at a matcher that does not hit.
+In the first examples the frontier of distance group 0 lies on a word boundary
+in every cycle shown, so each cycle delivers a whole aligned word, s = 0 and
+position i is aligned offset i. U(T,0) = 1000, each level has count 1, no
+maximum and no timeout, and the selectors not named point at a matcher that
+does not hit.
 
-*Four advances in one word, minimum met to the UI.* Levels 0 to 3 each select
+*Four advances in one cycle, minimum met to the UI.* Levels 0 to 3 each select
 one lane matcher of length 8 with only truth-table row 1 true, and
-``min_distance`` is 0, so S = 8. ``final_level`` is 3. In word T the level-0
-matcher hits at offset 2, the level-1 matcher at 9 and 10, the level-2 matcher
-at 18 and the level-3 matcher at 26.
+``min_distance`` is 0, so S = 8. ``final_level`` is 3. In cycle T the level-0
+matcher hits at position 2, the level-1 matcher at 9 and 10, the level-2
+matcher at 18 and the level-3 matcher at 26.
 
 .. list-table::
    :header-rows: 1
    :widths: 10 12 14 64
 
-   * - Offset
+   * - Position
      - Level
      - d
      - Outcome
@@ -1859,32 +1915,56 @@ at 18 and the level-3 matcher at 26.
 All four reports belong to reference cycle T, and a trigger output naming level
 3 pulses after edge T+18.
 
-*Restart in the next word.* Level 1 has ``max_distance`` 40 and
-``restart_level`` 0, and level 0 completes at offset 20 of word T, so E = 1020.
-In word T+1 (U(T+1,0) = 1032) d is 12 + o. A level-1 hit at offset 28 (d = 40)
-still counts. At offset 29 d = 41 passes the maximum, so nothing more counts in
-T+1, and level 0 is entered at the boundary of T+2 with E = 1064. A level-0 hit
-at offset 0 of T+2 completes level 0, because a boundary entry has no minimum.
+*Restart in the next cycle.* Level 1 has ``max_distance`` 40 and
+``restart_level`` 0, and level 0 completes at position 20 of cycle T, so
+E = 1020. In cycle T+1 (U(T+1,0) = 1032) d is 12 + i. A level-1 hit at
+position 28 (d = 40) still counts. At position 29 d = 41 passes the maximum, so
+nothing more counts in T+1, and level 0 is entered at the boundary of T+2 with
+E = 1064. A level-0 hit at position 0 of T+2 completes level 0, because a
+boundary entry has no minimum.
 
-*Gap of the distance group.* Level 0 completes at offset 30 of word T, so
-E = 1030 and level 1 has S = 8. Group 0 delivers no word in T+1, so
-U(T+1,o) = 1032 and d = 2 at all offsets, and a level-1 event from another
-group in T+1 does not count. In word T+2 (U = 1032 + o) a level-1 hit at
-offset 6 (d = 8) completes the level.
+*Gap of the distance group.* Level 0 completes at position 30 of cycle T, so
+E = 1030 and level 1 has S = 8. Group 0 has no new bit in T+1 (s = 32), so
+U(T+1,i) = 1032 and d = 2 at every position, and a level-1 event from another
+group in T+1 does not count. In T+2 (U = 1032 + i) a level-1 hit at position 6
+(d = 8) completes the level.
 
 *Step back at a relock.* Level 1 has S = 24 and no maximum. Level 0
-completes at offset 3 of cycle T, in which group 0 delivers no word and
-U(T,o) = 128, so E = 128. The group locks, and its first word in T+1 starts at
-UI 127. In T+1 d is negative at offset 0, 0 at offset 1 and 16 at offset 17,
-so a level-1 hit at 17 does not count and one at 26 (d = 25) completes the
-level with timestamp 153. A level-1 hit at offset 0 of T+1 would have
-completed it there.
+completes at position 3 of cycle T, in which group 0 is not LOCKED and
+U(T,i) = 128, so E = 128. The group locks with its stream starting on a word
+boundary at UI 127, and all 32 positions of T+1 are new. In T+1 d is negative at
+position 0, 0 at position 1 and 16 at position 17, so a level-1 hit at 17 does
+not count and one at 26 (d = 25) completes the level with timestamp 153. A
+level-1 hit at position 0 of T+1 would have completed it there.
 
 *Cross-trigger with a matcher.* Level 0 has s0 = cross-trigger input 0 and
 s1 = lane matcher 5, rows 1, 2 and 3 true, and count 3. Input 0 has one event
-in word T. With no hit of matcher 5, the level counts one occurrence (offset
-31). With hits of matcher 5 at offsets 4 and 9 of T, it counts occurrences at
+in cycle T. With no hit of matcher 5, the level counts one occurrence (position
+31). With hits of matcher 5 at positions 4 and 9 of T, it counts occurrences at
 4, 9 and 31 and completes at 31.
+
+The last two examples place the frontier inside a word. Group 0 has lanes 0
+and 1, and lane 1 leads lane 0 by 8 UI. After a valid gap of lane 1 it is one
+word late, so in every later cycle c = 32 and the phase is 8. Cycle T then
+holds bits 8 to 31 of aligned word n-1 at positions 0 to 23 and bits 0 to 7 of
+word n at positions 24 to 31, and word n-1 is delivered in T.
+
+*Frontier inside a word.* Level 0 completes on an event whose last bit is bit
+3 of word n. The event lies at position 27 of T, at aligned offset
+(8 + 27) mod 32 = 3. In T ``first_lane_ui`` is the index of bit 0 of word n-1,
+e = 8 and s = 0, so the timestamp is ``first_lane_ui(T) - A + 8 + 27``, the
+position of bit 3 of word n. Position 27 is at or above 32 - 8, so the
+trigger's UI lies beyond the word delivered in T, and the capture's trigger
+entry is the first entry of T+1 or later, which holds word n.
+
+*Restart inside an aligned word.* The sequencer is continuous with
+``final_level`` 0 and ``restart_level`` 0, and level 0 selects a lane matcher
+of length 8 whose pattern ends at bits 3 and 20 of word n. The hit at bit 3
+(position 27 of T) triggers, and the restart is pending for the rest of T. Cycle
+T+1 holds bits 8 to 31 of word n and begins with a BOUNDARY entry, so the hit at
+bit 20 (position 12 of T+1) triggers again. With the frontier on word
+boundaries both hits lie in the one cycle of word n, and the second falls after
+the first trigger in the same cycle, so the same stream gives one trigger.
 
 Trigger outputs
 ===============
@@ -1898,18 +1978,23 @@ cycle T, gives one pulse.
    :widths: 25 75
 
    * - Output
-     - Value for a completion of reference cycle T at offset o
+     - Value for a completion of reference cycle T at position i
    * - ``trig_valid[k]``
      - High between edges T+18 and T+19.
    * - ``trig_offset[k]``
-     - o
+     - ``(phase_g(T) + max(i, s_g(T))) mod 32``
    * - ``trig_timestamp[k]``
-     - ``U_g(T,o)``, g being the level's ``distance_group``
+     - ``U_g(T,i)``
    * - ``trig_group[k]``
      - g, the level's ``distance_group``
 
 A completion carries the level's distance group and its position on that
-group, whatever the group of the event that completed the level. A level
+group, whatever the group of the event that completed the level. A completion
+at a position below s of g, which an event of another group or a cross-trigger
+input can give, takes the offset and position of the first new bit of g. In a
+cycle in which g has no new bit (s = 32) both name the next bit of g, whose
+offset is the phase. In steady state (s = 0, phase 0) the offset is i, and for
+a group LOCKED since Ta the offset is always the timestamp modulo 32. A level
 completes at most once per cycle, so an output never has two pulses for one
 cycle. Two outputs may name one level. Each pulse sets the trigger interrupt
 status bit of its output.
@@ -1939,13 +2024,25 @@ so a segment is written circularly within its own entries. With S = 1 the
 buffer is one segment of 2,048 entries.
 
 The entry of a sequencer trigger (see `Processing`_) of reference cycle T is
-the first entry whose reference cycle is T or later. A segment's trigger is
-the first trigger of cycle Ta or later whose entry lies in the segment, also
-in continuous mode, and its trigger marker is set. A segment ends when E - D
-entries have been written from its trigger entry on, the trigger entry
-included, where D is ``pretrigger_depth``. The next entry is the first one of
-the next segment. The capture ends when segment S - 1 ends. A segment then
-holds its trigger entry, the entries after it and up to D entries before it.
+the first entry whose reference cycle is T or later. When the trigger's
+distance group delivered an aligned word in T and the completion lies at a
+position i of 32 - phase or more, the trigger's UI lies beyond that word, and
+the entry is the first entry whose reference cycle is T+1 or later.
+When the distance group is LOCKED in T, the trigger's UI therefore lies in the
+first word of that group at or after the trigger entry, which the records show
+by their group-valid bits. The exception is a word that is never delivered
+whole, because its group was realigned, disabled or returned to SEARCH while
+the word was partly delivered. A trigger whose UI lies in such a word has no
+captured word, and the next word of its group in the records is the first word
+after the next lock, with its group-first bit set.
+
+A segment's trigger is the first trigger of cycle Ta or later whose entry lies
+in the segment, also in continuous mode, and its trigger marker is set. A
+segment ends when E - D entries have been written from its trigger entry on,
+the trigger entry included, where D is ``pretrigger_depth``. The next entry is
+the first one of the next segment. The capture ends when segment S - 1 ends. A
+segment then holds its trigger entry, the entries after it and up to D entries
+before it.
 
 A trigger whose entry lies in a segment that already has its trigger, or in a
 segment that has ended, is not captured. It still drives the trigger outputs
@@ -1962,14 +2059,15 @@ D and the entries written before the trigger entry, plus E - D.
 segments.
 
 D may be 0 to E - 16 (2,032 at S = 1, 48 at S = 32). The trigger of reference
-cycle T is decided in cycle T + 16, 12 cycles after its entry reaches the
-write stage, and the margin of 16 keeps the entries written in that time from
-overwriting the oldest pre-trigger entries. For the same reason the last entry
-of a segment is known before it is written. A write of ``pretrigger_depth``
-above E - 16 for the current ``segment_count``, or of ``segment_count`` with a
-value that is not a power of two from 1 to 32 or whose E - 16 is below the
-current ``pretrigger_depth``, completes with ``pslverr`` and leaves the
-register unchanged. Software therefore lowers D before it raises S.
+cycle T is decided in cycle T + 16, 12 cycles after an entry of cycle T reaches
+the write stage and 11 cycles after one of cycle T+1, and the margin of 16
+keeps the entries written in that time from overwriting the oldest pre-trigger
+entries. For the same reason the last entry of a segment is known before it is
+written. A write of ``pretrigger_depth`` above E - 16 for the current
+``segment_count``, or of ``segment_count`` with a value that is not a power of
+two from 1 to 32 or whose E - 16 is below the current ``pretrigger_depth``,
+completes with ``pslverr`` and leaves the register unchanged. Software
+therefore lowers D before it raises S.
 
 Older entries of a segment are overwritten while it waits for its trigger, so
 the drained records are in time order, but they are continuous only where a
@@ -2001,11 +2099,12 @@ segment that has not ended reads 0.
    * - ``group``
      - Distance group of the segment's trigger.
 
-The offset, timestamp and group are those of the completion report of the
-final level that was the trigger, so they equal the values that a trigger
-output naming that level carries. ``segments_ended`` counts the ended segments
-of the capture. The end of every segment sets the ``segment_done`` interrupt
-status bit.
+The offset, timestamp and group are those of the completion report of the final
+level that was the trigger, so they equal the values that a trigger output
+naming that level carries. The trigger's UI lies in the first word of that
+group at or after the segment's trigger entry (see `Capture buffer`_).
+``segments_ended`` counts the ended segments of the capture. The end of every
+segment sets the ``segment_done`` interrupt status bit.
 
 The table, ``segments_ended`` and the S and D of a capture stay as they are
 through its drain and until an arm starts a new capture, which clears the
@@ -2301,6 +2400,10 @@ reference cycle Tc or later are evaluated under the new setup, and events of
 earlier cycles under the old one. This holds at all stages, so a matcher
 window of cycle Tc uses the new pattern on history from before Tc, and a
 completion of cycle Tc - 1 reaches its output under the old output settings.
+The commit therefore takes effect between two cycles, and each group switches
+at its own frontier F(Tc - 1). A window or byte that ends on a bit delivered in
+Tc or later is compared under the new setup, also when that bit lies inside an
+aligned word whose earlier bits were compared under the old one.
 Each unit loads its active copy when the commit, delayed to the unit's stage,
 arrives there. The commit is in flight until the last stage has loaded, at
 most 24 cycles after W. A write to a shadowed register, or a second commit,
@@ -2527,7 +2630,7 @@ Concurrent requests
    * - Timeout and completion in the last cycle of the timeout
      - The completion wins.
    * - Passed maximum and timeout in one cycle
-     - One restart at the next boundary to the same target.
+     - One restart at the start of the next cycle to the same target.
    * - Reset during an APB transfer
      - ``pready`` stays low, and the transfer completes after reset as an
        access to the reset state.
@@ -2535,7 +2638,7 @@ Concurrent requests
      - The drain is abandoned. The memory side must be reset too.
    * - Two trigger outputs naming one level
      - Both pulse.
-   * - Several byte hits of one group matcher at one offset
+   * - Several byte hits of one group matcher at one position
      - One occurrence in the sequencer, each byte in the hit counter.
    * - PRBS ``snapshot`` and ``clear`` in one write
      - The snapshot takes the counts first, then the counters are cleared.
@@ -2564,8 +2667,19 @@ Concurrent requests
    * - Selector of a PRBS lane, or a kind code of 5 to 7
      - Refused with ``pslverr`` when the lane index is ``NUM_LANES`` or more,
        and for every index with a code of 5 to 7.
-   * - Events of several groups at one offset
+   * - Events of several groups at one position
      - Simultaneous for the sequencer.
+   * - Commit while the frontier of a group lies inside an aligned word
+     - The group switches at its frontier F(Tc - 1). Windows and bytes that
+       end on bits delivered in Tc or later use the new setup.
+   * - Restart or continuous re-entry while the frontier of the distance
+       group lies inside an aligned word
+     - Takes effect at the start of the next cycle, inside that word. The
+       later bits of the word can complete levels again.
+   * - Realign, disable or return to SEARCH while an aligned word is partly
+       delivered
+     - Events of the delivered bits stand. The word is never delivered whole
+       and no capture entry holds it.
    * - Lane setting written while its group is enabled
      - Takes effect from edge W or W+1 and will usually cause a loss of
        alignment.
