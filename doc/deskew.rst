@@ -1,20 +1,24 @@
 Lane ingress and deskew
 =======================
 
-The deskew aligns the lanes of each group to the UI and delivers one aligned
-word per lane and group at stage 3. It has no backpressure and never stalls.
-Each lane has a marker comparator, a raw-word FIFO of 18 entries in flops and a
-shifter at the FIFO output. Each FIFO entry holds the word and the PRBS error
-vector that the lane's checker gave it, 64 bits in all, and a second shifter
-with the same take aligns the error vector beside the word. Each group has a control block, and one cross-lane
-block scores the lanes during settle and chooses the reference lane.
+The deskew aligns the lanes of each group to the UI. At stage 3 it delivers,
+per lane, the aligned word popped in the cycle and the window of the 32 bits
+that end at its group's frontier, and at stage 4 the PRBS error window beside
+it. It has no backpressure and never stalls. Each lane has a marker comparator,
+a raw-word FIFO of 18 entries in flops, a shifter at the FIFO output for the
+aligned word and a window unit for the frontier window. Each FIFO entry holds
+the word and the PRBS error vector that the lane's checker gave it, 64 bits in
+all. Each group has a control block, and one cross-lane block scores the lanes
+during settle, chooses the reference lane and forms the frontier term of each
+group.
 
 Pipeline
 --------
 
 A word sampled at edge T is handled in the stages below. All alignment
-decisions for reference cycle T are made in stage 2, so the aligned word, its
-group flags and ``first_lane_ui`` leave the same register at edge T+3.
+decisions for reference cycle T are made in stage 2, so the aligned word, the
+window, the group flags, ``first_lane_ui`` and the frontier fields (start,
+phase, word offset, ``frontier_ui``) leave the same register at edge T+3.
 
 .. list-table::
    :header-rows: 1
@@ -35,9 +39,13 @@ group flags and ``first_lane_ui`` leave the same register at edge T+3.
      - Marker hit vector, FIFO write
      - Masked compare of the marker at all 32 end offsets of the word.
    * - 3
-     - Aligned words, group flags
-     - Hit processing, search window, settle scoring, pop decision, FIFO read,
-       shift, marker monitor, loss detection, ``first_lane_ui``.
+     - Aligned words, lane windows, raw error words, group flags
+     - Hit processing, search window, settle scoring, pop decision, frontier,
+       FIFO read, shift, window barrel and mask, marker monitor, loss
+       detection, ``first_lane_ui``.
+   * - 4
+     - Error windows
+     - Barrel and mask of the raw error words.
 
 A few inputs of the stage 2 decisions are prepared a cycle ahead, because they
 select wide logic. The state that a group sees is registered with the enable,
@@ -99,7 +107,7 @@ of the group pop together and the pop is decided in the cycle after the last
 of these words is written, which gives the fixed latency. In SETTLE the group
 drains every complete word in one step, up to 7 words, so no backlog is left
 when the stream starts. While locked at most one word can be complete per
-cycle.
+cycle, and the pop is the frontier rule at word granularity (see `Frontier`_).
 
 Each lane offers its ready flags three times: before lock, once locked with its
 adjust, and with the word that a rewind gives back. The group combines its
@@ -135,7 +143,56 @@ group then rewinds every read pointer by one word in the cycle after t_end.
 The word is still held in the FIFO.
 
 The first aligned word delivered is therefore the first word that completes
-in cycle t_lock+17 or later, and it carries ``first``.
+in cycle t_lock+17 or later, and it carries ``first``. It holds the stream's
+first bit F(t_end), and the window of cycle t_end+1 carries ``stream_first``.
+
+Frontier
+--------
+
+The frontier of lane l, counted from bit 0 of the first aligned word n that the
+group has not popped, is ``32 L_l + p - p_l`` for its FIFO level L_l and marker
+phase p_l, with adjust folded in. The group's frontier relative to word n is
+therefore
+
+``r = F - 32n = p + min over the lanes of (32 L_l - p_l)``,
+
+which needs no reference lane and orders the lanes exactly as the settle score
+does. While the group is LOCKED, r lies in 0 to 63, and the pop of a cycle is
+r >= 32.
+
+A minimum over 16 lanes with its compares does not fit one cycle, so
+``pho_deskew_rank`` forms the term ahead from the levels. The pairwise order of
+the lanes is registered first, with the same compares as the lock choice, and
+the next cycle only picks the lowest lane one-hot and registers its term. The
+group control then takes ``r = p + term - 32 pop(T-1) + 32 rewind``, where the
+pop and rewind corrections are one-bit late selects on the registered value.
+At t_end the same term without the words of t_end+1 gives F(t_end), the start
+of the stream.
+
+From r and its value in the previous cycle the group control forms the advance
+c, the start s = 32 - c, the phase F mod 32 and the word offset e. With c = 0
+the window is marked empty and s is 32. ``frontier_ui`` is ``first_lane_ui``
+plus e, formed with the same small add as the other terms of
+``first_lane_ui``.
+
+Window unit
+-----------
+
+The new bits of a lane lie in the FIFO's previous word, its head and the word
+after the head. The FIFO reads the word after the head as a third read, data
+and error vector, under the same late head select as the other two. The window
+ending at F can reach the word before the previous one only at positions below
+s, which are masked, so no fourth read is needed. Pops stay aligned-word pops,
+so the ring, the levels, overflow, drops and the unread-word accounting do not
+change.
+
+Each lane's window unit takes the 32 bits that end at F from the 96 bits of the
+three words with a barrel shift by ``r - take + 32`` (1 to 95), masks the
+positions below s and registers the window at stage 3. The shift amount is
+registered a cycle ahead for each lane, so stage 2 holds only the shifter. The
+three raw error words are registered at stage 3, and the same shift and mask
+give the error window a stage later. This keeps a second barrel out of stage 2,
+which already holds the deskew's worst path.
 
 FIFO ring
 ---------
@@ -245,3 +302,8 @@ the overflowing word of a held group is dropped, that no word is dropped while
 the group searches, that a counted hit has no dropped word among its hit word
 and the three valid words before it, and that every other marker hit of a
 searching lane counts.
+
+For the frontier the checker asserts that a LOCKED group pops exactly when r
+is 32 or more, that c is at most 32, that the frontier never decreases while
+the group stays LOCKED, and that the new bits of every window equal the bits of
+the aligned words popped later, which it keeps in a small history.
