@@ -2,7 +2,9 @@ Sequencer
 =========
 
 The sequencer (``pho_seq_top``) resolves the levels of every reference cycle in
-bit order with one word per clock cycle. It takes the events of stage 8 and
+bit order with one word per clock cycle. A word here is the 32 window positions
+of one reference cycle, which can hold the end of one aligned word and the
+start of the next. It takes the events of stage 8 and
 delivers one report per level at stage 16 exactly. Work that does not depend on
 the sequencer state is done first, in stages 9 to 14, for every level and every
 offset at which a level could be entered. The state loop at stage 15 then holds
@@ -29,7 +31,8 @@ Stages
      - Prefix popcount of each condition vector, P[o] for o = 0 to 31.
    * - 11
      - ``pho_seq_entry``
-     - For a fresh entry at every offset: the count target, the end of the
+     - Rows below the distance group's start clamped to the row of the start.
+       For a fresh entry at every offset: the count target, the end of the
        maximum window, the occurrences counted in the rest of the word, and
        whether the maximum passes in the word.
    * - 12
@@ -37,25 +40,28 @@ Stages
      - Fresh-entry outcome table: for every level and entry offset, whether
        the level completes in the word, and at which offset, or restarts. The
        position step from the previous word is reduced against each level's
-       minimum and maximum. The position differences of every group around
-       the word, in three parts.
+       minimum and maximum, and the prefix table is shifted by the start. The
+       position differences of every group around the word, in three
+       parts.
    * - 13
      - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Two-level composition of the outcome table. Occurrences before the
        minimum window opens, and the end of the maximum window, for an entry
-       at every offset of the previous word. The position differences joined.
+       at every offset of the previous word, with the row index shifted by
+       that word's start. The position differences joined.
    * - 14
      - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Four-level composition, and the window descriptors of a level entered
        in the previous word or at this word's boundary. The distances of every
-       level for the first three words after such an entry, in the narrow
-       form where the loop needs it.
+       level for the first three words after such an entry, in the narrow form
+       where the loop needs it. Prefix tables shifted by the next word's
+       start.
    * - 15
      - ``pho_seq_loop``, ``pho_seq_reduce``, ``pho_seq_distance``
      - State loop, with the state of a level that stays kept beside it.
    * - 16
      - ``pho_seq_top``
-     - Reports with offsets, groups and timestamps.
+     - Reports with offsets, groups, timestamps and ``beyond_word``.
 
 Positions, commands and the setup travel with the words. The commit is
 delayed to four points, and each loads its own copy of the setup
@@ -80,8 +86,8 @@ outcome in the rest of word T depends only on the word, so it is computed for
 all 256 pairs (L, o). With S the effective minimum distance and N the count,
 the n-th occurrence after the entry lies where the prefix count equals
 N + P[o + S - 1], so each pair needs one 6-bit compare per later offset and no
-search. An entry in a word where the level's distance group has no word cannot
-count in that word.
+search. An entry in a word where the level's distance group has no new bit
+(s = 32) cannot count in that word.
 
 The composed table gives, for an entry of level L at offset o, up to three
 completions with their offsets and how the chain leaves the word.
@@ -189,6 +195,60 @@ while the remaining count is below 1024. A larger count is kept in the counter
 only, and the target is loaded from it in the first word that the level stays
 below 1024, which is always before the count can complete.
 
+Starts and phases
+-----------------
+
+Each group's position travels through stages 9 to 16 as ``base_ui``, the
+position of its first new bit U(T,0), with its start s, its phase and a flag
+for an aligned word delivered in the cycle. The start takes the place of the
+word valid: s = 0 is a whole word, s = 32 a gap, and a position i reads
+``base_ui + max(0, i - s)``. The loop, the composition, the condition stage and
+the setup copies do not see the start. It enters only through the tables, the
+descriptors and the narrow distances, and every term it adds is a word constant
+or a table formed in stages 10 to 14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Use of the start
+   * - ``pho_seq_entry``
+     - A fresh entry at offset o measures from max(o, s). Stage 11 picks row s
+       of each level and replaces the rows below it, before the target and
+       limit adds, and the end of the maximum window uses max(o, s).
+   * - ``pho_seq_next``
+     - For an entry at offset o of the previous word, whose start was s', the
+       distance at offset j is ``delta + max(0, j - s) - max(0, o - s')``.
+       The minimum window opens at s + x when
+       ``x = S - delta + max(0, o - s')`` is positive and at 0 otherwise.
+       The maximum window ends at s + y + 1, with y formed like x from the
+       maximum. Two shifts per level carry this, the prefix table by s and
+       the row index by s', both by values known at stage 11, and the shifter
+       of the existing tables serves for both. A gap is the case s = 32.
+   * - ``pho_seq_reduce``
+     - The next word's start and the entry word's start replace the two word
+       valids. The window opening and the limit read a prefix table shifted by
+       the next start and registered at stage 14, and the entry count folds
+       ``max(0, start - s')`` into the compare constants of each start
+       candidate.
+   * - ``pho_seq_distance``
+     - The entry position of a stay is ``base_ui + max(0, o - s)``, with the
+       entry word's start held beside it. The clamp is one 5-bit saturating
+       subtract in the stage after the loop, taken once in the first word of
+       the stay.
+   * - ``pho_seq_top``
+     - The report adds ``max(0, i - s)`` to the base of the level's distance
+       group, from a table formed per offset at stage 15 from the early start,
+       so that the late completion offset only selects. The offset is
+       ``(phase + max(i, s)) mod 32``, and ``beyond_word`` is set when an
+       aligned word was delivered and i is 32 - phase or more.
+
+No wide add or compare is added between two registers of the loop. The start
+and phase of every word are known when its events enter stage 9, so the
+one-word look-ahead of ``pho_seq_next`` and ``pho_seq_reduce`` holds as
+before.
+
 Status
 ------
 
@@ -196,7 +256,9 @@ Status
 pending restart. ``seq_regs_stopped`` is set while the sequencer is armed and
 stopped after a single-shot trigger. ``seq_capture_trigger_s16`` is set in the
 report cycle (stage 16) of a word in which a final level completes, which is
-the trigger of the processing rules in the interface specification.
+the trigger of the processing rules in the interface specification. It carries
+the final level's report, and the capture takes its ``beyond_word`` to choose
+the trigger entry.
 
 While the sequencer is stopped, ``seq_regs_level`` reads the level that
 completed in the trigger word. The loop itself stops on the level that began
@@ -275,9 +337,10 @@ before it reads them.
    * - Reset
      - Registers
    * - yes
-     - Commands in flight, word valids, the four setup copies and the setup
-       of each word in stages 9 to 15, the loop state, the remaining count
-       and timeout cycles of a stay, reports, trigger and status.
+     - Commands in flight, group starts and word flags, the four setup
+       copies and the setup of each word in stages 9 to 15, the loop state,
+       the remaining count and timeout cycles of a stay, reports, trigger and
+       status.
    * - no
      - Group positions, position steps and differences, condition vectors,
        prefix counts, the entry, next-word and composed tables, narrow
