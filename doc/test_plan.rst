@@ -284,7 +284,8 @@ Testbenches
        ``top_capture_`` test, every ``top_plan_`` test, every
        ``top_drop_realign_`` test, every ``top_relock_`` test, every
        ``top_chain_`` test, every ``top_segment_`` test, every
-       ``top_xlink_`` test, ``top_random_xlink``
+       ``top_xlink_`` test, ``top_random_xlink``, every ``top_latency_``
+       test, ``top_capture_trigger_beyond``, ``top_restart_next_cycle``
    * - ``tb_top_lanes4``
      - ``pho_trig_top``, 4 lanes
      - ``pho_ref_top``, ``pho_axi_mem``
@@ -447,8 +448,23 @@ Groups and alignment
      - every ``deskew_`` test
    * - First delivered word at t_lock+17 or later, marked ``first``
      - every ``deskew_`` test
+   * - Stream starting at F(t_end), inside an aligned word when a lane is
+       late for its word at t_end, with windows and histories beginning at
+       that bit
+     - ``top_latency_relock_wander`` and the same test on the 4-lane and
+       trigger-only builds
    * - Reference cycle T(n) is the latest sampling over the group
      - every ``deskew_`` test, every ``top_`` test
+   * - Each bit delivered in the reference cycle of the latest sampling of
+       its copies over the group, with advances of 0 to 32 bits and
+       frontiers inside aligned words
+     - ``top_latency_wander_gap``, ``top_latency_wander_random``,
+       ``top_latency_steady`` and the same tests on the 4-lane and
+       trigger-only builds, against the PHY's sampling records
+   * - Realign, disable or return to SEARCH while an aligned word is partly
+       delivered: events of the delivered bits stand and the word is never
+       captured
+     - not covered
    * - Marker monitor, loss at the detection cycle, period 0 turns it off
      - ``deskew_slip``, ``deskew_markers``, ``top_bit_slip``
    * - Loss by a down lane
@@ -662,6 +678,10 @@ Dictionary
        ``dict_insert_random_3``, ``top_dict_placement``
    * - Hits of the dictionary group suppressed and counted
      - ``top_dict_lost``
+   * - Byte order following the current ``first_lane`` and ``lane_count`` of
+       the dictionary group after it is enabled again with another
+       ``lane_count`` and no commit
+     - not covered
    * - Dictionary selector with ``dict_id`` and ``dict_id_mask``
      - ``seq_group_bytes``, ``seq_random``, ``top_dict_lengths``,
        ``top_dict_ports``, ``top_dict_present``, ``top_dict_invalid``
@@ -682,6 +702,15 @@ Merge, positions and counters
      - ``merge_random_1``, ``merge_sparse_3``
    * - UI 0 of a timestamp is bit 0 of the first aligned word at or after Ta
      - ``top_arm_timestamp``, every ``top_`` test
+   * - Positions from the word offset and start of the distance group, and
+       the offset equal to the timestamp modulo 32, with frontiers inside
+       aligned words
+     - ``top_latency_wander_gap``, ``top_latency_wander_random``,
+       ``top_capture_trigger_beyond``
+   * - A completion below the start of its distance group, from an event of
+       another group or a cross-trigger input, reporting the offset and
+       timestamp of the group's first new bit
+     - not covered
    * - Positions across the 48-bit wrap
      - ``merge_random_1``, ``seq_gap_positions``
    * - Lane matcher hits of a lost group suppressed from T_d
@@ -846,19 +875,19 @@ Sequencer
    * - Lane matcher, group matcher, dictionary and cross-trigger selectors,
        random truth tables
      - ``seq_random``, ``seq_random_2``, ``seq_random_3``
-   * - Row 0 false, a cross-trigger alone counts once per word at offset 31,
-       with matchers it qualifies their offsets
+   * - Row 0 false, a cross-trigger alone counts once per cycle at position
+       31, with matchers it qualifies their positions
      - ``seq_xtrig``
    * - Events of several groups at one offset are one occurrence
      - ``seq_group_bytes``
-   * - Counts above 32, exactly 32 in one word, count 0 acting as 1
+   * - Counts above 32, exactly 32 in one cycle, count 0 acting as 1
      - ``seq_counts``
    * - Count of 1,024 or more
      - ``top_plan_count`` (1,024, 1,025, 4,099 and 65,537)
    * - Effective minimum from ``min_distance``, 8 and the span of appearing
        selectors
      - ``seq_four_advances``, ``seq_overlap``
-   * - Four advances in one word, minimum met to the UI and missed by one
+   * - Four advances in one cycle, minimum met to the UI and missed by one
      - ``seq_four_advances``, ``top_four_advances``
    * - No minimum after a boundary entry
      - ``seq_restart_min``, ``seq_modes``
@@ -868,8 +897,18 @@ Sequencer
      - ``seq_expiry``
    * - Passed maximum and timeout in one cycle
      - ``top_plan_max_timeout``
-   * - Distance group without a word, next UI at every offset
+   * - Distance group without a new bit, next UI at every position
      - ``seq_gap_positions``, ``seq_random``
+   * - Restart and continuous re-entry at the start of the next cycle,
+       landing inside an aligned word, so that one transmitted stream gives
+       a second trigger
+     - ``top_restart_next_cycle`` and the same test on the 4-lane and
+       trigger-only builds
+   * - Commit while a group's frontier lies inside an aligned word, each
+       group switching at its own frontier
+     - not covered
+   * - Arm with the distance group's frontier inside a word, E = U_g(Ta, 0)
+     - not covered
    * - Negative distance and positions that step at a relock
      - ``seq_gap_positions``
    * - Minimum, maximum and timeout of a level entered before a step of its
@@ -939,6 +978,10 @@ Capture and DMA
    * - One entry per cycle with a delivered word, trigger entry and marker
      - every ``capture_`` test, ``top_capture_basic``,
        ``top_capture_wrap``, ``top_capture_commit``, ``top_capture_slip``
+   * - Trigger entry of cycle T+1 when the trigger's UI lies beyond the word
+       its distance group delivered in T, shown by the group-valid bits of
+       the drained records
+     - ``top_capture_trigger_beyond`` and the same test on the 4-lane build
    * - 2,048 - D entries from the trigger entry on, ``capture_count``
      - every ``capture_`` test, ``top_capture_depth``
    * - Trigger with fewer entries before it than the pre-trigger depth, whose
@@ -1340,6 +1383,15 @@ cases.
        ``dv/known_issues.list``)
      - ``top_latency_wander_random``, ``top_lanes4_latency_wander_random``,
        ``top_trig_only_latency_wander_random``
+   * - The same for the stream start after a lock whose t_end falls with a
+       lane late for its word
+     - ``top_latency_relock_wander`` and the same test on the 4-lane and
+       trigger-only builds
+   * - A continuous level restarting to itself inside an aligned word
+     - ``top_restart_next_cycle`` and the same test on the 4-lane and
+       trigger-only builds
+   * - Trigger whose UI lies beyond the aligned word delivered in its cycle
+     - ``top_capture_trigger_beyond`` and the same test on the 4-lane build
    * - Deskew FIFOs neither lose nor duplicate words
      - every ``deskew_`` test (``pho_deskew_fifo_checker``), and the proof
        ``deskew_fifo`` of ``make formal``
@@ -1359,7 +1411,7 @@ cases.
    * - Skew at the limit
      - ``deskew_limits``, ``top_skew_limit``, ``top_skew_beyond_limit``,
        ``deskew_overflow``
-   * - Four level advances in one word, a distance bound met to the UI
+   * - Four level advances in one cycle, a distance bound met to the UI
      - ``seq_four_advances``, ``top_four_advances``
    * - Trigger at buffer wrap with less data than the pre-trigger depth
      - ``capture_short``, ``top_capture_wrap`` and ``top_capture_ram_wrap``,
@@ -1401,7 +1453,7 @@ each of the following.
      - Each combination of ``invert`` and ``edge_detect``. A commit that
        changes ``invert`` under edge detect.
    * - Sequencer
-     - Four completions in one word. Each selector kind in a true row. A
+     - Four completions in one cycle. Each selector kind in a true row. A
        restart by maximum and by timeout, and both in one cycle. A completion
        in the last cycle of a timeout. A count of 1,024 or more. A negative
        distance. Each command in each arm state.
@@ -1443,6 +1495,15 @@ each of the following.
        exactly L. A drop of each cause. An alignment in each sync mode. A
        commit in the cycle of a release, with and without a change of
        ``source``.
+   * - Frontier
+     - Each start 1 to 31 of a LOCKED group. An advance that straddles an
+       aligned word boundary in a cycle with a pop. A trigger with
+       ``beyond_word`` set. A dictionary byte in an old column, which is not
+       looked up again. A stream start inside an aligned word. A realign or
+       disable while an aligned word is partly delivered. An arm with a word
+       offset e above 0 on the distance group of level 0. A restart that
+       lands inside an aligned word. A completion below the start of its
+       distance group.
 
 Coverage
 ========
@@ -1496,7 +1557,7 @@ fails the run unless it is listed below with its reason.
        10 unread words at the top level, so the FIFO limit of 16 unread words is
        left to the deskew bench.
    * - ``cg_advances``
-     - One to four level completions in one word, four of them with a
+     - One to four level completions in one cycle, four of them with a
        minimum distance met exactly (the offset difference of two
        consecutive levels equals the later level's effective minimum), and
        any two consecutive completions with a maximum distance met exactly.
