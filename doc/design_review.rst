@@ -7,8 +7,9 @@ cases through it step by step. The detailed rules of the block were later
 reviewed again in the same way. Rows 1 to 9 come from the first review and rows
 10 to 15 from the second. The plans for chained matchers and PRBS checkers were
 reviewed the same way before their design began, which gave rows 16 to 21, and so were the plans
-for segmented capture and the cross-trigger link between instances, which gave rows 22 to 30.
-Each row gives the failing case, its severity, the fix now in the specification and the test or
+for segmented capture and the cross-trigger link between instances, which gave rows 22 to 30,
+and the plan to deliver each group's aligned stream bit by bit at its frontier, which gave rows 31
+to 39. Each row gives the failing case, its severity, the fix now in the specification and the test or
 run that covers it.
 
 .. list-table::
@@ -34,8 +35,8 @@ run that covers it.
      - In a four-lane group, 0xBC in bytes 0 to 7 gives 8 byte hits at only 2
        offsets, and nothing said whether the sequencer counts 8 or 2.
      - medium
-     - The sequencer works on UI offsets, so byte hits at one offset are one
-       occurrence. Hit counters count byte hits.
+     - The sequencer works on UI positions, so byte hits at one position are
+       one occurrence. Hit counters count byte hits.
      - ``top_group_bytes``, ``group_random_1``
    * - 3
      - Pre-trigger depth 2,047 with a full buffer. The trigger is known about
@@ -52,9 +53,9 @@ run that covers it.
        input 0. The input was true at all 32 offsets and completed the level
        within its word.
      - medium
-     - The condition vector is ANDed with the offsets of the level's
-       bit-exact events and offset 31, so a cross-trigger input alone makes one
-       occurrence per word.
+     - The condition vector is ANDed with the positions of the level's
+       bit-exact events and position 31, so a cross-trigger input alone makes
+       one occurrence per cycle.
      - ``seq_xtrig``
    * - 5
      - Marker period 8 words, lane 1 96 UI behind lane 0 and the search
@@ -119,16 +120,16 @@ run that covers it.
        or 19.
      - high
      - The reference lane is the lane that is latest most often over the
-       16-cycle settle interval. Latency is defined on aligned words, whose
-       reference cycle is the latest sampling over the group's lanes.
+       16-cycle settle interval. Latency is counted from the latest sampling,
+       over the group's lanes, of the copies of an event's last bit.
      - ``deskew_random``, ``top_marker_phases``
    * - 12
      - Positions ran backwards when the timebase group had a gap, because the
        offset of another group's event was added to a stale word position.
      - medium
      - Each level measures distance on the level's distance group. In a cycle
-       in which that group delivers no word, the position is the next UI whatever
-       the offset.
+       in which that group delivers no bit, the position is the next UI whatever
+       the window position.
      - ``seq_gap_positions``, ``seq_random``
    * - 13
      - A minimum distance of 8 let a 64-bit pattern of the next level overlap
@@ -158,9 +159,9 @@ run that covers it.
        maximum of 64. Timestamps were off by the lane's lead.
      - high
      - The checker counts on the ingress stream, and its error vector goes
-       through the lane's deskew FIFO and shifter beside the word, so every
-       error event lies at its aligned offset in the reference cycle of its
-       aligned word and is suppressed with the group. A lane outside a LOCKED
+       through the lane's deskew FIFO into its window beside the data, so
+       every error event lies at its UI's window position in the reference
+       cycle in which that UI is delivered, and is suppressed with the group. A lane outside a LOCKED
        group gives no events but keeps counting.
      - ``top_prbs_level_pair``, ``top_prbs_first_error``,
        ``top_prbs_outside_group``, ``deskew_random``
@@ -297,3 +298,100 @@ run that covers it.
      - L ranges from 2 to 63 (k + 1 with k = 1), and other values are refused
        with ``pslverr``.
      - ``xlink2_min_latency``, ``top_xlink_registers``
+   * - 31
+     - Group 0 (lanes 0 to 2, takes 0, 4 and 28) is a level's distance group
+       and has start 24 and phase 4 in a cycle in which a matcher of group 1
+       completes the level at position 10. The offset (F + i) mod 32 named
+       bit 14 of the word, an old bit, while the timestamp named bit 28, the
+       first new bit.
+     - medium
+     - The offset is taken from the clamped position,
+       (phase + max(i, s)) mod 32, so it names the same bit as the timestamp,
+       and for a group LOCKED since the arm it is the timestamp modulo 32. In
+       a gap (s = 32) both name the next bit of the group.
+     - ``top_latency_wander_gap``, ``top_latency_wander_random``. A
+       completion below the start is a cover point and has no directed test.
+   * - 32
+     - Continuous level 0 restarting to itself, after one valid gap has left
+       the frontier 8 bits into every aligned word. Matcher hits at bits 3 and
+       20 of one aligned word gave two triggers, where the same stream with
+       the frontier on word boundaries gives one, and up to five completions
+       fell in one aligned word.
+     - medium
+     - A restart and a continuous re-entry take effect at the start of the
+       next cycle. The specification states that the count of triggers of one
+       transmitted stream, and the events lost after a passed maximum, can
+       depend on lane gaps, and that at most four levels advance per cycle.
+     - ``top_restart_next_cycle``
+   * - 33
+     - With the frontier inside a word, a commit split an aligned word between
+       two setups and a cross-trigger event at position 31 fell inside an
+       aligned word, where the requirements speak of a commit at a word
+       boundary and of word-granular inputs.
+     - medium
+     - The word of a group for the commit, the sequencer and the
+       cross-trigger inputs is the set of bits it delivers in one cycle. A
+       commit takes effect between two cycles, so each group switches at its
+       own frontier, and cross-trigger events are cycle-granular at position
+       31.
+     - not covered
+   * - 34
+     - The dictionary group, searched at position 5 with 4 lanes, was enabled
+       again with ``lane_count`` 2 and no commit. A byte map taken at commit
+       still looked up column 1 in the order of 4 lanes and gave wrong hits
+       until the next commit.
+     - medium
+     - The byte map follows the group's current ``first_lane`` and
+       ``lane_count``, because the group settings are not shadowed.
+     - not covered
+   * - 35
+     - A random latency test required one pulse for each transmitted
+       occurrence of a continuous count-1 level fed by a one-bit matcher that
+       hits at about 16 positions a cycle, but the sequencer gives at most one
+       pulse per cycle, so the test failed on a correct design.
+     - medium
+     - The test expects one pulse for each distinct completion edge among the
+       transmitted occurrences, each exactly 18 cycles after that edge.
+     - ``top_latency_wander_random``
+   * - 36
+     - Arm with the frontier 8 bits into every word. Level 0 has count 2 and
+       a maximum distance of 20, and its hits lie at UI 13 and 22. Measured
+       from E = 0, while the first bit processed was UI 8, the maximum passed
+       before the second hit and the level restarted instead of completing.
+     - low
+     - Arm enters level 0 with E = U_g(Ta, 0), the position of the distance
+       group's first new bit, which is 0 when its frontier lies on a word
+       boundary.
+     - not covered. An arm with a word offset above 0 is a cover point.
+   * - 37
+     - A cross-trigger level completed on bit 4 of word n, beyond the word
+       delivered in its cycle, and a realign at the next edge stopped
+       delivery, so word n was never captured although the capture rule
+       placed the trigger's UI in the next word of its group.
+     - low
+     - The specification states the exception. A trigger whose UI lies in a
+       word that is never delivered whole has no captured word, and the next
+       word of its group is the first after the next lock, marked ``first``.
+     - ``top_capture_trigger_beyond`` for the trigger entry of T+1. The
+       realign case has no directed test.
+   * - 38
+     - The first new byte column of a window was defined both as the first
+       new column and as the count of columns whose last bit is new. With the
+       second reading a whole word gave 4 and masked every group matcher and
+       dictionary hit.
+     - low
+     - One definition, the first new column, 0 to 4, where 4 means that no
+       column is new.
+     - every ``top_group_`` and ``top_dict_`` test, in which whole words give
+       column 0
+   * - 39
+     - The frontier term was to be formed from the FIFO levels one cycle
+       ahead in one statement and two in another. One cycle ahead would need
+       the valids of the next cycle. Mutant rows over the changed lines were
+       to be redrawn.
+     - low
+     - The pairwise order of the levels is registered first, and the pick of
+       the lowest lane follows a cycle later (see the deskew notes). Mutant
+       rows are only added, and a row leaves the table only when its line is
+       gone or it does not build.
+     - none, a fault of the text
