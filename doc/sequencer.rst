@@ -4,7 +4,7 @@ Sequencer
 The sequencer (``pho_seq_top``) resolves the levels of every reference cycle in
 bit order with one word per clock cycle. A word here is the 32 window positions
 of one reference cycle, which can hold the end of one aligned word and the
-start of the next. It takes the events of stage 8 and
+start of the next, and an offset is a window position. It takes the events of stage 8 and
 delivers one report per level at stage 16 exactly. Work that does not depend on
 the sequencer state is done first, in stages 9 to 14, for every level and every
 offset at which a level could be entered. The state loop at stage 15 then holds
