@@ -201,7 +201,7 @@ Starts and phases
 Each group's position travels through stages 9 to 16 as ``base_ui``, the
 position of its first new bit U(T,0), with its start s, its phase and a flag
 for an aligned word delivered in the cycle. The start takes the place of the
-word valid: s = 0 is a whole word, s = 32 a gap, and a position i reads
+word valid. A start of 0 is a whole word, 32 is a gap, and a position i reads
 ``base_ui + max(0, i - s)``. The loop, the composition, the condition stage and
 the setup copies do not see the start. It enters only through the tables, the
 descriptors and the narrow distances, and every term it adds is a word constant

@@ -462,8 +462,8 @@ Groups and alignment
        ``top_latency_steady`` and the same tests on the 4-lane and
        trigger-only builds, against the PHY's sampling records
    * - Realign, disable or return to SEARCH while an aligned word is partly
-       delivered: events of the delivered bits stand and the word is never
-       captured
+       delivered, with the events of the delivered bits standing and the word
+       never captured
      - not covered
    * - Marker monitor, loss at the detection cycle, period 0 turns it off
      - ``deskew_slip``, ``deskew_markers``, ``top_bit_slip``
