@@ -89,18 +89,18 @@ package pho_pkg;
   // group alignment as seen by the matchers and the merge; word_valid and first_word describe the
   // aligned word popped in this cycle, start, phase and word_offset the frontier window
   typedef struct packed {
-    pho_align_state_e       state;
-    logic                   word_valid;
-    logic                   first_word;
-    logic                   lost;
-    logic [OFFSET_W-1:0]    byte_phase;
-    logic [LANE_IDX_W-1:0]  ref_lane;
-    logic [TIMESTAMP_W-1:0] first_lane_ui;
+    pho_align_state_e          state;
+    logic                      word_valid;
+    logic                      first_word;
+    logic                      lost;
+    logic [OFFSET_W-1:0]       byte_phase;
+    logic [LANE_IDX_W-1:0]     ref_lane;
+    logic [TIMESTAMP_W-1:0]    first_lane_ui;
     logic [WINDOW_START_W-1:0] start;
-    logic [OFFSET_W-1:0]    phase;
-    logic [OFFSET_W-1:0]    word_offset;
-    logic                   stream_first;
-    logic [TIMESTAMP_W-1:0] frontier_ui;
+    logic [OFFSET_W-1:0]       phase;
+    logic [OFFSET_W-1:0]       word_offset;
+    logic                      stream_first;
+    logic [TIMESTAMP_W-1:0]    frontier_ui;
   } pho_group_align_t;
 
   // bits of one lane that end at its group's frontier; positions below start were delivered in
