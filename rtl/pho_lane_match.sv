@@ -1,20 +1,21 @@
 module pho_lane_match
   import pho_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  pho_match_cfg_t    [MATCHERS_PER_LANE-1:0]             regs_match_cfg,
-    input  logic                                                  array_match_decode_s4,
-    input  logic                                                  array_match_load_s5,
-    input  pho_aligned_word_t                                     array_match_word_s5,
-    output logic              [MATCHERS_PER_LANE-1:0][WORD_W-1:0] match_merge_hit_s7
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  pho_match_cfg_t   [MATCHERS_PER_LANE-1:0]             regs_match_cfg,
+    input  logic                                                 array_match_decode_s4,
+    input  logic                                                 array_match_load_s5,
+    input  logic                                                 array_match_valid_s5,
+    input  pho_lane_window_t                                     array_match_window_s5,
+    output logic             [MATCHERS_PER_LANE-1:0][WORD_W-1:0] match_merge_hit_s7
 );
 
   localparam int unsigned PAIRS_PER_LANE = MATCHERS_PER_LANE / 2;
   localparam int unsigned HISTORY_WORDS = 5;
   localparam int unsigned HISTORY_W = HISTORY_WORDS * WORD_W;
-  localparam int unsigned HISTORY_COUNT_W = $clog2(HISTORY_WORDS + 1);
-  localparam logic [HISTORY_COUNT_W-1:0] HISTORY_FULL = HISTORY_COUNT_W'(HISTORY_WORDS);
+  localparam int unsigned FILLED_W = $clog2(HISTORY_W + 1);
+  localparam logic [FILLED_W-1:0] HISTORY_FULL = FILLED_W'(HISTORY_W);
   localparam int unsigned SHIFT_W = $clog2(PATTERN_W);
   localparam int unsigned NEWEST_END = (HISTORY_WORDS - 1) * WORD_W;
   localparam int unsigned HEAD_END = NEWEST_END - PATTERN_W;
@@ -68,10 +69,18 @@ module pho_lane_match
   logic         [   PAIRS_PER_LANE-1:0]               active_chained;
 
   logic         [        HISTORY_W-1:0]               history_s6;
-  logic         [  HISTORY_COUNT_W-1:0]               history_count_s6;
+  logic         [         FILLED_W-1:0]               filled_s6;
+  logic         [   WINDOW_START_W-1:0]               start_s6;
   logic                                               word_valid_s6;
   logic                                               word_valid_s7;
+  logic         [   WINDOW_START_W-1:0]               advance_s5;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the oldest word of the widened history is dropped
+  logic         [ HISTORY_W+WORD_W-1:0]               history_widened_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [        HISTORY_W-1:0]               history_shifted_s5;
   logic         [        HISTORY_W-1:0]               history_next_s5;
+  logic         [           WORD_W-1:0]               new_position_s6;
   logic         [   PAIRS_PER_LANE-1:0][SOURCE_W-1:0] head_source_s6;
   logic         [MATCHERS_PER_LANE-1:0][  WORD_W-1:0] differ_s6;
   logic         [MATCHERS_PER_LANE-1:0][  WORD_W-1:0] hit_s6;
@@ -137,21 +146,37 @@ module pho_lane_match
     end
   end
 
-  // five-word history, whose count keeps unfilled words out of every compare
-  assign history_next_s5 = {array_match_word_s5.data, history_s6[HISTORY_W-1:WORD_W]};
+  // history of the last 160 bits, advanced by the new bits of each window
+  // the step is taken up by start and down by a word, so that the start register drives the
+  // select of every history bit without a subtract in front of it
+  assign history_widened_s5 = {WORD_W'(0), history_s6} << array_match_window_s5.start;
+  assign history_shifted_s5 = history_widened_s5[HISTORY_W+WORD_W-1:WORD_W];
+  assign advance_s5         = WINDOW_START_W'(WORD_W) - array_match_window_s5.start;
+
+  always_comb begin
+    for (int b = 0; b < HISTORY_W; b++) begin
+      if (b >= NEWEST_END && WINDOW_START_W'(b - NEWEST_END) >= array_match_window_s5.start) begin
+        history_next_s5[b] = array_match_window_s5.data[b-NEWEST_END];
+      end else if (array_match_window_s5.first) begin
+        history_next_s5[b] = 1'b0;
+      end else begin
+        history_next_s5[b] = history_shifted_s5[b];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (array_match_word_s5.valid) begin
+    if (array_match_valid_s5) begin
       history_s6 <= history_next_s5;
     end
   end
 
-  // words of each head's windows, those ending 64 UI before the tail's while chained
-  // the select is applied as a word is stored, because its fan-out to every window missed the
-  // clock in the compare; the decoded chain bit is the right select, since a word stored at the
-  // load edge is the first one compared under the new setup
+  // bits of each head's windows, those ending 64 UI before the tail's while chained
+  // the select is applied as a window is stored, because its fan-out to every compare missed the
+  // clock; the decoded chain bit is the right select, since a window stored at the load edge is
+  // the first one compared under the new setup
   always_ff @(posedge clk) begin
-    if (array_match_word_s5.valid) begin
+    if (array_match_valid_s5) begin
       for (int p = 0; p < PAIRS_PER_LANE; p++) begin
         if (decoded_chained[p]) begin
           head_source_s6[p] <= history_next_s5[HEAD_END+WORD_W-1-:SOURCE_W];
@@ -162,14 +187,17 @@ module pho_lane_match
     end
   end
 
+  // bits since the stream's first bit, which keep unfilled history out of every compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_count_s6 <= '0;
-    end else if (array_match_word_s5.valid) begin
-      if (array_match_word_s5.first) begin
-        history_count_s6 <= HISTORY_COUNT_W'(1);
-      end else if (history_count_s6 != HISTORY_FULL) begin
-        history_count_s6 <= history_count_s6 + HISTORY_COUNT_W'(1);
+      filled_s6 <= '0;
+    end else if (array_match_valid_s5) begin
+      if (array_match_window_s5.first) begin
+        filled_s6 <= FILLED_W'(advance_s5);
+      end else if (filled_s6 + FILLED_W'(advance_s5) >= HISTORY_FULL) begin
+        filled_s6 <= HISTORY_FULL;
+      end else begin
+        filled_s6 <= filled_s6 + FILLED_W'(advance_s5);
       end
     end
   end
@@ -179,8 +207,20 @@ module pho_lane_match
       word_valid_s6 <= 1'b0;
       word_valid_s7 <= 1'b0;
     end else begin
-      word_valid_s6 <= array_match_word_s5.valid;
+      word_valid_s6 <= array_match_valid_s5;
       word_valid_s7 <= word_valid_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_match_valid_s5) begin
+      start_s6 <= array_match_window_s5.start;
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < WORD_W; o++) begin
+      new_position_s6[o] = word_valid_s6 && WINDOW_START_W'(o) >= start_s6;
     end
   end
 
@@ -199,7 +239,7 @@ module pho_lane_match
     end
   end
 
-  // hits, once the whole span lies within delivered words
+  // hits at new positions, once the whole span lies within the stream
   always_comb begin
     for (int m = 0; m < MATCHERS_PER_LANE; m++) begin
       for (int o = 0; o < WORD_W; o++) begin
@@ -209,16 +249,8 @@ module pho_lane_match
         if (m % 2 == 1 && active_chained[m/2]) begin
           differ = differ || differ_s6[m-1][o];
         end
-        case (history_count_s6)
-          HISTORY_COUNT_W'(0), HISTORY_COUNT_W'(1): begin
-            history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + 1);
-          end
-          HISTORY_COUNT_W'(2): history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + WORD_W + 1);
-          HISTORY_COUNT_W'(3): history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + 2 * WORD_W + 1);
-          HISTORY_COUNT_W'(4): history_ok = active_cfg[m].span <= PAIR_SPAN_W'(o + 3 * WORD_W + 1);
-          default:             history_ok = 1'b1;
-        endcase
-        hit_s6[m][o] = word_valid_s6 && history_ok && active_live[m] &&
+        history_ok = FILLED_W'(active_cfg[m].span) + FILLED_W'(WORD_W - 1 - o) <= filled_s6;
+        hit_s6[m][o] = new_position_s6[o] && history_ok && active_live[m] &&
             (differ == active_cfg[m].not_equal);
       end
     end

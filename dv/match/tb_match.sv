@@ -14,7 +14,7 @@ module tb_match #(
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] hits_t;
   typedef pho_match_cfg_t [NUM_LANE_MATCHERS-1:0] cfg_set_t;
-  typedef pho_aligned_word_t [NUM_LANES-1:0] words_t;
+  typedef pho_lane_window_t [NUM_LANES-1:0] windows_t;
 
   // bit-serial reference model and lane stimulus; methods keep the simulator builds small
   class match_bench;
@@ -23,6 +23,7 @@ module tb_match #(
     int unsigned                    bits_since_first      [    NUM_LANES];
     int unsigned                    data_mode             [    NUM_LANES];
     int unsigned                    valid_percent         [    NUM_LANES];
+    int unsigned                    advance_mode          [    NUM_LANES];
     int unsigned                    period                [    NUM_LANES];
     logic            [        63:0] period_bits           [    NUM_LANES];
     int unsigned                    period_phase          [    NUM_LANES];
@@ -33,6 +34,15 @@ module tb_match #(
     longint unsigned                history_blocked;
     longint unsigned                not_equal_hits;
     longint unsigned                empty_mask_windows;
+    longint unsigned                partial_windows;
+    longint unsigned                gap_windows;
+    longint unsigned                partial_hits;
+    longint unsigned                hits_at_start;
+    longint unsigned                first_partial;
+    longint unsigned                first_empty;
+    longint unsigned                partial_blocked;
+    bit                             steady;
+    bit                             start_seen            [   WORD_W+1];
     int unsigned                    errors;
     int unsigned                    directed_cycles;
     bit                             chain_enabled;
@@ -59,6 +69,7 @@ module tb_match #(
         need_first[lane]       = 1'b1;
         data_mode[lane]        = 3;
         valid_percent[lane]    = 100;
+        advance_mode[lane]     = 0;
         period[lane]           = 1;
         period_bits[lane]      = '0;
         period_phase[lane]     = 0;
@@ -69,6 +80,15 @@ module tb_match #(
       history_blocked    = 0;
       not_equal_hits     = 0;
       empty_mask_windows = 0;
+      partial_windows    = 0;
+      gap_windows        = 0;
+      partial_hits       = 0;
+      hits_at_start      = 0;
+      first_partial      = 0;
+      first_empty        = 0;
+      partial_blocked    = 0;
+      steady             = 1'b0;
+      for (int s = 0; s <= WORD_W; s++) start_seen[s] = 1'b0;
       errors             = 0;
       chain_enabled      = 1'b0;
       directed_cycles    = 400;
@@ -173,11 +193,11 @@ module tb_match #(
       return value;
     endfunction
 
-    // one aligned word, one bit at a time
-    function void model_word(int lane, logic first, logic [WORD_W-1:0] data, ref hits_t hits);
-      if (first) bits_since_first[lane] = 0;
-      for (int o = 0; o < WORD_W; o++) begin
-        recent[lane] = {recent[lane][RECENT_W-2:0], data[o]};
+    // the new bits of one window, one bit at a time
+    function void model_window(int lane, pho_lane_window_t window, ref hits_t hits);
+      if (window.first) bits_since_first[lane] = 0;
+      for (int o = int'(window.start); o < WORD_W; o++) begin
+        recent[lane] = {recent[lane][RECENT_W-2:0], window.data[o]};
         if (bits_since_first[lane] < RECENT_W) bits_since_first[lane]++;
         for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
           int unsigned    m;
@@ -219,6 +239,7 @@ module tb_match #(
           end
           if (bits_since_first[lane] < length) begin
             if (hit) history_blocked++;
+            if (hit && window.start != 0) partial_blocked++;
             hit = 1'b0;
           end
           hits[m][o] = hit;
@@ -231,15 +252,25 @@ module tb_match #(
             expected_misses++;
           end
         end
+        if (window.start != 0) begin
+          for (int k = 0; k < MATCHERS_PER_LANE; k++) begin
+            if (hits[lane*MATCHERS_PER_LANE+k][o]) begin
+              partial_hits++;
+              if (o == int'(window.start)) hits_at_start++;
+            end
+          end
+        end
       end
     endfunction
 
-    function logic [WORD_W-1:0] next_data(int lane);
+    // the stream's next bits at positions start to 31, and zero below
+    function logic [WORD_W-1:0] next_data(int lane, int unsigned start);
       logic [WORD_W-1:0] data;
       case (data_mode[lane])
         0:       data = $urandom();
         1: begin
-          for (int o = 0; o < WORD_W; o++) begin
+          data = '0;
+          for (int o = start; o < WORD_W; o++) begin
             data[o] = period_bits[lane][period_phase[lane]];
             period_phase[lane]++;
             if (period_phase[lane] == period[lane]) period_phase[lane] = 0;
@@ -251,7 +282,7 @@ module tb_match #(
         end
         default: data = {WORD_W{data_mode[lane][0]}};
       endcase
-      return data;
+      return data & ~((WORD_W'(1) << start) - 1);
     endfunction
 
     static function logic [PATTERN_W-1:0] random_mask();
@@ -387,6 +418,7 @@ module tb_match #(
           2:       valid_percent[lane] = 90;
           default: valid_percent[lane] = 100;
         endcase
+        advance_mode[lane] = steady ? 0 : $urandom_range(3);
         period[lane]       = $urandom_range(40, 1);
         period_bits[lane]  = {$urandom(), $urandom()};
         period_phase[lane] = 0;
@@ -394,29 +426,49 @@ module tb_match #(
       end
     endfunction
 
-    // the words of one cycle on every lane, with gaps and history resets
-    function void drive_words(int cycle, ref words_t words, ref hits_t hits);
+    // new bits of a lane in one cycle: whole words or gaps, any count, small steps, or whole
+    // words broken by partial advances
+    function int unsigned next_advance(int lane, int cycle);
+      bit whole;
+      whole = cycle > STAGE_ALIGNED && $urandom_range(99) < valid_percent[lane];
+      if (cycle < directed_cycles) whole = cycle > STAGE_ALIGNED && $urandom_range(9) != 0;
+      if (cycle <= STAGE_ALIGNED) return 0;
+      if (steady) return whole ? WORD_W : 0;
+      if (cycle < directed_cycles) return whole ? WORD_W : $urandom_range(WORD_W - 1);
+      case (advance_mode[lane])
+        0: return whole ? WORD_W : 0;
+        1: return $urandom_range(WORD_W);
+        2: return $urandom_range(4) == 0 ? 0 : $urandom_range(4, 1);
+        default: return whole ? WORD_W : $urandom_range(WORD_W - 1);
+      endcase
+    endfunction
+
+    // the windows of one cycle on every lane, with gaps and stream restarts
+    function void drive_windows(int cycle, ref windows_t windows, ref hits_t hits);
       hits = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        bit valid;
-        valid = cycle > STAGE_ALIGNED && $urandom_range(99) < valid_percent[lane];
-        if (cycle < directed_cycles) valid = cycle > STAGE_ALIGNED && $urandom_range(9) != 0;
-        words[lane].valid = valid;
-        words[lane].first = 1'b0;
-        words[lane].data  = $urandom();
-        if (valid) begin
-          if ($urandom_range(149) == 0) need_first[lane] = 1'b1;
-          words[lane].first = need_first[lane];
-          need_first[lane]  = 1'b0;
-          words[lane].data  = next_data(lane);
-          model_word(lane, words[lane].first, words[lane].data, hits);
-        end else if ($urandom_range(1) == 0) begin
-          words[lane].first = 1'b1;
+        int unsigned advance;
+        advance = next_advance(lane, cycle);
+        windows[lane].start = WINDOW_START_W'(WORD_W - advance);
+        windows[lane].first = 1'b0;
+        windows[lane].data  = '0;
+        start_seen[WORD_W-advance] = 1'b1;
+        if (advance == 0) gap_windows++;
+        else if (advance < WORD_W) partial_windows++;
+        if (advance != 0 && $urandom_range(149) == 0) need_first[lane] = 1'b1;
+        // outside the steady mode a restart can also come in a cycle without a new bit
+        if (need_first[lane] && (advance != 0 || (!steady && $urandom_range(3) == 0))) begin
+          windows[lane].first = 1'b1;
+          need_first[lane]    = 1'b0;
+          if (advance == 0) first_empty++;
+          else if (advance < WORD_W) first_partial++;
         end
+        if (advance != 0) windows[lane].data = next_data(lane, WORD_W - advance);
+        model_window(lane, windows[lane], hits);
       end
     endfunction
 
-    // a commit that joins or splits a pair while the lane's words flow
+    // a commit that joins or splits a pair while the lane's bits flow
     function void apply_cfg(cfg_set_t setups);
       for (int m = 1; m < NUM_LANES * MATCHERS_PER_LANE; m += 2) begin
         if (setups[m].chain && !cfg[m].chain) chain_set_commits++;
@@ -442,7 +494,7 @@ module tb_match #(
   logic     rst_n;
   cfg_set_t shadow_cfg;
   logic     commit_s0;
-  words_t   word_s3;
+  windows_t window_s3;
   hits_t    hit_s7;
 
   pho_lane_match_array #(
@@ -452,7 +504,7 @@ module tb_match #(
       .rst_n               (rst_n),
       .regs_match_cfg      (shadow_cfg),
       .regs_match_commit_s0(commit_s0),
-      .deskew_match_word_s3(word_s3),
+      .deskew_match_window_s3(window_s3),
       .match_merge_hit_s7  (hit_s7)
   );
 
@@ -483,6 +535,7 @@ module tb_match #(
 
     bench               = new();
     bench.chain_enabled = $test$plusargs("chain");
+    bench.steady        = $test$plusargs("steady");
     void'($value$plusargs("directed_cycles=%d", bench.directed_cycles));
     checks  = 0;
     errors  = 0;
@@ -492,7 +545,9 @@ module tb_match #(
     directed_all_hit = 1'b1;
     shadow_cfg       = bench.directed_cfg(directed_all_hit);
     commit_s0        = 1'b0;
-    word_s3          = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      window_s3[lane] = '{start: WINDOW_START_W'(WORD_W), first: 1'b0, data: '0};
+    end
     rst_n            = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -501,8 +556,8 @@ module tb_match #(
     last_commit = 0;
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      hits_t  hits;
-      words_t words;
+      hits_t    hits;
+      windows_t windows;
 
       // the output of this cycle
       if (expected_known[cycle%RING]) begin
@@ -537,15 +592,15 @@ module tb_match #(
       if (cycle == bench.directed_cycles) bench.new_segment();
       if (cycle > bench.directed_cycles && $urandom_range(399) == 0) bench.new_segment();
 
-      // the words of reference cycle cycle-3 use the setup committed at or before that cycle
+      // the windows of reference cycle cycle-3 use the setup committed at or before that cycle
       while (pending_cycle.size() > 0 && pending_cycle[0] + STAGE_ALIGNED <= cycle) begin
         bench.apply_cfg(pending_cfg.pop_front());
         void'(pending_cycle.pop_front());
       end
 
-      words = word_s3;
-      bench.drive_words(cycle, words, hits);
-      word_s3                                = words;
+      windows = window_s3;
+      bench.drive_windows(cycle, windows, hits);
+      window_s3                              = windows;
       expected[(cycle+HIT_DEPTH)%RING]       = hits;
       expected_known[(cycle+HIT_DEPTH)%RING] = cycle >= 1;
 
@@ -565,6 +620,25 @@ module tb_match #(
     if (bench.not_equal_hits == 0) fail("no not-equal hit");
     if (bench.empty_mask_windows == 0) fail("no window met a matcher with an empty mask");
     if (commits < 10) fail("too few commits");
+    $display("windows %0d partial, %0d gaps, %0d first partial, %0d first without a new bit",
+             bench.partial_windows, bench.gap_windows, bench.first_partial, bench.first_empty);
+    $display("partial-window hits %0d, %0d at the start, %0d blocked by the stream start",
+             bench.partial_hits, bench.hits_at_start, bench.partial_blocked);
+    if (bench.gap_windows == 0) fail("no gap");
+    if (!bench.steady) begin
+      for (int start = 0; start <= WORD_W; start++) begin
+        if (!bench.start_seen[start]) fail($sformatf("no window with start %0d", start));
+      end
+      if (bench.partial_hits == 0 || bench.hits_at_start == 0) begin
+        fail("no hit in a partial window or none at its first new bit");
+      end
+      if (bench.first_partial == 0 || bench.first_empty == 0) begin
+        fail("no stream start in a partial window or none in a cycle without a new bit");
+      end
+      if (bench.partial_blocked == 0) fail("no partial-window hit was blocked by the stream start");
+    end else if (bench.partial_windows != 0) begin
+      fail("partial windows in the steady mode");
+    end
     if (bench.chain_enabled) begin
       $display("pair hits %0d equal, %0d not equal, %0d head only, %0d tail only",
                bench.pair_equal_hits, bench.pair_not_equal_hits, bench.head_only_hits,

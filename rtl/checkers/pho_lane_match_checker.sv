@@ -3,19 +3,19 @@ module pho_lane_match_checker
 #(
     parameter int unsigned NUM_LANES = MAX_LANES
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
+    input logic                                                 clk,
+    input logic                                                 rst_n,
     // setups of lanes past NUM_LANES are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    input pho_match_cfg_t    [NUM_LANE_MATCHERS-1:0]             regs_match_cfg,
+    input pho_match_cfg_t   [NUM_LANE_MATCHERS-1:0]             regs_match_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                  regs_match_commit_s0,
+    input logic                                                 regs_match_commit_s0,
     // the data is never read
     /* verilator lint_off UNUSEDSIGNAL */
-    input pho_aligned_word_t [        NUM_LANES-1:0]             deskew_match_word_s3,
+    input pho_lane_window_t [        NUM_LANES-1:0]             deskew_match_window_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] match_merge_hit_s7,
-    input logic                                                  array_match_load_s5
+    input logic             [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] match_merge_hit_s7,
+    input logic                                                 array_match_load_s5
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -25,16 +25,16 @@ module pho_lane_match_checker
   localparam int unsigned LOAD_STAGE = STAGE_LANE_HIT - 2;
 
   localparam int unsigned PAIRS = NUM_LANE_MATCHERS / 2;
-  localparam int unsigned SINCE_FIRST_W = 3;
-  localparam int unsigned SINCE_FIRST_FULL = 5;
+  localparam int unsigned FILLED_FULL = 5 * WORD_W;
   localparam int unsigned COMPARE_DEPTH = HIT_DEPTH - 1;
 
   logic [LOAD_STAGE:1] commit_delay;
   logic [NUM_LANE_MATCHERS-1:0] mask_empty;
   logic [PAIRS-1:0] chained;
   int unsigned span[NUM_LANE_MATCHERS];
-  logic [COMPARE_DEPTH:1][NUM_LANES-1:0] word_valid_delay;
-  logic [COMPARE_DEPTH:1][NUM_LANES-1:0][SINCE_FIRST_W-1:0] since_first_delay;
+  int unsigned filled[NUM_LANES];
+  int unsigned filled_delay[COMPARE_DEPTH:1][NUM_LANES];
+  logic [HIT_DEPTH:1][NUM_LANES-1:0][WINDOW_START_W-1:0] start_delay;
 
   function automatic int unsigned effective_length(logic [PATTERN_LEN_W-1:0] length,
                                                    int unsigned shortest);
@@ -117,55 +117,69 @@ module pho_lane_match_checker
         chained[p] |=> match_merge_hit_s7[2*p] == '0);
   end
 
-  // delivered words since the group's first word, counted as the matchers count them and
-  // delayed to the compare
+  // bits since the stream's first bit, counted from the windows and delayed to the compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_delay  <= '0;
-      since_first_delay <= '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        filled[lane] <= 0;
+        for (int d = 1; d <= COMPARE_DEPTH; d++) filled_delay[d][lane] <= 0;
+      end
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        word_valid_delay[1][lane] <= deskew_match_word_s3[lane].valid;
-        if (deskew_match_word_s3[lane].valid) begin
-          if (deskew_match_word_s3[lane].first) begin
-            since_first_delay[1][lane] <= SINCE_FIRST_W'(1);
-          end else if (since_first_delay[1][lane] != SINCE_FIRST_W'(SINCE_FIRST_FULL)) begin
-            since_first_delay[1][lane] <= since_first_delay[1][lane] + SINCE_FIRST_W'(1);
-          end
+        int unsigned count;
+        count = deskew_match_window_s3[lane].first ? 0 : filled[lane];
+        if (deskew_match_window_s3[lane].start <= WINDOW_START_W'(WORD_W)) begin
+          count += WORD_W - int'(deskew_match_window_s3[lane].start);
         end
-      end
-      for (int d = 2; d <= COMPARE_DEPTH; d++) begin
-        word_valid_delay[d]  <= word_valid_delay[d-1];
-        since_first_delay[d] <= since_first_delay[d-1];
+        if (count > FILLED_FULL) count = FILLED_FULL;
+        filled[lane]          <= count;
+        filled_delay[1][lane] <= count;
+        for (int d = 2; d <= COMPARE_DEPTH; d++) filled_delay[d][lane] <= filled_delay[d-1][lane];
       end
     end
   end
 
-  // a hit needs its whole span, 64 + head length for a chained tail, within delivered words
+  // a hit needs its whole span, 64 + head length for a chained tail, within the stream
   for (genvar m = 0; m < NUM_LANES * MATCHERS_PER_LANE; m++) begin : g_reach
     localparam int unsigned LANE = m / MATCHERS_PER_LANE;
     logic [WORD_W-1:0] reach_ok_s7;
     always_ff @(posedge clk) begin
-      int unsigned delivered;
-      delivered = int'(since_first_delay[COMPARE_DEPTH][LANE]);
       for (int o = 0; o < WORD_W; o++) begin
-        reach_ok_s7[o] <= delivered >= SINCE_FIRST_FULL ||
-            span[m] + WORD_W <= delivered * WORD_W + o + 1;
+        reach_ok_s7[o] <= span[m] + WORD_W - 1 - o <= filled_delay[COMPARE_DEPTH][LANE];
       end
     end
-    a_hit_within_delivered_words :
+    a_hit_within_stream :
     assert property (@(posedge clk) disable iff (!rst_n)
-        word_valid_delay[COMPARE_DEPTH][LANE] |=> (match_merge_hit_s7[m] & ~reach_ok_s7) == '0);
+        (match_merge_hit_s7[m] & ~reach_ok_s7) == '0);
   end
 
-  // hits only on delivered words
+  // starts of the windows that reach the hit register now; no start after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_delay <= {HIT_DEPTH * NUM_LANES{WINDOW_START_W'(WORD_W)}};
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        start_delay[1][lane] <= deskew_match_window_s3[lane].start;
+      end
+      for (int d = 2; d <= HIT_DEPTH; d++) start_delay[d] <= start_delay[d-1];
+    end
+  end
+
+  // hits only at new positions, so none in a gap
   for (genvar lane = 0; lane < MAX_LANES; lane++) begin : g_lane
     localparam int unsigned FIRST = lane * MATCHERS_PER_LANE;
     if (lane < NUM_LANES) begin : g_used
-      a_no_hit_without_word :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !deskew_match_word_s3[lane].valid |-> ##HIT_DEPTH
-          match_merge_hit_s7[FIRST+:MATCHERS_PER_LANE] == '0);
+      logic [WORD_W-1:0] old_position;
+      always_comb begin
+        for (int o = 0; o < WORD_W; o++) begin
+          old_position[o] = WINDOW_START_W'(o) < start_delay[HIT_DEPTH][lane];
+        end
+      end
+      for (genvar k = 0; k < MATCHERS_PER_LANE; k++) begin : g_matcher
+        a_no_hit_below_start :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (match_merge_hit_s7[FIRST+k] & old_position) == '0);
+      end
     end else begin : g_unused
       a_no_hit :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,11 +192,11 @@ endmodule
 bind pho_lane_match_array pho_lane_match_checker #(
     .NUM_LANES(NUM_LANES)
 ) u_lane_match_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .regs_match_cfg      (regs_match_cfg),
-    .regs_match_commit_s0(regs_match_commit_s0),
-    .deskew_match_word_s3(deskew_match_word_s3),
-    .match_merge_hit_s7  (match_merge_hit_s7),
-    .array_match_load_s5 (commit_s5)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .regs_match_cfg        (regs_match_cfg),
+    .regs_match_commit_s0  (regs_match_commit_s0),
+    .deskew_match_window_s3(deskew_match_window_s3),
+    .match_merge_hit_s7    (match_merge_hit_s7),
+    .array_match_load_s5   (commit_s5)
 );
