@@ -12,10 +12,10 @@ module pho_event_merge
     input  pho_ctrl_t                                                regs_merge_ctrl_s0,
     input  logic                                                     regs_merge_clear_hits,
     input  logic                                                     regs_merge_clear_suppressed,
-    // first word, byte phase and reference lane are for other units
+    // first word, byte phase, reference lane and word offset are for other units
     input  pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s3,
+    input  logic             [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s4,
     input  logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
     input  pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]                group_merge_hit_s6,
     input  pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]                dict_merge_hit_s7,
@@ -33,53 +33,61 @@ module pho_event_merge
   localparam int unsigned XTRIG_DEPTH = STAGE_EVENTS - STAGE_INGRESS;
   localparam int unsigned ANCHOR_DEPTH = STAGE_ALIGNED - STAGE_INGRESS;
 
-  logic [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_first;
-  logic [        NUM_GROUPS-1:0][ LANE_COUNT_W:0]              group_end;
-  logic [        NUM_GROUPS-1:0][  MAX_LANES-1:0]              lane_member_s4;
-  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s4;
-  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s5;
-  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s6;
-  logic [         MAX_LANES-1:0][GROUP_IDX_W-1:0]              lane_group_s7;
-  logic [        ANCHOR_DEPTH:1]                               anchor_load;
-  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              anchor_ui;
-  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              ui_s4;
-  logic [        NUM_GROUPS-1:0]                               word_valid_s4;
-  logic [        NUM_GROUPS-1:0]                               lost_s4;
-  logic [        NUM_GROUPS-1:0]                               lost_s5;
-  logic [        NUM_GROUPS-1:0]                               lost_s6;
-  logic [        NUM_GROUPS-1:0]                               lost_s7;
+  logic [        NUM_GROUPS-1:0][    LANE_COUNT_W:0]              group_first;
+  logic [        NUM_GROUPS-1:0][    LANE_COUNT_W:0]              group_end;
+  logic [        NUM_GROUPS-1:0][     MAX_LANES-1:0]              lane_member_s4;
+  logic [         MAX_LANES-1:0][   GROUP_IDX_W-1:0]              lane_group_s4;
+  logic [         MAX_LANES-1:0][   GROUP_IDX_W-1:0]              lane_group_s5;
+  logic [         MAX_LANES-1:0][   GROUP_IDX_W-1:0]              lane_group_s6;
+  logic [         MAX_LANES-1:0][   GROUP_IDX_W-1:0]              lane_group_s7;
+  logic [        ANCHOR_DEPTH:1]                                  anchor_load;
+  logic [        NUM_GROUPS-1:0][   TIMESTAMP_W-1:0]              anchor_ui;
+  logic [        NUM_GROUPS-1:0][   TIMESTAMP_W-1:0]              ui_s4;
+  logic [        NUM_GROUPS-1:0]                                  word_delivered_s4;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0]              start_s4;
+  logic [        NUM_GROUPS-1:0][      OFFSET_W-1:0]              phase_s4;
+  logic [        NUM_GROUPS-1:0]                                  lost_s4;
+  logic [        NUM_GROUPS-1:0]                                  lost_s5;
+  logic [        NUM_GROUPS-1:0]                                  lost_s6;
+  logic [        NUM_GROUPS-1:0]                                  lost_s7;
   /* verilator lint_off UNUSEDSIGNAL */
   // the low part takes no borrow and the top part passes none on
-  logic [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_s5;
-  logic [        NUM_GROUPS-1:0][   UI_PARTS-1:0][UI_PART_W:0] base_part_borrowed_s5;
+  logic [        NUM_GROUPS-1:0][      UI_PARTS-1:0][UI_PART_W:0] base_part_s5;
+  logic [        NUM_GROUPS-1:0][      UI_PARTS-1:0][UI_PART_W:0] base_part_borrowed_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [        NUM_GROUPS-1:0]                               word_valid_s5;
-  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s5;
-  logic [        NUM_GROUPS-1:0]                               position_valid_s6;
-  logic [        NUM_GROUPS-1:0]                               position_valid_s7;
-  logic [        NUM_GROUPS-1:0]                               position_valid_s8;
-  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s6;
-  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s7;
-  logic [        NUM_GROUPS-1:0][TIMESTAMP_W-1:0]              base_ui_s8;
-  logic [         MAX_LANES-1:0]                               lane_lost_s4;
-  logic [         MAX_LANES-1:0]                               lane_lost_s5;
-  logic [         MAX_LANES-1:0]                               lane_lost_s6;
-  logic [         MAX_LANES-1:0]                               lane_lost_s7;
-  logic [         NUM_LANES-1:0]                               error_any_s4;
-  logic [         NUM_LANES-1:0]                               error_any_s5;
-  logic [         NUM_LANES-1:0]                               error_any_s6;
-  logic [         NUM_LANES-1:0]                               error_any_s7;
-  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s4;
-  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s5;
-  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s6;
-  logic [         NUM_LANES-1:0][     WORD_W-1:0]              error_s7;
-  logic [NUM_GROUP_MATCHERS-1:0][     WORD_W-1:0]              group_hit_s7;
-  logic [NUM_GROUP_MATCHERS-1:0][BYTE_HITS_W-1:0]              group_byte_hits_s7;
-  logic [NUM_GROUP_MATCHERS-1:0][GROUP_IDX_W-1:0]              group_bound_s7;
-  logic [NUM_GROUP_MATCHERS-1:0]                               group_lost_s7;
-  logic                                                        dict_lost_s7;
-  logic [    NUM_DICT_PORTS-1:0]                               dict_port_hit_s7;
-  logic [       XTRIG_DEPTH-1:1][  NUM_XTRIG-1:0]              xtrig_delay;
+  logic [        NUM_GROUPS-1:0][   TIMESTAMP_W-1:0]              base_ui_s5;
+  logic [        NUM_GROUPS-1:0]                                  word_delivered_s5;
+  logic [        NUM_GROUPS-1:0]                                  word_delivered_s6;
+  logic [        NUM_GROUPS-1:0]                                  word_delivered_s7;
+  logic [        NUM_GROUPS-1:0]                                  word_delivered_s8;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0]              start_s5;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0]              start_s6;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0]              start_s7;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0]              start_s8;
+  logic [        NUM_GROUPS-1:0][      OFFSET_W-1:0]              phase_s5;
+  logic [        NUM_GROUPS-1:0][      OFFSET_W-1:0]              phase_s6;
+  logic [        NUM_GROUPS-1:0][      OFFSET_W-1:0]              phase_s7;
+  logic [        NUM_GROUPS-1:0][      OFFSET_W-1:0]              phase_s8;
+  logic [        NUM_GROUPS-1:0][   TIMESTAMP_W-1:0]              base_ui_s6;
+  logic [        NUM_GROUPS-1:0][   TIMESTAMP_W-1:0]              base_ui_s7;
+  logic [        NUM_GROUPS-1:0][   TIMESTAMP_W-1:0]              base_ui_s8;
+  logic [         MAX_LANES-1:0]                                  lane_lost_s4;
+  logic [         MAX_LANES-1:0]                                  lane_lost_s5;
+  logic [         MAX_LANES-1:0]                                  lane_lost_s6;
+  logic [         MAX_LANES-1:0]                                  lane_lost_s7;
+  logic [         NUM_LANES-1:0]                                  error_any_s5;
+  logic [         NUM_LANES-1:0]                                  error_any_s6;
+  logic [         NUM_LANES-1:0]                                  error_any_s7;
+  logic [         NUM_LANES-1:0][        WORD_W-1:0]              error_s5;
+  logic [         NUM_LANES-1:0][        WORD_W-1:0]              error_s6;
+  logic [         NUM_LANES-1:0][        WORD_W-1:0]              error_s7;
+  logic [NUM_GROUP_MATCHERS-1:0][        WORD_W-1:0]              group_hit_s7;
+  logic [NUM_GROUP_MATCHERS-1:0][   BYTE_HITS_W-1:0]              group_byte_hits_s7;
+  logic [NUM_GROUP_MATCHERS-1:0][   GROUP_IDX_W-1:0]              group_bound_s7;
+  logic [NUM_GROUP_MATCHERS-1:0]                                  group_lost_s7;
+  logic                                                           dict_lost_s7;
+  logic [    NUM_DICT_PORTS-1:0]                                  dict_port_hit_s7;
+  logic [       XTRIG_DEPTH-1:1][     NUM_XTRIG-1:0]              xtrig_delay;
 
   // lanes of each group, taken from the group state rather than the enable bit because a refused
   // enable leaves the group disabled with a range that may overlap another group
@@ -127,28 +135,36 @@ module pho_event_merge
     end
   end
 
-  // group state at stage 4
+  // group state at stage 4, with no new bit outside LOCKED
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_s4 <= '0;
-      lost_s4       <= '0;
+      word_delivered_s4 <= '0;
+      lost_s4           <= '0;
+      start_s4          <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        word_valid_s4[g] <= deskew_merge_align_s3[g].word_valid;
-        lost_s4[g]       <= deskew_merge_align_s3[g].lost;
+        word_delivered_s4[g] <= deskew_merge_align_s3[g].word_valid;
+        lost_s4[g]           <= deskew_merge_align_s3[g].lost;
+        if (deskew_merge_align_s3[g].state == ALIGN_LOCKED) begin
+          start_s4[g] <= deskew_merge_align_s3[g].start;
+        end else begin
+          start_s4[g] <= WINDOW_START_W'(WORD_W);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      ui_s4[g] <= deskew_merge_align_s3[g].first_lane_ui;
+      ui_s4[g]    <= deskew_merge_align_s3[g].frontier_ui;
+      phase_s4[g] <= deskew_merge_align_s3[g].phase;
     end
   end
 
-  // position base as a carry-select subtraction in parts, with both borrow-in results registered
-  // before the select, because synthesis merges the parts into one long chain otherwise; the
-  // anchor register already holds the anchor of the arm word when that word is at stage 4
+  // position base, the frontier UI less the anchor, as a carry-select subtraction in parts with
+  // both borrow-in results registered before the select, because synthesis merges the parts into
+  // one long chain otherwise; the anchor register already holds the anchor of the arm cycle when
+  // its window is at stage 4
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int part = 0; part < UI_PARTS; part++) begin
@@ -160,13 +176,6 @@ module pho_event_merge
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_valid_s5 <= '0;
-    end else begin
-      word_valid_s5 <= word_valid_s4;
-    end
-  end
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -184,19 +193,34 @@ module pho_event_merge
     end
   end
 
+  // window start, phase and word flag travel with the base
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      position_valid_s6 <= '0;
-      position_valid_s7 <= '0;
-      position_valid_s8 <= '0;
+      word_delivered_s5 <= '0;
+      word_delivered_s6 <= '0;
+      word_delivered_s7 <= '0;
+      word_delivered_s8 <= '0;
+      start_s5          <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
+      start_s6          <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
+      start_s7          <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
+      start_s8          <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
     end else begin
-      position_valid_s6 <= word_valid_s5;
-      position_valid_s7 <= position_valid_s6;
-      position_valid_s8 <= position_valid_s7;
+      word_delivered_s5 <= word_delivered_s4;
+      word_delivered_s6 <= word_delivered_s5;
+      word_delivered_s7 <= word_delivered_s6;
+      word_delivered_s8 <= word_delivered_s7;
+      start_s5          <= start_s4;
+      start_s6          <= start_s5;
+      start_s7          <= start_s6;
+      start_s8          <= start_s7;
     end
   end
 
   always_ff @(posedge clk) begin
+    phase_s5   <= phase_s4;
+    phase_s6   <= phase_s5;
+    phase_s7   <= phase_s6;
+    phase_s8   <= phase_s7;
     base_ui_s6 <= base_ui_s5;
     base_ui_s7 <= base_ui_s6;
     base_ui_s8 <= base_ui_s7;
@@ -260,19 +284,17 @@ module pho_event_merge
     end
   end
 
-  // checker error vectors, carried to the lane hits' stage with a flag for any bit set
+  // checker error windows, carried to the lane hits' stage with a flag for any bit set
   // the vectors themselves take no reset, and a clear flag masks them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_any_s4 <= '0;
       error_any_s5 <= '0;
       error_any_s6 <= '0;
       error_any_s7 <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        error_any_s4[lane] <= |deskew_merge_error_s3[lane];
+        error_any_s5[lane] <= |deskew_merge_error_s4[lane];
       end
-      error_any_s5 <= error_any_s4;
       error_any_s6 <= error_any_s5;
       error_any_s7 <= error_any_s6;
     end
@@ -280,11 +302,8 @@ module pho_event_merge
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (|deskew_merge_error_s3[lane]) begin
-        error_s4[lane] <= deskew_merge_error_s3[lane];
-      end
-      if (error_any_s4[lane]) begin
-        error_s5[lane] <= error_s4[lane];
+      if (|deskew_merge_error_s4[lane]) begin
+        error_s5[lane] <= deskew_merge_error_s4[lane];
       end
       if (error_any_s5[lane]) begin
         error_s6[lane] <= error_s5[lane];
@@ -366,8 +385,10 @@ module pho_event_merge
   end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_position
-    assign merge_seq_events_s8.position[g].word_valid = position_valid_s8[g];
-    assign merge_seq_events_s8.position[g].base_ui    = base_ui_s8[g];
+    assign merge_seq_events_s8.position[g].start          = start_s8[g];
+    assign merge_seq_events_s8.position[g].phase          = phase_s8[g];
+    assign merge_seq_events_s8.position[g].word_delivered = word_delivered_s8[g];
+    assign merge_seq_events_s8.position[g].base_ui        = base_ui_s8[g];
   end
 
   // hit and suppressed counters

@@ -10,7 +10,7 @@ module pho_event_merge_formal
     input logic                                                   regs_merge_clear_hits,
     input logic                                                   regs_merge_clear_suppressed,
     input pho_group_align_t [        NUM_GROUPS-1:0]              deskew_merge_align_s3,
-    input logic             [         NUM_LANES-1:0][ WORD_W-1:0] deskew_merge_error_s3,
+    input logic             [         NUM_LANES-1:0][ WORD_W-1:0] deskew_merge_error_s4,
     input logic             [ NUM_LANE_MATCHERS-1:0][ WORD_W-1:0] match_merge_hit_s7,
     input pho_group_hit_t   [NUM_GROUP_MATCHERS-1:0]              group_merge_hit_s6,
     input pho_dict_hit_t    [    NUM_DICT_PORTS-1:0]              dict_merge_hit_s7,
@@ -20,6 +20,7 @@ module pho_event_merge_formal
 
   localparam int unsigned XTRIG_DEPTH = STAGE_EVENTS - STAGE_INGRESS;
   localparam int unsigned LOST_DEPTH = STAGE_EVENTS - STAGE_ALIGNED;
+  localparam int unsigned ERROR_DEPTH = LOST_DEPTH - 1;
 
   pho_events_t                                                merge_seq_events_s8;
   logic        [ NUM_LANE_MATCHERS-1:0][COUNTER_W-1:0] merge_regs_hit_count;
@@ -37,7 +38,7 @@ module pho_event_merge_formal
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
       .deskew_merge_align_s3      (deskew_merge_align_s3),
-      .deskew_merge_error_s3      (deskew_merge_error_s3),
+      .deskew_merge_error_s4      (deskew_merge_error_s4),
       .match_merge_hit_s7         (match_merge_hit_s7),
       .group_merge_hit_s6         (group_merge_hit_s6),
       .dict_merge_hit_s7          (dict_merge_hit_s7),
@@ -86,11 +87,13 @@ module pho_event_merge_formal
   // inputs of each stage carried to the events stage
   logic [NUM_LANES-1:0] lane_lost_s3;
   logic [NUM_GROUPS-1:0] word_valid_s3;
+  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0] start_s3;
   logic [XTRIG_DEPTH-1:0][NUM_XTRIG-1:0] xtrig_delay_q;
   logic [LOST_DEPTH-1:0][NUM_LANES-1:0] lost_delay_q;
   logic [LOST_DEPTH-1:0][NUM_GROUPS-1:0] word_valid_delay_q;
+  logic [LOST_DEPTH-1:0][NUM_GROUPS-1:0][WINDOW_START_W-1:0] start_delay_q;
   logic [NUM_LANES*MATCHERS_PER_LANE-1:0][WORD_W-1:0] hit_s8_q;
-  logic [LOST_DEPTH-1:0][NUM_LANES-1:0][WORD_W-1:0] error_delay_q;
+  logic [ERROR_DEPTH-1:0][NUM_LANES-1:0][WORD_W-1:0] error_delay_q;
   logic [XTRIG_DEPTH:0] warm_q;
 
   always_comb begin
@@ -105,7 +108,11 @@ module pho_event_merge_formal
         end
       end
     end
-    for (int g = 0; g < NUM_GROUPS; g++) word_valid_s3[g] = deskew_merge_align_s3[g].word_valid;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      word_valid_s3[g] = deskew_merge_align_s3[g].word_valid;
+      start_s3[g] = deskew_merge_align_s3[g].state == ALIGN_LOCKED ?
+          deskew_merge_align_s3[g].start : WINDOW_START_W'(WORD_W);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,6 +120,7 @@ module pho_event_merge_formal
       xtrig_delay_q      <= '0;
       lost_delay_q       <= '0;
       word_valid_delay_q <= '0;
+      start_delay_q      <= '0;
       hit_s8_q           <= '0;
       error_delay_q      <= '0;
       warm_q             <= '0;
@@ -120,8 +128,9 @@ module pho_event_merge_formal
       xtrig_delay_q      <= {xtrig_delay_q[XTRIG_DEPTH-2:0], io_merge_xtrig_s0};
       lost_delay_q       <= {lost_delay_q[LOST_DEPTH-2:0], lane_lost_s3};
       word_valid_delay_q <= {word_valid_delay_q[LOST_DEPTH-2:0], word_valid_s3};
+      start_delay_q      <= {start_delay_q[LOST_DEPTH-2:0], start_s3};
       hit_s8_q           <= match_merge_hit_s7[NUM_LANES*MATCHERS_PER_LANE-1:0];
-      error_delay_q      <= {error_delay_q[LOST_DEPTH-2:0], deskew_merge_error_s3};
+      error_delay_q      <= {error_delay_q[ERROR_DEPTH-2:0], deskew_merge_error_s4};
       warm_q             <= {warm_q[XTRIG_DEPTH-1:0], 1'b1};
     end
   end
@@ -137,8 +146,11 @@ module pho_event_merge_formal
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     always_comb begin
       if (rst_n && warm_q[XTRIG_DEPTH]) begin
-        a_word_valid_latency :
-        assert (merge_seq_events_s8.position[g].word_valid == word_valid_delay_q[LOST_DEPTH-1][g]);
+        a_word_delivered_latency :
+        assert (merge_seq_events_s8.position[g].word_delivered ==
+                word_valid_delay_q[LOST_DEPTH-1][g]);
+        a_start_latency :
+        assert (merge_seq_events_s8.position[g].start == start_delay_q[LOST_DEPTH-1][g]);
       end
     end
   end
@@ -159,7 +171,7 @@ module pho_event_merge_formal
         if (lane < NUM_LANES) begin
           a_prbs_error_latency :
           assert (merge_seq_events_s8.prbs_error[lane] ==
-                  (lost_delay_q[LOST_DEPTH-1][lane] ? '0 : error_delay_q[LOST_DEPTH-1][lane]));
+                  (lost_delay_q[LOST_DEPTH-1][lane] ? '0 : error_delay_q[ERROR_DEPTH-1][lane]));
         end else begin
           a_prbs_error_unused : assert (merge_seq_events_s8.prbs_error[lane] == '0);
         end

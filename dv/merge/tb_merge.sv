@@ -15,6 +15,7 @@ module tb_merge #(
   localparam int unsigned SAT_SHORT_ADDEND_W = 6;
   localparam int unsigned SAT_PORT_COUNT_W = 8;
   localparam int unsigned COUNT_DELAY = 10;
+  localparam int unsigned STAGE_ERROR = STAGE_ALIGNED + 1;
 
   typedef logic [NUM_LANE_MATCHERS-1:0][WORD_W-1:0] lane_hits_t;
   typedef logic [NUM_LANES-1:0][WORD_W-1:0] errors_t;
@@ -34,7 +35,7 @@ module tb_merge #(
   logic                                                      clear_hits;
   logic                                                      clear_suppressed;
   align_t                                                    align_s3;
-  errors_t                                                   error_s3;
+  errors_t                                                   error_s4;
   lane_hits_t                                                hit_s7;
   group_hits_t                                               group_hit_s6;
   dict_hits_t                                                dict_hit_s7;
@@ -70,7 +71,7 @@ module tb_merge #(
       .regs_merge_clear_hits      (clear_hits),
       .regs_merge_clear_suppressed(clear_suppressed),
       .deskew_merge_align_s3      (align_s3),
-      .deskew_merge_error_s3      (error_s3),
+      .deskew_merge_error_s4      (error_s4),
       .match_merge_hit_s7         (hit_s7),
       .group_merge_hit_s6         (group_hit_s6),
       .dict_merge_hit_s7          (dict_hit_s7),
@@ -197,6 +198,9 @@ module tb_merge #(
   int unsigned                                       sat_reached           [      SAT_COUNTERS];
   int unsigned                                       sat_clear_with_addend [      SAT_COUNTERS];
   int unsigned                                       ui_wraps;
+  int unsigned                                       partial_starts;
+  int unsigned                                       starts_cleared;
+  int unsigned                                       word_offsets;
 
   function automatic void fail(string message);
     errors++;
@@ -301,6 +305,19 @@ module tb_merge #(
       align[g].first_word    = $urandom_range(30) == 0;
       align[g].lost          = lost[g];
       align[g].first_lane_ui = ui[g];
+
+      // the frontier window, also drawn outside LOCKED, where its start must read as 32
+      case ($urandom_range(
+          5
+      ))
+        0: align[g].start = WINDOW_START_W'(WORD_W);
+        1, 2: align[g].start = WINDOW_START_W'($urandom_range(WORD_W - 1, 1));
+        default: align[g].start = '0;
+      endcase
+      align[g].phase        = $urandom_range(2) == 0 ? OFFSET_W'($urandom()) : '0;
+      align[g].word_offset  = $urandom_range(2) == 0 ? OFFSET_W'($urandom()) : '0;
+      align[g].stream_first = $urandom_range(30) == 0;
+      align[g].frontier_ui  = ui[g] + TIMESTAMP_W'(align[g].word_offset);
       align[g].byte_phase    = OFFSET_W'($urandom());
       align[g].ref_lane      = LANE_IDX_W'($urandom());
     end
@@ -384,10 +401,14 @@ module tb_merge #(
     t = cycle - STAGE_EVENTS;
     if (t < 0) begin
       pho_events_t unfilled;
-      // a position may carry any UI count while its word valid is low
+      // a position without a new bit may carry any UI count and phase
       unfilled = events_s8;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (unfilled.position[g].word_valid === 1'b0) unfilled.position[g].base_ui = '0;
+        if (unfilled.position[g].start === WINDOW_START_W'(WORD_W)) begin
+          unfilled.position[g].start   = '0;
+          unfilled.position[g].phase   = '0;
+          unfilled.position[g].base_ui = '0;
+        end
       end
       if (unfilled !== '0) fail($sformatf("cycle %0d: events before the pipeline filled", cycle));
       return;
@@ -450,18 +471,32 @@ module tb_merge #(
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       logic [TIMESTAMP_W-1:0] base;
+      pho_group_position_t want;
       if (ref_anchor[t]) anchor[g] = ref_align[t][g].first_lane_ui;
-      base = ref_align[t][g].first_lane_ui - anchor[g];
-      if (events_s8.position[g].base_ui !== base ||
-          events_s8.position[g].word_valid !== ref_align[t][g].word_valid) begin
+      want.base_ui        = ref_align[t][g].frontier_ui - anchor[g];
+      want.phase          = ref_align[t][g].phase;
+      want.word_delivered = ref_align[t][g].word_valid;
+      want.start          = WINDOW_START_W'(WORD_W);
+      if (ref_align[t][g].state == ALIGN_LOCKED) begin
+        want.start = ref_align[t][g].start;
+        if (want.start != 0 && want.start != WINDOW_START_W'(WORD_W)) partial_starts++;
+        if (ref_align[t][g].word_offset != 0) word_offsets++;
+      end else if (ref_align[t][g].start != WINDOW_START_W'(WORD_W)) begin
+        starts_cleared++;
+      end
+      if (events_s8.position[g] !== want) begin
         fail($sformatf(
-             "cycle %0d group %0d: position %h/%b, expected %h/%b",
+             "cycle %0d group %0d: position %h start %0d phase %0d word %b, expected %h %0d %0d %b",
              cycle,
              g,
              events_s8.position[g].base_ui,
-             events_s8.position[g].word_valid,
-             base,
-             ref_align[t][g].word_valid
+             events_s8.position[g].start,
+             events_s8.position[g].phase,
+             events_s8.position[g].word_delivered,
+             want.base_ui,
+             want.start,
+             want.phase,
+             want.word_delivered
              ));
       end
     end
@@ -692,6 +727,9 @@ module tb_merge #(
     sat_reached = '{default: 0};
     sat_clear_with_addend = '{default: 0};
     ui_wraps = 0;
+    partial_starts = 0;
+    starts_cleared = 0;
+    word_offsets = 0;
 
     random_groups();
     // the second phase starts with a reset in mid-traffic
@@ -732,7 +770,7 @@ module tb_merge #(
       clear_hits       = 1'b0;
       clear_suppressed = 1'b0;
       align_s3         = '0;
-      error_s3         = '0;
+      error_s4         = '0;
       hit_s7           = '0;
       group_hit_s6     = '0;
       dict_hit_s7      = '0;
@@ -747,13 +785,20 @@ module tb_merge #(
         xtrig_in     = NUM_XTRIG'($urandom());
         report_s16   = '1;
         hit_s7       = '1;
-        error_s3     = '1;
+        error_s4     = '1;
         group_hit_s6 = '1;
         dict_hit_s7  = '1;
         @(negedge clk);
-        // the group positions take no reset and are qualified by their word valid
+        // a position holds no new bit in reset, and its UI count and phase take no reset
         events_in_reset = events_s8;
-        for (int g = 0; g < NUM_GROUPS; g++) events_in_reset.position[g].base_ui = '0;
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (events_in_reset.position[g].start !== WINDOW_START_W'(WORD_W)) begin
+            fail("position with a new bit during reset");
+          end
+          events_in_reset.position[g].start   = '0;
+          events_in_reset.position[g].phase   = '0;
+          events_in_reset.position[g].base_ui = '0;
+        end
         if (out_valid !== '0 || out_interrupt !== '0) fail("trigger output during reset");
         if (events_in_reset !== '0 || hit_count !== '0 || suppressed_count !== '0 ||
             group_hit_count !== '0 || dict_hit_count !== '0 || xtrig_s0 !== '0) begin
@@ -762,7 +807,7 @@ module tb_merge #(
       end
       report_s16   = '0;
       hit_s7       = '0;
-      error_s3     = '0;
+      error_s4     = '0;
       group_hit_s6 = '0;
       dict_hit_s7  = '0;
       rst_n        = 1'b1;
@@ -844,7 +889,7 @@ module tb_merge #(
 
         align_s3      = cycle >= STAGE_ALIGNED ? ref_align[cycle-STAGE_ALIGNED] : '0;
         hit_s7        = cycle >= STAGE_LANE_HIT ? ref_hits[cycle-STAGE_LANE_HIT] : '0;
-        error_s3      = cycle >= STAGE_ALIGNED ? ref_errors[cycle-STAGE_ALIGNED] : '0;
+        error_s4      = cycle >= STAGE_ERROR ? ref_errors[cycle-STAGE_ERROR] : '0;
         group_hit_s6  = cycle >= STAGE_GROUP_HIT ? ref_group_hits[cycle-STAGE_GROUP_HIT] : '0;
         dict_hit_s7   = cycle >= STAGE_DICT_HIT ? ref_dict[cycle-STAGE_DICT_HIT] : '0;
         dict_group_s7 = cycle >= STAGE_DICT_HIT ? ref_dict_group[cycle-STAGE_DICT_HIT] : '0;
@@ -867,6 +912,11 @@ module tb_merge #(
              suppressed_group_bits, suppressed_dict_hits, counted_byte_hits, counted_dict_hits);
     $display("error bits delivered %0d, suppressed %0d", delivered_error_bits,
              suppressed_error_bits);
+    $display("positions with a partial start %0d, with a word offset %0d, starts cleared %0d",
+             partial_starts, word_offsets, starts_cleared);
+    if (partial_starts == 0 || word_offsets == 0 || starts_cleared == 0) begin
+      fail("no partial start, no word offset or no start cleared outside LOCKED");
+    end
     if (suppressed_hits == 0) fail("no hit was suppressed");
     if (delivered_error_bits == 0 || suppressed_error_bits == 0)
       fail("no error bit was delivered or none was suppressed");

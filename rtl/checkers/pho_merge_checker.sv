@@ -9,10 +9,14 @@ module pho_merge_checker
     // only the lane range is used here
     input pho_group_cfg_t   [        NUM_GROUPS-1:0]                regs_merge_group_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    // only the arm requests are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pho_ctrl_t                                                regs_merge_ctrl_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                     regs_merge_clear_hits,
     input logic                                                     regs_merge_clear_suppressed,
     input pho_group_align_t [        NUM_GROUPS-1:0]                deskew_merge_align_s3,
-    input logic             [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s3,
+    input logic             [         NUM_LANES-1:0][   WORD_W-1:0] deskew_merge_error_s4,
     // hits of lanes past NUM_LANES are never read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic             [ NUM_LANE_MATCHERS-1:0][   WORD_W-1:0] match_merge_hit_s7,
@@ -35,12 +39,19 @@ module pho_merge_checker
   localparam int unsigned WARM_CYCLES = STAGE_EVENTS + 1;
   localparam int unsigned WARM_W = 4;
   localparam int unsigned LOST_DEPTH = STAGE_EVENTS - STAGE_ALIGNED;
+  localparam int unsigned ERROR_DEPTH = LOST_DEPTH - 1;
+  localparam int unsigned ANCHOR_DEPTH = STAGE_ALIGNED - STAGE_INGRESS;
   localparam int unsigned GROUP_HIT_DEPTH = STAGE_EVENTS - STAGE_GROUP_HIT;
 
   logic           [         WARM_W-1:0]                         warm_count;
   logic                                                         warm;
   logic           [      MAX_LANES-1:0]                         lane_lost_s3;
   logic           [     NUM_GROUPS-1:0]                         word_valid_s3;
+  logic           [     NUM_GROUPS-1:0][    WINDOW_START_W-1:0] start_s3;
+  logic           [     NUM_GROUPS-1:0][          OFFSET_W-1:0] phase_s3;
+  logic           [     NUM_GROUPS-1:0][       TIMESTAMP_W-1:0] base_ui_s3;
+  logic           [     NUM_GROUPS-1:0][       TIMESTAMP_W-1:0] anchor_ui;
+  logic           [   ANCHOR_DEPTH-1:0]                         anchor_load;
   logic           [      MAX_LANES-1:0][        NUM_GROUPS-1:0] lane_groups;
   logic           [     NUM_GROUPS-1:0]                         lost_s3;
 
@@ -84,7 +95,31 @@ module pho_merge_checker
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       word_valid_s3[g] = deskew_merge_align_s3[g].word_valid;
-      lost_s3[g]       = deskew_merge_align_s3[g].lost;
+      lost_s3[g] = deskew_merge_align_s3[g].lost;
+      phase_s3[g] = deskew_merge_align_s3[g].phase;
+      start_s3[g]      = deskew_merge_align_s3[g].state == ALIGN_LOCKED ?
+          deskew_merge_align_s3[g].start : WINDOW_START_W'(WORD_W);
+      base_ui_s3[g]    = deskew_merge_align_s3[g].frontier_ui - (anchor_load[ANCHOR_DEPTH-1] ?
+          deskew_merge_align_s3[g].first_lane_ui : anchor_ui[g]);
+    end
+  end
+
+  // anchor of each group, the first-lane count of the arm reference cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      anchor_load <= '0;
+      anchor_ui   <= '0;
+    end else begin
+      anchor_load <= {
+        anchor_load[ANCHOR_DEPTH-2:0],
+        regs_merge_ctrl_s0.arm ||
+            (regs_merge_ctrl_s0.rearm && regs_merge_ctrl_s0.armed && !regs_merge_ctrl_s0.segmented)
+      };
+      if (anchor_load[ANCHOR_DEPTH-1]) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          anchor_ui[g] <= deskew_merge_align_s3[g].first_lane_ui;
+        end
+      end
     end
   end
 
@@ -132,7 +167,7 @@ module pho_merge_checker
       io_merge_xtrig_s0, STAGE_EVENTS - STAGE_INGRESS
   ));
 
-  // error vectors take the lane hits' suppression and reach the events stage from stage 3
+  // error windows take the lane hits' suppression and reach the events stage from stage 4
   for (genvar lane = 0; lane < MAX_LANES; lane++) begin : g_error
     if (lane < NUM_LANES) begin : g_used
       a_prbs_error :
@@ -141,7 +176,7 @@ module pho_merge_checker
           ($past(
           lane_lost_s3[lane], STAGE_EVENTS - STAGE_ALIGNED
       ) ? '0 : $past(
-          deskew_merge_error_s3[lane], STAGE_EVENTS - STAGE_ALIGNED
+          deskew_merge_error_s4[lane], ERROR_DEPTH
       )));
     end else begin : g_unused
       a_no_prbs_error :
@@ -188,12 +223,30 @@ module pho_merge_checker
     )} + (COUNTER_W + 1)'(1));
   end
 
+  // positions, starts, phases and word flags are delayed unchanged, with no new bit outside LOCKED
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_position
-    a_word_valid_depth :
+    a_word_delivered_depth :
     assert property (@(posedge clk) disable iff (!rst_n) warm |->
-        merge_seq_events_s8.position[g].word_valid ==
-        $past(
-        word_valid_s3[g], STAGE_EVENTS - STAGE_ALIGNED
+        merge_seq_events_s8.position[g].word_delivered == $past(
+        word_valid_s3[g], LOST_DEPTH
+    ));
+
+    a_start_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) warm |->
+        merge_seq_events_s8.position[g].start == $past(
+        start_s3[g], LOST_DEPTH
+    ));
+
+    a_phase_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) warm |->
+        merge_seq_events_s8.position[g].phase == $past(
+        phase_s3[g], LOST_DEPTH
+    ));
+
+    a_base_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) warm |->
+        merge_seq_events_s8.position[g].base_ui == $past(
+        base_ui_s3[g], LOST_DEPTH
     ));
   end
 
@@ -205,10 +258,11 @@ bind pho_event_merge pho_merge_checker #(
     .clk                        (clk),
     .rst_n                      (rst_n),
     .regs_merge_group_cfg       (regs_merge_group_cfg),
+    .regs_merge_ctrl_s0         (regs_merge_ctrl_s0),
     .regs_merge_clear_hits      (regs_merge_clear_hits),
     .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
     .deskew_merge_align_s3      (deskew_merge_align_s3),
-    .deskew_merge_error_s3      (deskew_merge_error_s3),
+    .deskew_merge_error_s4      (deskew_merge_error_s4),
     .match_merge_hit_s7         (match_merge_hit_s7),
     .group_merge_hit_s6         (group_merge_hit_s6),
     .dict_merge_hit_s7          (dict_merge_hit_s7),
