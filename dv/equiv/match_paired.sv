@@ -7,7 +7,8 @@ module pho_lane_match_paired
     input  logic                                                  rst_n,
     input  pho_match_cfg_t    [MATCHERS_PER_LANE-1:0]             regs_match_cfg,
     input  logic                                                  array_match_decode_s4,
-    input  pho_aligned_word_t                                     array_match_word_s5,
+    input  logic                                                  array_match_valid_s5,
+    input  pho_lane_window_t                                      array_match_window_s5,
     output logic              [MATCHERS_PER_LANE-1:0][WORD_W-1:0] match_merge_hit_s7
 );
 
@@ -27,7 +28,8 @@ module pho_lane_match_paired
       .regs_match_cfg       (regs_match_cfg),
       .array_match_decode_s4(array_match_decode_s4),
       .array_match_load_s5  (load_s5),
-      .array_match_word_s5  (array_match_word_s5),
+      .array_match_valid_s5 (array_match_valid_s5),
+      .array_match_window_s5(array_match_window_s5),
       .match_merge_hit_s7   (match_merge_hit_s7)
   );
 
