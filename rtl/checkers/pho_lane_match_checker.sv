@@ -153,7 +153,7 @@ module pho_lane_match_checker
         (match_merge_hit_s7[m] & ~reach_ok_s7) == '0);
   end
 
-  // starts of the windows that reach the hit register now; no start after reset
+  // starts of the windows that reach the hit register now, with no new bit after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_delay <= {HIT_DEPTH * NUM_LANES{WINDOW_START_W'(WORD_W)}};
