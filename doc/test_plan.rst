@@ -203,7 +203,8 @@ Testbenches
      - ``pho_lane_match_array``
      - bit-serial matcher in the bench
      - ``match_random_1``, ``match_random_2``, ``match_lanes4_1``,
-       ``match_random_init_4``
+       ``match_random_init_4``, ``match_steady_8``,
+       ``match_steady_chain_lanes4_9``
    * - ``tb_merge``, ``tb_merge_lanes4``
      - ``pho_event_merge``, ``pho_trig_io``, ``pho_event_merge_counter``
      - cycle model in the bench
@@ -530,11 +531,17 @@ Lane matchers
      - ``match_random_1``, ``match_random_2``
    * - A mask without a set bit in the length never hits, in either mode
      - ``match_random_1``, ``match_random_2``
-   * - Window over group gaps, up to three aligned words
+   * - Window over gaps and advances of 1 to 32 bits, reaching back up to
+       159 bits
+     - ``match_random_1``, ``match_random_2``, ``match_chain_5``
+   * - Hits only at positions from the window's start up, none in a gap
+     - ``match_random_1``, ``match_random_2``, ``match_chain_5``
+   * - No hit for a window reaching before the stream's first bit, with the
+       stream starting in a partial window or in a cycle without a new bit
      - ``match_random_1``, ``match_random_2``
-   * - No hit for a window reaching before the first word after lock
-     - ``match_random_1``, ``match_random_2``
-   * - Hits at stage 7, new setup from the words of Tc on
+   * - Whole words and gaps only, as in steady state
+     - ``match_steady_8``, ``match_steady_chain_lanes4_9``
+   * - Hits at stage 7, new setup from the windows of Tc on
      - ``match_random_1``, ``match_random_2``
    * - ``NUM_LANES`` = 4
      - ``match_lanes4_1``
@@ -676,6 +683,10 @@ Merge, positions and counters
    * - Rule
      - Tests
    * - Events and positions at stage 8, positions relative to the arm anchor
+     - ``merge_random_1``, ``merge_dense_2``, ``merge_sparse_3``,
+       ``merge_lanes4_4``
+   * - Position base from the frontier UI, with start, phase and the
+       popped-word flag of the window, and start 32 outside LOCKED
      - ``merge_random_1``, ``merge_dense_2``, ``merge_sparse_3``,
        ``merge_lanes4_4``
    * - Anchor taken at arm and at rearm while armed, not at an ignored rearm
@@ -1322,8 +1333,8 @@ cases.
    * - Each event appears once, at the model's UI timestamp
      - every ``top_`` test, every ``seq_`` test
    * - Trigger latency of exactly 18 cycles, with no spread
-     - every ``top_`` test, and the proofs ``latency_merge`` (stages 0, 3
-       and 7 to 8) and ``latency_trig_io`` (stages 16 to 18) of
+     - every ``top_`` test, and the proofs ``latency_merge`` (stages 0, 3,
+       4 and 7 to 8) and ``latency_trig_io`` (stages 16 to 18) of
        ``make formal``
    * - Latency of 18 from the latest sampling edge of the copies of an
        event's last bit in the PHY records, and one trigger for each
