@@ -153,6 +153,13 @@ module pho_lane_match_checker
         (match_merge_hit_s7[m] & ~reach_ok_s7) == '0);
   end
 
+  // the matchers step their history by 32 - start, so a start above 32 would corrupt it
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_start
+    a_start_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        deskew_match_window_s3[lane].start <= WINDOW_START_W'(WORD_W));
+  end
+
   // starts of the windows that reach the hit register now, with no new bit after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
