@@ -5,6 +5,7 @@
     logic [63:0] pattern;
     logic [63:0] mask;
     int unsigned length;
+    bit          not_equal;
   } latency_matcher_t;
 
   localparam logic [63:0] LATENCY_PATTERN = 64'hDEAD_BEEF;
@@ -27,17 +28,22 @@
   // tx UI of the first bit of the aligned stream, or -1 when the stream began before the check
   longint latency_stream_first = -1;
 
+  // time origin of the timestamps when the test finds it in the records, else -1 for the model's
+  longint latency_anchor = -1;
+
   function automatic int unsigned latency_width();
     return (NUM_LANES >= 16) ? 8 : 4;
   endfunction
 
   task automatic latency_matcher(input int unsigned m, input logic [63:0] pattern, input logic [63:0] mask,
-                                 input int unsigned length, output latency_matcher_t entry);
-    set_matcher(m, pattern, mask, length, 1'b0);
-    entry.matcher = m;
-    entry.pattern = pattern;
-    entry.mask    = mask;
-    entry.length  = length;
+                                 input int unsigned length, output latency_matcher_t entry,
+                                 input bit not_equal = 1'b0);
+    set_matcher(m, pattern, mask, length, not_equal);
+    entry.matcher   = m;
+    entry.pattern   = pattern;
+    entry.mask      = mask;
+    entry.length    = length;
+    entry.not_equal = not_equal;
   endtask
 
   // level 0 on any of the selected matchers, distance group g
@@ -122,7 +128,7 @@
         end
         if (value != latency_selected[s].pattern[k]) hit = 1'b0;
       end
-      if (hit) return 1'b1;
+      if (hit != latency_selected[s].not_equal) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -139,9 +145,45 @@
   // tx UI of a timestamp of group g, through the received bits of the group's first lane, or -1
   function automatic longint latency_stamp_ui(input int unsigned g, input int unsigned first,
                                               input longint unsigned timestamp);
-    longint index = longint'(model.anchor[g]) + longint'(timestamp);
+    longint index = ((latency_anchor >= 0) ? latency_anchor : longint'(model.anchor[g])) + longint'(timestamp);
     if (index < 0 || index >= 32 * longint'(phy.lanes[first].words())) return -1;
     return phy.lanes[first].rx_tx_index(index);
+  endfunction
+
+  // first tx UI whose copies are not all sampled by edge t, which is the first bit of a stream
+  // whose settle ends at t, or -1
+  function automatic longint latency_stream_start(input int unsigned first, input int unsigned count,
+                                                  input int unsigned ref_lane, input longint t);
+    int w = int'(phy.lanes[ref_lane].words()) - 1;
+    longint low;
+    while (w > 0 && phy.lanes[ref_lane].word_cycle[w] > t - 40) w--;
+    if (w < 0) return -1;
+    low = phy.lanes[ref_lane].rx_tx_index(32 * longint'(w));
+    for (longint ui = low; ui < low + 4096; ui++) begin
+      longint sampled = latency_sampled(first, count, ui);
+      if (sampled < 0) return -1;
+      if (sampled > t) return ui;
+    end
+    return -1;
+  endfunction
+
+  // index on the first lane of bit 0 of the first aligned word whose bit 31 is sampled on every
+  // lane at edge t or later, which is the anchor of an arm at t, or -1
+  function automatic longint latency_record_anchor(input int unsigned first, input int unsigned count,
+                                                   input int unsigned ref_lane, input longint t,
+                                                   output bit word_at_arm);
+    int found = -1;
+    int unsigned position;
+    int w;
+    word_at_arm = 1'b0;
+    for (w = int'(phy.lanes[ref_lane].words()) - 1; w >= 0 && phy.lanes[ref_lane].word_cycle[w] >= t - 40; w--) begin
+      if (latency_sampled(first, count, phy.lanes[ref_lane].rx_tx_index(32 * longint'(w) + 31)) >= t) found = w;
+    end
+    if (found < 0) return -1;
+    word_at_arm = latency_sampled(first, count, phy.lanes[ref_lane].rx_tx_index(32 * longint'(found) + 31)) == t;
+    w = latency_word(first, phy.lanes[ref_lane].rx_tx_index(32 * longint'(found)), position);
+    if (w < 0) return -1;
+    return 32 * longint'(w) + longint'(position);
   endfunction
 
   // Every pulse of `outputs` on group g whose event has its last bit sampled between edges from
@@ -581,15 +623,6 @@
     return (w < 0) ? -1 : phy.lanes[l].word_cycle[w];
   endfunction
 
-  // first tx UI from `low` on whose copies are not all sampled by edge t, or -1
-  function automatic longint relock_first_after(input longint low, input longint t);
-    for (longint ui = low; ui < low + 256; ui++) begin
-      longint sampled = latency_sampled(0, 2, ui);
-      if (sampled < 0) return -1;
-      if (sampled > t) return ui;
-    end
-    return -1;
-  endfunction
 
   // Relocks of the pair with lane 1 falling one word behind four cycles before t_end, so that the
   // stream begins 8 bits into an aligned word. Even rounds place the pattern so that it reaches
@@ -676,7 +709,7 @@
       while (edge_count < settle_end + 40) @(negedge clk);
 
       // the stimulus is the case it means to be
-      stream_first = relock_first_after(predicted - 64, settle_end);
+      stream_first = latency_stream_start(0, 2, 0, settle_end);
       checks++;
       if (stream_first != predicted) begin
         fail($sformatf("test: %s: t_lock %0d, the stream begins at UI %0d, placed for %0d (%s)", label, lock_edge,

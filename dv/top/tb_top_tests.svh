@@ -232,13 +232,71 @@
   localparam logic [7:0] ADVANCE_P2 = 8'h5A;
   localparam logic [7:0] ADVANCE_P3 = 8'hC9;
 
+  // pulses of levels 0 to 3 (outputs 1, 2, 3 and 0) for the level ends at last_ui + 8 L, from
+  // edge `since` on
+  function automatic void advance_pulses(input longint last_ui, input longint since, output longint edges[4],
+                                         output int unsigned offsets[4]);
+    for (int level = 0; level < 4; level++) begin
+      edges[level]   = -1;
+      offsets[level] = 0;
+    end
+    foreach (seen[i]) begin
+      int unsigned level = (seen[i].out + 3) % 4;
+      if (seen[i].out_edge < since) continue;
+      if (latency_stamp_ui(0, 0, seen[i].timestamp) != last_ui + 8 * longint'(level)) continue;
+      edges[level]   = seen[i].out_edge;
+      offsets[level] = seen[i].offset;
+    end
+  endfunction
+
+  // levels 0 to 3 end at offsets 2, 10, 18 and 26 of one aligned word, or level 1 is one UI short
+  task automatic advance_round(input string label, input bit short, input bit steady, output bit together);
+    longint since = edge_count;
+    longint last_ui = inject(0, 0, 1, ADVANCE_P0, 64, 2, 24);
+    longint edges[4];
+    longint done[4];
+    int unsigned offsets[4];
+    int unsigned others = 0;
+    phy.force_range(0, 1, last_ui + 1, short ? 64'h7F : 64'hFF, 8);
+    phy.force_range(0, 1, last_ui + 9, 64'(ADVANCE_P2), 8);
+    phy.force_range(0, 1, last_ui + 17, 64'(ADVANCE_P3), 8);
+    wait_cycles(150);
+
+    advance_pulses(last_ui, since, edges, offsets);
+    for (int level = 0; level < 4; level++) done[level] = latency_sampled(0, 2, last_ui + 8 * longint'(level));
+    together = done[0] >= 0 && done[1] == done[0] && done[2] == done[0] && done[3] == done[0];
+    checks++;
+    if (steady && !together) begin
+      fail($sformatf("test: %s: the level ends completed at edges %0d, %0d, %0d and %0d, the setup wants one", label,
+                     done[0], done[1], done[2], done[3]));
+    end
+    foreach (seen[i]) begin
+      if (seen[i].out_edge >= since && seen[i].out_edge <= done[3] + LATENCY && seen[i].out != 1) others++;
+    end
+    for (int level = 0; level < (short ? 1 : 4); level++) begin
+      checks++;
+      if (edges[level] != done[level] + LATENCY || offsets[level] != 2 + 8 * level) begin
+        fail($sformatf("%s: level %0d pulsed at edge %0d with offset %0d, its end at offset %0d completed at edge %0d",
+                       label, level, edges[level], offsets[level], 2 + 8 * level, done[level]));
+      end
+    end
+    checks++;
+    if (short && others != 0) begin
+      fail($sformatf("%s: %0d pulses of levels 1 to 3 up to the last level end with level 1 one UI short", label, others));
+    end
+    $display("%s: level ends completed at edges %0d, %0d, %0d and %0d, pulses at %0d, %0d, %0d and %0d", label,
+             done[0], done[1], done[2], done[3], edges[0], edges[1], edges[2], edges[3]);
+  endtask
+
+  // Levels 0 to 3 advance at offsets 2, 10, 18 and 26 of one word, first under wander, then with
+  // level 1 one UI short, then with no lane a word behind, where all four must share one cycle.
   task automatic test_four_advances();
     int unsigned skews[] = '{0, 33};
-    longint last_ui;
-    longint level0_cycles[$];
-    bit exact_seen;
-    bit missed_seen;
+    int unsigned waited = 0;
+    bit together;
     phy_group(0, 2, skews, 85, 15, 1600, 24);
+    for (int l = 0; l < 2; l++) phy.lanes[l].keep_tx_index = 1'b1;
+    record_seen = 1'b1;
     apply_reset(4);
     set_lane(0, 1'b0, 1'b0, 0);
     set_lane(1, 1'b0, 1'b0, 0);
@@ -262,47 +320,19 @@
     wait_locked(0, 600);
     command(CMD_ARM);
     wait_cycles(20);
+    advance_round("wander", 1'b0, 1'b0, together);
 
-    // offsets 2, 10, 18 and 26 of one word
-    last_ui = inject(0, 0, 1, ADVANCE_P0, 64, 2, 24);
-    phy.force_range(0, 1, last_ui + 1, 64'hFF, 8);
-    phy.force_range(0, 1, last_ui + 9, 64'(ADVANCE_P2), 8);
-    phy.force_range(0, 1, last_ui + 17, 64'(ADVANCE_P3), 8);
-    wait_cycles(150);
-
-    // the same word with level 1 one UI short
     command(CMD_REARM);
     wait_cycles(20);
-    last_ui = inject(0, 0, 1, ADVANCE_P0, 64, 2, 24);
-    phy.force_range(0, 1, last_ui + 1, 64'h7F, 8);
-    phy.force_range(0, 1, last_ui + 9, 64'(ADVANCE_P2), 8);
-    phy.force_range(0, 1, last_ui + 17, 64'(ADVANCE_P3), 8);
-    wait_cycles(300);
+    advance_round("level 1 short", 1'b1, 1'b0, together);
 
-    foreach (model.completion_log[i]) begin
-      if (model.completion_log[i].level == 0) level0_cycles.push_back(model.completion_log[i].cycle);
-    end
-    exact_seen  = 1'b0;
-    missed_seen = 1'b0;
-    if (level0_cycles.size() >= 2) begin
-      int unsigned offsets[4];
-      bit done[4];
-      for (int round = 0; round < 2; round++) begin
-        for (int l = 0; l < 4; l++) done[l] = 1'b0;
-        foreach (model.completion_log[i]) begin
-          if (model.completion_log[i].cycle != level0_cycles[round]) continue;
-          done[model.completion_log[i].level]    = 1'b1;
-          offsets[model.completion_log[i].level] = model.completion_log[i].offset;
-        end
-        if (round == 0 && done[0] && done[1] && done[2] && done[3] && offsets[0] == 2 &&
-            offsets[1] == 10 && offsets[2] == 18 && offsets[3] == 26) exact_seen = 1'b1;
-        if (round == 1 && done[0] && offsets[0] == 2 && !done[1]) missed_seen = 1'b1;
-      end
-    end
-    checks++;
-    if (!exact_seen) fail("four advances at offsets 2, 10, 18 and 26 did not occur in the model");
-    if (!missed_seen) fail("level 1 one UI short was not refused in the model");
-    final_checks(5);
+    // steady state: gaps common to both lanes once neither is a word behind
+    phy.set_domain(0, 2, 0, 85, 0);
+    while ((phy.lane_behind[0] || phy.lane_behind[1]) && waited++ < 400) wait_cycles(1);
+    command(CMD_REARM);
+    wait_cycles(20);
+    advance_round("steady", 1'b0, 1'b1, together);
+    final_checks(9);
   endtask
 
   // commits that land in cycles with completions
@@ -883,11 +913,17 @@
   endtask
 
   // windows that reach back before the first aligned word after each lock
+  // The first trigger after each lock needs the whole 64-bit window, so its last bit lies 63 bits
+  // after the stream's first bit at the earliest, which is the first bit not sampled on every lane
+  // at t_end.
   task automatic test_first_window();
     int unsigned skews[] = '{70, 0, 150};
     int unsigned covered = 0;
     logic [31:0] select[4];
+    longint settle_ends[$];
     phy_group(0, 3, skews, 85, 10, 1600, 24);
+    for (int l = 0; l < 3; l++) phy.lanes[l].keep_tx_index = 1'b1;
+    record_seen = 1'b1;
     apply_reset(4);
     for (int l = 0; l < 3; l++) set_lane(l, 1'b0, l == 2, 0);
     set_group(0, 0, 3, 64, 24, 1'b1);
@@ -914,17 +950,24 @@
     command(CMD_ARM);
 
     for (int round = 0; round < 6; round++) begin
+      longint prior;
+      int unsigned waited = 0;
       wait_cycles(60 + $urandom_range(60));
+      prior = model.align.lock_cycle[0];
       if (round == 2) begin
         enable_group(0, 1'b0);
         enable_group(0, 1'b1);
       end else if (round == 4) begin
         phy.lanes[1].slip(1'b0);
-        wait_cycles(200);
       end else begin
         realign_group(0);
       end
-      wait_locked(0, 800);
+      while ((model.align.lock_cycle[0] == prior || model.align.state[0] != ALIGN_LOCKED) && waited++ < 1000) begin
+        @(posedge clk);
+      end
+      checks++;
+      if (model.align.state[0] != ALIGN_LOCKED) fail($sformatf("round %0d: group 0 not locked again", round));
+      settle_ends.push_back(model.align.lock_cycle[0] + SETTLE_CYCLES);
       if (round == 3) begin
         set_seq(2, 1'b1);
         set_trig(1, 1'b1, 1);
@@ -934,35 +977,53 @@
     end
     wait_cycles(100);
 
-    // the first trigger after each lock needs the whole 64-bit window
-    foreach (model.first_word_log[0][i]) begin
-      longint first = model.first_word_log[0][i];
-      foreach (model.completion_log[j]) begin
-        if (model.completion_log[j].cycle < first) continue;
-        if (model.completion_log[j].cycle > first && model.completion_log[j].offset == 31) covered++;
-        break;
+    foreach (settle_ends[i]) begin
+      longint settle_end = settle_ends[i];
+      longint stream_first = latency_stream_start(0, 3, 2, settle_end);
+      longint first_edge = -1;
+      longint first_ui = -1;
+      foreach (seen[j]) begin
+        longint ui;
+        if (seen[j].out_edge <= settle_end + LATENCY) continue;
+        if (first_edge >= 0 && seen[j].out_edge > first_edge) continue;
+        ui = latency_stamp_ui(0, 0, seen[j].timestamp);
+        if (first_edge < 0 || seen[j].out_edge < first_edge || ui < first_ui) begin
+          first_edge = seen[j].out_edge;
+          first_ui   = ui;
+        end
+      end
+      checks++;
+      if (stream_first < 0 || first_ui < stream_first + 63) begin
+        fail($sformatf("lock %0d: first trigger at edge %0d for UI %0d, before the whole window after the stream's first bit %0d",
+                       i, first_edge, first_ui, stream_first));
+      end else if (first_ui == stream_first + 63 && first_edge == latency_sampled(0, 3, first_ui) + LATENCY) begin
+        covered++;
       end
     end
     checks++;
-    if (model.first_word_log[0].size() < 6) fail($sformatf("only %0d locks", model.first_word_log[0].size()));
-    if (covered < 4) fail($sformatf("only %0d locks were followed by a trigger at offset 31 of a later word",
-                                    covered));
-    $display("%0d locks, %0d with the first trigger at offset 31", model.first_word_log[0].size(), covered);
+    if (settle_ends.size() < 6) fail($sformatf("only %0d locks", settle_ends.size()));
+    if (covered < 4) fail($sformatf("only %0d locks were followed by a trigger on the 64th bit of the stream", covered));
+    $display("%0d locks, %0d with the first trigger on the 64th bit of the stream", settle_ends.size(), covered);
     final_checks(20);
   endtask
 
-  // timestamps after arm on a group whose first lane leads the reference lane by 256 UI
+  // timestamps after arm on a group whose first lane leads the reference lane by 256 UI, with UI 0
+  // at bit 0 of the first aligned word whose bit 31 is sampled on every lane at or after the arm
   task automatic test_arm_timestamp();
     int unsigned skews[] = '{0, 256, 120};
     int unsigned gap_arms = 0;
     int unsigned rounds_checked = 0;
+    latency_matcher_t entry;
     phy_group(0, 3, skews, 80, 10, 1600, 24);
+    for (int l = 0; l < 3; l++) phy.lanes[l].keep_tx_index = 1'b1;
     apply_reset(4);
     for (int l = 0; l < 3; l++) set_lane(l, l == 1, 1'b0, 0);
     set_group(0, 0, 3, 64, 24, 1'b1);
     enable_group(0, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
-    set_matcher(0, 64'h0, 64'hFF, 8, 1'b1);
+    latency_matcher(0, 64'h0, 64'hFF, 8, entry, 1'b1);
+    latency_selected.delete();
+    latency_selected.push_back(entry);
     set_simple_level(0, 0, 1, 0, 0, 0, 0);
     set_seq(0, 1'b1);
     set_trig(0, 1'b1, 0);
@@ -977,37 +1038,30 @@
 
     for (int round = 0; round < 12; round++) begin
       longint arm_edge;
-      longint next_base;
-      int unsigned pulses = 0;
+      longint anchor;
+      bit word_at_arm;
+      int unsigned wrapped = 0;
       wait_cycles(20 + $urandom_range(30));
-      seen.delete();
       write_timed(pho_ref_top::REG_CONTROL, (round == 0) ? CMD_ARM : CMD_REARM, arm_edge);
-      if (!model.align.align[0].word_valid) gap_arms++;
       wait_cycles(60);
 
-      // one pulse a word, UI 0 at bit 0 of the first word at or after arm
-      next_base = 0;
-      foreach (seen[i]) begin
-        longint unsigned base;
-        if (seen[i].cycle < arm_edge || seen[i].out != 0) continue;
-        base = seen[i].timestamp - seen[i].offset;
-        checks++;
-        if (seen[i].timestamp >= (longint'(1) << (TIMESTAMP_W - 1)) || base != next_base ||
-            seen[i].group != 0) begin
-          fail($sformatf("arm at %0d: pulse of cycle %0d has offset %0d timestamp %0d group %0d, expected base %0d",
-                         arm_edge, seen[i].cycle, seen[i].offset, seen[i].timestamp, seen[i].group,
-                         next_base));
-          break;
-        end
-        next_base += 32;
-        pulses++;
-      end
+      // pulses of this arm only, placed by the anchor that the records give
+      anchor = latency_record_anchor(0, 3, 1, arm_edge, word_at_arm);
+      seen = seen.find(pulse) with (pulse.out_edge >= arm_edge + LATENCY);
+      foreach (seen[i]) if (seen[i].timestamp >= (longint'(1) << (TIMESTAMP_W - 1))) wrapped++;
+      if (!word_at_arm) gap_arms++;
       checks++;
-      if (pulses < 20) fail($sformatf("arm at %0d: only %0d pulses", arm_edge, pulses));
-      else rounds_checked++;
+      if (anchor < 0 || wrapped != 0) begin
+        fail($sformatf("arm at %0d: anchor %0d, %0d timestamps below 0", arm_edge, anchor, wrapped));
+        continue;
+      end
+      latency_anchor = anchor;
+      latency_check($sformatf("arm at %0d", arm_edge), 0, 0, 3, 1, arm_edge, arm_edge + 38, 4'b0001, 20);
+      latency_anchor = -1;
+      rounds_checked++;
     end
     record_seen = 1'b0;
-    $display("%0d arms checked, %0d of them in a gap of the group", rounds_checked, gap_arms);
+    $display("%0d arms checked, %0d of them in a cycle without an aligned word", rounds_checked, gap_arms);
     final_checks(200);
   endtask
 
@@ -1410,12 +1464,16 @@
     logic [7:0] blocker = 8'h9A;
     int unsigned four = 0;
     int unsigned blocked = 0;
-    int unsigned rounds = 12;
+    int unsigned rounds = 16;
+    int unsigned steady_four = 0;
+    int unsigned waited = 0;
     longint zero[$];
     if (NUM_LANES < 5) sizes[1] = 2;
     group_ranges_of(sizes);
     group_phy(0, 90, 10, 150);
     group_phy(1, 100, 0, 150);
+    for (int l = 0; l < 2; l++) phy.lanes[l].keep_tx_index = 1'b1;
+    record_seen = 1'b1;
     for (int i = 0; i < NUM_XTRIG; i++) xtrig_density[i] = (i == 0) ? 90 : 20;
     apply_reset(4);
     group_counters = 1'b1;
@@ -1456,8 +1514,13 @@
     wait_locked(1, 800);
     command(CMD_ARM);
 
+    // the second half in steady state on group 0: gaps common to its lanes once neither is a word behind
     for (int round = 0; round < int'(rounds); round++) begin
       longint zero_ui;
+      if (round == rounds / 2) begin
+        phy.set_domain(0, 2, 0, 90, 0);
+        while ((phy.lane_behind[0] || phy.lane_behind[1]) && waited++ < 400) wait_cycles(1);
+      end
       wait_cycles(30 + $urandom_range(20));
       // the group pattern ends at byte 0 (lane 0, offset e0), lane hits 8, 16 and 24 UI later
       zero_ui = inject_stream(0, 64'(group_pattern), 4, 0, 0);
@@ -1469,25 +1532,54 @@
     end
     wait_cycles(60);
 
-    foreach (injections[i]) begin
+    // level ends on group 0 at e0, e0+8, e0+16 and e0+24 against the pulses of levels 0 to 3 on
+    // outputs 3 to 0; level 3 measures on group 1, so its pulse is found by its edge alone
+    foreach (zero[i]) begin
+      longint done[4];
+      longint edges[4];
       int unsigned offsets[4];
-      bit done[4];
-      int unsigned e0 = injections[i].offset;
-      if (!injections[i].done) continue;
-      for (int l = 0; l < 4; l++) done[l] = 1'b0;
-      foreach (model.completion_log[j]) begin
-        if (model.completion_log[j].cycle != injections[i].cycle) continue;
-        done[model.completion_log[j].level]    = 1'b1;
-        offsets[model.completion_log[j].level] = model.completion_log[j].offset;
+      int unsigned positions[4];
+      bit one_cycle;
+      for (int level = 0; level < 4; level++) begin
+        done[level]  = latency_sampled(0, 2, zero[i] + 8 * longint'(level));
+        edges[level] = -1;
+        void'(latency_word(1, zero[i] + 8 * longint'(level), positions[level]));
       end
-      if (i % 2 == 0 && done[0] && done[1] && done[2] && done[3] && offsets[0] == e0 &&
-          offsets[1] == e0 + 8 && offsets[2] == e0 + 16 && offsets[3] == e0 + 24) four++;
-      if (i % 2 == 1 && done[0] && done[1] && offsets[1] == e0 + 8 && !(done[2] && offsets[2] == e0 + 16)) blocked++;
+      foreach (seen[j]) begin
+        int unsigned level = 3 - seen[j].out;
+        if (level == 3) begin
+          if (seen[j].out_edge == done[3] + LATENCY) edges[3] = seen[j].out_edge;
+        end else if (latency_stamp_ui(0, 0, seen[j].timestamp) == zero[i] + 8 * longint'(level)) begin
+          edges[level]   = seen[j].out_edge;
+          offsets[level] = seen[j].offset;
+        end
+      end
+      one_cycle = done[1] == done[0] && done[2] == done[0] && done[3] == done[0];
+      checks++;
+      if (i >= rounds / 2 && !one_cycle) begin
+        fail($sformatf("test: round %0d: the level ends on group 0 completed at edges %0d, %0d, %0d and %0d, the setup wants one",
+                       i, done[0], done[1], done[2], done[3]));
+      end
+      for (int level = 0; level < 3; level++) begin
+        checks++;
+        if (edges[level] >= 0 && (edges[level] != done[level] + LATENCY || offsets[level] != positions[level])) begin
+          fail($sformatf("round %0d: level %0d pulsed at edge %0d with offset %0d, its end at offset %0d completed at edge %0d",
+                         i, level, edges[level], offsets[level], positions[level], done[level]));
+        end
+      end
+      if (i % 2 == 0 && one_cycle && edges[0] >= 0 && edges[1] == edges[0] && edges[2] == edges[0] && edges[3] == edges[0]) begin
+        four++;
+        if (i >= rounds / 2) steady_four++;
+      end
+      if (i % 2 == 1 && edges[1] >= 0 && edges[2] < 0) blocked++;
     end
     checks++;
-    if (four < 3) fail($sformatf("only %0d words with four advances at e0, e0+8, e0+16 and e0+24", four));
-    if (blocked < 3) fail($sformatf("only %0d words where the group matcher held level 2", blocked));
-    $display("%0d words with four advances, %0d held at level 2", four, blocked);
+    if (four < 3 || steady_four < 1) begin
+      fail($sformatf("only %0d rounds with four advances in one cycle at e0, e0+8, e0+16 and e0+24, %0d of them steady",
+                     four, steady_four));
+    end
+    if (blocked < 3) fail($sformatf("only %0d rounds where the group matcher held level 2", blocked));
+    $display("%0d rounds with four advances in one cycle (%0d steady), %0d held at level 2", four, steady_four, blocked);
     check_injections_done(rounds - 1);
     final_checks(4 * 3);
   endtask
