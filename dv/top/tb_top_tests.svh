@@ -1532,13 +1532,15 @@
     end
     wait_cycles(60);
 
-    // level ends on group 0 at e0, e0+8, e0+16 and e0+24 against the pulses of levels 0 to 3 on
-    // outputs 3 to 0; level 3 measures on group 1, so its pulse is found by its edge alone
+    // Level ends on group 0 at e0, e0+8, e0+16 and e0+24 against the pulses of levels 0 to 3 on
+    // outputs 3 to 0. Level 3 measures on group 1, which stays on word boundaries, so its offset is
+    // the window position of its end on group 0, and it tells lane_c from input 1 at position 31.
     foreach (zero[i]) begin
       longint done[4];
       longint edges[4];
       int unsigned offsets[4];
       int unsigned positions[4];
+      longint window_position;
       bit one_cycle;
       for (int level = 0; level < 4; level++) begin
         done[level]  = latency_sampled(0, 2, zero[i] + 8 * longint'(level));
@@ -1548,13 +1550,16 @@
       foreach (seen[j]) begin
         int unsigned level = 3 - seen[j].out;
         if (level == 3) begin
-          if (seen[j].out_edge == done[3] + LATENCY) edges[3] = seen[j].out_edge;
+          if (seen[j].out_edge != done[3] + LATENCY) continue;
+          edges[3]   = seen[j].out_edge;
+          offsets[3] = seen[j].offset;
         end else if (latency_stamp_ui(0, 0, seen[j].timestamp) == zero[i] + 8 * longint'(level)) begin
           edges[level]   = seen[j].out_edge;
           offsets[level] = seen[j].offset;
         end
       end
       one_cycle = done[1] == done[0] && done[2] == done[0] && done[3] == done[0];
+      window_position = zero[i] + 24 - latency_stream_start(0, 2, 1, done[3]) + 32;
       checks++;
       if (i >= rounds / 2 && !one_cycle) begin
         fail($sformatf("test: round %0d: the level ends on group 0 completed at edges %0d, %0d, %0d and %0d, the setup wants one",
@@ -1567,7 +1572,8 @@
                          i, level, edges[level], offsets[level], positions[level], done[level]));
         end
       end
-      if (i % 2 == 0 && one_cycle && edges[0] >= 0 && edges[1] == edges[0] && edges[2] == edges[0] && edges[3] == edges[0]) begin
+      if (i % 2 == 0 && one_cycle && edges[0] >= 0 && edges[1] == edges[0] && edges[2] == edges[0] &&
+          edges[3] == edges[0] && longint'(offsets[3]) == window_position) begin
         four++;
         if (i >= rounds / 2) steady_four++;
       end
