@@ -364,27 +364,41 @@ package pho_pkg;
   localparam int unsigned BYTE_IDX_W = 6;
   localparam int unsigned BYTE_HITS_W = BYTE_IDX_W + 1;
 
-  // de-striped word of one group: element k below STREAM_HISTORY_BYTES is history, the last
-  // history byte being the one just before byte 0, and element STREAM_HISTORY_BYTES + j is byte j
+  // window columns of a group: column w holds the byte of every lane that ends at window position
+  // 8 w + first_end, and start_column, the first new column, is 4 when no column is new
+  localparam int unsigned BYTE_END_W = 3;
+  localparam int unsigned COLUMNS = WORD_W / BYTE_W;
+  localparam int unsigned COLUMN_IDX_W = 2;
+  localparam int unsigned START_COLUMN_W = 3;
+
+  // de-striped window of one group: element k below STREAM_HISTORY_BYTES is history, the last
+  // history byte being the one just before byte 0, and element STREAM_HISTORY_BYTES + N w + i is
+  // the byte of window column w on lane i of the group; column 0 is byte column_turn of its
+  // aligned word, and next_lane_count is the lane count that the stream carries in the next cycle
   typedef struct packed {
-    logic                                       word_valid;
+    logic                                       valid;
     logic [GROUP_IDX_W-1:0]                     group;
     logic [LANE_COUNT_W-1:0]                    lane_count;
-    logic [OFFSET_W-1:0]                        byte_phase;
+    logic [LANE_COUNT_W-1:0]                    next_lane_count;
+    logic [BYTE_END_W-1:0]                      first_end;
+    logic [COLUMN_IDX_W-1:0]                    column_turn;
+    logic [START_COLUMN_W-1:0]                  start_column;
     logic [STREAM_WINDOW_BYTES-1:0]             byte_valid;
     logic [STREAM_WINDOW_BYTES-1:0][BYTE_W-1:0] data;
   } pho_group_stream_t;
 
-  // longer de-striped word seen by the group matchers, in the layout of pho_group_stream_t, whose
+  // longer de-striped window seen by the group matchers, in the layout of pho_group_stream_t, whose
   // history it extends so that a chained head can reach eight bytes behind its tail's window
   localparam int unsigned PAIR_HISTORY_BYTES = PAIR_PATTERN_W / BYTE_W - 1;
   localparam int unsigned PAIR_WINDOW_BYTES = PAIR_HISTORY_BYTES + STREAM_BYTES;
 
   typedef struct packed {
-    logic                                     word_valid;
+    logic                                     valid;
     logic [GROUP_IDX_W-1:0]                   group;
     logic [LANE_COUNT_W-1:0]                  lane_count;
-    logic [OFFSET_W-1:0]                      byte_phase;
+    logic [BYTE_END_W-1:0]                    first_end;
+    logic [COLUMN_IDX_W-1:0]                  column_turn;
+    logic [START_COLUMN_W-1:0]                start_column;
     logic [PAIR_WINDOW_BYTES-1:0]             byte_valid;
     logic [PAIR_WINDOW_BYTES-1:0][BYTE_W-1:0] data;
   } pho_group_pair_stream_t;
