@@ -19,44 +19,50 @@ module pho_dict_lookup_port
   localparam int unsigned LOOKUP_BYTES = PATTERN_W / BYTE_W;
   localparam int unsigned TABLE_BYTES_STEP = 2;
   localparam int unsigned RANGE_W = DICT_POSITION_W + 1;
-  localparam int unsigned BYTE_END_W = $clog2(BYTE_W);
-  localparam int unsigned LANE_BYTE_W = OFFSET_W - BYTE_END_W;
 
   typedef logic [NUM_DICT_TABLES-1:0][DICT_HALVES-1:0][DICT_INDEX_W-1:0] table_index_t;
 
-  logic          [           DICT_POSITION_W-1:0]                active_position;
+  logic          [           DICT_POSITION_W-1:0]                      active_position;
+  logic          [           DICT_POSITION_W-1:0]                      next_position;
 
-  logic          [                   RANGE_W-1:0]                window_start_s4;
+  // placement of the position's byte for each column turn
+  logic          [                   RANGE_W-1:0]                      next_stride_1;
+  logic          [                   RANGE_W-1:0]                      next_stride_2;
+  logic          [                   RANGE_W-1:0]                      next_stride_3;
+  logic          [              COLUMN_IDX_W-1:0]                      next_column;
+  logic          [                   RANGE_W-1:0]                      next_lane;
+  logic          [                   COLUMNS-1:0][   COLUMN_IDX_W-1:0] turn_column;
+  logic          [                   COLUMNS-1:0][DICT_POSITION_W-1:0] turn_start;
+  logic                                                                in_range;
+
+  logic          [              COLUMN_IDX_W-1:0]                      column_s4;
+  logic          [           DICT_POSITION_W-1:0]                      window_start_s4;
   // only the low bytes of the shifted stream are read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [STREAM_WINDOW_BYTES*BYTE_W-1:0]                stream_shifted_s4;
-  logic          [       STREAM_WINDOW_BYTES-1:0]                valid_shifted_s4;
+  logic          [STREAM_WINDOW_BYTES*BYTE_W-1:0]                      stream_shifted_s4;
+  logic          [       STREAM_WINDOW_BYTES-1:0]                      valid_shifted_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [              LOOKUP_BYTES-1:0][   BYTE_W-1:0] window_s4;
-  logic          [              LOOKUP_BYTES-1:0]                byte_valid_s4;
-  logic          [                   RANGE_W-1:0]                range_limit_s4;
-  logic          [                   RANGE_W-1:0]                lane_stride_1_s4;
-  logic          [                   RANGE_W-1:0]                lane_stride_2_s4;
-  logic          [                   RANGE_W-1:0]                lane_stride_3_s4;
-  logic                                                          position_in_range_s4;
-  logic          [               LANE_BYTE_W-1:0]                lane_byte_s4;
-  logic          [                BYTE_END_W-1:0]                byte_end_s4;
-  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s4;
-  table_index_t                                                  table_index_s4;
+  logic          [              LOOKUP_BYTES-1:0][         BYTE_W-1:0] window_s4;
+  logic          [              LOOKUP_BYTES-1:0]                      byte_valid_s4;
+  logic                                                                lookup_s4;
+  logic          [           NUM_DICT_TABLES-1:0]                      window_ok_s4;
+  table_index_t                                                        table_index_s4;
 
-  logic          [                 PATTERN_W-1:0]                window_s5;
-  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s5;
-  logic          [                  OFFSET_W-1:0]                offset_s5;
-  table_index_t                                                  table_index_s5;
+  logic          [                 PATTERN_W-1:0]                      window_s5;
+  logic          [           NUM_DICT_TABLES-1:0]                      window_ok_s5;
+  logic          [                  OFFSET_W-1:0]                      position_s5;
+  table_index_t                                                        table_index_s5;
 
-  logic          [                 PATTERN_W-1:0]                window_s6;
-  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s6;
-  logic          [                  OFFSET_W-1:0]                offset_s6;
-  logic          [           NUM_DICT_TABLES-1:0]                table_port_hit_s6;
-  logic          [           NUM_DICT_TABLES-1:0][DICT_ID_W-1:0] table_port_id_s6;
-  pho_dict_hit_t                                                 hit_s6;
+  logic          [                 PATTERN_W-1:0]                      window_s6;
+  logic          [           NUM_DICT_TABLES-1:0]                      window_ok_s6;
+  logic          [                  OFFSET_W-1:0]                      position_s6;
+  logic          [           NUM_DICT_TABLES-1:0]                      table_port_hit_s6;
+  logic          [           NUM_DICT_TABLES-1:0][      DICT_ID_W-1:0] table_port_id_s6;
+  pho_dict_hit_t                                                       hit_s6;
 
-  // active position, loaded a stage ahead of its first word
+  // active position, loaded a stage ahead of its first window
+  assign next_position = top_port_load_s3 ? regs_port_position : active_position;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_position <= RESET_POSITION;
@@ -65,32 +71,68 @@ module pho_dict_lookup_port
     end
   end
 
+  // column and lane of the position's byte, by compare against multiples of the lane count
+  // this follows the lane count that the stream carries next, so a group enabled with a new
+  // range or a commit to another group takes effect with its first window
+  always_comb begin
+    next_stride_1 = RANGE_W'(group_dict_stream_s4.next_lane_count);
+    next_stride_2 = next_stride_1 << 1;
+    next_stride_3 = next_stride_1 + next_stride_2;
+    next_column = COLUMN_IDX_W'(RANGE_W'(next_position) >= next_stride_1) +
+        COLUMN_IDX_W'(RANGE_W'(next_position) >= next_stride_2) +
+        COLUMN_IDX_W'(RANGE_W'(next_position) >= next_stride_3);
+    case (next_column)
+      2'd0:    next_lane = RANGE_W'(next_position);
+      2'd1:    next_lane = RANGE_W'(next_position) - next_stride_1;
+      2'd2:    next_lane = RANGE_W'(next_position) - next_stride_2;
+      default: next_lane = RANGE_W'(next_position) - next_stride_3;
+    endcase
+  end
+
+  // aligned byte column c sits in window column c - turn
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_range <= 1'b0;
+    end else begin
+      in_range <= RANGE_W'(next_position) < (next_stride_1 << 2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int turn = 0; turn < COLUMNS; turn++) begin
+      logic [COLUMN_IDX_W-1:0] column;
+      logic [     RANGE_W-1:0] base;
+      column = next_column - COLUMN_IDX_W'(turn);
+      case (column)
+        2'd0:    base = '0;
+        2'd1:    base = next_stride_1;
+        2'd2:    base = next_stride_2;
+        default: base = next_stride_3;
+      endcase
+      turn_column[turn] <= column;
+      turn_start[turn]  <= DICT_POSITION_W'(base + next_lane);
+    end
+  end
+
   // window of eight bytes ending with the position's byte
   // a shift rather than a part-select, so that no index can pass the end of the stream
-  assign window_start_s4 = RANGE_W'(active_position);
-  assign stream_shifted_s4 = group_dict_stream_s4.data >> {window_start_s4, BYTE_END_W'(0)};
+  assign column_s4 = turn_column[group_dict_stream_s4.column_turn];
+  assign window_start_s4 = turn_start[group_dict_stream_s4.column_turn];
+  assign stream_shifted_s4 = group_dict_stream_s4.data >> {window_start_s4, 3'd0};
   assign valid_shifted_s4 = group_dict_stream_s4.byte_valid >> window_start_s4;
   assign window_s4 = stream_shifted_s4[PATTERN_W-1:0];
   assign byte_valid_s4 = valid_shifted_s4[LOOKUP_BYTES-1:0];
 
-  // lane byte of the position, by compare against multiples of the lane count
-  assign lane_stride_1_s4 = RANGE_W'(group_dict_stream_s4.lane_count);
-  assign lane_stride_2_s4 = lane_stride_1_s4 << 1;
-  assign lane_stride_3_s4 = lane_stride_1_s4 + lane_stride_2_s4;
-  assign range_limit_s4 = lane_stride_1_s4 << 2;
-  assign position_in_range_s4 = window_start_s4 < range_limit_s4;
-  assign lane_byte_s4 = LANE_BYTE_W'(window_start_s4 >= lane_stride_1_s4) +
-      LANE_BYTE_W'(window_start_s4 >= lane_stride_2_s4) +
-      LANE_BYTE_W'(window_start_s4 >= lane_stride_3_s4);
-  assign byte_end_s4 = group_dict_stream_s4.byte_phase[BYTE_END_W-1:0] + BYTE_END_W'(7);
+  // the byte's column was looked up in an earlier cycle unless it is new
+  assign lookup_s4 = group_dict_stream_s4.valid && in_range &&
+      START_COLUMN_W'(column_s4) >= group_dict_stream_s4.start_column;
 
   // per table, hash and whole-window validity
   for (genvar table_index = 0; table_index < NUM_DICT_TABLES; table_index++) begin : g_hash
     localparam int unsigned BYTES = TABLE_BYTES_STEP * (table_index + 1);
     localparam int unsigned LENGTH = BYTES * BYTE_W;
 
-    assign window_ok_s4[table_index] = group_dict_stream_s4.word_valid && position_in_range_s4 &&
-        &byte_valid_s4[LOOKUP_BYTES-1-:BYTES];
+    assign window_ok_s4[table_index] = lookup_s4 && &byte_valid_s4[LOOKUP_BYTES-1-:BYTES];
 
     pho_dict_hash #(
         .LENGTH(LENGTH)
@@ -111,9 +153,9 @@ module pho_dict_lookup_port
   end
 
   always_ff @(posedge clk) begin
-    if (group_dict_stream_s4.word_valid) begin
-      window_s5 <= window_s4;
-      offset_s5 <= {lane_byte_s4, byte_end_s4};
+    if (lookup_s4) begin
+      window_s5   <= window_s4;
+      position_s5 <= {column_s4, group_dict_stream_s4.first_end};
     end
   end
 
@@ -135,8 +177,8 @@ module pho_dict_lookup_port
 
   always_ff @(posedge clk) begin
     if (|window_ok_s5) begin
-      window_s6 <= window_s5;
-      offset_s6 <= offset_s5;
+      window_s6   <= window_s5;
+      position_s6 <= position_s5;
     end
   end
 
@@ -168,7 +210,7 @@ module pho_dict_lookup_port
       end
     end
     if (hit_s6.hit) begin
-      hit_s6.position = offset_s6;
+      hit_s6.position = position_s6;
     end
   end
 

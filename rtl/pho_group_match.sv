@@ -13,7 +13,7 @@ module pho_group_match
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      group_match_decode_s2,
     input  logic                                      group_match_load_s3,
-    // the phase bits above the byte are not needed here, nor the head's compare by a head
+    // the column turn is not needed here, nor the head's compare by a head
     /* verilator lint_off UNUSEDSIGNAL */
     input  pho_group_pair_stream_t [  NUM_GROUPS-1:0] destripe_match_stream_s4,
     input  logic                   [STREAM_BYTES-1:0] head_match_differ_s5,
@@ -115,13 +115,15 @@ module pho_group_match
   logic                   [   POSITIONS-1:0]                   position_complete_s4;
   logic                   [STREAM_BYTES-1:0]                   differ_s4;
   logic                   [STREAM_BYTES-1:0]                   complete_s4;
+  logic                   [     COLUMNS-1:0]                   column_new_s4;
+  logic                   [STREAM_BYTES-1:0]                   byte_new_s4;
   logic                   [STREAM_BYTES-1:0]                   differ_s5;
   logic                   [STREAM_BYTES-1:0]                   complete_s5;
   logic                                                        enable_s5;
   logic                                                        not_equal_s5;
   logic                   [STREAM_BYTES-1:0]                   byte_hit_s5;
   logic                                                        word_valid_s5;
-  logic                   [   BIT_IDX_W-1:0]                   first_end_s5;
+  logic                   [  BYTE_END_W-1:0]                   first_end_s5;
   logic                   [LANE_COUNT_W-1:0]                   lane_count_s5;
   logic                   [ GROUP_IDX_W-1:0]                   group_s5;
   logic                   [  LANE_BYTES-1:0]                   lane_byte_hit_s5;
@@ -188,15 +190,31 @@ module pho_group_match
     end
   end
 
+  // bytes of the columns from start_column up are new
+  always_comb begin
+    for (int w = 0; w < COLUMNS; w++) begin
+      column_new_s4[w] = START_COLUMN_W'(w) >= stream_s4.start_column;
+    end
+    byte_new_s4 = '0;
+    for (int n = 1; n <= MAX_LANES; n++) begin
+      for (int j = 0; j < LANE_BYTES * n; j++) begin
+        if (stream_s4.lane_count == LANE_COUNT_W'(n)) begin
+          byte_new_s4[j] |= column_new_s4[j/n];
+        end
+      end
+    end
+  end
+
   // a chained head takes the windows ending eight bytes earlier. The select is applied to the
-  // compare results, not to the stream bytes, to keep its fan-out off the compare path.
+  // compare results, not to the stream bytes, to keep its fan-out off the compare path. Bytes of
+  // old columns were compared in an earlier cycle and count as incomplete.
   always_comb begin
     if (!TAIL && active_chain) begin
       differ_s4   = position_differ_s4[0+:STREAM_BYTES];
-      complete_s4 = position_complete_s4[0+:STREAM_BYTES];
+      complete_s4 = position_complete_s4[0+:STREAM_BYTES] & byte_new_s4;
     end else begin
       differ_s4   = position_differ_s4[REACH_BYTES+:STREAM_BYTES];
-      complete_s4 = position_complete_s4[REACH_BYTES+:STREAM_BYTES];
+      complete_s4 = position_complete_s4[REACH_BYTES+:STREAM_BYTES] & byte_new_s4;
     end
   end
 
@@ -211,22 +229,22 @@ module pho_group_match
       enable_s5     <= 1'b0;
       not_equal_s5  <= 1'b0;
     end else begin
-      word_valid_s5 <= stream_s4.word_valid;
+      word_valid_s5 <= stream_s4.valid;
       if (TAIL) begin
-        enable_s5 <= stream_s4.word_valid && (active_live || (active_chain && head_match_live_s4));
+        enable_s5 <= stream_s4.valid && (active_live || (active_chain && head_match_live_s4));
       end else begin
-        enable_s5 <= stream_s4.word_valid && active_live && !active_chain;
+        enable_s5 <= stream_s4.valid && active_live && !active_chain;
       end
       not_equal_s5 <= active_cfg.not_equal;
     end
   end
 
-  // the hit register below loads only after a valid word has set these
+  // the hit register below loads only after a valid window has set these
   always_ff @(posedge clk) begin
-    if (stream_s4.word_valid) begin
+    if (stream_s4.valid) begin
       differ_s5     <= differ_s4;
       complete_s5   <= complete_s4;
-      first_end_s5  <= stream_s4.byte_phase[BIT_IDX_W-1:0] + BIT_IDX_W'(BYTE_W - 1);
+      first_end_s5  <= stream_s4.first_end;
       lane_count_s5 <= stream_s4.lane_count;
       group_s5      <= stream_s4.group;
     end
@@ -265,7 +283,7 @@ module pho_group_match
     end
   end
 
-  // byte hits to UI offsets, bytes i*N to i*N+N-1 end at offset e_i
+  // byte hits to window positions, bytes i*N to i*N+N-1 end at position 8 i + first_end
   always_comb begin
     lane_byte_hit_s5 = '0;
     for (int n = 1; n <= MAX_LANES; n++) begin

@@ -9,7 +9,7 @@ module pho_group_match_top
     input  logic                 [       GROUP_IDX_W-1:0] regs_group_dict_group,
     input  logic                                          regs_group_commit_s0,
     input  pho_group_cfg_t       [        NUM_GROUPS-1:0] regs_group_lane_cfg,
-    input  pho_aligned_word_t    [         NUM_LANES-1:0] deskew_group_word_s3,
+    input  pho_lane_window_t     [         NUM_LANES-1:0] deskew_group_window_s3,
     input  pho_group_align_t     [        NUM_GROUPS-1:0] deskew_group_align_s3,
     output pho_group_stream_t                             group_dict_stream_s4,
     output pho_group_hit_t       [NUM_GROUP_MATCHERS-1:0] group_merge_hit_s6
@@ -19,14 +19,18 @@ module pho_group_match_top
   localparam int unsigned DICT_SKIP_BYTES = PAIR_HISTORY_BYTES - STREAM_HISTORY_BYTES;
 
   // the dictionary keeps its released view of seven history bytes
-  function automatic pho_group_stream_t dict_view(pho_group_pair_stream_t stream);
+  function automatic pho_group_stream_t dict_view(pho_group_pair_stream_t stream,
+                                                  logic [LANE_COUNT_W-1:0] next_lane_count);
     pho_group_stream_t view;
-    view.word_valid = stream.word_valid;
-    view.group      = stream.group;
-    view.lane_count = stream.lane_count;
-    view.byte_phase = stream.byte_phase;
-    view.byte_valid = stream.byte_valid[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
-    view.data       = stream.data[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
+    view.valid           = stream.valid;
+    view.group           = stream.group;
+    view.lane_count      = stream.lane_count;
+    view.next_lane_count = next_lane_count;
+    view.first_end       = stream.first_end;
+    view.column_turn     = stream.column_turn;
+    view.start_column    = stream.start_column;
+    view.byte_valid      = stream.byte_valid[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
+    view.data            = stream.data[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
     return view;
   endfunction
 
@@ -34,6 +38,7 @@ module pho_group_match_top
   logic                                     commit_s2;
   logic                                     commit_s3;
   logic                   [GROUP_IDX_W-1:0] dict_group;
+  logic                   [GROUP_IDX_W-1:0] next_dict_group;
   pho_group_pair_stream_t [ NUM_GROUPS-1:0] destripe_match_stream_s4;
 
   // commit token, decodes the setup at stage 2 and loads it at stage 3 for the word of the commit
@@ -61,15 +66,20 @@ module pho_group_match_top
   pho_destripe #(
       .NUM_LANES(NUM_LANES)
   ) u_destripe (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .regs_destripe_lane_cfg  (regs_group_lane_cfg),
-      .deskew_destripe_word_s3 (deskew_group_word_s3),
-      .deskew_destripe_align_s3(deskew_group_align_s3),
-      .destripe_match_stream_s4(destripe_match_stream_s4)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_destripe_lane_cfg   (regs_group_lane_cfg),
+      .deskew_destripe_window_s3(deskew_group_window_s3),
+      .deskew_destripe_align_s3 (deskew_group_align_s3),
+      .destripe_match_stream_s4 (destripe_match_stream_s4)
   );
 
-  assign group_dict_stream_s4 = dict_view(destripe_match_stream_s4[dict_group]);
+  // the de-striper registers the lane range in every cycle, so the range that the stream will
+  // carry next is the one set now, of the group searched after this edge
+  assign next_dict_group = commit_s3 ? regs_group_dict_group : dict_group;
+  assign group_dict_stream_s4 = dict_view(
+      destripe_match_stream_s4[dict_group], regs_group_lane_cfg[next_dict_group].lane_count
+  );
 
   // matcher pairs, the even one the head and the odd one the tail
   for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair

@@ -23,32 +23,39 @@ module pho_dict_checker
   logic [NUM_DICT_TABLES-1:0] eligible_s5;
   logic [NUM_DICT_TABLES-1:0] eligible_s6;
   logic                       shortest_ok_s7;
-  logic [       OFFSET_W-1:0] offset_s4;
-  logic [       OFFSET_W-1:0] offset_s5;
-  logic [       OFFSET_W-1:0] offset_s6;
-  logic [       OFFSET_W-1:0] offset_s7;
+  logic [       OFFSET_W-1:0] position_s4;
+  logic [       OFFSET_W-1:0] position_s5;
+  logic [       OFFSET_W-1:0] position_s6;
+  logic [       OFFSET_W-1:0] position_s7;
   logic                       longest_hit_s6;
   logic [      DICT_ID_W-1:0] longest_id_s6;
   logic                       longest_hit_s7;
   logic                       ready_s6;
   logic [      DICT_ID_W-1:0] longest_id_s7;
 
-  // windows that the lookup rules allow, from the stream as it enters
+  // windows that the lookup rules allow, from the stream as it enters; aligned byte column c of
+  // the position lies in window column c - column_turn
   always_comb begin
     int unsigned position;
     int unsigned lanes;
-    int unsigned byte_end;
-    position  = int'(active_position);
-    lanes     = int'(group_dict_stream_s4.lane_count);
-    byte_end  = (int'(group_dict_stream_s4.byte_phase) + 7) % 8;
-    offset_s4 = '0;
+    int unsigned column;
+    int unsigned element;
+    position    = int'(active_position);
+    lanes       = int'(group_dict_stream_s4.lane_count);
+    position_s4 = '0;
+    column      = 0;
+    element     = 0;
     if (lanes != 0) begin
-      offset_s4 = OFFSET_W'(byte_end + 8 * (position / lanes));
+      column      = (position / lanes + COLUMNS - int'(group_dict_stream_s4.column_turn)) % COLUMNS;
+      element     = column * lanes + position % lanes;
+      position_s4 = OFFSET_W'(BYTE_W * column + int'(group_dict_stream_s4.first_end));
     end
     for (int t = 0; t < NUM_DICT_TABLES; t++) begin
-      eligible_s4[t] = group_dict_stream_s4.word_valid && position < 4 * lanes;
+      eligible_s4[t] = group_dict_stream_s4.valid && position < COLUMNS * lanes &&
+          column >= int'(group_dict_stream_s4.start_column);
       for (int b = 0; b < 2 * (t + 1); b++) begin
-        if (!group_dict_stream_s4.byte_valid[position+STREAM_HISTORY_BYTES-b]) begin
+        if (element + STREAM_HISTORY_BYTES < b ||
+            !group_dict_stream_s4.byte_valid[element+STREAM_HISTORY_BYTES-b]) begin
           eligible_s4[t] = 1'b0;
         end
       end
@@ -72,9 +79,9 @@ module pho_dict_checker
       eligible_s5    <= '0;
       eligible_s6    <= '0;
       shortest_ok_s7 <= 1'b0;
-      offset_s5      <= '0;
-      offset_s6      <= '0;
-      offset_s7      <= '0;
+      position_s5    <= '0;
+      position_s6    <= '0;
+      position_s7    <= '0;
       longest_hit_s7 <= 1'b0;
       ready_s6       <= 1'b0;
       longest_id_s7  <= '0;
@@ -82,9 +89,9 @@ module pho_dict_checker
       eligible_s5    <= eligible_s4;
       eligible_s6    <= eligible_s5;
       shortest_ok_s7 <= eligible_s6[0];
-      offset_s5      <= offset_s4;
-      offset_s6      <= offset_s5;
-      offset_s7      <= offset_s6;
+      position_s5    <= position_s4;
+      position_s6    <= position_s5;
+      position_s7    <= position_s6;
       longest_hit_s7 <= longest_hit_s6 && ready_s6;
       ready_s6       <= top_port_ready;
       longest_id_s7  <= longest_id_s6;
@@ -108,9 +115,9 @@ module pho_dict_checker
   a_no_hit_on_invalid_window :
   assert property (@(posedge clk) disable iff (!rst_n) port_merge_hit_s7.hit |-> shortest_ok_s7);
 
-  a_hit_at_byte_offset :
+  a_hit_at_byte_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_merge_hit_s7.hit |-> port_merge_hit_s7.offset == offset_s7);
+      port_merge_hit_s7.hit |-> port_merge_hit_s7.position == position_s7);
 
   a_longest_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,7 +126,7 @@ module pho_dict_checker
 
   a_quiet_without_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !port_merge_hit_s7.hit |-> port_merge_hit_s7.offset == '0 && port_merge_hit_s7.id == '0);
+      !port_merge_hit_s7.hit |-> port_merge_hit_s7.position == '0 && port_merge_hit_s7.id == '0);
 
 endmodule
 

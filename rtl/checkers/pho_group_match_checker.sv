@@ -6,7 +6,7 @@ module pho_group_match_checker
     input pho_group_match_cfg_t   [NUM_GROUP_MATCHERS-1:0] regs_group_cfg,
     input logic                   [       GROUP_IDX_W-1:0] regs_group_dict_group,
     input logic                                            regs_group_commit_s0,
-    // only the word flags are checked here
+    // only the frontier of the alignment is checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input pho_group_align_t       [        NUM_GROUPS-1:0] deskew_group_align_s3,
     input pho_group_pair_stream_t [        NUM_GROUPS-1:0] destripe_match_stream_s4,
@@ -21,26 +21,37 @@ module pho_group_match_checker
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned LOAD_STAGE = STAGE_GROUP_STREAM - 1;
-  localparam int unsigned BIT_IDX_W = $clog2(BYTE_W);
   localparam int unsigned NUM_PAIRS = NUM_GROUP_MATCHERS / 2;
   localparam int unsigned DICT_SKIP_BYTES = PAIR_HISTORY_BYTES - STREAM_HISTORY_BYTES;
 
-  logic [          LOAD_STAGE:1]                   commit_delay;
-  logic [        NUM_GROUPS-1:0]                   word_valid_s5;
-  logic [        NUM_GROUPS-1:0]                   word_valid_s6;
-  logic [        NUM_GROUPS-1:0][LANE_COUNT_W-1:0] lane_count_s5;
-  logic [        NUM_GROUPS-1:0][LANE_COUNT_W-1:0] lane_count_s6;
-  logic [NUM_GROUP_MATCHERS-1:0]                   mask_empty_s4;
-  logic [NUM_GROUP_MATCHERS-1:0]                   mask_empty_s5;
-  logic [NUM_GROUP_MATCHERS-1:0]                   mask_empty_s6;
-  logic [         NUM_PAIRS-1:0]                   chain_s4;
-  logic [         NUM_PAIRS-1:0]                   chain_s5;
-  logic [         NUM_PAIRS-1:0]                   chain_s6;
-  logic [         NUM_PAIRS-1:0][ GROUP_IDX_W-1:0] tail_group_s4;
-  logic [         NUM_PAIRS-1:0]                   fresh_s5;
-  logic [         NUM_PAIRS-1:0]                   fresh_s6;
-  logic [         NUM_PAIRS-1:0][ BYTE_HITS_W-1:0] fresh_limit_s5;
-  logic [         NUM_PAIRS-1:0][ BYTE_HITS_W-1:0] fresh_limit_s6;
+  logic [          LOAD_STAGE:1]                     commit_delay;
+  logic [        NUM_GROUPS-1:0]                     word_valid_s5;
+  logic [        NUM_GROUPS-1:0]                     word_valid_s6;
+  logic [        NUM_GROUPS-1:0][  LANE_COUNT_W-1:0] lane_count_s5;
+  logic [        NUM_GROUPS-1:0][  LANE_COUNT_W-1:0] lane_count_s6;
+  logic [NUM_GROUP_MATCHERS-1:0]                     mask_empty_s4;
+  logic [NUM_GROUP_MATCHERS-1:0]                     mask_empty_s5;
+  logic [NUM_GROUP_MATCHERS-1:0]                     mask_empty_s6;
+  logic [         NUM_PAIRS-1:0]                     chain_s4;
+  logic [         NUM_PAIRS-1:0]                     chain_s5;
+  logic [         NUM_PAIRS-1:0]                     chain_s6;
+  logic [         NUM_PAIRS-1:0][   GROUP_IDX_W-1:0] tail_group_s4;
+  logic [         NUM_PAIRS-1:0]                     fresh_s5;
+  logic [         NUM_PAIRS-1:0]                     fresh_s6;
+  logic [         NUM_PAIRS-1:0][   BYTE_HITS_W-1:0] fresh_limit_s5;
+  logic [         NUM_PAIRS-1:0][   BYTE_HITS_W-1:0] fresh_limit_s6;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0] start_s4;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0] start_s5;
+  logic [        NUM_GROUPS-1:0][WINDOW_START_W-1:0] start_s6;
+  logic [        NUM_GROUPS-1:0][    BYTE_END_W-1:0] first_end_s3;
+  logic [        NUM_GROUPS-1:0][    BYTE_END_W-1:0] first_end_s4;
+  logic [        NUM_GROUPS-1:0][START_COLUMN_W-1:0] start_column_s3;
+  logic [        NUM_GROUPS-1:0][START_COLUMN_W-1:0] start_column_s4;
+  logic [        NUM_GROUPS-1:0][START_COLUMN_W-1:0] start_column_s5;
+  logic [        NUM_GROUPS-1:0][START_COLUMN_W-1:0] start_column_s6;
+  logic [        NUM_GROUPS-1:0][  COLUMN_IDX_W-1:0] column_turn_s3;
+  logic [        NUM_GROUPS-1:0][  COLUMN_IDX_W-1:0] column_turn_s4;
+  logic [        NUM_GROUPS-1:0]                     stream_first_s4;
 
   function automatic logic no_compared_bit(logic [PATTERN_W-1:0] mask,
                                            logic [PATTERN_LEN_W-1:0] length, logic whole);
@@ -76,20 +87,57 @@ module pho_group_match_checker
       regs_group_dict_group
   ));
 
-  // group words as they leave the matchers
+  // window columns from the frontier: column w ends at position 8 w + first_end, and the first
+  // new column is the first that ends at or after the start
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      int fe;
+      int column;
+      fe = (int'(deskew_group_align_s3[g].byte_phase) + BYTE_W - 1 -
+            int'(deskew_group_align_s3[g].phase) % BYTE_W + BYTE_W) % BYTE_W;
+      column = 0;
+      while (column < COLUMNS && BYTE_W * column + fe < int'(deskew_group_align_s3[g].start)) begin
+        column++;
+      end
+      first_end_s3[g] = BYTE_END_W'(fe);
+      start_column_s3[g] = START_COLUMN_W'(column);
+      column_turn_s3[g]  = COLUMN_IDX_W'((int'(deskew_group_align_s3[g].phase) + fe) % WORD_W /
+                                         BYTE_W);
+    end
+  end
+
+  // group windows as they leave the matchers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_s5 <= '0;
-      word_valid_s6 <= '0;
-      lane_count_s5 <= '0;
-      lane_count_s6 <= '0;
+      word_valid_s5   <= '0;
+      word_valid_s6   <= '0;
+      lane_count_s5   <= '0;
+      lane_count_s6   <= '0;
+      start_s4        <= '0;
+      start_s5        <= '0;
+      start_s6        <= '0;
+      first_end_s4    <= '0;
+      start_column_s4 <= '0;
+      start_column_s5 <= '0;
+      start_column_s6 <= '0;
+      column_turn_s4  <= '0;
+      stream_first_s4 <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        word_valid_s5[g] <= destripe_match_stream_s4[g].word_valid;
-        lane_count_s5[g] <= destripe_match_stream_s4[g].lane_count;
+        word_valid_s5[g]   <= destripe_match_stream_s4[g].valid;
+        lane_count_s5[g]   <= destripe_match_stream_s4[g].lane_count;
+        start_s4[g]        <= deskew_group_align_s3[g].start;
+        stream_first_s4[g] <= deskew_group_align_s3[g].stream_first;
       end
-      word_valid_s6 <= word_valid_s5;
-      lane_count_s6 <= lane_count_s5;
+      word_valid_s6   <= word_valid_s5;
+      lane_count_s6   <= lane_count_s5;
+      start_s5        <= start_s4;
+      start_s6        <= start_s5;
+      first_end_s4    <= first_end_s3;
+      start_column_s4 <= start_column_s3;
+      start_column_s5 <= start_column_s4;
+      start_column_s6 <= start_column_s5;
+      column_turn_s4  <= column_turn_s3;
     end
   end
 
@@ -144,7 +192,7 @@ module pho_group_match_checker
       for (int p = 0; p < NUM_PAIRS; p++) begin
         int bytes;
         bytes = LANE_BYTES * int'(destripe_match_stream_s4[tail_group_s4[p]].lane_count);
-        fresh_s5[p] <= chain_s4[p] && destripe_match_stream_s4[tail_group_s4[p]].word_valid &&
+        fresh_s5[p] <= chain_s4[p] && destripe_match_stream_s4[tail_group_s4[p]].valid &&
             destripe_match_stream_s4[tail_group_s4[p]].byte_valid[PAIR_HISTORY_BYTES-1:0] == '0;
         fresh_limit_s5[p] <= BYTE_HITS_W'(bytes > BYTE_W ? bytes - BYTE_W : 0);
       end
@@ -185,10 +233,17 @@ module pho_group_match_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         group_merge_hit_s6[m].byte_hits != '0 |-> word_valid_s6[group_merge_hit_s6[m].group]);
 
-    a_byte_hits_within_word :
+    // old columns were searched in the cycles that completed them
+    a_byte_hits_within_new_columns :
     assert property (@(posedge clk) disable iff (!rst_n)
         group_merge_hit_s6[m].byte_hits <=
-        BYTE_HITS_W'(LANE_BYTES) * BYTE_HITS_W'(lane_count_s6[group_merge_hit_s6[m].group]));
+        BYTE_HITS_W'(COLUMNS - start_column_s6[group_merge_hit_s6[m].group]) *
+        BYTE_HITS_W'(lane_count_s6[group_merge_hit_s6[m].group]));
+
+    a_no_hit_in_old_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (group_merge_hit_s6[m].hit & ((WORD_W'(1) << start_s6[group_merge_hit_s6[m].group]) -
+        WORD_W'(1))) == '0);
 
     a_no_hit_without_any_word :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,25 +258,34 @@ module pho_group_match_checker
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     a_stream_follows_align :
     assert property (@(posedge clk) disable iff (!rst_n)
-        destripe_match_stream_s4[g].word_valid == $past(
-        deskew_group_align_s3[g].word_valid
-    ));
+        destripe_match_stream_s4[g].valid == (start_column_s4[g] != START_COLUMN_W'(COLUMNS)) &&
+        destripe_match_stream_s4[g].start_column == start_column_s4[g]);
+
+    a_stream_columns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        destripe_match_stream_s4[g].valid |->
+        destripe_match_stream_s4[g].first_end == first_end_s4[g] &&
+        destripe_match_stream_s4[g].column_turn == column_turn_s4[g]);
 
     a_no_history_after_first :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        deskew_group_align_s3[g].word_valid && deskew_group_align_s3[g].first_word
-    ) |-> destripe_match_stream_s4[g].byte_valid[PAIR_HISTORY_BYTES-1:0] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_first_s4[g] && destripe_match_stream_s4[g].valid |->
+        destripe_match_stream_s4[g].byte_valid[PAIR_HISTORY_BYTES-1:0] == '0);
 
-    // on the first word only the lead bytes of a phase off the word boundary are invalid
-    a_first_word_bytes :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        deskew_group_align_s3[g].word_valid && deskew_group_align_s3[g].first_word
-    ) && destripe_match_stream_s4[g].byte_phase[BIT_IDX_W-1:0] == '0 |-> destripe_match_stream_s4[
-        g].byte_valid[PAIR_HISTORY_BYTES] == (destripe_match_stream_s4[g].lane_count != '0));
+    // on the first window a byte is valid exactly when it begins at or after the start
+    for (genvar j = 0; j < STREAM_BYTES; j++) begin : g_first_byte
+      a_first_window_byte :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stream_first_s4[g] && destripe_match_stream_s4[g].valid &&
+          j < LANE_BYTES * int'(destripe_match_stream_s4[g].lane_count) |->
+          destripe_match_stream_s4[g].byte_valid[PAIR_HISTORY_BYTES+j] ==
+          (BYTE_W * (j / int'(destripe_match_stream_s4[g].lane_count)) +
+           int'(destripe_match_stream_s4[g].first_end) >= int'(start_s4[g]) + BYTE_W - 1));
+    end
 
     a_bytes_within_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        destripe_match_stream_s4[g].word_valid |->
+        destripe_match_stream_s4[g].valid |->
         (destripe_match_stream_s4[g].byte_valid >>
         (PAIR_HISTORY_BYTES + LANE_BYTES * int'(destripe_match_stream_s4[g].lane_count))) == '0);
   end
