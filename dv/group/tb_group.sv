@@ -2,33 +2,35 @@ module tb_group #(
     parameter int unsigned NUM_LANES = 16
 );
   import pho_pkg::*;
-
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned HIT_DEPTH = STAGE_GROUP_HIT - STAGE_ALIGNED;
   localparam int unsigned STREAM_DEPTH = STAGE_GROUP_STREAM - STAGE_ALIGNED;
   localparam int unsigned SHADOW_HOLD_CYCLES = 24;
   localparam int unsigned RING = 8;
   localparam int unsigned HISTORY = 2 * PATTERN_W / BYTE_W - 1;
-  localparam int unsigned WINDOW = HISTORY + STREAM_BYTES;
   localparam int unsigned DICT_HISTORY = PATTERN_W / BYTE_W - 1;
   localparam int unsigned DICT_WINDOW = DICT_HISTORY + STREAM_BYTES;
   localparam int unsigned SPANS = PATTERN_W / BYTE_W;
   localparam int unsigned NUM_SIZES = 6;
   localparam int unsigned LOCK_CYCLES = 17;
+  localparam int unsigned BIT_RING = 512;
+  localparam int unsigned KEPT_BYTES = 160;
+  localparam int unsigned NUM_ADVANCES = 4;
 
   typedef pho_group_match_cfg_t [NUM_GROUP_MATCHERS-1:0] cfg_set_t;
   typedef pho_group_hit_t [NUM_GROUP_MATCHERS-1:0] hits_t;
-  typedef pho_aligned_word_t [NUM_LANES-1:0] words_t;
+  typedef pho_lane_window_t [NUM_LANES-1:0] windows_t;
   typedef pho_group_align_t [NUM_GROUPS-1:0] aligns_t;
   typedef pho_group_cfg_t [NUM_GROUPS-1:0] lane_cfgs_t;
   typedef logic [BYTE_W-1:0] byte_t;
 
   // byte-serial reference model of the de-striped stream and the group matchers, with the
-  // stimulus of a deskew unit: groups are enabled, lock, deliver words with gaps, realign and
-  // are disabled again
+  // stimulus of a deskew unit: groups are enabled, lock, advance their frontier by 0 to 32 bits
+  // per cycle, realign and are disabled again
   class group_bench;
     cfg_set_t                          cfg;
     logic            [GROUP_IDX_W-1:0] dict_group;
+    bit                                steady;
 
     // group life
     bit                                enabled            [NUM_GROUPS];
@@ -36,8 +38,9 @@ module tb_group #(
     int                                timer              [NUM_GROUPS];
     int unsigned                       first_lane         [NUM_GROUPS];
     int unsigned                       lane_count         [NUM_GROUPS];
-    int unsigned                       phase              [NUM_GROUPS];
+    int unsigned                       marker_phase       [NUM_GROUPS];
     bit                                need_first         [NUM_GROUPS];
+    int unsigned                       advance_mode       [NUM_GROUPS];
     int unsigned                       valid_percent      [NUM_GROUPS];
     int unsigned                       data_mode          [NUM_GROUPS];
     byte_t                             alphabet           [NUM_GROUPS] [     4];
@@ -47,16 +50,28 @@ module tb_group #(
     int unsigned                       wanted             [NUM_GROUPS];
     int                                waiting;
 
-    // model state
-    logic            [     WORD_W-1:0] previous           [ NUM_LANES];
-    bit                                have_previous      [NUM_GROUPS];
-    byte_t                             window_byte        [NUM_GROUPS] [WINDOW];
-    bit                                window_valid       [NUM_GROUPS] [WINDOW];
-    int unsigned                       window_bytes       [NUM_GROUPS];
+    // frontier of each group and the first bit of its stream, in aligned bits
+    longint unsigned                   frontier           [NUM_GROUPS];
+    longint unsigned                   stream_start       [NUM_GROUPS];
+
+    // model state: the aligned bits of every lane, and the byte stream of every group with the
+    // hits found at each byte
+    bit                                lane_bit           [ NUM_LANES] [BIT_RING];
+    byte_t                             stream_byte        [NUM_GROUPS] [$];
+    bit                                stream_valid       [NUM_GROUPS] [$];
+    bit                                stream_hit         [NUM_GROUPS] [$];
 
     // coverage
     longint unsigned                   words_of_size      [ NUM_SIZES];
     longint unsigned                   phases_seen        [    BYTE_W];
+    longint unsigned                   first_end_hits     [    BYTE_W];
+    longint unsigned                   turn_hits          [   COLUMNS];
+    longint unsigned                   start_column_hits  [   COLUMNS];
+    longint unsigned                   advances_seen      [WORD_W + 1];
+    longint unsigned                   partial_hits;
+    longint unsigned                   old_hits_masked;
+    longint unsigned                   partial_first_windows;
+    longint unsigned                   quiet_advances;
     longint unsigned                   byte_hits;
     longint unsigned                   byte_misses;
     longint unsigned                   shared_offsets;
@@ -91,6 +106,7 @@ module tb_group #(
     function new();
       cfg        = '0;
       dict_group = '0;
+      steady     = 1'b0;
       waiting    = -1;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         enabled[g]       = 1'b0;
@@ -98,40 +114,49 @@ module tb_group #(
         timer[g]         = $urandom_range(20, 1);
         first_lane[g]    = 0;
         lane_count[g]    = 0;
-        phase[g]         = 0;
+        marker_phase[g]         = 0;
         need_first[g]    = 1'b1;
+        advance_mode[g]  = 0;
         valid_percent[g] = 100;
         data_mode[g]     = 0;
         alphabet_size[g] = 1;
         lane_cfg[g]      = '0;
         wanted[g]        = 0;
-        have_previous[g] = 1'b0;
-        window_bytes[g]  = 0;
+        frontier[g]      = 0;
+        stream_start[g]  = 0;
         for (int k = 0; k < 4; k++) alphabet[g][k] = '0;
-        for (int k = 0; k < WINDOW; k++) begin
-          window_byte[g][k]  = '0;
-          window_valid[g][k] = 1'b0;
-        end
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        previous[lane] = '0;
-        symbol[lane]   = '0;
+        symbol[lane] = '0;
+        for (int b = 0; b < BIT_RING; b++) lane_bit[lane][b] = 1'b0;
       end
       for (int s = 0; s < NUM_SIZES; s++) words_of_size[s] = 0;
-      for (int p = 0; p < BYTE_W; p++) phases_seen[p] = 0;
-      byte_hits          = 0;
-      byte_misses        = 0;
-      shared_offsets     = 0;
-      not_equal_hits     = 0;
-      invalid_blocked    = 0;
-      empty_mask_windows = 0;
-      two_word_reach     = 0;
-      first_words        = 0;
-      dict_words         = 0;
-      errors             = 0;
-      chain_percent      = 0;
-      pair_hits          = 0;
-      pair_misses        = 0;
+      for (int p = 0; p < BYTE_W; p++) begin
+        phases_seen[p]    = 0;
+        first_end_hits[p] = 0;
+      end
+      for (int w = 0; w < COLUMNS; w++) begin
+        turn_hits[w]         = 0;
+        start_column_hits[w] = 0;
+      end
+      for (int c = 0; c <= WORD_W; c++) advances_seen[c] = 0;
+      partial_hits          = 0;
+      old_hits_masked       = 0;
+      partial_first_windows = 0;
+      quiet_advances        = 0;
+      byte_hits             = 0;
+      byte_misses           = 0;
+      shared_offsets        = 0;
+      not_equal_hits        = 0;
+      invalid_blocked       = 0;
+      empty_mask_windows    = 0;
+      two_word_reach        = 0;
+      first_words           = 0;
+      dict_words            = 0;
+      errors                = 0;
+      chain_percent         = 0;
+      pair_hits             = 0;
+      pair_misses           = 0;
       for (int j = 0; j < STREAM_BYTES; j++) pair_at_byte[j] = 0;
       for (int p = 0; p < BYTE_W; p++) pair_at_phase[p] = 0;
       for (int n = 0; n < NUM_LANES; n++) pair_of_size[n] = 0;
@@ -230,6 +255,18 @@ module tb_group #(
         1: valid_percent[g] = 80;
         default: valid_percent[g] = 100;
       endcase
+      advance_mode[g] = steady ? 0 : $urandom_range(NUM_ADVANCES - 1);
+    endfunction
+
+    // bits delivered in one cycle: whole words with gaps, any count, mostly whole words with
+    // partial cycles between them, or a few bits at a time
+    function int unsigned next_advance(int g);
+      case (advance_mode[g])
+        0: return $urandom_range(99) < valid_percent[g] ? WORD_W : 0;
+        1: return $urandom_range(WORD_W);
+        2: return $urandom_range(9) < 6 ? WORD_W : $urandom_range(WORD_W - 1);
+        default: return $urandom_range(9);
+      endcase
     endfunction
 
     // enable, lock, realign and disable
@@ -246,20 +283,28 @@ module tb_group #(
           lane_cfg[g].lane_count    = LANE_COUNT_W'(lane_count[g]);
           lane_cfg[g].marker_period = MARKER_PERIOD_W'($urandom());
           lane_cfg[g].marker        = {$urandom(), $urandom()};
-          phase[g]                  = $urandom_range(WORD_W - 1);
+          marker_phase[g]                  = $urandom_range(WORD_W - 1);
           timer[g]                  = $urandom_range(40, LOCK_CYCLES);
         end else begin
           timer[g] = $urandom_range(30, 5);
         end
       end else if (!running[g]) begin
+        // the stream begins at the frontier of the last settle edge, on a word boundary in
+        // steady state and anywhere otherwise
         running[g]    = 1'b1;
         need_first[g] = 1'b1;
         timer[g]      = $urandom_range(300, 20);
+        frontier[g]   = WORD_W * longint'($urandom_range(1 << 20));
+        if (!steady && $urandom_range(1) == 0) frontier[g] += $urandom_range(WORD_W - 1);
+        stream_start[g] = frontier[g];
+        stream_byte[g].delete();
+        stream_valid[g].delete();
+        stream_hit[g].delete();
         new_segment(g);
       end else if ($urandom_range(2) == 0) begin
         // a realignment, possibly to another phase
         running[g] = 1'b0;
-        if ($urandom_range(1) == 0) phase[g] = $urandom_range(WORD_W - 1);
+        if ($urandom_range(1) == 0) marker_phase[g] = $urandom_range(WORD_W - 1);
         timer[g] = $urandom_range(40, LOCK_CYCLES);
       end else begin
         enabled[g]         = 1'b0;
@@ -274,59 +319,59 @@ module tb_group #(
       end
     endfunction
 
-    function logic [WORD_W-1:0] next_data(int g, int unsigned lane);
-      logic [WORD_W-1:0] data;
+    // aligned bit b of a lane; bytes begin at the bits congruent to the marker phase
+    function bit next_bit(int g, int unsigned lane, longint unsigned b);
+      int unsigned bit_index;
       case (data_mode[g])
-        0: data = $urandom();
+        0: return 1'($urandom());
         1: begin
-          // bytes framed by the marker, drawn from a small alphabet
-          for (int o = 0; o < WORD_W; o++) begin
-            int unsigned bit_index;
-            bit_index = (o + WORD_W - phase[g]) % BYTE_W;
-            if (bit_index == 0) symbol[lane] = alphabet[g][$urandom_range(alphabet_size[g]-1)];
-            data[o] = symbol[lane][bit_index];
-          end
+          bit_index = int'((b + WORD_W - marker_phase[g]) % BYTE_W);
+          if (bit_index == 0) symbol[lane] = alphabet[g][$urandom_range(alphabet_size[g]-1)];
+          return symbol[lane][bit_index];
         end
-        2: begin
-          data = '0;
-          for (int o = 0; o < WORD_W; o++) data[o] = $urandom_range(15) == 0;
-        end
-        default: data = {WORD_W{alphabet[g][0][0]}};
+        2: return $urandom_range(15) == 0;
+        default: return alphabet[g][0][0];
       endcase
-      return data;
     endfunction
 
-    // a chained pair at every byte of a word, on the bits of the window array in time order: the
-    // pair window is the 64 + Lh bits ending with the last bit of the byte, head bits first
-    function void model_pair(int m, int g, byte_t bytes[WINDOW], bit valid[WINDOW],
-                             ref hits_t hits);
-      pho_match_cfg_t head;
-      pho_match_cfg_t tail;
-      int unsigned    n;
-      int unsigned    head_bits;
-      int unsigned    total;
-      int unsigned    end_first;
-      int unsigned    field;
-      head      = cfg[m-1].match;
-      tail      = cfg[m].match;
-      n         = lane_count[g];
-      head_bits = BYTE_W * span_bytes(head.length);
-      total     = head_bits + PATTERN_W;
-      end_first = (phase[g] + BYTE_W - 1) % BYTE_W;
-      field     = int'(head.length);
-      for (int unsigned j = 0; j < LANE_BYTES * n; j++) begin
-        int          last;
-        int          start;
-        bit          complete;
-        bit          compared;
-        bit          head_compared;
-        bit          tail_compared;
-        bit          head_differ;
-        bit          tail_differ;
-        bit          hit;
-        int unsigned offset;
-        last          = BYTE_W * int'(HISTORY + j) + BYTE_W - 1;
-        start         = last - int'(total) + 1;
+    // window and pair compares of every bound matcher at the newest byte of the group's stream,
+    // which ends at window position position; window bit k is the k-th of the window's bits in time
+    function void compare_byte(int g, int unsigned aligned_byte, int unsigned window_byte,
+                               int unsigned position, ref hits_t hits,
+                               ref int unsigned count_at[WORD_W]);
+      int unsigned newest;
+      int unsigned n;
+      bit          any_hit;
+      newest  = stream_byte[g].size() - 1;
+      n       = lane_count[g];
+      any_hit = 1'b0;
+      for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
+        bit               head_of_chain;
+        bit               tail_of_chain;
+        logic [GROUP_IDX_W-1:0] bound;
+        pho_match_cfg_t   head;
+        pho_match_cfg_t   tail;
+        int unsigned      head_bits;
+        int unsigned      total;
+        int               start;
+        int               last;
+        bit               complete;
+        bit               head_compared;
+        bit               tail_compared;
+        bit               head_differ;
+        bit               tail_differ;
+        bit               compared;
+        bit               hit;
+        head_of_chain = m % 2 == 0 && cfg[m+1].match.chain;
+        tail_of_chain = m % 2 == 1 && cfg[m].match.chain;
+        bound = head_of_chain ? cfg[m+1].group : cfg[m].group;
+        if (bound != GROUP_IDX_W'(g) || head_of_chain) continue;
+        tail      = cfg[m].match;
+        head      = tail_of_chain ? cfg[m-1].match : '0;
+        head_bits = tail_of_chain ? BYTE_W * span_bytes(head.length) : 0;
+        total     = head_bits + (tail_of_chain ? PATTERN_W : BYTE_W * span_bytes(tail.length));
+        last      = int'(BYTE_W * (newest + 1)) - 1;
+        start     = last - int'(total) + 1;
         complete      = 1'b1;
         head_compared = 1'b0;
         tail_compared = 1'b0;
@@ -342,8 +387,13 @@ module tb_group #(
           in_head = k < head_bits;
           care    = in_head ? head.mask[k] : tail.mask[k-head_bits];
           want    = in_head ? head.pattern[k] : tail.pattern[k-head_bits];
-          seen    = bytes[t/BYTE_W][t%BYTE_W];
-          if (!valid[t/BYTE_W]) complete = 1'b0;
+          if (t < 0) begin
+            complete = 1'b0;
+            seen     = 1'b0;
+          end else begin
+            seen = stream_byte[g][t/BYTE_W][t%BYTE_W];
+            if (!stream_valid[g][t/BYTE_W]) complete = 1'b0;
+          end
           if (care && in_head) begin
             head_compared = 1'b1;
             if (seen != want) head_differ = 1'b1;
@@ -354,17 +404,30 @@ module tb_group #(
         end
         compared = head_compared || tail_compared;
         hit      = compared && ((head_differ || tail_differ) == tail.not_equal);
-        if (!compared) pair_empty_windows++;
-        if (hit && !complete) pair_blocked++;
+        if (tail_of_chain) begin
+          if (!compared) pair_empty_windows++;
+          if (hit && !complete) pair_blocked++;
+          if (complete && compared && head_differ && !tail_differ) pair_head_decides++;
+        end else begin
+          if (!compared) empty_mask_windows++;
+          if (hit && !complete) invalid_blocked++;
+        end
         hit = hit && complete;
-        if (complete && compared && head_differ && !tail_differ) pair_head_decides++;
-        offset = end_first + BYTE_W * (j / n);
-        if (hit) begin
-          hits[m].hit[offset] = 1'b1;
-          hits[m].byte_hits++;
+        if (!hit) begin
+          if (tail_of_chain) pair_misses++;
+          else byte_misses++;
+          continue;
+        end
+        any_hit = 1'b1;
+        count_at[position]++;
+        hits[m].hit[position] = 1'b1;
+        hits[m].byte_hits++;
+        if (tail_of_chain) begin
+          int field;
+          field = int'(head.length);
           pair_hits++;
-          pair_at_byte[j]++;
-          pair_at_phase[phase[g]%BYTE_W]++;
+          pair_at_byte[aligned_byte]++;
+          pair_at_phase[marker_phase[g]%BYTE_W]++;
           pair_of_size[n-1]++;
           pair_of_span[head_bits/BYTE_W-1]++;
           if (field < PATTERN_MIN_LEN) pair_short_field++;
@@ -375,197 +438,208 @@ module tb_group #(
           if (tail.not_equal) pair_not_equal_hits++;
           else pair_equal_hits++;
           if (!head_compared || !tail_compared) pair_half_empty_hits++;
-          if (start < BYTE_W * int'(HISTORY - DICT_HISTORY)) pair_deep_reach++;
+          // the pair window begins before the seven history bytes of the window
+          if (int'(window_byte) + 1 - int'(total / BYTE_W) < -int'(DICT_HISTORY)) begin
+            pair_deep_reach++;
+          end
         end else begin
-          pair_misses++;
+          byte_hits++;
+          if (tail.not_equal) not_equal_hits++;
+          // the window of a one-lane group reaches back past the previous four columns
+          if (n == 1 && int'(window_byte) + 1 - int'(total / BYTE_W) < -int'(LANE_BYTES)) begin
+            two_word_reach++;
+          end
         end
       end
+      stream_hit[g][newest] = any_hit;
     endfunction
 
-    // one group word: bytes from the lanes as the byte stream of a group defines them, then a
-    // compare of every bound matcher at every byte
-    function void model_word(int g, bit first, words_t words, ref hits_t hits,
-                             ref bit matched[NUM_GROUP_MATCHERS]);
-      int unsigned n;
-      int unsigned end_first;
-      byte_t       bytes     [WINDOW];
-      bit          valid     [WINDOW];
-      n         = lane_count[g];
-      end_first = (phase[g] + BYTE_W - 1) % BYTE_W;
-      phases_seen[phase[g]%BYTE_W]++;
+    // the bits that group g delivers in this cycle: every byte whose last bit is new is appended to
+    // the stream and compared there, at the window position of that bit
+    function void model_window(int g, int unsigned advance, ref hits_t hits,
+                               ref bit matched[NUM_GROUP_MATCHERS]);
+      int unsigned     n;
+      longint unsigned previous;
+      longint unsigned base;
+      longint unsigned last;
+      int unsigned     first_end;
+      int unsigned     start;
+      int unsigned     start_column;
+      int unsigned     count_at    [WORD_W];
+      int unsigned     columns_done;
+      n        = lane_count[g];
+      previous = frontier[g];
+      frontier[g] += advance;
+      base      = frontier[g] - WORD_W;
+      start     = WORD_W - advance;
+      first_end = (marker_phase[g] + BYTE_W - 1 + WORD_W - frontier[g] % WORD_W) % BYTE_W;
+      start_column = 0;
+      while (start_column < COLUMNS && BYTE_W * start_column + first_end < start) start_column++;
+      for (int o = 0; o < WORD_W; o++) count_at[o] = 0;
+      advances_seen[advance]++;
+
+      // new bits of every lane
+      for (longint unsigned b = previous; b < frontier[g]; b++) begin
+        for (int unsigned lane = first_lane[g]; lane < first_lane[g] + n; lane++) begin
+          lane_bit[lane][b%BIT_RING] = next_bit(g, lane, b);
+        end
+      end
+      if (advance != 0 && start_column == COLUMNS) quiet_advances++;
+      if (start_column == COLUMNS) return;
+
+      phases_seen[marker_phase[g]%BYTE_W]++;
       for (int s = 0; s < NUM_SIZES; s++) begin
         if (size_of(s) == n) words_of_size[s]++;
       end
-      if (first) begin
-        have_previous[g] = 1'b0;
-        first_words++;
-      end
-
-      // history, the last fifteen bytes before this word, none of them valid after a lock
-      for (int k = 0; k < WINDOW; k++) begin
-        bytes[k] = '0;
-        valid[k] = 1'b0;
-      end
-      for (int k = 0; k < HISTORY; k++) begin
-        if (window_bytes[g] >= HISTORY) begin
-          bytes[k] = window_byte[g][window_bytes[g]-HISTORY+k];
-          valid[k] = window_valid[g][window_bytes[g]-HISTORY+k] && !first;
-        end
-      end
-
-      // byte j of the word ends at offset e_(j div N) of lane first_lane + (j mod N)
-      for (int unsigned j = 0; j < LANE_BYTES * n; j++) begin
-        int unsigned lane;
-        int          last;
-        lane = first_lane[g] + j % n;
-        last = int'(end_first + BYTE_W * (j / n));
-        for (int b = 0; b < BYTE_W; b++) begin
-          int position;
-          position = last - (BYTE_W - 1) + b;
-          bytes[HISTORY+j][b] = position >= 0 ? words[lane].data[position] :
-              previous[lane][WORD_W+position];
-        end
-        valid[HISTORY+j] = last >= BYTE_W - 1 || have_previous[g];
-      end
-      for (int unsigned lane = first_lane[g]; lane < first_lane[g] + n; lane++) begin
-        previous[lane] = words[lane].data;
-      end
-      have_previous[g] = 1'b1;
-      window_bytes[g]  = HISTORY + LANE_BYTES * n;
-      for (int k = 0; k < WINDOW; k++) begin
-        window_byte[g][k]  = bytes[k];
-        window_valid[g][k] = valid[k];
-      end
-
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) begin
-        pho_match_cfg_t                 setup;
-        int unsigned                    span;
-        logic           [PATTERN_W-1:0] in_length;
-        int unsigned                    count_at  [WORD_W];
-        bit                             head_of_chain;
-        bit                             tail_of_chain;
-        logic           [GROUP_IDX_W-1:0] bound;
+        bit head_of_chain;
+        logic [GROUP_IDX_W-1:0] bound;
         head_of_chain = m % 2 == 0 && cfg[m+1].match.chain;
-        tail_of_chain = m % 2 == 1 && cfg[m].match.chain;
         bound = head_of_chain ? cfg[m+1].group : cfg[m].group;
         if (bound != GROUP_IDX_W'(g)) continue;
         matched[m] = 1'b1;
         hits[m].group = GROUP_IDX_W'(g);
-        if (head_of_chain) begin
-          quiet_head_words++;
-          continue;
-        end
-        if (tail_of_chain) begin
-          model_pair(m, g, bytes, valid, hits);
-          continue;
-        end
-        setup = cfg[m].match;
-        span = span_bytes(setup.length);
-        in_length = '0;
-        for (int k = 0; k < BYTE_W * span; k++) in_length[k] = 1'b1;
-        for (int o = 0; o < WORD_W; o++) count_at[o] = 0;
-        for (int unsigned j = 0; j < LANE_BYTES * n; j++) begin
-          logic        [PATTERN_W-1:0] bits;
-          bit                          complete;
-          bit                          differ;
-          bit                          hit;
-          int                          earliest;
-          int unsigned                 offset;
-          earliest = int'(HISTORY + j) - int'(span) + 1;
-          bits     = '0;
-          complete = 1'b1;
-          // window bit k is the k-th of the window's bits in time
-          for (int a = 0; a < int'(span); a++) begin
-            bits[BYTE_W*a+:BYTE_W] = bytes[earliest+a];
-            if (!valid[earliest+a]) complete = 1'b0;
-          end
-          differ = |((bits ^ setup.pattern) & setup.mask & in_length);
-          hit    = setup.not_equal ? differ : !differ;
-          if ((setup.mask & in_length) == '0) begin
-            empty_mask_windows++;
-            hit = 1'b0;
-          end
-          if (!complete) begin
-            if (hit) invalid_blocked++;
-            hit = 1'b0;
-          end
-          offset = end_first + BYTE_W * (j / n);
-          if (hit) begin
-            count_at[offset]++;
-            hits[m].hit[offset] = 1'b1;
-            hits[m].byte_hits++;
-            byte_hits++;
-            if (setup.not_equal) not_equal_hits++;
-            if (n == 1 && earliest < HISTORY - LANE_BYTES) two_word_reach++;
-          end else begin
-            byte_misses++;
-          end
-        end
-        hits[m].group = GROUP_IDX_W'(g);
-        for (int o = 0; o < WORD_W; o++) begin
-          if (count_at[o] > 1) shared_offsets++;
-        end
+        if (head_of_chain) quiet_head_words++;
       end
 
+      // hits of old columns stay with the cycle that completed them
+      for (int unsigned k = 0; k < start_column * n; k++) begin
+        int index;
+        index = int'(stream_hit[g].size()) - 1 - int'(k);
+        if (index >= 0 && stream_hit[g][index]) old_hits_masked++;
+      end
+
+      // byte j of an aligned word ends at offset e_(j div N) of lane first_lane + (j mod N)
+      columns_done = 0;
+      for (int unsigned w = start_column; w < COLUMNS; w++) begin
+        longint unsigned earlier_hits;
+        last = base + BYTE_W * w + first_end;
+        earlier_hits = byte_hits + pair_hits;
+        for (int unsigned k = 0; k < n; k++) begin
+          int unsigned lane;
+          byte_t       one;
+          lane = first_lane[g] + k;
+          for (int b = 0; b < BYTE_W; b++) one[b] = lane_bit[lane][(last-BYTE_W+1+b)%BIT_RING];
+          stream_byte[g].push_back(one);
+          stream_valid[g].push_back(last + 1 >= stream_start[g] + BYTE_W);
+          stream_hit[g].push_back(1'b0);
+          compare_byte(g, n * ((last % WORD_W) / BYTE_W) + k, n * w + k, BYTE_W * w + first_end,
+                       hits, count_at);
+        end
+        if (byte_hits + pair_hits != earlier_hits) begin
+          first_end_hits[first_end]++;
+          turn_hits[((frontier[g] + first_end) % WORD_W) / BYTE_W]++;
+          start_column_hits[start_column]++;
+          if (start != 0) partial_hits++;
+        end
+      end
+      while (stream_byte[g].size() > KEPT_BYTES) begin
+        void'(stream_byte[g].pop_front());
+        void'(stream_valid[g].pop_front());
+        void'(stream_hit[g].pop_front());
+      end
+      for (int o = 0; o < WORD_W; o++) begin
+        if (count_at[o] > 1) shared_offsets++;
+      end
       if (dict_group == GROUP_IDX_W'(g)) dict_words++;
     endfunction
 
-    // the stream of the dictionary group as it must appear
-    function pho_group_stream_t stream_of(int g, bit delivered);
+    // the stream of the dictionary group as it must appear: the last four columns, with the seven
+    // bytes before them
+    function pho_group_stream_t stream_of(int g, bit valid, int unsigned start);
       pho_group_stream_t stream;
+      int unsigned       n;
+      int unsigned       first_end;
+      int                newest;
+      n                 = lane_count[g];
       stream            = '0;
       stream.group      = GROUP_IDX_W'(g);
-      stream.word_valid = delivered;
-      stream.lane_count = LANE_COUNT_W'(lane_count[g]);
-      stream.byte_phase = OFFSET_W'(phase[g]);
-      for (int k = 0; k < DICT_WINDOW; k++) begin
-        if (k + HISTORY - DICT_HISTORY < window_bytes[g]) begin
-          stream.data[k]       = window_byte[g][k+HISTORY-DICT_HISTORY];
-          stream.byte_valid[k] = window_valid[g][k+HISTORY-DICT_HISTORY];
+      stream.valid      = valid;
+      stream.lane_count = LANE_COUNT_W'(lane_cfg[g].lane_count);
+      if (!valid) return stream;
+      first_end          = (marker_phase[g] + BYTE_W - 1 + WORD_W - frontier[g] % WORD_W) % BYTE_W;
+      stream.first_end   = BYTE_END_W'(first_end);
+      stream.column_turn = COLUMN_IDX_W'(((frontier[g] + first_end) % WORD_W) / BYTE_W);
+      stream.start_column = '0;
+      while (stream.start_column < COLUMNS &&
+             BYTE_W * stream.start_column + first_end < start) begin
+        stream.start_column++;
+      end
+      newest = int'(stream_byte[g].size()) - 1;
+      for (int k = 0; k < int'(DICT_HISTORY + COLUMNS * n); k++) begin
+        int index;
+        index = newest - int'(DICT_HISTORY + COLUMNS * n) + 1 + k;
+        if (index >= 0) begin
+          stream.data[k]       = stream_byte[g][index];
+          stream.byte_valid[k] = stream_valid[g][index];
         end
       end
       return stream;
     endfunction
 
     // the inputs of one cycle and the results they must give
-    function void drive(int cycle, ref words_t words, ref aligns_t aligns, ref lane_cfgs_t cfgs,
-                        ref hits_t hits, ref bit matched[NUM_GROUP_MATCHERS],
-                        ref pho_group_stream_t stream);
-      bit delivered[NUM_GROUPS];
+    function void drive(int cycle, ref windows_t windows, ref aligns_t aligns,
+                        ref lane_cfgs_t cfgs, ref hits_t hits,
+                        ref bit matched[NUM_GROUP_MATCHERS], ref pho_group_stream_t stream);
+      bit          valid [NUM_GROUPS];
+      int unsigned starts[NUM_GROUPS];
       hits = '0;
       for (int m = 0; m < NUM_GROUP_MATCHERS; m++) matched[m] = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        words[lane].valid = 1'b0;
-        words[lane].first = 1'b0;
-        words[lane].data  = $urandom();
+        windows[lane].start = WINDOW_START_W'(WORD_W);
+        windows[lane].first = 1'b0;
+        windows[lane].data  = '0;
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
+        int unsigned     advance;
+        bit              first;
+        longint unsigned previous;
         step_life(g);
-        cfgs[g] = lane_cfg[g];
-        delivered[g] = running[g] && $urandom_range(99) < valid_percent[g];
-        aligns[g] = '0;
+        cfgs[g]                  = lane_cfg[g];
+        aligns[g]                = '0;
         aligns[g].state = running[g] ? ALIGN_LOCKED : enabled[g] ? ALIGN_SEARCH : ALIGN_DISABLED;
-        aligns[g].word_valid = delivered[g];
-        aligns[g].byte_phase = running[g] ? OFFSET_W'(phase[g]) : '0;
-        aligns[g].ref_lane = LANE_IDX_W'($urandom());
-        aligns[g].first_lane_ui = {$urandom(), $urandom()};
-        if (delivered[g]) begin
-          bit first;
-          first = need_first[g];
-          need_first[g] = 1'b0;
-          aligns[g].first_word = first;
-          for (
-              int unsigned lane = first_lane[g]; lane < first_lane[g] + lane_count[g]; lane++
-          ) begin
-            words[lane].valid = 1'b1;
-            words[lane].first = first;
-            words[lane].data  = next_data(g, lane);
+        aligns[g].byte_phase     = OFFSET_W'(running[g] ? marker_phase[g] : $urandom());
+        aligns[g].ref_lane       = LANE_IDX_W'($urandom());
+        aligns[g].first_lane_ui  = {$urandom(), $urandom()};
+        aligns[g].frontier_ui    = {$urandom(), $urandom()};
+        aligns[g].start          = WINDOW_START_W'(WORD_W);
+        aligns[g].phase          = OFFSET_W'($urandom());
+        aligns[g].word_offset    = '0;
+        valid[g]                 = 1'b0;
+        starts[g]                = WORD_W;
+        if (!running[g]) continue;
+
+        advance = next_advance(g);
+        first = need_first[g];
+        if (first && advance == 0 && (steady || $urandom_range(19) != 0)) advance = WORD_W;
+        need_first[g] = 1'b0;
+        if (first) begin
+          first_words++;
+          if (advance != WORD_W) partial_first_windows++;
+        end
+        previous = frontier[g];
+        model_window(g, advance, hits, matched);
+        starts[g] = WORD_W - advance;
+        valid[g]  = BYTE_W * (COLUMNS - 1) +
+            (marker_phase[g] + BYTE_W - 1 + WORD_W - frontier[g] % WORD_W) % BYTE_W >= starts[g];
+        aligns[g].start        = WINDOW_START_W'(starts[g]);
+        aligns[g].phase        = OFFSET_W'(frontier[g] % WORD_W);
+        aligns[g].word_offset  = OFFSET_W'(previous % WORD_W);
+        aligns[g].stream_first = first;
+        aligns[g].word_valid   = frontier[g] / WORD_W != previous / WORD_W;
+        aligns[g].first_word   = aligns[g].word_valid && previous / WORD_W == stream_start[g] / WORD_W;
+        for (int unsigned k = 0; k < lane_count[g]; k++) begin
+          int unsigned lane;
+          lane = first_lane[g] + k;
+          windows[lane].start = WINDOW_START_W'(starts[g]);
+          windows[lane].first = first;
+          for (int i = starts[g]; i < WORD_W; i++) begin
+            windows[lane].data[i] = lane_bit[lane][(frontier[g]-WORD_W+i)%BIT_RING];
           end
-          model_word(g, first, words, hits, matched);
         end
         if (running[g] && $urandom_range(499) == 0) new_segment(g);
       end
-      stream = stream_of(int'(dict_group), delivered[dict_group]);
+      stream = stream_of(int'(dict_group), valid[dict_group], starts[dict_group]);
     endfunction
 
     static function logic [PATTERN_W-1:0] random_mask();
@@ -614,11 +688,11 @@ module tb_group #(
       setup.match.chain     = chain_percent != 0 && $urandom_range(99) < chain_percent;
       setup.match.pattern   = {$urandom(), $urandom()};
       span                  = span_bytes(setup.match.length);
-      if ($urandom_range(2) != 0 && window_bytes[g] >= span) begin
+      if ($urandom_range(2) != 0 && stream_byte[g].size() >= span) begin
         int unsigned last;
-        last = $urandom_range(window_bytes[g] - 1, span - 1);
+        last = $urandom_range(stream_byte[g].size() - 1, span - 1);
         for (int a = 0; a < int'(span); a++) begin
-          setup.match.pattern[BYTE_W*a+:BYTE_W] = window_byte[g][last-span+1+a];
+          setup.match.pattern[BYTE_W*a+:BYTE_W] = stream_byte[g][last-span+1+a];
         end
       end
       return setup;
@@ -640,14 +714,14 @@ module tb_group #(
           head.match.mask = '0;
           tail.match.mask = '0;
         end
-        if ($urandom_range(3) != 0 && window_bytes[g] >= head_span + SPANS) begin
+        if ($urandom_range(3) != 0 && stream_byte[g].size() >= head_span + SPANS) begin
           int unsigned last;
-          last = $urandom_range(window_bytes[g] - 1, head_span + SPANS - 1);
+          last = $urandom_range(stream_byte[g].size() - 1, head_span + SPANS - 1);
           for (int a = 0; a < int'(SPANS); a++) begin
-            tail.match.pattern[BYTE_W*a+:BYTE_W] = window_byte[g][last-SPANS+1+a];
+            tail.match.pattern[BYTE_W*a+:BYTE_W] = stream_byte[g][last-SPANS+1+a];
           end
           for (int a = 0; a < int'(head_span); a++) begin
-            head.match.pattern[BYTE_W*a+:BYTE_W] = window_byte[g][last-SPANS-head_span+1+a];
+            head.match.pattern[BYTE_W*a+:BYTE_W] = stream_byte[g][last-SPANS-head_span+1+a];
           end
         end
       end
@@ -669,10 +743,11 @@ module tb_group #(
 
     function void check_stream(int cycle, pho_group_stream_t seen, pho_group_stream_t want);
       bit wrong;
-      wrong = seen.word_valid !== want.word_valid || seen.group !== want.group;
-      if (want.word_valid) begin
-        if (seen.lane_count !== want.lane_count || seen.byte_phase !== want.byte_phase ||
-            seen.byte_valid !== want.byte_valid) begin
+      wrong = seen.valid !== want.valid || seen.group !== want.group ||
+          seen.lane_count !== want.lane_count;
+      if (want.valid) begin
+        if (seen.first_end !== want.first_end || seen.column_turn !== want.column_turn ||
+            seen.start_column !== want.start_column || seen.byte_valid !== want.byte_valid) begin
           wrong = 1'b1;
         end
         for (int k = 0; k < DICT_WINDOW; k++) begin
@@ -694,7 +769,7 @@ module tb_group #(
   logic              [GROUP_IDX_W-1:0] shadow_dict_group;
   logic                                commit_s0;
   lane_cfgs_t                          lane_cfg;
-  words_t                              word_s3;
+  windows_t                            window_s3;
   aligns_t                             align_s3;
   pho_group_stream_t                   stream_s4;
   hits_t                               hit_s6;
@@ -708,7 +783,7 @@ module tb_group #(
       .regs_group_dict_group(shadow_dict_group),
       .regs_group_commit_s0 (commit_s0),
       .regs_group_lane_cfg  (lane_cfg),
-      .deskew_group_word_s3 (word_s3),
+      .deskew_group_window_s3(window_s3),
       .deskew_group_align_s3(align_s3),
       .group_dict_stream_s4 (stream_s4),
       .group_merge_hit_s6   (hit_s6)
@@ -729,6 +804,9 @@ module tb_group #(
   int unsigned                         chain_sets;
   int unsigned                         chain_clears;
   cfg_set_t                            committed_cfg;
+  pho_group_stream_t                   last_stream;
+  int unsigned                         lane_count_changes;
+  int unsigned                         dict_switches;
 
   function automatic void fail(string message);
     errors++;
@@ -752,6 +830,9 @@ module tb_group #(
     chain_sets = 0;
     chain_clears = 0;
     if (!$value$plusargs("chain_percent=%d", bench.chain_percent)) bench.chain_percent = 0;
+    bench.steady       = $test$plusargs("steady");
+    lane_count_changes = 0;
+    dict_switches      = 0;
     for (int r = 0; r < RING; r++) begin
       expected_known[r] = 1'b0;
       stream_known[r]   = 1'b0;
@@ -762,7 +843,7 @@ module tb_group #(
     shadow_dict_group = '0;
     commit_s0         = 1'b0;
     lane_cfg          = '0;
-    word_s3           = '0;
+    window_s3         = '0;
     align_s3          = '0;
     rst_n             = 1'b0;
     repeat (3) @(posedge clk);
@@ -775,7 +856,7 @@ module tb_group #(
       hits_t             hits;
       bit                matched[NUM_GROUP_MATCHERS];
       pho_group_stream_t stream;
-      words_t            words;
+      windows_t          windows;
       aligns_t           aligns;
       lane_cfgs_t        cfgs;
 
@@ -787,6 +868,19 @@ module tb_group #(
       if (stream_known[cycle%RING]) begin
         checks++;
         bench.check_stream(cycle, stream_s4, expected_stream[cycle%RING]);
+      end
+
+      // the lane count announced a cycle ahead, for the dictionary's placement of its bytes
+      if (cycle > 0) begin
+        checks++;
+        if (last_stream.next_lane_count !== stream_s4.lane_count) begin
+          fail($sformatf("cycle %0d: lane count %0d, announced %0d", cycle, stream_s4.lane_count,
+                         last_stream.next_lane_count));
+        end
+        if (last_stream.lane_count != stream_s4.lane_count) begin
+          lane_count_changes++;
+          if (last_stream.group != stream_s4.group) dict_switches++;
+        end
       end
 
       // shadow setup and commit
@@ -831,8 +925,8 @@ module tb_group #(
         void'(pending_cycle.pop_front());
       end
 
-      bench.drive(cycle, words, aligns, cfgs, hits, matched, stream);
-      word_s3                                    = words;
+      bench.drive(cycle, windows, aligns, cfgs, hits, matched, stream);
+      window_s3                                  = windows;
       align_s3                                   = aligns;
       lane_cfg                                   = cfgs;
       expected[(cycle+HIT_DEPTH)%RING]           = hits;
@@ -868,6 +962,37 @@ module tb_group #(
     if (bench.two_word_reach == 0) fail("no hit reached two words back");
     if (bench.dict_words == 0) fail("no word of the dictionary group");
     if (commits < 10) fail("too few commits");
+    $display("lane count changes %0d, %0d of them by a commit to another group",
+             lane_count_changes, dict_switches);
+    if (dict_switches == 0) fail("the dictionary never moved to a group of another lane count");
+    $display("hits in partial windows %0d, old column hits masked %0d, first windows in part %0d",
+             bench.partial_hits, bench.old_hits_masked, bench.partial_first_windows);
+    $display("advances without a new column %0d", bench.quiet_advances);
+    for (int e = 0; e < BYTE_W; e++) begin
+      if (bench.steady) continue;
+      if (bench.first_end_hits[e] == 0) fail($sformatf("no hit with first_end %0d", e));
+    end
+    for (int w = 0; w < COLUMNS; w++) begin
+      if (bench.steady) continue;
+      if (bench.turn_hits[w] == 0) fail($sformatf("no hit with column turn %0d", w));
+      if (bench.start_column_hits[w] == 0) fail($sformatf("no hit with start column %0d", w));
+    end
+    for (int c = 0; c <= WORD_W; c++) begin
+      if (bench.steady && c != 0 && c != WORD_W) begin
+        if (bench.advances_seen[c] != 0) fail($sformatf("a steady run advanced by %0d", c));
+      end else if (bench.advances_seen[c] == 0) begin
+        fail($sformatf("no advance by %0d bits", c));
+      end
+    end
+    if (bench.steady) begin
+      if (bench.partial_hits != 0 || bench.turn_hits[0] != bench.first_end_hits.sum() ||
+          bench.start_column_hits[0] != bench.turn_hits[0]) begin
+        fail("a steady run left the word boundary");
+      end
+    end else if (bench.partial_hits == 0 || bench.old_hits_masked == 0 ||
+                 bench.partial_first_windows == 0 || bench.quiet_advances == 0) begin
+      fail("a partial window case was not reached");
+    end
     if (bench.chain_percent != 0) begin
       $display("pair hits %0d, misses %0d, equal %0d, not equal %0d, blocked %0d, empty %0d",
                bench.pair_hits, bench.pair_misses, bench.pair_equal_hits,
@@ -910,6 +1035,9 @@ module tb_group #(
     else $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;
   end
+
+  // the stream as the edge that ends its cycle finds it
+  always @(posedge clk) last_stream <= stream_s4;
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);

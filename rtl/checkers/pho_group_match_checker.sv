@@ -113,13 +113,13 @@ module pho_group_match_checker
       word_valid_s6   <= '0;
       lane_count_s5   <= '0;
       lane_count_s6   <= '0;
-      start_s4        <= '0;
-      start_s5        <= '0;
-      start_s6        <= '0;
+      start_s4        <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
+      start_s5        <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
+      start_s6        <= {NUM_GROUPS{WINDOW_START_W'(WORD_W)}};
       first_end_s4    <= '0;
-      start_column_s4 <= '0;
-      start_column_s5 <= '0;
-      start_column_s6 <= '0;
+      start_column_s4 <= {NUM_GROUPS{START_COLUMN_W'(COLUMNS)}};
+      start_column_s5 <= {NUM_GROUPS{START_COLUMN_W'(COLUMNS)}};
+      start_column_s6 <= {NUM_GROUPS{START_COLUMN_W'(COLUMNS)}};
       column_turn_s4  <= '0;
       stream_first_s4 <= '0;
     end else begin
