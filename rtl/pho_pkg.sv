@@ -374,12 +374,14 @@ package pho_pkg;
   // de-striped window of one group: element k below STREAM_HISTORY_BYTES is history, the last
   // history byte being the one just before byte 0, and element STREAM_HISTORY_BYTES + N w + i is
   // the byte of window column w on lane i of the group; column 0 is byte column_turn of its
-  // aligned word, and next_lane_count is the lane count that the stream carries in the next cycle
+  // aligned word, and the next_ fields give the lane count and the turn of the next cycle's window,
+  // for selects that are registered a cycle ahead
   typedef struct packed {
     logic                                       valid;
     logic [GROUP_IDX_W-1:0]                     group;
     logic [LANE_COUNT_W-1:0]                    lane_count;
     logic [LANE_COUNT_W-1:0]                    next_lane_count;
+    logic [COLUMN_IDX_W-1:0]                    next_column_turn;
     logic [BYTE_END_W-1:0]                      first_end;
     logic [COLUMN_IDX_W-1:0]                    column_turn;
     logic [START_COLUMN_W-1:0]                  start_column;
