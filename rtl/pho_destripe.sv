@@ -3,15 +3,16 @@ module pho_destripe
 #(
     parameter int unsigned NUM_LANES = MAX_LANES
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
     // only the lane range of each group is read here, and only the frontier of its alignment
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pho_group_cfg_t         [NUM_GROUPS-1:0] regs_destripe_lane_cfg,
-    input  pho_lane_window_t       [ NUM_LANES-1:0] deskew_destripe_window_s3,
-    input  pho_group_align_t       [NUM_GROUPS-1:0] deskew_destripe_align_s3,
+    input  pho_group_cfg_t         [NUM_GROUPS-1:0]                   regs_destripe_lane_cfg,
+    input  pho_lane_window_t       [ NUM_LANES-1:0]                   deskew_destripe_window_s3,
+    input  pho_group_align_t       [NUM_GROUPS-1:0]                   deskew_destripe_align_s3,
     /* verilator lint_on UNUSEDSIGNAL */
-    output pho_group_pair_stream_t [NUM_GROUPS-1:0] destripe_match_stream_s4
+    output logic                   [NUM_GROUPS-1:0][COLUMN_IDX_W-1:0] destripe_top_column_turn_s3,
+    output pho_group_pair_stream_t [NUM_GROUPS-1:0]                   destripe_match_stream_s4
 );
 
   // the oldest history byte of a one-lane group begins 159 bits before the frontier
@@ -228,6 +229,7 @@ module pho_destripe
       end
     end
 
+    assign destripe_top_column_turn_s3[g]           = column_turn_s3;
     assign destripe_match_stream_s4[g].valid        = valid_s4[g];
     assign destripe_match_stream_s4[g].group        = GROUP_IDX_W'(g);
     assign destripe_match_stream_s4[g].lane_count   = lane_count[g];

@@ -22,43 +22,43 @@ module pho_dict_lookup_port
 
   typedef logic [NUM_DICT_TABLES-1:0][DICT_HALVES-1:0][DICT_INDEX_W-1:0] table_index_t;
 
-  logic          [           DICT_POSITION_W-1:0]                      active_position;
-  logic          [           DICT_POSITION_W-1:0]                      next_position;
+  logic          [           DICT_POSITION_W-1:0]                active_position;
+  logic          [           DICT_POSITION_W-1:0]                next_position;
 
-  // placement of the position's byte for each column turn
-  logic          [                   RANGE_W-1:0]                      next_stride_1;
-  logic          [                   RANGE_W-1:0]                      next_stride_2;
-  logic          [                   RANGE_W-1:0]                      next_stride_3;
-  logic          [              COLUMN_IDX_W-1:0]                      next_column;
-  logic          [                   RANGE_W-1:0]                      next_lane;
-  logic          [                   COLUMNS-1:0][   COLUMN_IDX_W-1:0] turn_column;
-  logic          [                   COLUMNS-1:0][DICT_POSITION_W-1:0] turn_start;
-  logic                                                                in_range;
+  // placement of the position's byte in the next window
+  logic          [                   RANGE_W-1:0]                next_stride_1;
+  logic          [                   RANGE_W-1:0]                next_stride_2;
+  logic          [                   RANGE_W-1:0]                next_stride_3;
+  logic          [              COLUMN_IDX_W-1:0]                next_column;
+  logic          [              COLUMN_IDX_W-1:0]                next_window_column;
+  logic          [                   RANGE_W-1:0]                next_lane;
+  logic          [                   RANGE_W-1:0]                next_column_base;
+  logic                                                          in_range_s4;
 
-  logic          [              COLUMN_IDX_W-1:0]                      column_s4;
-  logic          [           DICT_POSITION_W-1:0]                      window_start_s4;
+  logic          [              COLUMN_IDX_W-1:0]                column_s4;
+  logic          [           DICT_POSITION_W-1:0]                window_start_s4;
   // only the low bytes of the shifted stream are read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [STREAM_WINDOW_BYTES*BYTE_W-1:0]                      stream_shifted_s4;
-  logic          [       STREAM_WINDOW_BYTES-1:0]                      valid_shifted_s4;
+  logic          [STREAM_WINDOW_BYTES*BYTE_W-1:0]                stream_shifted_s4;
+  logic          [       STREAM_WINDOW_BYTES-1:0]                valid_shifted_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [              LOOKUP_BYTES-1:0][         BYTE_W-1:0] window_s4;
-  logic          [              LOOKUP_BYTES-1:0]                      byte_valid_s4;
-  logic                                                                lookup_s4;
-  logic          [           NUM_DICT_TABLES-1:0]                      window_ok_s4;
-  table_index_t                                                        table_index_s4;
+  logic          [              LOOKUP_BYTES-1:0][   BYTE_W-1:0] window_s4;
+  logic          [              LOOKUP_BYTES-1:0]                byte_valid_s4;
+  logic                                                          lookup_s4;
+  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s4;
+  table_index_t                                                  table_index_s4;
 
-  logic          [                 PATTERN_W-1:0]                      window_s5;
-  logic          [           NUM_DICT_TABLES-1:0]                      window_ok_s5;
-  logic          [                  OFFSET_W-1:0]                      position_s5;
-  table_index_t                                                        table_index_s5;
+  logic          [                 PATTERN_W-1:0]                window_s5;
+  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s5;
+  logic          [                  OFFSET_W-1:0]                position_s5;
+  table_index_t                                                  table_index_s5;
 
-  logic          [                 PATTERN_W-1:0]                      window_s6;
-  logic          [           NUM_DICT_TABLES-1:0]                      window_ok_s6;
-  logic          [                  OFFSET_W-1:0]                      position_s6;
-  logic          [           NUM_DICT_TABLES-1:0]                      table_port_hit_s6;
-  logic          [           NUM_DICT_TABLES-1:0][      DICT_ID_W-1:0] table_port_id_s6;
-  pho_dict_hit_t                                                       hit_s6;
+  logic          [                 PATTERN_W-1:0]                window_s6;
+  logic          [           NUM_DICT_TABLES-1:0]                window_ok_s6;
+  logic          [                  OFFSET_W-1:0]                position_s6;
+  logic          [           NUM_DICT_TABLES-1:0]                table_port_hit_s6;
+  logic          [           NUM_DICT_TABLES-1:0][DICT_ID_W-1:0] table_port_id_s6;
+  pho_dict_hit_t                                                 hit_s6;
 
   // active position, loaded a stage ahead of its first window
   assign next_position = top_port_load_s3 ? regs_port_position : active_position;
@@ -72,8 +72,9 @@ module pho_dict_lookup_port
   end
 
   // column and lane of the position's byte, by compare against multiples of the lane count
-  // this follows the lane count that the stream carries next, so a group enabled with a new
-  // range or a commit to another group takes effect with its first window
+  // the placement is registered a cycle ahead to keep it off the shift, so it follows the lane
+  // count and turn that the stream announces for the next window. A group enabled with a new range
+  // or a commit to another group therefore takes effect with its first window.
   always_comb begin
     next_stride_1 = RANGE_W'(group_dict_stream_s4.next_lane_count);
     next_stride_2 = next_stride_1 << 1;
@@ -90,41 +91,38 @@ module pho_dict_lookup_port
   end
 
   // aligned byte column c sits in window column c - turn
+  always_comb begin
+    next_window_column = next_column - group_dict_stream_s4.next_column_turn;
+    case (next_window_column)
+      2'd0:    next_column_base = '0;
+      2'd1:    next_column_base = next_stride_1;
+      2'd2:    next_column_base = next_stride_2;
+      default: next_column_base = next_stride_3;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_range <= 1'b0;
+      in_range_s4 <= 1'b0;
     end else begin
-      in_range <= RANGE_W'(next_position) < (next_stride_1 << 2);
+      in_range_s4 <= RANGE_W'(next_position) < (next_stride_1 << 2);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int turn = 0; turn < COLUMNS; turn++) begin
-      logic [COLUMN_IDX_W-1:0] column;
-      logic [     RANGE_W-1:0] base;
-      column = next_column - COLUMN_IDX_W'(turn);
-      case (column)
-        2'd0:    base = '0;
-        2'd1:    base = next_stride_1;
-        2'd2:    base = next_stride_2;
-        default: base = next_stride_3;
-      endcase
-      turn_column[turn] <= column;
-      turn_start[turn]  <= DICT_POSITION_W'(base + next_lane);
-    end
+    column_s4       <= next_window_column;
+    window_start_s4 <= DICT_POSITION_W'(next_column_base + next_lane);
   end
 
   // window of eight bytes ending with the position's byte
   // a shift rather than a part-select, so that no index can pass the end of the stream
-  assign column_s4 = turn_column[group_dict_stream_s4.column_turn];
-  assign window_start_s4 = turn_start[group_dict_stream_s4.column_turn];
   assign stream_shifted_s4 = group_dict_stream_s4.data >> {window_start_s4, 3'd0};
   assign valid_shifted_s4 = group_dict_stream_s4.byte_valid >> window_start_s4;
   assign window_s4 = stream_shifted_s4[PATTERN_W-1:0];
   assign byte_valid_s4 = valid_shifted_s4[LOOKUP_BYTES-1:0];
 
   // the byte's column was looked up in an earlier cycle unless it is new
-  assign lookup_s4 = group_dict_stream_s4.valid && in_range &&
+  assign lookup_s4 = group_dict_stream_s4.valid && in_range_s4 &&
       START_COLUMN_W'(column_s4) >= group_dict_stream_s4.start_column;
 
   // per table, hash and whole-window validity

@@ -20,26 +20,29 @@ module pho_group_match_top
 
   // the dictionary keeps its released view of seven history bytes
   function automatic pho_group_stream_t dict_view(pho_group_pair_stream_t stream,
-                                                  logic [LANE_COUNT_W-1:0] next_lane_count);
+                                                  logic [LANE_COUNT_W-1:0] next_lane_count,
+                                                  logic [COLUMN_IDX_W-1:0] next_column_turn);
     pho_group_stream_t view;
-    view.valid           = stream.valid;
-    view.group           = stream.group;
-    view.lane_count      = stream.lane_count;
-    view.next_lane_count = next_lane_count;
-    view.first_end       = stream.first_end;
-    view.column_turn     = stream.column_turn;
-    view.start_column    = stream.start_column;
-    view.byte_valid      = stream.byte_valid[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
-    view.data            = stream.data[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
+    view.valid            = stream.valid;
+    view.group            = stream.group;
+    view.lane_count       = stream.lane_count;
+    view.next_lane_count  = next_lane_count;
+    view.next_column_turn = next_column_turn;
+    view.first_end        = stream.first_end;
+    view.column_turn      = stream.column_turn;
+    view.start_column     = stream.start_column;
+    view.byte_valid       = stream.byte_valid[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
+    view.data             = stream.data[DICT_SKIP_BYTES+:STREAM_WINDOW_BYTES];
     return view;
   endfunction
 
-  logic                                     commit_s1;
-  logic                                     commit_s2;
-  logic                                     commit_s3;
-  logic                   [GROUP_IDX_W-1:0] dict_group;
-  logic                   [GROUP_IDX_W-1:0] next_dict_group;
-  pho_group_pair_stream_t [ NUM_GROUPS-1:0] destripe_match_stream_s4;
+  logic                                                       commit_s1;
+  logic                                                       commit_s2;
+  logic                                                       commit_s3;
+  logic                   [GROUP_IDX_W-1:0]                   dict_group;
+  logic                   [GROUP_IDX_W-1:0]                   next_dict_group;
+  pho_group_pair_stream_t [ NUM_GROUPS-1:0]                   destripe_match_stream_s4;
+  logic                   [ NUM_GROUPS-1:0][COLUMN_IDX_W-1:0] destripe_top_column_turn_s3;
 
   // commit token, decodes the setup at stage 2 and loads it at stage 3 for the word of the commit
   // cycle at stage 4
@@ -66,19 +69,22 @@ module pho_group_match_top
   pho_destripe #(
       .NUM_LANES(NUM_LANES)
   ) u_destripe (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_destripe_lane_cfg   (regs_group_lane_cfg),
-      .deskew_destripe_window_s3(deskew_group_window_s3),
-      .deskew_destripe_align_s3 (deskew_group_align_s3),
-      .destripe_match_stream_s4 (destripe_match_stream_s4)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_destripe_lane_cfg     (regs_group_lane_cfg),
+      .deskew_destripe_window_s3  (deskew_group_window_s3),
+      .deskew_destripe_align_s3   (deskew_group_align_s3),
+      .destripe_top_column_turn_s3(destripe_top_column_turn_s3),
+      .destripe_match_stream_s4   (destripe_match_stream_s4)
   );
 
   // the de-striper registers the lane range in every cycle, so the range that the stream will
   // carry next is the one set now, of the group searched after this edge
   assign next_dict_group = commit_s3 ? regs_group_dict_group : dict_group;
   assign group_dict_stream_s4 = dict_view(
-      destripe_match_stream_s4[dict_group], regs_group_lane_cfg[next_dict_group].lane_count
+      destripe_match_stream_s4[dict_group],
+      regs_group_lane_cfg[next_dict_group].lane_count,
+      destripe_top_column_turn_s3[next_dict_group]
   );
 
   // matcher pairs, the even one the head and the odd one the tail
