@@ -23,6 +23,9 @@ module tb_dict;
     bit                   hit_allowed[NUM_DICT_TABLES];
     logic [DICT_ID_W-1:0] id[NUM_DICT_TABLES];
     logic [OFFSET_W-1:0]  offset;
+    int unsigned          turn;
+    int unsigned          start_column;
+    bit                   after_relock;
   } port_expect_t;
 
   typedef struct {
@@ -86,7 +89,6 @@ module tb_dict;
   logic            [  DICT_ID_W-1:0] present              [     NUM_DICT_TABLES] [longint unsigned];
   logic            [  DICT_ID_W-1:0] stale                [     NUM_DICT_TABLES] [longint unsigned];
   stream_byte_t                      upcoming             [                   $];
-  stream_byte_t                      history              [STREAM_HISTORY_BYTES];
   cycle_expect_t                     expected             [                   $];
   commit_t                           commits              [                   $];
 
@@ -95,6 +97,19 @@ module tb_dict;
   int unsigned                       lane_count;
   int unsigned                       byte_phase;
   logic            [GROUP_IDX_W-1:0] group;
+  int unsigned                       frontier;
+  stream_byte_t                      window_bytes         [                   $];
+
+  // the window of the next cycle, planned a cycle ahead for the announced lane count and turn
+  int unsigned                       planned_advance;
+  bit                                relock_pending;
+  bit                                relock_apply;
+  int unsigned                       pending_lane_count;
+  int unsigned                       pending_byte_phase;
+  logic            [GROUP_IDX_W-1:0] pending_group;
+  int unsigned                       pending_frontier;
+  bit                                pending_keep;
+  bit                                switch_at;
   int unsigned                       gap_percent;
   int unsigned                       invalid_percent;
   int unsigned                       fixed_lanes;
@@ -105,6 +120,8 @@ module tb_dict;
 
   command_t                          commands             [                   $];
   bit                                command_active;
+  // no clear shortly before the reset, so that the tables hold entries that go stale
+  bit                                clears_held;
 
   // stream of one repeated pattern, for the reset clear test
   bit                                fill_active;
@@ -115,6 +132,11 @@ module tb_dict;
   int unsigned                       hits_by_table        [     NUM_DICT_TABLES];
   int unsigned                       longest_over_shorter;
   int unsigned                       hits_past_lane_byte0;
+  int unsigned                       hits_by_turn         [             COLUMNS];
+  int unsigned                       hits_by_start_column [             COLUMNS];
+  int unsigned                       hits_after_relock;
+  int unsigned                       old_blocked;
+  bit                                relocked;
   int unsigned                       invalid_blocked;
   int unsigned                       range_blocked;
   int unsigned                       stale_blocked;
@@ -197,7 +219,8 @@ module tb_dict;
     return value;
   endfunction
 
-  // lookup rules applied to the stream word driven in this cycle
+  // lookup rules applied to the stream window driven in this cycle: aligned byte column c of a
+  // position lies in window column c - column_turn, and only columns from start_column up are new
   function automatic cycle_expect_t expect_word(const ref pho_group_stream_t word);
     cycle_expect_t result;
     positions_t    positions;
@@ -206,15 +229,21 @@ module tb_dict;
     result.group = word.group;
     for (int unsigned port = 0; port < NUM_DICT_PORTS; port++) begin
       int unsigned  position;
+      int unsigned  column;
+      int unsigned  element;
       bit           decided;
       port_expect_t outcome;
       position = positions[port];
+      column = (position / word.lane_count + COLUMNS - word.column_turn) % COLUMNS;
+      element = column * word.lane_count + position % word.lane_count;
       outcome.can_miss = 1'b1;
       for (int t = 0; t < NUM_DICT_TABLES; t++) begin
         outcome.hit_allowed[t] = 1'b0;
         outcome.id[t] = '0;
       end
-      outcome.offset = OFFSET_W'(((word.byte_phase + 7) % 8) + 8 * (position / word.lane_count));
+      outcome.offset = OFFSET_W'(BYTE_W * column + word.first_end);
+      outcome.turn = word.column_turn;
+      outcome.start_column = word.start_column;
       decided = 1'b0;
       for (int t = NUM_DICT_TABLES - 1; t >= 0; t--) begin
         logic        [PATTERN_W-1:0] window;
@@ -226,21 +255,25 @@ module tb_dict;
         window = '0;
         all_valid = 1'b1;
         for (int unsigned b = 0; b < bytes; b++) begin
-          int unsigned element;
-          element = position + STREAM_HISTORY_BYTES - (bytes - 1) + b;
-          window |= PATTERN_W'(word.data[element]) << (8 * b);
-          all_valid &= word.byte_valid[element];
+          int unsigned index;
+          index = element + STREAM_HISTORY_BYTES - (bytes - 1) + b;
+          window |= PATTERN_W'(word.data[index]) << (8 * b);
+          all_valid &= word.byte_valid[index];
         end
         if (stale[t].exists(window) && !present[t].exists(window)) stale_blocked++;
         uncertain = is_uncertain(t, window, uncertain_id);
         if (!present[t].exists(window) && !uncertain) continue;
-        if (!word.word_valid) continue;
+        if (!word.valid) continue;
         if (position >= 4 * word.lane_count) begin
           range_blocked++;
           continue;
         end
         if (!all_valid) begin
           invalid_blocked++;
+          continue;
+        end
+        if (column < word.start_column) begin
+          old_blocked++;
           continue;
         end
         if (decided) begin
@@ -256,6 +289,7 @@ module tb_dict;
           outcome.can_miss = 1'b0;
         end
       end
+      outcome.after_relock = relocked;
       result.port[port] = outcome;
     end
     return result;
@@ -287,10 +321,13 @@ module tb_dict;
       end else begin
         for (int t = 0; t < NUM_DICT_TABLES; t++) begin
           if (outcome.hit_allowed[t] && dict_hit[port].id == outcome.id[t] &&
-              dict_hit[port].offset == outcome.offset) begin
+              dict_hit[port].position == outcome.offset) begin
             accepted = 1'b1;
             hits_by_table[t]++;
+            hits_by_turn[outcome.turn]++;
+            hits_by_start_column[outcome.start_column]++;
             if (outcome.offset >= 8) hits_past_lane_byte0++;
+            if (outcome.after_relock) hits_after_relock++;
           end
         end
       end
@@ -300,8 +337,8 @@ module tb_dict;
         for (int t = 0; t < NUM_DICT_TABLES; t++) begin
           if (outcome.hit_allowed[t]) allowed = {allowed, $sformatf(", id %0d", outcome.id[t])};
         end
-        $error("cycle %0d port %0d: hit %0b id %0d offset %0d, allowed %s at offset %0d", cycle,
-               port, dict_hit[port].hit, dict_hit[port].id, dict_hit[port].offset, allowed,
+        $error("cycle %0d port %0d: hit %0b id %0d position %0d, allowed %s at position %0d",
+               cycle, port, dict_hit[port].hit, dict_hit[port].id, dict_hit[port].position, allowed,
                outcome.offset);
         errors++;
       end
@@ -342,50 +379,112 @@ module tb_dict;
     end
   endfunction
 
-  function automatic void relock();
+  // a lock of the searched group with a new lane count, marker phase and frontier, which takes
+  // effect with the window after the next one, because the next one announces it; a move to
+  // another group that is already running keeps a valid history
+  function automatic void relock(input bit keep_history = 1'b0);
     int unsigned choices[7] = '{1, 2, 3, 4, 5, 8, 16};
-    lane_count = fixed_lanes != 0 ? fixed_lanes : choices[$urandom_range(6)];
-    byte_phase = $urandom_range(WORD_W - 1);
-    group = GROUP_IDX_W'($urandom);
-    foreach (history[i]) history[i].valid = 1'b0;
+    pending_lane_count = fixed_lanes != 0 ? fixed_lanes : choices[$urandom_range(6)];
+    pending_byte_phase = $urandom_range(WORD_W - 1);
+    pending_group      = GROUP_IDX_W'($urandom);
+    pending_frontier   = $urandom;
+    pending_keep       = keep_history;
+    relock_pending     = 1'b1;
+  endfunction
+
+  function automatic int unsigned next_advance();
+    if ($urandom_range(99) < gap_percent) return 0;
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4: return WORD_W;
+      5, 6, 7: return $urandom_range(WORD_W, 1);
+      default: return $urandom_range(BYTE_W, 1);
+    endcase
+  endfunction
+
+  function automatic int unsigned first_end_at(int unsigned phase, int unsigned at);
+    return (phase + BYTE_W - 1 + WORD_W - at % WORD_W) % BYTE_W;
+  endfunction
+
+  function automatic int unsigned turn_at(int unsigned phase, int unsigned at);
+    return ((at + first_end_at(phase, at)) % WORD_W) / BYTE_W;
   endfunction
 
   task automatic drive_word();
     pho_group_stream_t word;
-    word.word_valid = $urandom_range(99) >= gap_percent;
-    word.group = group;
-    word.lane_count = LANE_COUNT_W'(lane_count);
-    word.byte_phase = OFFSET_W'(byte_phase);
+    int unsigned       advance;
+    int unsigned       start;
+    int unsigned       first_end;
+    int unsigned       start_column;
+    int unsigned       next_frontier;
+
+    // the lock announced by the previous window
+    relocked = relock_apply;
+    if (relock_apply) begin
+      lane_count   = pending_lane_count;
+      byte_phase   = pending_byte_phase;
+      group        = pending_group;
+      frontier     = pending_frontier;
+      relock_apply = 1'b0;
+      if (!pending_keep) window_bytes.delete();
+    end
+    advance = planned_advance;
+    frontier += advance;
+    start = WORD_W - advance;
+    first_end = first_end_at(byte_phase, frontier);
+    start_column = 0;
+    while (start_column < COLUMNS && BYTE_W * start_column + first_end < start) start_column++;
+
+    word.valid        = start_column != COLUMNS;
+    word.group        = group;
+    word.lane_count   = LANE_COUNT_W'(lane_count);
+    word.first_end    = BYTE_END_W'(first_end);
+    word.column_turn  = COLUMN_IDX_W'(turn_at(byte_phase, frontier));
+    word.start_column = START_COLUMN_W'(start_column);
     for (int unsigned element = 0; element < STREAM_WINDOW_BYTES; element++) begin
       word.byte_valid[element] = 1'b1;
       word.data[element] = BYTE_W'($urandom);
     end
-    if (word.word_valid) begin
+    if (word.valid) begin
+      int first_index;
       refill();
-      for (int unsigned b = 0; b < STREAM_HISTORY_BYTES; b++) begin
-        word.byte_valid[b] = history[b].valid;
-        word.data[b] = history[b].data;
+      for (int unsigned b = 0; b < (COLUMNS - start_column) * lane_count; b++) begin
+        window_bytes.push_back(upcoming.pop_front());
       end
-      for (int unsigned b = 0; b < 4 * lane_count; b++) begin
-        stream_byte_t one;
-        one = upcoming.pop_front();
-        word.byte_valid[STREAM_HISTORY_BYTES+b] = one.valid;
-        word.data[STREAM_HISTORY_BYTES+b] = one.data;
+      while (window_bytes.size() > STREAM_HISTORY_BYTES + STREAM_BYTES) begin
+        void'(window_bytes.pop_front());
+      end
+      // the last four columns with the seven bytes before them; bytes before the lock are invalid
+      first_index = int'(window_bytes.size()) - int'(STREAM_HISTORY_BYTES + 4 * lane_count);
+      for (int unsigned k = 0; k < STREAM_HISTORY_BYTES + 4 * lane_count; k++) begin
+        if (first_index + int'(k) >= 0) begin
+          word.byte_valid[k] = window_bytes[first_index+k].valid;
+          word.data[k] = window_bytes[first_index+k].data;
+        end else begin
+          word.byte_valid[k] = 1'b0;
+        end
       end
       // past the group's bytes: more patterns, valid, which no port may report
       for (int unsigned b = 4 * lane_count; b < STREAM_BYTES; b++) begin
         word.byte_valid[STREAM_HISTORY_BYTES+b] = 1'b1;
         word.data[STREAM_HISTORY_BYTES+b] = upcoming[b-4*lane_count].data;
       end
-      for (int unsigned b = 0; b < STREAM_HISTORY_BYTES; b++) begin
-        history[b].valid = word.byte_valid[4*lane_count+b];
-        history[b].data  = word.data[4*lane_count+b];
-      end
     end else begin
       for (int unsigned element = 0; element < STREAM_WINDOW_BYTES; element++) begin
         word.byte_valid[element] = 1'($urandom);
       end
     end
+
+    // the next window, announced now
+    if (relock_pending) begin
+      relock_apply   = 1'b1;
+      relock_pending = 1'b0;
+    end
+    planned_advance = next_advance();
+    next_frontier = (relock_apply ? pending_frontier : frontier) + planned_advance;
+    word.next_lane_count = LANE_COUNT_W'(relock_apply ? pending_lane_count : lane_count);
+    word.next_column_turn =
+        COLUMN_IDX_W'(turn_at(relock_apply ? pending_byte_phase : byte_phase, next_frontier));
+
     stream = word;
     expected.push_back(expect_word(word));
   endtask
@@ -404,7 +503,7 @@ module tb_dict;
     command.id = library_id[command.table_index][entry];
     if (choice < insert_percent) begin
       command.op = DICT_OP_INSERT;
-    end else if (choice < 100 - clear_percent) begin
+    end else if (choice < 100 - clear_percent || clears_held) begin
       command.op = DICT_OP_DELETE;
     end else begin
       command.op = DICT_OP_CLEAR;
@@ -618,8 +717,14 @@ module tb_dict;
     stale_blocked = 0;
     uncertain_windows = 0;
     foreach (hits_by_table[t]) hits_by_table[t] = 0;
+    foreach (hits_by_turn[w]) hits_by_turn[w] = 0;
+    foreach (hits_by_start_column[w]) hits_by_start_column[w] = 0;
+    hits_after_relock = 0;
+    old_blocked = 0;
+    relocked = 1'b0;
     foreach (results_seen[r]) results_seen[r] = 0;
     command_active = 1'b0;
+    clears_held = 1'b0;
     dict_cmd = '0;
     dict_commit = 1'b0;
     stream = '0;
@@ -629,6 +734,10 @@ module tb_dict;
     end
     build_library();
     relock();
+    relock_pending  = 1'b0;
+    relock_apply    = 1'b1;
+    switch_at       = 1'b0;
+    planned_advance = WORD_W;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -656,6 +765,7 @@ module tb_dict;
       dict_commit = 1'b0;
       finish_command();
 
+      clears_held = step < reset_at && step + 1000 >= reset_at;
       if (step == reset_at) begin
         apply_reset();
         next_commit  = cycle + 40;
@@ -664,8 +774,9 @@ module tb_dict;
       end
 
       if (cycle >= next_relock) begin
-        relock();
-        next_relock = cycle + 200 + $urandom_range(300);
+        relock(switch_at || $urandom_range(1) == 0);
+        switch_at   = 1'b0;
+        next_relock = cycle + 30 + $urandom_range(150);
       end
 
       if (cycle >= next_commit) begin
@@ -689,6 +800,11 @@ module tb_dict;
         dict_commit = 1'b1;
         commits_done++;
         next_commit = cycle + COMMIT_HOLD_CYCLES + $urandom_range(150);
+        // a commit to another group, whose first window takes the new positions
+        if ($urandom_range(2) == 0) begin
+          next_relock = cycle + COMMIT_DEPTH - 1;
+          switch_at   = 1'b1;
+        end
       end
 
       if (cycle >= next_command && !dict_status.busy && !command_active) begin
@@ -702,6 +818,7 @@ module tb_dict;
     repeat (HIT_DEPTH + 1) begin
       @(negedge clk);
       check_outputs();
+      dict_cmd = '0;
       stream = '0;
       finish_command();
     end
@@ -715,6 +832,12 @@ module tb_dict;
         longest_over_shorter, invalid_blocked, range_blocked, stale_blocked, uncertain_windows);
     $display("results done %0d present %0d failed %0d not found %0d", results_seen[0],
              results_seen[1], results_seen[2], results_seen[3]);
+    $display("hits by column turn %0d %0d %0d %0d, by start column %0d %0d %0d %0d",
+             hits_by_turn[0], hits_by_turn[1], hits_by_turn[2], hits_by_turn[3],
+             hits_by_start_column[0], hits_by_start_column[1], hits_by_start_column[2],
+             hits_by_start_column[3]);
+    $display("hits in the first window of a lock %0d, old columns blocked %0d", hits_after_relock,
+             old_blocked);
 
     // a run that never reached a case has not tested it
     if ($test$plusargs("clear_edge")) begin
@@ -726,6 +849,22 @@ module tb_dict;
     for (int unsigned t = 0; t < NUM_DICT_TABLES; t++) begin
       if (hits_by_table[t] == 0) begin
         $error("no hit in table %0d", t);
+        errors++;
+      end
+    end
+    if (old_blocked == 0) begin
+      $error("no lookup was blocked by an old column");
+      errors++;
+    end
+    if ($test$plusargs("window_cover")) begin
+      for (int unsigned w = 0; w < COLUMNS; w++) begin
+        if (hits_by_turn[w] == 0 || hits_by_start_column[w] == 0) begin
+          $error("no hit with column turn or start column %0d", w);
+          errors++;
+        end
+      end
+      if (hits_after_relock == 0) begin
+        $error("no hit in the first window of a lock");
         errors++;
       end
     end

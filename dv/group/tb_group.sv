@@ -870,12 +870,16 @@ module tb_group #(
         bench.check_stream(cycle, stream_s4, expected_stream[cycle%RING]);
       end
 
-      // the lane count announced a cycle ahead, for the dictionary's placement of its bytes
+      // the lane count and turn announced a cycle ahead, for the dictionary's placement of its bytes
       if (cycle > 0) begin
         checks++;
         if (last_stream.next_lane_count !== stream_s4.lane_count) begin
           fail($sformatf("cycle %0d: lane count %0d, announced %0d", cycle, stream_s4.lane_count,
                          last_stream.next_lane_count));
+        end
+        if (stream_s4.valid && last_stream.next_column_turn !== stream_s4.column_turn) begin
+          fail($sformatf("cycle %0d: column turn %0d, announced %0d", cycle,
+                         stream_s4.column_turn, last_stream.next_column_turn));
         end
         if (last_stream.lane_count != stream_s4.lane_count) begin
           lane_count_changes++;
