@@ -74,14 +74,21 @@ module pho_destripe
   end
 
   // tail step by the count of new bits
-  // bits older than the stream's first bit stay in the tail, and filled marks them invalid
+  // the old bits move down by 32 - start, taken as a shift up by start of a word above the tail,
+  // to keep the subtract off the shift. Bits older than the stream's first bit stay in the tail,
+  // and filled marks them invalid.
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      // the low word only takes the bits that leave the tail
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [ TAIL_W+WORD_W-1:0] moved;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic [WINDOW_START_W-1:0] advance;
       logic [        FILLED_W:0] sum;
-      advance = WINDOW_START_W'(WORD_W) - deskew_destripe_window_s3[lane].start;
-      tail_s3[lane] = (tail[lane] >> advance) |
+      moved = {(WORD_W)'(0), tail[lane]} << deskew_destripe_window_s3[lane].start;
+      tail_s3[lane] = moved[WORD_W+:TAIL_W] |
           {deskew_destripe_window_s3[lane].data, (TAIL_W - WORD_W)'(0)};
+      advance = WINDOW_START_W'(WORD_W) - deskew_destripe_window_s3[lane].start;
       sum = (FILLED_W + 1)'(deskew_destripe_window_s3[lane].first ? '0 : filled[lane]) +
           (FILLED_W + 1)'(advance);
       filled_s3[lane] = sum > (FILLED_W + 1)'(FILLED_MAX) ? FILLED_W'(FILLED_MAX) : FILLED_W'(sum);

@@ -30,9 +30,10 @@ module pho_dict_lookup_port
   logic          [                   RANGE_W-1:0]                next_stride_2;
   logic          [                   RANGE_W-1:0]                next_stride_3;
   logic          [              COLUMN_IDX_W-1:0]                next_column;
-  logic          [              COLUMN_IDX_W-1:0]                next_window_column;
-  logic          [                   RANGE_W-1:0]                next_lane;
-  logic          [                   RANGE_W-1:0]                next_column_base;
+  logic          [                   RANGE_W-1:0]                next_turn_back;
+  logic          [                   RANGE_W-1:0]                next_turn_ahead;
+  logic          [                     RANGE_W:0]                next_back;
+  logic          [                   RANGE_W-1:0]                next_ahead;
   logic                                                          in_range_s4;
 
   logic          [              COLUMN_IDX_W-1:0]                column_s4;
@@ -71,7 +72,8 @@ module pho_dict_lookup_port
     end
   end
 
-  // column and lane of the position's byte, by compare against multiples of the lane count
+  // aligned byte column c sits in window column c - turn, so the byte moves back by turn columns,
+  // or ahead by 4 - turn when it lies in a column below the turn
   // the placement is registered a cycle ahead to keep it off the shift, so it follows the lane
   // count and turn that the stream announces for the next window. A group enabled with a new range
   // or a commit to another group therefore takes effect with its first window.
@@ -82,23 +84,26 @@ module pho_dict_lookup_port
     next_column = COLUMN_IDX_W'(RANGE_W'(next_position) >= next_stride_1) +
         COLUMN_IDX_W'(RANGE_W'(next_position) >= next_stride_2) +
         COLUMN_IDX_W'(RANGE_W'(next_position) >= next_stride_3);
-    case (next_column)
-      2'd0:    next_lane = RANGE_W'(next_position);
-      2'd1:    next_lane = RANGE_W'(next_position) - next_stride_1;
-      2'd2:    next_lane = RANGE_W'(next_position) - next_stride_2;
-      default: next_lane = RANGE_W'(next_position) - next_stride_3;
+    case (group_dict_stream_s4.next_column_turn)
+      2'd0: begin
+        next_turn_back  = '0;
+        next_turn_ahead = next_stride_1 << 2;
+      end
+      2'd1: begin
+        next_turn_back  = next_stride_1;
+        next_turn_ahead = next_stride_3;
+      end
+      2'd2: begin
+        next_turn_back  = next_stride_2;
+        next_turn_ahead = next_stride_2;
+      end
+      default: begin
+        next_turn_back  = next_stride_3;
+        next_turn_ahead = next_stride_1;
+      end
     endcase
-  end
-
-  // aligned byte column c sits in window column c - turn
-  always_comb begin
-    next_window_column = next_column - group_dict_stream_s4.next_column_turn;
-    case (next_window_column)
-      2'd0:    next_column_base = '0;
-      2'd1:    next_column_base = next_stride_1;
-      2'd2:    next_column_base = next_stride_2;
-      default: next_column_base = next_stride_3;
-    endcase
+    next_back  = (RANGE_W + 1)'(next_position) - (RANGE_W + 1)'(next_turn_back);
+    next_ahead = RANGE_W'(next_position) + next_turn_ahead;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,8 +115,8 @@ module pho_dict_lookup_port
   end
 
   always_ff @(posedge clk) begin
-    column_s4       <= next_window_column;
-    window_start_s4 <= DICT_POSITION_W'(next_column_base + next_lane);
+    column_s4       <= next_column - group_dict_stream_s4.next_column_turn;
+    window_start_s4 <= DICT_POSITION_W'(next_back[RANGE_W] ? next_ahead : next_back[RANGE_W-1:0]);
   end
 
   // window of eight bytes ending with the position's byte
