@@ -27,11 +27,6 @@ module pho_destripe
   typedef logic [STREAM_BYTES-1:0][BYTE_W-1:0] stream_bytes_t;
   typedef logic [PAIR_HISTORY_BYTES-1:0][BYTE_W-1:0] history_bytes_t;
 
-  // distance from the frontier of the first bit of the byte in column w, less first_end
-  function automatic int unsigned column_reach(int w);
-    return int'(WORD_W + BYTE_W - 1) - int'(BYTE_W) * w;
-  endfunction
-
   // stream byte t, counted back from byte 0 of the window when negative, lies in column
   // floor(t / n) on lane t mod n
   function automatic int column_of(int t, int n);
@@ -136,7 +131,7 @@ module pho_destripe
     always_comb begin
       filled_first_s3 = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        filled_first_s3 |= {FILLED_W{first_select[g][lane]}} & filled_s3[lane];
+        filled_first_s3 |= {FILLED_W{first_select[g][lane]}} & filled[lane];
       end
       for (int s = 0; s < NUM_LANES; s++) begin
         slot_s3[s] = '0;
@@ -177,10 +172,16 @@ module pho_destripe
     end
 
     // column validity from the bits filled since the stream's first bit
+    // the byte of column w begins 39 - 8 w - first_end bits before the frontier, and the stream
+    // holds filled + 32 - start of them. The compare takes the filled count of the previous cycle
+    // and the group's start, to keep the count's add and the lane rotation off the path from start.
     always_comb begin
-      reach_s3 = (FILLED_W + 1)'(filled_first_s3) + (FILLED_W + 1)'(first_end_s3);
+      reach_s3 = (FILLED_W + 1)'(deskew_destripe_align_s3[g].stream_first ? '0 : filled_first_s3) +
+          (FILLED_W + 1)'(first_end_s3);
       for (int k = 0; k < ALL_COLUMNS; k++) begin
-        column_valid_s3[k] = reach_s3 >= (FILLED_W + 1)'(column_reach(k - int'(HISTORY_COLUMNS)));
+        column_valid_s3[k] = (FILLED_W + 2)'(reach_s3) + (FILLED_W + 2)'(BYTE_W * k) >=
+            (FILLED_W + 2)'(deskew_destripe_align_s3[g].start) +
+            (FILLED_W + 2)'(BYTE_W * HISTORY_COLUMNS + BYTE_W - 1);
       end
     end
 
@@ -222,18 +223,16 @@ module pho_destripe
       end else begin
         valid_s4[g]        <= valid_s3;
         start_column_s4[g] <= start_column_s3;
-        if (valid_s3) begin
-          byte_valid_s4[g] <= {byte_valid_s3, history_valid_s3};
-        end
+        byte_valid_s4[g]   <= {byte_valid_s3, history_valid_s3};
       end
     end
 
+    // the stream loads in every cycle and valid qualifies it, because an enable formed from the
+    // start would reach every data flop as late as the data
     always_ff @(posedge clk) begin
-      if (valid_s3) begin
-        first_end_s4[g]   <= first_end_s3;
-        column_turn_s4[g] <= column_turn_s3;
-        data_s4[g]        <= {bytes_s3, history_s3};
-      end
+      first_end_s4[g]   <= first_end_s3;
+      column_turn_s4[g] <= column_turn_s3;
+      data_s4[g]        <= {bytes_s3, history_s3};
     end
 
     assign destripe_top_column_turn_s3[g]           = column_turn_s3;
