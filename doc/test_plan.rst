@@ -221,7 +221,8 @@ Testbenches
      - ``pho_destripe``, ``pho_group_match_top``
      - byte-serial model in the bench
      - ``group_random_1``, ``group_random_2``, ``group_random_3``,
-       ``group_lanes4_1``, ``group_random_init_5``
+       ``group_lanes4_1``, ``group_random_init_5``, ``group_steady_9``,
+       ``group_steady_lanes4_10``
    * - ``tb_dict``
      - ``pho_dict_top`` with a behavioural insert engine (``dict.f``) or with
        ``pho_dict_insert`` (``dict_engine.f``)
@@ -229,7 +230,9 @@ Testbenches
      - ``dict_random_1``, ``dict_fill_2``, ``dict_lanes1_3``,
        ``dict_lanes16_4``, ``dict_random_init_5``,
        ``dict_engine_random_6``, ``dict_engine_fill_7``,
-       ``dict_clear_edge_8``, ``dict_engine_clear_edge_9``
+       ``dict_clear_edge_8``, ``dict_engine_clear_edge_9``,
+       ``dict_windows_10``, ``dict_windows_lanes1_11``,
+       ``dict_windows_lanes16_12``
    * - ``tb_dict_insert``
      - ``pho_dict_insert``
      - ``pho_ref_dict_insert``, hand-worked results
@@ -560,6 +563,15 @@ Group matchers
        ``seq_group_bytes``
    * - Hits of a suppressed group forced to zero and counted
      - ``top_group_bytes``
+   * - Frontier windows of every advance from 0 to 32 bits, bytes handled in
+       the cycle of their last bit at its window position, every first_end,
+       column turn and start column, no hit in an old column, and a stream
+       that begins inside a word
+     - every ``group_`` test but ``group_steady_9`` and
+       ``group_steady_lanes4_10``
+   * - Windows on word boundaries only (start 0, phase 0), as before the
+       frontier windows
+     - ``group_steady_9``, ``group_steady_lanes4_10``
 
 Chained matchers
 ----------------
@@ -627,8 +639,15 @@ Dictionary
      - every test of ``tb_dict``, ``top_dict_lengths``, ``top_dict_ports``
    * - Invalid bytes and positions of 4N or more give no hit
      - ``top_dict_invalid``, ``top_dict_range``, and every test of
-       ``tb_dict``, where only ``dict_lanes16_4`` has no position of 4N or
-       more
+       ``tb_dict``, where only ``dict_lanes16_4`` and
+       ``dict_windows_lanes16_12`` have no position of 4N or more
+   * - A position's byte placed in window column (c - turn) mod 4, looked up
+       only in a new column, reported at its window position, and placed by
+       the lane count of a group taken at a lock or a commit from its first
+       window
+     - every test of ``tb_dict``, with hits at every turn and start column
+       and in the first window of a lock required by ``dict_windows_10``,
+       ``dict_windows_lanes1_11`` and ``dict_windows_lanes16_12``
    * - ``h0`` and ``h1`` of the worked example (0x1234 gives 0x26 and 0x36)
      - every test of ``tb_dict`` on the RTL hash, ``dict_insert_results``
        and ``top_dict_lengths`` on the models
