@@ -1,11 +1,15 @@
 module pho_group_match_checker
   import pho_pkg::*;
-(
+#(
+    parameter int unsigned NUM_LANES = MAX_LANES
+) (
     input logic                                            clk,
     input logic                                            rst_n,
     input pho_group_match_cfg_t   [NUM_GROUP_MATCHERS-1:0] regs_group_cfg,
     input logic                   [       GROUP_IDX_W-1:0] regs_group_dict_group,
     input logic                                            regs_group_commit_s0,
+    input pho_group_cfg_t         [        NUM_GROUPS-1:0] regs_group_lane_cfg,
+    input pho_lane_window_t       [         NUM_LANES-1:0] deskew_group_window_s3,
     // only the frontier of the alignment is checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input pho_group_align_t       [        NUM_GROUPS-1:0] deskew_group_align_s3,
@@ -290,6 +294,19 @@ module pho_group_match_checker
         (PAIR_HISTORY_BYTES + LANE_BYTES * int'(destripe_match_stream_s4[g].lane_count))) == '0);
   end
 
+  // the tails step by each lane's own start and first, and validity by the group's
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_lanes
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      a_lane_window_follows_group :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          deskew_group_align_s3[g].state == ALIGN_LOCKED &&
+          lane >= int'(regs_group_lane_cfg[g].first_lane) &&
+          lane < int'(regs_group_lane_cfg[g].first_lane) + int'(regs_group_lane_cfg[g].lane_count) |->
+          deskew_group_window_s3[lane].start == deskew_group_align_s3[g].start &&
+          deskew_group_window_s3[lane].first == deskew_group_align_s3[g].stream_first);
+    end
+  end
+
   a_dict_stream_group :
   assert property (@(posedge clk) disable iff (!rst_n)
       group_dict_stream_s4.group == group_dict_group);
@@ -305,12 +322,16 @@ module pho_group_match_checker
 
 endmodule
 
-bind pho_group_match_top pho_group_match_checker u_group_match_checker (
+bind pho_group_match_top pho_group_match_checker #(
+    .NUM_LANES(NUM_LANES)
+) u_group_match_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .regs_group_cfg          (regs_group_cfg),
     .regs_group_dict_group   (regs_group_dict_group),
     .regs_group_commit_s0    (regs_group_commit_s0),
+    .regs_group_lane_cfg     (regs_group_lane_cfg),
+    .deskew_group_window_s3  (deskew_group_window_s3),
     .deskew_group_align_s3   (deskew_group_align_s3),
     .destripe_match_stream_s4(destripe_match_stream_s4),
     .group_dict_stream_s4    (group_dict_stream_s4),
