@@ -23,7 +23,9 @@ module pho_deskew_fifo
     output logic      [   WORD_W-1:0] fifo_shift_head_s2,
     output logic      [   WORD_W-1:0] fifo_shift_previous_s2,
     output logic      [   WORD_W-1:0] fifo_shift_head_error_s2,
-    output logic      [   WORD_W-1:0] fifo_shift_previous_error_s2
+    output logic      [   WORD_W-1:0] fifo_shift_previous_error_s2,
+    output logic      [   WORD_W-1:0] fifo_window_next_s2,
+    output logic      [   WORD_W-1:0] fifo_window_next_error_s2
 );
 
   // unread words, the word before the head and the newest word, which is written a cycle
@@ -44,6 +46,7 @@ module pho_deskew_fifo
   fifo_entry_t                  storage_q      [   RING_DEPTH];
   fifo_entry_t                  head_entry;
   fifo_entry_t                  previous_entry;
+  fifo_entry_t                  next_entry;
   logic        [ POINTER_W-1:0] write_q;
   logic        [ POINTER_W-1:0] write_next;
   logic        [ POINTER_W-1:0] write_last;
@@ -54,6 +57,7 @@ module pho_deskew_fifo
   logic        [ POINTER_W-1:0] read_next;
   logic        [ POINTER_W-1:0] head_index;
   logic        [ POINTER_W-1:0] previous_index;
+  logic        [ POINTER_W-1:0] next_index;
   logic        [   LEVEL_W-1:0] level_q;
   logic        [   LEVEL_W-1:0] level_next;
   logic        [   LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
@@ -143,18 +147,21 @@ module pho_deskew_fifo
     end
   end
 
-  // head of the next aligned word and the word before it
-  // the pointers are offset ahead, so that the late rewind only selects one
+  // head of the next aligned word, the word before it and the word after it, which the frontier
+  // window reads; the pointers are offset ahead, so that the late rewind only selects one
   always_comb begin
     if (rank_fifo_adjust == group_fifo_rewind_s2) begin
       head_index     = read_q;
       previous_index = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1));
+      next_index     = ring_step(read_q, (POINTER_W + 2)'(1));
     end else if (rank_fifo_adjust) begin
       head_index     = ring_step(read_q, (POINTER_W + 2)'(1));
       previous_index = read_q;
+      next_index     = ring_step(read_q, (POINTER_W + 2)'(2));
     end else begin
       head_index     = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1));
       previous_index = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 2));
+      next_index     = read_q;
     end
   end
 
@@ -178,9 +185,11 @@ module pho_deskew_fifo
   always_comb begin
     head_entry     = '0;
     previous_entry = '0;
+    next_entry     = '0;
     for (int slot = 0; slot < RING_DEPTH; slot++) begin
       head_entry |= {ENTRY_W{head_index == POINTER_W'(slot)}} & storage_q[slot];
       previous_entry |= {ENTRY_W{previous_index == POINTER_W'(slot)}} & storage_q[slot];
+      next_entry |= {ENTRY_W{next_index == POINTER_W'(slot)}} & storage_q[slot];
     end
   end
 
@@ -188,5 +197,7 @@ module pho_deskew_fifo
   assign fifo_shift_previous_s2       = previous_entry.data;
   assign fifo_shift_head_error_s2     = head_entry.error;
   assign fifo_shift_previous_error_s2 = previous_entry.error;
+  assign fifo_window_next_s2          = next_entry.data;
+  assign fifo_window_next_error_s2    = next_entry.error;
 
 endmodule

@@ -4,7 +4,8 @@ module pho_deskew_group_ctrl
     parameter int unsigned NUM_LANES = 16,
     parameter int unsigned CONSUME_W = 3,
     parameter int unsigned LEAD_W    = SKEW_W + 1,
-    parameter int unsigned COUNT_W   = TIMESTAMP_W - OFFSET_W
+    parameter int unsigned COUNT_W   = TIMESTAMP_W - OFFSET_W,
+    parameter int unsigned TERM_W    = OFFSET_W + 2
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -36,6 +37,7 @@ module pho_deskew_group_ctrl
     input  logic              [     LANE_IDX_W-1:0]                     rank_group_ref_lane,
     input  logic              [       OFFSET_W-1:0]                     rank_group_phase,
     input  logic              [                1:0]                     rank_group_back,
+    input  logic              [         TERM_W-1:0]                     rank_group_term,
     output logic                                                        group_lane_search_s2,
     output logic                                                        group_lane_fresh_s2,
     output logic                                                        group_lane_keep_s2,
@@ -51,6 +53,10 @@ module pho_deskew_group_ctrl
     output logic                                                        group_shift_first_s2,
     output logic                                                        group_check_locked,
     output logic                                                        group_check_lost,
+    output logic              [         TERM_W-1:0]                     group_window_term_s1,
+    output logic              [                1:0]                     group_window_step_s1,
+    output logic              [ WINDOW_START_W-1:0]                     group_window_start_s2,
+    output logic                                                        group_window_first_s2,
     output pho_group_align_t                                            group_merge_align_s3,
     output pho_group_status_t                                           group_regs_status
 );
@@ -142,6 +148,18 @@ module pho_deskew_group_ctrl
   logic             [    TIMESTAMP_W-1:0] ui_locked;
   logic             [    TIMESTAMP_W-1:0] ui_open;
   pho_group_align_t                       align_q;
+  logic             [         TERM_W-1:0] term_base;
+  logic             [                1:0] term_step;
+  logic             [                1:0] term_step_q;
+  logic             [         OFFSET_W:0] term_q;
+  logic             [         OFFSET_W:0] term_next;
+  logic             [       OFFSET_W-1:0] term_previous_q;
+  logic             [         OFFSET_W:0] frontier;
+  logic             [       OFFSET_W-1:0] frontier_phase;
+  logic             [       OFFSET_W-1:0] word_offset;
+  logic             [ WINDOW_START_W-1:0] window_start;
+  logic             [   CORRECTION_W-1:0] frontier_correction;
+  logic             [    TIMESTAMP_W-1:0] ui_frontier;
   logic                                   loss_event_q;
   logic                                   error_event_q;
 
@@ -469,6 +487,50 @@ module pho_deskew_group_ctrl
       {lane_group_first_count_s2, {OFFSET_W{1'b0}}}, -SMALL_W'(signed'(rank_group_lead))
   );
 
+  // frontier window
+  // r = F - 32n, n the first aligned word not delivered before this cycle, is the group's
+  // min over its lanes of (32 level - marker phase) plus p, with the word given back by a rewind.
+  // The rank gives the min for the levels of two cycles on without their pops and rewinds; the
+  // pop and rewind of the cycle before are added here from a register, those of this cycle as a
+  // two-bit step on the upper bits, so that the late pop count only selects. r lies in 0 to 63
+  // while locked, so the term is kept modulo 128.
+  assign term_base = rank_group_term + {term_step_q, {OFFSET_W{1'b0}}};
+  assign term_step = 2'(rewind) - consume[1:0];
+  assign term_next = {term_base[OFFSET_W] ^ term_step[0], term_base[OFFSET_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_step_q     <= '0;
+      term_q          <= '0;
+      term_previous_q <= '0;
+    end else begin
+      term_step_q     <= term_step;
+      term_q          <= term_next;
+      term_previous_q <= term_q[OFFSET_W-1:0];
+    end
+  end
+
+  // r of this cycle, its phase, and the word offset e = F(T-1) - 32n, which is the phase of the
+  // frontier of the cycle before; c = r - e and the window starts at s = 32 - c. The frontier
+  // of t_end, the stream's start, is formed like every other, so the first locked cycle needs
+  // no special case.
+  assign frontier = (OFFSET_W + 1)'(rank_group_phase) + term_q + {rewind, {OFFSET_W{1'b0}}};
+  assign frontier_phase = frontier[OFFSET_W-1:0];
+  assign word_offset = rank_group_phase + term_previous_q;
+  assign window_start = WINDOW_START_W'(WORD_W) + WINDOW_START_W'(word_offset) -
+      WINDOW_START_W'(frontier);
+
+  assign group_window_term_s1 = term_base;
+  assign group_window_step_s1 = term_step;
+  assign group_window_start_s2 = locked_now ? window_start : WINDOW_START_W'(WORD_W);
+  assign group_window_first_s2 = checking;
+
+  // first new UI, first_lane_ui + e, by the same small add
+  assign frontier_correction = correction + CORRECTION_W'(word_offset);
+  assign ui_frontier = add_small(
+      {base_q, {OFFSET_W{1'b0}}}, SMALL_W'(signed'(frontier_correction))
+  );
+
   // stage 3 register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,6 +545,11 @@ module pho_deskew_group_ctrl
       align_q.byte_phase    <= checking ? rank_group_phase : locked_now ? phase_q : '0;
       align_q.ref_lane      <= checking ? rank_group_ref_lane : locked_now ? ref_lane_q : '0;
       align_q.first_lane_ui <= locked_now ? ui_locked : ui_open;
+      align_q.start         <= group_window_start_s2;
+      align_q.phase         <= locked_now ? frontier_phase : '0;
+      align_q.word_offset   <= locked_now ? word_offset : '0;
+      align_q.stream_first  <= checking;
+      align_q.frontier_ui   <= locked_now ? ui_frontier : ui_open;
       loss_event_q          <= loss;
       error_event_q         <= error || (cfg_group_active_s2 && check_q && rank_group_limit_fail);
     end

@@ -3,7 +3,8 @@ module pho_deskew_rank
 #(
     parameter int unsigned NUM_LANES = 16,
     parameter int unsigned LEVEL_W   = 5,
-    parameter int unsigned LEAD_W    = SKEW_W + 1
+    parameter int unsigned LEAD_W    = SKEW_W + 1,
+    parameter int unsigned TERM_W    = OFFSET_W + 2
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -29,7 +30,8 @@ module pho_deskew_rank
     output logic [NUM_GROUPS-1:0][     LEAD_W-1:0] rank_group_lead,
     output logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] rank_group_ref_lane,
     output logic [NUM_GROUPS-1:0][   OFFSET_W-1:0] rank_group_phase,
-    output logic [NUM_GROUPS-1:0][            1:0] rank_group_back
+    output logic [NUM_GROUPS-1:0][            1:0] rank_group_back,
+    output logic [NUM_GROUPS-1:0][     TERM_W-1:0] rank_group_term
 );
 
   localparam int unsigned SCORE_W = $clog2(SETTLE_CYCLES) + 1;
@@ -103,6 +105,11 @@ module pho_deskew_rank
   logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0]             ref_lane_q;
   logic [NUM_GROUPS-1:0][   OFFSET_W-1:0]             phase_q;
   logic [NUM_GROUPS-1:0][            1:0]             back_q;
+
+  logic [ NUM_LANES-1:0][    AHEAD_W-1:0]             frontier_level;
+  logic [ NUM_LANES-1:0]                              frontier_lowest;
+  logic [ NUM_LANES-1:0]                              frontier_lowest_q;
+  logic [ NUM_LANES-1:0][     TERM_W-1:0]             frontier_term_q;
 
   // distance in UI between two lanes, from FIFO levels and marker phases
   function automatic logic signed [SPAN_W-1:0] span(
@@ -355,6 +362,51 @@ module pho_deskew_rank
           phase_q[group]      <= phase_next[group];
           back_q[group]       <= back_next[group];
         end
+      end
+    end
+  end
+
+  // frontier term of each group, min over its lanes of (32 level - marker phase), for the level
+  // of two cycles on. The level two cycles on is this level plus the valid words of the next two
+  // cycles, less the pops and plus the rewinds of this cycle and the next, which are the same on
+  // all lanes of a group and are added by the group. The order of the lanes is registered here,
+  // in the cycle of the stage-0 valid, and the next cycle only picks the lowest lane's term.
+  // Only the low bits of the term are kept: the frontier is within two words of the first
+  // undelivered word, so the group resolves it modulo four words.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      frontier_level[lane] = AHEAD_W'(fifo_rank_level_s2[lane]) +
+          AHEAD_W'(ingress_rank_valid_s1[lane]) + AHEAD_W'(ingress_rank_valid_s0[lane]);
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      frontier_lowest[lane] = 1'b1;
+      for (int other = 0; other < NUM_LANES; other++) begin
+        // the lane's bit count is not above the other's: fewer words, or as many with a
+        // marker phase not below
+        if (same[lane][other] && !((frontier_level[lane] < frontier_level[other]) ||
+            ((frontier_level[lane] == frontier_level[other]) &&
+             (lane_rank_phase[lane] >= lane_rank_phase[other])))) begin
+          frontier_lowest[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      frontier_lowest_q[lane] <= frontier_lowest[lane];
+      frontier_term_q[lane] <= {frontier_level[lane][TERM_W-OFFSET_W-1:0], {OFFSET_W{1'b0}}} -
+          TERM_W'(lane_rank_phase[lane]);
+    end
+  end
+
+  // lanes of equal terms may both be lowest, and their terms are equal
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      rank_group_term[group] = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        rank_group_term[group] |= {TERM_W{frontier_lowest_q[lane] && cfg_rank_member_s2[lane] &&
+            (cfg_rank_group_s2[lane] == GROUP_IDX_W'(group))}} & frontier_term_q[lane];
       end
     end
   end

@@ -5,36 +5,26 @@ module pho_deskew_shift
     input  logic                             rst_n,
     input  logic              [  WORD_W-1:0] fifo_shift_head_s2,
     input  logic              [  WORD_W-1:0] fifo_shift_previous_s2,
-    input  logic              [  WORD_W-1:0] fifo_shift_head_error_s2,
-    input  logic              [  WORD_W-1:0] fifo_shift_previous_error_s2,
     input  logic              [OFFSET_W-1:0] rank_shift_take,
     input  logic                             group_shift_valid_s2,
     input  logic                             group_shift_first_s2,
-    output pho_aligned_word_t                deskew_match_word_s3,
-    output logic              [  WORD_W-1:0] deskew_merge_error_s3
+    output pho_aligned_word_t                deskew_match_word_s3
 );
 
   localparam int unsigned PAIR_W = 2 * WORD_W;
   localparam int unsigned AMOUNT_W = OFFSET_W + 1;
 
   logic [  PAIR_W-1:0] pair;
-  logic [  PAIR_W-1:0] error_pair;
   logic [  WORD_W-1:0] aligned;
-  logic [  WORD_W-1:0] error_aligned;
   logic [AMOUNT_W-1:0] amount;
   logic                valid_q;
   logic                first_q;
   logic [  WORD_W-1:0] data_q;
-  logic [  WORD_W-1:0] error_q;
 
   // the low take bits come from the end of the previous word
-  assign pair          = {fifo_shift_head_s2, fifo_shift_previous_s2};
-  assign amount        = AMOUNT_W'(WORD_W) - AMOUNT_W'(rank_shift_take);
-  assign aligned       = WORD_W'(pair >> amount);
-
-  // error bits keep the offsets of their data bits
-  assign error_pair    = {fifo_shift_head_error_s2, fifo_shift_previous_error_s2};
-  assign error_aligned = WORD_W'(error_pair >> amount);
+  assign pair    = {fifo_shift_head_s2, fifo_shift_previous_s2};
+  assign amount  = AMOUNT_W'(WORD_W) - AMOUNT_W'(rank_shift_take);
+  assign aligned = WORD_W'(pair >> amount);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,14 +42,8 @@ module pho_deskew_shift
     end
   end
 
-  // loaded in every cycle and masked by the valid, which keeps these flops off the pop enable
-  always_ff @(posedge clk) begin
-    error_q <= error_aligned;
-  end
-
   assign deskew_match_word_s3.valid = valid_q;
   assign deskew_match_word_s3.first = first_q;
   assign deskew_match_word_s3.data  = data_q;
-  assign deskew_merge_error_s3      = valid_q ? error_q : '0;
 
 endmodule

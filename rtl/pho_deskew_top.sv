@@ -11,7 +11,8 @@ module pho_deskew_top
     input  logic              [ NUM_LANES-1:0]             ingress_deskew_down_s0,
     input  logic              [ NUM_LANES-1:0][WORD_W-1:0] prbs_deskew_error_s1,
     output pho_aligned_word_t [ NUM_LANES-1:0]             deskew_match_word_s3,
-    output logic              [ NUM_LANES-1:0][WORD_W-1:0] deskew_merge_error_s3,
+    output pho_lane_window_t  [ NUM_LANES-1:0]             deskew_match_window_s3,
+    output logic              [ NUM_LANES-1:0][WORD_W-1:0] deskew_merge_error_s4,
     output pho_group_align_t  [NUM_GROUPS-1:0]             deskew_merge_align_s3,
     output pho_group_status_t [NUM_GROUPS-1:0]             deskew_regs_status,
     output logic              [ NUM_LANES-1:0][SKEW_W-1:0] deskew_regs_skew
@@ -22,6 +23,7 @@ module pho_deskew_top
   localparam int unsigned CONSUME_MAX = (1 << CONSUME_W) - 1;
   localparam int unsigned LEAD_W = SKEW_W + 1;
   localparam int unsigned COUNT_W = TIMESTAMP_W - OFFSET_W;
+  localparam int unsigned TERM_W = OFFSET_W + 2;
 
   // configuration
   logic      [NUM_GROUPS-1:0]                      cfg_group_active_s1;
@@ -77,6 +79,8 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_head_error_s2;
   logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_shift_previous_error_s2;
+  logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_window_next_s2;
+  logic      [ NUM_LANES-1:0][         WORD_W-1:0] fifo_window_next_error_s2;
   logic      [ NUM_LANES-1:0][      CONSUME_W-1:0] lane_consume_s2;
   logic      [ NUM_LANES-1:0]                      lane_rewind_s2;
   logic      [ NUM_LANES-1:0]                      lane_hold_s2;
@@ -97,6 +101,7 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] rank_group_ref_lane;
   logic      [NUM_GROUPS-1:0][       OFFSET_W-1:0] rank_group_phase;
   logic      [NUM_GROUPS-1:0][                1:0] rank_group_back;
+  logic      [NUM_GROUPS-1:0][         TERM_W-1:0] rank_group_term;
 
   // group control
   logic      [NUM_GROUPS-1:0]                      group_lane_search_s2;
@@ -113,6 +118,10 @@ module pho_deskew_top
   logic      [NUM_GROUPS-1:0]                      group_rank_last_s2;
   logic      [NUM_GROUPS-1:0]                      group_shift_valid_s2;
   logic      [NUM_GROUPS-1:0]                      group_shift_first_s2;
+  logic      [NUM_GROUPS-1:0][         TERM_W-1:0] group_window_term_s1;
+  logic      [NUM_GROUPS-1:0][                1:0] group_window_step_s1;
+  logic      [NUM_GROUPS-1:0][ WINDOW_START_W-1:0] group_window_start_s2;
+  logic      [NUM_GROUPS-1:0]                      group_window_first_s2;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [NUM_GROUPS-1:0]                      group_check_locked;
@@ -242,6 +251,10 @@ module pho_deskew_top
     logic                       rewind_s2;
     logic                       shift_valid_s2;
     logic                       shift_first_s2;
+    logic [         TERM_W-1:0] window_term_s1;
+    logic [                1:0] window_step_s1;
+    logic [ WINDOW_START_W-1:0] window_start_s2;
+    logic                       window_first_s2;
 
     assign group_s1  = cfg_lane_group_s1[lane];
     assign select_s2 = cfg_lane_select_s2[lane];
@@ -249,17 +262,19 @@ module pho_deskew_top
 
     // group signals of this lane
     always_comb begin
-      marker_len_s2  = '0;
-      period_s2      = '0;
-      search_s2      = '0;
-      fresh_s2       = '0;
-      keep_s2        = '0;
-      clear_s2       = '0;
-      hold_s2        = '0;
-      consume_s2     = '0;
-      rewind_s2      = '0;
-      shift_valid_s2 = '0;
-      shift_first_s2 = '0;
+      marker_len_s2   = '0;
+      period_s2       = '0;
+      search_s2       = '0;
+      fresh_s2        = '0;
+      keep_s2         = '0;
+      clear_s2        = '0;
+      hold_s2         = '0;
+      consume_s2      = '0;
+      rewind_s2       = '0;
+      shift_valid_s2  = '0;
+      shift_first_s2  = '0;
+      window_start_s2 = '0;
+      window_first_s2 = '0;
       for (int group = 0; group < NUM_GROUPS; group++) begin
         marker_len_s2 |= {PATTERN_LEN_W{select_s2[group]}} & cfg_group_marker_len[group];
         period_s2 |= {MARKER_PERIOD_W{select_s2[group]}} & cfg_group_period[group];
@@ -272,6 +287,25 @@ module pho_deskew_top
         rewind_s2 |= select_s2[group] && group_fifo_rewind_s2[group];
         shift_valid_s2 |= select_s2[group] && group_shift_valid_s2[group];
         shift_first_s2 |= select_s2[group] && group_shift_first_s2[group];
+        window_start_s2 |= {WINDOW_START_W{select_s2[group]}} & group_window_start_s2[group];
+        window_first_s2 |= select_s2[group] && group_window_first_s2[group];
+      end
+      // a lane outside every group has no window
+      if (!member_s2) begin
+        window_start_s2 = WINDOW_START_W'(WORD_W);
+        window_first_s2 = 1'b0;
+      end
+    end
+
+    // window term of the lane's group for the next reference cycle, from the stage 1 settings
+    always_comb begin
+      window_term_s1 = '0;
+      window_step_s1 = '0;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (group_s1 == GROUP_IDX_W'(group)) begin
+          window_term_s1 = group_window_term_s1[group];
+          window_step_s1 = group_window_step_s1[group];
+        end
       end
     end
 
@@ -345,7 +379,9 @@ module pho_deskew_top
         .fifo_shift_head_s2          (fifo_shift_head_s2[lane]),
         .fifo_shift_previous_s2      (fifo_shift_previous_s2[lane]),
         .fifo_shift_head_error_s2    (fifo_shift_head_error_s2[lane]),
-        .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2[lane])
+        .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2[lane]),
+        .fifo_window_next_s2         (fifo_window_next_s2[lane]),
+        .fifo_window_next_error_s2   (fifo_window_next_error_s2[lane])
     );
 
     // words held beyond the one each pop needs before lock, once locked with the lane's adjust,
@@ -365,17 +401,36 @@ module pho_deskew_top
     end
 
     pho_deskew_shift u_shift (
-        .clk                         (clk),
-        .rst_n                       (rst_n),
-        .fifo_shift_head_s2          (fifo_shift_head_s2[lane]),
-        .fifo_shift_previous_s2      (fifo_shift_previous_s2[lane]),
-        .fifo_shift_head_error_s2    (fifo_shift_head_error_s2[lane]),
-        .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2[lane]),
-        .rank_shift_take             (rank_lane_take[lane]),
-        .group_shift_valid_s2        (member_s2 && shift_valid_s2),
-        .group_shift_first_s2        (shift_first_s2),
-        .deskew_match_word_s3        (deskew_match_word_s3[lane]),
-        .deskew_merge_error_s3       (deskew_merge_error_s3[lane])
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .fifo_shift_head_s2    (fifo_shift_head_s2[lane]),
+        .fifo_shift_previous_s2(fifo_shift_previous_s2[lane]),
+        .rank_shift_take       (rank_lane_take[lane]),
+        .group_shift_valid_s2  (member_s2 && shift_valid_s2),
+        .group_shift_first_s2  (shift_first_s2),
+        .deskew_match_word_s3  (deskew_match_word_s3[lane])
+    );
+
+    pho_deskew_window #(
+        .TERM_W(TERM_W)
+    ) u_window (
+        .clk                          (clk),
+        .rst_n                        (rst_n),
+        .group_window_term_s1         (window_term_s1),
+        .group_window_step_s1         (window_step_s1),
+        .lane_window_phase            (lane_rank_phase[lane]),
+        .lane_window_rewind_s2        (lane_rewind_s2[lane]),
+        .lane_window_adjust_s2        (lane_adjust_s2[lane]),
+        .fifo_window_previous_s2      (fifo_shift_previous_s2[lane]),
+        .fifo_window_head_s2          (fifo_shift_head_s2[lane]),
+        .fifo_window_next_s2          (fifo_window_next_s2[lane]),
+        .fifo_window_previous_error_s2(fifo_shift_previous_error_s2[lane]),
+        .fifo_window_head_error_s2    (fifo_shift_head_error_s2[lane]),
+        .fifo_window_next_error_s2    (fifo_window_next_error_s2[lane]),
+        .group_window_start_s2        (window_start_s2),
+        .group_window_first_s2        (window_first_s2),
+        .deskew_match_window_s3       (deskew_match_window_s3[lane]),
+        .deskew_merge_error_s4        (deskew_merge_error_s4[lane])
     );
 
     // skew report, updated after every settle interval
@@ -391,7 +446,8 @@ module pho_deskew_top
   pho_deskew_rank #(
       .NUM_LANES(NUM_LANES),
       .LEVEL_W  (LEVEL_W),
-      .LEAD_W   (LEAD_W)
+      .LEAD_W   (LEAD_W),
+      .TERM_W   (TERM_W)
   ) u_rank (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -417,7 +473,8 @@ module pho_deskew_top
       .rank_group_lead      (rank_group_lead),
       .rank_group_ref_lane  (rank_group_ref_lane),
       .rank_group_phase     (rank_group_phase),
-      .rank_group_back      (rank_group_back)
+      .rank_group_back      (rank_group_back),
+      .rank_group_term      (rank_group_term)
   );
 
   // group slices
@@ -463,7 +520,8 @@ module pho_deskew_top
         .NUM_LANES(NUM_LANES),
         .CONSUME_W(CONSUME_W),
         .LEAD_W   (LEAD_W),
-        .COUNT_W  (COUNT_W)
+        .COUNT_W  (COUNT_W),
+        .TERM_W   (TERM_W)
     ) u_group_ctrl (
         .clk                      (clk),
         .rst_n                    (rst_n),
@@ -495,6 +553,7 @@ module pho_deskew_top
         .rank_group_ref_lane      (rank_group_ref_lane[group]),
         .rank_group_phase         (rank_group_phase[group]),
         .rank_group_back          (rank_group_back[group]),
+        .rank_group_term          (rank_group_term[group]),
         .group_lane_search_s2     (group_lane_search_s2[group]),
         .group_lane_fresh_s2      (group_lane_fresh_s2[group]),
         .group_lane_keep_s2       (group_lane_keep_s2[group]),
@@ -510,6 +569,10 @@ module pho_deskew_top
         .group_shift_first_s2     (group_shift_first_s2[group]),
         .group_check_locked       (group_check_locked[group]),
         .group_check_lost         (group_check_lost[group]),
+        .group_window_term_s1     (group_window_term_s1[group]),
+        .group_window_step_s1     (group_window_step_s1[group]),
+        .group_window_start_s2    (group_window_start_s2[group]),
+        .group_window_first_s2    (group_window_first_s2[group]),
         .group_merge_align_s3     (deskew_merge_align_s3[group]),
         .group_regs_status        (deskew_regs_status[group])
     );

@@ -13,6 +13,7 @@ rtl/pho_deskew_lane_ctrl.sv
 rtl/pho_deskew_marker_search.sv
 rtl/pho_deskew_rank.sv
 rtl/pho_deskew_shift.sv
+rtl/pho_deskew_window.sv
 rtl/pho_deskew_top.sv
 rtl/pho_lane_match_array.sv
 rtl/pho_lane_match.sv

@@ -15,6 +15,7 @@ module tb_deskew #(
 
   typedef struct packed {
     pho_aligned_word_t [LANES-1:0] word;
+    pho_lane_window_t [LANES-1:0]  window;
     pho_group_align_t [GROUPS-1:0] align;
   } expect_t;
 
@@ -33,7 +34,8 @@ module tb_deskew #(
   pho_group_status_t [GROUPS-1:0]    status;
   logic [LANES-1:0][SKEW_W-1:0]      skew;
   logic [LANES-1:0][WORD_W-1:0]      prbs_error_s1;
-  logic [LANES-1:0][WORD_W-1:0]      aligned_error_s3;
+  pho_lane_window_t [LANES-1:0]      window_s3;
+  logic [LANES-1:0][WORD_W-1:0]      window_error_s4;
 
   // error vectors as the complement of their words, and noise between valid words
   always_ff @(posedge clk) begin
@@ -66,7 +68,8 @@ module tb_deskew #(
     .ingress_deskew_down_s0(ingress_down_s0),
     .prbs_deskew_error_s1  (prbs_error_s1),
     .deskew_match_word_s3  (aligned_word_s3),
-    .deskew_merge_error_s3 (aligned_error_s3),
+    .deskew_match_window_s3(window_s3),
+    .deskew_merge_error_s4 (window_error_s4),
     .deskew_merge_align_s3 (align_s3),
     .deskew_regs_status    (status),
     .deskew_regs_skew      (skew)
@@ -87,6 +90,20 @@ module tb_deskew #(
   int unsigned checks;
   int unsigned failures;
   int unsigned error_words;
+  int unsigned window_cycles;
+  int unsigned partial_windows;
+  int unsigned inner_frontiers;
+  int unsigned gap_windows;
+  int unsigned first_windows;
+  int unsigned rewinds;
+
+  // frontier of each locked group at the cycle before, from the lane records: aligned bit b of
+  // lane l is kept bit b + lane_delta, so the bits complete on every lane are those below the
+  // least 32 kept words - lane_delta; -1 when the group was not locked (or settling to lock)
+  longint      frontier_last[GROUPS];
+  bit          frontier_fresh[GROUPS];
+  pho_lane_window_t [LANES-1:0] window_last;
+  bit          window_last_valid;
   bit          slipped[GROUPS];
   bit          spurious[GROUPS];
 
@@ -138,6 +155,88 @@ module tb_deskew #(
     return most;
   endfunction
 
+  function automatic longint group_frontier(int unsigned g);
+    longint low = 0;
+    bit     first = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      longint f;
+      if (!model.in_group(g, l)) continue;
+      f = 32 * longint'(model.kept_words(l)) - model.lane_delta[l];
+      if (first || f < low) low = f;
+      first = 1'b0;
+    end
+    return low;
+  endfunction
+
+  function automatic bit [WORD_W-1:0] start_mask(int unsigned start);
+    bit [WORD_W-1:0] mask;
+    for (int i = 0; i < WORD_W; i++) mask[i] = i >= start;
+    return mask;
+  endfunction
+
+  // the frontier window of the cycle just stepped: group fields and each member lane's 32 bits
+  // ending at the frontier, the bits before the last cycle's frontier zero
+  function automatic void expect_window(ref expect_t e, input pho_align_state_e seen[GROUPS]);
+    for (int l = 0; l < LANES; l++) begin
+      e.window[l] = '0;
+      e.window[l].start = WINDOW_START_W'(WORD_W);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      e.align[g].start = WINDOW_START_W'(WORD_W);
+      e.align[g].phase = '0;
+      e.align[g].word_offset = '0;
+      e.align[g].stream_first = 1'b0;
+      e.align[g].frontier_ui = e.align[g].first_lane_ui;
+      if (seen[g] == ALIGN_LOCKED && frontier_last[g] >= 0) begin
+        longint n = (model.word_index[g] >= 0) ? model.word_index[g] : model.next_word[g];
+        longint f = group_frontier(g);
+        longint r = f - 32 * n;
+        longint offset = frontier_last[g] - 32 * n;
+        longint advance = f - frontier_last[g];
+        int unsigned start;
+        if (offset < 0 || offset > 31 || advance < 0 || advance > 32 || r < 0 || r > 63 ||
+            ((r >= 32) != e.align[g].word_valid)) begin
+          // a held group past an overflow is checked by bounds only
+          if (!group_loose(g, cycle)) begin
+            $fatal(1, "%s: group %0d cycle %0d frontier %0d last %0d word %0d outside the rule",
+                   test_name, g, cycle, f, frontier_last[g], n);
+          end
+          frontier_last[g] = -1;
+          continue;
+        end
+        start = 32 - int'(advance);
+        e.align[g].start = WINDOW_START_W'(start);
+        e.align[g].phase = OFFSET_W'(f & 31);
+        e.align[g].word_offset = OFFSET_W'(offset);
+        e.align[g].stream_first = frontier_fresh[g];
+        e.align[g].frontier_ui = TIMESTAMP_W'(e.align[g].first_lane_ui + TIMESTAMP_W'(offset));
+        if (advance > 0 && advance < 32) partial_windows++;
+        if ((f & 31) != 0) inner_frontiers++;
+        if (advance == 0) gap_windows++;
+        if (frontier_fresh[g]) first_windows++;
+        window_cycles++;
+        for (int l = 0; l < LANES; l++) begin
+          if (!model.in_group(g, l)) continue;
+          e.window[l].start = WINDOW_START_W'(start);
+          e.window[l].first = frontier_fresh[g];
+          for (int i = int'(start); i < WORD_W; i++) begin
+            e.window[l].data[i] = model.kept_bit(l, f - 32 + i + model.lane_delta[l]);
+          end
+        end
+        frontier_last[g] = f;
+        frontier_fresh[g] = 1'b0;
+      end else if (seen[g] == ALIGN_SETTLE && model.state[g] == ALIGN_LOCKED) begin
+        // t_end: the stream begins at the frontier of this cycle
+        frontier_last[g] = group_frontier(g);
+        frontier_fresh[g] = 1'b1;
+      end else begin
+        frontier_last[g] = -1;
+      end
+      // a locked group that leaves LOCKED after this cycle starts afresh at its next lock
+      if (model.state[g] != ALIGN_LOCKED) frontier_last[g] = -1;
+    end
+  endfunction
+
   // a held group drops the word of a 17th unread word; the model takes its aligned words from
   // the words each lane keeps, and the drops are counted here per group
   bit          drop_check[GROUPS];
@@ -170,6 +269,10 @@ module tb_deskew #(
       check(aligned_word_s3[l].valid == e.word[l].valid,
             $sformatf("ref cycle %0d lane %0d valid %0b, expected %0b", t, l, aligned_word_s3[l].valid,
                       e.word[l].valid));
+      check(window_s3[l] == e.window[l],
+            $sformatf("ref cycle %0d lane %0d window start %0d first %0b data %08h, expected %0d %0b %08h",
+                      t, l, window_s3[l].start, window_s3[l].first, window_s3[l].data,
+                      e.window[l].start, e.window[l].first, e.window[l].data));
       if (e.word[l].valid && aligned_word_s3[l].valid) begin
         check(aligned_word_s3[l].first == e.word[l].first,
               $sformatf("ref cycle %0d lane %0d first %0b, expected %0b", t, l, aligned_word_s3[l].first,
@@ -205,22 +308,31 @@ module tb_deskew #(
       check(a.first_lane_ui == x.first_lane_ui,
             $sformatf("ref cycle %0d group %0d first_lane_ui %0d, expected %0d (%s)", t, g,
                       a.first_lane_ui, x.first_lane_ui, x.state.name()));
+      check(a.start == x.start && a.phase == x.phase && a.word_offset == x.word_offset &&
+            a.stream_first == x.stream_first,
+            $sformatf("ref cycle %0d group %0d start %0d phase %0d e %0d stream_first %0b, expected %0d %0d %0d %0b (%s)",
+                      t, g, a.start, a.phase, a.word_offset, a.stream_first, x.start, x.phase,
+                      x.word_offset, x.stream_first, x.state.name()));
+      check(a.frontier_ui == x.frontier_ui,
+            $sformatf("ref cycle %0d group %0d frontier_ui %0d, expected %0d (%s)", t, g,
+                      a.frontier_ui, x.frontier_ui, x.state.name()));
     end
   endfunction
 
-  // every error bit leaves at the offset of its data bit, and nothing leaves without a word
+  // every error bit leaves a stage after its data bit at the same window position, and nothing
+  // leaves below the window's start; the error vectors are the complements of their words
   function automatic void check_error();
     for (int l = 0; l < LANES; l++) begin
-      if (aligned_word_s3[l].valid) begin
-        error_words++;
-        check(aligned_error_s3[l] == ~aligned_word_s3[l].data,
-              $sformatf("lane %0d error vector %08h beside data %08h", l, aligned_error_s3[l],
-                        aligned_word_s3[l].data));
-      end else begin
-        check(aligned_error_s3[l] == '0,
-              $sformatf("lane %0d error vector %08h without a word", l, aligned_error_s3[l]));
+      if (window_last_valid) begin
+        bit [WORD_W-1:0] expected = ~window_last[l].data & start_mask(window_last[l].start);
+        if (window_last[l].start < WORD_W) error_words++;
+        check(window_error_s4[l] == expected,
+              $sformatf("lane %0d error window %08h after data window %08h from %0d, expected %08h", l,
+                        window_error_s4[l], window_last[l].data, window_last[l].start, expected));
       end
     end
+    window_last = window_s3;
+    window_last_valid = 1'b1;
   endfunction
 
   function automatic bit skew_loose(int unsigned l, longint now);
@@ -324,8 +436,13 @@ module tb_deskew #(
       model.step(cycle);
       for (int l = 0; l < LANES; l++) e.word[l] = model.word[l];
       count_drops();
+      for (int g = 0; g < GROUPS; g++) e.align[g] = model.align[g];
+      begin
+        pho_align_state_e seen[GROUPS];
+        for (int g = 0; g < GROUPS; g++) seen[g] = model.align[g].state;
+        expect_window(e, seen);
+      end
       for (int g = 0; g < GROUPS; g++) begin
-        e.align[g] = model.align[g];
         state_seen[g][cycle] = model.align[g].state;
         phase_seen[g][cycle] = model.byte_phase[g];
         ref_seen[g][cycle]   = model.ref_lane[g];
@@ -358,6 +475,11 @@ module tb_deskew #(
 
   // the cycle sampled at the last rising edge is evaluated at the falling edge,
   // after the test program has set the inputs that belong to it
+  // rewinds after settle, which move the window's words by one, are counted for the report
+  always @(posedge clk) begin
+    if (rst_n) rewinds += $countones(u_deskew.group_fifo_rewind_s2);
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > watchdog) $fatal(1, "%s: watchdog at cycle %0d", test_name, cycle);
@@ -405,6 +527,11 @@ module tb_deskew #(
     model.reset();
     phy.restart_record();
     expected.delete();
+    window_last_valid = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      frontier_last[g] = -1;
+      frontier_fresh[g] = 1'b0;
+    end
     for (int g = 0; g < GROUPS; g++) begin
       for (int k = 0; k < 4; k++) event_due[k][g].delete();
       state_seen[g].delete();
@@ -1518,6 +1645,17 @@ module tb_deskew #(
     checks      = 0;
     failures    = 0;
     error_words = 0;
+    window_cycles = 0;
+    partial_windows = 0;
+    inner_frontiers = 0;
+    gap_windows = 0;
+    first_windows = 0;
+    rewinds = 0;
+    window_last_valid = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      frontier_last[g]  = -1;
+      frontier_fresh[g] = 1'b0;
+    end
     cycle       = 0;
     record_from = 1;
 
@@ -1566,7 +1704,9 @@ module tb_deskew #(
     $display("%s: %0d checks, %0d failures, locks %0d %0d %0d %0d, words %0d %0d %0d %0d", test_name, checks,
              failures, model.lock_count[0], model.lock_count[1], model.lock_count[2], model.lock_count[3],
              model.word_count[0], model.word_count[1], model.word_count[2], model.word_count[3]);
-    $display("%s: %0d aligned words checked for their error vectors", test_name, error_words);
+    $display("%s: %0d lane windows checked for their error windows", test_name, error_words);
+    $display("%s: %0d group windows, %0d first, %0d with a frontier inside a word, %0d partial, %0d gaps, %0d rewinds",
+             test_name, window_cycles, first_windows, inner_frontiers, partial_windows, gap_windows, rewinds);
     // a test that delivers aligned words must have checked their error vectors
     for (int g = 0; g < GROUPS; g++) begin
       if (model.word_count[g] > 0 && error_words == 0) fail("no error vector checked beside a word");
