@@ -1616,6 +1616,60 @@ module tb_deskew #(
     end
   endtask
 
+  // frontier windows under differential wander and common gaps: lanes within about a word of
+  // each other, so that the latest lane changes often and the frontier falls inside words, and
+  // many locks, so that the settle drain is rewound after some of them; 16 lanes in four groups,
+  // or 4 lanes in one with more locks
+  task automatic test_frontier();
+    int unsigned groups = (LANES >= 16) ? GROUPS : 1;
+    int unsigned size = LANES / groups;
+    int unsigned rates[GROUPS] = '{80, 88, 94, 85};
+    int unsigned jitters[GROUPS] = '{40, 25, 15, 35};
+    int unsigned rounds = (LANES >= 16) ? 14 : 40;
+    pho_group_cfg_t c[GROUPS];
+    for (int l = 0; l < LANES; l++) begin
+      phy.lanes[l].skew_ui   = ((l % size) == 0) ? $urandom_range(200) : 0;
+      phy.lanes[l].invert    = $urandom_range(1);
+      phy.lanes[l].msb_first = $urandom_range(1);
+      lane_cfg[l].invert     = phy.lanes[l].invert;
+      lane_cfg[l].msb_first  = phy.lanes[l].msb_first;
+    end
+    // the other lanes of a group lie within a word of its first lane
+    for (int l = 0; l < LANES; l++) begin
+      if ((l % size) != 0) phy.lanes[l].skew_ui = phy.lanes[l - (l % size)].skew_ui + $urandom_range(40);
+    end
+    for (int g = 0; g < groups; g++) begin
+      bit [63:0] marker = random_marker();
+      int unsigned period = 20 + $urandom_range(12);
+      phy_group(g * size, size, marker, 64, period, rates[g], jitters[g]);
+      c[g] = make_group(g * size, size, marker, 64, (g == 1) ? 0 : period, g[0]);
+    end
+    apply_reset(6);
+    run(10);
+    for (int g = 0; g < groups; g++) begin
+      enable_group(g, c[g]);
+      run(1 + $urandom_range(10));
+    end
+    for (int k = 0; k < rounds; k++) begin
+      for (int g = 0; g < groups; g++) run_until_locked(g, 1000);
+      run(60 + $urandom_range(60));
+      for (int g = 0; g < groups; g++) begin
+        realign[g] = 1'b1;
+        run(1 + $urandom_range(6));
+      end
+    end
+    for (int g = 0; g < groups; g++) run_until_locked(g, 1000);
+    run(200);
+    for (int g = 0; g < groups; g++) begin
+      check(model.lock_count[g] >= rounds,
+            $sformatf("stimulus: group %0d locked %0d times", g, model.lock_count[g]));
+    end
+    check(partial_windows > 0 && inner_frontiers > 0 && gap_windows > 0,
+          $sformatf("stimulus: %0d partial windows, %0d frontiers inside a word, %0d gaps",
+                    partial_windows, inner_frontiers, gap_windows));
+    check(rewinds > 0, "stimulus: no settle drain was rewound");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "deskew_random";
@@ -1682,6 +1736,7 @@ module tb_deskew #(
       "deskew_drop_gap": test_drop_gap();
       "deskew_enable_pair": test_enable_pair();
       "deskew_lanes4": test_lanes4_outside();
+      "deskew_frontier", "deskew_frontier_lanes4": test_frontier();
       "deskew_prbs_only": test_prbs_only();
       "deskew_fifo_16": test_fifo_limit(FIFO_DEPTH);
       "deskew_fifo_17": test_fifo_limit(FIFO_DEPTH + 1);
