@@ -53,6 +53,8 @@ module pho_deskew_group_ctrl
     output logic                                                        group_shift_first_s2,
     output logic                                                        group_check_locked,
     output logic                                                        group_check_lost,
+    output logic              [         OFFSET_W:0]                     group_check_frontier,
+    output logic              [       OFFSET_W-1:0]                     group_check_offset,
     output logic              [         TERM_W-1:0]                     group_window_term_s1,
     output logic              [                1:0]                     group_window_step_s1,
     output logic              [ WINDOW_START_W-1:0]                     group_window_start_s2,
@@ -535,6 +537,8 @@ module pho_deskew_group_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_q       <= '0;
+      // no window outside LOCKED
+      align_q.start <= WINDOW_START_W'(WORD_W);
       loss_event_q  <= 1'b0;
       error_event_q <= 1'b0;
     end else begin
@@ -571,6 +575,8 @@ module pho_deskew_group_ctrl
   assign group_shift_first_s2 = first_word;
   assign group_check_locked = locked_now;
   assign group_check_lost = lost_q;
+  assign group_check_frontier = frontier;
+  assign group_check_offset = word_offset;
 
   assign group_merge_align_s3 = align_q;
 

@@ -126,6 +126,8 @@ module pho_deskew_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [NUM_GROUPS-1:0]                      group_check_locked;
   logic      [NUM_GROUPS-1:0]                      group_check_lost;
+  logic      [NUM_GROUPS-1:0][         OFFSET_W:0] group_check_frontier;
+  logic      [NUM_GROUPS-1:0][       OFFSET_W-1:0] group_check_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_GROUPS-1:0][      NUM_LANES-1:0] group_member_s2;
   logic      [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] group_first_index_s2;
@@ -569,6 +571,8 @@ module pho_deskew_top
         .group_shift_first_s2     (group_shift_first_s2[group]),
         .group_check_locked       (group_check_locked[group]),
         .group_check_lost         (group_check_lost[group]),
+        .group_check_frontier     (group_check_frontier[group]),
+        .group_check_offset       (group_check_offset[group]),
         .group_window_term_s1     (group_window_term_s1[group]),
         .group_window_step_s1     (group_window_step_s1[group]),
         .group_window_start_s2    (group_window_start_s2[group]),

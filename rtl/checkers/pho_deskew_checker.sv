@@ -5,32 +5,38 @@ module pho_deskew_checker
     parameter int unsigned LEVEL_W   = 5,
     parameter int unsigned CONSUME_W = 3
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic              [ NUM_LANES-1:0]                  lane_member,
-    input logic              [ NUM_LANES-1:0][GROUP_IDX_W-1:0] lane_group,
-    input logic              [ NUM_LANES-1:0]                  lane_keep,
-    input logic              [ NUM_LANES-1:0][    LEVEL_W-1:0] lane_level,
-    input logic              [ NUM_LANES-1:0]                  lane_overflow,
-    input logic              [ NUM_LANES-1:0][  CONSUME_W-1:0] lane_consume,
-    input logic              [ NUM_LANES-1:0]                  lane_rewind,
-    input logic              [ NUM_LANES-1:0]                  lane_adjust,
-    input logic              [ NUM_LANES-1:0]                  lane_valid,
-    input logic              [ NUM_LANES-1:0]                  lane_hold,
-    input logic              [ NUM_LANES-1:0]                  lane_drop,
-    input logic              [ NUM_LANES-1:0]                  lane_marker,
-    input logic              [ NUM_LANES-1:0]                  lane_hit,
-    input logic              [ NUM_LANES-1:0]                  lane_start,
-    input logic              [NUM_GROUPS-1:0][  CONSUME_W-1:0] group_consume,
-    input logic              [NUM_GROUPS-1:0]                  group_search,
-    input logic              [NUM_GROUPS-1:0]                  group_fresh,
-    input logic              [NUM_GROUPS-1:0]                  group_settle,
-    input logic              [NUM_GROUPS-1:0]                  group_locked,
-    input logic              [NUM_GROUPS-1:0]                  group_lost,
-    input logic              [NUM_GROUPS-1:0]                  group_pop,
-    input pho_group_status_t [NUM_GROUPS-1:0]                  group_status,
-    input pho_group_align_t  [NUM_GROUPS-1:0]                  group_align,
-    input pho_aligned_word_t [ NUM_LANES-1:0]                  lane_word
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic              [ NUM_LANES-1:0]                     lane_member,
+    input logic              [ NUM_LANES-1:0][   GROUP_IDX_W-1:0] lane_group,
+    input logic              [ NUM_LANES-1:0]                     lane_keep,
+    input logic              [ NUM_LANES-1:0][       LEVEL_W-1:0] lane_level,
+    input logic              [ NUM_LANES-1:0]                     lane_overflow,
+    input logic              [ NUM_LANES-1:0][     CONSUME_W-1:0] lane_consume,
+    input logic              [ NUM_LANES-1:0]                     lane_rewind,
+    input logic              [ NUM_LANES-1:0]                     lane_adjust,
+    input logic              [ NUM_LANES-1:0]                     lane_valid,
+    input logic              [ NUM_LANES-1:0]                     lane_hold,
+    input logic              [ NUM_LANES-1:0]                     lane_drop,
+    input logic              [ NUM_LANES-1:0]                     lane_marker,
+    input logic              [ NUM_LANES-1:0]                     lane_hit,
+    input logic              [ NUM_LANES-1:0]                     lane_start,
+    input logic              [NUM_GROUPS-1:0][     CONSUME_W-1:0] group_consume,
+    input logic              [NUM_GROUPS-1:0]                     group_search,
+    input logic              [NUM_GROUPS-1:0]                     group_fresh,
+    input logic              [NUM_GROUPS-1:0]                     group_settle,
+    input logic              [NUM_GROUPS-1:0]                     group_locked,
+    input logic              [NUM_GROUPS-1:0]                     group_lost,
+    input logic              [NUM_GROUPS-1:0]                     group_pop,
+    input pho_group_status_t [NUM_GROUPS-1:0]                     group_status,
+    input pho_group_align_t  [NUM_GROUPS-1:0]                     group_align,
+    input pho_aligned_word_t [ NUM_LANES-1:0]                     lane_word,
+    input logic              [NUM_GROUPS-1:0]                     group_rewind,
+    input logic              [NUM_GROUPS-1:0][        OFFSET_W:0] group_frontier,
+    input logic              [NUM_GROUPS-1:0][      OFFSET_W-1:0] group_offset,
+    input logic              [NUM_GROUPS-1:0][WINDOW_START_W-1:0] group_start,
+    input logic              [NUM_GROUPS-1:0]                     group_first,
+    input pho_lane_window_t  [ NUM_LANES-1:0]                     lane_window
 );
 
   // assertions sample the reset that the design uses asynchronously
@@ -148,6 +154,177 @@ module pho_deskew_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         group_align[group].first_word |-> group_align[group].word_valid)
     else $error("group %0d: first flag without a word", group);
+
+    // frontier: r = F - 32n while locked, n the first aligned word not delivered before the
+    // cycle; the group pops exactly when r reaches a word, and from one locked cycle to the next
+    // F = 32n + r advances by 0 to 32 bits, which is 32 less the window's start, and the word
+    // offset is F of the cycle before less 32n
+    int                frontier_now;
+    int                advance;
+    int                offset;
+    logic [OFFSET_W:0] frontier_q;
+    logic              pop_q;
+    logic              locked_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frontier_q <= '0;
+        pop_q      <= 1'b0;
+        locked_q   <= 1'b0;
+      end else begin
+        frontier_q <= group_frontier[group];
+        pop_q      <= group_pop[group];
+        locked_q   <= group_locked[group];
+      end
+    end
+
+    assign frontier_now = int'(group_frontier[group]);
+    assign advance = frontier_now - int'(frontier_q) + 32 * int'(pop_q) -
+        32 * int'(group_rewind[group]);
+    assign offset = int'(frontier_q) - 32 * int'(pop_q) + 32 * int'(group_rewind[group]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_locked[group] |-> group_pop[group] == (frontier_now >= 32))
+    else
+      $error(
+          "group %0d: pop %0b with frontier %0d bits past the first undelivered word",
+          group,
+          group_pop[group],
+          frontier_now
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_locked[group] && !group_first[group] && locked_q |->
+        advance >= 0 && advance <= 32)
+    else $error("group %0d: frontier advance of %0d bits", group, advance);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_locked[group] && !group_first[group] && locked_q |->
+        int'(group_start[group]) == 32 - advance && int'(group_offset[group]) == offset)
+    else
+      $error(
+          "group %0d: start %0d and word offset %0d, expected %0d and %0d",
+          group,
+          group_start[group],
+          group_offset[group],
+          32 - advance,
+          offset
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_locked[group] |-> group_start[group] <= WINDOW_START_W'(WORD_W))
+    else $error("group %0d: window start %0d", group, group_start[group]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !group_locked[group] |-> group_start[group] == WINDOW_START_W'(WORD_W) && !group_first[group])
+    else $error("group %0d: window bits outside LOCKED", group);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_align[group].state != ALIGN_LOCKED |->
+        group_align[group].start == WINDOW_START_W'(WORD_W) && group_align[group].word_offset == '0)
+    else $error("group %0d: window start or word offset outside LOCKED", group);
+
+    cover property (@(posedge clk) disable iff (!rst_n)
+        group_locked[group] && group_start[group] > '0 && group_start[group] < WINDOW_START_W'(WORD_W));
+    cover property (@(posedge clk) disable iff (!rst_n) group_locked[group] && group_rewind[group]);
+  end
+
+  // the new bits of every window are the bits of the aligned words popped in the same or a later
+  // cycle: each lane collects the new bits of its windows by aligned offset in the first two
+  // undelivered words, and compares the word popped with the bits collected for it
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_window
+    logic [        WORD_W-1:0] known_q   [2];
+    logic [        WORD_W-1:0] bits_q    [2];
+    logic [        WORD_W-1:0] known_now [2];
+    logic [        WORD_W-1:0] bits_now  [2];
+    logic                      locked_s3;
+    logic                      pop_s3;
+    logic                      first_s3;
+    logic [WINDOW_START_W-1:0] start_s3;
+    logic [      OFFSET_W-1:0] offset_s3;
+
+    always_comb begin
+      int unsigned place;
+      locked_s3 = lane_member[lane] && (group_align[lane_group[lane]].state == ALIGN_LOCKED);
+      pop_s3    = locked_s3 && group_align[lane_group[lane]].word_valid;
+      first_s3  = group_align[lane_group[lane]].stream_first;
+      start_s3  = group_align[lane_group[lane]].start;
+      offset_s3 = group_align[lane_group[lane]].word_offset;
+      place     = 0;
+      for (int word = 0; word < 2; word++) begin
+        known_now[word] = (locked_s3 && !first_s3) ? known_q[word] : '0;
+        bits_now[word]  = bits_q[word];
+      end
+      if (locked_s3) begin
+        for (int position = 0; position < WORD_W; position++) begin
+          if (WINDOW_START_W'(position) >= start_s3) begin
+            place                                 = int'(offset_s3) + position - int'(start_s3);
+            known_now[place/WORD_W][place%WORD_W] = 1'b1;
+            bits_now[place/WORD_W][place%WORD_W]  = lane_window[lane].data[position];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        known_q[0] <= '0;
+        known_q[1] <= '0;
+      end else if (pop_s3) begin
+        known_q[0] <= known_now[1];
+        known_q[1] <= '0;
+      end else begin
+        known_q[0] <= known_now[0];
+        known_q[1] <= known_now[1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop_s3) begin
+        bits_q[0] <= bits_now[1];
+      end else begin
+        bits_q[0] <= bits_now[0];
+        bits_q[1] <= bits_now[1];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_s3 |-> ((lane_word[lane].data ^ bits_now[0]) & known_now[0]) == '0)
+    else
+      $error(
+          "lane %0d: aligned word %08h differs from the window bits %08h delivered for it (known %08h)",
+          lane,
+          lane_word[lane].data,
+          bits_now[0],
+          known_now[0]
+      );
+
+    // every bit of a popped word was delivered in a window, but for the bits before the stream
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_s3 && !lane_word[lane].first |-> known_now[0] == '1)
+    else $error("lane %0d: aligned word popped with undelivered bits %08h", lane, ~known_now[0]);
+
+    // a window of a member lane has its group's start, and no bit below it
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_member[lane] |-> lane_window[lane].start == start_s3 &&
+        lane_window[lane].first == (first_s3 && locked_s3))
+    else
+      $error(
+          "lane %0d: window start %0d apart from its group's %0d",
+          lane,
+          lane_window[lane].start,
+          start_s3
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_window[lane].data & ~(~WORD_W'(0) << lane_window[lane].start)) == '0)
+    else
+      $error(
+          "lane %0d: window bits %08h below its start %0d",
+          lane,
+          lane_window[lane].data,
+          lane_window[lane].start
+      );
   end
 
   // a lane word leaves only with a group word, also in the first cycle after reset
@@ -170,30 +347,36 @@ bind pho_deskew_top pho_deskew_checker #(
     .LEVEL_W  (LEVEL_W),
     .CONSUME_W(CONSUME_W)
 ) u_deskew_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .lane_member  (cfg_lane_member_s2),
-    .lane_group   (cfg_lane_group_s2),
-    .lane_keep    (lane_fifo_keep_s2),
-    .lane_level   (fifo_group_level_s2),
-    .lane_overflow(fifo_group_overflow_s2),
-    .lane_consume (lane_consume_s2),
-    .lane_rewind  (lane_rewind_s2),
-    .lane_adjust  (lane_adjust_s2),
-    .lane_valid   (ingress_valid_s2),
-    .lane_hold    (lane_hold_s2),
-    .lane_drop    (fifo_lane_drop_s2),
-    .lane_marker  (search_lane_any_s2),
-    .lane_hit     (lane_group_hit_s2),
-    .lane_start   (lane_fifo_start_s2),
-    .group_consume(group_fifo_consume_s2),
-    .group_search (group_lane_search_s2),
-    .group_fresh  (group_lane_fresh_s2),
-    .group_settle (group_rank_settle_s2),
-    .group_locked (group_check_locked),
-    .group_lost   (group_check_lost),
-    .group_pop    (group_shift_valid_s2),
-    .group_status (deskew_regs_status),
-    .group_align  (deskew_merge_align_s3),
-    .lane_word    (deskew_match_word_s3)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lane_member   (cfg_lane_member_s2),
+    .lane_group    (cfg_lane_group_s2),
+    .lane_keep     (lane_fifo_keep_s2),
+    .lane_level    (fifo_group_level_s2),
+    .lane_overflow (fifo_group_overflow_s2),
+    .lane_consume  (lane_consume_s2),
+    .lane_rewind   (lane_rewind_s2),
+    .lane_adjust   (lane_adjust_s2),
+    .lane_valid    (ingress_valid_s2),
+    .lane_hold     (lane_hold_s2),
+    .lane_drop     (fifo_lane_drop_s2),
+    .lane_marker   (search_lane_any_s2),
+    .lane_hit      (lane_group_hit_s2),
+    .lane_start    (lane_fifo_start_s2),
+    .group_consume (group_fifo_consume_s2),
+    .group_search  (group_lane_search_s2),
+    .group_fresh   (group_lane_fresh_s2),
+    .group_settle  (group_rank_settle_s2),
+    .group_locked  (group_check_locked),
+    .group_lost    (group_check_lost),
+    .group_pop     (group_shift_valid_s2),
+    .group_status  (deskew_regs_status),
+    .group_align   (deskew_merge_align_s3),
+    .lane_word     (deskew_match_word_s3),
+    .group_rewind  (group_fifo_rewind_s2),
+    .group_frontier(group_check_frontier),
+    .group_offset  (group_check_offset),
+    .group_start   (group_window_start_s2),
+    .group_first   (group_window_first_s2),
+    .lane_window   (deskew_match_window_s3)
 );
