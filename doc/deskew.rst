@@ -1,20 +1,25 @@
 Lane ingress and deskew
 =======================
 
-The deskew aligns the lanes of each group to the UI and delivers one aligned
-word per lane and group at stage 3. It has no backpressure and never stalls.
-Each lane has a marker comparator, a raw-word FIFO of 18 entries in flops and a
-shifter at the FIFO output. Each FIFO entry holds the word and the PRBS error
-vector that the lane's checker gave it, 64 bits in all, and a second shifter
-with the same take aligns the error vector beside the word. Each group has a control block, and one cross-lane
-block scores the lanes during settle and chooses the reference lane.
+The deskew aligns the lanes of each group to the UI. At stage 3 it delivers the
+aligned words, one per lane and group in the cycle that completes them, and
+beside them the frontier window of every lane: the 32 aligned bits that end at
+the group's frontier, with the positions that are new in the cycle. It has no
+backpressure and never stalls. Each lane has a marker comparator, a raw-word
+FIFO of 18 entries in flops, a shifter at the FIFO output for the aligned word
+and a window barrel for the frontier window. Each FIFO entry holds the word and
+the PRBS error vector that the lane's checker gave it, 64 bits in all, and the
+error vectors take the window barrel a stage after the data (stage 4). Each
+group has a control block, and one cross-lane block scores the lanes during
+settle, chooses the reference lane and forms each group's frontier term.
 
 Pipeline
 --------
 
 A word sampled at edge T is handled in the stages below. All alignment
-decisions for reference cycle T are made in stage 2, so the aligned word, its
-group flags and ``first_lane_ui`` leave the same register at edge T+3.
+decisions for reference cycle T are made in stage 2, so the aligned word, the
+window, their group flags and ``first_lane_ui`` leave the same register at edge
+T+3. The error window leaves at edge T+4.
 
 .. list-table::
    :header-rows: 1
@@ -35,9 +40,13 @@ group flags and ``first_lane_ui`` leave the same register at edge T+3.
      - Marker hit vector, FIFO write
      - Masked compare of the marker at all 32 end offsets of the word.
    * - 3
-     - Aligned words, group flags
-     - Hit processing, search window, settle scoring, pop decision, FIFO read,
-       shift, marker monitor, loss detection, ``first_lane_ui``.
+     - Aligned words, lane windows, group flags, raw error words
+     - Hit processing, search window, settle scoring, pop decision, FIFO read
+       (previous, head and next word), shift, window barrel and start mask,
+       marker monitor, loss detection, ``first_lane_ui``, frontier fields.
+   * - 4
+     - Error windows
+     - The window barrel and start mask on the error words.
 
 A few inputs of the stage 2 decisions are prepared a cycle ahead, because they
 select wide logic. The state that a group sees is registered with the enable,
@@ -156,6 +165,9 @@ at the same time:
    * - 1
      - The word before the head. The shifter reads it in every cycle, and its
        bits are used when take is nonzero, where it also counts as unread.
+       The window reads it and the word after the head as well; the word
+       after the head is an unread word or not yet written, and its bits then
+       lie past the frontier, so it needs no entry of its own.
    * - 1
      - The newest word. It is written at the end of stage 2, one cycle before
        its overflow is known, so in the cycle of a 17th unread word it is
@@ -196,6 +208,56 @@ stage 2 and moves no decision to another cycle.
 In SEARCH the first lane to hit holds at most 4 unread words at its hit (k = 2)
 and gains at most one word per cycle until the last lane hits, 10 cycles later
 at most, so it holds at most 14.
+
+Frontier window
+---------------
+
+The frontier F of a group is the number of aligned bits sampled on every lane of
+the group (see the interface specification, Reference timeline and latency).
+Counted from bit 0 of the first aligned word n that the group has not popped
+before the cycle, lane l holds ``32 L_l + p - p_l`` bits, where L_l is its FIFO
+level (plus one in the cycle of a rewind), p the byte phase and p_l the lane's
+marker phase. This holds for both values of adjust, so
+
+``r = F - 32n = p + min over the group's lanes of (32 L_l - p_l)``
+
+needs no reference lane. While locked r lies in 0 to 63, and the pop rule is
+exactly r >= 32. The group derives from r, each cycle:
+
+* the phase F mod 32 = r mod 32,
+* the word offset e = F(T-1) - 32n, which is the phase of the cycle before,
+* the advance c = r - e (0 to 32) and the window start s = 32 - c,
+* ``frontier_ui`` = ``first_lane_ui`` + e, by the same small add as
+  ``first_lane_ui``,
+* ``stream_first`` in the first locked cycle t_end+1. The stream begins at
+  F(t_end), which the same rule gives in the cycle t_end, so the first window's
+  new bits begin at the first bit sampled on every lane after the settle.
+
+Outside LOCKED s is 32, e and the phase are 0 and no window bit is set.
+
+The minimum is formed ahead. The group pops and rewinds all its lanes
+together, so the order of the lanes two cycles on follows from this cycle's
+levels and the valid words of the next two cycles, which are in the stage-1 and
+stage-0 registers. The rank registers which lane is lowest, and its term
+``32 L - p_l`` modulo 128, in the cycle of the stage-0 valid. In the next cycle
+the group picks the lowest lane's term, adds the pops and rewinds of the cycle
+before from a register and those of the current cycle as a step on the two
+upper bits, so that the late pop count only selects. The byte phase p is added
+in the cycle of the window, because at t_end it is chosen in that cycle.
+
+Each lane registers its window amount a cycle ahead: the place of F in
+{next, head, previous, zeros} is ``32 + m + p_l`` from the word at the read
+pointer, where m is the group's term, so neither p nor take enters. The lane's
+adjust and the rewind of the window's own cycle move the head by one word, and
+both are registers, so they only step the two word bits of the amount. The FIFO
+reads the word after the head as a third word, under the same late select as
+the head and the previous word. The new bits of a cycle lie in the previous
+word, the head and the next word; the window can reach the word before the
+previous one only with bits delivered earlier, which the start mask clears.
+The amount's word bits pick two of the three words, its five low bits shift
+them, and the bits below s are zeroed. The error words take the same pick and
+are registered as a pair with the bit amount and the start, and the shift and
+mask follow in stage 4.
 
 Marker monitor
 --------------
@@ -245,3 +307,18 @@ the overflowing word of a held group is dropped, that no word is dropped while
 the group searches, that a counted hit has no dropped word among its hit word
 and the three valid words before it, and that every other marker hit of a
 searching lane counts.
+
+For the frontier window it asserts that a locked group pops exactly when r is
+32 or more, that from one locked cycle to the next F = 32n + r advances by 0
+to 32 bits (so it never decreases), that the window start is 32 less that
+advance and the word offset F(T-1) - 32n, that no window bit lies below its
+start and no window is open outside LOCKED, and that the new bits of every
+window equal the bits of the aligned words popped in the same or a later cycle.
+For the last, each lane collects the new bits of its windows by aligned offset
+in the first two undelivered words and compares the word popped with them;
+every bit of a popped word but those before the stream's first bit must have
+been delivered.
+
+The FIFO proof (``make formal``, ``deskew_fifo``) also follows the word after
+the head: wherever the chosen word lies one place after the head, the third
+read returns it and its error vector (``a_next_word``, ``a_next_error``).

@@ -193,8 +193,11 @@ Testbenches
        ``deskew_pairing``, ``deskew_slip``, ``deskew_reset``,
        ``deskew_markers``, ``deskew_overflow``, ``deskew_drop_gap``,
        ``deskew_enable_pair``, ``deskew_ingress_gap``,
-       ``deskew_realign_drop``, ``deskew_lanes4``, every ``deskew_fifo_``
-       and ``deskew_drop_realign_`` test
+       ``deskew_realign_drop``, ``deskew_lanes4``, ``deskew_frontier``,
+       ``deskew_frontier_lanes4``, every ``deskew_fifo_`` and
+       ``deskew_drop_realign_`` test; every test checks the frontier window
+       and its group fields against the frontier that the bench forms from
+       the lane records
    * - ``tb_deskew_model``
      - the alignment model
      - transmitted bit positions

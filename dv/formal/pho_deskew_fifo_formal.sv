@@ -32,6 +32,8 @@ module pho_deskew_fifo_formal
   logic [ WORD_W-1:0] fifo_shift_previous_s2;
   logic [ WORD_W-1:0] fifo_shift_head_error_s2;
   logic [ WORD_W-1:0] fifo_shift_previous_error_s2;
+  logic [ WORD_W-1:0] fifo_window_next_s2;
+  logic [ WORD_W-1:0] fifo_window_next_error_s2;
 
   pho_deskew_fifo #(
       .LEVEL_W  (LEVEL_W),
@@ -56,7 +58,9 @@ module pho_deskew_fifo_formal
       .fifo_shift_head_s2    (fifo_shift_head_s2),
       .fifo_shift_previous_s2(fifo_shift_previous_s2),
       .fifo_shift_head_error_s2(fifo_shift_head_error_s2),
-      .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2)
+      .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2),
+      .fifo_window_next_s2   (fifo_window_next_s2),
+      .fifo_window_next_error_s2(fifo_window_next_error_s2)
   );
 
   // reset in the first cycle only
@@ -285,8 +289,9 @@ module pho_deskew_fifo_formal
     end
   end
 
-  // no word lost, doubled or overwritten: the chosen word is the head exactly at its place, and
-  // the word before the head while the lane takes bits of it; the level follows the drop rule,
+  // no word lost, doubled or overwritten: the chosen word is the head exactly at its place, the
+  // word before the head while the lane takes bits of it, and the word after the head, which the
+  // frontier window reads, whenever it is held; the level follows the drop rule,
   // so the word of the cycle of the 17th unread word is dropped and no other
   always_comb begin
     if (rst_n) begin
@@ -302,6 +307,12 @@ module pho_deskew_fifo_formal
       a_previous_error :
       assert (!(follow && rank_fifo_split && place_q == head_offset - MODEL_W'(1)) ||
               fifo_shift_previous_error_s2 == tracked_error_q);
+      a_next_word :
+      assert (!(follow && place_q == head_offset + MODEL_W'(1)) ||
+              fifo_window_next_s2 == tracked_data_q);
+      a_next_error :
+      assert (!(follow && place_q == head_offset + MODEL_W'(1)) ||
+              fifo_window_next_error_s2 == tracked_error_q);
     end
   end
 
