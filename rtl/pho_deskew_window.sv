@@ -31,8 +31,7 @@ module pho_deskew_window
   logic [      OFFSET_W-1:0] bit_pick;
   logic [        PAIR_W-1:0] data_pair;
   logic [        PAIR_W-1:0] error_pair;
-  logic [        PAIR_W-1:0] pair_mask;
-  logic [        PAIR_W-1:0] data_kept;
+  logic [        WORD_W-1:0] start_mask;
   logic [        WORD_W-1:0] data_window;
   logic [        WORD_W-1:0] data_q;
   logic [WINDOW_START_W-1:0] start_q;
@@ -83,11 +82,8 @@ module pho_deskew_window
     endcase
   end
 
-  // the start mask is applied to the pair, where it lies at the bit amount plus the start, so that
-  // it joins the word pick, whose inputs are all early, and not the end of the shift
-  assign pair_mask   = ~PAIR_W'(0) << (PAIR_W'(bit_pick) + PAIR_W'(group_window_start_s2));
-  assign data_kept   = data_pair & pair_mask;
-  assign data_window = WORD_W'(data_kept >> bit_pick);
+  assign start_mask  = mask_from(group_window_start_s2);
+  assign data_window = WORD_W'(data_pair >> bit_pick) & start_mask;
 
   // stage 3: the data window, and the error words with their bit amount for the stage after
   always_ff @(posedge clk or negedge rst_n) begin
