@@ -31,7 +31,6 @@ module pho_deskew_fifo
   // unread words, the word before the head and the newest word, which is written a cycle
   // before its overflow is known
   localparam int unsigned RING_DEPTH = DEPTH + 2;
-  localparam int unsigned POINTER_W = $clog2(RING_DEPTH);
   localparam int unsigned UNREAD_LIMIT = DEPTH;
   localparam int unsigned OVER_CHOICES = 4;
   localparam int unsigned CONSUME_COUNT = 1 << CONSUME_W;
@@ -47,50 +46,42 @@ module pho_deskew_fifo
   fifo_entry_t                  head_entry;
   fifo_entry_t                  previous_entry;
   fifo_entry_t                  next_entry;
-  logic        [ POINTER_W-1:0] write_q;
-  logic        [ POINTER_W-1:0] write_next;
-  logic        [ POINTER_W-1:0] write_last;
+  logic        [RING_DEPTH-1:0] write_hot_q;
+  logic        [RING_DEPTH-1:0] write_hot_next;
   logic        [RING_DEPTH-1:0] write_select;
   logic                         written_q;
   logic                         drop;
-  logic        [ POINTER_W-1:0] read_q;
-  logic        [ POINTER_W-1:0] read_next;
-  logic        [ POINTER_W-1:0] head_index;
-  logic        [ POINTER_W-1:0] previous_index;
-  logic        [ POINTER_W-1:0] next_index;
+  logic        [RING_DEPTH-1:0] read_hot_q;
+  logic        [RING_DEPTH-1:0] read_hot_next;
+  logic        [RING_DEPTH-1:0] head_hot;
+  logic        [RING_DEPTH-1:0] previous_hot;
+  logic        [RING_DEPTH-1:0] next_hot;
   logic        [   LEVEL_W-1:0] level_q;
   logic        [   LEVEL_W-1:0] level_next;
   logic        [   LEVEL_W-1:0] level_pop      [CONSUME_COUNT];
   logic        [   LEVEL_W-1:0] level_pop_drop [CONSUME_COUNT];
-  logic        [ POINTER_W-1:0] read_pop       [CONSUME_COUNT];
+  logic        [RING_DEPTH-1:0] read_pop       [CONSUME_COUNT];
 
-  // ring position a few places on, amount below twice the depth
-  function automatic logic [POINTER_W-1:0] ring_step(input logic [POINTER_W-1:0] pointer,
-                                                     input logic [POINTER_W+1:0] amount);
-    logic [POINTER_W+1:0] sum;
-    sum = (POINTER_W + 2)'(pointer) + amount;
-    if (sum >= (POINTER_W + 2)'(2 * RING_DEPTH)) begin
-      sum = sum - (POINTER_W + 2)'(2 * RING_DEPTH);
-    end else if (sum >= (POINTER_W + 2)'(RING_DEPTH)) begin
-      sum = sum - (POINTER_W + 2)'(RING_DEPTH);
-    end
-    return POINTER_W'(sum);
+  // the pointers are one-hot over the ring, so that a ring position a few places on is a rotation
+  // and a read select needs neither an add nor a compare
+  function automatic logic [RING_DEPTH-1:0] ring_turn(input logic [RING_DEPTH-1:0] hot,
+                                                      input int unsigned amount);
+    int unsigned places;
+    places = amount % RING_DEPTH;
+    return (hot << places) | (hot >> (RING_DEPTH - places));
   endfunction
 
   // a word that overflows a held group is dropped, so the next word takes its slot
-  assign drop       = fifo_group_overflow_s2 && group_fifo_hold_s2 && written_q;
-  assign write_last = ring_step(write_q, (POINTER_W + 2)'(RING_DEPTH - 1));
+  assign drop = fifo_group_overflow_s2 && group_fifo_hold_s2 && written_q;
 
   always_comb begin
-    for (int slot = 0; slot < RING_DEPTH; slot++) begin
-      write_select[slot] = drop ? (write_last == POINTER_W'(slot)) : (write_q == POINTER_W'(slot));
-    end
+    write_select = drop ? ring_turn(write_hot_q, RING_DEPTH - 1) : write_hot_q;
     unique case ({
       drop, ingress_fifo_word_s1.valid
     })
-      2'b01:   write_next = ring_step(write_q, (POINTER_W + 2)'(1));
-      2'b10:   write_next = write_last;
-      default: write_next = write_q;
+      2'b01:   write_hot_next = ring_turn(write_hot_q, 1);
+      2'b10:   write_hot_next = ring_turn(write_hot_q, RING_DEPTH - 1);
+      default: write_hot_next = write_hot_q;
     endcase
   end
 
@@ -110,9 +101,8 @@ module pho_deskew_fifo
     for (int count = 0; count < CONSUME_COUNT; count++) begin
       level_pop[count] = level_base - LEVEL_W'(count);
       level_pop_drop[count] = level_base - LEVEL_W'(count + 1);
-      read_pop[count] = group_fifo_rewind_s2 ?
-          ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1 + count)) :
-          ring_step(read_q, (POINTER_W + 2)'(count));
+      read_pop[count] = group_fifo_rewind_s2 ? ring_turn(read_hot_q, RING_DEPTH - 1 + count) :
+          ring_turn(read_hot_q, count);
     end
   end
 
@@ -120,13 +110,13 @@ module pho_deskew_fifo
     if (lane_fifo_start_s2) begin
       level_next = LEVEL_W'(lane_fifo_back_s2) + LEVEL_W'(1) + LEVEL_W'(ingress_fifo_word_s1.valid);
       unique case (lane_fifo_back_s2)
-        2'd0:    read_next = write_last;
-        2'd1:    read_next = ring_step(write_q, (POINTER_W + 2)'(RING_DEPTH - 2));
-        default: read_next = ring_step(write_q, (POINTER_W + 2)'(RING_DEPTH - 3));
+        2'd0:    read_hot_next = ring_turn(write_hot_q, RING_DEPTH - 1);
+        2'd1:    read_hot_next = ring_turn(write_hot_q, RING_DEPTH - 2);
+        default: read_hot_next = ring_turn(write_hot_q, RING_DEPTH - 3);
       endcase
     end else begin
       level_next = drop ? level_pop_drop[group_fifo_consume_s2] : level_pop[group_fifo_consume_s2];
-      read_next  = read_pop[group_fifo_consume_s2];
+      read_hot_next = read_pop[group_fifo_consume_s2];
     end
     if (!lane_fifo_keep_s2) begin
       level_next = '0;
@@ -135,15 +125,15 @@ module pho_deskew_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q   <= '0;
-      written_q <= 1'b0;
-      read_q    <= '0;
-      level_q   <= '0;
+      write_hot_q <= RING_DEPTH'(1);
+      written_q   <= 1'b0;
+      read_hot_q  <= RING_DEPTH'(1);
+      level_q     <= '0;
     end else begin
-      write_q   <= write_next;
-      written_q <= ingress_fifo_word_s1.valid;
-      read_q    <= read_next;
-      level_q   <= level_next;
+      write_hot_q <= write_hot_next;
+      written_q   <= ingress_fifo_word_s1.valid;
+      read_hot_q  <= read_hot_next;
+      level_q     <= level_next;
     end
   end
 
@@ -151,17 +141,17 @@ module pho_deskew_fifo
   // window reads; the pointers are offset ahead, so that the late rewind only selects one
   always_comb begin
     if (rank_fifo_adjust == group_fifo_rewind_s2) begin
-      head_index     = read_q;
-      previous_index = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1));
-      next_index     = ring_step(read_q, (POINTER_W + 2)'(1));
+      head_hot     = read_hot_q;
+      previous_hot = ring_turn(read_hot_q, RING_DEPTH - 1);
+      next_hot     = ring_turn(read_hot_q, 1);
     end else if (rank_fifo_adjust) begin
-      head_index     = ring_step(read_q, (POINTER_W + 2)'(1));
-      previous_index = read_q;
-      next_index     = ring_step(read_q, (POINTER_W + 2)'(2));
+      head_hot     = ring_turn(read_hot_q, 1);
+      previous_hot = read_hot_q;
+      next_hot     = ring_turn(read_hot_q, 2);
     end else begin
-      head_index     = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 1));
-      previous_index = ring_step(read_q, (POINTER_W + 2)'(RING_DEPTH - 2));
-      next_index     = read_q;
+      head_hot     = ring_turn(read_hot_q, RING_DEPTH - 1);
+      previous_hot = ring_turn(read_hot_q, RING_DEPTH - 2);
+      next_hot     = read_hot_q;
     end
   end
 
@@ -181,15 +171,15 @@ module pho_deskew_fifo
   assign fifo_group_level_s2 = level_q;
   assign fifo_lane_drop_s2   = drop;
 
-  // read by compare, so that no index past the ring is left to the tools
+  // read by the one-hot selects, so that no index past the ring is left to the tools
   always_comb begin
     head_entry     = '0;
     previous_entry = '0;
     next_entry     = '0;
     for (int slot = 0; slot < RING_DEPTH; slot++) begin
-      head_entry |= {ENTRY_W{head_index == POINTER_W'(slot)}} & storage_q[slot];
-      previous_entry |= {ENTRY_W{previous_index == POINTER_W'(slot)}} & storage_q[slot];
-      next_entry |= {ENTRY_W{next_index == POINTER_W'(slot)}} & storage_q[slot];
+      head_entry |= {ENTRY_W{head_hot[slot]}} & storage_q[slot];
+      previous_entry |= {ENTRY_W{previous_hot[slot]}} & storage_q[slot];
+      next_entry |= {ENTRY_W{next_hot[slot]}} & storage_q[slot];
     end
   end
 

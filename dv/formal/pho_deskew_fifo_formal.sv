@@ -252,13 +252,27 @@ module pho_deskew_fifo_formal
     return POINTER_W'(wrapped);
   endfunction
 
-  assign tracked_slot = ring_index(MODEL_W'(u_fifo.read_q) + place_q);
-  assign pointer_distance = ring_index(MODEL_W'(u_fifo.write_q) - MODEL_W'(u_fifo.read_q));
+  // the FIFO's one-hot pointers as ring positions
+  logic [POINTER_W-1:0] read_pointer;
+  logic [POINTER_W-1:0] write_pointer;
+
+  always_comb begin
+    read_pointer  = '0;
+    write_pointer = '0;
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      if (u_fifo.read_hot_q[slot]) read_pointer = POINTER_W'(slot);
+      if (u_fifo.write_hot_q[slot]) write_pointer = POINTER_W'(slot);
+    end
+  end
+
+  assign tracked_slot = ring_index(MODEL_W'(read_pointer) + place_q);
+  assign pointer_distance = ring_index(MODEL_W'(write_pointer) - MODEL_W'(read_pointer));
 
   always_comb begin
     if (rst_n && INVARIANTS) begin
       a_pointer_range :
-      assert (u_fifo.write_q < POINTER_W'(RING_DEPTH) && u_fifo.read_q < POINTER_W'(RING_DEPTH));
+      assert (u_fifo.write_hot_q != '0 && (u_fifo.write_hot_q & (u_fifo.write_hot_q - 1'b1)) == '0 &&
+              u_fifo.read_hot_q != '0 && (u_fifo.read_hot_q & (u_fifo.read_hot_q - 1'b1)) == '0);
       a_written_flag : assert (u_fifo.written_q == written_q);
     end
     if (rst_n && INVARIANTS && exact) begin
@@ -272,7 +286,7 @@ module pho_deskew_fifo_formal
       a_newest_word :
       assert (!written_q || level_q < 1 ||
               u_fifo.storage_q[ring_index(
-      MODEL_W'(u_fifo.write_q) - MODEL_W'(1)
+      MODEL_W'(write_pointer) - MODEL_W'(1)
   )] == {written_error_q, written_data_q});
     end
     if (rst_n && INVARIANTS && tracking_q) begin
