@@ -151,8 +151,10 @@ FIFO ring
 
 The FIFO is a ring of 18 entries with a write pointer, a read pointer and a
 level, the number of words from the read pointer to the newest word. Its
-pointers count modulo 18. The entries cover the words that the ring must keep
-at the same time:
+pointers count modulo 18 and are kept one-hot, so that the head, the word
+before it and the word after it are rotations of the read pointer, and a read
+needs neither an add nor a compare after the late adjust and rewind select.
+The entries cover the words that the ring must keep at the same time:
 
 .. list-table::
    :header-rows: 1
