@@ -183,20 +183,27 @@ module pho_deskew_checker
         32 * int'(group_rewind[group]);
     assign offset = int'(frontier_q) - 32 * int'(pop_q) + 32 * int'(group_rewind[group]);
 
+    a_frontier_pop :
     assert property (@(posedge clk) disable iff (!rst_n)
         group_locked[group] |-> group_pop[group] == (frontier_now >= 32))
     else
       $error(
-          "group %0d: pop %0b with frontier %0d bits past the first undelivered word",
+          "a_frontier_pop: assertion failed, group %0d: pop %0b with frontier %0d bits past the first undelivered word",
           group,
           group_pop[group],
           frontier_now
       );
 
+    a_frontier_advance :
     assert property (@(posedge clk) disable iff (!rst_n)
         group_locked[group] && !group_first[group] && locked_q |->
         advance >= 0 && advance <= 32)
-    else $error("group %0d: frontier advance of %0d bits", group, advance);
+    else
+      $error(
+          "a_frontier_advance: assertion failed, group %0d: frontier advance of %0d bits",
+          group,
+          advance
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n)
         group_locked[group] && !group_first[group] && locked_q |->
@@ -288,11 +295,12 @@ module pho_deskew_checker
       end
     end
 
+    a_window_bits :
     assert property (@(posedge clk) disable iff (!rst_n)
         pop_s3 |-> ((lane_word[lane].data ^ bits_now[0]) & known_now[0]) == '0)
     else
       $error(
-          "lane %0d: aligned word %08h differs from the window bits %08h delivered for it (known %08h)",
+          "a_window_bits: assertion failed, lane %0d: aligned word %08h differs from the window bits %08h delivered for it (known %08h)",
           lane,
           lane_word[lane].data,
           bits_now[0],
