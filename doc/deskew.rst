@@ -52,9 +52,7 @@ A few inputs of the stage 2 decisions are prepared a cycle ahead, because they
 select wide logic. The state that a group sees is registered with the enable,
 grant and realign of its cycle already applied, so that only the limit check of
 the lock follows the register, and each lane registers whether its group is
-locked in the next cycle, which sets its adjust, and whether it rewinds in the
-next cycle, from its group's check flag, limit check and rewind flag of that
-cycle, because the rewind selects the FIFO reads. The lanes of a group whose
+locked in the next cycle, which sets its adjust. The lanes of a group whose
 enable is granted are added to the lane membership after the stage 1 register,
 because the grant waits for the overlap checks of the lower groups.
 
