@@ -38,8 +38,6 @@ module pho_deskew_group_ctrl
     input  logic              [       OFFSET_W-1:0]                     rank_group_phase,
     input  logic              [                1:0]                     rank_group_back,
     input  logic              [         TERM_W-1:0]                     rank_group_term,
-    input  logic                                                        rank_group_limit_fail_s1,
-    input  logic                                                        rank_group_rewind_s1,
     output logic                                                        group_lane_search_s2,
     output logic                                                        group_lane_fresh_s2,
     output logic                                                        group_lane_keep_s2,
@@ -57,7 +55,6 @@ module pho_deskew_group_ctrl
     output logic                                                        group_check_lost,
     output logic              [         OFFSET_W:0]                     group_check_frontier,
     output logic              [       OFFSET_W-1:0]                     group_check_offset,
-    output logic                                                        group_fifo_rewind_s1,
     output logic              [         TERM_W-1:0]                     group_window_term_s1,
     output logic              [                1:0]                     group_window_step_s1,
     output logic              [ WINDOW_START_W-1:0]                     group_window_start_s2,
@@ -571,10 +568,6 @@ module pho_deskew_group_ctrl
   assign group_fifo_hold_s2 = locked_now && !cfg_group_auto_realign;
   assign group_fifo_consume_s2 = consume;
   assign group_fifo_rewind_s2 = rewind;
-  // the rewind of the next cycle, which the lanes register ahead: only the first locked cycle
-  // rewinds, and its check flag, limit check and rewind flag are all registered
-  assign group_fifo_rewind_s1 = check_live_next && !rank_group_limit_fail_s1 &&
-      rank_group_rewind_s1;
   assign group_rank_settle_s2 = settling;
   assign group_rank_first_s2 = settle_count_q == '0;
   assign group_rank_last_s2 = settling && (settle_count_q == SETTLE_W'(SETTLE_CYCLES - 1));

@@ -31,9 +31,7 @@ module pho_deskew_rank
     output logic [NUM_GROUPS-1:0][ LANE_IDX_W-1:0] rank_group_ref_lane,
     output logic [NUM_GROUPS-1:0][   OFFSET_W-1:0] rank_group_phase,
     output logic [NUM_GROUPS-1:0][            1:0] rank_group_back,
-    output logic [NUM_GROUPS-1:0][     TERM_W-1:0] rank_group_term,
-    output logic [NUM_GROUPS-1:0]                  rank_group_limit_fail_s1,
-    output logic [NUM_GROUPS-1:0]                  rank_group_rewind_s1
+    output logic [NUM_GROUPS-1:0][     TERM_W-1:0] rank_group_term
 );
 
   localparam int unsigned SCORE_W = $clog2(SETTLE_CYCLES) + 1;
@@ -469,15 +467,6 @@ module pho_deskew_rank
       end else begin
         rank_lane_skew[lane] = SKEW_W'(skew);
       end
-    end
-  end
-
-  // the limit check and rewind flag of the next cycle, for the lanes' rewind registered ahead
-  always_comb begin
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      rank_group_limit_fail_s1[group] = group_rank_last_s2[group] ? limit_fail_next[group] :
-          limit_fail_q[group];
-      rank_group_rewind_s1[group] = group_rank_last_s2[group] ? rewind_next[group] : rewind_q[group];
     end
   end
 

@@ -96,9 +96,6 @@ module pho_deskew_top
   logic      [ NUM_LANES-1:0]                      rank_lane_skew_update;
   logic      [NUM_GROUPS-1:0]                      rank_group_limit_fail;
   logic      [NUM_GROUPS-1:0]                      rank_group_rewind;
-  logic      [NUM_GROUPS-1:0]                      rank_group_limit_fail_s1;
-  logic      [NUM_GROUPS-1:0]                      rank_group_rewind_s1;
-  logic      [NUM_GROUPS-1:0]                      group_fifo_rewind_s1;
   logic      [NUM_GROUPS-1:0][         OFFSET_W:0] rank_group_delta;
   logic      [NUM_GROUPS-1:0][         LEAD_W-1:0] rank_group_lead;
   logic      [NUM_GROUPS-1:0][     LANE_IDX_W-1:0] rank_group_ref_lane;
@@ -253,6 +250,7 @@ module pho_deskew_top
     logic                       clear_s2;
     logic                       hold_s2;
     logic [      CONSUME_W-1:0] consume_s2;
+    logic                       rewind_s2;
     logic                       shift_valid_s2;
     logic                       shift_first_s2;
     logic [         TERM_W-1:0] window_term_s1;
@@ -274,6 +272,7 @@ module pho_deskew_top
       clear_s2        = '0;
       hold_s2         = '0;
       consume_s2      = '0;
+      rewind_s2       = '0;
       shift_valid_s2  = '0;
       shift_first_s2  = '0;
       window_start_s2 = '0;
@@ -287,6 +286,7 @@ module pho_deskew_top
         clear_s2 |= select_s2[group] && group_lane_clear_s2[group];
         hold_s2 |= select_s2[group] && group_fifo_hold_s2[group];
         consume_s2 |= {CONSUME_W{select_s2[group]}} & group_fifo_consume_s2[group];
+        rewind_s2 |= select_s2[group] && group_fifo_rewind_s2[group];
         shift_valid_s2 |= select_s2[group] && group_shift_valid_s2[group];
         shift_first_s2 |= select_s2[group] && group_shift_first_s2[group];
         window_start_s2 |= {WINDOW_START_W{select_s2[group]}} & group_window_start_s2[group];
@@ -353,18 +353,11 @@ module pho_deskew_top
     );
 
     assign lane_consume_s2[lane] = member_s2 ? consume_s2 : '0;
-    // registered a cycle ahead from the stage 1 settings, because it selects the FIFO reads
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lane_rewind_s2[lane] <= 1'b0;
-      end else begin
-        lane_rewind_s2[lane] <= cfg_lane_member_s1[lane] && group_fifo_rewind_s1[group_s1];
-      end
-    end
-    assign lane_hold_s2[lane]   = member_s2 && hold_s2;
-    assign lane_adjust_s2[lane] = lane_locked_s2[lane] && rank_lane_adjust[lane];
+    assign lane_rewind_s2[lane]  = member_s2 && rewind_s2;
+    assign lane_hold_s2[lane]    = member_s2 && hold_s2;
+    assign lane_adjust_s2[lane]  = lane_locked_s2[lane] && rank_lane_adjust[lane];
     // before lock the word before the read pointer is kept for the first shift
-    assign lane_split_s2[lane]  = !lane_locked_s2[lane] || rank_lane_split[lane];
+    assign lane_split_s2[lane]   = !lane_locked_s2[lane] || rank_lane_split[lane];
 
     pho_deskew_fifo #(
         .LEVEL_W  (LEVEL_W),
@@ -458,34 +451,32 @@ module pho_deskew_top
       .LEAD_W   (LEAD_W),
       .TERM_W   (TERM_W)
   ) u_rank (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .cfg_rank_member_s2      (cfg_lane_member_s2),
-      .cfg_rank_group_s2       (cfg_lane_group_s2),
-      .cfg_rank_first_lane     (cfg_group_first_lane),
-      .fifo_rank_level_s2      (fifo_group_level_s2),
-      .ingress_rank_valid_s1   (ingress_valid_s1),
-      .ingress_rank_valid_s0   (ingress_valid_s0),
-      .lane_rank_phase         (lane_rank_phase),
-      .lane_rank_back          (lane_rank_back),
-      .group_rank_settle_s2    (group_rank_settle_s2),
-      .group_rank_first_s2     (group_rank_first_s2),
-      .group_rank_last_s2      (group_rank_last_s2),
-      .rank_lane_adjust        (rank_lane_adjust),
-      .rank_lane_split         (rank_lane_split),
-      .rank_lane_take          (rank_lane_take),
-      .rank_lane_skew          (rank_lane_skew),
-      .rank_lane_skew_update   (rank_lane_skew_update),
-      .rank_group_limit_fail   (rank_group_limit_fail),
-      .rank_group_rewind       (rank_group_rewind),
-      .rank_group_delta        (rank_group_delta),
-      .rank_group_lead         (rank_group_lead),
-      .rank_group_ref_lane     (rank_group_ref_lane),
-      .rank_group_phase        (rank_group_phase),
-      .rank_group_back         (rank_group_back),
-      .rank_group_term         (rank_group_term),
-      .rank_group_limit_fail_s1(rank_group_limit_fail_s1),
-      .rank_group_rewind_s1    (rank_group_rewind_s1)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_rank_member_s2   (cfg_lane_member_s2),
+      .cfg_rank_group_s2    (cfg_lane_group_s2),
+      .cfg_rank_first_lane  (cfg_group_first_lane),
+      .fifo_rank_level_s2   (fifo_group_level_s2),
+      .ingress_rank_valid_s1(ingress_valid_s1),
+      .ingress_rank_valid_s0(ingress_valid_s0),
+      .lane_rank_phase      (lane_rank_phase),
+      .lane_rank_back       (lane_rank_back),
+      .group_rank_settle_s2 (group_rank_settle_s2),
+      .group_rank_first_s2  (group_rank_first_s2),
+      .group_rank_last_s2   (group_rank_last_s2),
+      .rank_lane_adjust     (rank_lane_adjust),
+      .rank_lane_split      (rank_lane_split),
+      .rank_lane_take       (rank_lane_take),
+      .rank_lane_skew       (rank_lane_skew),
+      .rank_lane_skew_update(rank_lane_skew_update),
+      .rank_group_limit_fail(rank_group_limit_fail),
+      .rank_group_rewind    (rank_group_rewind),
+      .rank_group_delta     (rank_group_delta),
+      .rank_group_lead      (rank_group_lead),
+      .rank_group_ref_lane  (rank_group_ref_lane),
+      .rank_group_phase     (rank_group_phase),
+      .rank_group_back      (rank_group_back),
+      .rank_group_term      (rank_group_term)
   );
 
   // group slices
@@ -565,8 +556,6 @@ module pho_deskew_top
         .rank_group_phase         (rank_group_phase[group]),
         .rank_group_back          (rank_group_back[group]),
         .rank_group_term          (rank_group_term[group]),
-        .rank_group_limit_fail_s1 (rank_group_limit_fail_s1[group]),
-        .rank_group_rewind_s1     (rank_group_rewind_s1[group]),
         .group_lane_search_s2     (group_lane_search_s2[group]),
         .group_lane_fresh_s2      (group_lane_fresh_s2[group]),
         .group_lane_keep_s2       (group_lane_keep_s2[group]),
@@ -584,7 +573,6 @@ module pho_deskew_top
         .group_check_lost         (group_check_lost[group]),
         .group_check_frontier     (group_check_frontier[group]),
         .group_check_offset       (group_check_offset[group]),
-        .group_fifo_rewind_s1     (group_fifo_rewind_s1[group]),
         .group_window_term_s1     (group_window_term_s1[group]),
         .group_window_step_s1     (group_window_step_s1[group]),
         .group_window_start_s2    (group_window_start_s2[group]),

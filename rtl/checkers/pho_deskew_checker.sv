@@ -88,11 +88,6 @@ module pho_deskew_checker
         held >= (LEVEL_W + 1)'(lane_consume[lane]) + (LEVEL_W + 1)'(lane_adjust[lane]))
     else $error("lane %0d: pop from an empty FIFO", lane);
 
-    // a lane's rewind, registered ahead, is its group's
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lane_rewind[lane] == (lane_member[lane] && group_rewind[lane_group[lane]]))
-    else $error("lane %0d: rewind %0b apart from its group", lane, lane_rewind[lane]);
-
     // lanes of a group pop together
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_member[lane] |-> lane_consume[lane] == group_consume[lane_group[lane]])
