@@ -32,6 +32,8 @@ module pho_deskew_fifo_formal
   logic [ WORD_W-1:0] fifo_shift_previous_s2;
   logic [ WORD_W-1:0] fifo_shift_head_error_s2;
   logic [ WORD_W-1:0] fifo_shift_previous_error_s2;
+  logic [ WORD_W-1:0] fifo_window_next_s2;
+  logic [ WORD_W-1:0] fifo_window_next_error_s2;
 
   pho_deskew_fifo #(
       .LEVEL_W  (LEVEL_W),
@@ -56,7 +58,9 @@ module pho_deskew_fifo_formal
       .fifo_shift_head_s2    (fifo_shift_head_s2),
       .fifo_shift_previous_s2(fifo_shift_previous_s2),
       .fifo_shift_head_error_s2(fifo_shift_head_error_s2),
-      .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2)
+      .fifo_shift_previous_error_s2(fifo_shift_previous_error_s2),
+      .fifo_window_next_s2   (fifo_window_next_s2),
+      .fifo_window_next_error_s2(fifo_window_next_error_s2)
   );
 
   // reset in the first cycle only
@@ -248,13 +252,27 @@ module pho_deskew_fifo_formal
     return POINTER_W'(wrapped);
   endfunction
 
-  assign tracked_slot = ring_index(MODEL_W'(u_fifo.read_q) + place_q);
-  assign pointer_distance = ring_index(MODEL_W'(u_fifo.write_q) - MODEL_W'(u_fifo.read_q));
+  // the FIFO's one-hot pointers as ring positions
+  logic [POINTER_W-1:0] read_pointer;
+  logic [POINTER_W-1:0] write_pointer;
+
+  always_comb begin
+    read_pointer  = '0;
+    write_pointer = '0;
+    for (int slot = 0; slot < RING_DEPTH; slot++) begin
+      if (u_fifo.read_hot_q[slot]) read_pointer = POINTER_W'(slot);
+      if (u_fifo.write_hot_q[slot]) write_pointer = POINTER_W'(slot);
+    end
+  end
+
+  assign tracked_slot = ring_index(MODEL_W'(read_pointer) + place_q);
+  assign pointer_distance = ring_index(MODEL_W'(write_pointer) - MODEL_W'(read_pointer));
 
   always_comb begin
     if (rst_n && INVARIANTS) begin
       a_pointer_range :
-      assert (u_fifo.write_q < POINTER_W'(RING_DEPTH) && u_fifo.read_q < POINTER_W'(RING_DEPTH));
+      assert (u_fifo.write_hot_q != '0 && (u_fifo.write_hot_q & (u_fifo.write_hot_q - 1'b1)) == '0 &&
+              u_fifo.read_hot_q != '0 && (u_fifo.read_hot_q & (u_fifo.read_hot_q - 1'b1)) == '0);
       a_written_flag : assert (u_fifo.written_q == written_q);
     end
     if (rst_n && INVARIANTS && exact) begin
@@ -268,7 +286,7 @@ module pho_deskew_fifo_formal
       a_newest_word :
       assert (!written_q || level_q < 1 ||
               u_fifo.storage_q[ring_index(
-      MODEL_W'(u_fifo.write_q) - MODEL_W'(1)
+      MODEL_W'(write_pointer) - MODEL_W'(1)
   )] == {written_error_q, written_data_q});
     end
     if (rst_n && INVARIANTS && tracking_q) begin
@@ -285,8 +303,9 @@ module pho_deskew_fifo_formal
     end
   end
 
-  // no word lost, doubled or overwritten: the chosen word is the head exactly at its place, and
-  // the word before the head while the lane takes bits of it; the level follows the drop rule,
+  // no word lost, doubled or overwritten: the chosen word is the head exactly at its place, the
+  // word before the head while the lane takes bits of it, and the word after the head, which the
+  // frontier window reads, whenever it is held; the level follows the drop rule,
   // so the word of the cycle of the 17th unread word is dropped and no other
   always_comb begin
     if (rst_n) begin
@@ -302,6 +321,12 @@ module pho_deskew_fifo_formal
       a_previous_error :
       assert (!(follow && rank_fifo_split && place_q == head_offset - MODEL_W'(1)) ||
               fifo_shift_previous_error_s2 == tracked_error_q);
+      a_next_word :
+      assert (!(follow && place_q == head_offset + MODEL_W'(1)) ||
+              fifo_window_next_s2 == tracked_data_q);
+      a_next_error :
+      assert (!(follow && place_q == head_offset + MODEL_W'(1)) ||
+              fifo_window_next_error_s2 == tracked_error_q);
     end
   end
 
