@@ -126,7 +126,14 @@ module pho_capture_buffer
   write_mark_t        [              TRIGGER_LAG:1]                   mark_q;
 
   // trigger decision and the end of the segment
+  logic                                                               beyond_s16;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the segments are compared before the select
   write_mark_t                                                        trigger_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                               own_in_segment;
+  logic                                                               next_in_segment;
+  logic                                                               trigger_in_segment;
   logic                                                               considered_s16;
   logic                                                               accept_s16;
   logic                                                               refuse_s16;
@@ -392,7 +399,14 @@ module pho_capture_buffer
     end
   end
 
-  assign trigger_mark = mark_q[TRIGGER_LAG];
+  // a trigger beyond the word that its distance group popped in T lies in the next word of that
+  // group, so it takes the first entry of T+1 or later. Both marks are compared with the segment
+  // beforehand to leave the late beyond_word a select only
+  assign beyond_s16 = seq_capture_report_s16.beyond_word;
+  assign own_in_segment = (mark_q[TRIGGER_LAG].segment == segment_q);
+  assign next_in_segment = (mark_q[TRIGGER_LAG-1].segment == segment_q);
+  assign trigger_mark = beyond_s16 ? mark_q[TRIGGER_LAG-1] : mark_q[TRIGGER_LAG];
+  assign trigger_in_segment = beyond_s16 ? next_in_segment : own_in_segment;
 
   // triggers of reference cycle Ta or later are considered until the next command; one whose
   // entry lies in the segment being written takes it if it has no trigger yet, and any other
@@ -400,7 +414,7 @@ module pho_capture_buffer
   // a segment before a command of cycle W, so it is considered up to the command's own cycle
   assign considered_s16 = seq_capture_trigger_s16 && (considered_q || start_q[TRIGGER_STAGE]) &&
       trigger_mark.open;
-  assign accept_s16 = considered_s16 && (trigger_mark.segment == segment_q) && !taken_q;
+  assign accept_s16 = considered_s16 && trigger_in_segment && !taken_q;
   assign refuse_s16 = considered_s16 && !accept_s16;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -11,7 +11,9 @@ module pho_capture_checker
     input pho_aligned_word_t   [      NUM_LANES-1:0] deskew_capture_word_s3,
     input pho_group_align_t    [     NUM_GROUPS-1:0] deskew_capture_align_s3,
     input pho_capture_status_t                       capture_regs_status,
+    input pho_level_report_t                         seq_capture_report_s16,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                      seq_capture_trigger_s16,
     input logic                                      buffer_ram_write_s4,
     input logic                                      buffer_start,
     input logic                                      buffer_arm_s4,
@@ -21,6 +23,12 @@ module pho_capture_checker
     input logic                                      dma_buffer_done,
     input logic                [  CAPTURE_IDX_W-1:0] buffer_depth,
     input logic                [    CAPTURE_IDX_W:0] buffer_writes,
+    input logic                                      buffer_open_s4,
+    input logic                                      buffer_considered,
+    input logic                                      buffer_considered_s16,
+    input logic                                      buffer_accept_s16,
+    input logic                                      buffer_taken,
+    input logic                [    CAPTURE_IDX_W:0] buffer_entry_writes_s17,
     input logic                                      buffer_full,
     input logic                                      buffer_end_valid,
     input logic                [CAPTURE_COUNT_W-1:0] buffer_count,
@@ -39,18 +47,36 @@ module pho_capture_checker
     input logic                                      prefetch_pop,
     input logic                                      prefetch_take,
     input logic                [                5:0] dma_presented,
-    input logic                [                5:0] dma_data_owed
+    input logic                [                5:0] dma_data_owed,
+
+    // starts on their way to the trigger stage
+    input logic [STAGE_LEVEL_REPORT:STAGE_ALIGNED+2] buffer_start_line
 );
 
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned PREFETCH_DEPTH = 2;
+  localparam int unsigned WRITE_STAGE = STAGE_ALIGNED + 1;
+  localparam int unsigned TRIGGER_LAG = STAGE_LEVEL_REPORT - WRITE_STAGE;
+  localparam int unsigned WORD_LAG = STAGE_LEVEL_REPORT - STAGE_ALIGNED;
 
-  pho_capture_state_e state;
-  logic               any_lane_s3;
-  logic               any_group_s3;
-  logic               command_s0;
+  typedef struct packed {
+    logic                     open;
+    logic [SEGMENT_IDX_W-1:0] segment;
+    logic [CAPTURE_IDX_W:0]   writes;
+  } write_position_t;
+
+  pho_capture_state_e                                 state;
+  logic                                               any_lane_s3;
+  logic                                               any_group_s3;
+  logic                                               command_s0;
+  write_position_t    [TRIGGER_LAG:1]                 position_history;
+  logic               [   WORD_LAG:1][NUM_GROUPS-1:0] word_history;
+  write_position_t                                    own_position;
+  write_position_t                                    next_position;
+  write_position_t                                    trigger_position;
+  logic                                               window_s16;
 
   assign state = capture_regs_status.state;
 
@@ -153,6 +179,49 @@ module pho_capture_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ((state == CAPTURE_IDLE) || (state == CAPTURE_RUNNING)) |-> (capture_regs_status.count == '0));
 
+  // trigger entry
+  always_ff @(posedge clk) begin
+    position_history[1].open    <= buffer_open_s4;
+    position_history[1].segment <= buffer_segment;
+    position_history[1].writes  <= buffer_writes;
+    for (int stage = 2; stage <= TRIGGER_LAG; stage++) begin
+      position_history[stage] <= position_history[stage-1];
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      word_history[1][group] <= deskew_capture_align_s3[group].word_valid;
+    end
+    for (int stage = 2; stage <= WORD_LAG; stage++) begin
+      word_history[stage] <= word_history[stage-1];
+    end
+  end
+
+  assign own_position     = position_history[TRIGGER_LAG];
+  assign next_position    = position_history[TRIGGER_LAG-1];
+  assign trigger_position = seq_capture_report_s16.beyond_word ? next_position : own_position;
+  assign window_s16       = buffer_considered || buffer_start_line[STAGE_LEVEL_REPORT];
+
+  // beyond_word names a completion after the word that its distance group popped in T
+  a_beyond_popped_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_capture_trigger_s16 && seq_capture_report_s16.beyond_word |->
+      word_history[WORD_LAG][seq_capture_report_s16.group]);
+
+  // the entry is the first of T+1 or later only with beyond_word, and that of T otherwise
+  a_trigger_considered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_considered_s16 == (seq_capture_trigger_s16 && window_s16 && trigger_position.open));
+
+  a_trigger_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_considered_s16 |->
+      (buffer_accept_s16 == ((trigger_position.segment == buffer_segment) && !buffer_taken)));
+
+  a_trigger_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_accept_s16 |=> (buffer_entry_writes_s17 == $past(
+      trigger_position.writes
+  )));
+
   // drain follows capture
   a_drain_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,6 +263,12 @@ module pho_capture_checker
   c_arm_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) buffer_arm_s4 && (state == CAPTURE_DRAINING));
 
+  // a taken trigger whose own cycle wrote an entry, with the entry of the next cycle
+  c_trigger_beyond_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    buffer_accept_s16 && seq_capture_report_s16.beyond_word &&
+      (own_position.writes != next_position.writes));
+
   // segments
   c_segment_end :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -229,6 +304,8 @@ bind pho_capture_top pho_capture_checker #(
     .deskew_capture_word_s3 (deskew_capture_word_s3),
     .deskew_capture_align_s3(deskew_capture_align_s3),
     .capture_regs_status    (capture_regs_status),
+    .seq_capture_report_s16 (seq_capture_report_s16),
+    .seq_capture_trigger_s16(seq_capture_trigger_s16),
     .buffer_ram_write_s4    (buffer_ram_write_s4),
     .buffer_start           (u_buffer.start_s4),
     .buffer_arm_s4          (u_buffer.arm_s4),
@@ -238,6 +315,13 @@ bind pho_capture_top pho_capture_checker #(
     .dma_buffer_done        (dma_buffer_done),
     .buffer_depth           (u_buffer.depth_q),
     .buffer_writes          (u_buffer.writes_q),
+    .buffer_open_s4         (u_buffer.capture_open_s4),
+    .buffer_considered      (u_buffer.considered_q),
+    .buffer_start_line      (u_buffer.start_q),
+    .buffer_considered_s16  (u_buffer.considered_s16),
+    .buffer_accept_s16      (u_buffer.accept_s16),
+    .buffer_taken           (u_buffer.taken_q),
+    .buffer_entry_writes_s17(u_buffer.trigger_writes_s17),
     .buffer_full            (u_buffer.full_q),
     .buffer_end_valid       (u_buffer.end_valid_q),
     .buffer_count           (u_buffer.count_q),
