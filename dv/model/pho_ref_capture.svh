@@ -676,20 +676,29 @@ class pho_ref_capture;
     end
     if (state != pho_pkg::CAPTURE_RUNNING) return;
 
-    // the current segment takes the trigger unless it has one, because the trigger's entry,
-    // the next one written, lies in it
-    if (trigger.complete) begin
-      if (!triggered) begin
-        triggered      = 1'b1;
-        marker_pending = 1'b1;
-        trigger_cycle  = t;
-        segment_report = trigger;
-      end else begin
-        count_missed(t);
-      end
+    // a trigger beyond the word of its distance group takes an entry of t + 1 or later, so it
+    // meets the capture after the entry of t
+    if (trigger.complete && !trigger.beyond_word) take_trigger(t, trigger);
+    if (present) write_entry(t, entry);
+    if (trigger.complete && trigger.beyond_word && state == pho_pkg::CAPTURE_RUNNING) begin
+      take_trigger(t, trigger);
     end
+  endfunction
 
-    if (!present) return;
+  // the current segment takes the trigger unless it has one, because the trigger's entry, the
+  // next one written, lies in it
+  protected function void take_trigger(longint t, pho_pkg::pho_level_report_t trigger);
+    if (!triggered) begin
+      triggered      = 1'b1;
+      marker_pending = 1'b1;
+      trigger_cycle  = t;
+      segment_report = trigger;
+    end else begin
+      count_missed(t);
+    end
+  endfunction
+
+  protected function void write_entry(longint t, entry_t entry);
     entry.trigger = 1'b0;
     entry.cycle   = t;
     entry.index   = segment * span + segment_written % span;
