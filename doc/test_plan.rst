@@ -244,8 +244,8 @@ Testbenches
      - ``capture_basic``, ``capture_short``, ``capture_disarm``,
        ``capture_errors``, ``capture_rate``, ``capture_reset``,
        ``capture_random``, ``capture_lanes4``, ``capture_long``,
-       ``capture_cycle_wrap``, ``capture_end_commands``, every
-       ``capture_segment_`` test
+       ``capture_cycle_wrap``, ``capture_end_commands``, ``capture_beyond``,
+       every ``capture_segment_`` test
    * - ``tb_regs``, ``tb_regs_trig_only``
      - ``pho_regs``
      - register map model in the bench
@@ -1035,6 +1035,12 @@ reference cycles share the time origin of the arm.
        and a trigger after the last entry of the capture is neither
      - ``capture_segment_lag``, with a trigger in every cycle of a
        segment's post-trigger part
+   * - A trigger whose UI lies after the word that its distance group popped
+       in its cycle takes the first entry of the next cycle or later, also
+       after a gap, in the arm cycle and at the last entry of a segment
+     - ``capture_beyond``, ``capture_segment_beyond``, and mixed with other
+       triggers in ``capture_random``, ``capture_lanes4`` and every
+       ``capture_segment_`` random test
    * - Trigger of cycle W - 16 considered by a capture ended by an arm or
        disarm of cycle W, and those of W - 15 to W - 1 neither taken nor
        counted, also after a capture that ended by itself

@@ -129,6 +129,7 @@ module tb_capture #(
   int unsigned                              w_ready_percent;
   int unsigned                              error_percent;
   int unsigned                              spurious_permille;
+  int unsigned                              beyond_percent;
   bit                                       check_rate;
   real                                      worst_rate;
   real                                      last_rate;
@@ -143,6 +144,7 @@ module tb_capture #(
   bit                                       rearm_now;
   bit                                       disarm_now;
   bit                                       trigger_now;
+  bit                                       beyond_now;
   bit                                       armed;
   longint                                   last_command;
 
@@ -189,6 +191,7 @@ module tb_capture #(
   longint                                   expect_base;
   longint                                   expect_end_cycle;
   bit                                       drain_seen;
+  longint                                   drained_markers   [         $];
 
   // host memory and AXI slave
   logic               [        127:0]       host_memory       [longint];
@@ -395,7 +398,7 @@ module tb_capture #(
   endfunction
 
   // the capture at reference-cycle level
-  function automatic void model_cycle(longint cycle, entry_t entry, bit trigger);
+  function automatic void model_cycle(longint cycle, entry_t entry, bit trigger, bit beyond);
     if (segment_mode) begin
       follow_segment_model(cycle, entry);
       return;
@@ -415,11 +418,19 @@ module tb_capture #(
     end
     if (disarm_now && model_state == CAPTURE_RUNNING) set_model_state(CAPTURE_IDLE);
     if (model_state != CAPTURE_RUNNING) return;
-    if (trigger && !model_triggered) begin
+    // a trigger beyond the word of its distance group takes the first entry after this cycle
+    if (trigger && !beyond && !model_triggered) begin
       model_triggered   = 1'b1;
       model_trigger_pos = model_list.size();
     end
-    if (entry.group_valid == '0) return;
+    if (entry.group_valid != '0) model_write(cycle, entry);
+    if (trigger && beyond && !model_triggered && model_state == CAPTURE_RUNNING) begin
+      model_triggered   = 1'b1;
+      model_trigger_pos = model_list.size();
+    end
+  endfunction
+
+  function automatic void model_write(longint cycle, entry_t entry);
     model_list.push_back(entry);
     model_entries++;
     if (!model_triggered && model_list.size() > CAPTURE_ENTRIES) void'(model_list.pop_front());
@@ -447,15 +458,24 @@ module tb_capture #(
     end
   endfunction
 
-  // completion report of the final level
-  function automatic pho_level_report_t make_report(bit trigger);
+  // completion report of the final level; beyond_word needs a word of the distance group in
+  // the trigger's own cycle
+  function automatic pho_level_report_t make_report(bit trigger, entry_t entry, bit beyond);
     pho_level_report_t report;
+    int unsigned       delivered[$];
     report = '0;
     if (!trigger) return report;
     report.complete  = 1'b1;
     report.offset    = OFFSET_W'($urandom);
     report.group     = GROUP_IDX_W'($urandom);
     report.timestamp = {$urandom, $urandom};
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (entry.group_valid[group]) delivered.push_back(group);
+    end
+    if (beyond && delivered.size() != 0) begin
+      report.beyond_word = 1'b1;
+      report.group = GROUP_IDX_W'(delivered[$urandom_range(delivered.size() - 1)]);
+    end
     return report;
   endfunction
 
@@ -668,6 +688,20 @@ module tb_capture #(
     return value;
   endfunction
 
+  // reference cycles of the drained records that carry the trigger marker, read from the host
+  // memory alone
+  function automatic void collect_markers();
+    drained_markers.delete();
+    for (int unsigned k = 0; k < expect_count; k++) begin
+      longint address;
+      logic [127:0] meta;
+      address = expect_base + longint'(k * RECORD_BEATS + LANE_BEATS) * BEAT_BYTES;
+      if (!host_memory.exists(address)) continue;
+      meta = host_memory[address];
+      if (meta[31]) drained_markers.push_back(expect_ta + longint'(meta[79:32]));
+    end
+  endfunction
+
   // host memory against the records, then the counts and the rate
   function automatic void check_drain();
     int unsigned mismatches;
@@ -725,6 +759,7 @@ module tb_capture #(
 
     check(host_memory.size() == expect_count * RECORD_BEATS, $sformatf(
           "%0d beats written, expected %0d", host_memory.size(), expect_count * RECORD_BEATS));
+    collect_markers();
     check(done_error_status == errors_expected, $sformatf(
           "dma_error_count %0d, expected %0d", done_error_status, errors_expected));
     check(error_pulses == errors_expected, $sformatf(
@@ -771,14 +806,16 @@ module tb_capture #(
     if (disarm_now) armed = 1'b0;
     if (arm_now || rearm_now || disarm_now) last_command = cycle;
     if (trigger_now && !armed) trigger_now = 1'b0;
+    if (!trigger_now) beyond_now = 1'b0;
     entry = make_entry(cycle);
     slot = int'(cycle % RING);
     ring_entry[slot] = entry;
     for (int lane = 0; lane < NUM_LANES; lane++) ring_noise[slot][lane] = $urandom;
     ring_trigger[slot] = trigger_now;
-    ring_report[slot] = make_report(trigger_now);
+    ring_report[slot] = make_report(trigger_now, entry, beyond_now ||
+                                    (beyond_percent != 0 && $urandom_range(99) < beyond_percent));
     step_segment_model(cycle, entry, ring_report[slot]);
-    model_cycle(cycle, entry, trigger_now);
+    model_cycle(cycle, entry, trigger_now, ring_report[slot].beyond_word);
     ring_state[slot]   = model_state;
     ring_skipped[slot] = model_skipped;
 
@@ -807,6 +844,7 @@ module tb_capture #(
     rearm_now = 1'b0;
     disarm_now = 1'b0;
     trigger_now = 1'b0;
+    beyond_now = 1'b0;
 
     if (done_pulse) begin
       done_pulse = 1'b0;
@@ -965,6 +1003,57 @@ module tb_capture #(
       trigger_now = 1'b1;
       wait_drain();
     end
+  endtask
+
+  // the host memory holds exactly one marker, on the entry of the given cycle
+  function automatic void check_marker(longint expected, string what);
+    check(drained_markers.size() == 1 && drained_markers[0] == expected, $sformatf(
+          "%s: %0d markers drained, the first at cycle %0d, expected one at %0d", what,
+          drained_markers.size(), (drained_markers.size() != 0) ? drained_markers[0] : -1, expected));
+  endfunction
+
+  // a trigger beyond the word of its distance group takes the first entry after its own cycle
+  task automatic test_beyond();
+    longint trigger_cycle;
+    for (int unsigned beyond = 0; beyond < 2; beyond++) begin
+      deliver_percent = 100;
+      arm_capture(1'b1, 100, 64'h9000);
+      run_entries(300);
+      trigger_now = 1'b1;
+      beyond_now  = beyond;
+      step();
+      trigger_cycle = edge_count;
+      check(ring_report[trigger_cycle%RING].beyond_word == beyond, "test: beyond_word not driven");
+      wait_drain();
+      check_marker(trigger_cycle + beyond, $sformatf("beyond_word %0d", beyond));
+    end
+
+    // no entry in the two cycles after the trigger
+    deliver_percent = 100;
+    arm_capture(1'b1, 40, 64'hA000);
+    run_entries(100);
+    trigger_now = 1'b1;
+    beyond_now  = 1'b1;
+    step();
+    trigger_cycle = edge_count;
+    deliver_percent = 0;
+    run(2);
+    deliver_percent = 100;
+    wait_drain();
+    check_marker(trigger_cycle + 3, "beyond_word before a gap");
+
+    // in the arm cycle, the entry of the next cycle is the first of the capture after it
+    deliver_percent = 100;
+    beyond_now = 1'b1;
+    arm_capture(1'b1, 64, 64'hB000, 1'b1);
+    trigger_cycle = edge_count;
+    wait_drain();
+    check_marker(trigger_cycle + 1, "beyond_word in the arm cycle");
+
+    // mixed with triggers at random, under the model
+    beyond_percent = 50;
+    deliver_percent = 60;
+    for (int unsigned round = 0; round < 4; round++) capture($urandom_range(PRETRIGGER_MAX), $urandom_range(3000));
   endtask
 
   task automatic test_disarm();
@@ -1133,6 +1222,7 @@ module tb_capture #(
       w_ready_percent = $urandom_range(20, 100);
       error_percent = $urandom_range(0, 20);
       spurious_permille = $urandom_range(0, 20);
+      beyond_percent = $urandom_range(0, 60);
       depth = $urandom_range(3) == 0 ? PRETRIGGER_MAX : $urandom_range(PRETRIGGER_MAX);
       ahead = $urandom_range(3000);
       if ($urandom_range(3) == 0) begin
@@ -1159,12 +1249,14 @@ module tb_capture #(
     w_ready_percent = 75;
     error_percent = 3;
     spurious_permille = 5;
+    beyond_percent = 0;
     check_rate = 1'b0;
     worst_rate = 1.0;
     arm_now = 1'b0;
     rearm_now = 1'b0;
     disarm_now = 1'b0;
     trigger_now = 1'b0;
+    beyond_now = 1'b0;
     armed = 1'b0;
     last_command = -COMMAND_SPACING;
     model_state = CAPTURE_IDLE;
@@ -1243,6 +1335,7 @@ module tb_capture #(
       "basic":  test_basic();
       "short":  test_short();
       "disarm": test_disarm();
+      "beyond": test_beyond();
       "end_commands": test_end_commands();
       "errors": test_errors();
       "rate":   test_rate();
@@ -1257,6 +1350,7 @@ module tb_capture #(
       "segment_commands": test_segment_commands();
       "segment_reset": test_segment_reset();
       "segment_random": test_segment_random(12);
+      "segment_beyond": test_segment_beyond();
       "segment_rate": test_segment_rate();
       default:  $fatal(1, "unknown test %s", test_name);
     endcase

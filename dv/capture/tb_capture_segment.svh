@@ -464,6 +464,66 @@
     finish_capture("after reset");
   endtask
 
+  task automatic trigger_beyond_at(longint cycle);
+    run_until(cycle);
+    trigger_now = 1'b1;
+    beyond_now  = 1'b1;
+    step();
+    check(edge_count == cycle && ring_report[cycle%RING].beyond_word, $sformatf(
+          "test: trigger beyond its word of cycle %0d went to cycle %0d", cycle, edge_count));
+  endtask
+
+  // triggers beyond the word of their distance group at the ends of segments. One of Tl goes to
+  // the next segment, one of Tl - 1 meets the segment that ended, and in the last segment one of
+  // Tl is neither captured nor counted.
+  task automatic test_segment_beyond();
+    longint markers[4];
+    longint last;
+    deliver_percent = 100;
+    arm_segments(4, 8, random_base());
+
+    trigger_after(20);
+    markers[0] = edge_count;
+    last = segment_last_cycle();
+    trigger_beyond_at(last);
+    step();
+    check(capture_model.segment == 1 && capture_model.triggered && capture_model.trigger_cycle == last &&
+              capture_model.trigger_entry_cycle == last + 1, "test: trigger of Tl beyond its word not taken by the next segment");
+    markers[1] = last + 1;
+
+    last = segment_last_cycle();
+    trigger_beyond_at(last - 1);
+    trigger_at(last);
+    check(capture_model.segment == 2 && !capture_model.triggered, "test: segment 1 did not end at its Tl");
+
+    run(30);
+    trigger_beyond_at(edge_count + 1);
+    markers[2] = edge_count + 3;
+    deliver_percent = 0;
+    run(2);
+    deliver_percent = 100;
+    wait_segment_end();
+
+    trigger_after(5);
+    markers[3] = edge_count;
+    last = segment_last_cycle();
+    trigger_beyond_at(last - 1);
+    trigger_beyond_at(last);
+    run(DECISION_LAG + 4);
+    check(capture_model.not_captured == 3, $sformatf("test: %0d triggers not captured, 3 expected",
+                                                     capture_model.not_captured));
+    check(status.not_captured == 3, $sformatf("%0d triggers not captured in the status, 3 expected",
+                                              status.not_captured));
+    finish_capture("beyond_word at segment ends");
+    check(drained_markers.size() == 4, $sformatf("%0d markers drained, 4 expected", drained_markers.size()));
+    foreach (markers[s]) begin
+      if (s < drained_markers.size()) begin
+        check(drained_markers[s] == markers[s], $sformatf("segment %0d: marker on the entry of cycle %0d, expected %0d",
+                                                           s, drained_markers[s], markers[s]));
+      end
+    end
+  endtask
+
   // random S, D, delivery, triggers and commands
   task automatic test_segment_random(int unsigned rounds);
     check_rate = 1'b1;
@@ -482,6 +542,7 @@
       w_ready_percent = $urandom_range(20, 100);
       error_percent = $urandom_range(0, 10);
       spurious_permille = $urandom_range(0, 10);
+      beyond_percent = $urandom_range(0, 60);
       arm_segments(count, depth, random_base());
       limit = edge_count + 60000;
       while (model_state == CAPTURE_RUNNING && edge_count < limit) begin
