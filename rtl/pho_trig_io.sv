@@ -98,7 +98,10 @@ module pho_trig_io
   // level select
   always_comb begin
     for (int k = 0; k < NUM_TRIG_OUT; k++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      // beyond_word is read by the capture only
       pho_level_report_t report;
+      /* verilator lint_on UNUSEDSIGNAL */
       report                   = seq_io_report_s16[trig_active_cfg[k].level];
       trigger_s16[k].valid     = trig_active_cfg[k].enable && report.complete;
       trigger_s16[k].offset    = report.offset;

@@ -113,8 +113,9 @@ module pho_trig_top
   pho_word_t            [         NUM_LANES-1:0]                   ingress_deskew_word_s0;
   logic                 [         NUM_LANES-1:0]                   ingress_deskew_down_s0;
   logic                 [         NUM_LANES-1:0][      WORD_W-1:0] prbs_deskew_error_s1;
-  logic                 [         NUM_LANES-1:0][      WORD_W-1:0] deskew_merge_error_s3;
+  logic                 [         NUM_LANES-1:0][      WORD_W-1:0] deskew_merge_error_s4;
   pho_aligned_word_t    [         NUM_LANES-1:0]                   deskew_match_word_s3;
+  pho_lane_window_t     [         NUM_LANES-1:0]                   deskew_match_window_s3;
   pho_group_align_t     [        NUM_GROUPS-1:0]                   deskew_merge_align_s3;
   pho_group_status_t    [        NUM_GROUPS-1:0]                   deskew_regs_status;
   logic                 [         NUM_LANES-1:0][      SKEW_W-1:0] deskew_regs_skew;
@@ -186,7 +187,8 @@ module pho_trig_top
       .ingress_deskew_down_s0(ingress_deskew_down_s0),
       .prbs_deskew_error_s1  (prbs_deskew_error_s1),
       .deskew_match_word_s3  (deskew_match_word_s3),
-      .deskew_merge_error_s3 (deskew_merge_error_s3),
+      .deskew_match_window_s3(deskew_match_window_s3),
+      .deskew_merge_error_s4 (deskew_merge_error_s4),
       .deskew_merge_align_s3 (deskew_merge_align_s3),
       .deskew_regs_status    (deskew_regs_status),
       .deskew_regs_skew      (deskew_regs_skew)
@@ -196,28 +198,28 @@ module pho_trig_top
   pho_lane_match_array #(
       .NUM_LANES(NUM_LANES)
   ) u_lane_match (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .regs_match_cfg      (regs_match_shadow_cfg),
-      .regs_match_commit_s0(regs_all_ctrl_s0.commit),
-      .deskew_match_word_s3(deskew_match_word_s3),
-      .match_merge_hit_s7  (match_merge_hit_s7)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_match_cfg        (regs_match_shadow_cfg),
+      .regs_match_commit_s0  (regs_all_ctrl_s0.commit),
+      .deskew_match_window_s3(deskew_match_window_s3),
+      .match_merge_hit_s7    (match_merge_hit_s7)
   );
 
   // group de-striper and group matchers
   pho_group_match_top #(
       .NUM_LANES(NUM_LANES)
   ) u_group_match (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .regs_group_cfg       (regs_group_shadow_cfg),
-      .regs_group_dict_group(regs_dict_shadow_cfg.group),
-      .regs_group_commit_s0 (regs_all_ctrl_s0.commit),
-      .regs_group_lane_cfg  (regs_deskew_group_cfg),
-      .deskew_group_word_s3 (deskew_match_word_s3),
-      .deskew_group_align_s3(deskew_merge_align_s3),
-      .group_dict_stream_s4 (group_dict_stream_s4),
-      .group_merge_hit_s6   (group_merge_hit_s6)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_group_cfg        (regs_group_shadow_cfg),
+      .regs_group_dict_group (regs_dict_shadow_cfg.group),
+      .regs_group_commit_s0  (regs_all_ctrl_s0.commit),
+      .regs_group_lane_cfg   (regs_deskew_group_cfg),
+      .deskew_group_window_s3(deskew_match_window_s3),
+      .deskew_group_align_s3 (deskew_merge_align_s3),
+      .group_dict_stream_s4  (group_dict_stream_s4),
+      .group_merge_hit_s6    (group_merge_hit_s6)
   );
 
   // dictionary
@@ -250,7 +252,7 @@ module pho_trig_top
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
       .deskew_merge_align_s3      (deskew_merge_align_s3),
-      .deskew_merge_error_s3      (deskew_merge_error_s3),
+      .deskew_merge_error_s4      (deskew_merge_error_s4),
       .match_merge_hit_s7         (match_merge_hit_s7),
       .group_merge_hit_s6         (group_merge_hit_s6),
       .dict_merge_hit_s7          (dict_merge_hit_s7),
