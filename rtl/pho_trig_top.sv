@@ -106,6 +106,7 @@ module pho_trig_top
   pho_dict_cmd_t                                                   regs_dict_cmd;
   pho_capture_cfg_t                                                regs_capture_cfg;
   pho_group_stream_t                                               group_dict_stream_s4;
+  pho_aligned_word_t    [         NUM_LANES-1:0]                   deskew_capture_word_s3;
   pho_level_report_t                                               seq_capture_trigger_s16;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -114,7 +115,6 @@ module pho_trig_top
   logic                 [         NUM_LANES-1:0]                   ingress_deskew_down_s0;
   logic                 [         NUM_LANES-1:0][      WORD_W-1:0] prbs_deskew_error_s1;
   logic                 [         NUM_LANES-1:0][      WORD_W-1:0] deskew_merge_error_s4;
-  pho_aligned_word_t    [         NUM_LANES-1:0]                   deskew_match_word_s3;
   pho_lane_window_t     [         NUM_LANES-1:0]                   deskew_match_window_s3;
   pho_group_align_t     [        NUM_GROUPS-1:0]                   deskew_merge_align_s3;
   pho_group_status_t    [        NUM_GROUPS-1:0]                   deskew_regs_status;
@@ -186,7 +186,7 @@ module pho_trig_top
       .ingress_deskew_word_s0(ingress_deskew_word_s0),
       .ingress_deskew_down_s0(ingress_deskew_down_s0),
       .prbs_deskew_error_s1  (prbs_deskew_error_s1),
-      .deskew_match_word_s3  (deskew_match_word_s3),
+      .deskew_match_word_s3  (deskew_capture_word_s3),
       .deskew_match_window_s3(deskew_match_window_s3),
       .deskew_merge_error_s4 (deskew_merge_error_s4),
       .deskew_merge_align_s3 (deskew_merge_align_s3),
@@ -391,7 +391,7 @@ module pho_trig_top
         .rst_n                  (rst_sync_n),
         .regs_capture_cfg       (regs_capture_cfg),
         .regs_capture_ctrl_s0   (regs_all_ctrl_s0),
-        .deskew_capture_word_s3 (deskew_match_word_s3),
+        .deskew_capture_word_s3 (deskew_capture_word_s3),
         .deskew_capture_align_s3(deskew_merge_align_s3),
         .seq_capture_trigger_s16(seq_capture_trigger_s16.complete),
         .seq_capture_report_s16 (seq_capture_trigger_s16),
