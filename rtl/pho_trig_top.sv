@@ -106,6 +106,7 @@ module pho_trig_top
   pho_dict_cmd_t                                                   regs_dict_cmd;
   pho_capture_cfg_t                                                regs_capture_cfg;
   pho_group_stream_t                                               group_dict_stream_s4;
+  pho_aligned_word_t    [         NUM_LANES-1:0]                   deskew_capture_word_s3;
   pho_level_report_t                                               seq_capture_trigger_s16;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -113,8 +114,8 @@ module pho_trig_top
   pho_word_t            [         NUM_LANES-1:0]                   ingress_deskew_word_s0;
   logic                 [         NUM_LANES-1:0]                   ingress_deskew_down_s0;
   logic                 [         NUM_LANES-1:0][      WORD_W-1:0] prbs_deskew_error_s1;
-  logic                 [         NUM_LANES-1:0][      WORD_W-1:0] deskew_merge_error_s3;
-  pho_aligned_word_t    [         NUM_LANES-1:0]                   deskew_match_word_s3;
+  logic                 [         NUM_LANES-1:0][      WORD_W-1:0] deskew_merge_error_s4;
+  pho_lane_window_t     [         NUM_LANES-1:0]                   deskew_match_window_s3;
   pho_group_align_t     [        NUM_GROUPS-1:0]                   deskew_merge_align_s3;
   pho_group_status_t    [        NUM_GROUPS-1:0]                   deskew_regs_status;
   logic                 [         NUM_LANES-1:0][      SKEW_W-1:0] deskew_regs_skew;
@@ -185,8 +186,9 @@ module pho_trig_top
       .ingress_deskew_word_s0(ingress_deskew_word_s0),
       .ingress_deskew_down_s0(ingress_deskew_down_s0),
       .prbs_deskew_error_s1  (prbs_deskew_error_s1),
-      .deskew_match_word_s3  (deskew_match_word_s3),
-      .deskew_merge_error_s3 (deskew_merge_error_s3),
+      .deskew_match_word_s3  (deskew_capture_word_s3),
+      .deskew_match_window_s3(deskew_match_window_s3),
+      .deskew_merge_error_s4 (deskew_merge_error_s4),
       .deskew_merge_align_s3 (deskew_merge_align_s3),
       .deskew_regs_status    (deskew_regs_status),
       .deskew_regs_skew      (deskew_regs_skew)
@@ -196,28 +198,28 @@ module pho_trig_top
   pho_lane_match_array #(
       .NUM_LANES(NUM_LANES)
   ) u_lane_match (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .regs_match_cfg      (regs_match_shadow_cfg),
-      .regs_match_commit_s0(regs_all_ctrl_s0.commit),
-      .deskew_match_word_s3(deskew_match_word_s3),
-      .match_merge_hit_s7  (match_merge_hit_s7)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_match_cfg        (regs_match_shadow_cfg),
+      .regs_match_commit_s0  (regs_all_ctrl_s0.commit),
+      .deskew_match_window_s3(deskew_match_window_s3),
+      .match_merge_hit_s7    (match_merge_hit_s7)
   );
 
   // group de-striper and group matchers
   pho_group_match_top #(
       .NUM_LANES(NUM_LANES)
   ) u_group_match (
-      .clk                  (clk),
-      .rst_n                (rst_sync_n),
-      .regs_group_cfg       (regs_group_shadow_cfg),
-      .regs_group_dict_group(regs_dict_shadow_cfg.group),
-      .regs_group_commit_s0 (regs_all_ctrl_s0.commit),
-      .regs_group_lane_cfg  (regs_deskew_group_cfg),
-      .deskew_group_word_s3 (deskew_match_word_s3),
-      .deskew_group_align_s3(deskew_merge_align_s3),
-      .group_dict_stream_s4 (group_dict_stream_s4),
-      .group_merge_hit_s6   (group_merge_hit_s6)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_group_cfg        (regs_group_shadow_cfg),
+      .regs_group_dict_group (regs_dict_shadow_cfg.group),
+      .regs_group_commit_s0  (regs_all_ctrl_s0.commit),
+      .regs_group_lane_cfg   (regs_deskew_group_cfg),
+      .deskew_group_window_s3(deskew_match_window_s3),
+      .deskew_group_align_s3 (deskew_merge_align_s3),
+      .group_dict_stream_s4  (group_dict_stream_s4),
+      .group_merge_hit_s6    (group_merge_hit_s6)
   );
 
   // dictionary
@@ -250,7 +252,7 @@ module pho_trig_top
       .regs_merge_clear_hits      (regs_merge_clear_hits),
       .regs_merge_clear_suppressed(regs_merge_clear_suppressed),
       .deskew_merge_align_s3      (deskew_merge_align_s3),
-      .deskew_merge_error_s3      (deskew_merge_error_s3),
+      .deskew_merge_error_s4      (deskew_merge_error_s4),
       .match_merge_hit_s7         (match_merge_hit_s7),
       .group_merge_hit_s6         (group_merge_hit_s6),
       .dict_merge_hit_s7          (dict_merge_hit_s7),
@@ -389,7 +391,7 @@ module pho_trig_top
         .rst_n                  (rst_sync_n),
         .regs_capture_cfg       (regs_capture_cfg),
         .regs_capture_ctrl_s0   (regs_all_ctrl_s0),
-        .deskew_capture_word_s3 (deskew_match_word_s3),
+        .deskew_capture_word_s3 (deskew_capture_word_s3),
         .deskew_capture_align_s3(deskew_merge_align_s3),
         .seq_capture_trigger_s16(seq_capture_trigger_s16.complete),
         .seq_capture_report_s16 (seq_capture_trigger_s16),
