@@ -28,7 +28,7 @@ module pho_seq_cond
           pho_dict_hit_t hit;
           hit = merge_seq_events_s8.dict_hit[port];
           if (hit.hit && ((hit.id ^ selector.dict_id) & selector.dict_id_mask) == '0) begin
-            dict_value[hit.offset] = 1'b1;
+            dict_value[hit.position] = 1'b1;
           end
         end
 

@@ -17,7 +17,6 @@ module pho_seq_distance
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s13,
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
     input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
-    input  logic          [NUM_GROUPS-1:0]                  top_distance_valid_s15,
     input  logic          [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
     input  logic          [ SEQ_MODES-1:0]                  loop_distance_mode_hot,
     input  logic          [  OFFSET_W-1:0]                  loop_distance_entry_offset,
@@ -226,31 +225,15 @@ module pho_seq_distance
   end
 
   // Entry position of a stay on every group, taken in the first word of the stay from the position
-  // of its entry word. That word reads the position directly.
+  // of its entry word. That word reads the position directly. The entry offset of the loop is
+  // already the distance above the start of the entry word.
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position;
-  logic [NUM_GROUPS-1:0]                  entry_valid;
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position_now;
-  logic [NUM_GROUPS-1:0]                  entry_valid_now;
 
   always_comb begin
     entry_position_now = entry_position;
-    entry_valid_now    = entry_valid;
-    if (loop_distance_mode_hot[MODE_FRESH]) begin
-      entry_position_now = top_distance_base_s15;
-      entry_valid_now    = top_distance_valid_s15;
-    end
-    if (loop_distance_mode_hot[MODE_BOUNDARY]) begin
-      entry_position_now = top_distance_base_s14;
-      entry_valid_now    = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid <= '0;
-    end else begin
-      entry_valid <= entry_valid_now;
-    end
+    if (loop_distance_mode_hot[MODE_FRESH]) entry_position_now = top_distance_base_s15;
+    if (loop_distance_mode_hot[MODE_BOUNDARY]) entry_position_now = top_distance_base_s14;
   end
 
   always_ff @(posedge clk) begin
@@ -315,15 +298,14 @@ module pho_seq_distance
         stay_distance[g] <= joined(kept_parts[g]);
       end
     end
-    stay_offset     <= (!loop_distance_boundary && (current_group_hot & entry_valid_now) != '0) ?
-                       loop_distance_entry_offset : '0;
-    stay_group_hot <= current_group_hot;
-    stay_span_over <= current_span_over;
+    stay_offset     <= loop_distance_boundary ? '0 : loop_distance_entry_offset;
+    stay_group_hot  <= current_group_hot;
+    stay_span_over  <= current_span_over;
     stay_span_under <= current_span_under;
-    stay_span_low <= current_span_low;
-    stay_max_over <= current_max_over;
-    stay_max_under <= current_max_under;
-    stay_max_low <= current_max_low;
+    stay_span_low   <= current_span_low;
+    stay_max_over   <= current_max_over;
+    stay_max_under  <= current_max_under;
+    stay_max_low    <= current_max_low;
   end
 
   // distance of a level that stays, against the thresholds of its level

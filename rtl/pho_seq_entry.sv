@@ -1,21 +1,21 @@
 module pho_seq_entry
   import pho_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic [NUM_LEVELS-1:0][WORD_W-1:0]               cond_entry_cond_s9,
-    input  logic [NUM_LEVELS-1:0][OFFSET_W:0]               top_entry_span_s9,
-    input  logic [NUM_LEVELS-1:0]                           top_entry_max_enable_s9,
-    input  logic [NUM_LEVELS-1:0][OFFSET_W:0]               top_entry_max_s9,
-    input  logic [NUM_LEVELS-1:0][OFFSET_W:0]               top_entry_count_s9,
-    input  logic [NUM_LEVELS-1:0]                           top_entry_timeout_one_s9,
-    input  logic [NUM_LEVELS-1:0]                           top_entry_word_valid_s9,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_top_cond_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] entry_top_prefix_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] entry_top_fresh_count_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_compose_done_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0]               entry_compose_restart_s12
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic [NUM_LEVELS-1:0][        WORD_W-1:0]               cond_entry_cond_s9,
+    input  logic [NUM_LEVELS-1:0][        OFFSET_W:0]               top_entry_span_s9,
+    input  logic [NUM_LEVELS-1:0]                                   top_entry_max_enable_s9,
+    input  logic [NUM_LEVELS-1:0][        OFFSET_W:0]               top_entry_max_s9,
+    input  logic [NUM_LEVELS-1:0][        OFFSET_W:0]               top_entry_count_s9,
+    input  logic [NUM_LEVELS-1:0]                                   top_entry_timeout_one_s9,
+    input  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0]               top_entry_start_s9,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0]               entry_top_cond_s12,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][  OFFSET_W:0] entry_top_prefix_s12,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][  OFFSET_W:0] entry_top_fresh_count_s12,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0]               entry_compose_done_s12,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0]               entry_compose_restart_s12
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
@@ -23,15 +23,18 @@ module pho_seq_entry
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(WORD_W);
 
   // stage 10: prefix popcounts
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prefix;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0]              cond_s10;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] prefix_s10;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]              span_s10;
-  logic [NUM_LEVELS-1:0]                          max_enable_s10;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]              limit_amount_s10;
-  logic [NUM_LEVELS-1:0][OFFSET_W:0]              count_s10;
-  logic [NUM_LEVELS-1:0]                          timeout_one_s10;
-  logic [NUM_LEVELS-1:0]                          word_valid_s10;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][COUNT_W-1:0] prefix;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0]              cond_s10;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][COUNT_W-1:0] prefix_s10;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0]              span_s10;
+  logic [NUM_LEVELS-1:0]                                  max_enable_s10;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0]              limit_amount_s10;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0]              count_s10;
+  logic [NUM_LEVELS-1:0]                                  timeout_one_s10;
+  logic [NUM_LEVELS-1:0]                                  word_valid_s10;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0]              start_s10;
+  logic [NUM_LEVELS-1:0][      OFFSET_W+1:0]              start_span_s10;
+  logic [NUM_LEVELS-1:0][      OFFSET_W+1:0]              start_reach_s10;
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -61,6 +64,9 @@ module pho_seq_entry
       count_s10        <= '0;
       timeout_one_s10  <= '0;
       word_valid_s10   <= '0;
+      start_s10        <= {NUM_LEVELS{WINDOW_START_W'(WORD_W)}};
+      start_span_s10   <= '0;
+      start_reach_s10  <= '0;
     end else begin
       span_s10       <= top_entry_span_s9;
       max_enable_s10 <= top_entry_max_enable_s9;
@@ -70,7 +76,16 @@ module pho_seq_entry
       end
       count_s10       <= top_entry_count_s9;
       timeout_one_s10 <= top_entry_timeout_one_s9;
-      word_valid_s10  <= top_entry_word_valid_s9;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        logic [OFFSET_W:0] amount;
+        amount = top_entry_max_enable_s9[level] ? top_entry_max_s9[level] + (OFFSET_W + 1)'(1) :
+                                                  (OFFSET_W + 1)'(WORD_W + 1);
+        word_valid_s10[level] <= top_entry_start_s9[level] != WINDOW_START_W'(WORD_W);
+        start_s10[level] <= top_entry_start_s9[level];
+        start_span_s10[level]  <= (OFFSET_W + 2)'(top_entry_start_s9[level]) +
+                                  (OFFSET_W + 2)'(top_entry_span_s9[level]);
+        start_reach_s10[level] <= (OFFSET_W + 2)'(amount) + (OFFSET_W + 2)'(top_entry_start_s9[level]);
+      end
     end
   end
 
@@ -81,6 +96,16 @@ module pho_seq_entry
   logic [NUM_LEVELS-1:0][WORD_W-1:0][TARGET_W-1:0] target;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][  OFFSET_W:0] limit;
   logic [NUM_LEVELS-1:0][WORD_W-1:0]               expire;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] low_held;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][ COUNT_W-1:0] limit_held;
+
+  function automatic logic [COUNT_W-1:0] pick_of(logic [WORD_W:0][COUNT_W-1:0] table_in,
+                                                 logic [OFFSET_W+1:0] amount);
+    pick_of = table_in[WORD_W];
+    for (int k = 0; k < WORD_W; k++) begin
+      if (amount == (OFFSET_W + 2)'(k)) pick_of = table_in[k];
+    end
+  endfunction
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_window
     always_comb begin
@@ -102,14 +127,39 @@ module pho_seq_entry
         .shift_result(prior_limit[level])
     );
 
+    // An entry below the start measures from the start, because every position below it is
+    // held there, so those rows take the row of the start, picked beside the shifters.
     always_comb begin
+      logic [ COUNT_W-1:0] start_low;
+      logic [ COUNT_W-1:0] start_limit;
+      logic [TARGET_W-1:0] start_target;
+      logic [  OFFSET_W:0] start_bound;
+      logic                start_expire;
+
+      start_low = pick_of(prior[level], start_span_s10[level]);
+      start_limit = pick_of(prior[level], start_reach_s10[level]);
+      start_target = TARGET_W'(count_s10[level]) + TARGET_W'(start_low);
+      start_bound  = (start_reach_s10[level] > (OFFSET_W + 2)'(WORD_W)) ? FULL :
+                                                                        start_reach_s10[level][OFFSET_W:0];
+      start_expire = max_enable_s10[level] && word_valid_s10[level] &&
+                     start_reach_s10[level] < (OFFSET_W + 2)'(WORD_W);
       for (int offset = 0; offset < WORD_W; offset++) begin
         logic [OFFSET_W+1:0] reach;
-        target[level][offset] = TARGET_W'(count_s10[level]) + TARGET_W'(prior_low[level][offset]);
         reach = (OFFSET_W + 2)'(offset) + (OFFSET_W + 2)'(limit_amount_s10[level]);
-        limit[level][offset] = (reach > (OFFSET_W + 2)'(WORD_W)) ? FULL : reach[OFFSET_W:0];
-        expire[level][offset] = max_enable_s10[level] && word_valid_s10[level] &&
-                                reach < (OFFSET_W + 2)'(WORD_W);
+        if ((OFFSET_W + 1)'(offset) < start_s10[level]) begin
+          target[level][offset]     = start_target;
+          limit[level][offset]      = start_bound;
+          expire[level][offset]     = start_expire;
+          low_held[level][offset]   = start_low;
+          limit_held[level][offset] = start_limit;
+        end else begin
+          target[level][offset] = TARGET_W'(count_s10[level]) + TARGET_W'(prior_low[level][offset]);
+          limit[level][offset] = (reach > (OFFSET_W + 2)'(WORD_W)) ? FULL : reach[OFFSET_W:0];
+          expire[level][offset] = max_enable_s10[level] && word_valid_s10[level] &&
+                                  reach < (OFFSET_W + 2)'(WORD_W);
+          low_held[level][offset] = prior_low[level][offset];
+          limit_held[level][offset] = prior_limit[level][offset];
+        end
       end
     end
   end
@@ -129,8 +179,8 @@ module pho_seq_entry
     prefix_s11      <= prefix_s10;
     target_s11      <= target;
     limit_s11       <= limit;
-    prior_low_s11   <= prior_low;
-    prior_limit_s11 <= prior_limit;
+    prior_low_s11   <= low_held;
+    prior_limit_s11 <= limit_held;
     expire_s11      <= expire;
   end
 

@@ -1,37 +1,36 @@
 module pho_seq_next
   import pho_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_next_span_over,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_span_under,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_next_max_over,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_max_under,
-    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_next_max,
-    input logic [NUM_LEVELS-1:0][COUNTER_W-1:0] cfg_next_count,
-    input logic [NUM_LEVELS-1:0][TIMEOUT_W-1:0] cfg_next_timeout,
-    input logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0] cfg_next_group_hot,
-    input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s11,
-    input pho_group_position_t [NUM_GROUPS-1:0] top_next_position_s12,
-    input logic [NUM_GROUPS-1:0][DISTANCE_W+1:0] top_next_delta_s11,
-    input logic [NUM_GROUPS-1:0][OFFSET_W:0] top_next_back_s11,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_prefix_s12,
-    input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_next_fresh_count_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_ok_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0] next_loop_fresh_exact_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_limit_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_step_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14,
-    output logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] next_loop_fresh_count_s14,
-    output logic [NUM_LEVELS-1:0] next_loop_fresh_last_s14,
-    output logic [NUM_LEVELS-1:0] next_loop_bound_ok_s14,
-    output logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_target_s14,
-    output logic [NUM_LEVELS-1:0] next_loop_bound_exact_s14,
-    output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_limit_s14,
-    output logic [NUM_LEVELS-1:0][OFFSET_W:0] next_loop_bound_step_s14,
-    output logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] next_loop_bound_carried_s14,
-    output logic [NUM_LEVELS-1:0] next_loop_bound_last_s14
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic [NUM_LEVELS-1:0][      DISTANCE_W:0]                   cfg_next_span_over,
+    input  logic [NUM_LEVELS-1:0][    DISTANCE_W-1:0]                   cfg_next_span_under,
+    input  logic [NUM_LEVELS-1:0][      DISTANCE_W:0]                   cfg_next_max_over,
+    input  logic [NUM_LEVELS-1:0][    DISTANCE_W-1:0]                   cfg_next_max_under,
+    input  logic [NUM_LEVELS-1:0][    DISTANCE_W-1:0]                   cfg_next_max,
+    input  logic [NUM_LEVELS-1:0][     COUNTER_W-1:0]                   cfg_next_count,
+    input  logic [NUM_LEVELS-1:0][     TIMEOUT_W-1:0]                   cfg_next_timeout,
+    input  logic [NUM_LEVELS-1:0][    NUM_GROUPS-1:0]                   cfg_next_group_hot,
+    input  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0]                   top_next_start_s11,
+    input  logic [NUM_GROUPS-1:0][    DISTANCE_W+1:0]                   top_next_delta_s11,
+    input  logic [NUM_GROUPS-1:0][        OFFSET_W:0]                   top_next_back_s11,
+    input  logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] top_next_prefix_s12,
+    input  logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] top_next_fresh_count_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0]                   next_loop_fresh_ok_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_target_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0]                   next_loop_fresh_exact_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] next_loop_fresh_limit_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] next_loop_fresh_step_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][SEQ_TARGET_W-1:0] next_loop_fresh_carried_s14,
+    output logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] next_loop_fresh_count_s14,
+    output logic [NUM_LEVELS-1:0]                                       next_loop_fresh_last_s14,
+    output logic [NUM_LEVELS-1:0]                                       next_loop_bound_ok_s14,
+    output logic [NUM_LEVELS-1:0][  SEQ_TARGET_W-1:0]                   next_loop_bound_target_s14,
+    output logic [NUM_LEVELS-1:0]                                       next_loop_bound_exact_s14,
+    output logic [NUM_LEVELS-1:0][        OFFSET_W:0]                   next_loop_bound_limit_s14,
+    output logic [NUM_LEVELS-1:0][        OFFSET_W:0]                   next_loop_bound_step_s14,
+    output logic [NUM_LEVELS-1:0][  SEQ_TARGET_W-1:0]                   next_loop_bound_carried_s14,
+    output logic [NUM_LEVELS-1:0]                                       next_loop_bound_last_s14
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
@@ -46,40 +45,36 @@ module pho_seq_next
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(SHIFT_BIAS + WORD_W + 1);
 
   // stage 12: the setup of this word reduced against the step from the previous word
-  logic [NUM_LEVELS-1:0][     SHIFT_W-1:0] span_amount;
-  logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left;
-  logic [NUM_LEVELS-1:0][     SHIFT_W-1:0] span_amount_s12;
-  logic [NUM_LEVELS-1:0][    NARROW_W-1:0] max_left_s12;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0] delta_s12;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0] back_amount_s12;
-  logic [NUM_LEVELS-1:0]                   back_s12;
-  logic [NUM_LEVELS-1:0]                   max_enable_s12;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0] bound_limit_s12;
-  logic [NUM_LEVELS-1:0]                   exact_s12;
-  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0] count_s12;
-  logic [NUM_LEVELS-1:0]                   last_fresh_s12;
-  logic [NUM_LEVELS-1:0]                   last_bound_s12;
-  logic [NUM_LEVELS-1:0]                   word_valid_s12;
-  logic [NUM_LEVELS-1:0]                   word_valid_prior_s12;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_amount;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_left;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_amount_s12;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_left_s12;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0] back_amount_s12;
+  logic [NUM_LEVELS-1:0]                     max_enable_s12;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0] bound_limit_s12;
+  logic [NUM_LEVELS-1:0]                     exact_s12;
+  logic [NUM_LEVELS-1:0][  SEQ_TARGET_W-1:0] count_s12;
+  logic [NUM_LEVELS-1:0]                     last_fresh_s12;
+  logic [NUM_LEVELS-1:0]                     last_bound_s12;
+  logic [NUM_LEVELS-1:0]                     word_valid_s12;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] start_s12;
+  logic [NUM_LEVELS-1:0][      OFFSET_W+2:0] step_limit_s12;
 
-  logic [NUM_LEVELS-1:0][     DELTA_W-1:0] level_delta;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0] level_back;
-  logic [NUM_LEVELS-1:0]                   here_valid;
-  logic [NUM_LEVELS-1:0]                   prior_valid;
+  logic [NUM_LEVELS-1:0][       DELTA_W-1:0] level_delta;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0] level_back;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] here_start;
 
-  // step and word valids of each level's group
+  // step and start of each level's group
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       level_delta[level] = '0;
       level_back[level]  = '0;
-      here_valid[level]  = 1'b0;
-      prior_valid[level] = 1'b0;
+      here_start[level]  = '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (cfg_next_group_hot[level][g]) begin
           level_delta[level] = level_delta[level] | top_next_delta_s11[g];
           level_back[level]  = level_back[level] | top_next_back_s11[g];
-          here_valid[level]  = here_valid[level] | top_next_position_s11[g].word_valid;
-          prior_valid[level] = prior_valid[level] | top_next_position_s12[g].word_valid;
+          here_start[level]  = here_start[level] | top_next_start_s11[g];
         end
       end
     end
@@ -119,37 +114,44 @@ module pho_seq_next
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [DELTA_W-1:0] delta;
       delta = level_delta[level];
-      delta_s12[level] <= (delta > DELTA_W'(WORD_W)) ? FULL : delta[OFFSET_W:0];
-      back_s12[level]  <= level_back[level] != '0;
       if (level_back[level] != '0) back_amount_s12[level] <= FULL + level_back[level];
       else back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
+      // an entry steps back when its distance is still below zero at the start of this word
+      if (level_back[level] != '0) begin
+        step_limit_s12[level] <= (OFFSET_W + 3)'(here_start[level]) - (OFFSET_W + 3)'(level_back[level]);
+      end else begin
+        step_limit_s12[level] <= (OFFSET_W + 3)'(here_start[level]) +
+                                 ((delta > DELTA_W'(WORD_W)) ? (OFFSET_W + 3)'(WORD_W) : (OFFSET_W + 3)'(delta[OFFSET_W:0]));
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      max_enable_s12       <= '0;
-      bound_limit_s12      <= '0;
-      exact_s12            <= '0;
-      count_s12            <= '0;
-      last_fresh_s12       <= '0;
-      last_bound_s12       <= '0;
-      word_valid_s12       <= '0;
-      word_valid_prior_s12 <= '0;
+      max_enable_s12  <= '0;
+      bound_limit_s12 <= '0;
+      exact_s12       <= '0;
+      count_s12       <= '0;
+      last_fresh_s12  <= '0;
+      last_bound_s12  <= '0;
+      word_valid_s12  <= '0;
+      start_s12       <= {NUM_LEVELS{WINDOW_START_W'(WORD_W)}};
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
         max_enable_s12[level] <= cfg_next_max[level] != '0;
-        if (cfg_next_max[level] == '0 || !here_valid[level] || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1)) begin
+        if (cfg_next_max[level] == '0 || cfg_next_max[level] >= DISTANCE_W'(WORD_W - 1) ||
+            (OFFSET_W + 2)'(cfg_next_max[level][OFFSET_W-1:0]) + (OFFSET_W + 2)'(here_start[level]) >=
+            (OFFSET_W + 2)'(WORD_W - 1)) begin
           bound_limit_s12[level] <= FULL;
         end else begin
-          bound_limit_s12[level] <= COUNT_W'(cfg_next_max[level]) + COUNT_W'(1);
+          bound_limit_s12[level] <= COUNT_W'(cfg_next_max[level]) + COUNT_W'(here_start[level]) + COUNT_W'(1);
         end
-        exact_s12[level]            <= cfg_next_count[level] < EXACT_LIMIT;
-        count_s12[level]            <= SEQ_TARGET_W'(cfg_next_count[level]);
-        last_fresh_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(2);
-        last_bound_s12[level]       <= cfg_next_timeout[level] == TIMEOUT_W'(1);
-        word_valid_s12[level]       <= here_valid[level];
-        word_valid_prior_s12[level] <= prior_valid[level];
+        exact_s12[level]      <= cfg_next_count[level] < EXACT_LIMIT;
+        count_s12[level]      <= SEQ_TARGET_W'(cfg_next_count[level]);
+        last_fresh_s12[level] <= cfg_next_timeout[level] == TIMEOUT_W'(2);
+        last_bound_s12[level] <= cfg_next_timeout[level] == TIMEOUT_W'(1);
+        word_valid_s12[level] <= here_start[level] != WINDOW_START_W'(WORD_W);
+        start_s12[level]      <= here_start[level];
       end
     end
   end
@@ -192,49 +194,42 @@ module pho_seq_next
         .shift_result(prior_back[level])
     );
 
+    // Rows are entries of the previous word by their distance above its start. Positions of this
+    // word below its start are held at the start, so a window that opens or a maximum that ends
+    // at or below the start does so at offset 0.
     always_comb begin
       for (int offset = 0; offset < WORD_W; offset++) begin
         logic signed [NARROW_W-1:0] open_at;
         logic signed [NARROW_W-1:0] max_at;
+        logic signed [NARROW_W-1:0] start;
         logic                       step_back;
 
-        // seen from offset 0 of this word, for an entry at this offset of the previous word
-        open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS));
-        max_at  = $signed(max_left_s12[level]);
-        if (word_valid_prior_s12[level]) begin
-          open_at = open_at + NARROW_W'(offset);
-          max_at  = max_at + NARROW_W'(offset);
-        end
+        // seen from the start of this word, for an entry at this row of the previous word
+        open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS)) +
+            NARROW_W'(offset);
+        max_at = $signed(max_left_s12[level]) + NARROW_W'(offset);
+        start = $signed(NARROW_W'(start_s12[level]));
 
-        // an entry beyond the start of this word, or a position that stepped back, is a step
-        // back, a huge distance modulo 2^48
-        step_back = back_s12[level] ||
-                    (word_valid_prior_s12[level] && (OFFSET_W + 1)'(offset) > delta_s12[level]);
+        // a distance below zero at the start, huge modulo 2^48
+        step_back = $signed(NARROW_W'(offset)) > $signed(NARROW_W'(step_limit_s12[level]));
 
         // A distance that steps back wraps to zero within this word. The occurrences before the
-        // wrap count and the minimum applies again after it. An entry in a gap is at offset 0.
+        // wrap count and the minimum applies again after it.
         counted_first[level][offset] = '0;
         if (step_back && word_valid_s12[level] && !max_enable_s12[level]) begin
-          if (word_valid_prior_s12[level]) begin
-            counted_first[level][offset] = prior_back[level][offset];
-            skipped[level][offset]       = prior_span[level][offset] - prior_back[level][offset];
-          end else begin
-            counted_first[level][offset] = prior_back[level][0];
-            skipped[level][offset]       = prior_span[level][0] - prior_back[level][0];
-          end
+          counted_first[level][offset] = prior_back[level][offset];
+          skipped[level][offset]       = prior_span[level][offset] - prior_back[level][offset];
         end else if (step_back) begin
           skipped[level][offset] = '0;
-        end else if (!word_valid_s12[level]) begin
-          skipped[level][offset] = (open_at <= 0) ? '0 : prior[level][WORD_W];
         end else begin
-          skipped[level][offset] = word_valid_prior_s12[level] ? prior_span[level][offset] : prior_span[level][0];
+          skipped[level][offset] = (open_at <= start) ? '0 : prior_span[level][offset];
         end
 
         if (!max_enable_s12[level]) begin
           limit[level][offset] = FULL;
-        end else if (step_back || max_at < 0) begin
+        end else if (step_back || max_at < start) begin
           limit[level][offset] = '0;
-        end else if (!word_valid_s12[level] || max_at >= NARROW_W'(signed'(WORD_W - 1))) begin
+        end else if (max_at >= NARROW_W'(signed'(WORD_W - 1))) begin
           limit[level][offset] = FULL;
         end else begin
           limit[level][offset] = COUNT_W'(max_at + NARROW_W'(signed'(1)));

@@ -11,8 +11,8 @@ module pho_seq_reduce
     input logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
     input logic [NUM_LEVELS-1:0] cfg_reduce_span_wide,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s12,
-    input logic [NUM_LEVELS-1:0] top_reduce_ahead_valid_s13,
-    input logic [NUM_LEVELS-1:0] top_reduce_back_valid_s15,
+    input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_ahead_start_s13,
+    input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_start_s12,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14,
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14,
@@ -71,26 +71,29 @@ module pho_seq_reduce
     return value[SEQ_TARGET_W-1:COUNT_W] == '0 && !low[COUNT_W];
   endfunction
 
-  function automatic logic [COUNT_W-1:0] open_of(logic signed [SEQ_LEFT_W-1:0] left,
-                                                 logic word_valid);
+  // Windows of the next word are given from its start. The prefix counts of that word are read
+  // from its start on, so an opening only indexes them, and an end adds the start.
+  function automatic logic [COUNT_W-1:0] open_of(logic signed [SEQ_LEFT_W-1:0] left);
     if (left <= 0) return '0;
-    if (!word_valid || left >= SEQ_LEFT_W'(signed'(WORD_W))) return FULL;
+    if (left >= SEQ_LEFT_W'(signed'(WORD_W))) return FULL;
     return COUNT_W'(left);
   endfunction
 
   function automatic logic [COUNT_W-1:0] limit_of(logic signed [SEQ_LEFT_W-1:0] left,
-                                                  logic word_valid);
+                                                  logic [WINDOW_START_W-1:0] start);
+    logic signed [SEQ_LEFT_W:0] last;
+    last = (SEQ_LEFT_W + 1)'(left) + (SEQ_LEFT_W + 1)'(start);
     if (left < 0) return '0;
-    if (!word_valid || left >= SEQ_LEFT_W'(signed'(WORD_W - 1))) return FULL;
-    return COUNT_W'(left) + COUNT_W'(1);
+    if (last >= (SEQ_LEFT_W + 1)'(signed'(WORD_W - 1))) return FULL;
+    return COUNT_W'(last) + COUNT_W'(1);
   endfunction
 
   // The prior count at the offset where a fresh window opens, equal to prior[open_of(left + entry)].
   // Every offset inside the word is matched against the distance for each entry offset, so the
   // count is not selected behind the adder, which only decides the ends.
-  function automatic logic [COUNT_W-1:0] entry_count_of(
-      logic signed [SEQ_LEFT_W-1:0] left, logic [OFFSET_W-1:0] entry, logic word_valid,
-      logic [WORD_W:0][COUNT_W-1:0] prior);
+  function automatic logic [COUNT_W-1:0] entry_count_of(logic signed [SEQ_LEFT_W-1:0] left,
+                                                        logic [OFFSET_W-1:0] entry,
+                                                        logic [WORD_W:0][COUNT_W-1:0] prior);
     logic        [    WORD_W-1:0] entry_hot;
     logic signed [SEQ_LEFT_W-1:0] sum;
     logic        [   COUNT_W-1:0] count;
@@ -105,7 +108,7 @@ module pho_seq_reduce
       end
       if (opens) count = count | prior[open];
     end
-    if (sum > 0 && (!word_valid || sum >= SEQ_LEFT_W'(signed'(WORD_W)))) count = prior[WORD_W];
+    if (sum >= SEQ_LEFT_W'(signed'(WORD_W))) count = prior[WORD_W];
     return count;
   endfunction
 
@@ -161,8 +164,8 @@ module pho_seq_reduce
   logic                                            timeout_two;
   logic                                            timeout_three;
   logic                                            max_zero;
+  logic        [  WINDOW_START_W-1:0]              ahead_start;
   logic                                            ahead_valid;
-  logic                                            back_valid;
   logic signed [      SEQ_LEFT_W-1:0]              bound_max_left;
   logic signed [      SEQ_LEFT_W-1:0]              fresh_span_left;
   logic signed [      SEQ_LEFT_W-1:0]              fresh_max_left;
@@ -188,8 +191,7 @@ module pho_seq_reduce
     timeout_two     = 1'b0;
     timeout_three   = 1'b0;
     max_zero        = 1'b0;
-    ahead_valid     = 1'b0;
-    back_valid      = 1'b0;
+    ahead_start     = '0;
     bound_max_left  = '0;
     fresh_span_left = '0;
     fresh_max_left  = '0;
@@ -203,8 +205,7 @@ module pho_seq_reduce
         timeout_two     = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
         timeout_three   = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
         max_zero        = max_zero | cfg_loop_max_zero[level];
-        ahead_valid     = ahead_valid | top_reduce_ahead_valid_s13[level];
-        back_valid      = back_valid | top_reduce_back_valid_s15[level];
+        ahead_start     = ahead_start | top_reduce_ahead_start_s13[level];
         bound_max_left  = bound_max_left | distance_reduce_ahead_s14[level].bound_max_left;
         fresh_span_left = fresh_span_left | distance_reduce_ahead_s14[level].fresh_span_left;
         fresh_max_left  = fresh_max_left | distance_reduce_ahead_s14[level].fresh_max_left;
@@ -214,6 +215,8 @@ module pho_seq_reduce
       end
     end
   end
+
+  assign ahead_valid = ahead_start != WINDOW_START_W'(WORD_W);
 
   always_comb begin
     prior_next = '0;
@@ -269,28 +272,42 @@ module pho_seq_reduce
   end
 
   // Prior count of every level at the offset where the minimum opens again after a wrap at each
-  // offset, taken a stage ahead from the setup copy that loads a cycle before the loop's copy.
-  logic [NUM_LEVELS-1:0][   WORD_W:0][COUNT_W-1:0] reopen_s13;
-  logic [      WORD_W:0][COUNT_W-1:0]              reopen;
+  // offset from the start, taken a stage ahead from the setup copy that loads a cycle before the
+  // loop's copy.
+  logic [NUM_LEVELS-1:0][    WORD_W:0][COUNT_W-1:0] reopen_s13;
+  logic [      WORD_W:0][ COUNT_W-1:0]              reopen;
+  logic [NUM_LEVELS-1:0][    WORD_W:0][COUNT_W-1:0] reopen_count;
+  logic [NUM_LEVELS-1:0][  WORD_W-1:0][COUNT_W-1:0] reopen_reach;
+  logic [NUM_LEVELS-1:0][OFFSET_W+1:0]              reopen_amount;
 
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_reopen
+    always_comb begin
+      reopen_count[level][0] = '0;
+      for (int place = 1; place <= WORD_W; place++) begin
+        reopen_count[level][place] = top_reduce_prefix_s12[level][place-1];
+      end
+      reopen_amount[level] = (OFFSET_W + 2)'(cfg_reduce_span_low[level][OFFSET_W-1:0]) +
+                             (OFFSET_W + 2)'(top_reduce_start_s12[level]);
+    end
+
+    pho_seq_shift #(
+        .AMOUNT_W(OFFSET_W + 2)
+    ) u_shift_reopen (
+        .shift_table (reopen_count[level]),
+        .shift_amount(reopen_amount[level]),
+        .shift_result(reopen_reach[level])
+    );
+  end
+
+  // a span of 32 or more reopens at the end of the word
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [    WORD_W:0][COUNT_W-1:0] count;
-      logic [2*WORD_W-1:0][COUNT_W-1:0] reach;
-      logic [  OFFSET_W:0]              span;
-      span     = cfg_reduce_span_low[level][OFFSET_W:0];
-      count[0] = '0;
-      for (int place = 1; place <= WORD_W; place++) begin
-        count[place] = top_reduce_prefix_s12[level][place-1];
+      logic wide;
+      wide = cfg_reduce_span_wide[level] || cfg_reduce_span_low[level][OFFSET_W];
+      for (int at = 0; at < WORD_W; at++) begin
+        reopen_s13[level][at] <= wide ? reopen_count[level][WORD_W] : reopen_reach[level][at];
       end
-      for (int place = 0; place < 2 * WORD_W; place++) begin
-        reach[place] = count[(place<WORD_W)?place : WORD_W];
-      end
-      // a span of 32 or more reopens at the end of the word
-      for (int at = 0; at <= WORD_W; at++) begin
-        reopen_s13[level][at] <= (cfg_reduce_span_wide[level] || span[OFFSET_W]) ? count[WORD_W] :
-            reach[at+int'(span[OFFSET_W-1:0])];
-      end
+      reopen_s13[level][WORD_W] <= reopen_count[level][WORD_W];
     end
   end
 
@@ -388,9 +405,6 @@ module pho_seq_reduce
     logic        [      COUNT_W-1:0]              entry_count;
     logic        [      COUNT_W-1:0]              entry_limit;
     logic                                         entry_wrap;
-    logic        [      COUNT_W-1:0]              gap_count_open;
-    logic        [      COUNT_W-1:0]              gap_limit;
-    logic                                         gap_wrap;
     logic signed [   SEQ_LEFT_W-1:0]              later_difference;
     logic signed [   SEQ_LEFT_W-1:0]              latest_difference;
     logic                                         later_under;
@@ -420,49 +434,42 @@ module pho_seq_reduce
     logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
     logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
 
-    offset   = back_valid ? loop_reduce_entry_offset : '0;
+    offset   = loop_reduce_entry_offset;
     prior[0] = '0;
     for (int place = 1; place <= WORD_W; place++) begin
       prior[place] = prior_next[place-1];
     end
 
     // level that stays: distance prepared in the previous cycle
-    persist_count = prior[open_of(reduce_span_left, ahead_valid)];
-    mode_limit[MODE_PERSIST] = limit_of(reduce_max_left, ahead_valid);
+    persist_count = prior[open_of(reduce_span_left)];
+    mode_limit[MODE_PERSIST] = limit_of(reduce_max_left, ahead_start);
     mode_wrap[MODE_PERSIST] = reduce_wrap && ahead_valid;
     mode_wrap_at[MODE_PERSIST] = reduce_wrap_at;
 
-    // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
-    // a distance below 32 steps back, a huge distance modulo 2^48.
+    // Fresh entry in the previous word: the entry offset above its start shortens the distance. An
+    // offset beyond a distance below 32 steps back, a huge distance modulo 2^48.
     entry_difference = $signed(SEQ_LEFT_W'(fresh_low)) -
         $signed(SEQ_LEFT_W'(loop_reduce_entry_offset));
     entry_under = fresh_near_zero && entry_difference < 0;
     entry_count = entry_under ? '0 :
-        entry_count_of(fresh_span_left, loop_reduce_entry_offset, ahead_valid, prior);
+        entry_count_of(fresh_span_left, loop_reduce_entry_offset, prior);
     entry_limit = entry_under ? '0 :
-        limit_of(fresh_max_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_valid);
+        limit_of(fresh_max_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_start);
     entry_wrap = entry_under || (fresh_near_wrap && entry_difference > SEQ_LEFT_W'(signed'(WORD_W)));
 
-    // Without a valid previous word the offset is zero and the distance never steps back. The
-    // valid of the level picks between both forms at the end, because it arrives late.
-    gap_count_open = entry_count_of(fresh_span_left, '0, ahead_valid, prior);
-    gap_limit = limit_of(fresh_max_left, ahead_valid);
-    gap_wrap = fresh_near_wrap && fresh_low > FULL;
-
-    mode_limit[MODE_FRESH] = back_valid ? entry_limit : gap_limit;
-    mode_wrap[MODE_FRESH] = (back_valid ? entry_wrap : gap_wrap) && ahead_valid;
-    mode_wrap_at[MODE_FRESH] = FULL - (back_valid ? COUNT_W'(entry_difference[OFFSET_W-1:0]) :
-                                                    COUNT_W'(fresh_low[OFFSET_W-1:0]));
+    mode_limit[MODE_FRESH] = entry_limit;
+    mode_wrap[MODE_FRESH] = entry_wrap && ahead_valid;
+    mode_wrap_at[MODE_FRESH] = FULL - COUNT_W'(entry_difference[OFFSET_W-1:0]);
 
     // boundary entry of this word, which opens at offset 0
-    mode_limit[MODE_BOUNDARY] = limit_of(bound_max_left, ahead_valid);
+    mode_limit[MODE_BOUNDARY] = limit_of(bound_max_left, ahead_start);
     mode_wrap[MODE_BOUNDARY] = 1'b0;
     mode_wrap_at[MODE_BOUNDARY] = '0;
 
     open_count = '0;
     reduce_loop_limit = '0;
     if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary) open_count = persist_count;
-    if (loop_reduce_mode_hot[MODE_FRESH]) open_count = back_valid ? entry_count : gap_count_open;
+    if (loop_reduce_mode_hot[MODE_FRESH]) open_count = entry_count;
     for (int mode = 0; mode < SEQ_MODES; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end

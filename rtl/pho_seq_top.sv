@@ -31,43 +31,48 @@ module pho_seq_top
     end
   end
 
-  // group positions of the words in flight, where only the word valids take a reset
-  pho_group_position_t [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0]                  position;
-  logic                [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0]                  word_valid;
-  logic                [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][TIMESTAMP_W-1:0] base_ui;
+  // group positions of the words in flight, where only the starts and word flags take a reset
+  localparam logic [WINDOW_START_W-1:0] NO_START = WINDOW_START_W'(WORD_W);
+
+  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0][WINDOW_START_W-1:0] start;
+  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0][      OFFSET_W-1:0] phase;
+  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0]                     word_delivered;
+  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0][   TIMESTAMP_W-1:0] base_ui;
+  logic [              NUM_GROUPS-1:0][TIMESTAMP_W-1:0]                     window_ui_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid <= '0;
+      start          <= {(POSITION_LAST - POSITION_FIRST + 1) * NUM_GROUPS{NO_START}};
+      word_delivered <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        word_valid[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].word_valid;
+        start[POSITION_FIRST][g]          <= merge_seq_events_s8.position[g].start;
+        word_delivered[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].word_delivered;
       end
       for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) begin
-        word_valid[stage] <= word_valid[stage-1];
+        start[stage]          <= start[stage-1];
+        word_delivered[stage] <= word_delivered[stage-1];
       end
     end
   end
 
+  // The UI of window position 0 would be base_ui - start if positions below the start were not
+  // held at the start. The step from the previous word is taken from it, so that the tables of
+  // pho_seq_next see the start of their own word only as a clamp.
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       base_ui[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].base_ui;
+      phase[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].phase;
+      window_ui_s9[g] <= merge_seq_events_s8.position[g].base_ui -
+                         TIMESTAMP_W'(merge_seq_events_s8.position[g].start);
     end
     for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) begin
       base_ui[stage] <= base_ui[stage-1];
+      phase[stage]   <= phase[stage-1];
     end
   end
 
-  always_comb begin
-    for (int stage = POSITION_FIRST; stage <= POSITION_LAST; stage++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        position[stage][g].word_valid = word_valid[stage][g];
-        position[stage][g].base_ui    = base_ui[stage][g];
-      end
-    end
-  end
-
-  // position step from the previous word, saturated where it passes every distance setting
+  // step from the previous word, saturated where it passes every distance setting
   localparam int unsigned DELTA_W = DISTANCE_W + 2;
 
   localparam int unsigned PART_W = 17;
@@ -85,7 +90,7 @@ module pho_seq_top
       logic [         TIMESTAMP_W-1:0] back;
       logic [                PART_W:0] mid;
       logic [TIMESTAMP_W-2*PART_W-1:0] high;
-      here = base_ui[STAGE_EVENTS+1][g];
+      here = window_ui_s9[g];
       back = base_ui[STAGE_EVENTS+2][g];
       delta_low_s10[g]  <= {1'b0, here[PART_W-1:0]} - {1'b0, back[PART_W-1:0]};
       delta_mid_s10[g]  <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
@@ -94,10 +99,10 @@ module pho_seq_top
       high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
       delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
                                                     {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
-      // A step back of 1 to 31 UI saturates above, but pho_seq_next needs its size, because the
-      // distance from an entry wraps to zero within the word.
-      back_s11[g] <= (&high && &mid[PART_W-1:0] && &delta_low_s10[g][PART_W-1:OFFSET_W] &&
-                      |delta_low_s10[g][OFFSET_W-1:0]) ?
+      // A step back of 1 to 32 UI saturates above, but pho_seq_next needs its size, because the
+      // distance from an entry can wrap to zero within the word. With a gap in both words the
+      // step is exactly -32 and the distance stays at zero.
+      back_s11[g] <= (&high && &mid[PART_W-1:0] && &delta_low_s10[g][PART_W-1:OFFSET_W]) ?
                      (OFFSET_W + 1)'(WORD_W) - {1'b0, delta_low_s10[g][OFFSET_W-1:0]} : '0;
     end
   end
@@ -183,21 +188,24 @@ module pho_seq_top
   );
 
   // stage 9: condition vectors, with the narrow level setup of the same word
-  logic [NUM_LEVELS-1:0][     WORD_W-1:0] cond_entry_cond_s9;
-  logic [NUM_LEVELS-1:0][     OFFSET_W:0] top_entry_span_s9;
-  logic [NUM_LEVELS-1:0]                  top_entry_max_enable_s9;
-  logic [NUM_LEVELS-1:0][     OFFSET_W:0] top_entry_max_s9;
-  logic [NUM_LEVELS-1:0][     OFFSET_W:0] top_entry_count_s9;
-  logic [NUM_LEVELS-1:0]                  top_entry_timeout_one_s9;
-  logic [NUM_LEVELS-1:0]                  top_entry_word_valid_s9;
-  logic [NUM_LEVELS-1:0]                  final_s9;
-  logic [NUM_LEVELS-1:0]                  final_s10;
-  logic [NUM_LEVELS-1:0]                  final_s11;
-  logic [NUM_LEVELS-1:0]                  top_compose_final_s12;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s9;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s10;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s11;
-  logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] group_s12;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0] cond_entry_cond_s9;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0] top_entry_span_s9;
+  logic [NUM_LEVELS-1:0]                     top_entry_max_enable_s9;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0] top_entry_max_s9;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0] top_entry_count_s9;
+  logic [NUM_LEVELS-1:0]                     top_entry_timeout_one_s9;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_entry_start_s9;
+  logic [NUM_LEVELS-1:0]                     final_s9;
+  logic [NUM_LEVELS-1:0]                     final_s10;
+  logic [NUM_LEVELS-1:0]                     final_s11;
+  logic [NUM_LEVELS-1:0]                     top_compose_final_s12;
+  logic [NUM_LEVELS-1:0][   GROUP_IDX_W-1:0] group_s9;
+  logic [NUM_LEVELS-1:0][   GROUP_IDX_W-1:0] group_s10;
+  logic [NUM_LEVELS-1:0][   GROUP_IDX_W-1:0] group_s11;
+  logic [NUM_LEVELS-1:0][   GROUP_IDX_W-1:0] group_s12;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] level_start_s10;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] level_start_s11;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] level_start_s12;
 
   pho_seq_cond u_cond (
       .clk                 (clk),
@@ -214,7 +222,7 @@ module pho_seq_top
       top_entry_max_s9         <= '0;
       top_entry_count_s9       <= '0;
       top_entry_timeout_one_s9 <= '0;
-      top_entry_word_valid_s9  <= '0;
+      top_entry_start_s9       <= {NUM_LEVELS{NO_START}};
       final_s9                 <= '0;
       final_s10                <= '0;
       final_s11                <= '0;
@@ -223,6 +231,9 @@ module pho_seq_top
       group_s10                <= '0;
       group_s11                <= '0;
       group_s12                <= '0;
+      level_start_s10          <= {NUM_LEVELS{NO_START}};
+      level_start_s11          <= {NUM_LEVELS{NO_START}};
+      level_start_s12          <= {NUM_LEVELS{NO_START}};
     end else begin
       top_entry_span_s9        <= cfg_cond_span;
       top_entry_max_enable_s9  <= cfg_cond_max_enable;
@@ -230,7 +241,7 @@ module pho_seq_top
       top_entry_count_s9       <= cfg_cond_count;
       top_entry_timeout_one_s9 <= cfg_cond_timeout_one;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        top_entry_word_valid_s9[level] <= merge_seq_events_s8.position[cfg_cond_group[level]].word_valid;
+        top_entry_start_s9[level] <= merge_seq_events_s8.position[cfg_cond_group[level]].start;
       end
       final_s9              <= cfg_cond_final;
       final_s10             <= final_s9;
@@ -240,6 +251,9 @@ module pho_seq_top
       group_s10             <= group_s9;
       group_s11             <= group_s10;
       group_s12             <= group_s11;
+      level_start_s10       <= top_entry_start_s9;
+      level_start_s11       <= level_start_s10;
+      level_start_s12       <= level_start_s11;
     end
   end
 
@@ -260,7 +274,7 @@ module pho_seq_top
       .top_entry_max_s9         (top_entry_max_s9),
       .top_entry_count_s9       (top_entry_count_s9),
       .top_entry_timeout_one_s9 (top_entry_timeout_one_s9),
-      .top_entry_word_valid_s9  (top_entry_word_valid_s9),
+      .top_entry_start_s9       (top_entry_start_s9),
       .entry_top_cond_s12       (entry_top_cond_s12),
       .entry_top_prefix_s12     (entry_top_prefix_s12),
       .entry_top_fresh_count_s12(entry_top_fresh_count_s12),
@@ -281,6 +295,7 @@ module pho_seq_top
       .entry_compose_offset_s12 (entry_compose_offset_s12),
       .entry_compose_restart_s12(entry_compose_restart_s12),
       .top_compose_final_s12    (top_compose_final_s12),
+      .top_compose_start_s12    (level_start_s12),
       .compose_loop_count_s14   (compose_loop_count_s14),
       .compose_loop_offset_s14  (compose_loop_offset_s14),
       .compose_loop_end_s14     (compose_loop_end_s14),
@@ -288,20 +303,41 @@ module pho_seq_top
   );
 
   // condition vectors and counts follow the tables
-  logic [NUM_LEVELS-1:0][WORD_W-1:0]             cond_s13;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0]             cond_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] prefix_s13;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] prefix_s14;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] fresh_count_s13;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] fresh_count_s14;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0]             cond_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0]             cond_s14;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] prefix_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] prefix_s14;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] prefix_start_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] prefix_start;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] fresh_count_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] fresh_count_s14;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] fresh_count_entry;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0]             level_start_s13;
+
+  // The reduction reads the prefix counts of the next word from its start on, and the fresh counts
+  // by entry offset above the start of the entry word, so both tables are shifted by the start.
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_start_shift
+    pho_seq_shift u_shift_prefix (
+        .shift_table ({entry_top_prefix_s12[level][WORD_W-1], entry_top_prefix_s12[level]}),
+        .shift_amount(level_start_s12[level]),
+        .shift_result(prefix_start[level])
+    );
+
+    pho_seq_shift u_shift_fresh (
+        .shift_table ({(OFFSET_W + 1)'(0), fresh_count_s13[level]}),
+        .shift_amount(level_start_s13[level]),
+        .shift_result(fresh_count_entry[level])
+    );
+  end
 
   always_ff @(posedge clk) begin
-    cond_s13        <= entry_top_cond_s12;
-    cond_s14        <= cond_s13;
-    prefix_s13      <= entry_top_prefix_s12;
-    prefix_s14      <= prefix_s13;
-    fresh_count_s13 <= entry_top_fresh_count_s12;
-    fresh_count_s14 <= fresh_count_s13;
+    cond_s13         <= entry_top_cond_s12;
+    cond_s14         <= cond_s13;
+    prefix_s13       <= entry_top_prefix_s12;
+    prefix_s14       <= prefix_s13;
+    prefix_start_s13 <= prefix_start;
+    fresh_count_s13  <= entry_top_fresh_count_s12;
+    fresh_count_s14  <= fresh_count_entry;
   end
 
   // stages 12 to 14: descriptors of fresh entries of the previous word and of boundary entries
@@ -332,8 +368,7 @@ module pho_seq_top
       .cfg_next_count             (cfg_next_count),
       .cfg_next_timeout           (cfg_next_timeout),
       .cfg_next_group_hot         (cfg_next_group_hot),
-      .top_next_position_s11      (position[STAGE_LEVEL_REPORT-5]),
-      .top_next_position_s12      (position[STAGE_LEVEL_REPORT-4]),
+      .top_next_start_s11         (start[STAGE_LEVEL_REPORT-5]),
       .top_next_delta_s11         (delta_s11),
       .top_next_back_s11          (back_s11),
       .top_next_prefix_s12        (entry_top_prefix_s12),
@@ -358,9 +393,14 @@ module pho_seq_top
   // position of each level's distance group, for the loop and the reports
   localparam int unsigned UPPER_SPLIT = 28;
 
-  logic [NUM_LEVELS-1:0]                            level_valid_s13;
-  logic [NUM_LEVELS-1:0]                            level_valid_s14;
-  logic [NUM_LEVELS-1:0]                            level_valid_s15;
+  logic [NUM_LEVELS-1:0][       WINDOW_START_W-1:0] level_start_s14;
+  logic [NUM_LEVELS-1:0][       WINDOW_START_W-1:0] level_start_s15;
+  logic [NUM_LEVELS-1:0][             OFFSET_W-1:0] level_phase_s13;
+  logic [NUM_LEVELS-1:0][             OFFSET_W-1:0] level_phase_s14;
+  logic [NUM_LEVELS-1:0][             OFFSET_W-1:0] level_phase_s15;
+  logic [NUM_LEVELS-1:0]                            level_delivered_s13;
+  logic [NUM_LEVELS-1:0]                            level_delivered_s14;
+  logic [NUM_LEVELS-1:0]                            level_delivered_s15;
   logic [NUM_LEVELS-1:0][          TIMESTAMP_W-1:0] level_base_s13;
   logic [NUM_LEVELS-1:0][          TIMESTAMP_W-1:0] level_base_s14;
   logic [NUM_LEVELS-1:0][          TIMESTAMP_W-1:0] level_base_s15;
@@ -373,31 +413,40 @@ module pho_seq_top
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_valid_s13 <= '0;
-      level_valid_s14 <= '0;
-      level_valid_s15 <= '0;
-      group_s13       <= '0;
-      group_s14       <= '0;
-      group_s15       <= '0;
+      level_start_s13     <= {NUM_LEVELS{NO_START}};
+      level_start_s14     <= {NUM_LEVELS{NO_START}};
+      level_start_s15     <= {NUM_LEVELS{NO_START}};
+      level_delivered_s13 <= '0;
+      level_delivered_s14 <= '0;
+      level_delivered_s15 <= '0;
+      group_s13           <= '0;
+      group_s14           <= '0;
+      group_s15           <= '0;
     end else begin
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        level_valid_s13[level] <= word_valid[STAGE_LEVEL_REPORT-4][group_s12[level]];
+        level_delivered_s13[level] <= word_delivered[STAGE_LEVEL_REPORT-4][group_s12[level]];
       end
-      level_valid_s14 <= level_valid_s13;
-      level_valid_s15 <= level_valid_s14;
-      group_s13       <= group_s12;
-      group_s14       <= group_s13;
-      group_s15       <= group_s14;
+      level_start_s13     <= level_start_s12;
+      level_start_s14     <= level_start_s13;
+      level_start_s15     <= level_start_s14;
+      level_delivered_s14 <= level_delivered_s13;
+      level_delivered_s15 <= level_delivered_s14;
+      group_s13           <= group_s12;
+      group_s14           <= group_s13;
+      group_s15           <= group_s14;
     end
   end
 
   // the upper bits are incremented in two halves, and the carry of the lower one is applied a stage later
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      level_base_s13[level] <= base_ui[STAGE_LEVEL_REPORT-4][group_s12[level]];
+      level_base_s13[level]  <= base_ui[STAGE_LEVEL_REPORT-4][group_s12[level]];
+      level_phase_s13[level] <= phase[STAGE_LEVEL_REPORT-4][group_s12[level]];
     end
-    level_base_s14 <= level_base_s13;
-    level_base_s15 <= level_base_s14;
+    level_phase_s14 <= level_phase_s13;
+    level_phase_s15 <= level_phase_s14;
+    level_base_s14  <= level_base_s13;
+    level_base_s15  <= level_base_s14;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       upper_low_next_s14[level] <= {1'b0, level_base_s13[level][UPPER_SPLIT-1:OFFSET_W]} + 1'b1;
       upper_high_next_s14[level] <= level_base_s13[level][TIMESTAMP_W-1:UPPER_SPLIT] + 1'b1;
@@ -474,7 +523,6 @@ module pho_seq_top
       .top_distance_base_s13         (position_base[STAGE_LEVEL_REPORT-3]),
       .top_distance_base_s14         (position_base[STAGE_LEVEL_REPORT-2]),
       .top_distance_base_s15         (position_base[STAGE_LEVEL_REPORT-1]),
-      .top_distance_valid_s15        (word_valid[STAGE_LEVEL_REPORT-1]),
       .top_distance_group_s12        (group_s12),
       .loop_distance_mode_hot        (loop_reduce_mode_hot),
       .loop_distance_entry_offset    (loop_reduce_entry_offset),
@@ -505,12 +553,12 @@ module pho_seq_top
       .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
       .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
       .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at),
-      .top_reduce_ahead_valid_s13    (level_valid_s13),
-      .top_reduce_back_valid_s15     (level_valid_s15),
+      .top_reduce_ahead_start_s13    (level_start_s13),
+      .top_reduce_start_s12          (level_start_s12),
       .cfg_reduce_span_low           (cfg_reduce_span_low),
       .cfg_reduce_span_wide          (cfg_reduce_span_wide),
       .top_reduce_prefix_s12         (entry_top_prefix_s12),
-      .top_reduce_prefix_s13         (prefix_s13),
+      .top_reduce_prefix_s13         (prefix_start_s13),
       .loop_reduce_level_hot         (loop_reduce_level_hot),
       .loop_reduce_level_hot_prior   (loop_reduce_level_hot_prior),
       .loop_reduce_level_hot_wide    (loop_reduce_level_hot_wide),
@@ -626,26 +674,34 @@ module pho_seq_top
     end else begin
       capture_trigger_s16 <= loop_top_trigger_s15;
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        logic [LEVEL_IDX_W-1:0] rank;
-        logic                   complete;
-        logic [   OFFSET_W-1:0] offset;
-        logic [     OFFSET_W:0] lower;
+        logic [   LEVEL_IDX_W-1:0] rank;
+        logic                      complete;
+        logic [      OFFSET_W-1:0] position;
+        logic [WINDOW_START_W-1:0] held;
+        logic [        OFFSET_W:0] lower;
+        logic [        OFFSET_W:0] turn;
 
         rank = LEVEL_IDX_W'(level) - loop_top_level_s15;
         complete = loop_top_valid_s15 && loop_top_first_s15 &&
                    (rank == '0 || (LEVEL_IDX_W'(level) > loop_top_level_s15 &&
                                    rank <= LEVEL_IDX_W'(loop_top_chain_count_s15)));
         unique case (rank)
-          3'd1:    offset = loop_top_chain_offset_s15[0];
-          3'd2:    offset = loop_top_chain_offset_s15[1];
-          3'd3:    offset = loop_top_chain_offset_s15[2];
-          default: offset = loop_top_first_offset_s15;
+          3'd1:    position = loop_top_chain_offset_s15[0];
+          3'd2:    position = loop_top_chain_offset_s15[1];
+          3'd3:    position = loop_top_chain_offset_s15[2];
+          default: position = loop_top_first_offset_s15;
         endcase
+
+        // positions below the start are held at the start, which is 32 in a gap
+        held = ({1'b0, position} < level_start_s15[level]) ? level_start_s15[level] : {1'b0, position};
+        turn = {1'b0, position} + {1'b0, level_phase_s15[level]};
         seq_io_report_s16[level].complete <= complete;
-        seq_io_report_s16[level].offset   <= complete ? offset : '0;
-        seq_io_report_s16[level].group    <= complete ? group_s15[level] : '0;
-        // the timestamp adds the offset to the low bits and takes the upper bits ready incremented
-        lower = {1'b0, level_base_s15[level][OFFSET_W-1:0]} + (level_valid_s15[level] ? {1'b0, offset} : '0);
+        seq_io_report_s16[level].offset      <= complete ? held[OFFSET_W-1:0] + level_phase_s15[level] : '0;
+        seq_io_report_s16[level].beyond_word <= complete && level_delivered_s15[level] && turn[OFFSET_W];
+        seq_io_report_s16[level].group <= complete ? group_s15[level] : '0;
+        // the timestamp adds the position above the start to the low bits and takes the upper
+        // bits ready incremented
+        lower = {1'b0, level_base_s15[level][OFFSET_W-1:0]} + (held - level_start_s15[level]);
         seq_io_report_s16[level].timestamp <= !complete ? '0 :
             {lower[OFFSET_W] ? upper_next_s15[level] : level_base_s15[level][TIMESTAMP_W-1:OFFSET_W], lower[OFFSET_W-1:0]};
       end

@@ -197,9 +197,16 @@ module tb_seq;
   endfunction
 
   // stimulus helpers
+  // a whole aligned word of a group, or a gap
+  function automatic void set_word(int unsigned g, bit word);
+    stim_events.position[g].start          = word ? '0 : WINDOW_START_W'(WORD_W);
+    stim_events.position[g].phase          = '0;
+    stim_events.position[g].word_delivered = word;
+  endfunction
+
   function automatic void default_positions();
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      stim_events.position[g].word_valid = 1'b1;
+      set_word(g, 1'b1);
       stim_events.position[g].base_ui = TIMESTAMP_W'(32 * cycle + 1000 * g);
     end
   endfunction
@@ -224,7 +231,7 @@ module tb_seq;
 
   function automatic void dict_hit(int unsigned port, int unsigned offset, int unsigned id);
     stim_events.dict_hit[port].hit = 1'b1;
-    stim_events.dict_hit[port].offset = OFFSET_W'(offset);
+    stim_events.dict_hit[port].position = OFFSET_W'(offset);
     stim_events.dict_hit[port].id = DICT_ID_W'(id);
   endfunction
 
@@ -235,7 +242,18 @@ module tb_seq;
 
   function automatic string report_text(pho_level_report_t report);
     if (!report.complete) return "none";
-    return $sformatf("offset %0d group %0d timestamp %0d", report.offset, report.group, report.timestamp);
+    return $sformatf("offset %0d group %0d timestamp %0d beyond %0b", report.offset, report.group,
+                     report.timestamp, report.beyond_word);
+  endfunction
+
+  // the offset of a completion at a window position, which is held at the start below it
+  function automatic logic [OFFSET_W-1:0] report_offset(pho_group_position_t position, int unsigned at);
+    int unsigned held = (at < position.start) ? position.start : at;
+    return OFFSET_W'(held + position.phase);
+  endfunction
+
+  function automatic bit beyond_word(pho_group_position_t position, int unsigned at);
+    return position.word_delivered && at + position.phase >= WORD_W;
   endfunction
 
   task automatic idle(int unsigned cycles);
@@ -276,8 +294,8 @@ module tb_seq;
     model.reference = cycle;
     foreach (model.prbs_error[lane]) model.prbs_error[lane] = stim_events.prbs_error[lane];
     model.step(stim_events.lane_hit, stim_events.group_hit, stim_events.dict_hit, stim_events.xtrig,
-               {stim_events.position[3].word_valid, stim_events.position[2].word_valid,
-                stim_events.position[1].word_valid, stim_events.position[0].word_valid},
+               {stim_events.position[3].start == '0, stim_events.position[2].start == '0,
+                stim_events.position[1].start == '0, stim_events.position[0].start == '0},
                {stim_events.position[3].base_ui, stim_events.position[2].base_ui,
                 stim_events.position[1].base_ui, stim_events.position[0].base_ui},
                stim_ctrl.arm, stim_ctrl.disarm, stim_ctrl.rearm, stim_ctrl.commit);
@@ -294,7 +312,8 @@ module tb_seq;
       end
       seen[done.level] = 1'b1;
       expected[done.level].complete = 1'b1;
-      expected[done.level].offset = OFFSET_W'(done.offset);
+      expected[done.level].offset = report_offset(stim_events.position[done.group], done.offset);
+      expected[done.level].beyond_word = beyond_word(stim_events.position[done.group], done.offset);
       expected[done.level].group = GROUP_IDX_W'(done.group);
       expected[done.level].timestamp = done.timestamp;
       completions++;
@@ -335,6 +354,7 @@ module tb_seq;
       bit same = seen_report.complete === checked[l].complete;
       if (same && checked[l].complete) begin
         same = seen_report.offset === checked[l].offset && seen_report.group === checked[l].group &&
+               seen_report.beyond_word === checked[l].beyond_word &&
                seen_report.timestamp === checked[l].timestamp;
       end
       checks++;
@@ -1044,10 +1064,9 @@ module tb_seq;
       if (k == 91) next_ui = 4938;
       if (k == 101) next_ui = 6000;
       if (k == 103) next_ui -= 30;
-      stim_events.position[1].word_valid =
-          !(k inside {6, 7, 10, 22, 23, 30, 32, 33, 52, 62, 72, 81, 89, 91, 93, 101, 103});
+      set_word(1, !(k inside {6, 7, 10, 22, 23, 30, 32, 33, 52, 62, 72, 81, 89, 91, 93, 101, 103}));
       stim_events.position[1].base_ui = TIMESTAMP_W'(next_ui);
-      if (stim_events.position[1].word_valid) next_ui += 32;
+      if (stim_events.position[1].word_delivered) next_ui += 32;
 
       case (k)
         0: stim_ctrl.commit = 1'b1;
@@ -1287,7 +1306,7 @@ module tb_seq;
         if (armed) stim_ctrl.rearm = 1'b1;
         else stim_ctrl.arm = 1'b1;
       end
-      stim_events.position[0].word_valid = words[r].valid;
+      set_word(0, words[r].valid);
       stim_events.position[0].base_ui = TIMESTAMP_W'(words[r].ui);
       stim_events.lane_hit[0] = words[r].first_hits;
       stim_events.lane_hit[1] = words[r].second_hits;
@@ -1928,7 +1947,7 @@ module tb_seq;
           else next_ui[g] += random_range(1, 40);
         end
         gap_last[g] = !word;
-        stim_events.position[g].word_valid = word;
+        set_word(g, word);
         stim_events.position[g].base_ui = TIMESTAMP_W'(next_ui[g]);
         if (word) next_ui[g] += WORD_W;
       end

@@ -1,35 +1,59 @@
 module pho_seq_checker
   import pho_pkg::*;
 (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       loop_top_valid_s15,
-    input logic              [       LEVEL_IDX_W-1:0]                 loop_top_level_s15,
-    input logic                                                       loop_top_first_s15,
-    input logic              [          OFFSET_W-1:0]                 loop_top_first_offset_s15,
-    input logic              [       SEQ_CHAIN_W-1:0]                 loop_top_chain_count_s15,
-    input logic              [SEQ_CHAIN_ADVANCES-1:0][  OFFSET_W-1:0] loop_top_chain_offset_s15,
-    input logic              [        NUM_LEVELS-1:0]                 cfg_loop_final,
-    input logic              [        NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
-    input logic              [        NUM_LEVELS-1:0]                 cfg_reduce_span_wide,
-    input logic              [        NUM_LEVELS-1:0][    OFFSET_W:0] cfg_loop_span_low,
-    input logic              [        NUM_LEVELS-1:0]                 cfg_loop_span_wide,
-    input pho_level_report_t [        NUM_LEVELS-1:0]                 seq_io_report_s16,
-    input logic                                                       seq_capture_trigger_s16,
-    input logic              [       LEVEL_IDX_W-1:0]                 seq_regs_level,
-    input logic                                                       seq_regs_stopped
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic                                                           loop_top_valid_s15,
+    input logic              [       LEVEL_IDX_W-1:0]                     loop_top_level_s15,
+    input logic                                                           loop_top_first_s15,
+    input logic              [          OFFSET_W-1:0]                     loop_top_first_offset_s15,
+    input logic              [       SEQ_CHAIN_W-1:0]                     loop_top_chain_count_s15,
+    input logic              [SEQ_CHAIN_ADVANCES-1:0][      OFFSET_W-1:0] loop_top_chain_offset_s15,
+    input logic              [        NUM_LEVELS-1:0]                     cfg_loop_final,
+    input logic              [        NUM_LEVELS-1:0][    SEQ_LEFT_W-1:0] cfg_reduce_span_low,
+    input logic              [        NUM_LEVELS-1:0]                     cfg_reduce_span_wide,
+    input logic              [        NUM_LEVELS-1:0][        OFFSET_W:0] cfg_loop_span_low,
+    input logic              [        NUM_LEVELS-1:0]                     cfg_loop_span_wide,
+    input logic              [        NUM_LEVELS-1:0][WINDOW_START_W-1:0] level_start_s15,
+    input logic              [        NUM_LEVELS-1:0][      OFFSET_W-1:0] level_phase_s15,
+    input pho_level_report_t [        NUM_LEVELS-1:0]                     seq_io_report_s16,
+    input logic                                                           seq_capture_trigger_s16,
+    input logic              [       LEVEL_IDX_W-1:0]                     seq_regs_level,
+    input logic                                                           seq_regs_stopped
 );
 
   // assertions sample the reset that the design uses asynchronously
   /* verilator lint_off SYNCASYNCNET */
 
-  logic [NUM_LEVELS-1:0] complete_s16;
-  logic [           3:0] completions_s16;
-  logic                  spaced_s16;
-  logic                  contiguous_s16;
-  logic                  spaced_s15;
-  logic [NUM_LEVELS-1:0] final_s15;
-  logic [NUM_LEVELS-1:0] final_s16;
+  logic [NUM_LEVELS-1:0]               complete_s16;
+  logic [           3:0]               completions_s16;
+  logic                                spaced_s16;
+  logic                                contiguous_s16;
+  logic                                spaced_s15;
+  logic [NUM_LEVELS-1:0]               final_s15;
+  logic [NUM_LEVELS-1:0]               final_s16;
+  logic [NUM_LEVELS-1:0][OFFSET_W-1:0] position_s16;
+  logic [NUM_LEVELS-1:0][OFFSET_W-1:0] offset_s16;
+  logic                                offsets_s16;
+
+  // window position and reported offset of every level in the loop's chain
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      logic [   LEVEL_IDX_W-1:0] rank;
+      logic [      OFFSET_W-1:0] position;
+      logic [WINDOW_START_W-1:0] held;
+      rank = LEVEL_IDX_W'(level) - loop_top_level_s15;
+      unique case (rank)
+        3'd1:    position = loop_top_chain_offset_s15[0];
+        3'd2:    position = loop_top_chain_offset_s15[1];
+        3'd3:    position = loop_top_chain_offset_s15[2];
+        default: position = loop_top_first_offset_s15;
+      endcase
+      held = ({1'b0, position} < level_start_s15[level]) ? level_start_s15[level] : {1'b0, position};
+      position_s16[level] <= position;
+      offset_s16[level]   <= held[OFFSET_W-1:0] + level_phase_s15[level];
+    end
+  end
 
   // final flags of the word in the loop's output and report registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,16 +77,18 @@ module pho_seq_checker
     first           = -1;
     previous        = -1;
     ended           = 1'b0;
+    offsets_s16     = 1'b1;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       complete_s16[level] = seq_io_report_s16[level].complete;
       if (complete_s16[level]) begin
         completions_s16 = completions_s16 + 4'd1;
         if (ended) contiguous_s16 = 1'b0;
         if (first < 0) first = level;
-        if (previous >= 0 && int'(seq_io_report_s16[level].offset) < previous + int'(MIN_DISTANCE_UI)) begin
+        if (previous >= 0 && int'(position_s16[level]) < previous + int'(MIN_DISTANCE_UI)) begin
           spaced_s16 = 1'b0;
         end
-        previous = int'(seq_io_report_s16[level].offset);
+        if (seq_io_report_s16[level].offset != offset_s16[level]) offsets_s16 = 1'b0;
+        previous = int'(position_s16[level]);
       end else if (first >= 0) begin
         ended = 1'b1;
       end
@@ -84,12 +110,16 @@ module pho_seq_checker
   a_four_advances :
   assert property (@(posedge clk) disable iff (!rst_n) completions_s16 <= 4'd4);
 
-  // advances of one word at least 8 UI apart, in level order
+  // advances of one word at least 8 positions apart, in level order
   a_spaced_reports :
   assert property (@(posedge clk) disable iff (!rst_n) spaced_s16);
 
   a_spaced_chain :
   assert property (@(posedge clk) disable iff (!rst_n) (loop_top_valid_s15 && loop_top_first_s15) |-> spaced_s15);
+
+  // the offset of a report names the position of its completion, held at the start below it
+  a_report_offsets :
+  assert property (@(posedge clk) disable iff (!rst_n) offsets_s16);
 
   // forward only: the levels completed in one word follow each other
   a_contiguous_levels :
@@ -174,6 +204,8 @@ bind pho_seq_top pho_seq_checker u_seq_checker (
     .cfg_reduce_span_wide     (cfg_reduce_span_wide),
     .cfg_loop_span_low        (cfg_loop_span_low),
     .cfg_loop_span_wide       (cfg_loop_span_wide),
+    .level_start_s15          (level_start_s15),
+    .level_phase_s15          (level_phase_s15),
     .seq_io_report_s16        (seq_io_report_s16),
     .seq_capture_trigger_s16  (seq_capture_trigger_s16.complete),
     .seq_regs_level           (seq_regs_level),
