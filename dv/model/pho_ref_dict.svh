@@ -601,7 +601,7 @@ class pho_ref_dict;
       return;
     end
     hit[port].hit    = options[0].hit;
-    hit[port].offset = pho_pkg::OFFSET_W'(offset);
+    hit[port].position = pho_pkg::OFFSET_W'(offset);
     hit[port].id     = options[0].id;
     if (!may_miss) count_low[port] = saturate(count_low[port] + 1);
     if (may_hit) count_high[port] = saturate(count_high[port] + 1);

@@ -290,6 +290,7 @@ class pho_ref_top;
       if (seq.completions[i].level == seq.active_seq.final_level || seq.completions[i].level == LEVELS - 1) begin
         report.complete  = 1'b1;
         report.offset    = seq.completions[i].offset;
+        report.beyond_word = seq.completions[i].beyond_word;
         report.group     = seq.completions[i].group;
         report.timestamp = seq.completions[i].timestamp;
         return report;
@@ -726,6 +727,8 @@ class pho_ref_top;
     pho_ref_seq::lane_hit_t             packed_hits;
     pho_ref_seq::base_ui_t              base_ui;
     logic [GROUPS-1:0]                  word_valid;
+    pho_ref_seq::start_t                start;
+    pho_ref_seq::phase_t                phase;
     pho_ref_seq::match_cfg_t            match_shadow;
     pho_ref_seq::group_match_cfg_t      group_match_shadow;
     bit                                 acquire;
@@ -848,6 +851,8 @@ class pho_ref_top;
       position_base[g] = align.align[g].first_lane_ui - anchor[g];
       base_ui[g]       = position_base[g];
       word_valid[g]    = align.align[g].word_valid;
+      start[g]         = align.align[g].word_valid ? '0 : pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W);
+      phase[g]         = '0;
     end
 
     // sequencer
@@ -859,8 +864,8 @@ class pho_ref_top;
     seq.set_shadow(level_shadow, seq_shadow, match_shadow, group_match_shadow);
     seq.reference = t;
     seq.prbs_error = prbs.event_vector;
-    seq.step(packed_hits, group.hit, dict.hit, xtrig_event, word_valid, base_ui, cmd_arm, cmd_disarm,
-             cmd_rearm, cmd_commit);
+    seq.step(packed_hits, group.hit, dict.hit, xtrig_event, start, phase, word_valid, base_ui, cmd_arm,
+             cmd_disarm, cmd_rearm, cmd_commit);
     // disarmed reads level 0
     if (!seq.armed) level_snapshot[slot(t)] = 0;
     else level_snapshot[slot(t)] = seq.restart_due ? seq.restart_target : seq.level;
