@@ -59,9 +59,17 @@ class pho_ref_align;
   bit          first_pending[GROUPS];
   bit          lost[GROUPS];
 
-  // results of the current reference cycle
+  // frontier in aligned bits, that of the previous cycle and the stream's first bit
+  longint      frontier[GROUPS];
+  longint      frontier_last[GROUPS];
+  longint      stream_start[GROUPS];
+  bit          stream_pending[GROUPS];
+
+  // results of the current reference cycle; a window delivers the bits [frontier_last, frontier)
   pho_pkg::pho_aligned_word_t word[LANES];
+  pho_pkg::pho_lane_window_t  window[LANES];
   pho_pkg::pho_group_align_t  align[GROUPS];
+  bit          delivers[GROUPS];
   longint      word_index[GROUPS];
   bit          loss_event[GROUPS];
   bit          error_event[GROUPS];
@@ -80,12 +88,16 @@ class pho_ref_align;
   int unsigned ignored_hits[LANES];
   longint      last_loss_cycle[GROUPS];
   longint      last_overflow_cycle[GROUPS];
+  int unsigned frontier_errors;
+  int unsigned partial_windows[GROUPS];
+  int unsigned inside_word_windows[GROUPS];
   bit          verbose;
 
   function new(pho_phy phy, int unsigned num_lanes = LANES);
     this.phy       = phy;
     this.num_lanes = num_lanes;
     this.verbose   = 1'b0;
+    this.frontier_errors = 0;
     for (int g = 0; g < GROUPS; g++) begin
       cfg_port[g]      = '0;
       lock_count[g]    = 0;
@@ -94,6 +106,8 @@ class pho_ref_align;
       refused_count[g] = 0;
       word_count[g]    = 0;
       overflow_count[g] = 0;
+      partial_windows[g] = 0;
+      inside_word_windows[g] = 0;
       last_loss_cycle[g] = -1;
       last_overflow_cycle[g] = -1;
     end
@@ -118,6 +132,8 @@ class pho_ref_align;
       lane_skew[l]    = 0;
       skew_reg[l]     = 0;
       word[l]         = '0;
+      window[l]       = '0;
+      window[l].start = pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W);
       lane_discarded[l]   = 0;
       lane_unread[l]      = 0;
       lane_unread_peak[l] = 0;
@@ -147,7 +163,13 @@ class pho_ref_align;
       ui_offset[g]     = 0;
       realign[g]       = 1'b0;
       align[g]         = '0;
+      align[g].start   = pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W);
       word_index[g]    = -1;
+      frontier[g]      = 0;
+      frontier_last[g] = 0;
+      stream_start[g]  = 0;
+      stream_pending[g] = 1'b0;
+      delivers[g]      = 1'b0;
     end
   endfunction
 
@@ -196,6 +218,37 @@ class pho_ref_align;
 
   function bit kept_bit(int unsigned l, longint kept_index);
     return phy.lanes[l].rx_data_bit(kept_to_received(l, kept_index));
+  endfunction
+
+  // aligned bits of a group sampled on every one of its lanes
+  function longint lane_frontier(int unsigned l);
+    return 32 * longint'(kept_words(l)) - lane_delta[l];
+  endfunction
+
+  function longint group_frontier(int unsigned g);
+    longint lowest = 0;
+    bit first = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      if (!in_group(g, l)) continue;
+      if (first || lane_frontier(l) < lowest) lowest = lane_frontier(l);
+      first = 1'b0;
+    end
+    return lowest;
+  endfunction
+
+  // lane l's copy of aligned bit b of its group
+  function bit aligned_bit(int unsigned l, longint b);
+    return kept_bit(l, b + lane_delta[l]);
+  endfunction
+
+  // sampling edge of lane l's copy of aligned bit b, -1 when the lane has not kept it
+  function longint aligned_bit_cycle(int unsigned l, longint b);
+    return kept_cycle(l, floor_div(b + lane_delta[l], 32));
+  endfunction
+
+  // window position of aligned bit b in the current cycle of group g
+  function int position_of(int unsigned g, longint b);
+    return int'(b - (frontier[g] - pho_pkg::WORD_W));
   endfunction
 
   // bits [start, start+31] of a lane's FIFO stream as one word
@@ -512,6 +565,9 @@ class pho_ref_align;
     first_pending[g] = 1'b1;
     lost[g]          = 1'b0;
     lock_count[g]++;
+    frontier[g]       = group_frontier(g);
+    stream_start[g]   = frontier[g];
+    stream_pending[g] = 1'b1;
 
     // words complete by now were popped in settle and dropped
     next_word[g] = -1;
@@ -604,6 +660,8 @@ class pho_ref_align;
   function void step(longint t);
     for (int l = 0; l < LANES; l++) begin
       word[l] = '0;
+      window[l] = '0;
+      window[l].start = pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W);
       lane_valid[l] = 1'b0;
       if (phy.lanes[l].words() > lane_words[l]) begin
         if (phy.lanes[l].word_cycle[lane_words[l]] == t) lane_valid[l] = 1'b1;
@@ -633,10 +691,12 @@ class pho_ref_align;
       word_index[g]      = -1;
 
       lead_next[g] = lead[g];
+      delivers[g]  = 1'b0;
       control(g, t);
       seen = state[g];
       align[g] = '0;
       align[g].state = seen;
+      align[g].start = pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W);
 
       case (seen)
         pho_pkg::ALIGN_SEARCH: search(g, t);
@@ -648,6 +708,18 @@ class pho_ref_align;
       first_lane = (seen == pho_pkg::ALIGN_DISABLED) ? cfg_port[g].first_lane : cfg[g].first_lane;
       if (seen == pho_pkg::ALIGN_LOCKED) begin
         longint n = pop ? word_index[g] : next_word[g];
+        longint offset_in_word = frontier[g] - 32 * n;
+        frontier_last[g] = frontier[g];
+        frontier[g]      = group_frontier(g);
+        delivers[g]      = 1'b1;
+        deliver(g, stream_pending[g]);
+        align[g].start        = pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W - (frontier[g] - frontier_last[g]));
+        align[g].phase        = pho_pkg::OFFSET_W'(frontier[g] & 31);
+        align[g].word_offset  = pho_pkg::OFFSET_W'(offset_in_word);
+        align[g].stream_first = stream_pending[g];
+        if (align[g].start != 0 && align[g].start != pho_pkg::WORD_W) partial_windows[g]++;
+        if (align[g].phase != 0) inside_word_windows[g]++;
+        stream_pending[g]     = 1'b0;
         align[g].word_valid    = pop;
         align[g].first_word    = pop && word[cfg[g].first_lane].first;
         align[g].lost          = lost[g];
@@ -657,12 +729,38 @@ class pho_ref_align;
         // lost does not step the count
         align[g].first_lane_ui =
             pho_pkg::TIMESTAMP_W'((32 * n + lane_delta[first_lane] + ui_offset[g]) & UI_MASK);
+        align[g].frontier_ui =
+            pho_pkg::TIMESTAMP_W'((32 * n + offset_in_word + lane_delta[first_lane] + ui_offset[g]) & UI_MASK);
         if (lost[g] && cfg[g].auto_realign) start_search(g);
       end else begin
         align[g].first_lane_ui =
             pho_pkg::TIMESTAMP_W'((32 * longint'(lane_words[first_lane]) - lead[g]) & UI_MASK);
+        align[g].frontier_ui = align[g].first_lane_ui;
       end
       lead[g] = lead_next[g];
+    end
+  endfunction
+
+  // lane windows of a locked group: the 32 bits that end at its frontier, those delivered before
+  // this cycle read as zero
+  protected function void deliver(int unsigned g, bit first);
+    longint advance = frontier[g] - frontier_last[g];
+    int unsigned start;
+    if (advance < 0 || advance > pho_pkg::WORD_W) begin
+      $error("ref_align: group %0d frontier moves from %0d to %0d", g, frontier_last[g], frontier[g]);
+      frontier_errors++;
+      advance = (advance < 0) ? 0 : pho_pkg::WORD_W;
+      frontier_last[g] = frontier[g] - advance;
+    end
+    start = pho_pkg::WORD_W - int'(advance);
+    for (int l = 0; l < LANES; l++) begin
+      if (!in_group(g, l)) continue;
+      window[l].start = pho_pkg::WINDOW_START_W'(start);
+      window[l].first = first;
+      window[l].data  = '0;
+      for (int i = start; i < pho_pkg::WORD_W; i++) begin
+        window[l].data[i] = aligned_bit(l, frontier[g] - pho_pkg::WORD_W + i);
+      end
     end
   endfunction
 

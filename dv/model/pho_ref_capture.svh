@@ -130,6 +130,7 @@ class pho_ref_capture;
   logic [63:0]          active_base;
   bit                   triggered;
   bit                   marker_pending;
+  longint               marker_from;
   bit                   marker_written;
   longint               trigger_cycle;
   longint               trigger_entry_cycle;
@@ -210,6 +211,7 @@ class pho_ref_capture;
     active_base    = '0;
     triggered      = 1'b0;
     marker_pending = 1'b0;
+    marker_from    = 0;
     marker_written = 1'b0;
     trigger_cycle  = -1;
     trigger_entry_cycle = -1;
@@ -466,6 +468,7 @@ class pho_ref_capture;
     segment_report      = '0;
     triggered           = 1'b0;
     marker_pending      = 1'b0;
+    marker_from         = 0;
     marker_written      = 1'b0;
     trigger_cycle       = -1;
     trigger_entry_cycle = -1;
@@ -677,11 +680,13 @@ class pho_ref_capture;
     if (state != pho_pkg::CAPTURE_RUNNING) return;
 
     // the current segment takes the trigger unless it has one, because the trigger's entry,
-    // the next one written, lies in it
+    // the next one written, lies in it. A trigger whose UI lies past the word popped in its cycle
+    // marks the first entry of the next cycle or later, the one that holds the UI.
     if (trigger.complete) begin
       if (!triggered) begin
         triggered      = 1'b1;
         marker_pending = 1'b1;
+        marker_from    = trigger.beyond_word ? t + 1 : t;
         trigger_cycle  = t;
         segment_report = trigger;
       end else begin
@@ -697,7 +702,7 @@ class pho_ref_capture;
     ram_written[entry.index] = 1'b1;
     segment_written++;
 
-    if (marker_pending) begin
+    if (marker_pending && t >= marker_from) begin
       entry.trigger       = 1'b1;
       ram[entry.index]    = entry;
       marker_pending      = 1'b0;

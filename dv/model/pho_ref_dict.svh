@@ -2,7 +2,8 @@
 `define PHO_REF_DICT_SVH
 
 // Dictionary reference: the insert engine, the tables and a bit-serial lookup
-// over the de-striped stream of the dictionary group. write() of an edge W must
+// over the de-striped stream of the dictionary group, each byte looked up as it
+// completes. write() of an edge W must
 // come before step(W), as for the rest of the top model.
 class pho_ref_dict;
 
@@ -74,7 +75,7 @@ class pho_ref_dict;
     longint        cycle;
     int unsigned   group;
     int unsigned   port;
-    int unsigned   offset;
+    int unsigned   position;
     bit [63:0]     window;
     int unsigned   valid_bits;
     bit            definite;
@@ -116,8 +117,6 @@ class pho_ref_dict;
   // stream of every group, newest bit in bit 63
   protected bit [63:0]   stream[GROUPS];
   protected int unsigned stream_bits[GROUPS];
-  protected bit [31:0]   lane_last[LANES];
-  protected bit          lane_last_valid[LANES];
 
   // results of the current reference cycle
   pho_ref_seq::dict_hit_t hit;
@@ -182,10 +181,6 @@ class pho_ref_dict;
     for (int g = 0; g < GROUPS; g++) begin
       stream[g]      = '0;
       stream_bits[g] = 0;
-    end
-    for (int l = 0; l < LANES; l++) begin
-      lane_last[l]       = '0;
-      lane_last_valid[l] = 1'b0;
     end
     busy               = 1'b1;
     busy_edge          = first;
@@ -556,7 +551,7 @@ class pho_ref_dict;
     end
   endfunction
 
-  protected function void look_up(int unsigned g, int unsigned port, int unsigned offset,
+  protected function void look_up(int unsigned g, int unsigned port, int unsigned position,
                                   bit suppressed);
     outcome_t options[$];
     bit may_hit = 1'b0;
@@ -586,7 +581,7 @@ class pho_ref_dict;
       entry.cycle      = cycle;
       entry.group      = g;
       entry.port       = port;
-      entry.offset     = offset;
+      entry.position   = position;
       entry.window     = stream[g];
       entry.valid_bits = stream_bits[g];
       entry.definite   = options.size() == 1;
@@ -601,7 +596,7 @@ class pho_ref_dict;
       return;
     end
     hit[port].hit    = options[0].hit;
-    hit[port].position = pho_pkg::OFFSET_W'(offset);
+    hit[port].position = pho_pkg::OFFSET_W'(position);
     hit[port].id     = options[0].id;
     if (!may_miss) count_low[port] = saturate(count_low[port] + 1);
     if (may_hit) count_high[port] = saturate(count_high[port] + 1);
@@ -611,34 +606,33 @@ class pho_ref_dict;
     return (value > COUNT_MAX) ? COUNT_MAX : value;
   endfunction
 
-  // one group word into the stream, bit by bit in byte order, looking up at the ports
-  protected function void shift_word(int unsigned g, pho_ref_align align, bit look, bit suppressed);
+  // the bytes completed in this cycle into the stream, bit by bit in byte order, each looked up
+  // at the ports that name its byte index, at the window position of its last bit
+  protected function void shift_window(int unsigned g, pho_ref_align align, bit look, bit suppressed);
     int unsigned first = align.cfg[g].first_lane;
     int unsigned lanes = align.cfg[g].lane_count;
     int unsigned last_end = (align.byte_phase[g] + 7) % 8;
-    if (align.align[g].first_word) begin
+    if (align.align[g].stream_first) begin
       stream[g]      = '0;
       stream_bits[g] = 0;
-      for (int unsigned l = first; l < first + lanes; l++) lane_last_valid[l] = 1'b0;
     end
-    for (int unsigned j = 0; j < 4 * lanes; j++) begin
-      int unsigned l = first + j % lanes;
-      int unsigned last = last_end + 8 * (j / lanes);
-      bit valid = (last >= 7) || lane_last_valid[l];
-      for (int k = 0; k < 8; k++) begin
-        int position = int'(last) - 7 + k;
-        bit value = (position >= 0) ? align.word[l].data[position] : lane_last[l][32 + position];
-        stream[g] = {value, stream[g][63:1]};
+    for (longint b = align.frontier_last[g]; b < align.frontier[g]; b++) begin
+      int unsigned column;
+      if ((b & 7) != last_end) continue;
+      column = int'((b & 31) - last_end) / 8;
+      for (int unsigned q = 0; q < lanes; q++) begin
+        int unsigned j = lanes * column + q;
+        bit valid = b - 7 >= align.stream_start[g];
+        for (int k = 0; k < 8; k++) begin
+          bit value = (b - 7 + k >= align.stream_start[g]) ? align.aligned_bit(first + q, b - 7 + k) : 1'b0;
+          stream[g] = {value, stream[g][63:1]};
+        end
+        stream_bits[g] = !valid ? 0 : (stream_bits[g] >= 56) ? 64 : stream_bits[g] + 8;
+        if (!look) continue;
+        for (int unsigned k = 0; k < PORTS; k++) begin
+          if (position_active[k] == j) look_up(g, k, align.position_of(g, b), suppressed);
+        end
       end
-      stream_bits[g] = !valid ? 0 : (stream_bits[g] >= 56) ? 64 : stream_bits[g] + 8;
-      if (!look) continue;
-      for (int unsigned k = 0; k < PORTS; k++) begin
-        if (position_active[k] == j) look_up(g, k, last, suppressed);
-      end
-    end
-    for (int unsigned l = first; l < first + lanes; l++) begin
-      lane_last[l]       = align.word[l].data;
-      lane_last_valid[l] = 1'b1;
     end
   endfunction
 
@@ -657,7 +651,7 @@ class pho_ref_dict;
       high_before[k] = count_high[k];
     end
     for (int unsigned s = 0; s < GROUPS; s++) begin
-      if (align.align[s].word_valid) shift_word(s, align, s == g, suppressed);
+      if (align.delivers[s]) shift_window(s, align, s == g, suppressed);
     end
     for (int k = 0; k < PORTS; k++) begin
       low_recent[slot(t)][k]  = count_low[k] - low_before[k];

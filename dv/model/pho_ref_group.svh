@@ -2,8 +2,8 @@
 `define PHO_REF_GROUP_SVH
 
 // De-striped byte stream of every group and the group matchers over it, one
-// byte at a time. step(T) runs after the alignment step of T, and a commit of T
-// must reach commit() before it.
+// byte at a time as the last bit of each byte is delivered. step(T) runs after
+// the alignment step of T, and a commit of T must reach commit() before it.
 class pho_ref_group;
 
   localparam int unsigned LANES = pho_pkg::MAX_LANES;
@@ -11,7 +11,6 @@ class pho_ref_group;
   localparam int unsigned MATCHERS = pho_pkg::NUM_GROUP_MATCHERS;
   // a chained pair reaches back 15 bytes before byte 0
   localparam int unsigned HISTORY_BYTES = 15;
-  localparam int unsigned WINDOW_BYTES = HISTORY_BYTES + pho_pkg::STREAM_BYTES;
   localparam int unsigned HISTORY = 64;
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
 
@@ -28,13 +27,18 @@ class pho_ref_group;
   pho_pkg::pho_group_match_cfg_t shadow[MATCHERS];
   pho_pkg::pho_group_match_cfg_t active[MATCHERS];
 
-  // byte stream of each group: element k below HISTORY_BYTES is history, the
-  // last one being the byte before byte 0, and HISTORY_BYTES + j is byte j
-  bit [7:0]    stream_data[GROUPS][WINDOW_BYTES];
-  bit          stream_valid[GROUPS][WINDOW_BYTES];
-  int unsigned word_bytes[GROUPS];
-  int unsigned lanes_of[GROUPS];
-  int unsigned end_base[GROUPS];
+  typedef struct {
+    bit [7:0] value;
+    bit       valid;
+  } stream_byte_t;
+
+  // byte stream of each group in stream order: the last HISTORY_BYTES bytes of earlier cycles,
+  // then the bytes formed in this cycle from cycle_base on, each with its byte index in its
+  // aligned word and the window position of its last bit
+  stream_byte_t stream[GROUPS][$];
+  int unsigned  cycle_base[GROUPS];
+  int unsigned  formed_index[GROUPS][$];
+  int unsigned  formed_position[GROUPS][$];
 
   // results of the last reference cycle, after suppression and, for the raw ones, before it
   pho_ref_seq::group_hit_t hit;
@@ -56,13 +60,6 @@ class pho_ref_group;
   longint unsigned shared_offsets[MATCHERS];
   longint unsigned total_suppressed[MATCHERS];
   longint unsigned pair_hits;
-
-  // last aligned word of each lane, for bytes that began in it, and the last
-  // bytes of each group's stream
-  protected bit [31:0] lane_last[LANES];
-  protected bit        lane_last_valid[LANES];
-  protected bit [7:0]  history_data[GROUPS][HISTORY_BYTES];
-  protected bit        history_valid[GROUPS][HISTORY_BYTES];
 
   function new();
     reset(0);
@@ -88,22 +85,11 @@ class pho_ref_group;
       end
     end
     for (int g = 0; g < GROUPS; g++) begin
-      word_bytes[g] = 0;
-      lanes_of[g]   = 0;
-      end_base[g]   = 0;
       removed[g]    = 0;
-      for (int k = 0; k < WINDOW_BYTES; k++) begin
-        stream_data[g][k]  = '0;
-        stream_valid[g][k] = 1'b0;
-      end
-      for (int k = 0; k < HISTORY_BYTES; k++) begin
-        history_data[g][k]  = '0;
-        history_valid[g][k] = 1'b0;
-      end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      lane_last[l]       = '0;
-      lane_last_valid[l] = 1'b0;
+      cycle_base[g] = 0;
+      stream[g].delete();
+      formed_index[g].delete();
+      formed_position[g].delete();
     end
     first_cycle = first;
     cycle       = first - 1;
@@ -134,79 +120,76 @@ class pho_ref_group;
     return (value > COUNT_MAX) ? COUNT_MAX : value;
   endfunction
 
-  // byte stream access for other models: bytes of group g's word of the last
-  // reference cycle, numbered j = 0 to byte_count(g) - 1
+  // bytes formed in the last reference cycle, numbered k = 0 to byte_count(g) - 1 in stream order
   function int unsigned byte_count(int unsigned g);
-    return word_bytes[g];
+    return formed_index[g].size();
   endfunction
 
-  function int unsigned byte_end(int unsigned g, int unsigned j);
-    return end_base[g] + 8 * (j / lanes_of[g]);
+  function int unsigned byte_end(int unsigned g, int unsigned k);
+    return formed_position[g][k];
   endfunction
 
-  function bit [7:0] byte_value(int unsigned g, int j);
-    return stream_data[g][HISTORY_BYTES + j];
+  function bit [7:0] byte_value(int unsigned g, int unsigned k);
+    return stream[g][cycle_base[g] + k].value;
   endfunction
 
-  function bit byte_valid(int unsigned g, int j);
-    return stream_valid[g][HISTORY_BYTES + j];
+  function bit byte_valid(int unsigned g, int unsigned k);
+    return stream[g][cycle_base[g] + k].valid;
   endfunction
 
-  // `count` bytes ending with byte j, bit 0 the earliest; valid when every byte is
-  function bit [63:0] window(int unsigned g, int j, int unsigned count, output bit valid);
+  // `count` bytes ending with stream element last, bit 0 the earliest; valid when every byte is
+  protected function bit [63:0] stream_window(int unsigned g, int last, int unsigned count, output bit valid);
     bit [63:0] bits = '0;
-    int unsigned start = HISTORY_BYTES + j + 1 - count;
+    int first = last + 1 - int'(count);
     valid = 1'b1;
     for (int unsigned b = 0; b < count; b++) begin
-      bits[8 * b +: 8] = stream_data[g][start + b];
-      if (!stream_valid[g][start + b]) valid = 1'b0;
+      if (first + int'(b) < 0) begin
+        valid = 1'b0;
+        continue;
+      end
+      bits[8 * b +: 8] = stream[g][first + b].value;
+      if (!stream[g][first + b].valid) valid = 1'b0;
     end
     return bits;
   endfunction
 
-  // one group word into the stream
+  // the window ending with the latest byte of this cycle that is byte j of its aligned word,
+  // invalid when no such byte formed
+  function bit [63:0] window(int unsigned g, int unsigned j, int unsigned count, output bit valid);
+    valid = 1'b0;
+    for (int k = formed_index[g].size() - 1; k >= 0; k--) begin
+      if (formed_index[g][k] == j) return stream_window(g, cycle_base[g] + k, count, valid);
+    end
+    return '0;
+  endfunction
+
+  // the bytes completed by the bits delivered in this cycle, a column of one byte per lane at
+  // each byte end
   protected function void destripe(int unsigned g, pho_ref_align align);
     int unsigned first = align.cfg[g].first_lane;
     int unsigned lanes = align.cfg[g].lane_count;
-    int unsigned bytes = 4 * lanes;
     int unsigned last_end = (align.byte_phase[g] + 7) % 8;
 
-    if (align.align[g].first_word) begin
-      for (int k = 0; k < HISTORY_BYTES; k++) history_valid[g][k] = 1'b0;
-      for (int unsigned l = first; l < first + lanes; l++) lane_last_valid[l] = 1'b0;
-    end
-    lanes_of[g]   = lanes;
-    end_base[g]   = last_end;
-    word_bytes[g] = bytes;
-    for (int k = 0; k < WINDOW_BYTES; k++) begin
-      stream_data[g][k]  = '0;
-      stream_valid[g][k] = 1'b0;
-    end
-    for (int k = 0; k < HISTORY_BYTES; k++) begin
-      stream_data[g][k]  = history_data[g][k];
-      stream_valid[g][k] = history_valid[g][k];
+    if (align.align[g].stream_first) begin
+      stream[g].delete();
+      cycle_base[g] = 0;
     end
 
-    // byte j is byte j div N of lane first + j mod N
-    for (int unsigned j = 0; j < bytes; j++) begin
-      int unsigned l = first + j % lanes;
-      int unsigned last = last_end + 8 * (j / lanes);
-      bit [7:0] value;
-      for (int k = 0; k < 8; k++) begin
-        int position = int'(last) - 7 + k;
-        value[k] = (position >= 0) ? align.word[l].data[position] : lane_last[l][32 + position];
+    for (longint b = align.frontier_last[g]; b < align.frontier[g]; b++) begin
+      int unsigned column;
+      if ((b & 7) != last_end) continue;
+      column = int'((b & 31) - last_end) / 8;
+      for (int unsigned q = 0; q < lanes; q++) begin
+        stream_byte_t formed;
+        formed.valid = b - 7 >= align.stream_start[g];
+        formed.value = '0;
+        for (int k = 0; k < 8; k++) begin
+          if (b - 7 + k >= align.stream_start[g]) formed.value[k] = align.aligned_bit(first + q, b - 7 + k);
+        end
+        stream[g].push_back(formed);
+        formed_index[g].push_back(lanes * column + q);
+        formed_position[g].push_back(align.position_of(g, b));
       end
-      stream_data[g][HISTORY_BYTES + j]  = value;
-      stream_valid[g][HISTORY_BYTES + j] = (last >= 7) || lane_last_valid[l];
-    end
-
-    for (int unsigned l = first; l < first + lanes; l++) begin
-      lane_last[l]       = align.word[l].data;
-      lane_last_valid[l] = 1'b1;
-    end
-    for (int k = 0; k < HISTORY_BYTES; k++) begin
-      history_data[g][k]  = stream_data[g][bytes + k];
-      history_valid[g][k] = stream_valid[g][bytes + k];
     end
   endfunction
 
@@ -238,8 +221,8 @@ class pho_ref_group;
     return pho_pkg::PATTERN_W;
   endfunction
 
-  // a chained pair at byte j: the tail on the 8 bytes ending with byte j, the head on the
-  // bytes ending with byte j-8
+  // a chained pair at stream element j: the tail on the 8 bytes ending with it, the head on the
+  // bytes ending 8 bytes earlier
   function bit compare_pair(int unsigned m, int unsigned g, int j, output bit valid);
     pho_pkg::pho_match_cfg_t head = active[m - 1].match;
     pho_pkg::pho_match_cfg_t tail = active[m].match;
@@ -250,8 +233,8 @@ class pho_ref_group;
     bit head_valid;
     bit tail_valid;
     bit differs;
-    tail_window = window(g, j, 8, tail_valid);
-    head_window = window(g, j - 8, bytes, head_valid);
+    tail_window = stream_window(g, j, 8, tail_valid);
+    head_window = stream_window(g, j - 8, bytes, head_valid);
     valid = head_valid && tail_valid;
     if (head_used == '0 && tail.mask == '0) return 1'b0;
     differs = ((head_window ^ head.pattern) & head_used) != '0 ||
@@ -266,9 +249,12 @@ class pho_ref_group;
     cycle = t;
 
     for (int g = 0; g < GROUPS; g++) begin
-      word_bytes[g] = 0;
-      removed[g]    = 0;
-      if (align.align[g].word_valid) destripe(g, align);
+      removed[g] = 0;
+      formed_index[g].delete();
+      formed_position[g].delete();
+      while (stream[g].size() > HISTORY_BYTES) void'(stream[g].pop_front());
+      cycle_base[g] = stream[g].size();
+      if (align.delivers[g]) destripe(g, align);
     end
 
     for (int m = 0; m < MATCHERS; m++) begin
@@ -277,18 +263,18 @@ class pho_ref_group;
       bit suppressed = align.align[g].state == pho_pkg::ALIGN_LOCKED && align.align[g].lost;
       hit_raw[m]       = '0;
       byte_hits_raw[m] = 0;
-      for (int unsigned j = 0; j < word_bytes[g] && !chained_head(m); j++) begin
+      for (int unsigned k = 0; k < byte_count(g) && !chained_head(m); k++) begin
         bit valid;
         bit found;
         if (chained_tail(m)) begin
-          found = compare_pair(m, g, j, valid);
+          found = compare_pair(m, g, cycle_base[g] + k, valid);
         end else begin
-          bit [63:0] bits = window(g, j, count, valid);
+          bit [63:0] bits = stream_window(g, cycle_base[g] + k, count, valid);
           found = compare(m, bits);
         end
         if (!valid || !found) continue;
-        if (hit_raw[m][byte_end(g, j)]) shared_offsets[m]++;
-        hit_raw[m][byte_end(g, j)] = 1'b1;
+        if (hit_raw[m][byte_end(g, k)]) shared_offsets[m]++;
+        hit_raw[m][byte_end(g, k)] = 1'b1;
         byte_hits_raw[m]++;
       end
       if (suppressed) begin

@@ -1,7 +1,7 @@
 `ifndef PHO_REF_MATCH_SVH
 `define PHO_REF_MATCH_SVH
 
-// Lane matchers over the aligned streams, one bit at a time.
+// Lane matchers over the aligned streams, one bit at a time as each bit is delivered.
 class pho_ref_match;
 
   localparam int unsigned LANES = pho_pkg::MAX_LANES;
@@ -17,7 +17,7 @@ class pho_ref_match;
   // hits of chained pairs over the run
   longint unsigned pair_hits;
 
-  // newest bit in bit 127, counted from the group's first aligned word
+  // newest bit in bit 127, counted from the stream's first bit
   protected bit [127:0] history[LANES];
   protected longint     history_bits[LANES];
 
@@ -109,26 +109,26 @@ class pho_ref_match;
     return tail.not_equal ? differs : !differs;
   endfunction
 
-  // one reference cycle of aligned words, lanes without a word keep their history
-  function void step(pho_pkg::pho_aligned_word_t word[LANES]);
+  // one reference cycle of lane windows; each new bit ends a window at its position, and lanes
+  // without a new bit keep their history
+  function void step(pho_pkg::pho_lane_window_t window[LANES]);
     for (int m = 0; m < MATCHERS; m++) hit[m] = '0;
     for (int l = 0; l < LANES; l++) begin
-      if (!word[l].valid) continue;
-      if (word[l].first) begin
+      if (window[l].first) begin
         history[l]      = '0;
         history_bits[l] = 0;
       end
-      for (int o = 0; o < 32; o++) begin
-        history[l] = {word[l].data[o], history[l][127:1]};
+      for (int i = window[l].start; i < pho_pkg::WORD_W; i++) begin
+        history[l] = {window[l].data[i], history[l][127:1]};
         history_bits[l]++;
         for (int k = 0; k < PER_LANE; k++) begin
           int unsigned m = PER_LANE * l + k;
-          if (chained_head(m)) hit[m][o] = 1'b0;
+          if (chained_head(m)) hit[m][i] = 1'b0;
           else if (chained_tail(m)) begin
-            hit[m][o] = compare_pair(m, history[l], history_bits[l]);
-            pair_hits += hit[m][o];
+            hit[m][i] = compare_pair(m, history[l], history_bits[l]);
+            pair_hits += hit[m][i];
           end
-          else hit[m][o] = compare(m, history[l], history_bits[l]);
+          else hit[m][i] = compare(m, history[l], history_bits[l]);
         end
       end
     end

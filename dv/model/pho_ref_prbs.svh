@@ -432,14 +432,15 @@ class pho_ref_prbs;
       down_last[l] = down;
     end
 
-    // error events of the words popped now, zero while the group is lost
+    // error events of the bits delivered now, each at the window position of its UI, zero while
+    // the group is lost
     for (int g = 0; g < GROUPS; g++) begin
-      if (align.align[g].state != pho_pkg::ALIGN_LOCKED || !align.align[g].word_valid) continue;
+      if (!align.delivers[g]) continue;
       for (int l = 0; l < LANES && l < int'(num_lanes); l++) begin
         if (!align.in_group(g, l)) continue;
-        for (int o = 0; o < pho_pkg::WORD_W; o++) begin
-          longint kept = 32 * align.word_index[g] + o + align.lane_delta[l];
-          raw_vector[l][o] = error_bit(l, align.kept_to_received(l, kept));
+        for (longint b = align.frontier_last[g]; b < align.frontier[g]; b++) begin
+          longint kept = b + align.lane_delta[l];
+          raw_vector[l][align.position_of(g, b)] = error_bit(l, align.kept_to_received(l, kept));
         end
         if (align.align[g].lost) suppressed_bits += popcount(raw_vector[l]);
         else event_vector[l] = raw_vector[l];

@@ -170,6 +170,7 @@ class pho_ref_top;
   longint      commit_log[$];
   longint      trigger_cycles[$];
   longint      first_word_log[GROUPS][$];
+  longint      stream_first_log[GROUPS][$];
   int unsigned model_errors;
 
   // totals of what the stimulus reached, over the whole run
@@ -678,7 +679,7 @@ class pho_ref_top;
   endfunction
 
   // the pop of a group must come with the last sampling of aligned bit 31 over its lanes
-  protected function void check_reference_cycle(int unsigned g, longint t);
+  protected function void check_pop_cycle(int unsigned g, longint t);
     longint n = align.word_index[g];
     longint latest = -1;
     for (int l = 0; l < LANES; l++) begin
@@ -696,6 +697,41 @@ class pho_ref_top;
     end
     if (latest != t) begin
       $error("model: group %0d word %0d popped in %0d, last sampling at %0d", g, n, t, latest);
+      model_errors++;
+    end
+  endfunction
+
+  // every bit delivered in t was last sampled over the group's lanes at edge t, and the word
+  // offset and the pop agree with the frontier
+  protected function void check_reference_cycle(int unsigned g, longint t);
+    longint n = align.align[g].word_valid ? align.word_index[g] : align.next_word[g];
+    longint offset_in_word = align.frontier_last[g] - 32 * n;
+    for (longint b = align.frontier_last[g]; b < align.frontier[g]; b++) begin
+      longint latest = -1;
+      for (int l = 0; l < LANES; l++) begin
+        longint sampled;
+        if (!align.in_group(g, l)) continue;
+        sampled = align.aligned_bit_cycle(l, b);
+        if (sampled < 0) begin
+          $error("model: group %0d aligned bit %0d lane %0d has no record", g, b, l);
+          model_errors++;
+          return;
+        end
+        if (sampled > latest) latest = sampled;
+      end
+      if (latest != t) begin
+        $error("model: group %0d aligned bit %0d delivered in %0d, last sampling at %0d", g, b, t, latest);
+        model_errors++;
+        return;
+      end
+    end
+    if (offset_in_word < 0 || offset_in_word > 31 || align.align[g].word_offset != offset_in_word) begin
+      $error("model: group %0d frontier %0d before cycle %0d lies outside word %0d", g, align.frontier_last[g], t, n);
+      model_errors++;
+    end
+    if (align.align[g].word_valid != (align.frontier[g] >= 32 * n + 32)) begin
+      $error("model: group %0d pop %0b in %0d with frontier %0d and word %0d", g, align.align[g].word_valid, t,
+             align.frontier[g], n);
       model_errors++;
     end
   endfunction
@@ -756,9 +792,13 @@ class pho_ref_top;
     tally_alignment(t, overflows_before, lost_before);
     for (int g = 0; g < GROUPS; g++) begin
       align.realign[g] = 1'b0;
-      if (align.align[g].word_valid) check_reference_cycle(g, t);
+      if (align.align[g].word_valid) check_pop_cycle(g, t);
+      if (align.delivers[g]) check_reference_cycle(g, t);
       if (align.align[g].first_word) first_word_log[g].push_back(t);
+      if (align.align[g].stream_first) stream_first_log[g].push_back(t);
     end
+    model_errors += align.frontier_errors;
+    align.frontier_errors = 0;
 
     // checkers on the ingress words of this cycle, error events of its aligned words
     prbs.step(t, align);
@@ -783,7 +823,7 @@ class pho_ref_top;
       if (seq.armed) commits_armed++;
       if (link_commit_meet_now) link_commit_meet_total++;
     end
-    match.step(align.word);
+    match.step(align.window);
     dict.step(t, align, cmd_clear_hits);
     group.step(t, align, cmd_clear_hits);
 
@@ -840,19 +880,20 @@ class pho_ref_top;
       link_last[i]  = link_released[i];
     end
 
-    // positions, anchored at arm; a rearm of a segmented capture keeps the arm's origin and
-    // enters level 0 as a commit restart does, which the sequencer model does for every rearm
+    // positions, anchored at arm on the popped words; a rearm of a segmented capture keeps the
+    // arm's origin and enters level 0 as a commit restart does, which the sequencer model does
+    // for every rearm
     rearm   = cmd_rearm && seq.armed;
     acquire = cmd_arm || (rearm && !capture.segmented);
     if (!cmd_arm && rearm && capture.segmented) segmented_rearms++;
     step_commands = {rearm, cmd_disarm, cmd_arm};
     for (int g = 0; g < GROUPS; g++) begin
       if (acquire) anchor[g] = align.align[g].first_lane_ui;
-      position_base[g] = align.align[g].first_lane_ui - anchor[g];
+      position_base[g] = align.align[g].frontier_ui - anchor[g];
       base_ui[g]       = position_base[g];
       word_valid[g]    = align.align[g].word_valid;
-      start[g]         = align.align[g].word_valid ? '0 : pho_pkg::WINDOW_START_W'(pho_pkg::WORD_W);
-      phase[g]         = '0;
+      start[g]         = align.align[g].start;
+      phase[g]         = align.align[g].phase;
     end
 
     // sequencer
