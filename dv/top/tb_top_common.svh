@@ -433,8 +433,9 @@
              test_name, triggers_seen, latency_min, latency_max, model.completion_log.size(),
              model.commit_log.size(), checks, errors);
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      $display("  group %0d: %0d locks, %0d losses, %0d errors, %0d words, %0d suppressed",
+      $display("  group %0d: %0d locks, %0d losses, %0d errors, %0d words, %0d suppressed, %0d partial windows, %0d frontiers inside a word",
                g, model.align.lock_count[g], model.align.loss_count[g], model.align.error_count[g],
-               model.align.word_count[g], model.suppressed_count[g]);
+               model.align.word_count[g], model.suppressed_count[g], model.align.partial_windows[g],
+               model.align.inside_word_windows[g]);
     end
   endtask
