@@ -98,7 +98,12 @@ module pho_seq_next
       end else begin
         span_amount[level] = SHIFT_W'(cfg_next_span_over[level][SHIFT_W-1:0] - delta[SHIFT_W-1:0]);
       end
-      if (delta > DELTA_W'(cfg_next_max_over[level])) begin
+      // The step is negative here, yet the start can hold the positions of this word above the
+      // entry, so the maximum left is the maximum plus the size of the step.
+      if (level_back[level] != '0) begin
+        max_left[level] = (cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
+                          NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
+      end else if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
       end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
         max_left[level] = NARROW_W'(33);

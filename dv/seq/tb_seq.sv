@@ -246,16 +246,6 @@ module tb_seq;
                      report.timestamp, report.beyond_word);
   endfunction
 
-  // the offset of a completion at a window position, which is held at the start below it
-  function automatic logic [OFFSET_W-1:0] report_offset(pho_group_position_t position, int unsigned at);
-    int unsigned held = (at < position.start) ? position.start : at;
-    return OFFSET_W'(held + position.phase);
-  endfunction
-
-  function automatic bit beyond_word(pho_group_position_t position, int unsigned at);
-    return position.word_delivered && at + position.phase >= WORD_W;
-  endfunction
-
   task automatic idle(int unsigned cycles);
     repeat (cycles) begin
       clear_stimulus();
@@ -294,8 +284,12 @@ module tb_seq;
     model.reference = cycle;
     foreach (model.prbs_error[lane]) model.prbs_error[lane] = stim_events.prbs_error[lane];
     model.step(stim_events.lane_hit, stim_events.group_hit, stim_events.dict_hit, stim_events.xtrig,
-               {stim_events.position[3].start == '0, stim_events.position[2].start == '0,
-                stim_events.position[1].start == '0, stim_events.position[0].start == '0},
+               {stim_events.position[3].start, stim_events.position[2].start,
+                stim_events.position[1].start, stim_events.position[0].start},
+               {stim_events.position[3].phase, stim_events.position[2].phase,
+                stim_events.position[1].phase, stim_events.position[0].phase},
+               {stim_events.position[3].word_delivered, stim_events.position[2].word_delivered,
+                stim_events.position[1].word_delivered, stim_events.position[0].word_delivered},
                {stim_events.position[3].base_ui, stim_events.position[2].base_ui,
                 stim_events.position[1].base_ui, stim_events.position[0].base_ui},
                stim_ctrl.arm, stim_ctrl.disarm, stim_ctrl.rearm, stim_ctrl.commit);
@@ -312,8 +306,8 @@ module tb_seq;
       end
       seen[done.level] = 1'b1;
       expected[done.level].complete = 1'b1;
-      expected[done.level].offset = report_offset(stim_events.position[done.group], done.offset);
-      expected[done.level].beyond_word = beyond_word(stim_events.position[done.group], done.offset);
+      expected[done.level].offset = OFFSET_W'(done.offset);
+      expected[done.level].beyond_word = done.beyond_word;
       expected[done.level].group = GROUP_IDX_W'(done.group);
       expected[done.level].timestamp = done.timestamp;
       completions++;
@@ -323,16 +317,16 @@ module tb_seq;
       if (hand_queue.size() != 0) begin
         expected_t hand = hand_queue.pop_front();
         hand_checks++;
-        if (hand.cycle != cycle || hand.level != done.level || hand.offset != done.offset ||
+        if (hand.cycle != cycle || hand.level != done.level || hand.offset != done.position ||
             hand.group != done.group || hand.timestamp != done.timestamp) begin
-          fail({$sformatf("model: cycle %0d level %0d offset %0d group %0d timestamp %0d, ", cycle,
-                          done.level, done.offset, done.group, done.timestamp),
+          fail({$sformatf("model: cycle %0d level %0d position %0d group %0d timestamp %0d, ", cycle,
+                          done.level, done.position, done.group, done.timestamp),
                 $sformatf("hand result cycle %0d level %0d offset %0d group %0d timestamp %0d", hand.cycle,
                           hand.level, hand.offset, hand.group, hand.timestamp)});
         end
       end else if (test_name != "seq_random" && test_name != "seq_reset") begin
-        fail($sformatf("model: unexpected completion of level %0d at cycle %0d offset %0d", done.level, cycle,
-                       done.offset));
+        fail($sformatf("model: unexpected completion of level %0d at cycle %0d position %0d", done.level, cycle,
+                       done.position));
       end
     end
     if (model.completions.size() > 1) busy_words++;
