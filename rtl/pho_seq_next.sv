@@ -49,7 +49,7 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_left;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_amount_s12;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_left_s12;
-  logic [NUM_LEVELS-1:0][        OFFSET_W:0] back_amount_s12;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] back_amount_s12;
   logic [NUM_LEVELS-1:0]                     max_enable_s12;
   logic [NUM_LEVELS-1:0][        OFFSET_W:0] bound_limit_s12;
   logic [NUM_LEVELS-1:0]                     exact_s12;
@@ -119,8 +119,10 @@ module pho_seq_next
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [DELTA_W-1:0] delta;
       delta = level_delta[level];
-      if (level_back[level] != '0) back_amount_s12[level] <= FULL + level_back[level];
-      else back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : FULL - delta[OFFSET_W:0];
+      if (level_back[level] != '0)
+        back_amount_s12[level] <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]);
+      else
+        back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : SHIFT_W'(FULL - delta[OFFSET_W:0]);
       // an entry steps back when its distance is still below zero at the start of this word
       if (level_back[level] != '0) begin
         step_limit_s12[level] <= (OFFSET_W + 3)'(here_start[level]) - (OFFSET_W + 3)'(level_back[level]);
@@ -189,9 +191,8 @@ module pho_seq_next
     );
 
     // occurrences before the point where a stepped-back distance wraps to zero
-
     pho_seq_shift #(
-        .AMOUNT_W(OFFSET_W + 1),
+        .AMOUNT_W(SHIFT_W),
         .BIAS    (SHIFT_BIAS)
     ) u_shift_back (
         .shift_table (prior[level]),
