@@ -6,7 +6,6 @@ module pho_seq_compose
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W-1:0] entry_compose_offset_s12,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0] entry_compose_restart_s12,
     input logic [NUM_LEVELS-1:0] top_compose_final_s12,
-    input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_compose_start_s12,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_W-1:0] compose_loop_count_s14,
     output logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] compose_loop_offset_s14,
     output pho_seq_end_e [NUM_LEVELS-1:0][WORD_W-1:0] compose_loop_end_s14,
@@ -18,7 +17,6 @@ module pho_seq_compose
     logic [SEQ_CHAIN_ADVANCES-1:0][OFFSET_W-1:0] offset;
     pho_seq_end_e                                finish;
     logic [OFFSET_W-1:0]                         position;
-    logic [OFFSET_W-1:0]                         entry;
   } chain_t;
 
   // one level
@@ -33,10 +31,6 @@ module pho_seq_compose
         single[level][offset].count = {1'b0, done};
         single[level][offset].offset[0] = entry_compose_offset_s12[level][offset];
         single[level][offset].position = done ? entry_compose_offset_s12[level][offset] : OFFSET_W'(offset);
-        // a level that stays keeps its entry as the distance above its start
-        if ((OFFSET_W + 1)'(offset) > top_compose_start_s12[level]) begin
-          single[level][offset].entry = OFFSET_W'(offset) - top_compose_start_s12[level][OFFSET_W-1:0];
-        end
         if (!done) begin
           single[level][offset].finish = entry_compose_restart_s12[level][offset] ? END_RESTART : END_PERSIST;
         end else begin
@@ -68,7 +62,6 @@ module pho_seq_compose
           pair[level][offset].offset[1] = second.offset[0];
           pair[level][offset].finish    = second.finish;
           pair[level][offset].position  = second.position;
-          pair[level][offset].entry     = second.entry;
         end
       end
     end
@@ -99,7 +92,6 @@ module pho_seq_compose
           chain[level][offset].offset[2] = second.offset[0];
           chain[level][offset].finish    = second.finish;
           chain[level][offset].position  = second.position;
-          chain[level][offset].entry     = second.entry;
         end
       end
     end
@@ -111,7 +103,7 @@ module pho_seq_compose
         compose_loop_count_s14[level][offset]    <= chain[level][offset].count;
         compose_loop_offset_s14[level][offset]   <= chain[level][offset].offset;
         compose_loop_end_s14[level][offset]      <= chain[level][offset].finish;
-        compose_loop_position_s14[level][offset] <= chain[level][offset].entry;
+        compose_loop_position_s14[level][offset] <= chain[level][offset].position;
       end
     end
   end

@@ -1,35 +1,40 @@
 module pho_seq_distance
   import pho_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic          [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_span_over,
-    input  logic          [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_span_under,
-    input  logic          [NUM_LEVELS-1:0][ SEQ_LEFT_W-1:0] cfg_reduce_span_low,
-    input  logic          [NUM_LEVELS-1:0][   DISTANCE_W:0] cfg_reduce_max_over,
-    input  logic          [NUM_LEVELS-1:0][ DISTANCE_W-1:0] cfg_reduce_max_under,
-    input  logic          [NUM_LEVELS-1:0][ SEQ_LEFT_W-1:0] cfg_reduce_max_low,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s13,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
-    input  logic          [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
-    input  logic          [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
-    input  logic          [ SEQ_MODES-1:0]                  loop_distance_mode_hot,
-    input  logic          [  OFFSET_W-1:0]                  loop_distance_entry_offset,
-    input  logic                                            loop_distance_boundary,
-    input  logic          [NUM_LEVELS-1:0]                  loop_distance_level_hot_wide,
-    input  logic          [NUM_LEVELS-1:0]                  loop_distance_level_hot_setup,
-    output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_ahead_s14,
-    output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_later_s14,
-    output pho_seq_near_t [NUM_LEVELS-1:0]                  distance_reduce_latest_s14,
-    output logic          [SEQ_LEFT_W-1:0]                  distance_reduce_stay_span_left,
-    output logic          [SEQ_LEFT_W-1:0]                  distance_reduce_stay_max_left,
-    output logic          [    OFFSET_W:0]                  distance_reduce_stay_wrap_at,
-    output logic                                            distance_reduce_stay_wrap
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_span_over,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_span_under,
+    input logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_span_low,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W:0] cfg_reduce_max_over,
+    input logic [NUM_LEVELS-1:0][DISTANCE_W-1:0] cfg_reduce_max_under,
+    input logic [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] cfg_reduce_max_low,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s8,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s9,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s10,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s11,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s12,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s13,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
+    input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
+    input logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0] top_distance_start_s15,
+    input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_distance_entry_start_s14,
+    input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
+    input logic [SEQ_MODES-1:0] loop_distance_mode_hot,
+    input logic [OFFSET_W-1:0] loop_distance_entry_offset,
+    input logic loop_distance_boundary,
+    input logic [NUM_LEVELS-1:0] loop_distance_level_hot_wide,
+    input logic [NUM_LEVELS-1:0] loop_distance_level_hot_setup,
+    output pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14,
+    output pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14,
+    output pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_latest_s14,
+    output logic [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_span_left_s14,
+    output logic [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_max_left_s14,
+    output logic [NUM_LEVELS-1:0][2:0][OFFSET_W+1:0] distance_reduce_held_low_s14,
+    output logic [SEQ_LEFT_W-1:0] distance_reduce_stay_span_left,
+    output logic [SEQ_LEFT_W-1:0] distance_reduce_stay_max_left,
+    output logic [OFFSET_W:0] distance_reduce_stay_wrap_at,
+    output logic distance_reduce_stay_wrap
 );
 
   localparam int unsigned COUNT_W = OFFSET_W + 1;
@@ -141,8 +146,14 @@ module pho_seq_distance
   localparam int unsigned WORD_LATER = 1;
   localparam int unsigned WORD_LATEST = 2;
 
-  pho_seq_near_t [     WORDS-1:0][NUM_LEVELS-1:0] near_s14;
-  logic          [NUM_LEVELS-1:0][NUM_GROUPS-1:0] group_hot_s14;
+  pho_seq_near_t [     WORDS-1:0][NUM_LEVELS-1:0]                 near_s14;
+
+  // The same, less the start of the entry word, for an entry at or above that start. The reduction
+  // then adds the entry offset as it is.
+  logic          [NUM_LEVELS-1:0][     WORDS-1:0][SEQ_LEFT_W-1:0] held_span_left_s14;
+  logic          [NUM_LEVELS-1:0][     WORDS-1:0][SEQ_LEFT_W-1:0] held_max_left_s14;
+  logic          [NUM_LEVELS-1:0][     WORDS-1:0][  OFFSET_W+1:0] held_low_s14;
+  logic          [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                 group_hot_s14;
 
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -179,6 +190,20 @@ module pho_seq_distance
             fresh
         );
         near_s14[word][level].fresh_low <= fresh[OFFSET_W:0];
+        held_span_left_s14[level][word] <= near_left_of(
+            cfg_reduce_span_over[level],
+            cfg_reduce_span_under[level],
+            cfg_reduce_span_low[level],
+            fresh
+        ) - SEQ_LEFT_W'(top_distance_entry_start_s14[level]);
+        held_max_left_s14[level][word] <= near_left_of(
+            cfg_reduce_max_over[level],
+            cfg_reduce_max_under[level],
+            cfg_reduce_max_low[level],
+            fresh
+        ) - SEQ_LEFT_W'(top_distance_entry_start_s14[level]);
+        held_low_s14[level][word] <= (OFFSET_W + 2)'(fresh[OFFSET_W:0]) +
+                                     (OFFSET_W + 2)'(top_distance_entry_start_s14[level]);
         near_s14[word][level].fresh_near_zero <= fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;
         near_s14[word][level].fresh_near_wrap <= &fresh[TIMESTAMP_W-1:OFFSET_W+1];
       end
@@ -224,16 +249,29 @@ module pho_seq_distance
     end
   end
 
-  // Entry position of a stay on every group, taken in the first word of the stay from the position
-  // of its entry word. That word reads the position directly. The entry offset of the loop is
-  // already the distance above the start of the entry word.
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position;
-  logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] entry_position_now;
+  // Entry position and start of a stay on every group, taken in the first word of the stay from
+  // its entry word. That word reads them directly.
+  logic [NUM_GROUPS-1:0][   TIMESTAMP_W-1:0] entry_position;
+  logic [NUM_GROUPS-1:0][   TIMESTAMP_W-1:0] entry_position_now;
+  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0] entry_start;
+  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0] entry_start_now;
 
   always_comb begin
     entry_position_now = entry_position;
-    if (loop_distance_mode_hot[MODE_FRESH]) entry_position_now = top_distance_base_s15;
+    entry_start_now    = entry_start;
+    if (loop_distance_mode_hot[MODE_FRESH]) begin
+      entry_position_now = top_distance_base_s15;
+      entry_start_now    = top_distance_start_s15;
+    end
     if (loop_distance_mode_hot[MODE_BOUNDARY]) entry_position_now = top_distance_base_s14;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_start <= '0;
+    end else begin
+      entry_start <= entry_start_now;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -298,7 +336,16 @@ module pho_seq_distance
         stay_distance[g] <= joined(kept_parts[g]);
       end
     end
-    stay_offset     <= loop_distance_boundary ? '0 : loop_distance_entry_offset;
+    // the entry measures from the start of its word when it lies below it
+    begin
+      logic [WINDOW_START_W-1:0] start;
+      start = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (current_group_hot[g]) start = start | entry_start_now[g];
+      end
+      stay_offset <= (loop_distance_boundary || {1'b0, loop_distance_entry_offset} <= start) ? '0 :
+                     loop_distance_entry_offset - start[OFFSET_W-1:0];
+    end
     stay_group_hot  <= current_group_hot;
     stay_span_over  <= current_span_over;
     stay_span_under <= current_span_under;
@@ -334,12 +381,15 @@ module pho_seq_distance
     stay_wrap_at <= FULL - COUNT_W'(difference[OFFSET_W-1:0]);
   end
 
-  assign distance_reduce_ahead_s14      = near_s14[WORD_AHEAD];
-  assign distance_reduce_later_s14      = near_s14[WORD_LATER];
-  assign distance_reduce_latest_s14     = near_s14[WORD_LATEST];
-  assign distance_reduce_stay_span_left = stay_span_left;
-  assign distance_reduce_stay_max_left  = stay_max_left;
-  assign distance_reduce_stay_wrap_at   = stay_wrap_at;
-  assign distance_reduce_stay_wrap      = stay_wrap;
+  assign distance_reduce_ahead_s14          = near_s14[WORD_AHEAD];
+  assign distance_reduce_later_s14          = near_s14[WORD_LATER];
+  assign distance_reduce_latest_s14         = near_s14[WORD_LATEST];
+  assign distance_reduce_held_span_left_s14 = held_span_left_s14;
+  assign distance_reduce_held_max_left_s14  = held_max_left_s14;
+  assign distance_reduce_held_low_s14       = held_low_s14;
+  assign distance_reduce_stay_span_left     = stay_span_left;
+  assign distance_reduce_stay_max_left      = stay_max_left;
+  assign distance_reduce_stay_wrap_at       = stay_wrap_at;
+  assign distance_reduce_stay_wrap          = stay_wrap;
 
 endmodule

@@ -12,6 +12,7 @@ module pho_seq_next
     input  logic [NUM_LEVELS-1:0][     TIMEOUT_W-1:0]                   cfg_next_timeout,
     input  logic [NUM_LEVELS-1:0][    NUM_GROUPS-1:0]                   cfg_next_group_hot,
     input  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0]                   top_next_start_s11,
+    input  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0]                   top_next_start_s12,
     input  logic [NUM_GROUPS-1:0][    DISTANCE_W+1:0]                   top_next_delta_s11,
     input  logic [NUM_GROUPS-1:0][        OFFSET_W:0]                   top_next_back_s11,
     input  logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] top_next_prefix_s12,
@@ -43,6 +44,7 @@ module pho_seq_next
   localparam int unsigned SHIFT_BIAS = WORD_W;
   localparam int unsigned SHIFT_W = 7;
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(SHIFT_BIAS + WORD_W + 1);
+  localparam int unsigned ROW_W = 3 * COUNT_W;
 
   // stage 12: the setup of this word reduced against the step from the previous word
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_amount;
@@ -63,6 +65,10 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][       DELTA_W-1:0] level_delta;
   logic [NUM_LEVELS-1:0][        OFFSET_W:0] level_back;
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] here_start;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] prior_start;
+  logic [NUM_LEVELS-1:0]                     back_s12;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_back_s12;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] prior_start_s12;
 
   // step and start of each level's group
   always_comb begin
@@ -70,11 +76,13 @@ module pho_seq_next
       level_delta[level] = '0;
       level_back[level]  = '0;
       here_start[level]  = '0;
+      prior_start[level] = '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (cfg_next_group_hot[level][g]) begin
           level_delta[level] = level_delta[level] | top_next_delta_s11[g];
           level_back[level]  = level_back[level] | top_next_back_s11[g];
           here_start[level]  = here_start[level] | top_next_start_s11[g];
+          prior_start[level] = prior_start[level] | top_next_start_s12[g];
         end
       end
     end
@@ -98,12 +106,7 @@ module pho_seq_next
       end else begin
         span_amount[level] = SHIFT_W'(cfg_next_span_over[level][SHIFT_W-1:0] - delta[SHIFT_W-1:0]);
       end
-      // The step is negative here, yet the start can hold the positions of this word above the
-      // entry, so the maximum left is the maximum plus the size of the step.
-      if (level_back[level] != '0) begin
-        max_left[level] = (cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
-                          NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
-      end else if (delta > DELTA_W'(cfg_next_max_over[level])) begin
+      if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
       end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
         max_left[level] = NARROW_W'(33);
@@ -113,12 +116,19 @@ module pho_seq_next
     end
   end
 
+  // The step is negative when the start holds positions of this word above the entry, so the
+  // maximum left is then the maximum plus the size of the step. It is formed beside the step's
+  // limits and chosen a stage later.
   always_ff @(posedge clk) begin
     span_amount_s12 <= span_amount;
     max_left_s12    <= max_left;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [DELTA_W-1:0] delta;
       delta = level_delta[level];
+      back_s12[level] <= level_back[level] != '0;
+      max_back_s12[level] <= (cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
+          NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
+      prior_start_s12[level] <= prior_start[level];
       if (level_back[level] != '0)
         back_amount_s12[level] <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]);
       else
@@ -213,7 +223,8 @@ module pho_seq_next
         // seen from the start of this word, for an entry at this row of the previous word
         open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS)) +
             NARROW_W'(offset);
-        max_at = $signed(max_left_s12[level]) + NARROW_W'(offset);
+        max_at = $signed(back_s12[level] ? max_back_s12[level] : max_left_s12[level]) +
+            NARROW_W'(offset);
         start = $signed(NARROW_W'(start_s12[level]));
 
         // a distance below zero at the start, huge modulo 2^48
@@ -244,20 +255,23 @@ module pho_seq_next
     end
   end
 
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] skipped_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] limit_s13;
-  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]              total_s13;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              bound_limit_s13;
-  logic [NUM_LEVELS-1:0]                                exact_s13;
-  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]              count_s13;
-  logic [NUM_LEVELS-1:0]                                last_fresh_s13;
-  logic [NUM_LEVELS-1:0]                                last_bound_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][ OFFSET_W:0] limit_s13;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0][ OFFSET_W:0] row_limit;
+  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0]              prior_start_s13;
+  logic [NUM_LEVELS-1:0][       COUNT_W-1:0]              total_s13;
+  logic [NUM_LEVELS-1:0][        OFFSET_W:0]              bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                                  exact_s13;
+  logic [NUM_LEVELS-1:0][  SEQ_TARGET_W-1:0]              count_s13;
+  logic [NUM_LEVELS-1:0]                                  last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                                  last_bound_s13;
 
   always_ff @(posedge clk) begin
     skipped_s13       <= skipped;
     counted_first_s13 <= counted_first;
     limit_s13         <= limit;
+    prior_start_s13   <= prior_start_s12;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       total_s13[level] <= prior[level][WORD_W];
     end
@@ -279,22 +293,50 @@ module pho_seq_next
     end
   end
 
-  // stage 14: count targets, which need the occurrences of the entry word itself
+  // Stage 14: count targets, which need the occurrences of the entry word itself. The rows above
+  // were taken by the distance of the entry above the start of its word. The loop reads them by the
+  // entry offset, so an offset below that start reads row 0.
   logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_target;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_carried;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][      OFFSET_W:0] fresh_step;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][       ROW_W-1:0] row_entry;
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_entry_rows
+    logic [WORD_W:0][ROW_W-1:0] row_table;
+
+    always_comb begin
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        row_table[offset] = {
+          skipped_s13[level][offset], counted_first_s13[level][offset], limit_s13[level][offset]
+        };
+      end
+      row_table[WORD_W] = row_table[0];
+    end
+
+    pho_seq_shift #(
+        .ENTRY_W(ROW_W),
+        .BIAS   (SHIFT_BIAS)
+    ) u_shift_rows (
+        .shift_table (row_table),
+        .shift_amount((OFFSET_W + 1)'(WORD_W) - prior_start_s13[level]),
+        .shift_result(row_entry[level])
+    );
+  end
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
         logic [SEQ_TARGET_W-1:0] remaining;
+        logic [     COUNT_W-1:0] row_skipped;
+        logic [     COUNT_W-1:0] row_counted;
+        {row_skipped, row_counted, row_limit[level][offset]} = row_entry[level][offset];
         remaining = count_s13[level] - SEQ_TARGET_W'(top_next_fresh_count_s14[level][offset]);
-        fresh_step[level][offset] = total_s13[level] - skipped_s13[level][offset];
+        fresh_step[level][offset] = total_s13[level] - row_skipped;
         fresh_carried[level][offset] = remaining - SEQ_TARGET_W'(fresh_step[level][offset]);
-        if (remaining <= SEQ_TARGET_W'(counted_first_s13[level][offset])) begin
+        if (remaining <= SEQ_TARGET_W'(row_counted)) begin
           fresh_target[level][offset] = remaining;
         end else begin
-          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(skipped_s13[level][offset]);
+          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(row_skipped);
         end
       end
     end
@@ -312,7 +354,7 @@ module pho_seq_next
       next_loop_bound_carried_s14[level] <= count_s13[level] - SEQ_TARGET_W'(total_s13[level]);
     end
     next_loop_fresh_target_s14  <= fresh_target;
-    next_loop_fresh_limit_s14   <= limit_s13;
+    next_loop_fresh_limit_s14   <= row_limit;
     next_loop_fresh_step_s14    <= fresh_step;
     next_loop_fresh_carried_s14 <= fresh_carried;
     next_loop_fresh_count_s14   <= top_next_fresh_count_s14;

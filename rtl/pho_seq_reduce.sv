@@ -13,6 +13,10 @@ module pho_seq_reduce
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s12,
     input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_ahead_start_s13,
     input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_start_s12,
+    input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_back_start_s15,
+    input logic [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_span_left_s14,
+    input logic [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_max_left_s14,
+    input logic [NUM_LEVELS-1:0][2:0][OFFSET_W+1:0] distance_reduce_held_low_s14,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s13,
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14,
     input pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14,
@@ -165,6 +169,16 @@ module pho_seq_reduce
   logic                                            timeout_three;
   logic                                            max_zero;
   logic        [  WINDOW_START_W-1:0]              ahead_start;
+  logic        [  WINDOW_START_W-1:0]              back_start;
+  logic signed [      SEQ_LEFT_W-1:0]              held_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              held_max_left;
+  logic        [        OFFSET_W+1:0]              held_low;
+  logic signed [      SEQ_LEFT_W-1:0]              held_later_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              held_later_max_left;
+  logic        [        OFFSET_W+1:0]              held_later_low;
+  logic signed [      SEQ_LEFT_W-1:0]              held_latest_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]              held_latest_max_left;
+  logic        [        OFFSET_W+1:0]              held_latest_low;
   logic                                            ahead_valid;
   logic signed [      SEQ_LEFT_W-1:0]              bound_max_left;
   logic signed [      SEQ_LEFT_W-1:0]              fresh_span_left;
@@ -192,6 +206,10 @@ module pho_seq_reduce
     timeout_three   = 1'b0;
     max_zero        = 1'b0;
     ahead_start     = '0;
+    back_start      = '0;
+    held_span_left  = '0;
+    held_max_left   = '0;
+    held_low        = '0;
     bound_max_left  = '0;
     fresh_span_left = '0;
     fresh_max_left  = '0;
@@ -206,6 +224,10 @@ module pho_seq_reduce
         timeout_three   = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
         max_zero        = max_zero | cfg_loop_max_zero[level];
         ahead_start     = ahead_start | top_reduce_ahead_start_s13[level];
+        back_start      = back_start | top_reduce_back_start_s15[level];
+        held_span_left  = held_span_left | distance_reduce_held_span_left_s14[level][0];
+        held_max_left   = held_max_left | distance_reduce_held_max_left_s14[level][0];
+        held_low        = held_low | distance_reduce_held_low_s14[level][0];
         bound_max_left  = bound_max_left | distance_reduce_ahead_s14[level].bound_max_left;
         fresh_span_left = fresh_span_left | distance_reduce_ahead_s14[level].fresh_span_left;
         fresh_max_left  = fresh_max_left | distance_reduce_ahead_s14[level].fresh_max_left;
@@ -240,6 +262,9 @@ module pho_seq_reduce
     fresh_latest_low       = '0;
     fresh_latest_near_zero = 1'b0;
     fresh_latest_near_wrap = 1'b0;
+    held_latest_span_left  = '0;
+    held_latest_max_left   = '0;
+    held_latest_low        = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
         bound_latest_max_left = bound_latest_max_left | distance_reduce_latest_s14[level].bound_max_left;
@@ -248,6 +273,9 @@ module pho_seq_reduce
         fresh_latest_low = fresh_latest_low | distance_reduce_latest_s14[level].fresh_low;
         fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_latest_s14[level].fresh_near_zero;
         fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_latest_s14[level].fresh_near_wrap;
+        held_latest_span_left = held_latest_span_left | distance_reduce_held_span_left_s14[level][2];
+        held_latest_max_left = held_latest_max_left | distance_reduce_held_max_left_s14[level][2];
+        held_latest_low = held_latest_low | distance_reduce_held_low_s14[level][2];
       end
     end
   end
@@ -259,6 +287,9 @@ module pho_seq_reduce
     fresh_later_low       = '0;
     fresh_later_near_zero = 1'b0;
     fresh_later_near_wrap = 1'b0;
+    held_later_span_left  = '0;
+    held_later_max_left   = '0;
+    held_later_low        = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
         bound_later_max_left = bound_later_max_left | distance_reduce_later_s14[level].bound_max_left;
@@ -267,6 +298,9 @@ module pho_seq_reduce
         fresh_later_low = fresh_later_low | distance_reduce_later_s14[level].fresh_low;
         fresh_later_near_zero = fresh_later_near_zero | distance_reduce_later_s14[level].fresh_near_zero;
         fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_later_s14[level].fresh_near_wrap;
+        held_later_span_left = held_later_span_left | distance_reduce_held_span_left_s14[level][1];
+        held_later_max_left = held_later_max_left | distance_reduce_held_max_left_s14[level][1];
+        held_later_low = held_later_low | distance_reduce_held_low_s14[level][1];
       end
     end
   end
@@ -405,6 +439,16 @@ module pho_seq_reduce
     logic        [      COUNT_W-1:0]              entry_count;
     logic        [      COUNT_W-1:0]              entry_limit;
     logic                                         entry_wrap;
+    logic                                         above;
+    logic        [      COUNT_W-1:0]              gap_count_open;
+    logic        [      COUNT_W-1:0]              gap_limit;
+    logic                                         gap_wrap;
+    logic signed [   SEQ_LEFT_W-1:0]              later_span_left;
+    logic signed [   SEQ_LEFT_W-1:0]              later_max_left;
+    logic        [     OFFSET_W+1:0]              later_low;
+    logic signed [   SEQ_LEFT_W-1:0]              latest_span_left;
+    logic signed [   SEQ_LEFT_W-1:0]              latest_max_left;
+    logic        [     OFFSET_W+1:0]              latest_low;
     logic signed [   SEQ_LEFT_W-1:0]              later_difference;
     logic signed [   SEQ_LEFT_W-1:0]              latest_difference;
     logic                                         later_under;
@@ -434,7 +478,10 @@ module pho_seq_reduce
     logic        [ CYCLES_LOW_W-1:0]              stay_cycles_low;
     logic        [CYCLES_HIGH_W-1:0]              stay_cycles_high;
 
-    offset   = loop_reduce_entry_offset;
+    // An entry below the start of its word measures from that start, as at offset 0 of a word
+    // whose distances are not reduced by the start.
+    above    = {1'b0, loop_reduce_entry_offset} >= back_start;
+    offset   = above ? loop_reduce_entry_offset : '0;
     prior[0] = '0;
     for (int place = 1; place <= WORD_W; place++) begin
       prior[place] = prior_next[place-1];
@@ -446,20 +493,27 @@ module pho_seq_reduce
     mode_wrap[MODE_PERSIST] = reduce_wrap && ahead_valid;
     mode_wrap_at[MODE_PERSIST] = reduce_wrap_at;
 
-    // Fresh entry in the previous word: the entry offset above its start shortens the distance. An
-    // offset beyond a distance below 32 steps back, a huge distance modulo 2^48.
-    entry_difference = $signed(SEQ_LEFT_W'(fresh_low)) -
+    // Fresh entry in the previous word: the entry offset shortens the distance. An offset beyond
+    // a distance below 32 steps back, a huge distance modulo 2^48.
+    entry_difference = $signed(SEQ_LEFT_W'(held_low)) -
         $signed(SEQ_LEFT_W'(loop_reduce_entry_offset));
     entry_under = fresh_near_zero && entry_difference < 0;
     entry_count = entry_under ? '0 :
-        entry_count_of(fresh_span_left, loop_reduce_entry_offset, prior);
+        entry_count_of(held_span_left, loop_reduce_entry_offset, prior);
     entry_limit = entry_under ? '0 :
-        limit_of(fresh_max_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_start);
+        limit_of(held_max_left + SEQ_LEFT_W'(loop_reduce_entry_offset), ahead_start);
     entry_wrap = entry_under || (fresh_near_wrap && entry_difference > SEQ_LEFT_W'(signed'(WORD_W)));
 
-    mode_limit[MODE_FRESH] = entry_limit;
-    mode_wrap[MODE_FRESH] = entry_wrap && ahead_valid;
-    mode_wrap_at[MODE_FRESH] = FULL - COUNT_W'(entry_difference[OFFSET_W-1:0]);
+    // Below the start the offset is zero and the distance never steps back. The start of the level
+    // picks between both forms at the end, because it arrives late.
+    gap_count_open = entry_count_of(fresh_span_left, '0, prior);
+    gap_limit = limit_of(fresh_max_left, ahead_start);
+    gap_wrap = fresh_near_wrap && fresh_low > FULL;
+
+    mode_limit[MODE_FRESH] = above ? entry_limit : gap_limit;
+    mode_wrap[MODE_FRESH] = (above ? entry_wrap : gap_wrap) && ahead_valid;
+    mode_wrap_at[MODE_FRESH] = FULL - (above ? COUNT_W'(entry_difference[OFFSET_W-1:0]) :
+                                               COUNT_W'(fresh_low[OFFSET_W-1:0]));
 
     // boundary entry of this word, which opens at offset 0
     mode_limit[MODE_BOUNDARY] = limit_of(bound_max_left, ahead_start);
@@ -469,7 +523,7 @@ module pho_seq_reduce
     open_count = '0;
     reduce_loop_limit = '0;
     if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary) open_count = persist_count;
-    if (loop_reduce_mode_hot[MODE_FRESH]) open_count = entry_count;
+    if (loop_reduce_mode_hot[MODE_FRESH]) open_count = above ? entry_count : gap_count_open;
     for (int mode = 0; mode < SEQ_MODES; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end
@@ -477,7 +531,10 @@ module pho_seq_reduce
 
     // Narrow distance of the word after next. A boundary entry has no minimum and no wrap, so only
     // its maximum is kept.
-    later_difference = $signed(SEQ_LEFT_W'(fresh_later_low)) - $signed(SEQ_LEFT_W'(offset));
+    later_span_left  = above ? held_later_span_left : fresh_later_span_left;
+    later_max_left   = above ? held_later_max_left : fresh_later_max_left;
+    later_low        = above ? held_later_low : (OFFSET_W + 2)'(fresh_later_low);
+    later_difference = $signed(SEQ_LEFT_W'(later_low)) - $signed(SEQ_LEFT_W'(offset));
     later_under      = fresh_later_near_zero && later_difference < 0;
     span_left        = '0;
     max_left         = '0;
@@ -490,8 +547,8 @@ module pho_seq_reduce
       wrap_at_next = reduce_stayed ? distance_reduce_stay_wrap_at : reduce_first_wrap_at;
     end
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
-      span_left = later_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_later_span_left + SEQ_LEFT_W'(offset);
-      max_left = later_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_later_max_left + SEQ_LEFT_W'(offset);
+      span_left = later_under ? -SEQ_LEFT_W'(signed'(64)) : later_span_left + SEQ_LEFT_W'(offset);
+      max_left = later_under ? -SEQ_LEFT_W'(signed'(64)) : later_max_left + SEQ_LEFT_W'(offset);
       wrap_next = later_under || (fresh_later_near_wrap && later_difference > SEQ_LEFT_W'(signed'(WORD_W)));
       wrap_at_next = FULL - COUNT_W'(later_difference[OFFSET_W-1:0]);
     end
@@ -500,15 +557,18 @@ module pho_seq_reduce
     end
 
     // the same two words later, for the first word in which the level stays
-    latest_difference = $signed(SEQ_LEFT_W'(fresh_latest_low)) - $signed(SEQ_LEFT_W'(offset));
+    latest_span_left  = above ? held_latest_span_left : fresh_latest_span_left;
+    latest_max_left   = above ? held_latest_max_left : fresh_latest_max_left;
+    latest_low        = above ? held_latest_low : (OFFSET_W + 2)'(fresh_latest_low);
+    latest_difference = $signed(SEQ_LEFT_W'(latest_low)) - $signed(SEQ_LEFT_W'(offset));
     latest_under      = fresh_latest_near_zero && latest_difference < 0;
     first_span_left   = '0;
     first_max_left    = bound_latest_max_left;
     first_wrap        = 1'b0;
     first_wrap_at     = '0;
     if (loop_reduce_mode_hot[MODE_FRESH]) begin
-      first_span_left = latest_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_latest_span_left + SEQ_LEFT_W'(offset);
-      first_max_left = latest_under ? -SEQ_LEFT_W'(signed'(64)) : fresh_latest_max_left + SEQ_LEFT_W'(offset);
+      first_span_left = latest_under ? -SEQ_LEFT_W'(signed'(64)) : latest_span_left + SEQ_LEFT_W'(offset);
+      first_max_left = latest_under ? -SEQ_LEFT_W'(signed'(64)) : latest_max_left + SEQ_LEFT_W'(offset);
       first_wrap = latest_under || (fresh_latest_near_wrap && latest_difference > SEQ_LEFT_W'(signed'(WORD_W)));
       first_wrap_at = FULL - COUNT_W'(latest_difference[OFFSET_W-1:0]);
     end

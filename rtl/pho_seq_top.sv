@@ -295,7 +295,6 @@ module pho_seq_top
       .entry_compose_offset_s12 (entry_compose_offset_s12),
       .entry_compose_restart_s12(entry_compose_restart_s12),
       .top_compose_final_s12    (top_compose_final_s12),
-      .top_compose_start_s12    (level_start_s12),
       .compose_loop_count_s14   (compose_loop_count_s14),
       .compose_loop_offset_s14  (compose_loop_offset_s14),
       .compose_loop_end_s14     (compose_loop_end_s14),
@@ -311,22 +310,14 @@ module pho_seq_top
   logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] prefix_start;
   logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] fresh_count_s13;
   logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] fresh_count_s14;
-  logic [NUM_LEVELS-1:0][        WORD_W-1:0][OFFSET_W:0] fresh_count_entry;
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0]             level_start_s13;
 
-  // The reduction reads the prefix counts of the next word from its start on, and the fresh counts
-  // by entry offset above the start of the entry word, so both tables are shifted by the start.
+  // the reduction reads the prefix counts of the next word from its start on
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_start_shift
     pho_seq_shift u_shift_prefix (
         .shift_table ({entry_top_prefix_s12[level][WORD_W-1], entry_top_prefix_s12[level]}),
         .shift_amount(level_start_s12[level]),
         .shift_result(prefix_start[level])
-    );
-
-    pho_seq_shift u_shift_fresh (
-        .shift_table ({(OFFSET_W + 1)'(0), fresh_count_s13[level]}),
-        .shift_amount(level_start_s13[level]),
-        .shift_result(fresh_count_entry[level])
     );
   end
 
@@ -337,7 +328,7 @@ module pho_seq_top
     prefix_s14       <= prefix_s13;
     prefix_start_s13 <= prefix_start;
     fresh_count_s13  <= entry_top_fresh_count_s12;
-    fresh_count_s14  <= fresh_count_entry;
+    fresh_count_s14  <= fresh_count_s13;
   end
 
   // stages 12 to 14: descriptors of fresh entries of the previous word and of boundary entries
@@ -369,6 +360,7 @@ module pho_seq_top
       .cfg_next_timeout           (cfg_next_timeout),
       .cfg_next_group_hot         (cfg_next_group_hot),
       .top_next_start_s11         (start[STAGE_LEVEL_REPORT-5]),
+      .top_next_start_s12         (start[STAGE_LEVEL_REPORT-4]),
       .top_next_delta_s11         (delta_s11),
       .top_next_back_s11          (back_s11),
       .top_next_prefix_s12        (entry_top_prefix_s12),
@@ -498,85 +490,97 @@ module pho_seq_top
   end
 
   // narrow distances of every level, and of a level that stays
-  pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_ahead_s14;
-  pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_later_s14;
-  pho_seq_near_t [NUM_LEVELS-1:0] distance_reduce_latest_s14;
-  logic          [SEQ_LEFT_W-1:0] distance_reduce_stay_span_left;
-  logic          [SEQ_LEFT_W-1:0] distance_reduce_stay_max_left;
-  logic                           distance_reduce_stay_wrap;
-  logic          [    OFFSET_W:0] distance_reduce_stay_wrap_at;
+  pho_seq_near_t [NUM_LEVELS-1:0]                      distance_reduce_ahead_s14;
+  pho_seq_near_t [NUM_LEVELS-1:0]                      distance_reduce_later_s14;
+  pho_seq_near_t [NUM_LEVELS-1:0]                      distance_reduce_latest_s14;
+  logic          [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_span_left_s14;
+  logic          [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_max_left_s14;
+  logic          [NUM_LEVELS-1:0][2:0][  OFFSET_W+1:0] distance_reduce_held_low_s14;
+  logic          [SEQ_LEFT_W-1:0]                      distance_reduce_stay_span_left;
+  logic          [SEQ_LEFT_W-1:0]                      distance_reduce_stay_max_left;
+  logic                                                distance_reduce_stay_wrap;
+  logic          [    OFFSET_W:0]                      distance_reduce_stay_wrap_at;
 
   pho_seq_distance u_distance (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .cfg_reduce_span_over          (cfg_reduce_span_over),
-      .cfg_reduce_span_under         (cfg_reduce_span_under),
-      .cfg_reduce_span_low           (cfg_reduce_span_low),
-      .cfg_reduce_max_over           (cfg_reduce_max_over),
-      .cfg_reduce_max_under          (cfg_reduce_max_under),
-      .cfg_reduce_max_low            (cfg_reduce_max_low),
-      .top_distance_base_s8          (position_base[STAGE_EVENTS]),
-      .top_distance_base_s9          (position_base[STAGE_LEVEL_REPORT-7]),
-      .top_distance_base_s10         (position_base[STAGE_LEVEL_REPORT-6]),
-      .top_distance_base_s11         (position_base[STAGE_LEVEL_REPORT-5]),
-      .top_distance_base_s12         (position_base[STAGE_LEVEL_REPORT-4]),
-      .top_distance_base_s13         (position_base[STAGE_LEVEL_REPORT-3]),
-      .top_distance_base_s14         (position_base[STAGE_LEVEL_REPORT-2]),
-      .top_distance_base_s15         (position_base[STAGE_LEVEL_REPORT-1]),
-      .top_distance_group_s12        (group_s12),
-      .loop_distance_mode_hot        (loop_reduce_mode_hot),
-      .loop_distance_entry_offset    (loop_reduce_entry_offset),
-      .loop_distance_boundary        (loop_reduce_boundary),
-      .loop_distance_level_hot_wide  (loop_reduce_level_hot_wide),
-      .loop_distance_level_hot_setup (loop_reduce_level_hot_setup),
-      .distance_reduce_ahead_s14     (distance_reduce_ahead_s14),
-      .distance_reduce_later_s14     (distance_reduce_later_s14),
-      .distance_reduce_latest_s14    (distance_reduce_latest_s14),
-      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at)
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .cfg_reduce_span_over              (cfg_reduce_span_over),
+      .cfg_reduce_span_under             (cfg_reduce_span_under),
+      .cfg_reduce_span_low               (cfg_reduce_span_low),
+      .cfg_reduce_max_over               (cfg_reduce_max_over),
+      .cfg_reduce_max_under              (cfg_reduce_max_under),
+      .cfg_reduce_max_low                (cfg_reduce_max_low),
+      .top_distance_base_s8              (position_base[STAGE_EVENTS]),
+      .top_distance_base_s9              (position_base[STAGE_LEVEL_REPORT-7]),
+      .top_distance_base_s10             (position_base[STAGE_LEVEL_REPORT-6]),
+      .top_distance_base_s11             (position_base[STAGE_LEVEL_REPORT-5]),
+      .top_distance_base_s12             (position_base[STAGE_LEVEL_REPORT-4]),
+      .top_distance_base_s13             (position_base[STAGE_LEVEL_REPORT-3]),
+      .top_distance_base_s14             (position_base[STAGE_LEVEL_REPORT-2]),
+      .top_distance_base_s15             (position_base[STAGE_LEVEL_REPORT-1]),
+      .top_distance_start_s15            (start[STAGE_LEVEL_REPORT-1]),
+      .top_distance_entry_start_s14      (level_start_s14),
+      .top_distance_group_s12            (group_s12),
+      .loop_distance_mode_hot            (loop_reduce_mode_hot),
+      .loop_distance_entry_offset        (loop_reduce_entry_offset),
+      .loop_distance_boundary            (loop_reduce_boundary),
+      .loop_distance_level_hot_wide      (loop_reduce_level_hot_wide),
+      .loop_distance_level_hot_setup     (loop_reduce_level_hot_setup),
+      .distance_reduce_ahead_s14         (distance_reduce_ahead_s14),
+      .distance_reduce_later_s14         (distance_reduce_later_s14),
+      .distance_reduce_latest_s14        (distance_reduce_latest_s14),
+      .distance_reduce_held_span_left_s14(distance_reduce_held_span_left_s14),
+      .distance_reduce_held_max_left_s14 (distance_reduce_held_max_left_s14),
+      .distance_reduce_held_low_s14      (distance_reduce_held_low_s14),
+      .distance_reduce_stay_span_left    (distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left     (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap         (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at      (distance_reduce_stay_wrap_at)
   );
 
   pho_seq_reduce u_reduce (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .cfg_loop_span_low             (cfg_loop_span_low),
-      .cfg_loop_span_wide            (cfg_loop_span_wide),
-      .cfg_loop_max_zero             (cfg_loop_max_zero),
-      .cfg_loop_count                (cfg_loop_count),
-      .cfg_loop_timeout              (cfg_loop_timeout),
-      .distance_reduce_ahead_s14     (distance_reduce_ahead_s14),
-      .distance_reduce_later_s14     (distance_reduce_later_s14),
-      .distance_reduce_latest_s14    (distance_reduce_latest_s14),
-      .distance_reduce_stay_span_left(distance_reduce_stay_span_left),
-      .distance_reduce_stay_max_left (distance_reduce_stay_max_left),
-      .distance_reduce_stay_wrap     (distance_reduce_stay_wrap),
-      .distance_reduce_stay_wrap_at  (distance_reduce_stay_wrap_at),
-      .top_reduce_ahead_start_s13    (level_start_s13),
-      .top_reduce_start_s12          (level_start_s12),
-      .cfg_reduce_span_low           (cfg_reduce_span_low),
-      .cfg_reduce_span_wide          (cfg_reduce_span_wide),
-      .top_reduce_prefix_s12         (entry_top_prefix_s12),
-      .top_reduce_prefix_s13         (prefix_start_s13),
-      .loop_reduce_level_hot         (loop_reduce_level_hot),
-      .loop_reduce_level_hot_prior   (loop_reduce_level_hot_prior),
-      .loop_reduce_level_hot_wide    (loop_reduce_level_hot_wide),
-      .loop_reduce_level_hot_count   (loop_reduce_level_hot_count),
-      .loop_reduce_mode_hot          (loop_reduce_mode_hot),
-      .loop_reduce_entry_offset      (loop_reduce_entry_offset),
-      .loop_reduce_boundary          (loop_reduce_boundary),
-      .loop_reduce_exact             (loop_reduce_exact),
-      .loop_reduce_step              (loop_reduce_step),
-      .loop_reduce_carried           (loop_reduce_carried),
-      .loop_reduce_fresh_count       (loop_reduce_fresh_count),
-      .reduce_loop_ok                (reduce_loop_ok),
-      .reduce_loop_target            (reduce_loop_target),
-      .reduce_loop_exact             (reduce_loop_exact),
-      .reduce_loop_limit             (reduce_loop_limit),
-      .reduce_loop_step              (reduce_loop_step),
-      .reduce_loop_carried           (reduce_loop_carried),
-      .reduce_loop_last              (reduce_loop_last)
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .cfg_loop_span_low                 (cfg_loop_span_low),
+      .cfg_loop_span_wide                (cfg_loop_span_wide),
+      .cfg_loop_max_zero                 (cfg_loop_max_zero),
+      .cfg_loop_count                    (cfg_loop_count),
+      .cfg_loop_timeout                  (cfg_loop_timeout),
+      .distance_reduce_ahead_s14         (distance_reduce_ahead_s14),
+      .distance_reduce_later_s14         (distance_reduce_later_s14),
+      .distance_reduce_latest_s14        (distance_reduce_latest_s14),
+      .distance_reduce_stay_span_left    (distance_reduce_stay_span_left),
+      .distance_reduce_stay_max_left     (distance_reduce_stay_max_left),
+      .distance_reduce_stay_wrap         (distance_reduce_stay_wrap),
+      .distance_reduce_stay_wrap_at      (distance_reduce_stay_wrap_at),
+      .top_reduce_ahead_start_s13        (level_start_s13),
+      .top_reduce_start_s12              (level_start_s12),
+      .top_reduce_back_start_s15         (level_start_s15),
+      .distance_reduce_held_span_left_s14(distance_reduce_held_span_left_s14),
+      .distance_reduce_held_max_left_s14 (distance_reduce_held_max_left_s14),
+      .distance_reduce_held_low_s14      (distance_reduce_held_low_s14),
+      .cfg_reduce_span_low               (cfg_reduce_span_low),
+      .cfg_reduce_span_wide              (cfg_reduce_span_wide),
+      .top_reduce_prefix_s12             (entry_top_prefix_s12),
+      .top_reduce_prefix_s13             (prefix_start_s13),
+      .loop_reduce_level_hot             (loop_reduce_level_hot),
+      .loop_reduce_level_hot_prior       (loop_reduce_level_hot_prior),
+      .loop_reduce_level_hot_wide        (loop_reduce_level_hot_wide),
+      .loop_reduce_level_hot_count       (loop_reduce_level_hot_count),
+      .loop_reduce_mode_hot              (loop_reduce_mode_hot),
+      .loop_reduce_entry_offset          (loop_reduce_entry_offset),
+      .loop_reduce_boundary              (loop_reduce_boundary),
+      .loop_reduce_exact                 (loop_reduce_exact),
+      .loop_reduce_step                  (loop_reduce_step),
+      .loop_reduce_carried               (loop_reduce_carried),
+      .loop_reduce_fresh_count           (loop_reduce_fresh_count),
+      .reduce_loop_ok                    (reduce_loop_ok),
+      .reduce_loop_target                (reduce_loop_target),
+      .reduce_loop_exact                 (reduce_loop_exact),
+      .reduce_loop_limit                 (reduce_loop_limit),
+      .reduce_loop_step                  (reduce_loop_step),
+      .reduce_loop_carried               (reduce_loop_carried),
+      .reduce_loop_last                  (reduce_loop_last)
   );
 
   pho_seq_loop u_loop (

@@ -92,6 +92,9 @@ module tb_seq;
   int unsigned status_checks;
   int unsigned resets;
   int unsigned quiet_cycles;
+  int unsigned partial_windows;
+  int unsigned held_completions;
+  int unsigned beyond_completions;
   logic [4:0]  last_status;
   string       test_name;
 
@@ -312,6 +315,11 @@ module tb_seq;
       expected[done.level].timestamp = done.timestamp;
       completions++;
       level_completions[done.level]++;
+      if (done.position < stim_events.position[done.group].start &&
+          stim_events.position[done.group].start != WINDOW_START_W'(WORD_W)) begin
+        held_completions++;
+      end
+      if (done.beyond_word) beyond_completions++;
 
       // hand-worked results of the directed tests
       if (hand_queue.size() != 0) begin
@@ -1845,6 +1853,8 @@ module tb_seq;
     int unsigned word_rate[NUM_GROUPS];
     longint unsigned next_ui[NUM_GROUPS];
     bit              gap_last[NUM_GROUPS];
+    bit              partial[NUM_GROUPS];
+    int unsigned     frontier_phase[NUM_GROUPS];
     int unsigned epoch_end;
     int unsigned commit_due;
     longint last_command;
@@ -1854,6 +1864,8 @@ module tb_seq;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       next_ui[g]  = random_range(100000);
       gap_last[g] = 1'b0;
+      partial[g]  = 1'b0;
+      frontier_phase[g] = 0;
     end
     epoch_end = 0;
     commit_due = 0;
@@ -1880,6 +1892,7 @@ module tb_seq;
         xtrig_density = random_range(4);
         for (int g = 0; g < NUM_GROUPS; g++) begin
           word_rate[g] = (random_range(1) == 0) ? 100 : random_range(40, 99);
+          partial[g]   = random_range(1) == 0;
         end
         fast = random_range(2) == 0;
         if (fast) begin
@@ -1941,9 +1954,21 @@ module tb_seq;
           else next_ui[g] += random_range(1, 40);
         end
         gap_last[g] = !word;
-        set_word(g, word);
         stim_events.position[g].base_ui = TIMESTAMP_W'(next_ui[g]);
-        if (word) next_ui[g] += WORD_W;
+        if (!partial[g]) begin
+          set_word(g, word);
+          if (word) next_ui[g] += WORD_W;
+        end else begin
+          // a frontier inside the aligned words: up to 32 new bits, and a word delivered when the
+          // frontier passes a word boundary
+          int unsigned fresh = !word ? 0 : (random_range(1) == 0) ? WORD_W : random_range(1, WORD_W - 1);
+          stim_events.position[g].start = WINDOW_START_W'(WORD_W - fresh);
+          stim_events.position[g].word_delivered = frontier_phase[g] + fresh >= WORD_W;
+          frontier_phase[g] = (frontier_phase[g] + fresh) % WORD_W;
+          stim_events.position[g].phase = OFFSET_W'(frontier_phase[g]);
+          next_ui[g] += fresh;
+          if (fresh != 0 && fresh != WORD_W) partial_windows++;
+        end
       end
       step();
     end
@@ -1965,6 +1990,9 @@ module tb_seq;
     status_checks = 0;
     resets = 0;
     quiet_cycles = 0;
+    partial_windows = 0;
+    held_completions = 0;
+    beyond_completions = 0;
     last_status = '0;
     foreach (anchor[g]) anchor[g] = '0;
     foreach (level_completions[l]) level_completions[l] = 0;
@@ -2022,8 +2050,14 @@ module tb_seq;
     $display("  %0d completions, %0d words with several, %0d with four, %0d hand results, %0d triggers",
              completions, busy_words, full_words, hand_checks, triggers);
     for (int l = 0; l < NUM_LEVELS; l++) $display("  level %0d completions %0d", l, level_completions[l]);
+    $display("  %0d partial windows, %0d completions below the start, %0d beyond the delivered word",
+             partial_windows, held_completions, beyond_completions);
     if ((test_name == "seq_random" || test_name == "seq_reset") && completions < 100) begin
       fail("too few completions for a random test");
+    end
+    if ((test_name == "seq_random" || test_name == "seq_reset") &&
+        (partial_windows == 0 || held_completions == 0 || beyond_completions == 0)) begin
+      fail("a random test without partial windows, completions below a start or beyond a word");
     end
     if (test_name == "seq_reset" && resets == 0) fail("no reset happened");
     if (errors == 0 && checks != 0 && completions != 0) $display("TEST PASSED");

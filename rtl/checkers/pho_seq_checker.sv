@@ -39,9 +39,9 @@ module pho_seq_checker
   // window position and reported offset of every level in the loop's chain
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      logic [   LEVEL_IDX_W-1:0] rank;
-      logic [      OFFSET_W-1:0] position;
-      logic [WINDOW_START_W-1:0] held;
+      logic [LEVEL_IDX_W-1:0] rank;
+      logic [   OFFSET_W-1:0] position;
+      logic [   OFFSET_W-1:0] held;
       rank = LEVEL_IDX_W'(level) - loop_top_level_s15;
       unique case (rank)
         3'd1:    position = loop_top_chain_offset_s15[0];
@@ -49,9 +49,9 @@ module pho_seq_checker
         3'd3:    position = loop_top_chain_offset_s15[2];
         default: position = loop_top_first_offset_s15;
       endcase
-      held = ({1'b0, position} < level_start_s15[level]) ? level_start_s15[level] : {1'b0, position};
+      held = ({1'b0, position} < level_start_s15[level]) ? level_start_s15[level][OFFSET_W-1:0] : position;
       position_s16[level] <= position;
-      offset_s16[level]   <= held[OFFSET_W-1:0] + level_phase_s15[level];
+      offset_s16[level]   <= held + level_phase_s15[level];
     end
   end
 
