@@ -50,6 +50,7 @@ module pho_seq_loop
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_setup,
     output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
+    output logic [NUM_LEVELS-1:0] loop_reduce_level_hot_start,
     output logic loop_top_valid_s15,
     output logic [LEVEL_IDX_W-1:0] loop_top_level_s15,
     output logic loop_top_first_s15,
@@ -92,6 +93,7 @@ module pho_seq_loop
   (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_wide;
   (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_setup;
   (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_count;
+  (* keep *)logic          [        NUM_LEVELS-1:0]               loop_level_hot_start;
   (* keep *)logic          [         SEQ_MODES-1:0]               loop_mode_hot_reduce;
   (* keep *)logic          [        NUM_LEVELS-1:0][  WORD_W-1:0] loop_entry_hot_compare;
   (* keep *)logic          [            WORD_W-1:0]               loop_entry_hot_reduce;
@@ -353,6 +355,7 @@ module pho_seq_loop
       loop_level_hot_wide    <= NUM_LEVELS'(1);
       loop_level_hot_setup   <= NUM_LEVELS'(1);
       loop_level_hot_count   <= NUM_LEVELS'(1);
+      loop_level_hot_start   <= NUM_LEVELS'(1);
       loop_mode_hot_reduce   <= SEQ_MODES'(1 << MODE_BOUNDARY);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1)}};
       loop_entry_hot_reduce  <= WORD_W'(1);
@@ -372,6 +375,7 @@ module pho_seq_loop
       loop_level_hot_wide    <= next_level_hot;
       loop_level_hot_setup   <= next_level_hot;
       loop_level_hot_count   <= next_level_hot;
+      loop_level_hot_start   <= next_level_hot;
       loop_mode_hot_reduce   <= SEQ_MODES'(1 << next_mode);
       loop_entry_hot_compare <= {NUM_LEVELS{WORD_W'(1) << next_entry_offset}};
       loop_entry_hot_reduce  <= WORD_W'(1) << next_entry_offset;
@@ -416,6 +420,7 @@ module pho_seq_loop
   assign loop_reduce_level_hot_wide  = loop_level_hot_wide;
   assign loop_reduce_level_hot_setup = loop_level_hot_setup;
   assign loop_reduce_level_hot_count = loop_level_hot_count;
+  assign loop_reduce_level_hot_start = loop_level_hot_start;
   assign loop_reduce_mode_hot        = loop_mode_hot_reduce;
   assign loop_reduce_entry_offset    = loop_entry_offset;
   assign loop_reduce_boundary        = loop_boundary;

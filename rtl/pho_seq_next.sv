@@ -255,23 +255,25 @@ module pho_seq_next
     end
   end
 
-  logic [NUM_LEVELS-1:0][        WORD_W-1:0][COUNT_W-1:0] skipped_s13;
-  logic [NUM_LEVELS-1:0][        WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
-  logic [NUM_LEVELS-1:0][        WORD_W-1:0][ OFFSET_W:0] limit_s13;
-  logic [NUM_LEVELS-1:0][        WORD_W-1:0][ OFFSET_W:0] row_limit;
-  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0]              prior_start_s13;
-  logic [NUM_LEVELS-1:0][       COUNT_W-1:0]              total_s13;
-  logic [NUM_LEVELS-1:0][        OFFSET_W:0]              bound_limit_s13;
-  logic [NUM_LEVELS-1:0]                                  exact_s13;
-  logic [NUM_LEVELS-1:0][  SEQ_TARGET_W-1:0]              count_s13;
-  logic [NUM_LEVELS-1:0]                                  last_fresh_s13;
-  logic [NUM_LEVELS-1:0]                                  last_bound_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] limit_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] row_limit;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              row_amount_s13;
+  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]              total_s13;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                                exact_s13;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]              count_s13;
+  logic [NUM_LEVELS-1:0]                                last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                                last_bound_s13;
 
   always_ff @(posedge clk) begin
     skipped_s13       <= skipped;
     counted_first_s13 <= counted_first;
     limit_s13         <= limit;
-    prior_start_s13   <= prior_start_s12;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      row_amount_s13[level] <= (OFFSET_W + 1)'(WORD_W) - prior_start_s12[level];
+    end
     for (int level = 0; level < NUM_LEVELS; level++) begin
       total_s13[level] <= prior[level][WORD_W];
     end
@@ -318,7 +320,7 @@ module pho_seq_next
         .BIAS   (SHIFT_BIAS)
     ) u_shift_rows (
         .shift_table (row_table),
-        .shift_amount((OFFSET_W + 1)'(WORD_W) - prior_start_s13[level]),
+        .shift_amount(row_amount_s13[level]),
         .shift_result(row_entry[level])
     );
   end

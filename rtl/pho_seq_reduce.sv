@@ -36,6 +36,7 @@ module pho_seq_reduce
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_prior,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_wide,
     input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_count,
+    input logic [NUM_LEVELS-1:0] loop_reduce_level_hot_start,
     output logic reduce_loop_ok,
     output logic [SEQ_TARGET_W-1:0] reduce_loop_target,
     output logic reduce_loop_exact,
@@ -169,7 +170,6 @@ module pho_seq_reduce
   logic                                            timeout_three;
   logic                                            max_zero;
   logic        [  WINDOW_START_W-1:0]              ahead_start;
-  logic        [  WINDOW_START_W-1:0]              back_start;
   logic signed [      SEQ_LEFT_W-1:0]              held_span_left;
   logic signed [      SEQ_LEFT_W-1:0]              held_max_left;
   logic        [        OFFSET_W+1:0]              held_low;
@@ -205,11 +205,6 @@ module pho_seq_reduce
     timeout_two     = 1'b0;
     timeout_three   = 1'b0;
     max_zero        = 1'b0;
-    ahead_start     = '0;
-    back_start      = '0;
-    held_span_left  = '0;
-    held_max_left   = '0;
-    held_low        = '0;
     bound_max_left  = '0;
     fresh_span_left = '0;
     fresh_max_left  = '0;
@@ -223,11 +218,6 @@ module pho_seq_reduce
         timeout_two     = timeout_two | (cfg_loop_timeout[level] == TIMEOUT_W'(2));
         timeout_three   = timeout_three | (cfg_loop_timeout[level] == TIMEOUT_W'(3));
         max_zero        = max_zero | cfg_loop_max_zero[level];
-        ahead_start     = ahead_start | top_reduce_ahead_start_s13[level];
-        back_start      = back_start | top_reduce_back_start_s15[level];
-        held_span_left  = held_span_left | distance_reduce_held_span_left_s14[level][0];
-        held_max_left   = held_max_left | distance_reduce_held_max_left_s14[level][0];
-        held_low        = held_low | distance_reduce_held_low_s14[level][0];
         bound_max_left  = bound_max_left | distance_reduce_ahead_s14[level].bound_max_left;
         fresh_span_left = fresh_span_left | distance_reduce_ahead_s14[level].fresh_span_left;
         fresh_max_left  = fresh_max_left | distance_reduce_ahead_s14[level].fresh_max_left;
@@ -238,7 +228,40 @@ module pho_seq_reduce
     end
   end
 
-  assign ahead_valid = ahead_start != WINDOW_START_W'(WORD_W);
+  // starts of the current level and its distances from the start of the entry word, on a copy of
+  // the level of their own
+  logic above;
+
+  always_comb begin
+    ahead_start           = '0;
+    ahead_valid           = 1'b0;
+    above                 = 1'b0;
+    held_span_left        = '0;
+    held_max_left         = '0;
+    held_low              = '0;
+    held_later_span_left  = '0;
+    held_later_max_left   = '0;
+    held_later_low        = '0;
+    held_latest_span_left = '0;
+    held_latest_max_left  = '0;
+    held_latest_low       = '0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      if (loop_reduce_level_hot_start[level]) begin
+        ahead_start = ahead_start | top_reduce_ahead_start_s13[level];
+        ahead_valid = ahead_valid | (top_reduce_ahead_start_s13[level] != WINDOW_START_W'(WORD_W));
+        above = above | ({1'b0, loop_reduce_entry_offset} >= top_reduce_back_start_s15[level]);
+        held_span_left = held_span_left | distance_reduce_held_span_left_s14[level][0];
+        held_max_left = held_max_left | distance_reduce_held_max_left_s14[level][0];
+        held_low = held_low | distance_reduce_held_low_s14[level][0];
+        held_later_span_left = held_later_span_left | distance_reduce_held_span_left_s14[level][1];
+        held_later_max_left = held_later_max_left | distance_reduce_held_max_left_s14[level][1];
+        held_later_low = held_later_low | distance_reduce_held_low_s14[level][1];
+        held_latest_span_left = held_latest_span_left | distance_reduce_held_span_left_s14[level][2];
+        held_latest_max_left = held_latest_max_left | distance_reduce_held_max_left_s14[level][2];
+        held_latest_low = held_latest_low | distance_reduce_held_low_s14[level][2];
+      end
+    end
+  end
 
   always_comb begin
     prior_next = '0;
@@ -262,9 +285,6 @@ module pho_seq_reduce
     fresh_latest_low       = '0;
     fresh_latest_near_zero = 1'b0;
     fresh_latest_near_wrap = 1'b0;
-    held_latest_span_left  = '0;
-    held_latest_max_left   = '0;
-    held_latest_low        = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
         bound_latest_max_left = bound_latest_max_left | distance_reduce_latest_s14[level].bound_max_left;
@@ -273,9 +293,6 @@ module pho_seq_reduce
         fresh_latest_low = fresh_latest_low | distance_reduce_latest_s14[level].fresh_low;
         fresh_latest_near_zero = fresh_latest_near_zero | distance_reduce_latest_s14[level].fresh_near_zero;
         fresh_latest_near_wrap = fresh_latest_near_wrap | distance_reduce_latest_s14[level].fresh_near_wrap;
-        held_latest_span_left = held_latest_span_left | distance_reduce_held_span_left_s14[level][2];
-        held_latest_max_left = held_latest_max_left | distance_reduce_held_max_left_s14[level][2];
-        held_latest_low = held_latest_low | distance_reduce_held_low_s14[level][2];
       end
     end
   end
@@ -287,9 +304,6 @@ module pho_seq_reduce
     fresh_later_low       = '0;
     fresh_later_near_zero = 1'b0;
     fresh_later_near_wrap = 1'b0;
-    held_later_span_left  = '0;
-    held_later_max_left   = '0;
-    held_later_low        = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_wide[level]) begin
         bound_later_max_left = bound_later_max_left | distance_reduce_later_s14[level].bound_max_left;
@@ -298,9 +312,6 @@ module pho_seq_reduce
         fresh_later_low = fresh_later_low | distance_reduce_later_s14[level].fresh_low;
         fresh_later_near_zero = fresh_later_near_zero | distance_reduce_later_s14[level].fresh_near_zero;
         fresh_later_near_wrap = fresh_later_near_wrap | distance_reduce_later_s14[level].fresh_near_wrap;
-        held_later_span_left = held_later_span_left | distance_reduce_held_span_left_s14[level][1];
-        held_later_max_left = held_later_max_left | distance_reduce_held_max_left_s14[level][1];
-        held_later_low = held_later_low | distance_reduce_held_low_s14[level][1];
       end
     end
   end
@@ -439,7 +450,6 @@ module pho_seq_reduce
     logic        [      COUNT_W-1:0]              entry_count;
     logic        [      COUNT_W-1:0]              entry_limit;
     logic                                         entry_wrap;
-    logic                                         above;
     logic        [      COUNT_W-1:0]              gap_count_open;
     logic        [      COUNT_W-1:0]              gap_limit;
     logic                                         gap_wrap;
@@ -480,7 +490,6 @@ module pho_seq_reduce
 
     // An entry below the start of its word measures from that start, as at offset 0 of a word
     // whose distances are not reduced by the start.
-    above    = {1'b0, loop_reduce_entry_offset} >= back_start;
     offset   = above ? loop_reduce_entry_offset : '0;
     prior[0] = '0;
     for (int place = 1; place <= WORD_W; place++) begin

@@ -456,6 +456,7 @@ module pho_seq_top
   logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_wide;
   logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_setup;
   logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_count;
+  logic [            NUM_LEVELS-1:0]                                  loop_reduce_level_hot_start;
   logic [             SEQ_MODES-1:0]                                  loop_reduce_mode_hot;
   logic [              OFFSET_W-1:0]                                  loop_reduce_entry_offset;
   logic                                                               loop_reduce_boundary;
@@ -567,6 +568,7 @@ module pho_seq_top
       .loop_reduce_level_hot_prior       (loop_reduce_level_hot_prior),
       .loop_reduce_level_hot_wide        (loop_reduce_level_hot_wide),
       .loop_reduce_level_hot_count       (loop_reduce_level_hot_count),
+      .loop_reduce_level_hot_start       (loop_reduce_level_hot_start),
       .loop_reduce_mode_hot              (loop_reduce_mode_hot),
       .loop_reduce_entry_offset          (loop_reduce_entry_offset),
       .loop_reduce_boundary              (loop_reduce_boundary),
@@ -623,6 +625,7 @@ module pho_seq_top
       .loop_reduce_level_hot_wide (loop_reduce_level_hot_wide),
       .loop_reduce_level_hot_setup(loop_reduce_level_hot_setup),
       .loop_reduce_level_hot_count(loop_reduce_level_hot_count),
+      .loop_reduce_level_hot_start(loop_reduce_level_hot_start),
       .loop_reduce_mode_hot       (loop_reduce_mode_hot),
       .loop_reduce_entry_offset   (loop_reduce_entry_offset),
       .loop_reduce_boundary       (loop_reduce_boundary),
