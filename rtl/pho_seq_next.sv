@@ -44,7 +44,6 @@ module pho_seq_next
   localparam int unsigned SHIFT_BIAS = WORD_W;
   localparam int unsigned SHIFT_W = 7;
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(SHIFT_BIAS + WORD_W + 1);
-  localparam int unsigned ROW_W = 3 * COUNT_W;
 
   // stage 12: the setup of this word reduced against the step from the previous word
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_amount;
@@ -255,24 +254,24 @@ module pho_seq_next
     end
   end
 
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] skipped_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] limit_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] row_limit;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              row_amount_s13;
-  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]              total_s13;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              bound_limit_s13;
-  logic [NUM_LEVELS-1:0]                                exact_s13;
-  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]              count_s13;
-  logic [NUM_LEVELS-1:0]                                last_fresh_s13;
-  logic [NUM_LEVELS-1:0]                                last_bound_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][       COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][       COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][        OFFSET_W:0] limit_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][        OFFSET_W:0] row_limit;
+  (* keep *)logic [NUM_LEVELS-1:0][             2:0][WINDOW_START_W-1:0] row_start_s13;
+  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]                     total_s13;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]                     bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                                       exact_s13;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]                     count_s13;
+  logic [NUM_LEVELS-1:0]                                       last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                                       last_bound_s13;
 
   always_ff @(posedge clk) begin
     skipped_s13       <= skipped;
     counted_first_s13 <= counted_first;
     limit_s13         <= limit;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      row_amount_s13[level] <= (OFFSET_W + 1)'(WORD_W) - prior_start_s12[level];
+      row_start_s13[level] <= {3{prior_start_s12[level]}};
     end
     for (int level = 0; level < NUM_LEVELS; level++) begin
       total_s13[level] <= prior[level][WORD_W];
@@ -301,44 +300,40 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_target;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_carried;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][      OFFSET_W:0] fresh_step;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][       ROW_W-1:0] row_entry;
 
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_entry_rows
-    logic [WORD_W:0][ROW_W-1:0] row_table;
-
-    always_comb begin
-      for (int offset = 0; offset < WORD_W; offset++) begin
-        row_table[offset] = {
-          skipped_s13[level][offset], counted_first_s13[level][offset], limit_s13[level][offset]
-        };
+  // rows moved up by the start, each field by its own copy of the start to keep the fan-out short
+  function automatic logic [WORD_W-1:0][COUNT_W-1:0] rows_of(logic [WORD_W-1:0][COUNT_W-1:0] rows,
+                                                             logic [WINDOW_START_W-1:0] start);
+    rows_of = rows;
+    for (int b = 0; b < WINDOW_START_W; b++) begin
+      for (int offset = WORD_W - 1; offset >= 0; offset--) begin
+        if (start[b]) rows_of[offset] = (offset >= (1 << b)) ? rows_of[offset-(1<<b)] : rows[0];
       end
-      row_table[WORD_W] = row_table[0];
     end
+  endfunction
 
-    pho_seq_shift #(
-        .ENTRY_W(ROW_W),
-        .BIAS   (SHIFT_BIAS)
-    ) u_shift_rows (
-        .shift_table (row_table),
-        .shift_amount(row_amount_s13[level]),
-        .shift_result(row_entry[level])
-    );
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] row_skipped;
+  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] row_counted;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      row_skipped[level] = rows_of(skipped_s13[level], row_start_s13[level][0]);
+      row_counted[level] = rows_of(counted_first_s13[level], row_start_s13[level][1]);
+      row_limit[level]   = rows_of(limit_s13[level], row_start_s13[level][2]);
+    end
   end
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
         logic [SEQ_TARGET_W-1:0] remaining;
-        logic [     COUNT_W-1:0] row_skipped;
-        logic [     COUNT_W-1:0] row_counted;
-        {row_skipped, row_counted, row_limit[level][offset]} = row_entry[level][offset];
         remaining = count_s13[level] - SEQ_TARGET_W'(top_next_fresh_count_s14[level][offset]);
-        fresh_step[level][offset] = total_s13[level] - row_skipped;
+        fresh_step[level][offset] = total_s13[level] - row_skipped[level][offset];
         fresh_carried[level][offset] = remaining - SEQ_TARGET_W'(fresh_step[level][offset]);
-        if (remaining <= SEQ_TARGET_W'(row_counted)) begin
+        if (remaining <= SEQ_TARGET_W'(row_counted[level][offset])) begin
           fresh_target[level][offset] = remaining;
         end else begin
-          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(row_skipped);
+          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(row_skipped[level][offset]);
         end
       end
     end

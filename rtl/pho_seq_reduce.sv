@@ -521,8 +521,7 @@ module pho_seq_reduce
 
     mode_limit[MODE_FRESH] = above ? entry_limit : gap_limit;
     mode_wrap[MODE_FRESH] = (above ? entry_wrap : gap_wrap) && ahead_valid;
-    mode_wrap_at[MODE_FRESH] = FULL - (above ? COUNT_W'(entry_difference[OFFSET_W-1:0]) :
-                                               COUNT_W'(fresh_low[OFFSET_W-1:0]));
+    mode_wrap_at[MODE_FRESH] = FULL - COUNT_W'(entry_difference[OFFSET_W-1:0]);
 
     // boundary entry of this word, which opens at offset 0
     mode_limit[MODE_BOUNDARY] = limit_of(bound_max_left, ahead_start);
@@ -669,13 +668,21 @@ module pho_seq_reduce
       wrap_gap[at]  = reopen[at] - prior[at];
       wrap_rest[at] = prior[WORD_W] - wrap_gap[at];
     end
+    // the fresh entry picks its counts at both wrap offsets, and the start chooses after the pick
     first_count     = '0;
     gap_count       = '0;
     wrap_rest_count = '0;
-    for (int mode = 0; mode < SEQ_MODES; mode++) begin
+    for (int mode = 0; mode <= SEQ_MODES; mode++) begin
       logic [COUNT_W-1:0] at;
-      at = mode_wrap_at[mode];
-      if (loop_reduce_mode_hot[mode]) begin
+      logic               pick;
+      if (mode == SEQ_MODES) begin
+        at   = FULL - COUNT_W'(fresh_low[OFFSET_W-1:0]);
+        pick = loop_reduce_mode_hot[MODE_FRESH] && !above;
+      end else begin
+        at   = mode_wrap_at[mode];
+        pick = loop_reduce_mode_hot[mode] && (mode != int'(MODE_FRESH) || above);
+      end
+      if (pick) begin
         first_count = first_count | (at[OFFSET_W] ? prior[WORD_W] : prior[at[OFFSET_W-1:0]]);
         gap_count = gap_count | (at[OFFSET_W] ? wrap_gap[WORD_W] : wrap_gap[at[OFFSET_W-1:0]]);
         wrap_rest_count = wrap_rest_count |

@@ -34,11 +34,10 @@ module pho_seq_top
   // group positions of the words in flight, where only the starts and word flags take a reset
   localparam logic [WINDOW_START_W-1:0] NO_START = WINDOW_START_W'(WORD_W);
 
-  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0][WINDOW_START_W-1:0] start;
-  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0][      OFFSET_W-1:0] phase;
-  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0]                     word_delivered;
-  logic [POSITION_LAST:POSITION_FIRST][ NUM_GROUPS-1:0][   TIMESTAMP_W-1:0] base_ui;
-  logic [              NUM_GROUPS-1:0][TIMESTAMP_W-1:0]                     window_ui_s9;
+  logic [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][WINDOW_START_W-1:0] start;
+  logic [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][      OFFSET_W-1:0] phase;
+  logic [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0]                     word_delivered;
+  logic [POSITION_LAST:POSITION_FIRST][NUM_GROUPS-1:0][   TIMESTAMP_W-1:0] base_ui;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,15 +55,10 @@ module pho_seq_top
     end
   end
 
-  // The UI of window position 0 would be base_ui - start if positions below the start were not
-  // held at the start. The step from the previous word is taken from it, so that the tables of
-  // pho_seq_next see the start of their own word only as a clamp.
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       base_ui[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].base_ui;
-      phase[POSITION_FIRST][g] <= merge_seq_events_s8.position[g].phase;
-      window_ui_s9[g] <= merge_seq_events_s8.position[g].base_ui -
-                         TIMESTAMP_W'(merge_seq_events_s8.position[g].start);
+      phase[POSITION_FIRST][g]   <= merge_seq_events_s8.position[g].phase;
     end
     for (int stage = POSITION_FIRST + 1; stage <= POSITION_LAST; stage++) begin
       base_ui[stage] <= base_ui[stage-1];
@@ -72,31 +66,37 @@ module pho_seq_top
     end
   end
 
-  // step from the previous word, saturated where it passes every distance setting
+  // Step from the previous word, saturated where it passes every distance setting. It is taken
+  // from base_ui - start, the UI that window position 0 would have if the positions below the
+  // start were not held, so that the tables of pho_seq_next see the start of their own word only
+  // as a clamp.
   localparam int unsigned DELTA_W = DISTANCE_W + 2;
 
   localparam int unsigned PART_W = 17;
 
-  logic [NUM_GROUPS-1:0][                PART_W:0] delta_low_s10;
+  logic [NUM_GROUPS-1:0][              PART_W+1:0] delta_low_s10;
   logic [NUM_GROUPS-1:0][                PART_W:0] delta_mid_s10;
   logic [NUM_GROUPS-1:0][TIMESTAMP_W-2*PART_W-1:0] delta_high_s10;
   logic [NUM_GROUPS-1:0][             DELTA_W-1:0] delta_s11;
   logic [NUM_GROUPS-1:0][              OFFSET_W:0] back_s11;
 
-  // the 48-bit difference is taken in three parts, and the borrows are joined a stage later
+  // The 48-bit difference is taken in three parts, and the borrows are joined a stage later. The
+  // start is taken off the low part, so a part can borrow two.
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       logic [         TIMESTAMP_W-1:0] here;
       logic [         TIMESTAMP_W-1:0] back;
-      logic [                PART_W:0] mid;
+      logic [              PART_W+1:0] mid;
       logic [TIMESTAMP_W-2*PART_W-1:0] high;
-      here = window_ui_s9[g];
+      here = base_ui[POSITION_FIRST][g];
       back = base_ui[STAGE_EVENTS+2][g];
-      delta_low_s10[g]  <= {1'b0, here[PART_W-1:0]} - {1'b0, back[PART_W-1:0]};
-      delta_mid_s10[g]  <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
+      delta_low_s10[g] <= {2'b0, here[PART_W-1:0]} - {2'b0, back[PART_W-1:0]} -
+                          (PART_W + 2)'(start[POSITION_FIRST][g]);
+      delta_mid_s10[g] <= {1'b0, here[2*PART_W-1:PART_W]} - {1'b0, back[2*PART_W-1:PART_W]};
       delta_high_s10[g] <= here[TIMESTAMP_W-1:2*PART_W] - back[TIMESTAMP_W-1:2*PART_W];
-      mid  = delta_mid_s10[g] - (PART_W + 1)'(delta_low_s10[g][PART_W]);
-      high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(mid[PART_W]);
+      mid = {delta_mid_s10[g][PART_W], delta_mid_s10[g]} -
+            (PART_W + 2)'(2'(-delta_low_s10[g][PART_W+1:PART_W]));
+      high = delta_high_s10[g] - (TIMESTAMP_W - 2 * PART_W)'(2'(-mid[PART_W+1:PART_W]));
       delta_s11[g] <= (high != '0 || mid[PART_W-1]) ? {1'b1, {(DELTA_W - 1) {1'b0}}} :
                                                     {mid[PART_W-1:0], delta_low_s10[g][PART_W-1:0]};
       // A step back of 1 to 32 UI saturates above, but pho_seq_next needs its size, because the
