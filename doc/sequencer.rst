@@ -40,22 +40,22 @@ Stages
      - Fresh-entry outcome table: for every level and entry offset, whether
        the level completes in the word, and at which offset, or restarts. The
        position step from the previous word is reduced against each level's
-       minimum and maximum, and the prefix table is shifted by the start. The
-       position differences of every group around the word, in three
-       parts.
+       minimum and maximum. The prefix table shifted by the start for the
+       reduction. The position differences of every group around the word, in
+       three parts.
    * - 13
      - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Two-level composition of the outcome table. Occurrences before the
        minimum window opens, and the end of the maximum window, for an entry
-       at every offset of the previous word, with the row index shifted by
-       that word's start. The position differences joined.
+       at every distance above the start of the previous word. The position
+       differences joined.
    * - 14
      - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Four-level composition, and the window descriptors of a level entered
        in the previous word or at this word's boundary. The distances of every
        level for the first three words after such an entry, in the narrow form
-       where the loop needs it. Prefix tables shifted by the next word's
-       start.
+       where the loop needs it. The next-word tables read by entry offset,
+       with the row index shifted by the start of the previous word.
    * - 15
      - ``pho_seq_loop``, ``pho_seq_reduce``, ``pho_seq_distance``
      - State loop, with the state of a level that stays kept beside it.
@@ -153,8 +153,8 @@ The loop holds the armed and stopped flags, the level, how the level was
 entered (stays, fresh at an offset, or at the boundary), the entry kind and the
 descriptor of a level that stays. Level, entry offset and mode are also held
 one-hot, in copies kept apart for each group of loads, with a copy of the
-entry offset for each level and copies of the level for the prefix counts,
-the distances and the setup that the reduction selects. In one cycle the loop
+entry offset for each level and copies of the level for the prefix counts, the
+starts, the distances and the setup that the reduction selects. In one cycle the loop
 selects the descriptor of every level, compares each level's prefix counts
 with its target, picks the current level's result, which gives the completion
 offset as a one-hot vector, selects the composed table at the next level and
@@ -204,8 +204,8 @@ for an aligned word delivered in the cycle. The start takes the place of the
 word valid. A start of 0 is a whole word, 32 is a gap, and a position i reads
 ``base_ui + max(0, i - s)``. The loop, the composition, the condition stage and
 the setup copies do not see the start. It enters only through the tables, the
-descriptors and the narrow distances, and every term it adds is a word constant
-or a table formed in stages 10 to 14.
+descriptors and the narrow distances, and the loop's entry offset stays a
+window position.
 
 .. list-table::
    :header-rows: 1
@@ -213,41 +213,58 @@ or a table formed in stages 10 to 14.
 
    * - Module
      - Use of the start
+   * - ``pho_seq_top``
+     - The step from the previous word is taken from ``base_ui - s`` of this
+       word, the position that window position 0 would have if positions
+       below the start were not held. Seen from an entry whose distance above
+       the start of its word is e, the distance at offset j is then
+       ``delta + max(j, s) - e``, so the tables of the next word see s only
+       as a clamp. The step is passed with its size from -1 to -32, because
+       a negative step no longer means that the distance stepped back. The
+       start is taken off the low part of the step's first subtraction, so
+       that part can borrow two. At stage 12 the prefix table of each level
+       is shifted by its start for the reduction.
    * - ``pho_seq_entry``
      - A fresh entry at offset o measures from max(o, s). Stage 11 picks row s
-       of each level and replaces the rows below it, before the target and
-       limit adds, and the end of the maximum window uses max(o, s).
+       of each level beside the shifters and replaces the rows below it, and
+       the end of the maximum window uses max(o, s).
    * - ``pho_seq_next``
-     - For an entry at offset o of the previous word, whose start was s', the
-       distance at offset j is ``delta + max(0, j - s) - max(0, o - s')``.
-       The minimum window opens at s + x when
-       ``x = S - delta + max(0, o - s')`` is positive and at 0 otherwise.
-       The maximum window ends at s + y + 1, with y formed like x from the
-       maximum. Two shifts per level carry this, the prefix table by s and
-       the row index by s', both by values known at stage 11, and the shifter
-       of the existing tables serves for both. A gap is the case s = 32.
+     - The tables of stage 13 are built for every e from 0 to 31. The minimum
+       window opens at 0 when its opening lies at or below s, the maximum has
+       passed at offset 0 when its end lies below s, and a distance steps back
+       when it is below zero at s. After a negative step the maximum left is
+       the maximum plus the size of the step. It is formed beside the step's
+       limits at stage 12 and chosen at stage 13. At stage 14 the rows are
+       moved up by the start s' of the previous word, so that the loop reads
+       them by its entry offset o with e = max(0, o - s'). A gap is the case
+       s = 32.
    * - ``pho_seq_reduce``
-     - The next word's start and the entry word's start replace the two word
-       valids. The window opening and the limit read a prefix table shifted by
-       the next start and registered at stage 14, and the entry count folds
-       ``max(0, start - s')`` into the compare constants of each start
-       candidate.
+     - The next word's start replaces its word valid. The window opening and
+       the wrap counts read the prefix table shifted by that start, and the
+       reopen table is built from it a stage ahead. The ends of the maximum
+       window add the start, an add of 7 bits. For a fresh entry the entry
+       word's start replaces its word valid. At or above that start the
+       distances less the start, formed in ``pho_seq_distance`` a stage
+       earlier, take the entry offset as it is, and below it the plain
+       distances take an offset of 0, so the late start only chooses between
+       the two forms at the end. The starts and these distances are selected
+       by a copy of the level of their own.
    * - ``pho_seq_distance``
      - The entry position of a stay is ``base_ui + max(0, o - s)``, with the
-       entry word's start held beside it. The clamp is one 5-bit saturating
-       subtract in the stage after the loop, taken once in the first word of
-       the stay.
-   * - ``pho_seq_top``
-     - The report adds ``max(0, i - s)`` to the base of the level's distance
-       group, from a table formed per offset at stage 15 from the early start,
-       so that the late completion offset only selects. The offset is
-       ``(phase + max(i, s)) mod 32``, and ``beyond_word`` is set when an
-       aligned word was delivered and i is 32 - phase or more.
+       entry word's start held beside it for every group. The clamp is one
+       5-bit saturating subtract in the stage after the loop. The fresh
+       distances of the three words after an entry are also given less the
+       start of the entry word.
+   * - ``pho_seq_top`` (stage 16)
+     - The report adds ``max(0, i - s)`` to the low bits of the base of the
+       level's distance group. The offset is ``(phase + max(i, s)) mod 32``,
+       and ``beyond_word`` is set when an aligned word was delivered and i is
+       32 - phase or more.
 
-No wide add or compare is added between two registers of the loop. The start
-and phase of every word are known when its events enter stage 9, so the
-one-word look-ahead of ``pho_seq_next`` and ``pho_seq_reduce`` holds as
-before.
+The loop's entry offset stays a window position, because as a distance above
+the start it would make every position of the composed table depend on the
+start, and the loop's selection of the next entry missed the clock before
+repair that way.
 
 Status
 ------
