@@ -44,6 +44,19 @@ module pho_seq_next
   localparam int unsigned SHIFT_BIAS = WORD_W;
   localparam int unsigned SHIFT_W = 7;
   localparam logic [SHIFT_W-1:0] SHIFT_MAX = SHIFT_W'(SHIFT_BIAS + WORD_W + 1);
+  localparam int unsigned ROW_BIAS = 2 * WORD_W;
+
+  // table[clamp(amount - 32, 0, 32)]
+  function automatic logic [COUNT_W-1:0] pick_of(logic [WORD_W:0][COUNT_W-1:0] table_in,
+                                                 logic [SHIFT_W-1:0] amount);
+    logic [SHIFT_W-1:0] index;
+    index = (amount < SHIFT_W'(SHIFT_BIAS)) ? '0 :
+            (amount > SHIFT_W'(SHIFT_BIAS + WORD_W)) ? SHIFT_W'(WORD_W) : amount - SHIFT_W'(SHIFT_BIAS);
+    pick_of = '0;
+    for (int k = 0; k <= WORD_W; k++) begin
+      if (index == SHIFT_W'(k)) pick_of = table_in[k];
+    end
+  endfunction
 
   // stage 12: the setup of this word reduced against the step from the previous word
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_amount;
@@ -65,6 +78,10 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][        OFFSET_W:0] level_back;
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] here_start;
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] prior_start;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] row_bias;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_row;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_row_s12;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] back_row_s12;
   logic [NUM_LEVELS-1:0]                     back_s12;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_back_s12;
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] prior_start_s12;
@@ -84,6 +101,7 @@ module pho_seq_next
           prior_start[level] = prior_start[level] | top_next_start_s12[g];
         end
       end
+      row_bias[level] = SHIFT_W'(WORD_W) - SHIFT_W'(prior_start[level]);
     end
   end
 
@@ -105,6 +123,19 @@ module pho_seq_next
       end else begin
         span_amount[level] = SHIFT_W'(cfg_next_span_over[level][SHIFT_W-1:0] - delta[SHIFT_W-1:0]);
       end
+
+      // the same less the start of the previous word, with a bias of 64, beside the clamp
+      if (level_back[level] != '0) begin
+        span_row[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(SHIFT_MAX - SHIFT_W'(level_back[level]))) ?
+                          SHIFT_MAX + row_bias[level] :
+                          cfg_next_span_over[level][SHIFT_W-1:0] + SHIFT_W'(level_back[level]) + row_bias[level];
+      end else if (delta > DELTA_W'(cfg_next_span_over[level])) begin
+        span_row[level] = row_bias[level];
+      end else if (delta < DELTA_W'(cfg_next_span_under[level])) begin
+        span_row[level] = SHIFT_MAX + row_bias[level];
+      end else begin
+        span_row[level] = cfg_next_span_over[level][SHIFT_W-1:0] + row_bias[level] - delta[SHIFT_W-1:0];
+      end
       if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
       end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
@@ -120,6 +151,7 @@ module pho_seq_next
   // limits and chosen a stage later.
   always_ff @(posedge clk) begin
     span_amount_s12 <= span_amount;
+    span_row_s12    <= span_row;
     max_left_s12    <= max_left;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [DELTA_W-1:0] delta;
@@ -128,10 +160,14 @@ module pho_seq_next
       max_back_s12[level] <= (cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
           NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
       prior_start_s12[level] <= prior_start[level];
-      if (level_back[level] != '0)
+      if (level_back[level] != '0) begin
         back_amount_s12[level] <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]);
-      else
+        back_row_s12[level]    <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]) + row_bias[level];
+      end else begin
         back_amount_s12[level] <= (delta > DELTA_W'(WORD_W)) ? '0 : SHIFT_W'(FULL - delta[OFFSET_W:0]);
+        back_row_s12[level]    <= ((delta > DELTA_W'(WORD_W)) ? '0 : SHIFT_W'(FULL - delta[OFFSET_W:0])) +
+                                  row_bias[level];
+      end
       // an entry steps back when its distance is still below zero at the start of this word
       if (level_back[level] != '0) begin
         step_limit_s12[level] <= (OFFSET_W + 3)'(here_start[level]) - (OFFSET_W + 3)'(level_back[level]);
@@ -190,55 +226,70 @@ module pho_seq_next
   end
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_fresh
+    // The rows are the entry offsets of the previous word, and an entry below that word's start
+    // measures from the start. The shifts take the start off the row index, and the rows below it
+    // take the count of an entry at the start, picked beside the shifts.
     pho_seq_shift #(
         .AMOUNT_W(SHIFT_W),
-        .BIAS    (SHIFT_BIAS)
+        .BIAS    (ROW_BIAS)
     ) u_shift_span (
         .shift_table (prior[level]),
-        .shift_amount(span_amount_s12[level]),
+        .shift_amount(span_row_s12[level]),
         .shift_result(prior_span[level])
     );
 
     // occurrences before the point where a stepped-back distance wraps to zero
     pho_seq_shift #(
         .AMOUNT_W(SHIFT_W),
-        .BIAS    (SHIFT_BIAS)
+        .BIAS    (ROW_BIAS)
     ) u_shift_back (
         .shift_table (prior[level]),
-        .shift_amount(back_amount_s12[level]),
+        .shift_amount(back_row_s12[level]),
         .shift_result(prior_back[level])
     );
 
-    // Rows are entries of the previous word by their distance above its start. Positions of this
-    // word below its start are held at the start, so a window that opens or a maximum that ends
-    // at or below the start does so at offset 0.
+    // Positions of this word below its start are held at the start, so a window that opens or a
+    // maximum that ends at or below the start does so at offset 0.
     always_comb begin
+      logic [COUNT_W-1:0] start_span;
+      logic [COUNT_W-1:0] start_back;
+      start_span = pick_of(prior[level], span_amount_s12[level]);
+      start_back = pick_of(prior[level], back_amount_s12[level]);
       for (int offset = 0; offset < WORD_W; offset++) begin
         logic signed [NARROW_W-1:0] open_at;
         logic signed [NARROW_W-1:0] max_at;
         logic signed [NARROW_W-1:0] start;
         logic                       step_back;
+        logic                       below;
+        logic        [OFFSET_W-1:0] entry;
+        logic        [ COUNT_W-1:0] span_count;
+        logic        [ COUNT_W-1:0] back_count;
+
+        below = (OFFSET_W + 1)'(offset) < prior_start_s12[level];
+        entry = below ? '0 : OFFSET_W'(offset) - prior_start_s12[level][OFFSET_W-1:0];
+        span_count = below ? start_span : prior_span[level][offset];
+        back_count = below ? start_back : prior_back[level][offset];
 
         // seen from the start of this word, for an entry at this row of the previous word
         open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS)) +
-            NARROW_W'(offset);
+            NARROW_W'(entry);
         max_at = $signed(back_s12[level] ? max_back_s12[level] : max_left_s12[level]) +
-            NARROW_W'(offset);
+            NARROW_W'(entry);
         start = $signed(NARROW_W'(start_s12[level]));
 
         // a distance below zero at the start, huge modulo 2^48
-        step_back = $signed(NARROW_W'(offset)) > $signed(NARROW_W'(step_limit_s12[level]));
+        step_back = $signed(NARROW_W'(entry)) > $signed(NARROW_W'(step_limit_s12[level]));
 
         // A distance that steps back wraps to zero within this word. The occurrences before the
         // wrap count and the minimum applies again after it.
         counted_first[level][offset] = '0;
         if (step_back && word_valid_s12[level] && !max_enable_s12[level]) begin
-          counted_first[level][offset] = prior_back[level][offset];
-          skipped[level][offset]       = prior_span[level][offset] - prior_back[level][offset];
+          counted_first[level][offset] = back_count;
+          skipped[level][offset]       = span_count - back_count;
         end else if (step_back) begin
           skipped[level][offset] = '0;
         end else begin
-          skipped[level][offset] = (open_at <= start) ? '0 : prior_span[level][offset];
+          skipped[level][offset] = (open_at <= start) ? '0 : span_count;
         end
 
         if (!max_enable_s12[level]) begin
@@ -254,25 +305,20 @@ module pho_seq_next
     end
   end
 
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][       COUNT_W-1:0] skipped_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][       COUNT_W-1:0] counted_first_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][        OFFSET_W:0] limit_s13;
-  logic [NUM_LEVELS-1:0][      WORD_W-1:0][        OFFSET_W:0] row_limit;
-  (* keep *)logic [NUM_LEVELS-1:0][             2:0][WINDOW_START_W-1:0] row_start_s13;
-  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]                     total_s13;
-  logic [NUM_LEVELS-1:0][      OFFSET_W:0]                     bound_limit_s13;
-  logic [NUM_LEVELS-1:0]                                       exact_s13;
-  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]                     count_s13;
-  logic [NUM_LEVELS-1:0]                                       last_fresh_s13;
-  logic [NUM_LEVELS-1:0]                                       last_bound_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] skipped_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][COUNT_W-1:0] counted_first_s13;
+  logic [NUM_LEVELS-1:0][      WORD_W-1:0][ OFFSET_W:0] limit_s13;
+  logic [NUM_LEVELS-1:0][     COUNT_W-1:0]              total_s13;
+  logic [NUM_LEVELS-1:0][      OFFSET_W:0]              bound_limit_s13;
+  logic [NUM_LEVELS-1:0]                                exact_s13;
+  logic [NUM_LEVELS-1:0][SEQ_TARGET_W-1:0]              count_s13;
+  logic [NUM_LEVELS-1:0]                                last_fresh_s13;
+  logic [NUM_LEVELS-1:0]                                last_bound_s13;
 
   always_ff @(posedge clk) begin
     skipped_s13       <= skipped;
     counted_first_s13 <= counted_first;
     limit_s13         <= limit;
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      row_start_s13[level] <= {3{prior_start_s12[level]}};
-    end
     for (int level = 0; level < NUM_LEVELS; level++) begin
       total_s13[level] <= prior[level][WORD_W];
     end
@@ -294,46 +340,22 @@ module pho_seq_next
     end
   end
 
-  // Stage 14: count targets, which need the occurrences of the entry word itself. The rows above
-  // were taken by the distance of the entry above the start of its word. The loop reads them by the
-  // entry offset, so an offset below that start reads row 0.
+  // stage 14: count targets, which need the occurrences of the entry word itself
   logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_target;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][SEQ_TARGET_W-1:0] fresh_carried;
   logic [NUM_LEVELS-1:0][WORD_W-1:0][      OFFSET_W:0] fresh_step;
-
-  // rows moved up by the start, each field by its own copy of the start to keep the fan-out short
-  function automatic logic [WORD_W-1:0][COUNT_W-1:0] rows_of(logic [WORD_W-1:0][COUNT_W-1:0] rows,
-                                                             logic [WINDOW_START_W-1:0] start);
-    rows_of = rows;
-    for (int b = 0; b < WINDOW_START_W; b++) begin
-      for (int offset = WORD_W - 1; offset >= 0; offset--) begin
-        if (start[b]) rows_of[offset] = (offset >= (1 << b)) ? rows_of[offset-(1<<b)] : rows[0];
-      end
-    end
-  endfunction
-
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] row_skipped;
-  logic [NUM_LEVELS-1:0][WORD_W-1:0][COUNT_W-1:0] row_counted;
-
-  always_comb begin
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      row_skipped[level] = rows_of(skipped_s13[level], row_start_s13[level][0]);
-      row_counted[level] = rows_of(counted_first_s13[level], row_start_s13[level][1]);
-      row_limit[level]   = rows_of(limit_s13[level], row_start_s13[level][2]);
-    end
-  end
 
   always_comb begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
       for (int offset = 0; offset < WORD_W; offset++) begin
         logic [SEQ_TARGET_W-1:0] remaining;
         remaining = count_s13[level] - SEQ_TARGET_W'(top_next_fresh_count_s14[level][offset]);
-        fresh_step[level][offset] = total_s13[level] - row_skipped[level][offset];
+        fresh_step[level][offset] = total_s13[level] - skipped_s13[level][offset];
         fresh_carried[level][offset] = remaining - SEQ_TARGET_W'(fresh_step[level][offset]);
-        if (remaining <= SEQ_TARGET_W'(row_counted[level][offset])) begin
+        if (remaining <= SEQ_TARGET_W'(counted_first_s13[level][offset])) begin
           fresh_target[level][offset] = remaining;
         end else begin
-          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(row_skipped[level][offset]);
+          fresh_target[level][offset] = remaining + SEQ_TARGET_W'(skipped_s13[level][offset]);
         end
       end
     end
@@ -351,7 +373,7 @@ module pho_seq_next
       next_loop_bound_carried_s14[level] <= count_s13[level] - SEQ_TARGET_W'(total_s13[level]);
     end
     next_loop_fresh_target_s14  <= fresh_target;
-    next_loop_fresh_limit_s14   <= row_limit;
+    next_loop_fresh_limit_s14   <= limit_s13;
     next_loop_fresh_step_s14    <= fresh_step;
     next_loop_fresh_carried_s14 <= fresh_carried;
     next_loop_fresh_count_s14   <= top_next_fresh_count_s14;
