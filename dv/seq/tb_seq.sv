@@ -24,6 +24,8 @@ module tb_seq;
     int unsigned            offset;
     int unsigned            group;
     logic [TIMESTAMP_W-1:0] timestamp;
+    int                     aligned;
+    int                     beyond;
   } expected_t;
 
   logic clk;
@@ -238,9 +240,11 @@ module tb_seq;
     stim_events.dict_hit[port].id = DICT_ID_W'(id);
   endfunction
 
+  // the report's offset and beyond_word are checked when given
   function automatic void expect_completion(longint at_cycle, int unsigned level, int unsigned offset,
-                                            longint unsigned timestamp, int unsigned group = 0);
-    hand_queue.push_back('{at_cycle, level, offset, group, TIMESTAMP_W'(timestamp)});
+                                            longint unsigned timestamp, int unsigned group = 0,
+                                            int aligned = -1, int beyond = -1);
+    hand_queue.push_back('{at_cycle, level, offset, group, TIMESTAMP_W'(timestamp), aligned, beyond});
   endfunction
 
   function automatic string report_text(pho_level_report_t report);
@@ -326,6 +330,8 @@ module tb_seq;
         expected_t hand = hand_queue.pop_front();
         hand_checks++;
         if (hand.cycle != cycle || hand.level != done.level || hand.offset != done.position ||
+            (hand.aligned >= 0 && hand.aligned != int'(done.offset)) ||
+            (hand.beyond >= 0 && hand.beyond != int'(done.beyond_word)) ||
             hand.group != done.group || hand.timestamp != done.timestamp) begin
           fail({$sformatf("model: cycle %0d level %0d position %0d group %0d timestamp %0d, ", cycle,
                           done.level, done.position, done.group, done.timestamp),
@@ -1624,6 +1630,46 @@ module tb_seq;
   endtask
 
   // PRBS error vectors alone, with a lane matcher and with a cross-trigger input
+  // Group 0 with its frontier 8 UI into each aligned word, then a partial window, a window that
+  // ends a word, and a gap. Level 0 is continuous and restarts at the next cycle.
+  task automatic run_frontier();
+    longint unsigned frontier = 40;
+
+    clear_setup();
+    tb_seq_level_cfg[0] = make_level(lane_sel(0), TT_S0, 1);
+    set_sequence(0, 1'b1);
+    publish_setup();
+
+    // arm at cycle k = 2, where the base is 104
+    expect_completion(cycle + 5, 0, 27, 123, 0, 3, 1);
+    expect_completion(cycle + 6, 0, 12, 140, 0, 20, 0);
+    expect_completion(cycle + 9, 0, 10, 224, 0, 8, 0);
+    expect_completion(cycle + 10, 0, 30, 254, 0, 6, 1);
+    expect_completion(cycle + 11, 0, 5, 256, 0, 8, 0);
+
+    for (int k = 0; k < 16; k++) begin
+      int unsigned fresh = (k == 9) ? 8 : (k == 10) ? 24 : (k == 11) ? 0 : WORD_W;
+      clear_stimulus();
+      stim_events.position[0].base_ui = TIMESTAMP_W'(frontier);
+      stim_events.position[0].start = WINDOW_START_W'(WORD_W - fresh);
+      stim_events.position[0].word_delivered = (frontier % WORD_W) + fresh >= WORD_W;
+      frontier += fresh;
+      stim_events.position[0].phase = OFFSET_W'(frontier % WORD_W);
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        2: stim_ctrl.arm = 1'b1;
+        5: lane_hit(0, 27);
+        6: lane_hit(0, 12);
+        9: lane_hit(0, 10);
+        10: lane_hit(0, 30);
+        11: lane_hit(0, 5);
+        default: ;
+      endcase
+      step();
+    end
+    drain();
+  endtask
+
   task automatic run_prbs();
     clear_setup();
     set_sequence(1, 1'b0);
@@ -2037,6 +2083,7 @@ module tb_seq;
       "seq_chain_spans": run_chain_spans();
       "seq_chain_advances": run_chain_advances();
       "seq_prbs": run_prbs();
+      "seq_frontier": run_frontier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
