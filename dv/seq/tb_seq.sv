@@ -24,6 +24,8 @@ module tb_seq;
     int unsigned            offset;
     int unsigned            group;
     logic [TIMESTAMP_W-1:0] timestamp;
+    int                     aligned;
+    int                     beyond;
   } expected_t;
 
   logic clk;
@@ -92,6 +94,9 @@ module tb_seq;
   int unsigned status_checks;
   int unsigned resets;
   int unsigned quiet_cycles;
+  int unsigned partial_windows;
+  int unsigned held_completions;
+  int unsigned beyond_completions;
   logic [4:0]  last_status;
   string       test_name;
 
@@ -197,9 +202,16 @@ module tb_seq;
   endfunction
 
   // stimulus helpers
+  // a whole aligned word of a group, or a gap
+  function automatic void set_word(int unsigned g, bit word);
+    stim_events.position[g].start          = word ? '0 : WINDOW_START_W'(WORD_W);
+    stim_events.position[g].phase          = '0;
+    stim_events.position[g].word_delivered = word;
+  endfunction
+
   function automatic void default_positions();
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      stim_events.position[g].word_valid = 1'b1;
+      set_word(g, 1'b1);
       stim_events.position[g].base_ui = TIMESTAMP_W'(32 * cycle + 1000 * g);
     end
   endfunction
@@ -224,18 +236,21 @@ module tb_seq;
 
   function automatic void dict_hit(int unsigned port, int unsigned offset, int unsigned id);
     stim_events.dict_hit[port].hit = 1'b1;
-    stim_events.dict_hit[port].offset = OFFSET_W'(offset);
+    stim_events.dict_hit[port].position = OFFSET_W'(offset);
     stim_events.dict_hit[port].id = DICT_ID_W'(id);
   endfunction
 
+  // the report's offset and beyond_word are checked when given
   function automatic void expect_completion(longint at_cycle, int unsigned level, int unsigned offset,
-                                            longint unsigned timestamp, int unsigned group = 0);
-    hand_queue.push_back('{at_cycle, level, offset, group, TIMESTAMP_W'(timestamp)});
+                                            longint unsigned timestamp, int unsigned group = 0,
+                                            int aligned = -1, int beyond = -1);
+    hand_queue.push_back('{at_cycle, level, offset, group, TIMESTAMP_W'(timestamp), aligned, beyond});
   endfunction
 
   function automatic string report_text(pho_level_report_t report);
     if (!report.complete) return "none";
-    return $sformatf("offset %0d group %0d timestamp %0d", report.offset, report.group, report.timestamp);
+    return $sformatf("offset %0d group %0d timestamp %0d beyond %0b", report.offset, report.group,
+                     report.timestamp, report.beyond_word);
   endfunction
 
   task automatic idle(int unsigned cycles);
@@ -276,8 +291,12 @@ module tb_seq;
     model.reference = cycle;
     foreach (model.prbs_error[lane]) model.prbs_error[lane] = stim_events.prbs_error[lane];
     model.step(stim_events.lane_hit, stim_events.group_hit, stim_events.dict_hit, stim_events.xtrig,
-               {stim_events.position[3].word_valid, stim_events.position[2].word_valid,
-                stim_events.position[1].word_valid, stim_events.position[0].word_valid},
+               {stim_events.position[3].start, stim_events.position[2].start,
+                stim_events.position[1].start, stim_events.position[0].start},
+               {stim_events.position[3].phase, stim_events.position[2].phase,
+                stim_events.position[1].phase, stim_events.position[0].phase},
+               {stim_events.position[3].word_delivered, stim_events.position[2].word_delivered,
+                stim_events.position[1].word_delivered, stim_events.position[0].word_delivered},
                {stim_events.position[3].base_ui, stim_events.position[2].base_ui,
                 stim_events.position[1].base_ui, stim_events.position[0].base_ui},
                stim_ctrl.arm, stim_ctrl.disarm, stim_ctrl.rearm, stim_ctrl.commit);
@@ -295,25 +314,33 @@ module tb_seq;
       seen[done.level] = 1'b1;
       expected[done.level].complete = 1'b1;
       expected[done.level].offset = OFFSET_W'(done.offset);
+      expected[done.level].beyond_word = done.beyond_word;
       expected[done.level].group = GROUP_IDX_W'(done.group);
       expected[done.level].timestamp = done.timestamp;
       completions++;
       level_completions[done.level]++;
+      if (done.position < stim_events.position[done.group].start &&
+          stim_events.position[done.group].start != WINDOW_START_W'(WORD_W)) begin
+        held_completions++;
+      end
+      if (done.beyond_word) beyond_completions++;
 
       // hand-worked results of the directed tests
       if (hand_queue.size() != 0) begin
         expected_t hand = hand_queue.pop_front();
         hand_checks++;
-        if (hand.cycle != cycle || hand.level != done.level || hand.offset != done.offset ||
+        if (hand.cycle != cycle || hand.level != done.level || hand.offset != done.position ||
+            (hand.aligned >= 0 && hand.aligned != int'(done.offset)) ||
+            (hand.beyond >= 0 && hand.beyond != int'(done.beyond_word)) ||
             hand.group != done.group || hand.timestamp != done.timestamp) begin
-          fail({$sformatf("model: cycle %0d level %0d offset %0d group %0d timestamp %0d, ", cycle,
-                          done.level, done.offset, done.group, done.timestamp),
+          fail({$sformatf("model: cycle %0d level %0d position %0d group %0d timestamp %0d, ", cycle,
+                          done.level, done.position, done.group, done.timestamp),
                 $sformatf("hand result cycle %0d level %0d offset %0d group %0d timestamp %0d", hand.cycle,
                           hand.level, hand.offset, hand.group, hand.timestamp)});
         end
       end else if (test_name != "seq_random" && test_name != "seq_reset") begin
-        fail($sformatf("model: unexpected completion of level %0d at cycle %0d offset %0d", done.level, cycle,
-                       done.offset));
+        fail($sformatf("model: unexpected completion of level %0d at cycle %0d position %0d", done.level, cycle,
+                       done.position));
       end
     end
     if (model.completions.size() > 1) busy_words++;
@@ -335,6 +362,7 @@ module tb_seq;
       bit same = seen_report.complete === checked[l].complete;
       if (same && checked[l].complete) begin
         same = seen_report.offset === checked[l].offset && seen_report.group === checked[l].group &&
+               seen_report.beyond_word === checked[l].beyond_word &&
                seen_report.timestamp === checked[l].timestamp;
       end
       checks++;
@@ -1044,10 +1072,9 @@ module tb_seq;
       if (k == 91) next_ui = 4938;
       if (k == 101) next_ui = 6000;
       if (k == 103) next_ui -= 30;
-      stim_events.position[1].word_valid =
-          !(k inside {6, 7, 10, 22, 23, 30, 32, 33, 52, 62, 72, 81, 89, 91, 93, 101, 103});
+      set_word(1, !(k inside {6, 7, 10, 22, 23, 30, 32, 33, 52, 62, 72, 81, 89, 91, 93, 101, 103}));
       stim_events.position[1].base_ui = TIMESTAMP_W'(next_ui);
-      if (stim_events.position[1].word_valid) next_ui += 32;
+      if (stim_events.position[1].word_delivered) next_ui += 32;
 
       case (k)
         0: stim_ctrl.commit = 1'b1;
@@ -1287,7 +1314,7 @@ module tb_seq;
         if (armed) stim_ctrl.rearm = 1'b1;
         else stim_ctrl.arm = 1'b1;
       end
-      stim_events.position[0].word_valid = words[r].valid;
+      set_word(0, words[r].valid);
       stim_events.position[0].base_ui = TIMESTAMP_W'(words[r].ui);
       stim_events.lane_hit[0] = words[r].first_hits;
       stim_events.lane_hit[1] = words[r].second_hits;
@@ -1603,6 +1630,46 @@ module tb_seq;
   endtask
 
   // PRBS error vectors alone, with a lane matcher and with a cross-trigger input
+  // Group 0 with its frontier 8 UI into each aligned word, then a partial window, a window that
+  // ends a word, and a gap. Level 0 is continuous and restarts at the next cycle.
+  task automatic run_frontier();
+    longint unsigned frontier = 40;
+
+    clear_setup();
+    tb_seq_level_cfg[0] = make_level(lane_sel(0), TT_S0, 1);
+    set_sequence(0, 1'b1);
+    publish_setup();
+
+    // arm at cycle k = 2, where the base is 104
+    expect_completion(cycle + 5, 0, 27, 123, 0, 3, 1);
+    expect_completion(cycle + 6, 0, 12, 140, 0, 20, 0);
+    expect_completion(cycle + 9, 0, 10, 224, 0, 8, 0);
+    expect_completion(cycle + 10, 0, 30, 254, 0, 6, 1);
+    expect_completion(cycle + 11, 0, 5, 256, 0, 8, 0);
+
+    for (int k = 0; k < 16; k++) begin
+      int unsigned fresh = (k == 9) ? 8 : (k == 10) ? 24 : (k == 11) ? 0 : WORD_W;
+      clear_stimulus();
+      stim_events.position[0].base_ui = TIMESTAMP_W'(frontier);
+      stim_events.position[0].start = WINDOW_START_W'(WORD_W - fresh);
+      stim_events.position[0].word_delivered = (frontier % WORD_W) + fresh >= WORD_W;
+      frontier += fresh;
+      stim_events.position[0].phase = OFFSET_W'(frontier % WORD_W);
+      case (k)
+        0: stim_ctrl.commit = 1'b1;
+        2: stim_ctrl.arm = 1'b1;
+        5: lane_hit(0, 27);
+        6: lane_hit(0, 12);
+        9: lane_hit(0, 10);
+        10: lane_hit(0, 30);
+        11: lane_hit(0, 5);
+        default: ;
+      endcase
+      step();
+    end
+    drain();
+  endtask
+
   task automatic run_prbs();
     clear_setup();
     set_sequence(1, 1'b0);
@@ -1832,6 +1899,8 @@ module tb_seq;
     int unsigned word_rate[NUM_GROUPS];
     longint unsigned next_ui[NUM_GROUPS];
     bit              gap_last[NUM_GROUPS];
+    bit              partial[NUM_GROUPS];
+    int unsigned     frontier_phase[NUM_GROUPS];
     int unsigned epoch_end;
     int unsigned commit_due;
     longint last_command;
@@ -1841,6 +1910,8 @@ module tb_seq;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       next_ui[g]  = random_range(100000);
       gap_last[g] = 1'b0;
+      partial[g]  = 1'b0;
+      frontier_phase[g] = 0;
     end
     epoch_end = 0;
     commit_due = 0;
@@ -1867,6 +1938,7 @@ module tb_seq;
         xtrig_density = random_range(4);
         for (int g = 0; g < NUM_GROUPS; g++) begin
           word_rate[g] = (random_range(1) == 0) ? 100 : random_range(40, 99);
+          partial[g]   = random_range(1) == 0;
         end
         fast = random_range(2) == 0;
         if (fast) begin
@@ -1928,9 +2000,21 @@ module tb_seq;
           else next_ui[g] += random_range(1, 40);
         end
         gap_last[g] = !word;
-        stim_events.position[g].word_valid = word;
         stim_events.position[g].base_ui = TIMESTAMP_W'(next_ui[g]);
-        if (word) next_ui[g] += WORD_W;
+        if (!partial[g]) begin
+          set_word(g, word);
+          if (word) next_ui[g] += WORD_W;
+        end else begin
+          // a frontier inside the aligned words: up to 32 new bits, and a word delivered when the
+          // frontier passes a word boundary
+          int unsigned fresh = !word ? 0 : (random_range(1) == 0) ? WORD_W : random_range(1, WORD_W - 1);
+          stim_events.position[g].start = WINDOW_START_W'(WORD_W - fresh);
+          stim_events.position[g].word_delivered = frontier_phase[g] + fresh >= WORD_W;
+          frontier_phase[g] = (frontier_phase[g] + fresh) % WORD_W;
+          stim_events.position[g].phase = OFFSET_W'(frontier_phase[g]);
+          next_ui[g] += fresh;
+          if (fresh != 0 && fresh != WORD_W) partial_windows++;
+        end
       end
       step();
     end
@@ -1952,6 +2036,9 @@ module tb_seq;
     status_checks = 0;
     resets = 0;
     quiet_cycles = 0;
+    partial_windows = 0;
+    held_completions = 0;
+    beyond_completions = 0;
     last_status = '0;
     foreach (anchor[g]) anchor[g] = '0;
     foreach (level_completions[l]) level_completions[l] = 0;
@@ -1996,6 +2083,7 @@ module tb_seq;
       "seq_chain_spans": run_chain_spans();
       "seq_chain_advances": run_chain_advances();
       "seq_prbs": run_prbs();
+      "seq_frontier": run_frontier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
@@ -2009,8 +2097,14 @@ module tb_seq;
     $display("  %0d completions, %0d words with several, %0d with four, %0d hand results, %0d triggers",
              completions, busy_words, full_words, hand_checks, triggers);
     for (int l = 0; l < NUM_LEVELS; l++) $display("  level %0d completions %0d", l, level_completions[l]);
+    $display("  %0d partial windows, %0d completions below the start, %0d beyond the delivered word",
+             partial_windows, held_completions, beyond_completions);
     if ((test_name == "seq_random" || test_name == "seq_reset") && completions < 100) begin
       fail("too few completions for a random test");
+    end
+    if ((test_name == "seq_random" || test_name == "seq_reset") &&
+        (partial_windows == 0 || held_completions == 0 || beyond_completions == 0)) begin
+      fail("a random test without partial windows, completions below a start or beyond a word");
     end
     if (test_name == "seq_reset" && resets == 0) fail("no reset happened");
     if (errors == 0 && checks != 0 && completions != 0) $display("TEST PASSED");
