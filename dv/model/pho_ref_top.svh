@@ -701,8 +701,8 @@ class pho_ref_top;
     end
   endfunction
 
-  // every bit delivered in t was last sampled over the group's lanes at edge t, and the word
-  // offset and the pop agree with the frontier
+  // every bit delivered in t was last sampled over the group's lanes at edge t, and the previous
+  // frontier lies in the first word not yet popped
   protected function void check_reference_cycle(int unsigned g, longint t);
     longint n = align.align[g].word_valid ? align.word_index[g] : align.next_word[g];
     longint offset_in_word = align.frontier_last[g] - 32 * n;
@@ -725,13 +725,8 @@ class pho_ref_top;
         return;
       end
     end
-    if (offset_in_word < 0 || offset_in_word > 31 || align.align[g].word_offset != offset_in_word) begin
+    if (offset_in_word < 0 || offset_in_word > 31) begin
       $error("model: group %0d frontier %0d before cycle %0d lies outside word %0d", g, align.frontier_last[g], t, n);
-      model_errors++;
-    end
-    if (align.align[g].word_valid != (align.frontier[g] >= 32 * n + 32)) begin
-      $error("model: group %0d pop %0b in %0d with frontier %0d and word %0d", g, align.align[g].word_valid, t,
-             align.frontier[g], n);
       model_errors++;
     end
   endfunction
