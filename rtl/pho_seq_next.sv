@@ -12,7 +12,6 @@ module pho_seq_next
     input  logic [NUM_LEVELS-1:0][     TIMEOUT_W-1:0]                   cfg_next_timeout,
     input  logic [NUM_LEVELS-1:0][    NUM_GROUPS-1:0]                   cfg_next_group_hot,
     input  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0]                   top_next_start_s11,
-    input  logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0]                   top_next_start_s12,
     input  logic [NUM_GROUPS-1:0][    DISTANCE_W+1:0]                   top_next_delta_s11,
     input  logic [NUM_GROUPS-1:0][        OFFSET_W:0]                   top_next_back_s11,
     input  logic [NUM_LEVELS-1:0][        WORD_W-1:0][      OFFSET_W:0] top_next_prefix_s12,
@@ -79,6 +78,13 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] here_start;
   logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] prior_start;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] row_bias;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_over_row;
+  logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] shift_max_row;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_row_base;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_row;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_row_s12;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_back_row_s12;
+  logic [NUM_LEVELS-1:0][      OFFSET_W+2:0] step_limit_row_s12;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_row;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_row_s12;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] back_row_s12;
@@ -92,16 +98,13 @@ module pho_seq_next
       level_delta[level] = '0;
       level_back[level]  = '0;
       here_start[level]  = '0;
-      prior_start[level] = '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (cfg_next_group_hot[level][g]) begin
           level_delta[level] = level_delta[level] | top_next_delta_s11[g];
           level_back[level]  = level_back[level] | top_next_back_s11[g];
           here_start[level]  = here_start[level] | top_next_start_s11[g];
-          prior_start[level] = prior_start[level] | top_next_start_s12[g];
         end
       end
-      row_bias[level] = SHIFT_W'(WORD_W) - SHIFT_W'(prior_start[level]);
     end
   end
 
@@ -127,14 +130,13 @@ module pho_seq_next
       // the same less the start of the previous word, with a bias of 64, beside the clamp
       if (level_back[level] != '0) begin
         span_row[level] = (cfg_next_span_over[level] > (DISTANCE_W + 1)'(SHIFT_MAX - SHIFT_W'(level_back[level]))) ?
-                          SHIFT_MAX + row_bias[level] :
-                          cfg_next_span_over[level][SHIFT_W-1:0] + SHIFT_W'(level_back[level]) + row_bias[level];
+                          shift_max_row[level] : span_over_row[level] + SHIFT_W'(level_back[level]);
       end else if (delta > DELTA_W'(cfg_next_span_over[level])) begin
         span_row[level] = row_bias[level];
       end else if (delta < DELTA_W'(cfg_next_span_under[level])) begin
-        span_row[level] = SHIFT_MAX + row_bias[level];
+        span_row[level] = shift_max_row[level];
       end else begin
-        span_row[level] = cfg_next_span_over[level][SHIFT_W-1:0] + row_bias[level] - delta[SHIFT_W-1:0];
+        span_row[level] = span_over_row[level] - delta[SHIFT_W-1:0];
       end
       if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_left[level] = -NARROW_W'(signed'(33));
@@ -143,6 +145,27 @@ module pho_seq_next
       end else begin
         max_left[level] = cfg_next_max[level][NARROW_W-1:0] - delta[NARROW_W-1:0];
       end
+      if (delta > DELTA_W'(cfg_next_max_over[level])) begin
+        max_row[level] = -NARROW_W'(signed'(33)) - NARROW_W'(prior_start[level]);
+      end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
+        max_row[level] = NARROW_W'(33) - NARROW_W'(prior_start[level]);
+      end else begin
+        max_row[level] = max_row_base[level] - delta[NARROW_W-1:0];
+      end
+    end
+  end
+
+  // The previous word's start, and the setup less it, are taken from this word's start a cycle
+  // ahead. A commit changes the setup between the two words, but the loop then enters level 0 at
+  // the boundary and reads no fresh entry of the previous word.
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      prior_start[level] <= here_start[level];
+      row_bias[level] <= SHIFT_W'(WORD_W) - SHIFT_W'(here_start[level]);
+      span_over_row[level] <= cfg_next_span_over[level][SHIFT_W-1:0] + SHIFT_W'(WORD_W) -
+                              SHIFT_W'(here_start[level]);
+      shift_max_row[level] <= SHIFT_MAX + SHIFT_W'(WORD_W) - SHIFT_W'(here_start[level]);
+      max_row_base[level] <= cfg_next_max[level][NARROW_W-1:0] - NARROW_W'(here_start[level]);
     end
   end
 
@@ -152,6 +175,7 @@ module pho_seq_next
   always_ff @(posedge clk) begin
     span_amount_s12 <= span_amount;
     span_row_s12    <= span_row;
+    max_row_s12     <= max_row;
     max_left_s12    <= max_left;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       logic [DELTA_W-1:0] delta;
@@ -160,6 +184,9 @@ module pho_seq_next
       max_back_s12[level] <= (cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
           NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
       prior_start_s12[level] <= prior_start[level];
+      max_back_row_s12[level] <= ((cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
+          NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level])) -
+          NARROW_W'(prior_start[level]);
       if (level_back[level] != '0) begin
         back_amount_s12[level] <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]);
         back_row_s12[level]    <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]) + row_bias[level];
@@ -171,9 +198,13 @@ module pho_seq_next
       // an entry steps back when its distance is still below zero at the start of this word
       if (level_back[level] != '0) begin
         step_limit_s12[level] <= (OFFSET_W + 3)'(here_start[level]) - (OFFSET_W + 3)'(level_back[level]);
+        step_limit_row_s12[level] <= (OFFSET_W + 3)'(here_start[level]) -
+            (OFFSET_W + 3)'(level_back[level]) + (OFFSET_W + 3)'(prior_start[level]);
       end else begin
         step_limit_s12[level] <= (OFFSET_W + 3)'(here_start[level]) +
                                  ((delta > DELTA_W'(WORD_W)) ? (OFFSET_W + 3)'(WORD_W) : (OFFSET_W + 3)'(delta[OFFSET_W:0]));
+        step_limit_row_s12[level] <= (OFFSET_W + 3)'(here_start[level]) + (OFFSET_W + 3)'(prior_start[level]) +
+            ((delta > DELTA_W'(WORD_W)) ? (OFFSET_W + 3)'(WORD_W) : (OFFSET_W + 3)'(delta[OFFSET_W:0]));
       end
     end
   end
@@ -261,24 +292,30 @@ module pho_seq_next
         logic signed [NARROW_W-1:0] start;
         logic                       step_back;
         logic                       below;
-        logic        [OFFSET_W-1:0] entry;
         logic        [ COUNT_W-1:0] span_count;
         logic        [ COUNT_W-1:0] back_count;
 
-        below = (OFFSET_W + 1)'(offset) < prior_start_s12[level];
-        entry = below ? '0 : OFFSET_W'(offset) - prior_start_s12[level][OFFSET_W-1:0];
+        below      = (OFFSET_W + 1)'(offset) < prior_start_s12[level];
         span_count = below ? start_span : prior_span[level][offset];
         back_count = below ? start_back : prior_back[level][offset];
 
         // seen from the start of this word, for an entry at this row of the previous word
-        open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS)) +
-            NARROW_W'(entry);
-        max_at = $signed(back_s12[level] ? max_back_s12[level] : max_left_s12[level]) +
-            NARROW_W'(entry);
+        // taken from the start for an entry below it, and with the start taken off the row
+        // otherwise
+        if (below) begin
+          open_at = $signed(NARROW_W'(span_amount_s12[level])) - NARROW_W'(signed'(SHIFT_BIAS));
+          max_at  = $signed(back_s12[level] ? max_back_s12[level] : max_left_s12[level]);
+        end else begin
+          open_at = $signed(NARROW_W'(span_row_s12[level])) - NARROW_W'(signed'(ROW_BIAS)) +
+              NARROW_W'(offset);
+          max_at = $signed(back_s12[level] ? max_back_row_s12[level] : max_row_s12[level]) +
+              NARROW_W'(offset);
+        end
         start = $signed(NARROW_W'(start_s12[level]));
 
         // a distance below zero at the start, huge modulo 2^48
-        step_back = $signed(NARROW_W'(entry)) > $signed(NARROW_W'(step_limit_s12[level]));
+        step_back = below ? $signed(NARROW_W'(step_limit_s12[level])) < 0 :
+            $signed(NARROW_W'(offset)) > $signed(NARROW_W'(step_limit_row_s12[level]));
 
         // A distance that steps back wraps to zero within this word. The occurrences before the
         // wrap count and the minimum applies again after it.

@@ -360,7 +360,6 @@ module pho_seq_top
       .cfg_next_timeout           (cfg_next_timeout),
       .cfg_next_group_hot         (cfg_next_group_hot),
       .top_next_start_s11         (start[STAGE_LEVEL_REPORT-5]),
-      .top_next_start_s12         (start[STAGE_LEVEL_REPORT-4]),
       .top_next_delta_s11         (delta_s11),
       .top_next_back_s11          (back_s11),
       .top_next_prefix_s12        (entry_top_prefix_s12),
