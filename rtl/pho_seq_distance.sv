@@ -18,6 +18,7 @@ module pho_seq_distance
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s14,
     input logic [NUM_GROUPS-1:0][TIMESTAMP_W-1:0] top_distance_base_s15,
     input logic [NUM_GROUPS-1:0][WINDOW_START_W-1:0] top_distance_start_s15,
+    input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_distance_entry_start_s13,
     input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_distance_entry_start_s14,
     input logic [NUM_LEVELS-1:0][GROUP_IDX_W-1:0] top_distance_group_s12,
     input logic [SEQ_MODES-1:0] loop_distance_mode_hot,
@@ -140,20 +141,41 @@ module pho_seq_distance
     return low - distance[SEQ_LEFT_W-1:0];
   endfunction
 
+  // the same less a start, which is taken off the setting and both saturated values
+  function automatic logic signed [SEQ_LEFT_W-1:0] held_left_of(
+      logic [NEAR_W-1:0] over, logic [DISTANCE_W-1:0] under, logic [SEQ_LEFT_W-1:0] low,
+      logic [SEQ_LEFT_W-1:0] start, logic [TIMESTAMP_W-1:0] distance);
+    if (distance[TIMESTAMP_W-1:NEAR_W] != '0 || at_least(distance[NEAR_W-1:0], over))
+      return -SEQ_LEFT_W'(signed'(64)) - start;
+    if (!at_least(distance[NEAR_W-1:0], NEAR_W'(under))) return SEQ_LEFT_W'(signed'(63)) - start;
+    return low - distance[SEQ_LEFT_W-1:0];
+  endfunction
+
   // narrow distances of every level for the three words after a fresh or boundary entry
   localparam int unsigned WORDS = 3;
   localparam int unsigned WORD_AHEAD = 0;
   localparam int unsigned WORD_LATER = 1;
   localparam int unsigned WORD_LATEST = 2;
 
-  pho_seq_near_t [     WORDS-1:0][NUM_LEVELS-1:0]                 near_s14;
+  pho_seq_near_t [     WORDS-1:0][NUM_LEVELS-1:0] near_s14;
 
   // The same, less the start of the entry word, for an entry at or above that start. The reduction
-  // then adds the entry offset as it is.
-  logic          [NUM_LEVELS-1:0][     WORDS-1:0][SEQ_LEFT_W-1:0] held_span_left_s14;
-  logic          [NUM_LEVELS-1:0][     WORDS-1:0][SEQ_LEFT_W-1:0] held_max_left_s14;
-  logic          [NUM_LEVELS-1:0][     WORDS-1:0][  OFFSET_W+1:0] held_low_s14;
-  logic          [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                 group_hot_s14;
+  // then adds the entry offset as it is. The settings less that start are taken a stage ahead,
+  // while the entry word is at stage 13.
+  logic          [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] span_low_held;
+  logic          [NUM_LEVELS-1:0][SEQ_LEFT_W-1:0] max_low_held;
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      span_low_held[level] <= cfg_reduce_span_low[level] - SEQ_LEFT_W'(top_distance_entry_start_s13[level]);
+      max_low_held[level]  <= cfg_reduce_max_low[level] - SEQ_LEFT_W'(top_distance_entry_start_s13[level]);
+    end
+  end
+
+  logic [NUM_LEVELS-1:0][     WORDS-1:0][SEQ_LEFT_W-1:0] held_span_left_s14;
+  logic [NUM_LEVELS-1:0][     WORDS-1:0][SEQ_LEFT_W-1:0] held_max_left_s14;
+  logic [NUM_LEVELS-1:0][     WORDS-1:0][  OFFSET_W+1:0] held_low_s14;
+  logic [NUM_LEVELS-1:0][NUM_GROUPS-1:0]                 group_hot_s14;
 
   always_ff @(posedge clk) begin
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -190,18 +212,20 @@ module pho_seq_distance
             fresh
         );
         near_s14[word][level].fresh_low <= fresh[OFFSET_W:0];
-        held_span_left_s14[level][word] <= near_left_of(
+        held_span_left_s14[level][word] <= held_left_of(
             cfg_reduce_span_over[level],
             cfg_reduce_span_under[level],
-            cfg_reduce_span_low[level],
+            span_low_held[level],
+            SEQ_LEFT_W'(top_distance_entry_start_s14[level]),
             fresh
-        ) - SEQ_LEFT_W'(top_distance_entry_start_s14[level]);
-        held_max_left_s14[level][word] <= near_left_of(
+        );
+        held_max_left_s14[level][word] <= held_left_of(
             cfg_reduce_max_over[level],
             cfg_reduce_max_under[level],
-            cfg_reduce_max_low[level],
+            max_low_held[level],
+            SEQ_LEFT_W'(top_distance_entry_start_s14[level]),
             fresh
-        ) - SEQ_LEFT_W'(top_distance_entry_start_s14[level]);
+        );
         held_low_s14[level][word] <= (OFFSET_W + 2)'(fresh[OFFSET_W:0]) +
                                      (OFFSET_W + 2)'(top_distance_entry_start_s14[level]);
         near_s14[word][level].fresh_near_zero <= fresh[TIMESTAMP_W-1:OFFSET_W+1] == '0;

@@ -519,6 +519,7 @@ module pho_seq_top
       .top_distance_base_s14             (position_base[STAGE_LEVEL_REPORT-2]),
       .top_distance_base_s15             (position_base[STAGE_LEVEL_REPORT-1]),
       .top_distance_start_s15            (start[STAGE_LEVEL_REPORT-1]),
+      .top_distance_entry_start_s13      (level_start_s13),
       .top_distance_entry_start_s14      (level_start_s14),
       .top_distance_group_s12            (group_s12),
       .loop_distance_mode_hot            (loop_reduce_mode_hot),
