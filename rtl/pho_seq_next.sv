@@ -81,6 +81,8 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_over_row;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] shift_max_row;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_row_base;
+  logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_high_row;
+  logic [NUM_LEVELS-1:0][        WORD_W-1:0] below_s12;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_row;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_row_s12;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_back_row_s12;
@@ -90,7 +92,6 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] back_row_s12;
   logic [NUM_LEVELS-1:0]                     back_s12;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_back_s12;
-  logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] prior_start_s12;
 
   // step and start of each level's group
   always_comb begin
@@ -148,7 +149,7 @@ module pho_seq_next
       if (delta > DELTA_W'(cfg_next_max_over[level])) begin
         max_row[level] = -NARROW_W'(signed'(33)) - NARROW_W'(prior_start[level]);
       end else if (delta < DELTA_W'(cfg_next_max_under[level])) begin
-        max_row[level] = NARROW_W'(33) - NARROW_W'(prior_start[level]);
+        max_row[level] = max_high_row[level];
       end else begin
         max_row[level] = max_row_base[level] - delta[NARROW_W-1:0];
       end
@@ -166,6 +167,7 @@ module pho_seq_next
                               SHIFT_W'(here_start[level]);
       shift_max_row[level] <= SHIFT_MAX + SHIFT_W'(WORD_W) - SHIFT_W'(here_start[level]);
       max_row_base[level] <= cfg_next_max[level][NARROW_W-1:0] - NARROW_W'(here_start[level]);
+      max_high_row[level] <= NARROW_W'(33) - NARROW_W'(here_start[level]);
     end
   end
 
@@ -181,12 +183,19 @@ module pho_seq_next
       logic [DELTA_W-1:0] delta;
       delta = level_delta[level];
       back_s12[level] <= level_back[level] != '0;
-      max_back_s12[level] <= (cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
-          NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
-      prior_start_s12[level] <= prior_start[level];
-      max_back_row_s12[level] <= ((cfg_next_max[level] > DISTANCE_W'(33 - 32'(level_back[level]))) ?
-          NARROW_W'(33) : cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level])) -
-          NARROW_W'(prior_start[level]);
+      begin
+        logic back_over;
+        back_over = cfg_next_max[level][DISTANCE_W-1:OFFSET_W+1] != '0 ||
+                    (OFFSET_W + 2)'(cfg_next_max[level][OFFSET_W:0]) + (OFFSET_W + 2)'(level_back[level]) >
+                    (OFFSET_W + 2)'(33);
+        max_back_s12[level] <= back_over ? NARROW_W'(33) :
+            cfg_next_max[level][NARROW_W-1:0] + NARROW_W'(level_back[level]);
+        max_back_row_s12[level] <= back_over ? max_high_row[level] :
+            max_row_base[level] + NARROW_W'(level_back[level]);
+      end
+      for (int offset = 0; offset < WORD_W; offset++) begin
+        below_s12[level][offset] <= (OFFSET_W + 1)'(offset) < prior_start[level];
+      end
       if (level_back[level] != '0) begin
         back_amount_s12[level] <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]);
         back_row_s12[level]    <= SHIFT_W'(WORD_W) + SHIFT_W'(level_back[level]) + row_bias[level];
@@ -295,7 +304,7 @@ module pho_seq_next
         logic        [ COUNT_W-1:0] span_count;
         logic        [ COUNT_W-1:0] back_count;
 
-        below      = (OFFSET_W + 1)'(offset) < prior_start_s12[level];
+        below      = below_s12[level][offset];
         span_count = below ? start_span : prior_span[level][offset];
         back_count = below ? start_back : prior_back[level][offset];
 
