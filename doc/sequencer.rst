@@ -47,15 +47,14 @@ Stages
      - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Two-level composition of the outcome table. Occurrences before the
        minimum window opens, and the end of the maximum window, for an entry
-       at every distance above the start of the previous word. The position
-       differences joined.
+       at every offset of the previous word, measured from the start of that
+       word below it. The position differences joined.
    * - 14
      - ``pho_seq_compose``, ``pho_seq_next``, ``pho_seq_distance``
      - Four-level composition, and the window descriptors of a level entered
        in the previous word or at this word's boundary. The distances of every
        level for the first three words after such an entry, in the narrow form
-       where the loop needs it. The next-word tables read by entry offset,
-       with the row index shifted by the start of the previous word.
+       where the loop needs it.
    * - 15
      - ``pho_seq_loop``, ``pho_seq_reduce``, ``pho_seq_distance``
      - State loop, with the state of a level that stays kept beside it.
@@ -229,15 +228,18 @@ window position.
        of each level beside the shifters and replaces the rows below it, and
        the end of the maximum window uses max(o, s).
    * - ``pho_seq_next``
-     - The tables of stage 13 are built for every e from 0 to 31. The minimum
-       window opens at 0 when its opening lies at or below s, the maximum has
-       passed at offset 0 when its end lies below s, and a distance steps back
-       when it is below zero at s. After a negative step the maximum left is
-       the maximum plus the size of the step. It is formed beside the step's
-       limits at stage 12 and chosen at stage 13. At stage 14 the rows are
-       moved up by the start s' of the previous word, so that the loop reads
-       them by its entry offset o with e = max(0, o - s'). A gap is the case
-       s = 32.
+     - The rows of stage 13 are the entry offsets o of the previous word, and
+       each row measures from e = max(0, o - s'), s' being that word's start.
+       The shifts of stage 13 take s' off the row index with their amounts,
+       and the rows below s' take the counts of an entry at s', picked beside
+       the shifts from the unshifted amounts. The setup less s' is registered
+       a cycle ahead from the start of the word before, so each row adds its
+       offset to one value. The minimum window opens at 0 when its opening
+       lies at or below s, the maximum has passed at offset 0 when its end
+       lies below s, and a distance steps back when it is below zero at s.
+       After a negative step the maximum left is the maximum plus the size of
+       the step. It is formed beside the step's limits at stage 12 and chosen
+       at stage 13. A gap is the case s = 32.
    * - ``pho_seq_reduce``
      - The next word's start replaces its word valid. The window opening and
        the wrap counts read the prefix table shifted by that start, and the
