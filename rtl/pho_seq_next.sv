@@ -89,6 +89,8 @@ module pho_seq_next
   logic [NUM_LEVELS-1:0][      OFFSET_W+2:0] step_limit_row_s12;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_row;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_row_s12;
+  // the shifter's own copy, which keeps the fan-out of the row adds off its select lines
+  (* keep *)logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] span_shift_s12;
   logic [NUM_LEVELS-1:0][       SHIFT_W-1:0] back_row_s12;
   logic [NUM_LEVELS-1:0]                     back_s12;
   logic [NUM_LEVELS-1:0][      NARROW_W-1:0] max_back_s12;
@@ -177,6 +179,7 @@ module pho_seq_next
   always_ff @(posedge clk) begin
     span_amount_s12 <= span_amount;
     span_row_s12    <= span_row;
+    span_shift_s12  <= span_row;
     max_row_s12     <= max_row;
     max_left_s12    <= max_left;
     for (int level = 0; level < NUM_LEVELS; level++) begin
@@ -274,7 +277,7 @@ module pho_seq_next
         .BIAS    (ROW_BIAS)
     ) u_shift_span (
         .shift_table (prior[level]),
-        .shift_amount(span_row_s12[level]),
+        .shift_amount(span_shift_s12[level]),
         .shift_result(prior_span[level])
     );
 
