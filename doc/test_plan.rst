@@ -467,7 +467,9 @@ Groups and alignment
        frontiers inside aligned words
      - ``top_latency_wander_gap``, ``top_latency_wander_random``,
        ``top_latency_steady`` and the same tests on the 4-lane and
-       trigger-only builds, against the PHY's sampling records
+       trigger-only builds, against the PHY's sampling records, and the
+       injected patterns of the ``top_group_`` tests and the placed errors of
+       the ``top_prbs_`` tests
    * - Realign, disable or return to SEARCH while an aligned word is partly
        delivered, with the events of the delivered bits standing and the word
        never captured
@@ -1308,9 +1310,12 @@ given in the specification when it is built. It predicts the state, counters,
 snapshots, sticky ``loss`` and ``prbs_loss`` of every lane and the error
 vector of every received word, and places each error bit on the aligned
 timeline through the alignment model. The tests also check the model against
-the transmitted UI of each placed error, so that an error at offset o of a
-skewed lane is seen by the model at offset o of the aligned word that carries
-its UI.
+the PHY records for each placed error. An error placed at offset o of a skewed
+lane must give its event in the reference cycle of the latest sampling edge of
+its UI over the group's lanes, at the window position of that bit, and that
+position must lie at aligned offset o. While the group is held lost only the
+offset and the missing event are checked, because its lanes need not carry the
+same UI for one aligned bit.
 
 .. list-table::
    :header-rows: 1

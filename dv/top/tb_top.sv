@@ -250,7 +250,7 @@ module tb_top #(
   logic [31:0]     group_word[NUM_GROUPS];
   bit              group_counters;
 
-  // patterns placed in a group's byte stream, checked against the model when their word arrives
+  // patterns placed in a group's byte stream, checked against the model when their last bit arrives
   typedef struct {
     int unsigned group;
     int unsigned matcher;
@@ -259,7 +259,9 @@ module tb_top #(
     int unsigned bytes;
     logic [63:0] bits;
     int unsigned offset;
-    int unsigned words;
+    longint      first_ui;
+    longint      first_cycle;
+    longint      first_front;
     bit          done;
     longint      cycle;
     bit          over_gap;
@@ -270,6 +272,19 @@ module tb_top #(
   int unsigned     injections_over_gap;
   int unsigned     commits_on_group_hits;
   longint          word_cycles[NUM_GROUPS][$];
+
+  // bit errors placed on a lane of a group, checked against the model's error events
+  typedef struct {
+    int unsigned group;
+    int unsigned lane;
+    longint      ui;
+    int unsigned offset;
+    bit          expect_event;
+    bit          done;
+  } prbs_mark_t;
+
+  prbs_mark_t  prbs_marks[$];
+  int unsigned prbs_marks_checked;
 
   // AXI memory side
   pho_axi_mem  axi_mem;
@@ -513,6 +528,7 @@ module tb_top #(
       link_sample();
       model.step(edge_count, xtrig_in);
       check_injections(edge_count);
+      prbs_check_marks(edge_count);
       count_commit_hits(edge_count);
     end
 
@@ -562,8 +578,89 @@ module tb_top #(
     if (high_run == 2) reset_count++;
   end
 
-  // an injected pattern hits in the model at the offset of its last byte, in the
-  // word that carries that UI on the reference lane
+  // tx UI of lane l's copy of aligned bit b of its group, from the PHY record, or -1
+  function automatic longint aligned_tx(input int unsigned l, input longint b);
+    longint r = model.align.kept_to_received(l, b + model.align.lane_delta[l]);
+    if (r < 0 || (r >>> 5) >= longint'(phy.lanes[l].words())) return -1;
+    if (phy.lanes[l].keep_tx_index) return phy.lanes[l].rx_tx_index(r);
+    return phy.lanes[l].word_tx_first[r >>> 5] + (r & 31);
+  endfunction
+
+  // window position at which group g delivers lane l's copy of tx UI ui in this cycle, or -1
+  function automatic int delivered_position(input int unsigned g, input int unsigned l, input longint ui);
+    longint low = model.align.frontier_last[g];
+    longint high = model.align.frontier[g];
+    longint first;
+    longint last;
+    if (!model.align.delivers[g] || high <= low) return -1;
+    first = aligned_tx(l, low);
+    last  = aligned_tx(l, high - 1);
+    if (first < 0 || last < 0 || ui < first || ui > last) return -1;
+    for (longint b = low; b < high; b++) if (aligned_tx(l, b) == ui) return model.align.position_of(g, b);
+    return -1;
+  endfunction
+
+  // record word of lane l that holds tx UI ui, or -1
+  function automatic int phy_word_of(input int unsigned l, input longint ui);
+    int low = 0;
+    int high = int'(phy.lanes[l].words()) - 1;
+    if (high < 0) return -1;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (phy.lanes[l].word_tx_first[middle] <= ui) low = middle;
+      else high = middle - 1;
+    end
+    if (ui < phy.lanes[l].word_tx_first[low] || ui > phy.lanes[l].word_tx_first[low] + 31) return -1;
+    return low;
+  endfunction
+
+  // latest sampling edge, over the lanes of group g, of the copies of tx UI ui, or -1 while a
+  // lane has not sampled it
+  function automatic longint phy_sampled_edge(input int unsigned g, input longint ui);
+    longint latest = -1;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      int w;
+      if (!model.align.in_group(g, l)) continue;
+      w = phy_word_of(l, ui);
+      if (w < 0) return -1;
+      if (phy.lanes[l].word_cycle[w] > latest) latest = phy.lanes[l].word_cycle[w];
+    end
+    return latest;
+  endfunction
+
+  // first tx UI that edge t has not sampled on every lane of group g
+  function automatic longint phy_front(input int unsigned g, input longint t);
+    longint front = 0;
+    bit first = 1'b1;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      int low = 0;
+      int high = int'(phy.lanes[l].words()) - 1;
+      longint lane_front;
+      if (!model.align.in_group(g, l)) continue;
+      while (low < high) begin
+        int middle = (low + high + 1) / 2;
+        if (phy.lanes[l].word_cycle[middle] <= t) low = middle;
+        else high = middle - 1;
+      end
+      if (high < 0 || phy.lanes[l].word_cycle[low] > t) lane_front = 0;
+      else if (phy.lanes[l].keep_tx_index) lane_front = phy.lanes[l].rx_tx_index(32 * longint'(low) + 31) + 1;
+      else lane_front = phy.lanes[l].word_tx_first[low] + 32;
+      if (first || lane_front < front) front = lane_front;
+      first = 1'b0;
+    end
+    return front;
+  endfunction
+
+  // offset of tx UI ui in its ingress word on lane l, whose word boundaries are the aligned ones
+  // when l is the reference lane, or -1
+  function automatic int phy_word_offset(input int unsigned l, input longint ui);
+    int w = phy_word_of(l, ui);
+    return (w < 0) ? -1 : int'(ui - phy.lanes[l].word_tx_first[w]);
+  endfunction
+
+  // An injected pattern hits in the reference cycle of its last bit, at the window position of that
+  // bit. The cycle and position are taken from the PHY records while the group's lanes carry the
+  // same tx UI for each aligned bit, which a group held lost need not do.
   function automatic void check_injections(longint t);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (!model.align.align[g].word_valid) continue;
@@ -574,30 +671,101 @@ module tb_top #(
     foreach (injections[i]) begin
       int unsigned g = injections[i].group;
       int unsigned m = injections[i].matcher;
-      longint n;
-      longint base;
-      if (injections[i].done || !model.align.align[g].word_valid) continue;
-      n = model.align.word_index[g];
-      base = phy.lanes[model.align.ref_lane[g]].word_tx_first[n];
-      if (injections[i].last_ui < base || injections[i].last_ui > base + 31) continue;
+      int unsigned ref_lane = model.align.ref_lane[g];
+      int position;
+      int offset;
+      if (injections[i].done || !model.align.delivers[g]) continue;
+      if (injections[i].first_cycle < 0 && delivered_position(g, ref_lane, injections[i].first_ui) >= 0) begin
+        injections[i].first_cycle = t;
+        injections[i].first_front = model.align.frontier[g];
+      end
+      position = delivered_position(g, ref_lane, injections[i].last_ui);
+      if (position < 0) continue;
       injections[i].done  = 1'b1;
       injections[i].cycle = t;
       injections_checked++;
-      if (word_cycles[g].size() >= injections[i].words &&
-          t - word_cycles[g][word_cycles[g].size() - injections[i].words] >= injections[i].words) begin
+
+      // a cycle between its first and last bit delivered fewer than 32 bits
+      if (injections[i].first_cycle >= 0 &&
+          model.align.frontier[g] - injections[i].first_front < 32 * (t - injections[i].first_cycle)) begin
         injections[i].over_gap = 1'b1;
         injections_over_gap++;
       end
+
+      offset = phy_word_offset(ref_lane, injections[i].last_ui);
       checks++;
-      if (injections[i].last_ui - base != injections[i].offset) begin
+      if (offset != int'(injections[i].offset)) begin
         fail($sformatf("model: group %0d byte end at UI %0d lies at offset %0d, the stream places it at %0d",
-                       g, injections[i].last_ui, injections[i].last_ui - base, injections[i].offset));
-      end else if (!model.group.hit_raw[m][injections[i].offset]) begin
+                       g, injections[i].last_ui, offset, injections[i].offset));
+        continue;
+      end
+      checks++;
+      if ((int'(model.align.align[g].phase) + position) % 32 != offset) begin
+        fail($sformatf("model: group %0d delivers the byte end at offset %0d at position %0d of phase %0d",
+                       g, offset, position, model.align.align[g].phase));
+      end
+      if (!model.align.align[g].lost) begin
+        longint sampled = phy_sampled_edge(g, injections[i].last_ui);
+        longint front = phy_front(g, t);
+        checks++;
+        if (sampled != t || longint'(position) != 31 - (front - 1 - injections[i].last_ui)) begin
+          fail($sformatf({"model: group %0d delivers the byte end at UI %0d in cycle %0d at position %0d, ",
+                          "the PHY samples it last at edge %0d with the frontier at UI %0d"}, g,
+                         injections[i].last_ui, t, position, sampled, front));
+        end
+      end
+      checks++;
+      if (!model.group.hit_raw[m][position]) begin
         bit valid;
         logic [63:0] seen = model.group.window(g, injections[i].last_byte, injections[i].bytes, valid);
-        fail($sformatf({"model: group matcher %0d has no hit at offset %0d of cycle %0d, the window of ",
-                        "byte %0d reads %016h (valid %0b) for %016h"}, m, injections[i].offset, t,
-                       injections[i].last_byte, seen, valid, injections[i].bits & pho_ref_group::length_mask(8 * injections[i].bytes)));
+        fail($sformatf({"model: group matcher %0d has no hit at position %0d (offset %0d) of cycle %0d, the ",
+                        "window of byte %0d reads %016h (valid %0b) for %016h"}, m, position, offset, t,
+                       injections[i].last_byte, seen, valid,
+                       injections[i].bits & pho_ref_group::length_mask(8 * injections[i].bytes)));
+      end
+    end
+  endfunction
+
+  // A placed error gives an event of its lane in the reference cycle of its bit, at the window
+  // position of that bit, or none while the group is held lost.
+  function automatic void prbs_check_marks(longint t);
+    foreach (prbs_marks[i]) begin
+      int unsigned g = prbs_marks[i].group;
+      int unsigned lane = prbs_marks[i].lane;
+      int position;
+      int offset;
+      if (prbs_marks[i].done) continue;
+      position = delivered_position(g, lane, prbs_marks[i].ui);
+      if (position < 0) continue;
+      prbs_marks[i].done = 1'b1;
+      prbs_marks_checked++;
+
+      offset = phy_word_offset(model.align.ref_lane[g], prbs_marks[i].ui);
+      checks++;
+      if (offset != int'(prbs_marks[i].offset)) begin
+        fail($sformatf("error at UI %0d lies at offset %0d, placed for %0d", prbs_marks[i].ui, offset,
+                       prbs_marks[i].offset));
+        continue;
+      end
+      checks++;
+      if ((int'(model.align.align[g].phase) + position) % 32 != offset) begin
+        fail($sformatf("model: group %0d delivers the error at offset %0d at position %0d of phase %0d", g,
+                       offset, position, model.align.align[g].phase));
+      end
+      if (!model.align.align[g].lost) begin
+        longint sampled = phy_sampled_edge(g, prbs_marks[i].ui);
+        longint front = phy_front(g, t);
+        checks++;
+        if (sampled != t || longint'(position) != 31 - (front - 1 - prbs_marks[i].ui)) begin
+          fail($sformatf({"model: group %0d delivers the error at UI %0d in cycle %0d at position %0d, ",
+                          "the PHY samples it last at edge %0d with the frontier at UI %0d"}, g,
+                         prbs_marks[i].ui, t, position, sampled, front));
+        end
+      end
+      checks++;
+      if (model.prbs.event_vector[lane][position] != prbs_marks[i].expect_event) begin
+        fail($sformatf("model: lane %0d error event at position %0d (offset %0d) is %0b, expected %0b", lane,
+                       position, offset, model.prbs.event_vector[lane][position], prbs_marks[i].expect_event));
       end
     end
   endfunction
@@ -741,6 +909,7 @@ module tb_top #(
     group_counters      = 1'b0;
     injections_checked  = 0;
     injections_over_gap = 0;
+    prbs_marks_checked  = 0;
     commits_on_group_hits = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = 40000;

@@ -254,6 +254,7 @@
     int unsigned phase = model.align.byte_phase[g];
     int unsigned first = model.align.cfg[g].first_lane;
     longint zero_ui;
+    longint first_ui = 0;
     longint last_ui = 0;
     bit taken = 1'b1;
 
@@ -271,21 +272,24 @@
       int unsigned lane;
       longint end_ui = stream_byte_ui(g, int'(last_byte) - int'(bytes) + 1 + int'(b), zero_ui, lane);
       phy.forced_lanes[lane].force_bits(end_ui - 7, 64'(bits[8 * b +: 8]), 8);
+      if (b == 0) first_ui = end_ui - 7;
       last_ui = end_ui;
     end
     if (matcher >= 0) begin
       injection_t record;
-      record.group    = g;
-      record.matcher  = matcher;
-      record.last_ui   = last_ui;
-      record.last_byte = last_byte;
-      record.bytes     = bytes;
-      record.bits      = bits;
-      record.offset   = (phase + 7) % 8 + 8 * (last_byte / count);
-      record.words    = (bytes + (4 * count - 1 - last_byte) + 4 * count - 1) / (4 * count);
-      record.done     = 1'b0;
-      record.cycle    = -1;
-      record.over_gap = 1'b0;
+      record.group       = g;
+      record.matcher     = matcher;
+      record.last_ui     = last_ui;
+      record.last_byte   = last_byte;
+      record.bytes       = bytes;
+      record.bits        = bits;
+      record.offset      = (phase + 7) % 8 + 8 * (last_byte / count);
+      record.first_ui    = first_ui;
+      record.first_cycle = -1;
+      record.first_front = 0;
+      record.done        = 1'b0;
+      record.cycle       = -1;
+      record.over_gap    = 1'b0;
       injections.push_back(record);
     end
     return zero_ui;

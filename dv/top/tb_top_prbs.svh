@@ -4,18 +4,6 @@
   localparam int unsigned PRBS_MARKERS = 2;
   localparam int unsigned PRBS_PERIOD = 24;
 
-  typedef struct {
-    int unsigned group;
-    int unsigned lane;
-    longint      ui;
-    int unsigned offset;
-    bit          expect_event;
-    bit          done;
-  } prbs_mark_t;
-
-  prbs_mark_t  prbs_marks[$];
-  int unsigned prbs_marks_checked;
-
   function automatic int unsigned prbs_width();
     return (NUM_LANES >= 8) ? 4 : 3;
   endfunction
@@ -103,7 +91,7 @@
     fail($sformatf("PRBS checkers of %0d lanes not locked after %0d cycles", lanes, limit));
   endtask
 
-  // a bit error at an aligned offset of a future word of group g, watched until it pops
+  // a bit error at an aligned offset of a future word of group g, watched until it is delivered
   function automatic longint prbs_error_at(input int unsigned g, input int unsigned lane,
                                            input int unsigned offset, input longint ahead = 160,
                                            input bit expect_event = 1'b1);
@@ -126,40 +114,14 @@
     return ui;
   endfunction
 
-  // the model must place each error at its offset in the word that carries its UI
-  function automatic void prbs_check_marks();
-    foreach (prbs_marks[i]) begin
-      int unsigned g = prbs_marks[i].group;
-      int unsigned ref_lane = model.align.ref_lane[g];
-      longint base;
-      if (prbs_marks[i].done || !model.align.align[g].word_valid) continue;
-      base = phy.lanes[ref_lane].word_tx_first[model.align.kept_record_word(ref_lane, model.align.word_index[g])];
-      if (prbs_marks[i].ui < base || prbs_marks[i].ui > base + 31) continue;
-      prbs_marks[i].done = 1'b1;
-      prbs_marks_checked++;
-      checks++;
-      if (prbs_marks[i].ui - base != prbs_marks[i].offset) begin
-        fail($sformatf("error at UI %0d lies at offset %0d, placed for %0d", prbs_marks[i].ui,
-                       prbs_marks[i].ui - base, prbs_marks[i].offset));
-      end else if (model.prbs.event_vector[prbs_marks[i].lane][prbs_marks[i].offset] != prbs_marks[i].expect_event) begin
-        fail($sformatf("model: lane %0d error event at offset %0d is %0b, expected %0b", prbs_marks[i].lane,
-                       prbs_marks[i].offset, model.prbs.event_vector[prbs_marks[i].lane][prbs_marks[i].offset],
-                       prbs_marks[i].expect_event));
-      end
-    end
-  endfunction
-
   task automatic prbs_wait(input int unsigned cycles);
-    repeat (cycles) begin
-      @(negedge clk);
-      prbs_check_marks();
-    end
+    repeat (cycles) @(negedge clk);
   endtask
 
   task automatic prbs_marks_done(input int unsigned min_checked);
     checks++;
     if (prbs_marks_checked < min_checked) begin
-      fail($sformatf("only %0d of %0d placed errors reached an aligned word (%0d wanted)",
+      fail($sformatf("only %0d of %0d placed errors were delivered (%0d wanted)",
                      prbs_marks_checked, prbs_marks.size(), min_checked));
     end
   endtask
