@@ -37,6 +37,8 @@
     longint before_ui;
     longint first_ui;
     longint step;
+    int unsigned entry_offset;
+    longint entry_stamp;
   } relock_round_t;
 
   function automatic longint relock_entry_cycle();
@@ -45,6 +47,28 @@
 
   function automatic longint relock_ui();
     return longint'(model.align.align[0].first_lane_ui);
+  endfunction
+
+  // Offset and timestamp of a completion at window position 31 of group 0 in the current cycle.
+  // Outside LOCKED the start is 32 and the phase and word offset 0. A locked group takes its
+  // frontier from the PHY records, and its word offset is the phase of the cycle before.
+  function automatic void relock_report(output int unsigned offset, output longint stamp);
+    longint t = edge_count;
+    longint ui = relock_ui() - longint'(model.anchor[0]);
+    int unsigned start = 32;
+    int unsigned phase = 0;
+    int unsigned word_offset = 0;
+    if (model.align.align[0].state == ALIGN_LOCKED) begin
+      int unsigned ref_lane = model.align.ref_lane[0];
+      longint boundary = phy.lanes[ref_lane].word_tx_first[phy.lanes[ref_lane].words() - 1];
+      longint front = phy_front(0, t);
+      longint last = phy_front(0, t - 1);
+      start       = 32 - int'(front - last);
+      phase       = int'(((front - boundary) % 32 + 32) % 32);
+      word_offset = int'(((last - boundary) % 32 + 32) % 32);
+    end
+    offset = (phase + ((start > 31) ? start : 31)) % 32;
+    stamp  = ui + word_offset + ((start < 31) ? 31 - start : 0);
   endfunction
 
   // word of the marker period that lane 1, which never slips, is transmitting
@@ -150,6 +174,8 @@
     longint stop;
     longint previous_ui;
     int unsigned previous_level;
+    int unsigned previous_offset;
+    longint previous_stamp;
     bit previous_boundary;
     longint previous_entry;
     pho_align_state_e previous_state;
@@ -168,6 +194,7 @@
     xtrig_density[1] = 0;
     relock_at(seen.entry);
     seen.entry_ui = relock_ui() + 31;
+    relock_report(seen.entry_offset, seen.entry_stamp);
     checks++;
     if (!settle && (model.align.align[0].state != ALIGN_LOCKED || !model.align.align[0].word_valid ||
                     model.align.align[0].lost)) begin
@@ -224,6 +251,7 @@
     previous_boundary = model.seq.boundary_entry;
     previous_entry = relock_entry_cycle();
     previous_state = model.align.align[0].state;
+    relock_report(previous_offset, previous_stamp);
     forever begin
       @(negedge clk);
       if (window && edge_count == from - 2) xtrig_density[0] = 100;
@@ -233,7 +261,11 @@
         seen.first     = edge_count;
         seen.first_ui  = relock_ui();
         seen.before_ui = previous_ui;
-        if (settle) seen.entry_ui = previous_ui;
+        if (settle) begin
+          seen.entry_ui     = previous_ui;
+          seen.entry_offset = previous_offset;
+          seen.entry_stamp  = previous_stamp;
+        end
         checks++;
         if (previous_state == ALIGN_LOCKED) fail($sformatf("test: %s: group 0 locked before its first word", what));
         if (window) begin
@@ -260,6 +292,7 @@
       previous_boundary = model.seq.boundary_entry;
       previous_entry = relock_entry_cycle();
       previous_state = model.align.align[0].state;
+      relock_report(previous_offset, previous_stamp);
       if (edge_count >= stop || (!window && seen.first >= 0)) break;
     end
     xtrig_density[0] = 0;
@@ -305,8 +338,9 @@
     int unsigned offset = size + RELOCK_MARGIN;
     string expected;
     string found = "";
+    bit stamp_checked = 1'b0;
     relock_at(seen.first + 4);
-    expected = $sformatf(" 0@%0d/31", seen.entry - seen.first);
+    expected = $sformatf(" 0@%0d/%0d", seen.entry - seen.first, seen.entry_offset);
     case (kind)
       RELOCK_MIN: expected = {expected, $sformatf(" 1@0/%0d", offset)};
       RELOCK_MAX: begin
@@ -333,12 +367,22 @@
       if (model.completion_log[i].cycle < seen.start) continue;
       found = {found, $sformatf(" %0d@%0d/%0d", model.completion_log[i].level,
                                 model.completion_log[i].cycle - seen.first, model.completion_log[i].offset)};
+      if (model.completion_log[i].level == 0 && model.completion_log[i].cycle == seen.entry) begin
+        stamp_checked = 1'b1;
+        checks++;
+        if (TIMESTAMP_W'(model.completion_log[i].timestamp) != TIMESTAMP_W'(seen.entry_stamp)) begin
+          fail($sformatf("model: %s: level 0 completes at timestamp %0d, position 31 of group 0 is %0d",
+                         kind.name(), model.completion_log[i].timestamp, TIMESTAMP_W'(seen.entry_stamp)));
+        end
+      end
     end
     checks++;
     if (found != expected) begin
       fail($sformatf("model: %s: completions (level@cycle/offset from the first word)%s, the case needs%s",
                      kind.name(), found, expected));
     end
+    checks++;
+    if (!stamp_checked) fail($sformatf("model: %s: no completion of level 0 in cycle %0d", kind.name(), seen.entry));
     $display("%0d: relock %s: completions%s", edge_count, kind.name(), found);
   endtask
 
