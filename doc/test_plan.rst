@@ -1419,12 +1419,11 @@ cases.
      - ``top_latency_steady``, ``top_lanes4_latency_steady``,
        ``top_trig_only_latency_steady``
    * - The same after one valid gap leaves lane 1, 8 UI ahead of lane 0,
-       one word late (fails, listed in ``dv/known_issues.list``)
+       one word late
      - ``top_latency_wander_gap``, ``top_lanes4_latency_wander_gap``,
        ``top_trig_only_latency_wander_gap``
    * - The same with random valid gaps, each lane free to fall one word
-       behind and 4 to 28 UI ahead of the reference lane (fails, listed in
-       ``dv/known_issues.list``)
+       behind and 4 to 28 UI ahead of the reference lane
      - ``top_latency_wander_random``, ``top_lanes4_latency_wander_random``,
        ``top_trig_only_latency_wander_random``
    * - The same for the stream start after a lock whose t_end falls with a
