@@ -121,82 +121,84 @@ module pho_seq_reduce
   // level stayed: the distance of the next word against the setup, the remaining count and the
   // cycles left. The borrow of a counter's low part selects an upper part decremented a cycle
   // ahead, or the one loaded with the entry in the first word of a stay.
-  logic                                            reduce_stayed;
-  logic signed [      SEQ_LEFT_W-1:0]              reduce_first_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              reduce_first_max_left;
-  logic                                            reduce_first_wrap;
-  logic        [         COUNT_W-1:0]              reduce_first_wrap_at;
-  logic        [REMAINING_HIGH_W-1:0]              remaining_high_less_ahead;
-  logic                                            remaining_high_zero_ahead;
-  logic        [   CYCLES_HIGH_W-1:0]              cycles_high_less_ahead;
-  logic                                            cycles_high_zero_ahead;
-  logic signed [      SEQ_LEFT_W-1:0]              reduce_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              reduce_max_left;
-  logic                                            reduce_wrap;
-  logic        [         COUNT_W-1:0]              reduce_wrap_at;
-  logic        [    SEQ_TARGET_W-1:0]              reduce_remaining_low;
-  logic        [REMAINING_HIGH_W-1:0]              reduce_remaining_high;
-  logic        [REMAINING_HIGH_W-1:0]              reduce_remaining_high_less;
-  logic                                            reduce_remaining_high_zero;
-  logic        [    CYCLES_LOW_W-1:0]              reduce_cycles_low;
-  logic        [   CYCLES_HIGH_W-1:0]              reduce_cycles_high;
-  logic        [   CYCLES_HIGH_W-1:0]              reduce_cycles_high_less;
-  logic                                            reduce_cycles_high_zero;
+  logic                                           reduce_stayed;
+  logic signed [      SEQ_LEFT_W-1:0]             reduce_first_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             reduce_first_max_left;
+  logic                                           reduce_first_wrap;
+  logic        [         COUNT_W-1:0]             reduce_first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]             remaining_high_less_ahead;
+  logic                                           remaining_high_zero_ahead;
+  logic        [   CYCLES_HIGH_W-1:0]             cycles_high_less_ahead;
+  logic                                           cycles_high_zero_ahead;
+  logic signed [      SEQ_LEFT_W-1:0]             reduce_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             reduce_max_left;
+  logic                                           reduce_wrap;
+  logic        [         COUNT_W-1:0]             reduce_wrap_at;
+  logic        [    SEQ_TARGET_W-1:0]             reduce_remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]             reduce_remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]             reduce_remaining_high_less;
+  logic                                           reduce_remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]             reduce_cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]             reduce_cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]             reduce_cycles_high_less;
+  logic                                           reduce_cycles_high_zero;
 
-  logic signed [      SEQ_LEFT_W-1:0]              span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              max_left;
-  logic                                            wrap_next;
-  logic        [         COUNT_W-1:0]              wrap_at_next;
-  logic signed [      SEQ_LEFT_W-1:0]              first_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              first_max_left;
-  logic                                            first_wrap;
-  logic        [         COUNT_W-1:0]              first_wrap_at;
-  logic        [REMAINING_HIGH_W-1:0]              remaining_high_less_now;
-  logic                                            remaining_high_zero_now;
-  logic        [   CYCLES_HIGH_W-1:0]              cycles_high_less_now;
-  logic                                            cycles_high_zero_now;
-  logic        [    SEQ_TARGET_W-1:0]              remaining_low;
-  logic        [REMAINING_HIGH_W-1:0]              remaining_high;
-  logic        [REMAINING_HIGH_W-1:0]              remaining_high_less;
-  logic                                            remaining_high_zero;
-  logic        [    CYCLES_LOW_W-1:0]              cycles_low;
-  logic        [   CYCLES_HIGH_W-1:0]              cycles_high;
-  logic        [   CYCLES_HIGH_W-1:0]              cycles_high_less;
-  logic                                            cycles_high_zero;
+  logic signed [      SEQ_LEFT_W-1:0]             span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             max_left;
+  logic                                           wrap_next;
+  logic        [         COUNT_W-1:0]             wrap_at_next;
+  logic signed [      SEQ_LEFT_W-1:0]             first_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             first_max_left;
+  logic                                           first_wrap;
+  logic        [         COUNT_W-1:0]             first_wrap_at;
+  logic        [REMAINING_HIGH_W-1:0]             remaining_high_less_now;
+  logic                                           remaining_high_zero_now;
+  logic        [   CYCLES_HIGH_W-1:0]             cycles_high_less_now;
+  logic                                           cycles_high_zero_now;
+  logic        [    SEQ_TARGET_W-1:0]             remaining_low;
+  logic        [REMAINING_HIGH_W-1:0]             remaining_high;
+  logic        [REMAINING_HIGH_W-1:0]             remaining_high_less;
+  logic                                           remaining_high_zero;
+  logic        [    CYCLES_LOW_W-1:0]             cycles_low;
+  logic        [   CYCLES_HIGH_W-1:0]             cycles_high;
+  logic        [   CYCLES_HIGH_W-1:0]             cycles_high_less;
+  logic                                           cycles_high_zero;
 
-  logic                                            span_wide;
-  logic        [          OFFSET_W:0]              span_low;
-  logic                                            timeout_two;
-  logic                                            timeout_three;
-  logic                                            max_zero;
-  logic        [  WINDOW_START_W-1:0]              ahead_start;
-  logic signed [      SEQ_LEFT_W-1:0]              held_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              held_max_left;
-  logic        [        OFFSET_W+1:0]              held_low;
-  logic signed [      SEQ_LEFT_W-1:0]              held_later_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              held_later_max_left;
-  logic        [        OFFSET_W+1:0]              held_later_low;
-  logic signed [      SEQ_LEFT_W-1:0]              held_latest_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              held_latest_max_left;
-  logic        [        OFFSET_W+1:0]              held_latest_low;
-  logic                                            ahead_valid;
-  logic signed [      SEQ_LEFT_W-1:0]              bound_max_left;
-  logic signed [      SEQ_LEFT_W-1:0]              fresh_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              fresh_max_left;
-  logic        [          OFFSET_W:0]              fresh_low;
-  logic                                            fresh_near_zero;
-  logic                                            fresh_near_wrap;
-  logic signed [      SEQ_LEFT_W-1:0]              bound_later_max_left;
-  logic signed [      SEQ_LEFT_W-1:0]              fresh_later_span_left;
-  logic signed [      SEQ_LEFT_W-1:0]              fresh_later_max_left;
-  logic        [          OFFSET_W:0]              fresh_later_low;
-  logic                                            fresh_later_near_zero;
-  logic                                            fresh_later_near_wrap;
-  logic        [          WORD_W-1:0][ OFFSET_W:0] prior_next;
-  logic        [    SEQ_TARGET_W-1:0]              carried;
-  logic        [         COUNT_W-1:0]              open_count;
-  logic        [            WORD_W:0][COUNT_W-1:0] prior;
-  logic                                            reload;
+  logic                                           span_wide;
+  logic        [          OFFSET_W:0]             span_low;
+  logic                                           timeout_two;
+  logic                                           timeout_three;
+  logic                                           max_zero;
+  logic        [  WINDOW_START_W-1:0]             ahead_start;
+  logic signed [      SEQ_LEFT_W-1:0]             held_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             held_max_left;
+  logic        [        OFFSET_W+1:0]             held_low;
+  logic signed [      SEQ_LEFT_W-1:0]             held_later_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             held_later_max_left;
+  logic        [        OFFSET_W+1:0]             held_later_low;
+  logic signed [      SEQ_LEFT_W-1:0]             held_latest_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             held_latest_max_left;
+  logic        [        OFFSET_W+1:0]             held_latest_low;
+  logic                                           ahead_valid;
+  logic signed [      SEQ_LEFT_W-1:0]             bound_max_left;
+  logic signed [      SEQ_LEFT_W-1:0]             fresh_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             fresh_max_left;
+  logic        [          OFFSET_W:0]             fresh_low;
+  logic                                           fresh_near_zero;
+  logic                                           fresh_near_wrap;
+  logic signed [      SEQ_LEFT_W-1:0]             bound_later_max_left;
+  logic signed [      SEQ_LEFT_W-1:0]             fresh_later_span_left;
+  logic signed [      SEQ_LEFT_W-1:0]             fresh_later_max_left;
+  logic        [          OFFSET_W:0]             fresh_later_low;
+  logic                                           fresh_later_near_zero;
+  logic                                           fresh_later_near_wrap;
+  logic        [          WORD_W-1:0][OFFSET_W:0] prior_next;
+  logic        [    SEQ_TARGET_W-1:0]             carried;
+  localparam int unsigned OPEN_SOURCES = 4;
+  logic [OPEN_SOURCES-1:0][COUNT_W-1:0] open_counts;
+  logic [OPEN_SOURCES-1:0]              open_hot;
+  logic [        WORD_W:0][COUNT_W-1:0] prior;
+  logic                                 reload;
 
   // setup and narrow distances of the current level, each group of loads on its own copy of the level
   always_comb begin
@@ -528,10 +530,12 @@ module pho_seq_reduce
     mode_wrap[MODE_BOUNDARY] = 1'b0;
     mode_wrap_at[MODE_BOUNDARY] = '0;
 
-    open_count = '0;
     reduce_loop_limit = '0;
-    if (loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary) open_count = persist_count;
-    if (loop_reduce_mode_hot[MODE_FRESH]) open_count = above ? entry_count : gap_count_open;
+    open_counts = {gap_count_open, entry_count, persist_count, COUNT_W'(0)};
+    open_hot[1] = loop_reduce_mode_hot[MODE_PERSIST] && !loop_reduce_boundary;
+    open_hot[2] = loop_reduce_mode_hot[MODE_FRESH] && above;
+    open_hot[3] = loop_reduce_mode_hot[MODE_FRESH] && !above;
+    open_hot[0] = !open_hot[1] && !loop_reduce_mode_hot[MODE_FRESH];
     for (int mode = 0; mode < SEQ_MODES; mode++) begin
       if (loop_reduce_mode_hot[mode]) reduce_loop_limit = reduce_loop_limit | mode_limit[mode];
     end
@@ -698,10 +702,23 @@ module pho_seq_reduce
       reduce_loop_step    = wrap_rest_count;
       reduce_loop_carried = less_of(carried, carried_less, wrap_rest_count);
     end else begin
-      reduce_loop_target  = more_of(carried, carried_more, open_count);
-      reduce_loop_ok      = reduce_loop_exact && small_of(carried, open_count);
-      reduce_loop_step    = prior[WORD_W] - open_count;
-      reduce_loop_carried = less_of(carried, carried_less, prior[WORD_W] - open_count);
+      // each source of the opening count is taken through the adds, and the mode and the start
+      // of the entry word choose only after them
+      reduce_loop_target  = '0;
+      reduce_loop_ok      = 1'b0;
+      reduce_loop_step    = '0;
+      reduce_loop_carried = '0;
+      for (int source = 0; source < OPEN_SOURCES; source++) begin
+        if (open_hot[source]) begin
+          reduce_loop_target = reduce_loop_target |
+              more_of(carried, carried_more, open_counts[source]);
+          reduce_loop_ok = reduce_loop_ok |
+              (reduce_loop_exact && small_of(carried, open_counts[source]));
+          reduce_loop_step = reduce_loop_step | (prior[WORD_W] - open_counts[source]);
+          reduce_loop_carried = reduce_loop_carried |
+              less_of(carried, carried_less, prior[WORD_W] - open_counts[source]);
+        end
+      end
     end
     reduce_loop_last = (loop_reduce_mode_hot[MODE_PERSIST] && cycles_high_zero_now &&
                         reduce_cycles_low == CYCLES_LOW_W'(2)) ||
