@@ -12,7 +12,6 @@ module pho_seq_reduce
     input logic [NUM_LEVELS-1:0] cfg_reduce_span_wide,
     input logic [NUM_LEVELS-1:0][WORD_W-1:0][OFFSET_W:0] top_reduce_prefix_s12,
     input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_ahead_start_s13,
-    input logic [NUM_LEVELS-1:0] top_reduce_ahead_valid_s13,
     input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_start_s12,
     input logic [NUM_LEVELS-1:0][WINDOW_START_W-1:0] top_reduce_back_start_s15,
     input logic [NUM_LEVELS-1:0][2:0][SEQ_LEFT_W-1:0] distance_reduce_held_span_left_s14,
@@ -251,7 +250,7 @@ module pho_seq_reduce
     for (int level = 0; level < NUM_LEVELS; level++) begin
       if (loop_reduce_level_hot_start[level]) begin
         ahead_start = ahead_start | top_reduce_ahead_start_s13[level];
-        ahead_valid = ahead_valid | top_reduce_ahead_valid_s13[level];
+        ahead_valid = ahead_valid | (top_reduce_ahead_start_s13[level] != WINDOW_START_W'(WORD_W));
         above = above | ({1'b0, loop_reduce_entry_offset} >= top_reduce_back_start_s15[level]);
         held_span_left = held_span_left | distance_reduce_held_span_left_s14[level][0];
         held_max_left = held_max_left | distance_reduce_held_max_left_s14[level][0];

@@ -385,7 +385,6 @@ module pho_seq_top
   localparam int unsigned UPPER_SPLIT = 28;
 
   logic [NUM_LEVELS-1:0][       WINDOW_START_W-1:0] level_start_s14;
-  logic [NUM_LEVELS-1:0]                            level_valid_s13;
   logic [NUM_LEVELS-1:0][       WINDOW_START_W-1:0] level_start_s15;
   logic [NUM_LEVELS-1:0][             OFFSET_W-1:0] level_phase_s13;
   logic [NUM_LEVELS-1:0][             OFFSET_W-1:0] level_phase_s14;
@@ -406,7 +405,6 @@ module pho_seq_top
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_start_s13     <= {NUM_LEVELS{NO_START}};
-      level_valid_s13     <= '0;
       level_start_s14     <= {NUM_LEVELS{NO_START}};
       level_start_s15     <= {NUM_LEVELS{NO_START}};
       level_delivered_s13 <= '0;
@@ -419,10 +417,7 @@ module pho_seq_top
       for (int level = 0; level < NUM_LEVELS; level++) begin
         level_delivered_s13[level] <= word_delivered[STAGE_LEVEL_REPORT-4][group_s12[level]];
       end
-      level_start_s13 <= level_start_s12;
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        level_valid_s13[level] <= level_start_s12[level] != NO_START;
-      end
+      level_start_s13     <= level_start_s12;
       level_start_s14     <= level_start_s13;
       level_start_s15     <= level_start_s14;
       level_delivered_s14 <= level_delivered_s13;
@@ -560,7 +555,6 @@ module pho_seq_top
       .distance_reduce_stay_wrap         (distance_reduce_stay_wrap),
       .distance_reduce_stay_wrap_at      (distance_reduce_stay_wrap_at),
       .top_reduce_ahead_start_s13        (level_start_s13),
-      .top_reduce_ahead_valid_s13        (level_valid_s13),
       .top_reduce_start_s12              (level_start_s12),
       .top_reduce_back_start_s15         (level_start_s15),
       .distance_reduce_held_span_left_s14(distance_reduce_held_span_left_s14),
