@@ -2,8 +2,10 @@
 
 Phonolite-TRIG is a 16-lane serial pattern trigger engine for ASAP7 at 575 MHz. It takes 32-bit
 deserialized words per lane, aligns the lanes of up to four groups to the UI, searches every bit
-offset for programmed patterns, and drives four trigger outputs exactly 18 cycles after the word
-that completed the pattern, each with its UI offset and a 48-bit UI timestamp. Group matchers
+offset for programmed patterns, and drives four trigger outputs exactly 18 cycles after the edge
+at which the pattern's last bit has been sampled on every lane of its group, each with its UI
+offset and a 48-bit UI timestamp. Each group delivers its aligned stream bit by bit, up to its
+frontier, so valid gaps that leave one lane late do not delay the events whose bits have arrived. Group matchers
 search the de-striped byte stream of each group, and pairs of lane or group matchers can be
 chained into patterns of up to 128 bits. A 2,048-pattern hashed dictionary searches one group at
 four byte positions. A PRBS checker on every lane counts the bit errors of the ITU-T O.150
@@ -41,8 +43,8 @@ Software programs the block over APB4.
 | Feature | State |
 |---|---|
 | Lane ingress: polarity, bit order, valid gaps, lane-down detection | built, tested in `dv/deskew` and `dv/top` |
-| Marker search, skew measurement and bit-granular deskew, up to 4 groups | built, own bench `dv/deskew`, tested in `dv/top` |
-| 64 lane matchers, 8 to 64 bits with mask, equal or not equal, all 32 offsets | built, tested in `dv/match` and `dv/top` |
+| Marker search, skew measurement and bit-granular deskew, up to 4 groups, each delivering its aligned stream up to the frontier of bits sampled on all its lanes | built, own bench `dv/deskew`, tested in `dv/top` |
+| 64 lane matchers, 8 to 64 bits with mask, equal or not equal, ending at every bit | built, tested in `dv/match` and `dv/top` |
 | Chained pairs of lane matchers (65 to 128 bits) and of group matchers (72 to 128 bits) | built, tested in `dv/match`, `dv/group`, `dv/seq` and `dv/top` |
 | PRBS checker on every lane: PRBS7 to PRBS31, compared-bit and error counters with snapshot, error events on the aligned timeline, the PRBS lane selector | built, own bench `dv/prbs`, tested in `dv/deskew`, `dv/merge`, `dv/regs`, `dv/seq` and `dv/top` |
 | Group de-striper and 8 group matchers at every byte position | built, tested in `dv/group` and `dv/top` |
@@ -277,7 +279,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Proofs on reduced instances | The deskew FIFO proof is complete on 4 unread words, not 16, and the merge delay proof on 4 lanes, not 16. The test plan names the tests that cover the rest. |
 | Skew report clamp | The report saturates at -512 and 511, but no settle reaches the clamp, so it is not exercised. |
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words (`top_plan_unread_search`). |
-| Latency at bit granularity | The requirement's 18 cycles from the word that carries an event's last bit on the latest lane is missed under valid-gap wander. The design takes every event's reference cycle from its whole aligned word, so an event whose last bit lies below the lead of a leading lane that is late for its word fires one or more cycles late (up to three seen). `top_latency_wander_gap` and `top_latency_wander_random` show it in all three builds against the PHY's sampling edges (30% to 47% of the random test's triggers late), and `top_latency_steady` passes. The mend needs the aligned stream delivered bit by bit at each group's frontier through every event unit and the sequencer. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
