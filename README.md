@@ -117,37 +117,35 @@ Synthesis runs at the slow corner (ASAP7 RVT, SS) with the clock at 1739 ps. The
 repair is timed on ideal clocks, with wire loads by fan-out and no buffering. The layout estimate
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
 the routed layout at WC and BC. The 4-lane synthesis, layout, equivalence and gate-level figures
-come from one `make synth-4lane` netlist of the RTL of ded20af, which adds the PRBS counter and
-register read change to that of beba1b5. The figures of the default and trigger-only builds and of
-the sequencer alone come from the RTL of beba1b5, and the two units that changed were synthesized
-alone on ded20af (`make synth-prbs`: +185.3 ps before repair, layout estimate met with 221 ps to
-spare; `make synth-regs`: +46.3 ps, met with 25 ps to spare). The tests ran on the testbench of
-388ebad unless a row names another commit.
+come from one `make synth-4lane` netlist of the RTL of dc7d68e, which delivers each group's aligned
+stream up to its frontier. The tests ran on the RTL and testbench of dc7d68e unless a row names
+another commit. The units that changed for the frontier were synthesized alone on their final RTL
+(table below).
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | missed under valid-gap wander: counted from the sampling edges of each event's last bit on every lane of its group, triggers fire up to three cycles late in `top_latency_wander_gap` and `top_latency_wander_random` of every build, and exactly 18 in `top_latency_steady` (see Known issues). Counted from the reference cycle of the aligned word, 18 cycles with zero spread in all 662 test runs with triggers that print a latency and in all 400 regression seed runs | `make test`, 7aa1c71 for the `top_latency_` tests and 8b621f7 (testbench of 388ebad but the register bench) for the rest; `make regress`, 388ebad |
+| Latency of every trigger | exactly 18 cycles | 18 cycles with zero spread, counted from the latest sampling edge of each trigger's last bit over the lanes of its group, in all 696 test runs with triggers that print a latency (three builds, both simulators). `top_latency_wander_gap`, `top_latency_wander_random` (8,058 to 8,463 triggers a run, 206 to 341 of them completing before their aligned word), `top_latency_relock_wander`, `top_restart_next_cycle` and `top_capture_trigger_beyond` check every pulse against the PHY's sampling edges in every build | `make test`, dc7d68e |
 | Latency of the cross-trigger link | exactly L, zero spread | L in every looped and two-instance message, spread 0 in all 28 runs that print it (L = 2, 8, 14, 15, 16, 23, 24, 25, 62 and 63) | `make test`, 8b621f7 |
 | Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, 388ebad |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test`, 8b621f7 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% for a full buffer under both simulators, 32 bursts outstanding at the peak; for 32 segments of 64 entries against a memory of 288 cycles' response latency, 97.15% (team simulator) and 97.19% (Verilator) at the lowest of three ready rates, with no ready cycle without a beat inside the stream | `top_capture_rate` and `capture_segment_rate` (the tests of `make drain-rate`) in `make test`, 8b621f7 |
-| Line and branch coverage | 90% or more per unit | not measured on this RTL: the run was stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. The figures of release 1.1 (7cafe6f) are in the table below. The link's own bench gives the link unit 38 of 38 lines and 48 of 48 branches | `make coverage`, stopped at 388ebad |
-| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | not measured on this RTL (the coverage run above was stopped); the bins of segmented capture and of the link are listed in `doc/test_plan.rst` | `make coverage`, stopped at 388ebad |
-| Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed. New: `capture_segments` (property directed reachability, complete, one lane and every segment count, no entry of another segment written and no ended segment overwritten, 29 minutes on a loaded machine, 5 faults caught) and `xlink_ring` (k-induction of depth 4, complete, on a ring of 16 slots with a 5-bit link time and L of 2 to 15, every on-time message released once at tag + L and no late or dropped one, 6 faults caught) | `make formal`, 388ebad |
-| Mutants | every row killed | 72 rows. The 12 new rows M072 to M083 were drawn by the script over lines changed since release 1.1 and added before any run, and all 12 are killed (M080 and M081 survived `regs_features` and are killed by `regs_directed`); all 68 active rows were killed in `make mutants-ci`; M011 and M012 were proved equivalent again on the new address decode (complete, under a minute each), M015's matcher is unchanged, and M028 was proved equivalent again on the prefetch that walks the segment table (complete, property directed reachability, 31 minutes on a loaded machine); M054 and M056 left the table because their lines are gone. With the PRBS counter change M063 left the table (line gone) and M084 and M085 were added; all 69 active rows of the 73 were killed | `make mutants-ci`, 388ebad and, in `.ci/run`, ded20af; `dv/equiv/miter.sh` for M011, M012 and M028 |
+| Line and branch coverage | 90% or more per unit | not measured on this RTL, nor on 388ebad, whose run was stopped after 112 of its tests. The figures of release 1.1 (7cafe6f) are in the table below. The link's own bench gives the link unit 38 of 38 lines and 48 of 48 branches | `make coverage`, not run on dc7d68e |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | not measured on this RTL; the bins of segmented capture, the link and the frontier are listed in `doc/test_plan.rst`, and the frontier bins have no covergroup in the testbench yet | `make coverage`, not run on dc7d68e |
+| Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed on 388ebad. On the frontier RTL the three proofs over changed units ran again, 18 passed and 0 failed: `deskew_fifo` with the third FIFO read (complete, k-induction at depth 4, its planted faults caught, two of them new), `latency_merge` with the stage-4 error windows and the new position fields (complete, k-induction at depth 10, both faults caught) and `capture_segments` with the trigger entry beyond the popped word (complete, property directed reachability, 396 s, 5 faults caught). The other eight proofs cover units that did not change and were not run again | `make formal`, 388ebad; `make formal FORMAL_ARGS="--only deskew_fifo latency_merge capture_segments"`, dc7d68e |
+| Mutants | every row killed | 81 rows. The 13 new rows M086 to M098 were drawn by the script over the lines changed for the frontier and added before any run: 12 are killed and M094 is equivalent (see Known issues). M024, M047, M055, M067 and M082 left the table because their lines are gone. In `make mutants-ci` on dc7d68e every active row but the five listed equivalents (M011, M012, M015, M028, M094) was killed; M015 was proved equivalent again on the matcher with its 160-bit history (complete, 8.8 minutes) | `make mutants-ci`, dc7d68e; `dv/equiv/miter.sh` and `dv/equiv/match.eqy` for M011, M012, M015 and M028 |
 | CI on a clean clone | passes | `.ci/run` on a clean clone of ded20af with an empty HOME, on 8 cores: lint and elab clean, `make test` 998 runs passed and none failed (the twelve runs of the six wander latency tests reported as known issues), `make mutants-ci` 69 of 69 killed; 1069 passed, 0 failed | `.ci/run`, ded20af |
-| Setup slack, default build | 0 ps or more | before repair -192.7 ps (TNS -16,602.8 ps), on the deskew FIFO level of lane 13 from a group's check flag of many loads (see Known issues); layout estimate met with 44 ps to spare | `make synth`, beba1b5 |
-| Size, default build | none | 1,147,814 cells, 153,067 registers (44,695 with reset, 108,372 without), 241,321.8 µm²; peak 8.2 GB | `make synth`, beba1b5 |
-| Setup slack, trigger-only build | 0 ps or more | before repair -145.4 ps (TNS -46,716.0 ps), in the sequencer loop through an unbuffered inverter of 32 loads (see Known issues); layout estimate met with 5 ps to spare | `make synth-trig-only`, beba1b5 |
-| Size, trigger-only build | none | 1,094,239 cells, 142,214 registers (42,709 with reset, 99,505 without), 152,410.2 µm²; peak 7.4 GB | `make synth-trig-only`, beba1b5 |
-| Setup slack, sequencer alone | 0 ps or more | before repair +17.2 ps (TNS 0), layout estimate met with 6 ps to spare; 361,526 cells, 57,512 registers; at release 1.1 it was -63.8 ps | `make synth-seq`, 22e1712 (sequencer RTL equal to beba1b5) |
+| Setup slack, default build | 0 ps or more | before repair -183.0 ps (TNS -29,645.5 ps), on the deskew FIFO level of lane 6 from a group's check flag of many loads (see Known issues); layout estimate met with 17 ps to spare | `make synth`, dc7d68e |
+| Size, default build | none | 1,279,702 cells, 164,152 registers (47,711 with reset, 116,441 without), 259,069.8 µm² | `make synth`, dc7d68e |
+| Setup slack, trigger-only build | 0 ps or more | before repair -106.1 ps (TNS -5,034.2 ps), in the sequencer loop window from the loop's level copy for the reduction (see Known issues); layout estimate met with 11 ps to spare | `make synth-trig-only`, dc7d68e |
+| Size, trigger-only build | none | 1,222,322 cells, 152,566 registers (45,545 with reset, 107,021 without), 169,591.5 µm² | `make synth-trig-only`, dc7d68e |
+| Setup slack, sequencer alone | 0 ps or more | before repair -74.3 ps (TNS -318.3 ps) on the carried counts of the loop window (see Known issues); layout estimate met with 11 ps to spare; 403,118 cells, 61,602 registers | `make synth-seq`, cfd5c5f (sequencer RTL equal to dc7d68e) |
 | Setup slack, link unit alone | 0 ps or more | before repair +25.7 ps, layout estimate met with 141 ps to spare; 6,861 cells | `make synth-xlink`, beba1b5 |
-| Setup slack, 4-lane build | 0 ps or more | before repair -518.2 ps (TNS -315,571.3 ps) on a configuration net of the register file into the deskew setup (`cfg_group_reach_two`); layout estimate met with 8 ps to spare | `make synth-4lane`, ded20af |
-| Size, 4-lane build | none | 669,783 cells, 104,952 registers (24,343 with reset, 80,609 without), 138,182.4 µm² | `make synth-4lane`, ded20af |
-| Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +98.34 ps (the sequencer), least hold at WC +29.71 ps (the event merge), least setup at BC +690.84 ps (the sequencer), least hold at BC +3.51 ps (the trigger outputs) (table below) | `make pnr-part-<module>` for each of the 13 parts and `make pnr-report`, ded20af |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL, the longest, the sequencer, in 2.0 minutes at a peak of 3.3 GB over the checker's processes; the proof of the link block `pho_xlink` had not decided after 45 minutes of its 60-minute budget when this closure ended, which is no pass (see Known issues) | `make equiv-top` and `make equiv-block-<module>` for each block, ded20af |
-| Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal, register by register, to the part that its layout read (100,471 registers paired, 3,107 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL as in the row above | `equiv-layout-part-<module>` for each part, ded20af |
-| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, ded20af |
+| Setup slack, 4-lane build | 0 ps or more | before repair -2517.0 ps (TNS -3,551,697.5 ps) in the sequencer's reduction, from a window start register whose unbuffered inverter drives 141 loads (see Known issues); layout estimate met with 18 ps to spare | `make synth-4lane`, dc7d68e |
+| Size, 4-lane build | none | 744,110 cells, 111,237 registers (25,715 with reset, 85,522 without), 147,608.5 µm² | `make synth-4lane`, dc7d68e |
+| Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +117.01 ps and least hold at WC +36.13 ps (the sequencer), least setup at BC +710.94 ps (the sequencer), least hold at BC +2.52 ps (the deskew) (table below) | `make pnr` and `make pnr-report`, dc7d68e |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL, the longest, the sequencer, in 6.5 minutes at a peak of 3.5 GB over the checker's processes; the proof of the link block `pho_xlink`, whose RTL and part netlist did not change, is listed under Known issues | `make equiv-top` and `make equiv-block-<module>` for each block, dc7d68e |
+| Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal, register by register, to the part that its layout read (106,749 registers paired, 3,114 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL as in the row above | `equiv-layout-part-<module>` for each part, dc7d68e |
+| Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, dc7d68e |
 
 The counter totals of the regression are these. The overflow in SEARCH is printed but not
 required.
@@ -234,30 +232,43 @@ The line and branch figures of `make coverage` per unit are those of release 1.1
 | prbs | 72/72 | 46/46 |
 
 The layout per part uses constraints that time the block's own ports from `clk` and report setup
-and hold at both corners. All 13 parts were laid out from one `make synth-4lane` netlist of ded20af
-by `make pnr-part-<module>` for each part and `make pnr-report`. Cells count the standard cells with
-taps and without fill, and the run time is that of the whole run of a part, two to four cores a part. Eight of the parts were laid out from the netlist of the RTL
-before the PRBS change, whose part netlists are byte for byte those of the final netlist, and the
-sequencer, deskew, group matcher, register file and PRBS checker parts from the final netlist. All 13
-routed with 0 DRC violations and no negative slack at either corner. Each routed part was proved
-equal to the part that its layout read by `equiv-layout-part-<module>`, and each synthesized part
-equal to the RTL by `equiv-block-<module>` (the link block aside, see the Results table).
+and hold at both corners. All 13 parts were laid out from one `make synth-4lane` netlist of dc7d68e
+by `make pnr` (two parts at a time, three cores a part) and reported by `make pnr-report`. Cells
+count the standard cells with taps and without fill, and the run time is that of the whole run of
+a part. All 13 routed with 0 DRC violations and no negative slack at either corner. Each routed
+part was proved equal to the part that its layout read by `equiv-layout-part-<module>`, and each
+synthesized part equal to the RTL by `equiv-block-<module>` (the link block aside, see the Results
+table).
 
 | Part | Cells | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Run time | Registers paired |
 |---|---|---|---|---|---|---|---|
-| `pho_seq_top` | 482,864 | +98.34 ps | +44.18 ps | +690.84 ps | +10.78 ps | 6.7 min | 61,165 (3,107 of the synthesized part unpaired) |
-| `pho_lane_match_array` | 80,050 | +497.95 ps | +46.86 ps | +957.85 ps | +3.91 ps | 3.5 min | 4,517 |
-| `pho_deskew_top` | 63,689 | +348.09 ps | +41.03 ps | +883.92 ps | +7.65 ps | 1.6 min | 8,400 |
-| `pho_regs` | 55,472 | +495.73 ps | +46.23 ps | +988.38 ps | +8.92 ps | 1.6 min | 6,984 |
-| `pho_group_match_top` | 45,280 | +750.44 ps | +37.30 ps | +1086.48 ps | +5.21 ps | 1.5 min | 3,157 |
-| `pho_dict_top` | 67,097 | +368.28 ps | +40.82 ps | +860.79 ps | +6.87 ps | 2.2 min | 4,273 |
-| `pho_event_merge` | 31,135 | +524.40 ps | +29.71 ps | +958.34 ps | +7.28 ps | 0.7 min | 5,004 |
-| `pho_capture_top` | 22,510 | +568.65 ps | +34.62 ps | +1011.66 ps | +6.68 ps | 0.6 min | 4,176 |
-| `pho_xlink` | 10,732 | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | 0.6 min | 1,800 |
-| `pho_trig_io` | 3,657 | +628.84 ps | +35.19 ps | +831.20 ps | +3.51 ps | 0.5 min | 535 |
-| `pho_prbs_checker` | 2,631 | +445.21 ps | +38.22 ps | +1062.60 ps | +4.55 ps | 0.4 min | 415 |
-| `pho_lane_ingress` | 382 | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | 0.5 min | 43 |
-| `pho_sync_reset` | 90 | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | 0.5 min | 2 |
+| `pho_seq_top` | 531,352 | +117.01 ps | +36.13 ps | +710.94 ps | +6.09 ps | 20.7 min | 65,246 (3,114 of the synthesized part unpaired) |
+| `pho_lane_match_array` | 91,892 | +481.82 ps | +42.25 ps | +960.00 ps | +6.61 ps | 3.0 min | 4,741 |
+| `pho_deskew_top` | 70,977 | +293.61 ps | +40.92 ps | +857.26 ps | +2.52 ps | 1.7 min | 9,304 |
+| `pho_regs` | 56,303 | +289.94 ps | +56.53 ps | +902.13 ps | +11.62 ps | 1.6 min | 6,984 |
+| `pho_group_match_top` | 63,569 | +249.41 ps | +41.60 ps | +717.05 ps | +5.81 ps | 2.5 min | 4,093 |
+| `pho_dict_top` | 68,975 | +382.35 ps | +46.95 ps | +871.90 ps | +4.32 ps | 5.8 min | 4,318 |
+| `pho_event_merge` | 32,896 | +564.80 ps | +53.24 ps | +980.87 ps | +13.27 ps | 3.7 min | 5,092 |
+| `pho_capture_top` | 25,253 | +513.67 ps | +41.36 ps | +977.43 ps | +7.57 ps | 2.0 min | 4,176 |
+| `pho_xlink` | 10,732 | +239.34 ps | +45.80 ps | +826.27 ps | +8.60 ps | 1.1 min | 1,800 |
+| `pho_trig_io` | 3,665 | +624.44 ps | +43.15 ps | +828.73 ps | +7.26 ps | 0.9 min | 535 |
+| `pho_prbs_checker` | 2,631 | +445.21 ps | +38.22 ps | +1062.60 ps | +4.55 ps | 0.9 min | 415 |
+| `pho_lane_ingress` | 382 | +996.44 ps | +49.02 ps | +1193.70 ps | +9.29 ps | 0.8 min | 43 |
+| `pho_sync_reset` | 90 | +1246.27 ps | +48.06 ps | +1314.94 ps | +11.55 ps | 0.3 min | 2 |
+
+The units that changed for the frontier were synthesized alone at the slow corner on their final
+RTL, each by `make synth-<unit>` before it was merged.
+
+| Unit | Before repair | Layout estimate | Commit |
+|---|---|---|---|
+| deskew | -14.5 ps (TNS -15.1 ps), a window data bit through the late rewind and the FIFO read select | met with 40 ps to spare | 9caa742 |
+| lane-match | +378.6 ps | met with 2 ps to spare, on the load of the matcher settings at commit | 363819e |
+| group | -251.8 ps (TNS -202,175 ps), from the window start at the unit's input delay of 348 ps through the tail step, lane rotation, framing and gather | met with 16 ps to spare | 629cba6 |
+| dict | +13.8 ps | met with 5 ps to spare | 629cba6 |
+| merge | +386.0 ps | met with 424 ps to spare | 818cbc1 |
+| capture | +42.3 ps | met with 122 ps to spare | a49967b |
+| trig-io | +544.8 ps | met with 423 ps to spare | 99b207d |
+| sequencer | -74.3 ps (TNS -318.3 ps) | met with 11 ps to spare | cfd5c5f |
 
 Hold repair buffers the paths from the block's own ports, and in `pho_xlink` the worst setup path
 runs through those buffers. The worst hold at BC on a path from a
@@ -272,20 +283,25 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Issue | Reason |
 |---|---|
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
-| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 192.7 ps before repair on the deskew FIFO level of lane 13, from a group check flag of many loads, the trigger-only build by 145.4 ps in the sequencer loop, of which 222 ps is one unbuffered inverter driving 32 loads, and the 4-lane build by 518.2 ps on a configuration net of the register file into the deskew setup. The layout estimate meets the clock in all three builds (by 44 ps, 5 ps and 8 ps), and every routed part of the 4-lane build meets setup and hold at WC and BC. The sequencer synthesized alone meets before repair. |
+| Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 183.0 ps before repair on the deskew FIFO level of lane 6, from a group check flag of many loads, and the trigger-only build by 106.1 ps in the sequencer loop window. The 4-lane build misses by 2517.0 ps before repair in the sequencer's reduction, on a window start register whose unbuffered inverter drives 141 loads, a fan-out that placement buffers. The layout estimate meets the clock in all three builds (by 17 ps, 11 ps and 18 ps), and every routed part of the 4-lane build meets setup and hold at WC and BC. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
 | Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete on 4 unread words, not 16, and the merge delay proof on 4 lanes, not 16. The test plan names the tests that cover the rest. |
 | Skew report clamp | The report saturates at -512 and 511, but no settle reaches the clamp, so it is not exercised. |
 | FIFO overflow in SEARCH | Cannot occur, because a searching lane holds at most 14 unread words (`top_plan_unread_search`). |
+| Sequencer alone before repair | With the window starts and phases the sequencer synthesized alone misses by 74.3 ps before repair on the carried counts of the loop window, where it met by 17.2 ps before. Eleven restructurings inside stages 9 to 14 gave -67.4 to -186.7 ps, and runs of one reduction RTL varied by up to 86 ps. The layout estimate meets by 11 ps, and the routed sequencer part meets setup at WC by 117.01 ps. |
+| Thin estimate margins of units | Synthesized alone, the lane matchers meet the layout estimate by 2 ps (the load of the matcher settings at commit), the dictionary by 5 ps and the group matchers by 16 ps, the last after -251.8 ps before repair from the window start at the unit's input delay. Their routed parts meet setup by 249 ps or more. |
+| Frontier rules without a directed test | The specification's rules for a commit while a frontier lies inside a word, the dictionary's byte map after a group is enabled again with another lane count, an arm with the word offset above 0, a realign while a word is partly delivered and a completion below its distance group's start are reached only by the random tests, if at all. The design review lists them as not covered. |
+| Directed checks that read the model | The relock tests take the base of their expected timestamps from the model's first-lane UI and anchor, and only the start, phase and word offset from the PHY records. The placed-pattern and placed-error checks skip the sampling-edge test while a group is held lost, and they take a bit's transmitted UI from its word's first UI, which a bit slip inside a word would break. The capture checker samples the write marks where the RTL does, so it checks the choice of mark rather than deriving the entry. |
+| Mutant M094 | Listed as equivalent from the language's width rules (a cast of an 8-bit count to 8 bits), not proved by a tool. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
 | Random streams of the testbench | The test process and the AXI memory reseed their own generators from `+seed`, and a run without it stops with a message. The edge process (PHY data, cross-trigger inputs) stays on the simulator's default stream, so an object built outside a seeded process in only one build would shift its draws. |
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
-| Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available. Line, branch and covergroup figures on the RTL with segmented capture and the link are not known, and the release is not marked until they are. |
+| Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available, and it has not run on the frontier RTL. Line, branch and covergroup figures of the RTL with segmented capture, the link and the frontier are not known, and the release is not marked until they are. |
 | Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, and on that of ded20af after 45 minutes of 60 when this closure ended, which is no pass. An undecided proof is not counted as proved. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
 | CI on a clean clone | `.ci/run` on a clean clone of this version was stopped in its lint step to free the machine for the closure, so its steps were run one by one on the same tree (see Results). |
 | Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
@@ -297,8 +313,8 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 This version is release 1.1 with segmented capture and the cross-trigger link added, and is not
 marked as a release. The closure of the two features ran on the RTL of beba1b5 and the testbench
-of 388ebad. The 4-lane synthesis, layout and equivalence were run again on ded20af, after the
-changes listed last below.
+of 388ebad. The tests, the 4-lane synthesis, layout, equivalence and gate-level run were run again
+on dc7d68e, after the changes listed last below.
 The closure of the two features ran except line, branch and covergroup coverage, whose run was
 stopped before it finished, and `.ci/run` on a clean clone, which was stopped in its lint step and
 replaced by its steps run one by one (see Results). The next release is marked once both have
@@ -351,9 +367,24 @@ Changes after that closure:
   returns the new values (`top_prbs_snapshot_read`).
 - The layout times the block's own ports from `clk` with the delays of the specification, and
   reports and enforces setup and hold at both corners.
-- `top_latency_wander_gap`, `top_latency_wander_random` and `top_latency_steady` check every
-  trigger against the PHY's sampling edges of its last bit. The two wander tests fail and are
-  listed as known issues.
+- Each group delivers its aligned stream bit by bit. Its frontier is the count of aligned bits
+  sampled on every one of its lanes, and each cycle the deskew delivers per lane the 32 bits that
+  end at the frontier, with the start of the new bits and the frontier's phase, beside the aligned
+  words that it still pops for the capture. Lane matchers and the de-striper keep 160-bit tails
+  advanced by the new bits, hit vectors and PRBS error windows are indexed by window position,
+  the dictionary picks its byte column by the window's turn, and the sequencer takes positions
+  base + max(0, i - s) with the offset from the same clamped position. Every trigger therefore
+  fires 18 cycles after the latest sampling edge of its last bit, also when a valid gap leaves a
+  leading lane late. A restart takes effect in the next cycle, a trigger beyond the word popped in
+  its cycle takes the capture entry of the next cycle, and the offset of a completion in a gap is
+  the phase, the offset of the next bit. The specification, the deskew and sequencer notes, the
+  reference model and the unit benches follow, and the design review gains rows 31 to 39.
+- `top_latency_wander_gap`, `top_latency_wander_random`, `top_latency_steady`,
+  `top_latency_relock_wander`, `top_restart_next_cycle` and `top_capture_trigger_beyond` check
+  every trigger against the PHY's sampling edges of its last bit, and the placed-pattern,
+  placed-error and relock checks of the top-level testbench work on the frontier windows.
+  Thirteen mutant rows (M086 to M098) were drawn over the changed lines, and M024, M047, M055,
+  M067 and M082 left the table because their lines are gone.
 - The specification settles a refused group enable, both group rules broken, the first lane count
   after a relock, restart after a continuous trigger, `chain` in even matchers, the group lost bit
   of the host records, the updates of `byte_phase` and `ref_lane`, and `stopped` while disarmed.
