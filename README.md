@@ -126,7 +126,7 @@ another commit. The units that changed for the frontier were synthesized alone o
 |---|---|---|---|
 | Latency of every trigger | exactly 18 cycles | 18 cycles with zero spread, counted from the latest sampling edge of each trigger's last bit over the lanes of its group, in all 696 test runs with triggers that print a latency (three builds, both simulators). `top_latency_wander_gap`, `top_latency_wander_random` (8,058 to 8,463 triggers a run, 206 to 341 of them completing before their aligned word), `top_latency_relock_wander`, `top_restart_next_cycle` and `top_capture_trigger_beyond` check every pulse against the PHY's sampling edges in every build | `make test`, dc7d68e |
 | Latency of the cross-trigger link | exactly L, zero spread | L in every looped and two-instance message, spread 0 in all 28 runs that print it (L = 2, 8, 14, 15, 16, 23, 24, 25, 62 and 63) | `make test`, 8b621f7 |
-| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, 388ebad |
+| Random regression | every seed passes, every counter reached | On dc7d68e the run was stopped after 36 minutes beside the closure, with 125 seeds passed and none failed under the team simulator, each at latency 18 to 18 and with frontiers inside words in the wander of its skewed groups; the 12 seeds running at the stop have no result and the optimized Verilator seeds did not start, so the target is not shown on this RTL. On 388ebad: 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, dc7d68e (stopped) and 388ebad |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test`, 8b621f7 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% for a full buffer under both simulators, 32 bursts outstanding at the peak; for 32 segments of 64 entries against a memory of 288 cycles' response latency, 97.15% (team simulator) and 97.19% (Verilator) at the lowest of three ready rates, with no ready cycle without a beat inside the stream | `top_capture_rate` and `capture_segment_rate` (the tests of `make drain-rate`) in `make test`, 8b621f7 |
 | Line and branch coverage | 90% or more per unit | not measured on this RTL, nor on 388ebad, whose run was stopped after 112 of its tests. The figures of release 1.1 (7cafe6f) are in the table below. The link's own bench gives the link unit 38 of 38 lines and 48 of 48 branches | `make coverage`, not run on dc7d68e |
@@ -295,6 +295,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Frontier rules without a directed test | The specification's rules for a commit while a frontier lies inside a word, the dictionary's byte map after a group is enabled again with another lane count, an arm with the word offset above 0, a realign while a word is partly delivered and a completion below its distance group's start are reached only by the random tests, if at all. The design review lists them as not covered. |
 | Directed checks that read the model | The relock tests take the base of their expected timestamps from the model's first-lane UI and anchor, and only the start, phase and word offset from the PHY records. The placed-pattern and placed-error checks skip the sampling-edge test while a group is held lost, and they take a bit's transmitted UI from its word's first UI, which a bit slip inside a word would break. The capture checker samples the write marks where the RTL does, so it checks the choice of mark rather than deriving the entry. |
 | Mutant M094 | Listed as equivalent from the language's width rules (a cast of an 8-bit count to 8 bits), not proved by a tool. |
+| Regression of the frontier RTL | `make regress` on dc7d68e was stopped after 36 minutes to leave the machine to the clean-clone CI run. 125 of its 200 seeds passed under the team simulator and none failed. The other team-simulator seeds and the 200 optimized Verilator seeds did not run or did not end. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
@@ -302,8 +303,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 | Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available, and it has not run on the frontier RTL. Line, branch and covergroup figures of the RTL with segmented capture, the link and the frontier are not known, and the release is not marked until they are. |
-| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, and on that of ded20af after 45 minutes of 60 when this closure ended, which is no pass. An undecided proof is not counted as proved. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
-| CI on a clean clone | `.ci/run` on a clean clone of this version was stopped in its lint step to free the machine for the closure, so its steps were run one by one on the same tree (see Results). |
+| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, on that of ded20af after 45 minutes, and on that of dc7d68e after 45 minutes, when it was stopped to leave the machine to the clean-clone CI run, which is no pass. The link's RTL did not change after beba1b5. An undecided proof is not counted as proved. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
 | Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
 | Saturation of the new counts | The 32-bit count of triggers not captured and the 16-bit link drop counts saturate in the RTL, but no test reaches 2^32 - 1 triggers, and 65,535 drops are reached only in the link bench (`xlink_saturate_10`), not at the top level. |
 | Link proof on a reduced ring | The `xlink_ring` proof is complete on a ring of 16 slots with a 5-bit link time and L of 2 to 15. The full ring of 64 slots and 8 bits had not finished after 15 minutes. Drop counts and ages are outside the proof and are checked against the link model in simulation. |
@@ -316,9 +316,8 @@ marked as a release. The closure of the two features ran on the RTL of beba1b5 a
 of 388ebad. The tests, the 4-lane synthesis, layout, equivalence and gate-level run were run again
 on dc7d68e, after the changes listed last below.
 The closure of the two features ran except line, branch and covergroup coverage, whose run was
-stopped before it finished, and `.ci/run` on a clean clone, which was stopped in its lint step and
-replaced by its steps run one by one (see Results). The next release is marked once both have
-run.
+stopped before it finished. After the frontier change coverage has not run and the regression was
+stopped halfway (see Results). The next release is marked once both have run.
 
 Changes since release 1.1:
 
