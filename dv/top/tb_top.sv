@@ -658,6 +658,27 @@ module tb_top #(
     return (w < 0) ? -1 : int'(ui - phy.lanes[l].word_tx_first[w]);
   endfunction
 
+  // A bit delivered in cycle t at a window position lies at its offset, and its last sampling edge
+  // and the frontier of the PHY records place it there, unless the group is held lost.
+  function automatic void check_delivery(input int unsigned g, input longint ui, input longint t,
+                                         input int position, input int offset, input string what);
+    checks++;
+    if ((int'(model.align.align[g].phase) + position) % 32 != offset) begin
+      fail($sformatf("model: group %0d delivers the %s at offset %0d at position %0d of phase %0d", g,
+                     what, offset, position, model.align.align[g].phase));
+    end
+    if (!model.align.align[g].lost) begin
+      longint sampled = phy_sampled_edge(g, ui);
+      longint front = phy_front(g, t);
+      checks++;
+      if (sampled != t || longint'(position) != 31 - (front - 1 - ui)) begin
+        fail($sformatf({"model: group %0d delivers the %s at UI %0d in cycle %0d at position %0d, ",
+                        "the PHY samples it last at edge %0d with the frontier at UI %0d"}, g, what, ui, t,
+                       position, sampled, front));
+      end
+    end
+  endfunction
+
   // An injected pattern hits in the reference cycle of its last bit, at the window position of that
   // bit. The cycle and position are taken from the PHY records while the group's lanes carry the
   // same tx UI for each aligned bit, which a group held lost need not do.
@@ -699,21 +720,7 @@ module tb_top #(
                        g, injections[i].last_ui, offset, injections[i].offset));
         continue;
       end
-      checks++;
-      if ((int'(model.align.align[g].phase) + position) % 32 != offset) begin
-        fail($sformatf("model: group %0d delivers the byte end at offset %0d at position %0d of phase %0d",
-                       g, offset, position, model.align.align[g].phase));
-      end
-      if (!model.align.align[g].lost) begin
-        longint sampled = phy_sampled_edge(g, injections[i].last_ui);
-        longint front = phy_front(g, t);
-        checks++;
-        if (sampled != t || longint'(position) != 31 - (front - 1 - injections[i].last_ui)) begin
-          fail($sformatf({"model: group %0d delivers the byte end at UI %0d in cycle %0d at position %0d, ",
-                          "the PHY samples it last at edge %0d with the frontier at UI %0d"}, g,
-                         injections[i].last_ui, t, position, sampled, front));
-        end
-      end
+      check_delivery(g, injections[i].last_ui, t, position, offset, "byte end");
       checks++;
       if (!model.group.hit_raw[m][position]) begin
         bit valid;
@@ -747,21 +754,7 @@ module tb_top #(
                        prbs_marks[i].offset));
         continue;
       end
-      checks++;
-      if ((int'(model.align.align[g].phase) + position) % 32 != offset) begin
-        fail($sformatf("model: group %0d delivers the error at offset %0d at position %0d of phase %0d", g,
-                       offset, position, model.align.align[g].phase));
-      end
-      if (!model.align.align[g].lost) begin
-        longint sampled = phy_sampled_edge(g, prbs_marks[i].ui);
-        longint front = phy_front(g, t);
-        checks++;
-        if (sampled != t || longint'(position) != 31 - (front - 1 - prbs_marks[i].ui)) begin
-          fail($sformatf({"model: group %0d delivers the error at UI %0d in cycle %0d at position %0d, ",
-                          "the PHY samples it last at edge %0d with the frontier at UI %0d"}, g,
-                         prbs_marks[i].ui, t, position, sampled, front));
-        end
-      end
+      check_delivery(g, prbs_marks[i].ui, t, position, offset, "error");
       checks++;
       if (model.prbs.event_vector[lane][position] != prbs_marks[i].expect_event) begin
         fail($sformatf("model: lane %0d error event at position %0d (offset %0d) is %0b, expected %0b", lane,
