@@ -6,6 +6,11 @@ import os
 # the team simulator runs first, and alone for mutants
 TEAM = "poppy"
 
+# a run ends at its 1000th error, so that a check that fails in every cycle (a planted bug in a
+# unit under a reset check, say) leaves a log of a few hundred kilobytes rather than gigabytes;
+# Verilator already ends a run at its first error
+ERROR_LIMIT = 1000
+
 VERILATOR_OPTIONS = [
     "--binary",
     "--assert",
@@ -60,6 +65,7 @@ class Poppy:
     def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
         command = [
             "poppy", "sim", "--top", top, "--seed", str(seed),
+            "--stop-after-errors", str(ERROR_LIMIT),
             "--cache", os.path.join(work_dir, "cache"),
         ]
         if random_init is not None:
@@ -92,6 +98,15 @@ class Verilator:
             "--verilate-jobs", str(jobs), "--build-jobs", str(jobs), "--top-module", top,
             "-Mdir", os.path.join(work_dir, "obj"), "-o", "simulation",
         ] + source_arguments(sources, include_dirs, defines)
+
+    def prune(self, work_dir):
+        """Delete the generated C++ and the objects of a built model, which take up to 400 MB a
+        model, and keep the simulation program, which is all that a run needs."""
+        obj = os.path.join(work_dir, "obj")
+        for name in os.listdir(obj):
+            path = os.path.join(obj, name)
+            if name != "simulation" and os.path.isfile(path):
+                os.remove(path)
 
     def run(self, sources, include_dirs, defines, top, work_dir, seed, plusargs, random_init):
         command = [os.path.join(work_dir, "obj", "simulation"), "+verilator+seed+%d" % seed]
