@@ -473,10 +473,20 @@ def run_one(row, timeout):
                "--out", os.path.join(folder, "tests"), "--timeout", str(timeout),
                "--known-issues", os.devnull, "--results", results]
     subprocess.run(command, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
-    if not os.path.exists(results):
+    try:
+        return judge(row, results)
+    finally:
+        prune_copy(os.path.join(folder, "tests"))
+
+
+def judge(row, results):
+    try:
+        with open(results) as handle:
+            records = json.load(handle)
+    except OSError:
         return row, "error", "the test runner wrote no results"
-    with open(results) as handle:
-        records = json.load(handle)
+    except ValueError as error:
+        return row, "error", "the results of the test runner do not read: %s" % error
     if not records:
         return row, "error", "test %s not found" % row["test"]
     status = records[0]["status"]
@@ -489,6 +499,17 @@ def run_one(row, timeout):
                 row["assertion"], records[0]["message"])
         return row, verdict, named
     return row, verdict, records[0]["message"]
+
+
+def prune_copy(tests):
+    """Keep the logs of a mutant's run and delete its simulator caches, which take up to 600 MB
+    a copy."""
+    for directory, _, names in os.walk(tests, topdown=False):
+        for name in names:
+            if not name.endswith(".log"):
+                os.remove(os.path.join(directory, name))
+        if not os.listdir(directory):
+            os.rmdir(directory)
 
 
 def read_known():

@@ -275,6 +275,8 @@ def main():
             return "build error", "build timed out", None, seconds
         if status != 0:
             return "build error", last_error(log_path), None, seconds
+        if hasattr(simulator, "prune"):
+            simulator.prune(work_dir)
         with open(stamp_path, "w") as handle:
             handle.write(stamp)
         return "built", "", inputs, seconds
