@@ -159,12 +159,27 @@ endef
 # proved alone against its RTL with the parameters of the 4-lane build, and the top's own logic is
 # proved with the blocks as black boxes at their pins
 EQ_SYNTH_DIR = $(abspath $(BUILD_DIR)/synth-4lane)
-eq_block_params = $(addprefix -G ,$(if $(filter $(1),$(EQ_BLOCKS_LANES)),$(PARAMS_4lane)))
+eq_block_lanes = $(if $(filter $(1),$(EQ_BLOCKS_LANES)),$(PARAMS_4lane))
+eq_block_params = $(addprefix -G ,$(call eq_block_lanes,$(1)))
+
+# The stages of synth-4lane are too large for a ladder, so each block of EQ_HINT_BLOCKS is
+# synthesized alone from its reference's file list and parameters, and that run's stages guide the
+# proof of the cut. Hints are not believed, so the candidate and the claim stay the same.
+EQ_HINT_BLOCKS ?= pho_xlink
+eq_hint_dir = $(EQ_WORK)/hints-$(1)
+eq_block_stages = $(if $(filter $(1),$(EQ_HINT_BLOCKS)),$(call eq_hint_dir,$(1)),$(EQ_SYNTH_DIR))
+
+# $(1) block
+define eq_hint_synthesis
+	@echo "equiv block-$(1): hints from a synthesis of $(1) alone in $(call eq_hint_dir,$(1))"
+	$(call run_synthesis,$(1),$(call eq_hint_dir,$(1)),$(call read_filelist,$(FILELIST_4lane)),$(call eq_block_lanes,$(1)),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TRIG_SDC))
+endef
 
 equiv-block-%: asap7-platform $(PART_DIR)/%.v
 	@test -n "$(filter $*,$(EQ_BLOCKS))" || { echo "equiv-block-$*: $* is not in EQ_BLOCKS"; exit 1; }
 	$(call write_reference,$(EQ_WORK)/ref-$*,$*,$(call eq_block_params,$*) -f $(FILELIST_4lane))
-	$(call run_eqcheck,block-$*,$*,$(call part_netlist,$*),$(EQ_SYNTH_DIR),$(EQ_WORK)/ref-$*)
+	$(if $(filter $*,$(EQ_HINT_BLOCKS)),$(call eq_hint_synthesis,$*))
+	$(call run_eqcheck,block-$*,$*,$(call part_netlist,$*),$(call eq_block_stages,$*),$(EQ_WORK)/ref-$*)
 
 # The blocks' outputs are free inputs of the top's proof, so logic of the top that mixes them before
 # a macro pin may pulse in the netlist where the reference's word-level cell cannot. The design has
