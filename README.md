@@ -143,7 +143,7 @@ another commit. The units that changed for the frontier were synthesized alone o
 | Setup slack, 4-lane build | 0 ps or more | before repair -2517.0 ps (TNS -3,551,697.5 ps) in the sequencer's reduction, from a window start register whose unbuffered inverter drives 141 loads (see Known issues); layout estimate met with 18 ps to spare | `make synth-4lane`, dc7d68e |
 | Size, 4-lane build | none | 744,110 cells, 111,237 registers (25,715 with reset, 85,522 without), 147,608.5 µm² | `make synth-4lane`, dc7d68e |
 | Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +117.01 ps and least hold at WC +36.13 ps (the sequencer), least setup at BC +710.94 ps (the sequencer), least hold at BC +2.52 ps (the deskew) (table below) | `make pnr` and `make pnr-report`, dc7d68e |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and 12 of the 13 blocks proved equal to the RTL, the longest, the sequencer, in 6.5 minutes at a peak of 3.5 GB over the checker's processes; the proof of the link block `pho_xlink`, whose RTL and part netlist did not change, is listed under Known issues | `make equiv-top` and `make equiv-block-<module>` for each block, dc7d68e |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 13 blocks proved equal to the RTL. The top and 12 blocks were proved on the netlist of dc7d68e, the longest, the sequencer, in 6.5 minutes at a peak of 3.5 GB over the checker's processes. The link block `pho_xlink` was proved in 8 to 15 seconds at a peak of 0.4 GB, guided by the stages of a synthesis of the block alone, on a 4-lane netlist synthesized again from the RTL and settings of dc7d68e | `make equiv-top` and `make equiv-block-<module>` for each block, dc7d68e; `make equiv-block-pho_xlink`, 4b02340 |
 | Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal, register by register, to the part that its layout read (106,749 registers paired, 3,114 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL as in the row above | `equiv-layout-part-<module>` for each part, dc7d68e |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, dc7d68e |
 
@@ -237,8 +237,8 @@ by `make pnr` (two parts at a time, three cores a part) and reported by `make pn
 count the standard cells with taps and without fill, and the run time is that of the whole run of
 a part. All 13 routed with 0 DRC violations and no negative slack at either corner. Each routed
 part was proved equal to the part that its layout read by `equiv-layout-part-<module>`, and each
-synthesized part equal to the RTL by `equiv-block-<module>` (the link block aside, see the Results
-table).
+synthesized part equal to the RTL by `equiv-block-<module>`, the link block on a netlist
+synthesized again from the same RTL and settings (see the Results table).
 
 | Part | Cells | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Run time | Registers paired |
 |---|---|---|---|---|---|---|---|
@@ -303,7 +303,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
 | Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available, and it has not run on the frontier RTL. Line, branch and covergroup figures of the RTL with segmented capture, the link and the frontier are not known, and the release is not marked until they are. |
-| Equivalence of the link block | The proof of `pho_xlink` cut from the 4-lane netlist is undecided: on the netlist of beba1b5 it had not decided after 48 minutes of its 60-minute budget, on that of ded20af after 45 minutes, and on that of dc7d68e after 45 minutes, when it was stopped to leave the machine to the clean-clone CI run, which is no pass. The link's RTL did not change after beba1b5. An undecided proof is not counted as proved. The link unit's own netlist (`make equiv-unit-xlink`) and the routed link part against its synthesized part are proved. |
 | Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
 | Saturation of the new counts | The 32-bit count of triggers not captured and the 16-bit link drop counts saturate in the RTL, but no test reaches 2^32 - 1 triggers, and 65,535 drops are reached only in the link bench (`xlink_saturate_10`), not at the top level. |
 | Link proof on a reduced ring | The `xlink_ring` proof is complete on a ring of 16 slots with a 5-bit link time and L of 2 to 15. The full ring of 64 slots and 8 bits had not finished after 15 minutes. Drop counts and ages are outside the proof and are checked against the link model in simulation. |
