@@ -143,7 +143,7 @@ another commit. The units that changed for the frontier were synthesized alone o
 | Setup slack, 4-lane build | 0 ps or more | before repair -2517.0 ps (TNS -3,551,697.5 ps) in the sequencer's reduction, from a window start register whose unbuffered inverter drives 141 loads (see Known issues); layout estimate met with 18 ps to spare | `make synth-4lane`, dc7d68e |
 | Size, 4-lane build | none | 744,110 cells, 111,237 registers (25,715 with reset, 85,522 without), 147,608.5 µm² | `make synth-4lane`, dc7d68e |
 | Layout of the 4-lane build by parts | every part routed, no DRC, no negative setup or hold slack at WC and BC | all 13 parts routed with 0 DRC violations from one netlist, with the block's own ports timed from `clk`, and met setup and hold at both corners: least setup at WC +117.01 ps and least hold at WC +36.13 ps (the sequencer), least setup at BC +710.94 ps (the sequencer), least hold at BC +2.52 ps (the deskew) (table below) | `make pnr` and `make pnr-report`, dc7d68e |
-| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 13 blocks proved equal to the RTL. The top and 12 blocks were proved on the netlist of dc7d68e, the longest, the sequencer, in 6.5 minutes at a peak of 3.5 GB over the checker's processes. The link block `pho_xlink` was proved in 8 to 15 seconds at a peak of 0.4 GB, guided by the stages of a synthesis of the block alone, on a 4-lane netlist synthesized again from the RTL and settings of dc7d68e | `make equiv-top` and `make equiv-block-<module>` for each block, dc7d68e; `make equiv-block-pho_xlink`, 4b02340 |
+| Equivalence, 4-lane netlist | complete proof of every part | the top's own logic and all 13 blocks proved equal to the RTL. The top and 12 blocks were proved on the netlist of dc7d68e, the longest, the sequencer, in 6.5 minutes at a peak of 3.5 GB over the checker's processes. The link block `pho_xlink` was proved in 8 to 15 seconds at a peak of 0.4 GB, guided by the stages of a synthesis of the block alone, on a 4-lane netlist synthesized again from the RTL and settings of dc7d68e, byte for byte the netlist that the layout read | `make equiv-top` and `make equiv-block-<module>` for each block, dc7d68e; `make equiv-block-pho_xlink`, 4b02340 |
 | Equivalence, routed parts | complete proof of every part | every routed part of the 13 proved equal, register by register, to the part that its layout read (106,749 registers paired, 3,114 unpaired in the sequencer's synthesized part and none elsewhere), by `equiv-layout-part-<module>`, and the synthesized parts equal to the RTL as in the row above | `equiv-layout-part-<module>` for each part, dc7d68e |
 | Gate level, synthesized 4-lane netlist | smoke and capture tests pass from unknown values | both passed from unknown values, the smoke with 12 triggers and the capture test with 2, all at latency 18 | `make gls-synth`, dc7d68e |
 
@@ -238,7 +238,8 @@ count the standard cells with taps and without fill, and the run time is that of
 a part. All 13 routed with 0 DRC violations and no negative slack at either corner. Each routed
 part was proved equal to the part that its layout read by `equiv-layout-part-<module>`, and each
 synthesized part equal to the RTL by `equiv-block-<module>`, the link block on a netlist
-synthesized again from the same RTL and settings (see the Results table).
+synthesized again from the same RTL and settings, identical to the one the layout read (see the
+Results table).
 
 | Part | Cells | Setup at WC | Hold at WC | Setup at BC | Hold at BC | Run time | Registers paired |
 |---|---|---|---|---|---|---|---|
