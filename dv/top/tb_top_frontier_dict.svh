@@ -51,7 +51,7 @@
   function automatic int unsigned reorder_ref_lane(input int unsigned first, input int unsigned count);
     int unsigned latest = first;
     for (int unsigned l = first + 1; l < first + count; l++) begin
-      if (phy.lanes[l].lag_ui() > phy.lanes[latest].lag_ui()) latest = l;
+      if (phy.lanes[l].tx_position() < phy.lanes[latest].tx_position()) latest = l;
     end
     return latest;
   endfunction
@@ -210,7 +210,8 @@
   // patterns, disarm, then the counters and the pulses that the records give. Nothing is delivered
   // from the disable to the next lock, and nothing is processed from the disarm to the next arm.
   task automatic reorder_phase(input string label, input int unsigned first, input int unsigned count,
-                               input reorder_place_t places[$]);
+                               input reorder_place_t places[$], input int held_lane = -1,
+                               input int unsigned min_before_word = 0);
     int unsigned ref_lane;
     int unsigned phase;
     longint arm_edge;
@@ -228,6 +229,7 @@
     longint placed_end[$];
     longint placed_low[$];
     int unsigned placed_index[$];
+    int unsigned before_word = 0;
     bit word_at_arm;
 
     reorder_wait_locked(label, first, count, ref_lane, phase);
@@ -238,6 +240,19 @@
     if (anchor < 0) fail($sformatf("test: %s: no anchor in the records for the arm at %0d", label, arm_edge));
     write_timed(pho_ref_top::REG_CONTROL, CMD_CLEAR_HITS, clear_edge);
     from = clear_edge - 16;
+
+    // a leading lane one word late for good moves the frontier inside the aligned words
+    if (held_lane >= 0) begin
+      @(negedge clk);
+      phy.hold[held_lane] = 1'b1;
+      @(negedge clk);
+      phy.hold[held_lane] = 1'b0;
+      wait_cycles(12);
+      checks++;
+      if (reorder_ref_lane(first, count) != held_lane) begin
+        fail($sformatf("test: %s: lane %0d is not the latest after its gap", label, held_lane));
+      end
+    end
 
     for (int unsigned round = 0; round < REORDER_ROUNDS; round++) begin
       foreach (places[i]) begin
@@ -318,6 +333,7 @@
         fail($sformatf("test: %s: event at UI %0d not in the records", label, earliest[last_edge]));
         continue;
       end
+      if (latency_word_done(first, count, ref_lane, earliest[last_edge]) > last_edge) before_word++;
       due.out_edge  = last_edge + LATENCY;
       due.cycle     = last_edge;
       due.out       = 0;
@@ -327,9 +343,14 @@
       due.group     = 0;
       reorder_due.push_back(due);
     end
-    $display("%s: %0d lanes from lane %0d, reference lane %0d, byte phase %0d, %0d lookups hit, %0d pulses due, port counts %0d %0d %0d %0d",
-             label, count, first, ref_lane, phase, events.size(), earliest.size(), counts[0], counts[1], counts[2],
-             counts[3]);
+    checks++;
+    if (before_word < min_before_word) begin
+      fail($sformatf("test: %s: %0d pulses due before their word, the setup wants %0d", label, before_word,
+                     min_before_word));
+    end
+    $display("%s: %0d lanes from lane %0d, reference lane %0d, byte phase %0d, %0d lookups hit, %0d pulses due (%0d before their word), port counts %0d %0d %0d %0d",
+             label, count, first, ref_lane, phase, events.size(), earliest.size(), before_word, counts[0], counts[1],
+             counts[2], counts[3]);
   endtask
 
   // Every pulse of the test against the pulses due: output 0 at 18 edges after the latest sampling
@@ -377,7 +398,9 @@
   // Group 0 is searched at position 5 with 4 lanes from lane 0, then disabled and enabled again with
   // 2 lanes from lane 0 and then 2 lanes from lane 2, with no commit after the first. Each setting
   // places patterns in its own byte order, which must hit, and in the orders of the earlier
-  // settings, which must not. Position 9 lies beyond 4N for 2 lanes.
+  // settings, which must not. Position 9 lies beyond 4N for 2 lanes. In the last setting lane 2
+  // falls a word behind lane 3, so the frontier lies 8 bits into every aligned word and a byte
+  // ending at offset 0 completes before its word.
   task automatic test_dict_reenable_order();
     int unsigned skews[] = '{43, 0, 17, 25};
     reorder_place_t wide[$];
@@ -396,10 +419,12 @@
     wide.push_back('{"pattern C at position 5", 2, 0, 4, 5, 1'b1});
     wide.push_back('{"pattern B at position 9", 1, 0, 4, 9, 1'b1});
     narrow.push_back('{"pattern B at position 5", 1, 0, 2, 5, 1'b1});
+    narrow.push_back('{"pattern A at position 6", 0, 0, 2, 6, 1'b1});
     narrow.push_back('{"pattern C at position 5 of 4 lanes", 2, 0, 4, 5, 1'b0});
     narrow.push_back('{"pattern A at position 5 of 4 lanes", 0, 0, 4, 5, 1'b0});
     narrow.push_back('{"pattern B at position 9 of 4 lanes", 1, 0, 4, 9, 1'b0});
     moved.push_back('{"pattern B at position 5", 1, 2, 2, 5, 1'b1});
+    moved.push_back('{"pattern A at position 0", 0, 2, 2, 0, 1'b1});
     moved.push_back('{"pattern B at position 5 from lane 0", 1, 0, 2, 5, 1'b0});
     moved.push_back('{"pattern C at position 5 of 4 lanes from lane 2", 2, 2, 4, 5, 1'b0});
     moved.push_back('{"pattern A at position 5 of 4 lanes from lane 0", 0, 0, 4, 5, 1'b0});
@@ -429,12 +454,12 @@
     reorder_phase("2 lanes", 0, 2, narrow);
     reorder_group_write(2, 2, 1'b0);
     reorder_group_write(2, 2, 1'b1);
-    reorder_phase("2 lanes from lane 2", 2, 2, moved);
+    reorder_phase("2 lanes from lane 2", 2, 2, moved, 2, REORDER_ROUNDS);
 
     checks++;
     if (model.commit_log.size() != 1) fail($sformatf("test: %0d commits, the case allows one", model.commit_log.size()));
-    reorder_check_pulses(REORDER_ROUNDS * 5);
-    dict_end(REORDER_ROUNDS * 5);
+    reorder_check_pulses(REORDER_ROUNDS * 7);
+    dict_end(REORDER_ROUNDS * 7);
   endtask
 
   task automatic run_frontier_dict_test(input string name, output bit found);
