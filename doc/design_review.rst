@@ -343,7 +343,7 @@ run that covers it.
      - medium
      - The byte map follows the group's current ``first_lane`` and
        ``lane_count``, because the group settings are not shadowed.
-     - not covered
+     - ``top_dict_reenable_order``
    * - 35
      - A random latency test required one pulse for each transmitted
        occurrence of a continuous count-1 level fed by a one-bit matcher that

@@ -712,7 +712,7 @@ Dictionary
    * - Byte order following the current ``first_lane`` and ``lane_count`` of
        the dictionary group after it is enabled again with another
        ``lane_count`` and no commit
-     - not covered
+     - ``top_dict_reenable_order``
    * - Dictionary selector with ``dict_id`` and ``dict_id_mask``
      - ``seq_group_bytes``, ``seq_random``, ``top_dict_lengths``,
        ``top_dict_ports``, ``top_dict_present``, ``top_dict_invalid``
