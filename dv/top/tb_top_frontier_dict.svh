@@ -56,7 +56,7 @@
     return latest;
   endfunction
 
-  // offset of a recorded marker repeat_index's first bit in the reference lane's ingress word
+  // offset of a recorded marker instance's first bit in the reference lane's ingress word
   function automatic int reorder_byte_phase(input int unsigned ref_lane);
     longint span = 32 * longint'(phy.lanes[ref_lane].marker_period);
     int last = int'(phy.lanes[ref_lane].words()) - 1;
@@ -153,7 +153,7 @@
           continue;
         end
 
-        // window of 2L bytes in bits 64 - 16L up
+        // the last 8, 6, 4 or 2 bytes, longest first
         for (int t = 3; t >= 0 && !found; t--) begin
           int unsigned bits = 16 * (t + 1);
           logic [63:0] tail = window >> (64 - bits);
@@ -167,9 +167,9 @@
         if (!found) continue;
         begin
           int unsigned lane;
-          event_found.ui   = reorder_byte_end(word_ui, phase, first, count, int'(position), lane);
+          event_found.ui      = reorder_byte_end(word_ui, phase, first, count, int'(position), lane);
           event_found.sampled = latency_sampled(first, count, event_found.ui);
-          event_found.port = k;
+          event_found.port    = k;
           events.push_back(event_found);
         end
       end
