@@ -334,7 +334,7 @@ run that covers it.
        commit takes effect between two cycles, so each group switches at its
        own frontier, and cross-trigger events are cycle-granular at position
        31.
-     - not covered
+     - ``top_frontier_commit``
    * - 34
      - The dictionary group, searched at position 5 with 4 lanes, was enabled
        again with ``lane_count`` 2 and no commit. A byte map taken at commit

@@ -941,7 +941,8 @@ Sequencer
        trigger-only builds
    * - Commit while a group's frontier lies inside an aligned word, each
        group switching at its own frontier
-     - not covered
+     - ``top_frontier_commit`` and the same test on the 4-lane and
+       trigger-only builds
    * - Arm with the distance group's frontier inside a word, E = U_g(Ta, 0)
      - not covered
    * - Negative distance and positions that step at a relock
