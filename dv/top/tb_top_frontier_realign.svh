@@ -283,7 +283,7 @@
       longint next_cycle;
       int next_word = -1;
       string what;
-      if (!round.fires) continue;
+      if (!round.fires || fired >= int'(markers.size())) continue;
       what = $sformatf("%s: segment %0d, offset %0d", label, fired, round.offset);
       marker = markers[fired];
       previous = marker - 1;
