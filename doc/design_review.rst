@@ -372,8 +372,10 @@ run that covers it.
      - The specification states the exception. A trigger whose UI lies in a
        word that is never delivered whole has no captured word, and the next
        word of its group is the first after the next lock, marked ``first``.
-     - ``top_capture_trigger_beyond`` for the trigger entry of T+1. The
-       realign case has no directed test.
+     - ``top_capture_trigger_beyond`` for the trigger entry of T+1, and
+       ``top_partial_realign``, ``top_partial_disable`` and
+       ``top_partial_loss`` for a trigger in a word cut by a realign, a
+       disable or a loss.
    * - 38
      - The first new byte column of a window was defined both as the first
        new column and as the count of columns whose last bit is new. With the

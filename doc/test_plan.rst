@@ -473,7 +473,18 @@ Groups and alignment
    * - Realign, disable or return to SEARCH while an aligned word is partly
        delivered, with the events of the delivered bits standing and the word
        never captured
-     - not covered
+     - ``top_partial_realign``, ``top_partial_disable``, ``top_partial_loss``
+       and the same tests on the 4-lane and trigger-only builds. The frontier
+       lies 8 bits into every aligned word, and the realign, the disable or a
+       lane going down with ``auto_realign`` set lands while bits 0 to 7 of
+       word N are delivered. A pattern ending at bits 0 to 7 of word N
+       triggers 18 cycles after the latest sampling of its last bit, with its
+       offset and timestamp, and one ending at bits 8 to 31 gives no trigger
+       and no hit. In the builds with capture the drained records hold word
+       N-1 in the entry before the trigger entry and never hold word N, and
+       the next word of the group is the first after the next lock, marked
+       first. The trigger entry is that word in the 4-lane build, and the
+       entry of cycle T+1 of a second group in the default build.
    * - Marker monitor, loss at the detection cycle, period 0 turns it off
      - ``deskew_slip``, ``deskew_markers``, ``top_bit_slip``
    * - Loss by a down lane
