@@ -333,6 +333,7 @@ module tb_top #(
     `include "tb_top_latency.svh"
     `include "tb_top_frontier_dict.svh"
     `include "tb_top_frontier_commit.svh"
+    `include "tb_top_frontier_realign.svh"
   endclass
 
   pho_top_tests tests;

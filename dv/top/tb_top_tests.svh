@@ -1818,6 +1818,7 @@
         if (!found) run_latency_test(name, found);
         if (!found) run_frontier_dict_test(name, found);
         if (!found) run_frontier_commit_test(name, found);
+        if (!found) run_frontier_realign_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
