@@ -331,6 +331,7 @@ module tb_top #(
     `include "tb_top_segment.svh"
     `include "tb_top_xlink.svh"
     `include "tb_top_latency.svh"
+    `include "tb_top_frontier_arm.svh"
   endclass
 
   pho_top_tests tests;

@@ -1816,6 +1816,7 @@
         if (!found) run_segment_test(name, found);
         if (!found) run_xlink_test(name, found);
         if (!found) run_latency_test(name, found);
+        if (!found) run_frontier_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
