@@ -309,8 +309,9 @@ run that covers it.
        (phase + max(i, s)) mod 32, so it names the same bit as the timestamp,
        and for a group LOCKED since the arm it is the timestamp modulo 32. In
        a gap (s = 32) both name the next bit of the group.
-     - ``top_latency_wander_gap``, ``top_latency_wander_random``. A
-       completion below the start is a cover point and has no directed test.
+     - ``top_frontier_below_start``, ``top_latency_wander_gap``,
+       ``top_latency_wander_random``. A completion below the start is also a
+       cover point.
    * - 32
      - Continuous level 0 restarting to itself, after one valid gap has left
        the frontier 8 bits into every aligned word. Matcher hits at bits 3 and
@@ -362,7 +363,8 @@ run that covers it.
      - Arm enters level 0 with E = U_g(Ta, 0), the position of the distance
        group's first new bit, which is 0 when its frontier lies on a word
        boundary.
-     - not covered. An arm with a word offset above 0 is a cover point.
+     - ``top_frontier_arm``. An arm with a word offset above 0 is also a
+       cover point.
    * - 37
      - A cross-trigger level completed on bit 4 of word n, beyond the word
        delivered in its cycle, and a realign at the next edge stopped

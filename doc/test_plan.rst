@@ -745,7 +745,8 @@ Merge, positions and counters
    * - A completion below the start of its distance group, from an event of
        another group or a cross-trigger input, reporting the offset and
        timestamp of the group's first new bit
-     - not covered
+     - ``top_frontier_below_start`` and the same test on the 4-lane and
+       trigger-only builds
    * - Positions across the 48-bit wrap
      - ``merge_random_1``, ``seq_gap_positions``
    * - Lane matcher hits of a lost group suppressed from T_d
@@ -943,7 +944,8 @@ Sequencer
        group switching at its own frontier
      - not covered
    * - Arm with the distance group's frontier inside a word, E = U_g(Ta, 0)
-     - not covered
+     - ``top_frontier_arm`` and the same test on the 4-lane and trigger-only
+       builds
    * - Negative distance and positions that step at a relock
      - ``seq_gap_positions``
    * - Minimum, maximum and timeout of a level entered before a step of its
