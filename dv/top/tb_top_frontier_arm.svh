@@ -41,10 +41,9 @@
     $display("%s: pulse at edge %0d, offset %0d, timestamp %0d", label, due, offset, stamp);
   endfunction
 
-  // Hits are placed at the first `count` timestamps of the coming arm, alternately on lanes 0 and 1,
-  // in ascending order. Lane 0 is the reference and lane 1 late by a word or more, so the frontier
-  // at Ta-1 lies 8 bits into the word that holds UI 0, and the first bit processed is UI 8. A gap
-  // arm holds lane 1 at Ta.
+  // hits at the first `count` timestamps of the coming arm, in ascending order and alternately on
+  // lanes 0 and 1. lane 1 trails the reference lane 0 by a word or more, so the frontier at Ta-1 lies
+  // 8 bits into the word of UI 0 and the first bit processed is UI 8. a gap arm holds lane 1 at Ta.
   task automatic frontier_arm_round(input string label, input logic [31:0] arm_command, input bit gap,
                                     input int stamps[4], input int unsigned count, input int want_stamp);
     longint planned;
@@ -58,7 +57,7 @@
     int lowest = stamps[0];
     bit word_at_arm;
 
-    // a request placed after edge P completes at P+5, and lane 1 sends a word every cycle
+    // a request placed after edge P completes at P+5
     @(negedge clk);
     planned = edge_count + 5;
     base = phy.lanes[1].word_tx_first[$] + 32 * (planned - phy.lanes[1].word_cycle[$]) - 8;
@@ -82,14 +81,15 @@
     join
     wait_cycles(FRONTIER_ROUND_CYCLES);
 
-    // the stimulus is the case it means to be
+    // stimulus as planned
     frontier_anchor = latency_record_anchor(0, 2, 0, arm_edge, word_at_arm);
     anchor_ui = (frontier_anchor < 0) ? -1 : phy.lanes[0].rx_tx_index(frontier_anchor);
     front = latency_stream_start(0, 2, 0, arm_edge - 1);
     checks++;
     if (arm_edge != planned || anchor_ui != base || front != base + 8 || word_at_arm == gap) begin
-      fail($sformatf("test: %s: arm at %0d (planned %0d), UI 0 at tx UI %0d (planned %0d), frontier at %0d, word at the arm %0b",
-                     label, arm_edge, planned, anchor_ui, base, front, word_at_arm));
+      fail($sformatf("test: %s: arm at %0d (planned %0d), UI 0 at tx UI %0d (planned %0d), frontier at %0d, %s",
+                     label, arm_edge, planned, anchor_ui, base, front,
+                     word_at_arm ? "word at the arm" : "gap at the arm"));
       return;
     end
     for (int k = 0; k < int'(count); k++) begin
@@ -112,8 +112,7 @@
     frontier_pulse_check(label, arm_edge, edge_count, want_stamp >= 0, due, offset, stamp);
   endtask
 
-  // Level 0 counts 2 hits of lane matchers 0 and 4 with a maximum distance of 20, single-shot, and
-  // lane 1 is one word late, so the frontier lies 8 bits into every aligned word.
+  // level 0 counts 2 hits of lane matchers 0 and 4 within a maximum distance of 20, single-shot
   task automatic test_frontier_arm();
     logic [31:0] select[4];
     latency_matcher_t entry;
@@ -138,8 +137,8 @@
     // d = 20 meets the maximum
     frontier_arm_round("rearm, hits at 13 and 28", CMD_REARM, 1'b0, '{13, 28, 0, 0}, 2, 28);
 
-    // d = 21 at UI 29 passes the maximum, and the level restarts at the boundary of every later
-    // cycle until the pair at 106 and 120 falls in one cycle
+    // d = 21 at UI 29 passes the maximum, and the level restarts in every later cycle until the
+    // pair at 106 and 120 falls in one
     frontier_arm_round("rearm, hits at 13 and 29", CMD_REARM, 1'b0, '{13, 29, 106, 120}, 4, 120);
 
     // UI 7 is delivered before the arm and does not count
@@ -151,10 +150,8 @@
     final_checks(6);
   endtask
 
-  // One round of the below-start test: the lanes of group 0 set in `holds` miss their word at edge T, and level 0
-  // completes in T on lane 3's pattern ending at window position `position` of group 1, or on
-  // cross-trigger input 0 when position is -1. The completion reports the bit of group 0 at position
-  // max(i, s) of T.
+  // the lanes of group 0 set in `holds` miss their word at edge T, in which level 0 completes on
+  // lane 3's pattern at window position `position` of group 1, or on cross-trigger input 0 for -1
   task automatic frontier_below_round(input string label, input bit [2:0] holds, input int position,
                                       input int want_start, input int unsigned want_phase);
     longint event_edge;
@@ -170,7 +167,7 @@
     int start;
     int i = (position >= 0) ? position : 31;
 
-    // holds and the input level set after edge P act at edge P+2
+    // holds and the input set after edge P act at edge P+2
     @(negedge clk);
     event_edge = edge_count + 4;
     if (position >= 0) begin
@@ -186,7 +183,7 @@
     xtrig_density[FRONTIER_XTRIG] = 0;
     wait_cycles(40);
 
-    // the stimulus is the case it means to be
+    // stimulus as planned
     front_before = latency_stream_start(0, 3, 0, event_edge - 1);
     front_now    = latency_stream_start(0, 3, 0, event_edge);
     start        = 32 - int'(front_now - front_before);
@@ -214,8 +211,7 @@
     frontier_pulse_check(label, event_edge + LATENCY - 8, event_edge + LATENCY + 8, 1'b1, due, offset, stamp);
   endtask
 
-  // Group 0 is lanes 0 to 2, lane 0 the reference, lane 1 4 UI and lane 2 28 UI ahead. Group 1 is
-  // lane 3 alone. Level 0 takes lane 3's matcher or cross-trigger input 0 and measures on group 0.
+  // group 0 on lanes 0 to 2 with lane 1 4 UI and lane 2 28 UI ahead of lane 0, group 1 on lane 3
   task automatic test_frontier_below_start();
     int unsigned skews[] = '{28, 24, 0};
     int unsigned single[] = '{0};
