@@ -41,6 +41,16 @@
     $display("%s: pulse at edge %0d, offset %0d, timestamp %0d", label, due, offset, stamp);
   endfunction
 
+  // hit counter of lane matcher m, read once the placed hits have all been counted
+  task automatic frontier_hit_count(input int unsigned m, input longint unsigned want);
+    logic [31:0] data;
+    longint setup_edge;
+    longint done_edge;
+    read_reg(16'(pho_ref_top::REG_MATCH_BASE + pho_ref_top::MATCH_STRIDE * m + 'h14), data, setup_edge, done_edge);
+    checks++;
+    if (data != want) fail($sformatf("hit counter of lane matcher %0d reads %0d, %0d hits were placed", m, data, want));
+  endtask
+
   // hits at the first `count` timestamps of the coming arm, in ascending order and alternately on
   // lanes 0 and 1. lane 1 trails the reference lane 0 by a word or more, so the frontier at Ta-1 lies
   // 8 bits into the word of UI 0 and the first bit processed is UI 8. a gap arm holds lane 1 at Ta.
@@ -147,6 +157,8 @@
     // arm in a gap of the group
     frontier_arm_round("rearm in a gap, hits at 13 and 22", CMD_REARM, 1'b1, '{13, 22, 0, 0}, 2, 22);
     frontier_arm_round("rearm after the gap, hits at 13 and 22", CMD_REARM, 1'b0, '{13, 22, 0, 0}, 2, 22);
+    frontier_hit_count(0, 8);
+    frontier_hit_count(MATCHERS_PER_LANE, 8);
     final_checks(6);
   endtask
 
@@ -261,6 +273,7 @@
     frontier_below_round("gap, event at 27", 3'b111, 27, 32, 4);
     frontier_below_round("steady, cross-trigger", 3'b000, -1, 0, 4);
     frontier_below_round("lane 2 later, event at 20", 3'b100, 20, 8, 28);
+    frontier_hit_count(MATCHERS_PER_LANE * FRONTIER_EVENT_LANE, 5);
     final_checks(7);
   endtask
 
