@@ -52,20 +52,23 @@
   endtask
 
   // hits at the first `count` timestamps of the coming arm, in ascending order and alternately on
-  // lanes 0 and 1. lane 1 trails the reference lane 0 by a word or more, so the frontier at Ta-1 lies
-  // 8 bits into the word of UI 0 and the first bit processed is UI 8. a gap arm holds lane 1 at Ta.
-  task automatic frontier_arm_round(input string label, input logic [31:0] arm_command, input bit gap,
+  // lanes 0 and 1. lane 1 trails the reference lane 0 by one or two words, so the frontier at Ta-1
+  // lies 8 bits into the word of UI 0 and the first bit processed is UI 8. holding lane 1 at Ta makes
+  // Ta a gap, and holding lane 0 leaves Ta 24 new bits.
+  task automatic frontier_arm_round(input string label, input logic [31:0] arm_command, input int hold_lane,
                                     input int stamps[4], input int unsigned count, input int want_stamp);
     longint planned;
     longint base;
     longint arm_edge;
     longint anchor_ui;
     longint front;
+    longint arm_bits;
     longint due = -1;
     longint stamp = -1;
     int unsigned offset = 0;
     int lowest = stamps[0];
     bit word_at_arm;
+    bit gap = hold_lane == 1;
 
     // a request placed after edge P completes at P+5
     @(negedge clk);
@@ -81,11 +84,11 @@
     fork
       write_timed(pho_ref_top::REG_CONTROL, arm_command, arm_edge);
       begin
-        if (gap) begin
+        if (hold_lane >= 0) begin
           repeat (3) @(negedge clk);
-          phy.hold[1] = 1'b1;
+          phy.hold[hold_lane] = 1'b1;
           @(negedge clk);
-          phy.hold[1] = 1'b0;
+          phy.hold[hold_lane] = 1'b0;
         end
       end
     join
@@ -95,11 +98,12 @@
     frontier_anchor = latency_record_anchor(0, 2, 0, arm_edge, word_at_arm);
     anchor_ui = (frontier_anchor < 0) ? -1 : phy.lanes[0].rx_tx_index(frontier_anchor);
     front = latency_stream_start(0, 2, 0, arm_edge - 1);
+    arm_bits = latency_stream_start(0, 2, 0, arm_edge) - front;
     checks++;
-    if (arm_edge != planned || anchor_ui != base || front != base + 8 || word_at_arm == gap) begin
-      fail($sformatf("test: %s: arm at %0d (planned %0d), UI 0 at tx UI %0d (planned %0d), frontier at %0d, %s",
-                     label, arm_edge, planned, anchor_ui, base, front,
-                     word_at_arm ? "word at the arm" : "gap at the arm"));
+    if (arm_edge != planned || anchor_ui != base || front != base + 8 || word_at_arm == gap ||
+        arm_bits != ((hold_lane < 0) ? 32 : gap ? 0 : 24)) begin
+      fail($sformatf("test: %s: arm at %0d (planned %0d), UI 0 at tx UI %0d (planned %0d), frontier at %0d, %0d %s",
+                     label, arm_edge, planned, anchor_ui, base, front, arm_bits, "new bits at the arm"));
       return;
     end
     for (int k = 0; k < int'(count); k++) begin
@@ -141,25 +145,33 @@
     wait_cycles(30);
 
     // E = 8, so d = 14 at the second hit
-    frontier_arm_round("arm, hits at 13 and 22", CMD_ARM, 1'b0, '{13, 22, 0, 0}, 2, 22);
+    frontier_arm_round("arm, hits at 13 and 22", CMD_ARM, -1, '{13, 22, 0, 0}, 2, 22);
     latency_check_lock(0, 0);
 
     // d = 20 meets the maximum
-    frontier_arm_round("rearm, hits at 13 and 28", CMD_REARM, 1'b0, '{13, 28, 0, 0}, 2, 28);
+    frontier_arm_round("rearm, hits at 13 and 28", CMD_REARM, -1, '{13, 28, 0, 0}, 2, 28);
 
     // d = 21 at UI 29 passes the maximum, and the level restarts in every later cycle until the
     // pair at 106 and 120 falls in one
-    frontier_arm_round("rearm, hits at 13 and 29", CMD_REARM, 1'b0, '{13, 29, 106, 120}, 4, 120);
+    frontier_arm_round("rearm, hits at 13 and 29", CMD_REARM, -1, '{13, 29, 106, 120}, 4, 120);
 
     // UI 7 is delivered before the arm and does not count
-    frontier_arm_round("rearm, hits at 7 and 22", CMD_REARM, 1'b0, '{7, 22, 106, 120}, 4, 120);
+    frontier_arm_round("rearm, hits at 7 and 22", CMD_REARM, -1, '{7, 22, 106, 120}, 4, 120);
+
+    // arm in a cycle of 24 new bits, after which lane 1 is held again to keep the frontier 8 bits in
+    frontier_arm_round("rearm with 24 new bits, hits at 13 and 22", CMD_REARM, 0, '{13, 22, 0, 0}, 2, 22);
+    @(negedge clk);
+    phy.hold[1] = 1'b1;
+    @(negedge clk);
+    phy.hold[1] = 1'b0;
+    wait_cycles(30);
 
     // arm in a gap of the group
-    frontier_arm_round("rearm in a gap, hits at 13 and 22", CMD_REARM, 1'b1, '{13, 22, 0, 0}, 2, 22);
-    frontier_arm_round("rearm after the gap, hits at 13 and 22", CMD_REARM, 1'b0, '{13, 22, 0, 0}, 2, 22);
-    frontier_hit_count(0, 8);
-    frontier_hit_count(MATCHERS_PER_LANE, 8);
-    final_checks(6);
+    frontier_arm_round("rearm in a gap, hits at 13 and 22", CMD_REARM, 1, '{13, 22, 0, 0}, 2, 22);
+    frontier_arm_round("rearm after the gap, hits at 13 and 22", CMD_REARM, -1, '{13, 22, 0, 0}, 2, 22);
+    frontier_hit_count(0, 9);
+    frontier_hit_count(MATCHERS_PER_LANE, 9);
+    final_checks(7);
   endtask
 
   // the lanes of group 0 set in `holds` miss their word at edge T, in which level 0 completes on
