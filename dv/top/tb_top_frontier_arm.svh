@@ -158,8 +158,9 @@
     // UI 7 is delivered before the arm and does not count
     frontier_arm_round("rearm, hits at 7 and 22", CMD_REARM, -1, '{7, 22, 106, 120}, 4, 120);
 
-    // arm in a cycle of 24 new bits, after which lane 1 is held again to keep the frontier 8 bits in
-    frontier_arm_round("rearm with 24 new bits, hits at 13 and 22", CMD_REARM, 0, '{13, 22, 0, 0}, 2, 22);
+    // arm in a cycle of 24 new bits, after which lane 1 is held again to keep the frontier 8 bits in.
+    // hits at 8 and 28 complete only for E = 8 exactly.
+    frontier_arm_round("rearm with 24 new bits, hits at 8 and 28", CMD_REARM, 0, '{8, 28, 0, 0}, 2, 28);
     @(negedge clk);
     phy.hold[1] = 1'b1;
     @(negedge clk);
@@ -167,11 +168,12 @@
     wait_cycles(30);
 
     // arm in a gap of the group
-    frontier_arm_round("rearm in a gap, hits at 13 and 22", CMD_REARM, 1, '{13, 22, 0, 0}, 2, 22);
+    frontier_arm_round("rearm in a gap, hits at 8 and 28", CMD_REARM, 1, '{8, 28, 0, 0}, 2, 28);
     frontier_arm_round("rearm after the gap, hits at 13 and 22", CMD_REARM, -1, '{13, 22, 0, 0}, 2, 22);
-    frontier_hit_count(0, 9);
-    frontier_hit_count(MATCHERS_PER_LANE, 9);
-    final_checks(7);
+    frontier_arm_round("rearm, hits at 8 and 28", CMD_REARM, -1, '{8, 28, 0, 0}, 2, 28);
+    frontier_hit_count(0, 10);
+    frontier_hit_count(MATCHERS_PER_LANE, 10);
+    final_checks(8);
   endtask
 
   // the lanes of group 0 set in `holds` miss their word at edge T, in which level 0 completes on
@@ -286,7 +288,7 @@
     frontier_below_round("steady, cross-trigger", 3'b000, -1, 0, 4);
     frontier_below_round("lane 2 later, event at 20", 3'b100, 20, 8, 28);
     frontier_hit_count(MATCHERS_PER_LANE * FRONTIER_EVENT_LANE, 5);
-    final_checks(7);
+    final_checks(8);
   endtask
 
   task automatic run_frontier_test(input string name, output bit found);
