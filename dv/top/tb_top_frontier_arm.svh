@@ -288,7 +288,7 @@
     frontier_below_round("steady, cross-trigger", 3'b000, -1, 0, 4);
     frontier_below_round("lane 2 later, event at 20", 3'b100, 20, 8, 28);
     frontier_hit_count(MATCHERS_PER_LANE * FRONTIER_EVENT_LANE, 5);
-    final_checks(8);
+    final_checks(7);
   endtask
 
   task automatic run_frontier_test(input string name, output bit found);
