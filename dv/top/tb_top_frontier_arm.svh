@@ -52,11 +52,11 @@
   endtask
 
   // hits at the first `count` timestamps of the coming arm, in ascending order and alternately on
-  // lanes 0 and 1. lane 1 trails the reference lane 0 by one or two words, so the frontier at Ta-1
-  // lies 8 bits into the word of UI 0 and the first bit processed is UI 8. holding lane 1 at Ta makes
-  // Ta a gap, and holding lane 0 leaves Ta 24 new bits.
+  // lanes 0 and 1, with lane `hold_lane` held at Ta. the frontier at Ta-1 lies `offset_in` bits into
+  // the word of UI 0, and Ta brings `new_bits` bits, after which every cycle brings 32.
   task automatic frontier_arm_round(input string label, input logic [31:0] arm_command, input int hold_lane,
-                                    input int stamps[4], input int unsigned count, input int want_stamp);
+                                    input int offset_in, input int new_bits, input int stamps[4],
+                                    input int unsigned count, input int want_stamp);
     longint planned;
     longint base;
     longint arm_edge;
@@ -68,12 +68,16 @@
     int unsigned offset = 0;
     int lowest = stamps[0];
     bit word_at_arm;
-    bit gap = hold_lane == 1;
 
-    // a request placed after edge P completes at P+5
+    // a request placed after edge P completes at P+5, and both lanes send a word every cycle until Ta
     @(negedge clk);
     planned = edge_count + 5;
-    base = phy.lanes[1].word_tx_first[$] + 32 * (planned - phy.lanes[1].word_cycle[$]) - 8;
+    front = 0;
+    for (int l = 0; l < 2; l++) begin
+      longint lane_front = phy.lanes[l].word_tx_first[$] + 32 * (planned - phy.lanes[l].word_cycle[$]);
+      if (l == 0 || lane_front < front) front = lane_front;
+    end
+    base = front - longint'(offset_in);
     checks++;
     if (phy.tx_front(0, 2) > base + lowest - 31) begin
       fail($sformatf("test: %s: hits placed from UI %0d after the lanes sent UI %0d", label, base + lowest - 31,
@@ -100,15 +104,17 @@
     front = latency_stream_start(0, 2, 0, arm_edge - 1);
     arm_bits = latency_stream_start(0, 2, 0, arm_edge) - front;
     checks++;
-    if (arm_edge != planned || anchor_ui != base || front != base + 8 || word_at_arm == gap ||
-        arm_bits != ((hold_lane < 0) ? 32 : gap ? 0 : 24)) begin
+    if (arm_edge != planned || anchor_ui != base || front != base + offset_in || arm_bits != new_bits ||
+        word_at_arm != (offset_in + new_bits >= 32)) begin
       fail($sformatf("test: %s: arm at %0d (planned %0d), UI 0 at tx UI %0d (planned %0d), frontier at %0d, %0d %s",
                      label, arm_edge, planned, anchor_ui, base, front, arm_bits, "new bits at the arm"));
       return;
     end
     for (int k = 0; k < int'(count); k++) begin
       longint sampled = latency_sampled(0, 2, base + stamps[k]);
-      longint wanted = (stamps[k] < 8) ? arm_edge - 1 : arm_edge + longint'(gap) + (stamps[k] - 8) / 32;
+      longint wanted = (stamps[k] < offset_in) ? arm_edge - 1 :
+                       (stamps[k] < offset_in + new_bits) ? arm_edge :
+                       arm_edge + 1 + (stamps[k] - offset_in - new_bits) / 32;
       checks++;
       if (sampled != wanted) begin
         fail($sformatf("test: %s: hit at UI %0d completes at edge %0d, planned for %0d (%s)", label, stamps[k],
@@ -137,30 +143,28 @@
     set_seq(0, 1'b0);
     command(CMD_COMMIT);
 
-    // lane 1 one word late
-    @(negedge clk);
-    phy.hold[1] = 1'b1;
-    @(negedge clk);
-    phy.hold[1] = 1'b0;
-    wait_cycles(30);
-
-    // E = 8, so d = 14 at the second hit
-    frontier_arm_round("arm, hits at 13 and 22", CMD_ARM, -1, '{13, 22, 0, 0}, 2, 22);
+    // lane 1 falls a word behind at the arm, so Ta brings UI 0 to 7 and the count spans two cycles
+    frontier_arm_round("arm, hits at 5 and 20", CMD_ARM, 1, 0, 8, '{5, 20, 0, 0}, 2, 20);
     latency_check_lock(0, 0);
 
+    // from here the frontier lies 8 bits into every word, so E = 8 and d = 14 at the second hit
+    frontier_arm_round("rearm, hits at 13 and 22", CMD_REARM, -1, 8, 32, '{13, 22, 0, 0}, 2, 22);
+
     // d = 20 meets the maximum
-    frontier_arm_round("rearm, hits at 13 and 28", CMD_REARM, -1, '{13, 28, 0, 0}, 2, 28);
+    frontier_arm_round("rearm, hits at 13 and 28", CMD_REARM, -1, 8, 32, '{13, 28, 0, 0}, 2, 28);
 
     // d = 21 at UI 29 passes the maximum, and the level restarts in every later cycle until the
     // pair at 106 and 120 falls in one
-    frontier_arm_round("rearm, hits at 13 and 29", CMD_REARM, -1, '{13, 29, 106, 120}, 4, 120);
+    frontier_arm_round("rearm, hits at 13 and 29", CMD_REARM, -1, 8, 32, '{13, 29, 106, 120}, 4, 120);
 
     // UI 7 is delivered before the arm and does not count
-    frontier_arm_round("rearm, hits at 7 and 22", CMD_REARM, -1, '{7, 22, 106, 120}, 4, 120);
+    frontier_arm_round("rearm, hits at 7 and 22", CMD_REARM, -1, 8, 32, '{7, 22, 106, 120}, 4, 120);
 
-    // arm in a cycle of 24 new bits, after which lane 1 is held again to keep the frontier 8 bits in.
-    // hits at 8 and 28 complete only for E = 8 exactly.
-    frontier_arm_round("rearm with 24 new bits, hits at 8 and 28", CMD_REARM, 0, '{8, 28, 0, 0}, 2, 28);
+    // hits at 8 and 28 complete only for E = 8 exactly
+    frontier_arm_round("rearm, hits at 8 and 28", CMD_REARM, -1, 8, 32, '{8, 28, 0, 0}, 2, 28);
+
+    // arm in a cycle of 24 new bits, after which lane 1 is held again to keep the frontier 8 bits in
+    frontier_arm_round("rearm with 24 new bits, hits at 8 and 28", CMD_REARM, 0, 8, 24, '{8, 28, 0, 0}, 2, 28);
     @(negedge clk);
     phy.hold[1] = 1'b1;
     @(negedge clk);
@@ -168,12 +172,11 @@
     wait_cycles(30);
 
     // arm in a gap of the group
-    frontier_arm_round("rearm in a gap, hits at 8 and 28", CMD_REARM, 1, '{8, 28, 0, 0}, 2, 28);
-    frontier_arm_round("rearm after the gap, hits at 13 and 22", CMD_REARM, -1, '{13, 22, 0, 0}, 2, 22);
-    frontier_arm_round("rearm, hits at 8 and 28", CMD_REARM, -1, '{8, 28, 0, 0}, 2, 28);
-    frontier_hit_count(0, 10);
-    frontier_hit_count(MATCHERS_PER_LANE, 10);
-    final_checks(8);
+    frontier_arm_round("rearm in a gap, hits at 8 and 28", CMD_REARM, 1, 8, 0, '{8, 28, 0, 0}, 2, 28);
+    frontier_arm_round("rearm after the gap, hits at 13 and 22", CMD_REARM, -1, 8, 32, '{13, 22, 0, 0}, 2, 22);
+    frontier_hit_count(0, 11);
+    frontier_hit_count(MATCHERS_PER_LANE, 11);
+    final_checks(9);
   endtask
 
   // the lanes of group 0 set in `holds` miss their word at edge T, in which level 0 completes on
