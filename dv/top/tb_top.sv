@@ -334,6 +334,7 @@ module tb_top #(
     `include "tb_top_frontier_dict.svh"
     `include "tb_top_frontier_commit.svh"
     `include "tb_top_frontier_realign.svh"
+    `include "tb_top_frontier_arm.svh"
   endclass
 
   pho_top_tests tests;

@@ -1819,6 +1819,7 @@
         if (!found) run_frontier_dict_test(name, found);
         if (!found) run_frontier_commit_test(name, found);
         if (!found) run_frontier_realign_test(name, found);
+        if (!found) run_frontier_arm_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
