@@ -5,7 +5,7 @@
   localparam int unsigned FRONTIER_XTRIG = 0;
   localparam int unsigned FRONTIER_EVENT_LANE = 3;
 
-  longint frontier_anchor;
+  longint arm_anchor;
 
   function automatic int frontier_larger(input int a, input int b);
     return (a > b) ? a : b;
@@ -14,7 +14,7 @@
   // timestamp of tx UI ui on group 0, from the first lane's record and the anchor
   function automatic longint frontier_stamp(input longint ui, output int unsigned offset);
     int w = latency_word(0, ui, offset);
-    return (w < 0) ? -1 : 32 * longint'(w) + longint'(offset) - frontier_anchor;
+    return (w < 0) ? -1 : 32 * longint'(w) + longint'(offset) - arm_anchor;
   endfunction
 
   // the one pulse of output 0 between edges from and to, or none when want_pulse is 0
@@ -99,8 +99,8 @@
     wait_cycles(FRONTIER_ROUND_CYCLES);
 
     // stimulus as planned
-    frontier_anchor = latency_record_anchor(0, 2, 0, arm_edge, word_at_arm);
-    anchor_ui = (frontier_anchor < 0) ? -1 : phy.lanes[0].rx_tx_index(frontier_anchor);
+    arm_anchor = latency_record_anchor(0, 2, 0, arm_edge, word_at_arm);
+    anchor_ui = (arm_anchor < 0) ? -1 : phy.lanes[0].rx_tx_index(arm_anchor);
     front = latency_stream_start(0, 2, 0, arm_edge - 1);
     arm_bits = latency_stream_start(0, 2, 0, arm_edge) - front;
     checks++;
@@ -275,12 +275,12 @@
     wait_cycles(20);
     latency_check_lock(0, 0);
 
-    frontier_anchor = latency_record_anchor(0, 3, 0, arm_edge, word_at_arm);
+    arm_anchor = latency_record_anchor(0, 3, 0, arm_edge, word_at_arm);
     front = latency_stream_start(0, 3, 0, arm_edge - 1);
     checks++;
-    if (frontier_anchor < 0 || !word_at_arm || phy.lanes[0].rx_tx_index(frontier_anchor) != front) begin
+    if (arm_anchor < 0 || !word_at_arm || phy.lanes[0].rx_tx_index(arm_anchor) != front) begin
       fail($sformatf("test: arm at %0d with anchor %0d, word at the arm %0b, frontier at tx UI %0d", arm_edge,
-                     frontier_anchor, word_at_arm, front));
+                     arm_anchor, word_at_arm, front));
     end
 
     frontier_below_round("lane 2 late, event at 2", 3'b100, 2, 4, 28);
