@@ -7,6 +7,11 @@ class pho_top_phy_lane extends pho_phy_lane;
 
   protected bit forced[longint];
 
+  // tx UIs of the words whose bits are not consecutive (fill bits, slips), by received bit, and
+  // the highest tx UI received up to each word
+  protected longint scattered_tx[longint];
+  longint word_tx_high[$];
+
   function new(int unsigned index);
     super.new(index);
   endfunction
@@ -28,6 +33,16 @@ class pho_top_phy_lane extends pho_phy_lane;
       if (tx_index[k] >= 0 && forced.exists(tx_index[k])) data[k] = forced[tx_index[k]];
     end
     if (record) begin
+      longint high = (word_tx_high.size() != 0) ? word_tx_high[$] : -1;
+      bit consecutive = 1'b1;
+      for (int k = 0; k < 32; k++) begin
+        if (tx_index[k] != tx_first + k) consecutive = 1'b0;
+        if (tx_index[k] > high) high = tx_index[k];
+      end
+      if (!consecutive) begin
+        for (int k = 0; k < 32; k++) scattered_tx[32 * longint'(words()) + k] = tx_index[k];
+      end
+      word_tx_high.push_back(high);
       word_data.push_back(data);
       word_cycle.push_back(cycle);
       word_tx_first.push_back(tx_first);
@@ -37,6 +52,40 @@ class pho_top_phy_lane extends pho_phy_lane;
       end
     end
     return to_pins(data);
+  endfunction
+
+  function void restart_scatter();
+    scattered_tx.delete();
+    word_tx_high.delete();
+  endfunction
+
+  // tx UI of received bit r since the last restart, -1 for a fill bit
+  function longint tx_of(longint r);
+    if (scattered_tx.exists(r)) return scattered_tx[r];
+    return word_tx_first[r>>>5] + (r & 31);
+  endfunction
+
+  // received bit of the latest copy of tx UI ui, or -1 while none is recorded. A repeated bit
+  // has two copies, at most one word apart.
+  function longint rx_of(longint ui);
+    int low = 0;
+    int high = int'(words()) - 1;
+    longint found = -1;
+    if (high < 0 || word_tx_high[high] < ui) return -1;
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (word_tx_high[middle] >= ui) high = middle;
+      else low = middle + 1;
+    end
+    for (int w = low; w <= low + 1 && w < int'(words()); w++) begin
+      longint base = 32 * longint'(w);
+      if (!scattered_tx.exists(base)) begin
+        if (ui >= word_tx_first[w] && ui <= word_tx_first[w] + 31) found = base + ui - word_tx_first[w];
+      end else begin
+        for (int k = 0; k < 32; k++) if (scattered_tx[base+k] == ui) found = base + k;
+      end
+    end
+    return found;
   endfunction
 
 endclass
@@ -142,6 +191,11 @@ class pho_top_phy extends pho_phy;
       if (clear) return ui;
       ui += 32;
     end
+  endfunction
+
+  function void restart_record();
+    super.restart_record();
+    for (int l = 0; l < LANES; l++) forced_lanes[l].restart_scatter();
   endfunction
 
   function void force_range(int unsigned first, int unsigned count, longint ui, bit [63:0] bits,

@@ -270,6 +270,7 @@ module tb_top #(
   injection_t      injections[$];
   int unsigned     injections_checked;
   int unsigned     injections_over_gap;
+  int unsigned     deliveries_lost;
   int unsigned     commits_on_group_hits;
   longint          word_cycles[NUM_GROUPS][$];
 
@@ -582,8 +583,7 @@ module tb_top #(
   function automatic longint aligned_tx(input int unsigned l, input longint b);
     longint r = model.align.kept_to_received(l, b + model.align.lane_delta[l]);
     if (r < 0 || (r >>> 5) >= longint'(phy.lanes[l].words())) return -1;
-    if (phy.lanes[l].keep_tx_index) return phy.lanes[l].rx_tx_index(r);
-    return phy.lanes[l].word_tx_first[r >>> 5] + (r & 31);
+    return phy.forced_lanes[l].tx_of(r);
   endfunction
 
   // window position at which group g delivers lane l's copy of tx UI ui in this cycle, or -1
@@ -600,18 +600,10 @@ module tb_top #(
     return -1;
   endfunction
 
-  // record word of lane l that holds tx UI ui, or -1
+  // record word of lane l that holds the latest copy of tx UI ui, or -1
   function automatic int phy_word_of(input int unsigned l, input longint ui);
-    int low = 0;
-    int high = int'(phy.lanes[l].words()) - 1;
-    if (high < 0) return -1;
-    while (low < high) begin
-      int middle = (low + high + 1) / 2;
-      if (phy.lanes[l].word_tx_first[middle] <= ui) low = middle;
-      else high = middle - 1;
-    end
-    if (ui < phy.lanes[l].word_tx_first[low] || ui > phy.lanes[l].word_tx_first[low] + 31) return -1;
-    return low;
+    longint r = phy.forced_lanes[l].rx_of(ui);
+    return (r < 0) ? -1 : int'(r >>> 5);
   endfunction
 
   // latest sampling edge, over the lanes of group g, of the copies of tx UI ui, or -1 while a
@@ -643,8 +635,7 @@ module tb_top #(
         else high = middle - 1;
       end
       if (high < 0 || phy.lanes[l].word_cycle[low] > t) lane_front = 0;
-      else if (phy.lanes[l].keep_tx_index) lane_front = phy.lanes[l].rx_tx_index(32 * longint'(low) + 31) + 1;
-      else lane_front = phy.lanes[l].word_tx_first[low] + 32;
+      else lane_front = phy.forced_lanes[l].word_tx_high[low] + 1;
       if (first || lane_front < front) front = lane_front;
       first = 1'b0;
     end
@@ -654,20 +645,33 @@ module tb_top #(
   // offset of tx UI ui in its ingress word on lane l, whose word boundaries are the aligned ones
   // when l is the reference lane, or -1
   function automatic int phy_word_offset(input int unsigned l, input longint ui);
-    int w = phy_word_of(l, ui);
-    return (w < 0) ? -1 : int'(ui - phy.lanes[l].word_tx_first[w]);
+    longint r = phy.forced_lanes[l].rx_of(ui);
+    return (r < 0) ? -1 : int'(r & 31);
   endfunction
 
-  // A bit delivered in cycle t at a window position lies at its offset, and its last sampling edge
-  // and the frontier of the PHY records place it there, unless the group is held lost.
-  function automatic void check_delivery(input int unsigned g, input longint ui, input longint t,
-                                         input int position, input int offset, input string what);
+  // A bit delivered in cycle t at a window position lies at its offset. Its last sampling edge and
+  // the frontier of the PHY records place it there while the group is aligned. A group held lost
+  // need not carry the same tx UI on its lanes, so only the copy found on `lane` is known, and it
+  // must have been sampled by edge t. Returns whether the group is held lost, whose events the
+  // callers must see suppressed.
+  function automatic bit check_delivery(input int unsigned g, input int unsigned lane, input longint ui,
+                                        input longint t, input int position, input int offset,
+                                        input string what);
     checks++;
     if ((int'(model.align.align[g].phase) + position) % 32 != offset) begin
       fail($sformatf("model: group %0d delivers the %s at offset %0d at position %0d of phase %0d", g,
                      what, offset, position, model.align.align[g].phase));
     end
-    if (!model.align.align[g].lost) begin
+    if (model.align.align[g].lost) begin
+      int w = phy_word_of(lane, ui);
+      checks++;
+      if (w < 0 || phy.lanes[lane].word_cycle[w] > t) begin
+        fail($sformatf("model: group %0d, held lost, delivers the %s at UI %0d of lane %0d in cycle %0d before the PHY sends it",
+                       g, what, ui, lane, t));
+      end
+      deliveries_lost++;
+      return 1'b1;
+    end else begin
       longint sampled = phy_sampled_edge(g, ui);
       longint front = phy_front(g, t);
       checks++;
@@ -676,12 +680,12 @@ module tb_top #(
                         "the PHY samples it last at edge %0d with the frontier at UI %0d"}, g, what, ui, t,
                        position, sampled, front));
       end
+      return 1'b0;
     end
   endfunction
 
   // An injected pattern hits in the reference cycle of its last bit, at the window position of that
-  // bit. The cycle and position are taken from the PHY records while the group's lanes carry the
-  // same tx UI for each aligned bit, which a group held lost need not do.
+  // bit, and a group held lost clears the matcher's hits before the sequencer.
   function automatic void check_injections(longint t);
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (!model.align.align[g].word_valid) continue;
@@ -695,6 +699,7 @@ module tb_top #(
       int unsigned ref_lane = model.align.ref_lane[g];
       int position;
       int offset;
+      bit lost;
       if (injections[i].done || !model.align.delivers[g]) continue;
       if (injections[i].first_cycle < 0 && delivered_position(g, ref_lane, injections[i].first_ui) >= 0) begin
         injections[i].first_cycle = t;
@@ -720,9 +725,14 @@ module tb_top #(
                        g, injections[i].last_ui, offset, injections[i].offset));
         continue;
       end
-      check_delivery(g, injections[i].last_ui, t, position, offset, "byte end");
+      lost = check_delivery(g, ref_lane, injections[i].last_ui, t, position, offset, "byte end");
       checks++;
-      if (!model.group.hit_raw[m][position]) begin
+      if (lost) begin
+        if (model.group.hit[m] != '0) begin
+          fail($sformatf("model: group matcher %0d hits %08h in cycle %0d while group %0d is held lost", m,
+                         model.group.hit[m], t, g));
+        end
+      end else if (!model.group.hit_raw[m][position]) begin
         bit valid;
         logic [63:0] seen = model.group.window(g, injections[i].last_byte, injections[i].bytes, valid);
         fail($sformatf({"model: group matcher %0d has no hit at position %0d (offset %0d) of cycle %0d, the ",
@@ -734,13 +744,14 @@ module tb_top #(
   endfunction
 
   // A placed error gives an event of its lane in the reference cycle of its bit, at the window
-  // position of that bit, or none while the group is held lost.
+  // position of that bit, and a group held lost clears the lane's events before the sequencer.
   function automatic void prbs_check_marks(longint t);
     foreach (prbs_marks[i]) begin
       int unsigned g = prbs_marks[i].group;
       int unsigned lane = prbs_marks[i].lane;
       int position;
       int offset;
+      bit lost;
       if (prbs_marks[i].done) continue;
       position = delivered_position(g, lane, prbs_marks[i].ui);
       if (position < 0) continue;
@@ -754,9 +765,14 @@ module tb_top #(
                        prbs_marks[i].offset));
         continue;
       end
-      check_delivery(g, prbs_marks[i].ui, t, position, offset, "error");
+      lost = check_delivery(g, lane, prbs_marks[i].ui, t, position, offset, "error");
       checks++;
-      if (model.prbs.event_vector[lane][position] != prbs_marks[i].expect_event) begin
+      if (lost) begin
+        if (model.prbs.event_vector[lane] != '0) begin
+          fail($sformatf("model: lane %0d error events %08h in cycle %0d while group %0d is held lost", lane,
+                         model.prbs.event_vector[lane], t, g));
+        end
+      end else if (model.prbs.event_vector[lane][position] != prbs_marks[i].expect_event) begin
         fail($sformatf("model: lane %0d error event at position %0d (offset %0d) is %0b, expected %0b", lane,
                        position, offset, model.prbs.event_vector[lane][position], prbs_marks[i].expect_event));
       end
@@ -902,6 +918,7 @@ module tb_top #(
     group_counters      = 1'b0;
     injections_checked  = 0;
     injections_over_gap = 0;
+    deliveries_lost     = 0;
     prbs_marks_checked  = 0;
     commits_on_group_hits = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";

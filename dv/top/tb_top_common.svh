@@ -303,8 +303,8 @@
       fail($sformatf("only %0d of %0d injected patterns reached the model (%0d wanted)",
                      injections_checked, injections.size(), min_checked));
     end
-    $display("%0d injected patterns checked, %0d spanning a group gap, %0d not delivered",
-             injections_checked, injections_over_gap, open);
+    $display("%0d injected patterns checked, %0d spanning a group gap, %0d not delivered, %0d bits delivered while held lost",
+             injections_checked, injections_over_gap, open, deliveries_lost);
   endtask
 
   // hit and suppressed counters against the model, within the read window

@@ -124,6 +124,7 @@
       fail($sformatf("only %0d of %0d placed errors were delivered (%0d wanted)",
                      prbs_marks_checked, prbs_marks.size(), min_checked));
     end
+    $display("%0d placed errors checked, %0d bits delivered while held lost", prbs_marks_checked, deliveries_lost);
   endtask
 
   // snapshot, then every register of the lane against the model

@@ -17,6 +17,8 @@
   // cross-trigger 0 together with either dense matcher (rows 3 and 5), or with the edge matcher
   localparam logic [15:0] RELOCK_ROWS = 16'h0028;
   localparam logic [15:0] RELOCK_EDGE_ROWS = 16'h0008;
+  // lane 1 is the reference lane of group 0 and lane 0 its first lane
+  localparam int unsigned RELOCK_REFERENCE = 1;
 
   typedef enum int {
     RELOCK_CALIBRATE,
@@ -41,26 +43,149 @@
     longint entry_stamp;
   } relock_round_t;
 
+  // a search of group 0 and the lock it reaches, placed from the PHY records once its t_end has
+  // passed: the first tx UI of the marker instance, its received bit on the first lane and the
+  // skew of the first lane
+  typedef struct {
+    longint search;
+    bit     placed;
+    longint marker_ui;
+    longint first_rx;
+    longint skew;
+    longint settle_end;
+  } relock_lock_t;
+
+  relock_lock_t relock_locks[$];
+  longint       relock_anchor;
+
   function automatic longint relock_entry_cycle();
     return model.seq.entry_cycle + model.cycle - model.seq.cycle;
   endfunction
 
-  function automatic longint relock_ui();
-    return longint'(model.align.align[0].first_lane_ui);
+  // words of lane l sampled at edge t or earlier
+  function automatic longint relock_words_by(input int unsigned l, input longint t);
+    int low = 0;
+    int high = int'(phy.lanes[l].words());
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (phy.lanes[l].word_cycle[middle] <= t) low = middle + 1;
+      else high = middle;
+    end
+    return longint'(low);
   endfunction
+
+  // enable or realign of group 0 written at edge W, which starts its search in cycle W
+  task automatic relock_search(input logic [15:0] offset, input logic [31:0] data);
+    relock_lock_t lock = '{default: 0};
+    write_timed(16'(pho_ref_top::REG_GROUP_BASE + offset), data, lock.search);
+    relock_locks.push_back(lock);
+  endtask
+
+  // Each lane counts its first marker hit of the search cycle or later, in the cycle that samples
+  // the marker's last bit. A lane that has not hit the first instance within 10 cycles of the first
+  // hit ends the attempt, and the next search starts 11 cycles after that hit. The lock is placed
+  // only once its t_end has been recorded.
+  function automatic bit relock_place(input int index);
+    longint period = 32 * longint'(RELOCK_PERIOD);
+    longint search = relock_locks[index].search;
+    longint marker[2];
+    longint hit[2];
+    longint settle_end;
+    longint bits[2];
+    if (relock_locks[index].placed) return 1'b1;
+    forever begin
+      for (int unsigned l = 0; l < 2; l++) begin
+        longint seen = relock_words_by(l, search - 1);
+        longint k = 0;
+        if (seen > 0) k = (phy.forced_lanes[l].word_tx_high[seen - 1] - RELOCK_MARKER_START) / period - 1;
+        if (k < 0) k = 0;
+        forever begin
+          int w = phy_word_of(l, RELOCK_MARKER_START + k * period + 63);
+          if (w < 0) return 1'b0;
+          if (phy.lanes[l].word_cycle[w] >= search) begin
+            marker[l] = RELOCK_MARKER_START + k * period;
+            hit[l]    = phy.lanes[l].word_cycle[w];
+            break;
+          end
+          k++;
+        end
+      end
+      if (marker[0] == marker[1] && hit[0] <= hit[1] + 10 && hit[1] <= hit[0] + 10) break;
+      search = ((hit[0] < hit[1]) ? hit[0] : hit[1]) + 11;
+    end
+    settle_end = ((hit[0] > hit[1]) ? hit[0] : hit[1]) + 16;
+    if (settle_end > edge_count) return 1'b0;
+    for (int unsigned l = 0; l < 2; l++) bits[l] = 32 * relock_words_by(l, settle_end) - phy.forced_lanes[l].rx_of(marker[l]);
+    relock_locks[index].placed     = 1'b1;
+    relock_locks[index].marker_ui  = marker[0];
+    relock_locks[index].first_rx   = phy.forced_lanes[0].rx_of(marker[0]);
+    relock_locks[index].skew       = bits[0] - bits[RELOCK_REFERENCE];
+    relock_locks[index].settle_end = settle_end;
+    return 1'b1;
+  endfunction
+
+  // First-lane UI of group 0 in cycle t. LOCKED from t_end+1 of the last search, it is the first
+  // lane's bit of the marker instance plus the reference lane's bits from there to bit 0 of the
+  // first word not delivered before t. In any other state it counts the first lane's sampled words
+  // less its skew at the last t_end.
+  function automatic longint relock_first_lane_ui(input longint t, output bit locked);
+    int current = -1;
+    longint skew = 0;
+    foreach (relock_locks[i]) if (relock_locks[i].search <= t) current = i;
+    locked = 1'b0;
+    for (int i = 0; i <= current; i++) begin
+      if (relock_place(i) && relock_locks[i].settle_end < t) begin
+        skew   = relock_locks[i].skew;
+        locked = (i == current);
+      end
+    end
+    if (locked) begin
+      longint last = phy_front(0, t - 1);
+      longint boundary = phy.lanes[RELOCK_REFERENCE].word_tx_first[phy.lanes[RELOCK_REFERENCE].words() - 1];
+      longint base = last - ((last - boundary) % 32 + 32) % 32;
+      return relock_locks[current].first_rx + base - relock_locks[current].marker_ui;
+    end
+    return 32 * relock_words_by(0, t) - skew;
+  endfunction
+
+  // the first-lane UI and state of the current cycle, which the model must show too
+  function automatic longint relock_ui_locked(output bit locked);
+    longint ui = relock_first_lane_ui(edge_count, locked);
+    checks++;
+    if (locked != (model.align.align[0].state == ALIGN_LOCKED) ||
+        TIMESTAMP_W'(ui) != TIMESTAMP_W'(model.align.align[0].first_lane_ui)) begin
+      fail($sformatf("model: group 0 in cycle %0d is %0s at first-lane UI %0d, the PHY gives %0s at %0d", edge_count,
+                     model.align.align[0].state.name(), model.align.align[0].first_lane_ui,
+                     locked ? "LOCKED" : "not LOCKED", ui));
+    end
+    return ui;
+  endfunction
+
+  function automatic longint relock_ui();
+    bit locked;
+    return relock_ui_locked(locked);
+  endfunction
+
+  // the anchor of an arm written at edge W, the first-lane UI of cycle W
+  task automatic relock_arm(input logic [31:0] bits);
+    longint arm_edge;
+    bit locked;
+    write_timed(pho_ref_top::REG_CONTROL, bits, arm_edge);
+    relock_anchor = relock_first_lane_ui(arm_edge, locked);
+  endtask
 
   // Offset and timestamp of a completion at window position 31 of group 0 in the current cycle.
   // Outside LOCKED the start is 32 and the phase and word offset 0. A locked group takes its
   // frontier from the PHY records, and its word offset is the phase of the cycle before.
   function automatic void relock_report(output int unsigned offset, output longint stamp);
     longint t = edge_count;
-    longint ui = relock_ui() - longint'(model.anchor[0]);
+    bit locked;
+    longint ui = relock_ui_locked(locked) - relock_anchor;
     int unsigned start = 32;
     int unsigned phase = 0;
     int unsigned word_offset = 0;
-    if (model.align.align[0].state == ALIGN_LOCKED) begin
-      int unsigned ref_lane = model.align.ref_lane[0];
-      longint boundary = phy.lanes[ref_lane].word_tx_first[phy.lanes[ref_lane].words() - 1];
+    if (locked) begin
+      longint boundary = phy.lanes[RELOCK_REFERENCE].word_tx_first[phy.lanes[RELOCK_REFERENCE].words() - 1];
       longint front = phy_front(0, t);
       longint last = phy_front(0, t - 1);
       start       = 32 - int'(front - last);
@@ -110,7 +235,10 @@
     for (int l = 0; l < 4; l++) set_lane(l, 1'b0, 1'b0, 0);
     set_group(0, 0, 2, 64, RELOCK_PERIOD, 1'b0);
     set_group(1, 2, 2, 64, 0, 1'b1);
-    enable_group(0, 1'b1);
+    relock_locks.delete();
+    relock_anchor = 0;
+    group_word[0][0] = 1'b1;
+    relock_search(0, group_word[0]);
     enable_group(1, 1'b1);
     set_matcher(NEVER, '0, '0, 8, 1'b1);
     set_matcher(RELOCK_DENSE, 64'h0, 64'h1, 8, 1'b0);
@@ -224,7 +352,7 @@
       return;
     end
     seen.loss = model.align.last_loss_cycle[0];
-    realign_group(0);
+    relock_search('h20, 32'h1);
     @(negedge clk);
     while (model.align.state[0] != ALIGN_SETTLE && edge_count < seen.loss + 3 * RELOCK_PERIOD) @(negedge clk);
     checks++;
@@ -401,7 +529,8 @@
     relock_round(RELOCK_CALIBRATE, slip_repeat, slip, none, plan);
     foreach (kinds[i]) begin
       relock_levels(kinds[i], plan, continuous);
-      command((continuous && i != 0) ? CMD_COMMIT : (CMD_COMMIT | CMD_ARM));
+      if (continuous && i != 0) command(CMD_COMMIT);
+      else relock_arm(CMD_COMMIT | CMD_ARM);
       relock_round(kinds[i], slip_repeat, slip, plan, seen);
       relock_check_completions(kinds[i], continuous, seen, pulses);
       planned += pulses;

@@ -1350,9 +1350,11 @@
       void'(inject_stream(0, {8{BYTE_PATTERN}}, 2 * width, 2 * width - 1, 0));
       if (round < 4 || round >= 9) void'(inject_stream(1, long_pattern, 8, $urandom_range(4 * width - 1), 4, 320));
       else begin
-        // while lost: 0xBC in every byte of a word, one vector bit per offset to suppress
+        // while lost: 0xBC in every byte of a word, one vector bit per offset to suppress. With four
+        // lanes byte 7 lies on lane 3 of the group, which never slips, so its delivery is checked.
+        // With two it lies on the slipped lane, which may be the reference lane, so it is not.
         void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 15));
-        void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 7));
+        void'(inject_stream(1, {8{BYTE_PATTERN}}, 8, 7, (width >= 4) ? 2 : -1));
         void'(inject_stream(1, long_pattern, 8, $urandom_range(4 * width - 1), -1, 320));
       end
       wait_cycles(40 + $urandom_range(20));
