@@ -537,7 +537,8 @@ Groups and alignment
        no loss is detected and ``loss_event`` stays clear. Only a realign is
        given the rule that a loss in its cycle still sets ``loss_event``.
    * - ``first_lane_ui`` in every state, through searches
-     - every ``deskew_`` test, ``top_timebase_slip``
+     - every ``deskew_`` test, ``top_timebase_slip``, every ``top_relock_``
+       test against the PHY's records from each relock to its first word
 
 Lane matchers
 -------------
@@ -1313,9 +1314,10 @@ timeline through the alignment model. The tests also check the model against
 the PHY records for each placed error. An error placed at offset o of a skewed
 lane must give its event in the reference cycle of the latest sampling edge of
 its UI over the group's lanes, at the window position of that bit, and that
-position must lie at aligned offset o. While the group is held lost only the
-offset and the missing event are checked, because its lanes need not carry the
-same UI for one aligned bit.
+position must lie at aligned offset o. A group held lost need not carry the
+same UI on its lanes for one aligned bit, so while it is held lost the offset
+is checked, the error's own copy must have been sampled by the cycle that
+delivers it, and the lane's whole error vector of that cycle must be zero.
 
 .. list-table::
    :header-rows: 1
