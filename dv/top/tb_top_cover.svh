@@ -519,3 +519,240 @@
       cover_segments_missed = tests.segment_missed();
     end
   end
+
+  // frontier of each group
+  localparam int unsigned COVER_HISTORY = 32;
+  localparam int unsigned COVER_ARM = 0;
+  localparam int unsigned COVER_COMMIT = 1;
+  localparam int unsigned COVER_RESTART = 2;
+  localparam int unsigned COVER_REALIGN = 0;
+  localparam int unsigned COVER_DISABLE = 1;
+  localparam int unsigned COVER_SEARCH = 2;
+
+  // advance 1 to 31 is a start of 31 to 1
+  covergroup cg_frontier with function sample (int unsigned advance, int unsigned phase, bit straddle);
+    cp_advance: coverpoint advance {bins advance[] = {[0 : WORD_W]};}
+    cp_phase: coverpoint phase {
+      bins boundary = {0};
+      bins inside_word = {[1 : WORD_W - 1]};
+    }
+    cp_straddle: coverpoint straddle {bins with_pop = {1};}
+  endgroup
+
+  covergroup cg_frontier_stream with function sample (int unsigned offset);
+    cp_start: coverpoint offset {
+      bins boundary = {0};
+      bins inside_word = {[1 : WORD_W - 1]};
+    }
+  endgroup
+
+  covergroup cg_frontier_stop with function sample (int unsigned cause, int unsigned phase);
+    cp_inside: coverpoint cause iff (phase != 0) {
+      bins realign = {COVER_REALIGN};
+      bins disabled = {COVER_DISABLE};
+      bins search = {COVER_SEARCH};
+    }
+  endgroup
+
+  // word offset of the group at an arm (level 0's distance group), a commit (every LOCKED group)
+  // and the cycle in which a restart or continuous re-entry lands (the target level's group)
+  covergroup cg_frontier_command with function sample (int unsigned command, int unsigned offset);
+    cp_arm: coverpoint offset iff (command == COVER_ARM) {
+      bins boundary = {0};
+      bins inside_word = {[1 : WORD_W - 1]};
+    }
+    cp_commit: coverpoint offset iff (command == COVER_COMMIT) {
+      bins boundary = {0};
+      bins inside_word = {[1 : WORD_W - 1]};
+    }
+    cp_restart: coverpoint offset iff (command == COVER_RESTART) {
+      bins boundary = {0};
+      bins inside_word = {[1 : WORD_W - 1]};
+    }
+  endgroup
+
+  covergroup cg_frontier_completion with function sample (bit below_start, bit gap);
+    cp_below_start: coverpoint below_start {bins below = {1};}
+    cp_gap: coverpoint gap {bins in_gap = {1};}
+  endgroup
+
+  // a pulse at the ports whose UI lies past the aligned word delivered in its cycle
+  covergroup cg_frontier_trigger with function sample (bit beyond);
+    cp_beyond: coverpoint beyond {
+      bins within_word = {0};
+      bins beyond_word = {1};
+    }
+  endgroup
+
+  covergroup cg_frontier_dict with function sample (bit old_byte);
+    cp_old_byte: coverpoint old_byte {bins not_looked_up = {1};}
+  endgroup
+
+  cg_frontier cover_frontier;
+  cg_frontier_stream cover_frontier_stream;
+  cg_frontier_stop cover_frontier_stop;
+  cg_frontier_command cover_frontier_command;
+  cg_frontier_completion cover_frontier_completion;
+  cg_frontier_trigger cover_frontier_trigger;
+  cg_frontier_dict cover_frontier_dict;
+
+  // the group's view of one cycle: advance, word offset before the cycle, phase after it, and a pop
+  typedef struct packed {
+    bit          locked;
+    bit          from_phy;
+    int unsigned advance;
+    int unsigned offset;
+    int unsigned phase;
+    bit          pop;
+  } cover_view_t;
+
+  cover_view_t cover_views[NUM_GROUPS][COVER_HISTORY];
+  longint      cover_view_cycle[COVER_HISTORY];
+  bit          cover_locked_last[NUM_GROUPS];
+  bit          cover_lost_last[NUM_GROUPS];
+  int unsigned cover_phase_last[NUM_GROUPS];
+  bit          cover_restart_due;
+  int unsigned cover_restart_group;
+
+  // Offset of tx UI ui in its aligned word, from the reference lane's record. A UI that the
+  // reference lane has not sampled yet is its next word boundary, because the frontier never
+  // passes the reference lane's own front.
+  function automatic int unsigned cover_aligned_offset(int unsigned g, longint ui);
+    int offset = phy_word_offset(model.align.ref_lane[g], ui);
+    return (offset < 0) ? 0 : offset;
+  endfunction
+
+  // A group that is not held lost is placed from the PHY's sampling records. A lost group can carry
+  // slipped bits, so its view is the model's.
+  function automatic cover_view_t cover_frontier_view(int unsigned g, longint t);
+    cover_view_t view = '0;
+    if (model.align.align[g].state != ALIGN_LOCKED) return view;
+    view.locked = 1'b1;
+    if (!model.align.align[g].lost) begin
+      longint front = phy_front(g, t);
+      longint front_last = phy_front(g, t - 1);
+      if (front - front_last >= 0 && front - front_last <= WORD_W) begin
+        view.from_phy = 1'b1;
+        view.advance  = int'(front - front_last);
+        view.offset   = cover_aligned_offset(g, front_last);
+        view.phase    = cover_aligned_offset(g, front);
+        view.pop      = view.offset + view.advance >= WORD_W;
+        return view;
+      end
+    end
+    view.advance = WORD_W - model.align.align[g].start;
+    view.offset  = model.align.align[g].word_offset;
+    view.phase   = model.align.align[g].phase;
+    view.pop     = model.align.align[g].word_valid;
+    return view;
+  endfunction
+
+  // a byte end of a searched position among the old bits of the dictionary group's window
+  function automatic bit cover_old_dict_byte();
+    int unsigned g = model.dict.search_active;
+    int unsigned lanes = model.align.cfg[g].lane_count;
+    int unsigned last_end = (model.align.byte_phase[g] + 7) % 8;
+    longint front = model.align.frontier[g];
+    longint low = front - WORD_W;
+    if (!model.align.delivers[g] || model.align.align[g].lost) return 1'b0;
+    if (model.align.frontier_last[g] == front || front - model.align.frontier_last[g] == WORD_W) return 1'b0;
+    if (low < model.align.stream_start[g] + 7) low = model.align.stream_start[g] + 7;
+    for (longint b = low; b < model.align.frontier_last[g]; b++) begin
+      int unsigned column;
+      if ((b & 7) != last_end) continue;
+      column = int'((b & 31) - last_end) / 8;
+      for (int unsigned q = 0; q < lanes; q++) begin
+        for (int k = 0; k < NUM_DICT_PORTS; k++) begin
+          if (model.dict.position_active[k] == lanes * column + q) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void cover_frontiers(longint t);
+    int unsigned slot = int'(t % COVER_HISTORY);
+    cover_view_t views[NUM_GROUPS];
+
+    // advances, phases, stream starts and groups leaving LOCKED
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      views[g] = cover_frontier_view(g, t);
+      cover_views[g][slot] = views[g];
+      if (views[g].from_phy) begin
+        cover_frontier.sample(views[g].advance, views[g].phase,
+                              views[g].offset != 0 && views[g].offset + views[g].advance > WORD_W &&
+                              model.align.align[g].word_valid);
+      end
+      if (views[g].locked && model.align.align[g].stream_first) cover_frontier_stream.sample(views[g].offset);
+      if (!views[g].locked && cover_locked_last[g]) begin
+        int unsigned cause = COVER_REALIGN;
+        if (model.align.align[g].state == ALIGN_DISABLED) cause = COVER_DISABLE;
+        else if (cover_lost_last[g]) cause = COVER_SEARCH;
+        cover_frontier_stop.sample(cause, cover_phase_last[g]);
+      end
+      cover_locked_last[g] = views[g].locked;
+      cover_lost_last[g]   = model.align.align[g].lost;
+      cover_phase_last[g]  = views[g].phase;
+    end
+    cover_view_cycle[slot] = t;
+
+    // commands and the landing of a restart
+    if (model.step_commands[0] || (model.step_commands[2] && !model.capture.segmented)) begin
+      int unsigned g = model.seq.active_level[0].distance_group;
+      cover_frontier_command.sample(COVER_ARM, views[g].locked ? views[g].offset : 0);
+    end
+    if (model.commit_log.size() != 0 && model.commit_log[$] == t) begin
+      int unsigned groups_inside = 0;
+      for (int g = 0; g < NUM_GROUPS; g++) if (views[g].locked && views[g].offset != 0) groups_inside++;
+      cover_frontier_command.sample(COVER_COMMIT, groups_inside);
+    end
+    if (cover_restart_due && model.seq.restarted && model.seq.armed) begin
+      int unsigned g = cover_restart_group;
+      cover_frontier_command.sample(COVER_RESTART, views[g].locked ? views[g].offset : 0);
+    end
+    cover_restart_due = model.seq.restart_due;
+    if (model.seq.restart_due) cover_restart_group = model.seq.active_level[model.seq.restart_target].distance_group;
+
+    // completions below the start of their distance group
+    foreach (model.seq.completions[i]) begin
+      pho_ref_seq::completion_t done = model.seq.completions[i];
+      cover_view_t view = views[done.group];
+      if (!view.locked) continue;
+      cover_frontier_completion.sample(view.advance != 0 && done.position < WORD_W - view.advance,
+                                       view.advance == 0);
+    end
+
+    // pulses at the ports, against the view of their reference cycle
+    for (int k = 0; k < NUM_TRIG_OUT; k++) begin
+      longint cycle = t - TRIGGER_LATENCY;
+      int unsigned past = int'(cycle % COVER_HISTORY);
+      cover_view_t view;
+      if (trig_valid[k] !== 1'b1 || cycle < 0 || cover_view_cycle[past] != cycle) continue;
+      view = cover_views[trig_group[k]][past];
+      cover_frontier_trigger.sample(view.locked && view.pop && trig_offset[k] < view.phase);
+    end
+
+    if (DICT_EN) cover_frontier_dict.sample(cover_old_dict_byte());
+  endfunction
+
+  always @(negedge clk) begin
+    if (cover_frontier == null) begin
+      cover_frontier = new();
+      cover_frontier_stream = new();
+      cover_frontier_stop = new();
+      cover_frontier_command = new();
+      cover_frontier_completion = new();
+      cover_frontier_trigger = new();
+      cover_frontier_dict = new();
+    end
+    if (high_run == 2) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        cover_locked_last[g] = 1'b0;
+        cover_lost_last[g]   = 1'b0;
+        cover_phase_last[g]  = 0;
+      end
+      for (int s = 0; s < COVER_HISTORY; s++) cover_view_cycle[s] = -1;
+      cover_restart_due = 1'b0;
+    end
+    if (high_run >= 3 && model.cycle == edge_count) cover_frontiers(edge_count);
+  end
