@@ -1584,8 +1584,15 @@ lines and 90% of the branches in every unit.
 The covergroups of the top-level testbench (``tb_top_cover.svh`` and, for the
 link, ``tb_top_xlink_ports.svh``) are sampled after the model's update of each
 cycle, from the model, the PHY lane models and the AXI memory model, and the
-write responses at the port. An empty bin
+write responses and trigger pulses at the ports. An empty bin
 fails the run unless it is listed below with its reason.
+
+The frontier covergroups (``cg_frontier`` to ``cg_frontier_dict``) place the
+frontier of a LOCKED group that is not held lost from the PHY's sampling
+records. It is the first UI that the edge has not sampled on every lane of the
+group, and its offset is counted from the word boundaries of the reference
+lane. A group held lost can carry slipped bits, so its start, word offset and
+phase are taken from the model.
 
 .. list-table::
    :header-rows: 1
@@ -1679,6 +1686,49 @@ fails the run unless it is listed below with its reason.
      - A commit in a cycle with a release on an input whose active or
        shadowed ``source`` is the link, keeping ``source`` on every such input
        (``same_source``) or changing it on one (``source_changed``).
+   * - ``cg_frontier``
+     - Each advance of 0 to 32 bits of a LOCKED group in one cycle
+       (``advance``), so each start 1 to 31 is the advance 32 - s, the phase
+       on a word boundary and inside an aligned word, and an advance that
+       straddles an aligned word boundary in a cycle with a pop
+       (``with_pop``). These hold the rule that each bit is delivered in the
+       reference cycle of the latest sampling of its copies, with advances
+       of 0 to 32 bits and frontiers inside aligned words.
+   * - ``cg_frontier_stream``
+     - The first bit of the stream after a lock, F(t_end), on a word boundary
+       and inside an aligned word (``inside_word``), for the rule of the
+       stream starting at F(t_end).
+   * - ``cg_frontier_stop``
+     - A group leaving LOCKED while its last delivered frontier lies inside
+       an aligned word, by a realign command (``realign``), a disable
+       (``disabled``) and a return to SEARCH after a loss (``search``), for
+       the rule of a word that is partly delivered and never captured.
+   * - ``cg_frontier_command``
+     - The word offset e on a boundary and inside a word (``inside_word``)
+       of level 0's distance group at an arm or a rearm that takes new
+       anchors (``cp_arm``), of every LOCKED group at a commit, counted as
+       the groups inside a word (``cp_commit``), and of the entered level's
+       distance group in the cycle in which a restart or continuous re-entry
+       takes effect (``cp_restart``). These hold the rules of an arm with
+       E = U_g(Ta, 0), of a commit while a group's frontier lies inside an
+       aligned word, and of a restart landing inside an aligned word.
+   * - ``cg_frontier_completion``
+     - A level completion at a position below the start s of its LOCKED
+       distance group with s from 1 to 31 (``below``), and one in a cycle in
+       which that group has no new bit (``in_gap``), for the rule of a
+       completion below the start of its distance group.
+   * - ``cg_frontier_trigger``
+     - A pulse at the trigger outputs whose group delivered an aligned word
+       in the pulse's reference cycle (18 cycles before the pulse), with
+       ``trig_offset`` below that cycle's phase, so that the trigger's UI
+       lies beyond the delivered word (``beyond_word``), and one whose UI
+       lies in it (``within_word``). These hold the capture entry of T+1.
+   * - ``cg_frontier_dict``
+     - A cycle in which the window of the dictionary group holds, below its
+       start, the last bit of a byte of a searched position, a byte looked
+       up in an earlier cycle that is not looked up again
+       (``not_looked_up``). The trigger-only build has no dictionary and
+       does not sample it.
 
 Coverage exclusions
 -------------------
