@@ -1724,10 +1724,10 @@ phase are taken from the model.
        lies beyond the delivered word (``beyond_word``), and one whose UI
        lies in it (``within_word``). These hold the capture entry of T+1.
    * - ``cg_frontier_dict``
-     - A cycle in which the window of the dictionary group holds, below its
-       start, the last bit of a byte of a searched position, a byte looked
-       up in an earlier cycle that is not looked up again
-       (``not_looked_up``). The trigger-only build has no dictionary and
+     - A cycle with 1 to 31 new bits in which the window of the dictionary
+       group holds, below its start, the last bit of a byte of a searched
+       position, a byte looked up in an earlier cycle that is not looked up
+       again (``not_looked_up``). The trigger-only build has no dictionary and
        does not sample it.
 
 Coverage exclusions

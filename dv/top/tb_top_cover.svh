@@ -554,8 +554,7 @@
     }
   endgroup
 
-  // word offset of the group at an arm (level 0's distance group), a commit (every LOCKED group)
-  // and the cycle in which a restart or continuous re-entry lands (the target level's group)
+  // word offset e at an arm, a commit and the landing of a restart
   covergroup cg_frontier_command with function sample (int unsigned command, int unsigned offset);
     cp_arm: coverpoint offset iff (command == COVER_ARM) {
       bins boundary = {0};
@@ -576,7 +575,7 @@
     cp_gap: coverpoint gap {bins in_gap = {1};}
   endgroup
 
-  // a pulse at the ports whose UI lies past the aligned word delivered in its cycle
+  // pulses beyond the delivered word
   covergroup cg_frontier_trigger with function sample (bit beyond);
     cp_beyond: coverpoint beyond {
       bins within_word = {0};
@@ -596,7 +595,7 @@
   cg_frontier_trigger cover_frontier_trigger;
   cg_frontier_dict cover_frontier_dict;
 
-  // the group's view of one cycle: advance, word offset before the cycle, phase after it, and a pop
+  // one group in one cycle, offset being the word offset e and phase that after the advance
   typedef struct packed {
     bit          locked;
     bit          from_phy;
