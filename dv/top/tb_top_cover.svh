@@ -475,7 +475,9 @@
   longint cover_segment_left_out;
 
   always @(negedge clk) begin
-    if (cover_segment_count == null) begin
+    // The bins of a group whose sampling the build removes show random counts under Verilator,
+    // so a build without the capture does not build these groups.
+    if (CAPTURE_EN && cover_segment_count == null) begin
       cover_segment_count = new();
       cover_segment_lag = new();
       cover_segment_missed = new();
@@ -742,7 +744,8 @@
       cover_frontier_command = new();
       cover_frontier_completion = new();
       cover_frontier_trigger = new();
-      cover_frontier_dict = new();
+      // only with the dictionary
+      if (DICT_EN) cover_frontier_dict = new();
     end
     if (high_run == 2) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
