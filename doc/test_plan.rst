@@ -1585,7 +1585,10 @@ The covergroups of the top-level testbench (``tb_top_cover.svh`` and, for the
 link, ``tb_top_xlink_ports.svh``) are sampled after the model's update of each
 cycle, from the model, the PHY lane models and the AXI memory model, and the
 write responses and trigger pulses at the ports. An empty bin
-fails the run unless it is listed below with its reason.
+fails the run unless it is listed below with its reason. The covergroups of the
+segmented capture and ``cg_frontier_dict`` are built only in the builds that
+contain the capture or the dictionary, because Verilator reports random counts
+for the bins of a covergroup whose sampling a build removes.
 
 The frontier covergroups (``cg_frontier`` to ``cg_frontier_dict``) place the
 frontier of a LOCKED group that is not held lost from the PHY's sampling
