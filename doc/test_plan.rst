@@ -1691,10 +1691,10 @@ phase are taken from the model.
        (``same_source``) or changing it on one (``source_changed``).
    * - ``cg_frontier``
      - Each advance of 0 to 32 bits of a LOCKED group in one cycle
-       (``advance``), so each start 1 to 31 is the advance 32 - s, the phase
-       on a word boundary and inside an aligned word, and an advance that
-       straddles an aligned word boundary in a cycle with a pop
-       (``with_pop``). These hold the rule that each bit is delivered in the
+       (``advance``), which holds every start s of 1 to 31 as the advance
+       32 - s, the phase on a word boundary and inside an aligned word, and
+       an advance that straddles an aligned word boundary in a cycle with a
+       pop (``with_pop``). These hold the rule that each bit is delivered in the
        reference cycle of the latest sampling of its copies, with advances
        of 0 to 32 bits and frontiers inside aligned words.
    * - ``cg_frontier_stream``
@@ -1730,8 +1730,7 @@ phase are taken from the model.
      - A cycle with 1 to 31 new bits in which the window of the dictionary
        group holds, below its start, the last bit of a byte of a searched
        position, a byte looked up in an earlier cycle that is not looked up
-       again (``not_looked_up``). The trigger-only build has no dictionary and
-       does not sample it.
+       again (``not_looked_up``).
 
 Coverage exclusions
 -------------------
