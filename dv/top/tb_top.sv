@@ -330,6 +330,7 @@ module tb_top #(
     `include "tb_top_prbs.svh"
     `include "tb_top_prbs_random.svh"
     `include "tb_top_segment.svh"
+    `include "tb_top_capture_derived.svh"
     `include "tb_top_xlink.svh"
     `include "tb_top_latency.svh"
     `include "tb_top_frontier_dict.svh"

@@ -46,7 +46,7 @@
     if (model.capture.state == CAPTURE_DRAINING) fail("test arms while the model drains");
     axi_mem.clear();
     axi_errors_passed = 0;
-    command(bits);
+    write_timed(pho_ref_top::REG_CONTROL, bits, capture_origin);
   endtask
 
   // cross-trigger input 0 as the only event of level 0, the final level
@@ -231,6 +231,7 @@
     $display("%s: %0d records, %0d beats in %0d bursts, %0d error responses, peak %0d outstanding, trigger entry of cycle %0d after %0d entries",
              what, model.capture.count, total, axi_mem.bursts.size(), axi_mem.error_responses,
              axi_mem.peak_outstanding, model.capture.trigger_entry_cycle, model.capture.entries_before);
+    if (capture_derived) capture_derived_check(what);
     captures_checked++;
   endtask
 
@@ -481,7 +482,7 @@
     axi_errors_passed = 0;
     @(negedge clk);
     fork
-      write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+      write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, capture_origin);
       begin
         repeat (4) @(negedge clk);
         xtrig_density[0] = 100;
@@ -489,6 +490,7 @@
         xtrig_density[0] = 0;
       end
     join
+    arm_edge = capture_origin;
     capture_check("trigger after arm", 0);
     checks++;
     if (model.capture.trigger_cycle != arm_edge + 1) begin
@@ -919,6 +921,7 @@
 
   task automatic run_capture_test(input string name, output bit found);
     found = 1'b1;
+    if (CAPTURE_EN && name.substr(0, 7) == "capture_") capture_derived_on();
     case (name)
       "capture_basic": test_capture_basic();
       "capture_registers": test_capture_registers();

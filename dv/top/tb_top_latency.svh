@@ -787,6 +787,8 @@
     axi_mem.clear();
     axi_errors_passed = 0;
     write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+    capture_origin = arm_edge;
+    capture_derived_on();
     wait_cycles(20);
     latency_check_lock(0, 0);
     from = edge_count;

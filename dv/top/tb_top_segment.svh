@@ -342,7 +342,7 @@
       // driven at edge P + 3
       @(negedge clk);
       fork
-        write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, arm_edge);
+        write_timed(pho_ref_top::REG_CONTROL, CMD_ARM, capture_origin);
         begin
           repeat (2) @(negedge clk);
           phy.domain_rate[0] = 0;
@@ -350,6 +350,7 @@
           phy.domain_rate[0] = 100;
         end
       join
+      arm_edge = capture_origin;
       gap = 1'b1;
       for (int i = 0; i < word_cycles[0].size(); i++) if (word_cycles[0][i] == arm_edge - 1) gap = 1'b0;
       foreach (model.trigger_cycles[i]) if (model.trigger_cycles[i] == arm_edge - 1) trigger = 1'b1;
@@ -935,6 +936,7 @@
 
   task automatic run_segment_test(input string name, output bit found);
     found = 1'b1;
+    if (CAPTURE_EN && name.substr(0, 7) == "segment_") capture_derived_on();
     case (name)
       "segment_continuous_2": test_segment_continuous(2);
       "segment_continuous_4": test_segment_continuous(4);
