@@ -1031,7 +1031,11 @@ Capture and DMA
    * - Trigger entry of cycle T+1 when the trigger's UI lies beyond the word
        its distance group delivered in T, shown by the group-valid bits of
        the drained records
-     - ``top_capture_trigger_beyond`` and the same test on the 4-lane build
+     - ``top_capture_trigger_beyond`` and the same test on the 4-lane build.
+       Every ``top_capture_`` and ``top_segment_`` test that drains, in the
+       default and 4-lane builds, derives each segment's trigger entry, the
+       record of its group's word and its table row from the trigger pulses
+       and the PHY's sampling records
    * - 2,048 - D entries from the trigger entry on, ``capture_count``
      - every ``capture_`` test, ``top_capture_depth``
    * - Trigger with fewer entries before it than the pre-trigger depth, whose

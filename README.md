@@ -294,7 +294,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Sequencer alone before repair | With the window starts and phases the sequencer synthesized alone misses by 74.3 ps before repair on the carried counts of the loop window, where it met by 17.2 ps before. Eleven restructurings inside stages 9 to 14 gave -67.4 to -186.7 ps, and runs of one reduction RTL varied by up to 86 ps. The layout estimate meets by 11 ps, and the routed sequencer part meets setup at WC by 117.01 ps. |
 | Thin estimate margins of units | Synthesized alone, the lane matchers meet the layout estimate by 2 ps (the load of the matcher settings at commit), the dictionary by 5 ps and the group matchers by 16 ps, the last after -251.8 ps before repair from the window start at the unit's input delay. Their routed parts meet setup by 249 ps or more. |
 | Frontier rules without a directed test | The specification's rules for a commit while a frontier lies inside a word, the dictionary's byte map after a group is enabled again with another lane count, an arm with the word offset above 0, a realign while a word is partly delivered and a completion below its distance group's start are reached only by the random tests, if at all. The design review lists them as not covered. |
-| Directed checks that read the model | The placed-pattern and placed-error checks find the delivered bit through the model's map of aligned bits to received bits, and take its cycle, position and offset from the PHY records. While a group is held lost its lanes need not carry one UI for an aligned bit, so the checks then show only that the bit's own copy was sampled by its cycle and that the group's events are cleared, and the 4-lane build places no checked pattern in a lost group. The capture checker samples the write marks where the RTL does, so it checks the choice of mark rather than deriving the entry. |
+| Directed checks that read the model | The placed-pattern and placed-error checks find the delivered bit through the model's map of aligned bits to received bits, and take its cycle, position and offset from the PHY records. While a group is held lost its lanes need not carry one UI for an aligned bit, so the checks then show only that the bit's own copy was sampled by its cycle and that the group's events are cleared, and the 4-lane build places no checked pattern in a lost group. The bound capture checker samples the write marks where the RTL does, and the capture comparison reads the model's image. Beside it, every `top_capture_` and `top_segment_` test that drains derives each segment's trigger from the trigger pulses after the arm and the PHY's sampling records, and requires its marked record, the first record of its distance group's word and its table row to match. That check takes the completion's position from the pulse's offset, and the reference lane and LOCKED state of the distance group from the group status read after the drain, so it assumes the group stayed locked from the trigger to the check. It does not derive a trigger whose word is never delivered whole, and when the marked record opens its segment and the distance group delivers no word in the trigger's entry cycle, it bounds the entry by that group's words alone. |
 | Mutant M094 | Listed as equivalent from the language's width rules (a cast of an 8-bit count to 8 bits), not proved by a tool. |
 | Regression of the frontier RTL | `make regress` on dc7d68e was stopped after 36 minutes to leave the machine to the clean-clone CI run. 125 of its 200 seeds passed under the team simulator and none failed. The other team-simulator seeds and the 200 optimized Verilator seeds did not run or did not end. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
