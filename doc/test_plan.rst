@@ -1802,7 +1802,7 @@ File                                 Source text                                
                                                                                              ``return``).
 ``rtl/pho_seq_reduce.sv``            ``if (left < 0) return '0;``                            Reached but not counted (a lone
                                                                                              ``return``).
-``rtl/pho_seq_reduce.sv``            ``SEQ_LEFT_W'(signed'(WORD_W - 1))) return FULL;``      Reached but not counted (a lone
+``rtl/pho_seq_reduce.sv``            ``(signed'(WORD_W - 1))) return FULL;``                  Reached but not counted (a lone
                                                                                              ``return``).
 ===================================  ======================================================  ==========================================
 
