@@ -129,8 +129,8 @@ another commit. The units that changed for the frontier were synthesized alone o
 | Random regression | every seed passes, every counter reached | On dc7d68e the run was stopped after 36 minutes beside the closure, with 125 seeds passed and none failed under the team simulator, each at latency 18 to 18 and with frontiers inside words in the wander of its skewed groups; the 12 seeds running at the stop have no result and the optimized Verilator seeds did not start, so the target is not shown on this RTL. On 388ebad: 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, dc7d68e (stopped) and 388ebad |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test`, 8b621f7 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% for a full buffer under both simulators, 32 bursts outstanding at the peak; for 32 segments of 64 entries against a memory of 288 cycles' response latency, 97.15% (team simulator) and 97.19% (Verilator) at the lowest of three ready rates, with no ready cycle without a beat inside the stream | `top_capture_rate` and `capture_segment_rate` (the tests of `make drain-rate`) in `make test`, 8b621f7 |
-| Line and branch coverage | 90% or more per unit | not measured on this RTL, nor on 388ebad, whose run was stopped after 112 of its tests. The figures of release 1.1 (7cafe6f) are in the table below. The link's own bench gives the link unit 38 of 38 lines and 48 of 48 branches | `make coverage`, not run on dc7d68e |
-| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | not measured on this RTL; the bins of segmented capture, the link and the frontier are listed in `doc/test_plan.rst`, and the frontier bins have no covergroup in the testbench yet | `make coverage`, not run on dc7d68e |
+| Line and branch coverage | 90% or more per unit | every unit at 98.0% or more of its lines and branches (table below), 544 tests merged, the link and segment logic included | `make coverage` on 1b0074b (RTL of dc7d68e), reported by `make coverage-report` with the exclusion text of 7a4b533 |
+| Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 291 of 291 bins reached, the frontier covergroups included; the listed bin `wrap_in_window` is reported reached by the bench's count of written entries (see Known issues) | `make coverage`, 1b0074b |
 | Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed on 388ebad. On the frontier RTL the three proofs over changed units ran again, 18 passed and 0 failed: `deskew_fifo` with the third FIFO read (complete, k-induction at depth 4, its planted faults caught, two of them new), `latency_merge` with the stage-4 error windows and the new position fields (complete, k-induction at depth 10, both faults caught) and `capture_segments` with the trigger entry beyond the popped word (complete, property directed reachability, 396 s, 5 faults caught). The other eight proofs cover units that did not change and were not run again | `make formal`, 388ebad; `make formal FORMAL_ARGS="--only deskew_fifo latency_merge capture_segments"`, dc7d68e |
 | Mutants | every row killed | 81 rows. The 13 new rows M086 to M098 were drawn by the script over the lines changed for the frontier and added before any run: 12 are killed and M094 is equivalent (see Known issues). M024, M047, M055, M067 and M082 left the table because their lines are gone. In `make mutants-ci` on dc7d68e every active row but the five listed equivalents (M011, M012, M015, M028, M094) was killed; M015 was proved equivalent again on the matcher with its 160-bit history (complete, 8.8 minutes) | `make mutants-ci`, dc7d68e; `dv/equiv/miter.sh` and `dv/equiv/match.eqy` for M011, M012, M015 and M028 |
 | CI on a clean clone | passes | `.ci/run` on a clean clone of 906cc42 with an empty HOME, on 8 cores beside the end of the regression and of the link block proof: lint and elab clean, `make test` 1050 runs passed and none failed, `make mutants-ci` 76 killed and the five listed equivalents reported; 1128 passed, 0 failed in 29 minutes. The later commits change the README and fold the delivery checks of placed patterns and placed PRBS errors into one testbench function, after which the 18 runs of the nine tests that use it passed under both simulators | `.ci/run`, 906cc42 |
@@ -210,26 +210,27 @@ required.
 | `xlink_release_commits` | 86 | 90 |
 | `xlink_latency_changes` | 206 | 202 |
 
-The line and branch figures of `make coverage` per unit are those of release 1.1 (7cafe6f), because the run on this RTL was stopped. They do not cover the link unit or the segment logic. The unit `top` holds
-`pho_trig_top` and the package, which hold no procedural code.
+The line and branch figures of `make coverage` per unit follow, from the run of 1b0074b. The unit
+`top` holds `pho_trig_top` and the package, which hold no procedural code.
 
 | Unit | Lines | Branches |
 |---|---|---|
 | sync_reset | 1/1 | 2/2 |
 | ram | 5/5 | 12/12 |
 | ingress | 14/14 | 6/6 |
-| deskew | 470/470 | 164/164 |
-| match | 88/88 | 38/38 |
-| merge | 128/128 | 72/72 |
-| seq | 915/915 | 282/284 |
-| trig_io | 31/31 | 16/16 |
-| regs | 482/482 | 174/174 |
-| group | 133/133 | 42/42 |
-| dict | 20/20 | 30/30 |
+| deskew | 521/521 | 178/178 |
+| match | 93/93 | 38/38 |
+| merge | 132/132 | 70/70 |
+| seq | 1092/1092 | 335/338 |
+| trig_io | 32/32 | 20/20 |
+| regs | 587/587 | 212/212 |
+| group | 177/177 | 49/50 |
+| dict | 46/46 | 36/36 |
 | dict_insert | 105/105 | 70/70 |
-| capture | 96/96 | 57/58 |
-| axi_dma | 74/74 | 78/78 |
-| prbs | 72/72 | 46/46 |
+| capture | 151/151 | 85/86 |
+| axi_dma | 84/84 | 78/78 |
+| prbs | 95/95 | 48/48 |
+| xlink | 38/38 | 48/48 |
 
 The layout per part uses constraints that time the block's own ports from `clk` and report setup
 and hold at both corners. All 13 parts were laid out from one `make synth-4lane` netlist of dc7d68e
@@ -286,7 +287,7 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Whole 4-lane layout not routed | The 4-lane build of release 1.0 (593,135 cells, 101 macros) laid out whole left 136 router violations after its two placement attempts, all at the M4 pins of the dictionary's register files, where the macros' obstructions and supply stripes leave too few ways in. Each run took 130 minutes, so the build is laid out part by part instead. |
 | Timing before repair, whole builds | Synthesis keeps the sequencer's modules and, in the 4-lane build, every block as it is for the equivalence proof, and leaves their nets unbuffered. The default build misses by 183.0 ps before repair on the deskew FIFO level of lane 6, from a group check flag of many loads, and the trigger-only build by 106.1 ps in the sequencer loop window. The 4-lane build misses by 2517.0 ps before repair in the sequencer's reduction, on a window start register whose unbuffered inverter drives 141 loads, a fan-out that placement buffers. The layout estimate meets the clock in all three builds (by 17 ps, 11 ps and 18 ps), and every routed part of the 4-lane build meets setup and hold at WC and BC. |
 | Sign-off on a routed whole netlist | No whole routed netlist exists, so the gate-level and equivalence checks of a routed whole block do not run. Each routed part is proved equal to its synthesized part instead, and `make gls-synth` runs the synthesized 4-lane netlist. |
-| Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
+| Capture cover bin at the wrap | `cg_capture_trigger.cp_short_at_wrap.wrap_in_window` (fewer than D entries before a trigger that wraps the RAM) cannot occur in the RTL, because every arm starts the RAM index at 0, and is listed as unreachable in `doc/test_plan.rst`. The bin counts positions from every entry written since reset, which the RAM index does not follow, so `make coverage` reports it reached (4 samples) without a trigger at the RAM's wrap. `top_capture_ram_wrap` places trigger entries at both sides of the wrap. |
 | Dictionary relocation proof | Bounded at 24 cycles on a table of 4 entries a half with at most 4 moves. The unbounded engine had not passed frame 4 after 10 minutes. |
 | Proofs on reduced instances | The deskew FIFO proof is complete on 4 unread words, not 16, and the merge delay proof on 4 lanes, not 16. The test plan names the tests that cover the rest. |
 | Skew report clamp | The report saturates at -512 and 511, but no settle reaches the clamp, so it is not exercised. |
@@ -303,7 +304,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Random streams of the testbench | The test process and the AXI memory reseed their own generators from `+seed`, and a run without it stops with a message. The edge process (PHY data, cross-trigger inputs) stays on the simulator's default stream, so an object built outside a seeded process in only one build would shift its draws. |
 | PHY lane skew | A lane keeps the largest skew it was given, because its fill bits are never taken back, so a skew lowered after words were sent has no effect. |
 | Top-level build time | `make test` builds the three top-level testbenches at -O1, where their tests run 7.8 times faster, and each takes 4 to 9 minutes, over the 5-minute aim. |
-| Coverage of this RTL not measured | `make coverage` was started on 388ebad and stopped after 112 of its tests, because it could not finish beside the layouts and the regression in the time available, and it has not run on the frontier RTL. Line, branch and covergroup figures of the RTL with segmented capture, the link and the frontier are not known, and the release is not marked until they are. |
 | Drain of a segmented capture | The drained stream is continuous only when each segment's trigger comes within D entries of the previous segment's end. Otherwise the entries between were overwritten while the segment waited, and the gap shows only in the records' cycle field, as the specification states. |
 | Saturation of the new counts | The 32-bit count of triggers not captured and the 16-bit link drop counts saturate in the RTL, but no test reaches 2^32 - 1 triggers, and 65,535 drops are reached only in the link bench (`xlink_saturate_10`), not at the top level. |
 | Link proof on a reduced ring | The `xlink_ring` proof is complete on a ring of 16 slots with a 5-bit link time and L of 2 to 15. The full ring of 64 slots and 8 bits had not finished after 15 minutes. Drop counts and ages are outside the proof and are checked against the link model in simulation. |
