@@ -118,22 +118,22 @@ repair is timed on ideal clocks, with wire loads by fan-out and no buffering. Th
 adds wires, the clock tree and the buffers that placement inserts. Neither is sign-off, which is
 the routed layout at WC and BC. The 4-lane synthesis, layout, equivalence and gate-level figures
 come from one `make synth-4lane` netlist of the RTL of dc7d68e, which delivers each group's aligned
-stream up to its frontier. The tests ran on the RTL and testbench of dc7d68e unless a row names
-another commit. The units that changed for the frontier were synthesized alone on their final RTL
-(table below).
+stream up to its frontier. The tests ran on the RTL of dc7d68e and the testbench of dc8853e
+unless a row names another commit. The units that changed for the frontier were synthesized alone
+on their final RTL (table below).
 
 | Result | Target | Measured | Make target, commit |
 |---|---|---|---|
-| Latency of every trigger | exactly 18 cycles | 18 cycles with zero spread, counted from the latest sampling edge of each trigger's last bit over the lanes of its group, in all 696 test runs with triggers that print a latency (three builds, both simulators). `top_latency_wander_gap`, `top_latency_wander_random` (8,058 to 8,463 triggers a run, 206 to 341 of them completing before their aligned word), `top_latency_relock_wander`, `top_restart_next_cycle` and `top_capture_trigger_beyond` check every pulse against the PHY's sampling edges in every build | `make test`, dc7d68e |
+| Latency of every trigger | exactly 18 cycles | 18 cycles with zero spread, counted from the latest sampling edge of each trigger's last bit over the lanes of its group, in all 734 test runs with triggers that print a latency (three builds, both simulators). `top_latency_wander_gap`, `top_latency_wander_random`, `top_latency_relock_wander`, `top_restart_next_cycle`, `top_capture_trigger_beyond` and the directed frontier tests (`top_frontier_commit`, `top_frontier_arm`, `top_frontier_below_start`, `top_partial_realign`, `top_partial_disable`, `top_partial_loss`, `top_dict_reenable_order`) check every pulse against the PHY's sampling edges | `make test` in `.ci/run`, dc8853e |
 | Latency of the cross-trigger link | exactly L, zero spread | L in every looped and two-instance message, spread 0 in all 28 runs that print it (L = 2, 8, 14, 15, 16, 23, 24, 25, 62 and 63) | `make test`, 8b621f7 |
-| Random regression | every seed passes, every counter reached | On dc7d68e the run was stopped after 36 minutes beside the closure, with 125 seeds passed and none failed under the team simulator, each at latency 18 to 18 and with frontiers inside words in the wander of its skewed groups; the 12 seeds running at the stop have no result and the optimized Verilator seeds did not start, so the target is not shown on this RTL. On 388ebad: 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), and seeing latency 18 to 18; every counter reached but the overflow in SEARCH, which cannot occur, including the new segment and link counters (totals below). The run took 87 minutes with 4 jobs on a machine loaded by layouts, proofs and coverage, and to finish in time its Verilator seeds 1155 to 1199 ran in a second run of `dv/top/regress.py` for those seeds with 3 jobs beside it, whose logs were joined to the first before the report (`REGRESS_ARGS=--report-only`) | `make regress`, dc7d68e (stopped) and 388ebad |
+| Random regression | every seed passes, every counter reached | 200 of 200 seeds (1000 to 1199) passed under the team simulator and 200 of 200 under the optimized Verilator build, each at latency 18 to 18, each seed drawing chained pairs, PRBS lanes, segmented captures (`segment_percent` 50) and the looped cross-trigger link (`xlink_percent` 60), with frontiers inside words in the wander of its skewed groups; every counter reached but the overflow in SEARCH, which cannot occur (totals below). The run took 130 minutes with 4 jobs on a machine loaded by coverage, the clean-clone CI run and test runs | `make regress REGRESS_JOBS=4`, e7c3632 (RTL of dc7d68e) |
 | Dictionary placement at 40% occupancy | 99% or more per table | 205 of 205 placed in each of the four tables under both simulators, the longest insert 10 moves (team simulator) and 7 (Verilator) | `top_dict_placement` in `make test`, 8b621f7 |
 | Drain rate, W beats over cycles with WREADY | 90% or more | 98.04% for a full buffer under both simulators, 32 bursts outstanding at the peak; for 32 segments of 64 entries against a memory of 288 cycles' response latency, 97.15% (team simulator) and 97.19% (Verilator) at the lowest of three ready rates, with no ready cycle without a beat inside the stream | `top_capture_rate` and `capture_segment_rate` (the tests of `make drain-rate`) in `make test`, 8b621f7 |
 | Line and branch coverage | 90% or more per unit | every unit at 98.0% or more of its lines and branches (table below), 544 tests merged, the link and segment logic included | `make coverage` on 1b0074b (RTL of dc7d68e), reported by `make coverage-report` with the exclusion text of 7a4b533 |
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 291 of 291 bins reached, the frontier covergroups included; the listed bin `wrap_in_window` is reported reached by the bench's count of written entries (see Known issues) | `make coverage`, 1b0074b |
 | Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed on 388ebad. On the frontier RTL the three proofs over changed units ran again, 18 passed and 0 failed: `deskew_fifo` with the third FIFO read (complete, k-induction at depth 4, its planted faults caught, two of them new), `latency_merge` with the stage-4 error windows and the new position fields (complete, k-induction at depth 10, both faults caught) and `capture_segments` with the trigger entry beyond the popped word (complete, property directed reachability, 396 s, 5 faults caught). The other eight proofs cover units that did not change and were not run again | `make formal`, 388ebad; `make formal FORMAL_ARGS="--only deskew_fifo latency_merge capture_segments"`, dc7d68e |
 | Mutants | every row killed | 81 rows. The 13 new rows M086 to M098 were drawn by the script over the lines changed for the frontier and added before any run: 12 are killed and M094 is equivalent (see Known issues). M024, M047, M055, M067 and M082 left the table because their lines are gone. In `make mutants-ci` on dc7d68e every active row but the five listed equivalents (M011, M012, M015, M028, M094) was killed; M015 was proved equivalent again on the matcher with its 160-bit history (complete, 8.8 minutes) | `make mutants-ci`, dc7d68e; `dv/equiv/miter.sh` and `dv/equiv/match.eqy` for M011, M012, M015 and M028 |
-| CI on a clean clone | passes | `.ci/run` on a clean clone of 906cc42 with an empty HOME, on 8 cores beside the end of the regression and of the link block proof: lint and elab clean, `make test` 1050 runs passed and none failed, `make mutants-ci` 76 killed and the five listed equivalents reported; 1128 passed, 0 failed in 29 minutes. The later commits change the README and fold the delivery checks of placed patterns and placed PRBS errors into one testbench function, after which the 18 runs of the nine tests that use it passed under both simulators | `.ci/run`, 906cc42 |
+| CI on a clean clone | passes | `.ci/run` on a clean clone of dc8853e with an empty HOME, on 8 cores beside the regression and coverage runs: lint and elab clean, `make test` 1088 runs passed and none failed, `make mutants-ci` 76 killed and the five listed equivalents reported; 1166 passed, 0 failed in 33 minutes. The later commits change the README and the text of one coverage exclusion in the test plan | `.ci/run`, dc8853e |
 | Setup slack, default build | 0 ps or more | before repair -183.0 ps (TNS -29,645.5 ps), on the deskew FIFO level of lane 6 from a group's check flag of many loads (see Known issues); layout estimate met with 17 ps to spare | `make synth`, dc7d68e |
 | Size, default build | none | 1,279,702 cells, 164,152 registers (47,711 with reset, 116,441 without), 259,069.8 µm² | `make synth`, dc7d68e |
 | Setup slack, trigger-only build | 0 ps or more | before repair -106.1 ps (TNS -5,034.2 ps), in the sequencer loop window from the loop's level copy for the reduction (see Known issues); layout estimate met with 11 ps to spare | `make synth-trig-only`, dc7d68e |
@@ -152,63 +152,63 @@ required.
 
 | Counter | Team simulator | Optimized Verilator |
 |---|---|---|
-| `loss_slip` | 387 | 406 |
-| `loss_stop` | 404 | 424 |
-| `loss_overflow` | 334 | 351 |
-| `realign_auto` | 376 | 412 |
-| `realign_command` | 749 | 769 |
-| `overflow_locked` | 485 | 501 |
+| `loss_slip` | 384 | 386 |
+| `loss_stop` | 426 | 426 |
+| `loss_overflow` | 333 | 351 |
+| `realign_auto` | 404 | 401 |
+| `realign_command` | 739 | 762 |
+| `overflow_locked` | 496 | 500 |
 | `overflow_search` | 0 | 0 |
-| `overflow_settle` | 14 | 11 |
-| `overflow_lost` | 12,646 | 13,676 |
-| `commit_armed` | 870 | 837 |
-| `dense_words` | 13,332,385 | 12,964,362 |
-| `offset_least` | 53,597,959 | 53,153,271 |
-| `four_advances` | 3,128,769 | 2,558,458 |
-| `xtrig` | 9,804,937 | 10,210,549 |
-| `dict_16` | 6,419 | 6,314 |
-| `dict_32` | 187 | 177 |
-| `dict_48` | 199 | 211 |
-| `dict_64` | 189 | 197 |
-| `slow_drains` | 812 | 797 |
-| `drop_realign_near` | 411 | 401 |
-| `drop_realign_late` | 131 | 144 |
-| `drop_marker` | 48 | 56 |
-| `chain_lane_hits` | 217,403,118 | 185,239,454 |
-| `chain_group_hits` | 29,144,323 | 37,108,012 |
-| `prbs_lock` | 1,206,977 | 1,284,564 |
-| `prbs_loss_errors` | 1,204,660 | 1,282,207 |
+| `overflow_settle` | 13 | 10 |
+| `overflow_lost` | 14,230 | 15,856 |
+| `commit_armed` | 826 | 795 |
+| `dense_words` | 13,353,953 | 13,055,638 |
+| `offset_least` | 52,206,285 | 51,612,060 |
+| `four_advances` | 2,772,947 | 2,278,343 |
+| `xtrig` | 9,638,085 | 10,365,398 |
+| `dict_16` | 6,542 | 6,832 |
+| `dict_32` | 216 | 165 |
+| `dict_48` | 181 | 192 |
+| `dict_64` | 174 | 178 |
+| `slow_drains` | 792 | 787 |
+| `drop_realign_near` | 416 | 431 |
+| `drop_realign_late` | 132 | 133 |
+| `drop_marker` | 46 | 54 |
+| `chain_lane_hits` | 214,914,473 | 170,619,949 |
+| `chain_group_hits` | 30,090,240 | 43,937,185 |
+| `prbs_lock` | 1,180,735 | 1,318,561 |
+| `prbs_loss_errors` | 1,178,461 | 1,316,216 |
 | `prbs_loss_down` | 128 | 140 |
-| `prbs_loss_setting` | 190 | 150 |
-| `prbs_restart` | 1,132 | 1,173 |
-| `prbs_error_bits` | 92,284,472 | 95,815,934 |
-| `prbs_events` | 88,415,536 | 93,300,917 |
-| `prbs_suppressed` | 3,425,722 | 2,027,818 |
-| `prbs_outside` | 403,045 | 433,089 |
-| `prbs_snapshot` | 1,433 | 1,361 |
-| `prbs_clear` | 1,429 | 1,406 |
-| `prbs_snapshot_clear` | 1,446 | 1,290 |
-| `prbs_completions` | 116,186 | 103,052 |
-| `prbs_zero_mask_locks` | 96 | 120 |
-| `segment_captures` | 659 | 622 |
-| `segment_rows` | 7,708 | 6,952 |
-| `segment_missed` | 202,564 | 194,156 |
-| `segment_rearms` | 734 | 595 |
+| `prbs_loss_setting` | 166 | 157 |
+| `prbs_restart` | 1,082 | 1,162 |
+| `prbs_error_bits` | 92,375,274 | 91,763,061 |
+| `prbs_events` | 88,865,503 | 89,155,492 |
+| `prbs_suppressed` | 3,076,648 | 2,161,860 |
+| `prbs_outside` | 391,076 | 399,616 |
+| `prbs_snapshot` | 1,403 | 1,367 |
+| `prbs_clear` | 1,398 | 1,396 |
+| `prbs_snapshot_clear` | 1,400 | 1,333 |
+| `prbs_completions` | 113,809 | 123,003 |
+| `prbs_zero_mask_locks` | 99 | 121 |
+| `segment_captures` | 634 | 637 |
+| `segment_rows` | 7,290 | 7,756 |
+| `segment_missed` | 197,022 | 211,530 |
+| `segment_rearms` | 723 | 595 |
 | `xlink_runs` | 113 | 113 |
-| `xlink_sent` | 2,180,364 | 2,006,833 |
-| `xlink_released` | 5,945,728 | 5,602,469 |
-| `xlink_age_well` | 4,890,522 | 4,947,422 |
-| `xlink_age_limit` | 1,063,483 | 663,541 |
-| `xlink_age_over` | 575,370 | 462,106 |
-| `xlink_drop_late` | 811,265 | 709,987 |
-| `xlink_drop_unsynced` | 4,560 | 4,960 |
-| `xlink_drop_cleared` | 5,295 | 5,708 |
-| `xlink_align_one_shot` | 172 | 169 |
-| `xlink_align_continuous` | 641 | 646 |
-| `xlink_sync_errors` | 848 | 852 |
-| `xlink_source_events` | 3,515,941 | 3,447,543 |
-| `xlink_release_commits` | 86 | 90 |
-| `xlink_latency_changes` | 206 | 202 |
+| `xlink_sent` | 1,974,529 | 2,037,699 |
+| `xlink_released` | 5,346,441 | 5,592,178 |
+| `xlink_age_well` | 4,487,228 | 4,905,870 |
+| `xlink_age_limit` | 867,539 | 693,691 |
+| `xlink_age_over` | 468,027 | 503,858 |
+| `xlink_drop_late` | 669,224 | 796,704 |
+| `xlink_drop_unsynced` | 4,080 | 4,985 |
+| `xlink_drop_cleared` | 5,533 | 4,562 |
+| `xlink_align_one_shot` | 170 | 169 |
+| `xlink_align_continuous` | 643 | 641 |
+| `xlink_sync_errors` | 849 | 848 |
+| `xlink_source_events` | 3,401,753 | 3,509,118 |
+| `xlink_release_commits` | 93 | 86 |
+| `xlink_latency_changes` | 205 | 201 |
 
 The line and branch figures of `make coverage` per unit follow, from the run of 1b0074b. The unit
 `top` holds `pho_trig_top` and the package, which hold no procedural code.
@@ -297,7 +297,6 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 | Geometry of the frontier tests | The directed frontier tests (`top_frontier_commit`, `top_frontier_arm`, `top_frontier_below_start`, `top_partial_realign`, `top_partial_disable`, `top_partial_loss`, `top_dict_reenable_order`) place a group's frontier 8 bits into each aligned word, the below-start test also 4 and 28 bits, and draw the same placements on every seed, so other phases are reached only by the random tests. |
 | Directed checks that read the model | The placed-pattern and placed-error checks find the delivered bit through the model's map of aligned bits to received bits, and take its cycle, position and offset from the PHY records. While a group is held lost its lanes need not carry one UI for an aligned bit, so the checks then show only that the bit's own copy was sampled by its cycle and that the group's events are cleared, and the 4-lane build places no checked pattern in a lost group. The bound capture checker samples the write marks where the RTL does, and the capture comparison reads the model's image. Beside it, every `top_capture_` and `top_segment_` test that drains derives each segment's trigger from the trigger pulses after the arm and the PHY's sampling records, and requires its marked record, the first record of its distance group's word and its table row to match. That check takes the completion's position from the pulse's offset, and the reference lane and LOCKED state of the distance group from the group status read after the drain, so it assumes the group stayed locked from the trigger to the check. It does not derive a trigger whose word is never delivered whole, and when the marked record opens its segment and the distance group delivers no word in the trigger's entry cycle, it bounds the entry by that group's words alone. |
 | Mutant M094 | Listed as equivalent from the language's width rules (a cast of an 8-bit count to 8 bits), not proved by a tool. |
-| Regression of the frontier RTL | `make regress` on dc7d68e was stopped after 36 minutes to leave the machine to the clean-clone CI run. 125 of its 200 seeds passed under the team simulator and none failed. The other team-simulator seeds and the 200 optimized Verilator seeds did not run or did not end. |
 | Drain rate of short drains | The 90% target holds for full drains. A drain of a few records is dominated by the 500 ns response tail. |
 | Dictionary placement margin | At 40% occupancy the current draw places every entry, but the draw of an earlier testbench left one entry of 205 (99.5%) unplaced in the 64-bit table, close to the 99% target. |
 | Random start state | The top-level testbench turns the bound checkers off until the first clock edge, because flops whose reset is low at time zero take their reset value only at that edge. |
@@ -311,15 +310,13 @@ Each line is one known issue with its reason. Tests and mutants among them are a
 
 ## Changes
 
-This version is release 1.1 with segmented capture and the cross-trigger link added, and is not
-marked as a release. The closure of the two features ran on the RTL of beba1b5 and the testbench
-of 388ebad. The tests, the 4-lane synthesis, layout, equivalence and gate-level run were run again
-on dc7d68e, after the changes listed last below.
-The closure of the two features ran except line, branch and covergroup coverage, whose run was
-stopped before it finished. After the frontier change coverage has not run and the regression was
-stopped halfway (see Results). The next release is marked once both have run.
+This version is release 1.2. It adds segmented capture and the cross-trigger link to release 1.1,
+and delivers each group's aligned stream bit by bit up to its frontier. Its closure ran on the RTL
+of dc7d68e: the tests, line, branch and covergroup coverage, the regression, the synthesis of the
+three builds, the layout of every part from one 4-lane netlist, equivalence of the synthesized and
+routed parts, the gate-level run, the proofs of the changed units and the mutants (see Results).
 
-Changes since release 1.1:
+Release 1.2 changed, since release 1.1:
 
 - Segmented capture. `SEGMENT_COUNT` (0x6018) splits the capture buffer into 1, 2, 4, 8, 16 or 32
   segments of E = 2,048 / S entries, each written circularly and ended E - D entries after its
@@ -358,7 +355,7 @@ Changes since release 1.1:
 - The released register tests `top_capture_registers` and the register bench listed 0x6018 and
   0x601C as unmapped addresses. Those are now registers, so the tests take 0x6038 and 0x603C.
 
-Changes after that closure:
+Later changes of release 1.2, after the closure of the two features on beba1b5:
 
 - A snapshot of the PRBS counters is taken at edge W+2 of a command written at W, because the
   counters now add each word in its own cycle, and the PRBS register block is read in the second
@@ -387,6 +384,18 @@ Changes after that closure:
 - The specification settles a refused group enable, both group rules broken, the first lane count
   after a relock, restart after a continuous trigger, `chain` in even matchers, the group lost bit
   of the host records, the updates of `byte_phase` and `ref_lane`, and `stopped` while disarmed.
+- Directed tests of the frontier rules: a commit while a group's frontier lies inside a word
+  (`top_frontier_commit`), an arm with the frontier inside a word (`top_frontier_arm`), a
+  completion below the distance group's start (`top_frontier_below_start`), a realign, a disable
+  and a loss while a word is partly delivered (`top_partial_realign`, `top_partial_disable`,
+  `top_partial_loss`) and the dictionary's byte order after a group is enabled again with another
+  lane count (`top_dict_reenable_order`). The relock tests take their timestamp base from the PHY
+  records, the PHY keeps each bit's transmitted UI, the capture tests derive each segment's trigger
+  entry from the trigger pulses and the PHY records, and new covergroups hold the frontier bins.
+- The link block's equivalence proof is guided by the stages of a synthesis of the block alone.
+- A team-simulator run ends at its 1000th error, each built Verilator model keeps only its program,
+  and a mutant's copy drops its simulator caches after its run, so that CI needs a few gigabytes
+  of disk.
 
 Release 1.1 changed, since release 1.0:
 
