@@ -244,7 +244,7 @@ class pho_phy_lane;
     return rx_count - tx_count;
   endfunction
 
-  function void restart_record();
+  virtual function void restart_record();
     word_data.delete();
     word_cycle.delete();
     word_tx_first.delete();

@@ -54,7 +54,8 @@ class pho_top_phy_lane extends pho_phy_lane;
     return to_pins(data);
   endfunction
 
-  function void restart_scatter();
+  virtual function void restart_record();
+    super.restart_record();
     scattered_tx.delete();
     word_tx_high.delete();
   endfunction
@@ -191,11 +192,6 @@ class pho_top_phy extends pho_phy;
       if (clear) return ui;
       ui += 32;
     end
-  endfunction
-
-  function void restart_record();
-    super.restart_record();
-    for (int l = 0; l < LANES; l++) forced_lanes[l].restart_scatter();
   endfunction
 
   function void force_range(int unsigned first, int unsigned count, longint ui, bit [63:0] bits,

@@ -611,16 +611,51 @@ module tb_top #(
     return (r < 0) ? -1 : int'(r >>> 5);
   endfunction
 
+  // sampling edge of lane l's latest copy of tx UI ui, or -1 while the lane has not sampled it
+  function automatic longint phy_lane_sampled(input int unsigned l, input longint ui);
+    int w = phy_word_of(l, ui);
+    return (w < 0) ? -1 : phy.lanes[l].word_cycle[w];
+  endfunction
+
+  // words of lane l sampled at edge t or earlier
+  function automatic longint phy_words_by(input int unsigned l, input longint t);
+    int low = 0;
+    int high = int'(phy.lanes[l].words());
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (phy.lanes[l].word_cycle[middle] <= t) low = middle + 1;
+      else high = middle;
+    end
+    return longint'(low);
+  endfunction
+
+  // first tx UI that edge t has not sampled on lane l
+  function automatic longint phy_lane_front(input int unsigned l, input longint t);
+    longint words = phy_words_by(l, t);
+    return (words == 0) ? 0 : phy.forced_lanes[l].word_tx_high[words - 1] + 1;
+  endfunction
+
+  // the same over lanes first to first + count - 1
+  function automatic longint phy_range_front(input int unsigned first, input int unsigned count,
+                                             input longint t);
+    longint front = -1;
+    for (int unsigned l = first; l < first + count; l++) begin
+      longint lane_front = phy_lane_front(l, t);
+      if (front < 0 || lane_front < front) front = lane_front;
+    end
+    return front;
+  endfunction
+
   // latest sampling edge, over the lanes of group g, of the copies of tx UI ui, or -1 while a
   // lane has not sampled it
   function automatic longint phy_sampled_edge(input int unsigned g, input longint ui);
     longint latest = -1;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      int w;
+      longint sampled;
       if (!model.align.in_group(g, l)) continue;
-      w = phy_word_of(l, ui);
-      if (w < 0) return -1;
-      if (phy.lanes[l].word_cycle[w] > latest) latest = phy.lanes[l].word_cycle[w];
+      sampled = phy_lane_sampled(l, ui);
+      if (sampled < 0) return -1;
+      if (sampled > latest) latest = sampled;
     end
     return latest;
   endfunction
@@ -630,17 +665,9 @@ module tb_top #(
     longint front = 0;
     bit first = 1'b1;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      int low = 0;
-      int high = int'(phy.lanes[l].words()) - 1;
       longint lane_front;
       if (!model.align.in_group(g, l)) continue;
-      while (low < high) begin
-        int middle = (low + high + 1) / 2;
-        if (phy.lanes[l].word_cycle[middle] <= t) low = middle;
-        else high = middle - 1;
-      end
-      if (high < 0 || phy.lanes[l].word_cycle[low] > t) lane_front = 0;
-      else lane_front = phy.forced_lanes[l].word_tx_high[low] + 1;
+      lane_front = phy_lane_front(l, t);
       if (first || lane_front < front) front = lane_front;
       first = 1'b0;
     end

@@ -17,29 +17,10 @@
     record_seen     = 1'b1;
   endtask
 
-  // first tx UI that edge t has not sampled on every lane of the group
-  function automatic longint derived_front(input derived_group_t group, input longint t);
-    longint front = -1;
-    for (int unsigned l = group.first; l < group.first + group.count; l++) begin
-      int low = 0;
-      int high = int'(phy.lanes[l].words()) - 1;
-      longint lane_front;
-      while (low < high) begin
-        int middle = (low + high + 1) / 2;
-        if (phy.lanes[l].word_cycle[middle] <= t) low = middle;
-        else high = middle - 1;
-      end
-      if (high < 0 || phy.lanes[l].word_cycle[low] > t) lane_front = 0;
-      else lane_front = phy.forced_lanes[l].word_tx_high[low] + 1;
-      if (front < 0 || lane_front < front) front = lane_front;
-    end
-    return front;
-  endfunction
-
   // frontier after edge t in received bits of the reference lane, whose word boundaries are the
   // aligned ones, or -1
   function automatic longint derived_frontier(input derived_group_t group, input longint t);
-    longint front = derived_front(group, t);
+    longint front = phy_range_front(group.first, group.count, t);
     longint r;
     if (front <= 0) return -1;
     r = phy.forced_lanes[group.ref_lane].rx_of(front - 1);
@@ -50,9 +31,9 @@
   function automatic longint derived_sampled(input derived_group_t group, input longint ui);
     longint latest = -1;
     for (int unsigned l = group.first; l < group.first + group.count; l++) begin
-      longint r = phy.forced_lanes[l].rx_of(ui);
-      if (r < 0) return -1;
-      if (phy.lanes[l].word_cycle[r>>>5] > latest) latest = phy.lanes[l].word_cycle[r>>>5];
+      longint sampled = phy_lane_sampled(l, ui);
+      if (sampled < 0) return -1;
+      if (sampled > latest) latest = sampled;
     end
     return latest;
   endfunction

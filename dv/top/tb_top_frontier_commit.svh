@@ -65,21 +65,7 @@
 
   // first tx UI that edge t has not sampled on both lanes of group g
   function automatic longint frontier_front(input int unsigned g, input longint t);
-    longint front = -1;
-    for (int unsigned l = 2 * g; l < 2 * g + 2; l++) begin
-      int low = 0;
-      int high = int'(phy.lanes[l].words()) - 1;
-      longint lane_front;
-      while (low < high) begin
-        int middle = (low + high + 1) / 2;
-        if (phy.lanes[l].word_cycle[middle] <= t) low = middle;
-        else high = middle - 1;
-      end
-      if (high < 0 || phy.lanes[l].word_cycle[low] > t) lane_front = 0;
-      else lane_front = phy.lanes[l].rx_tx_index(32 * longint'(low) + 31) + 1;
-      if (front < 0 || lane_front < front) front = lane_front;
-    end
-    return front;
+    return phy_range_front(2 * g, 2, t);
   endfunction
 
   // the same for a coming edge, while every lane sends a word in every cycle

@@ -62,18 +62,6 @@
     return model.seq.entry_cycle + model.cycle - model.seq.cycle;
   endfunction
 
-  // words of lane l sampled at edge t or earlier
-  function automatic longint relock_words_by(input int unsigned l, input longint t);
-    int low = 0;
-    int high = int'(phy.lanes[l].words());
-    while (low < high) begin
-      int middle = (low + high) / 2;
-      if (phy.lanes[l].word_cycle[middle] <= t) low = middle + 1;
-      else high = middle;
-    end
-    return longint'(low);
-  endfunction
-
   // enable or realign of group 0 written at edge W, which starts its search in cycle W
   task automatic relock_search(input logic [15:0] offset, input logic [31:0] data);
     relock_lock_t lock = '{default: 0};
@@ -95,7 +83,7 @@
     if (relock_locks[index].placed) return 1'b1;
     forever begin
       for (int unsigned l = 0; l < 2; l++) begin
-        longint seen = relock_words_by(l, search - 1);
+        longint seen = phy_words_by(l, search - 1);
         longint k = 0;
         if (seen > 0) k = (phy.forced_lanes[l].word_tx_high[seen - 1] - RELOCK_MARKER_START) / period - 1;
         if (k < 0) k = 0;
@@ -115,7 +103,7 @@
     end
     settle_end = ((hit[0] > hit[1]) ? hit[0] : hit[1]) + 16;
     if (settle_end > edge_count) return 1'b0;
-    for (int unsigned l = 0; l < 2; l++) bits[l] = 32 * relock_words_by(l, settle_end) - phy.forced_lanes[l].rx_of(marker[l]);
+    for (int unsigned l = 0; l < 2; l++) bits[l] = 32 * phy_words_by(l, settle_end) - phy.forced_lanes[l].rx_of(marker[l]);
     relock_locks[index].placed     = 1'b1;
     relock_locks[index].marker_ui  = marker[0];
     relock_locks[index].first_rx   = phy.forced_lanes[0].rx_of(marker[0]);
@@ -145,7 +133,7 @@
       longint base = last - ((last - boundary) % 32 + 32) % 32;
       return relock_locks[current].first_rx + base - relock_locks[current].marker_ui;
     end
-    return 32 * relock_words_by(0, t) - skew;
+    return 32 * phy_words_by(0, t) - skew;
   endfunction
 
   // the first-lane UI and state of the current cycle, which the model must show too
