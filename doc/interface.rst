@@ -850,7 +850,9 @@ in UI. It is 0 for the reference lane and positive for a lane whose bits arrive
 earlier. The measured value contains the wander of that moment. If any
 ``|skew_l|`` exceeds 320 (the 256 UI skew limit plus the 64 UI wander
 allowance), ``error_event`` is set and a new search starts in cycle t_end+1.
-Otherwise the group is LOCKED from cycle t_end+1.
+Otherwise the group is LOCKED from cycle t_end+1. When ``enable`` is cleared at
+edge t_end+1, the group is DISABLED from that cycle and ``error_event`` is not
+set.
 
 The skew registers are updated at each t_end, whether the attempt passed or
 failed. Each holds a 10-bit two's complement value, saturated to -512 and 511,
@@ -2611,6 +2613,8 @@ Concurrent requests
        ``loss_event``.
    * - Group disable during a loss
      - DISABLED from cycle W, ``lost`` cleared, ``loss_event`` kept.
+   * - Group disable in cycle t_end+1 of an attempt that fails the skew limit
+     - DISABLED from W, ``error_event`` not set.
    * - Group enable that overlaps an enabled group
      - Refused, ``overlap_refused`` set, no ``pslverr``.
    * - Setting written to an enabled group

@@ -383,7 +383,8 @@ Later changes of release 1.2, after the closure of the two features on beba1b5:
   M067 and M082 left the table because their lines are gone.
 - The specification settles a refused group enable, both group rules broken, the first lane count
   after a relock, restart after a continuous trigger, `chain` in even matchers, the group lost bit
-  of the host records, the updates of `byte_phase` and `ref_lane`, and `stopped` while disarmed.
+  of the host records, the updates of `byte_phase` and `ref_lane`, `stopped` while disarmed, and
+  that a group disabled in the cycle after a failed skew check does not set `error_event`.
 - Directed tests of the frontier rules: a commit while a group's frontier lies inside a word
   (`top_frontier_commit`), an arm with the frontier inside a word (`top_frontier_arm`), a
   completion below the distance group's start (`top_frontier_below_start`), a realign, a disable
