@@ -31,6 +31,7 @@ class pho_ref_top;
   localparam int unsigned LANE_STRIDE = 'h10;
   localparam int unsigned GROUP_STRIDE = 'h40;
   localparam int unsigned MATCH_STRIDE = 'h20;
+  localparam int unsigned MATCH_HIT_COUNT = 'h14;
   localparam int unsigned LEVEL_STRIDE = 'h40;
   localparam logic [31:0] ID_VALUE = 32'h5048_4F54;
   localparam int unsigned ACCESS_CYCLES = 3;
@@ -406,7 +407,7 @@ class pho_ref_top;
     if (addr >= REG_MATCH_BASE && addr < REG_MATCH_BASE + MATCH_STRIDE * 4 * num_lanes) begin
       offset = (addr - REG_MATCH_BASE) % MATCH_STRIDE;
       if (offset <= 'h10) return ACCESS_RW;
-      if (offset == 'h14) return ACCESS_RO;
+      if (offset == MATCH_HIT_COUNT) return ACCESS_RO;
       return ACCESS_NONE;
     end
     if (addr >= REG_LEVEL_BASE && addr < REG_LEVEL_BASE + LEVEL_STRIDE * LEVELS) begin

@@ -43,8 +43,9 @@ endinterface
 // an argument, because a constructed object would take a seed from the process that builds it
 // and shift every test's random draws, and Verilator 5.052 reads a static interface member as null.
 class pho_apb_host;
-  static task transfer(virtual pho_apb_request_if bus, input bit write, input logic [15:0] addr,
-                       input logic [31:0] data, input logic [3:0] strb, input bit after_reset);
+  // places one request once the bus is free, without waiting for it
+  static task post(virtual pho_apb_request_if bus, input bit write, input logic [15:0] addr,
+                   input logic [31:0] data, input logic [3:0] strb, input bit after_reset);
     while (bus.valid) @(posedge bus.clk);
     bus.write       = write;
     bus.addr        = addr;
@@ -54,6 +55,11 @@ class pho_apb_host;
     bus.follow      = 1'b0;
     bus.done        = 1'b0;
     bus.valid       = 1'b1;
+  endtask
+
+  static task transfer(virtual pho_apb_request_if bus, input bit write, input logic [15:0] addr,
+                       input logic [31:0] data, input logic [3:0] strb, input bit after_reset);
+    post(bus, write, addr, data, strb, after_reset);
     wait (bus.done);
   endtask
 
@@ -62,20 +68,13 @@ class pho_apb_host;
                             input logic [31:0] data, input logic [3:0] strb, input bit follow_write,
                             input logic [15:0] follow_addr, input logic [31:0] follow_data,
                             input logic [3:0] follow_strb, input int unsigned gap);
-    while (bus.valid) @(posedge bus.clk);
-    bus.write        = write;
-    bus.addr         = addr;
-    bus.data         = data;
-    bus.strb         = strb;
-    bus.after_reset  = 1'b0;
+    post(bus, write, addr, data, strb, 1'b0);
     bus.follow       = 1'b1;
     bus.follow_gap   = gap;
     bus.follow_write = follow_write;
     bus.follow_addr  = follow_addr;
     bus.follow_data  = follow_data;
     bus.follow_strb  = follow_strb;
-    bus.done         = 1'b0;
-    bus.valid        = 1'b1;
     wait (bus.done);
   endtask
 endclass
@@ -635,43 +634,38 @@ module tb_top #(
     return (words == 0) ? 0 : phy.forced_lanes[l].word_tx_high[words - 1] + 1;
   endfunction
 
-  // the same over lanes first to first + count - 1
+  // the same over lanes first to first + count - 1, 0 for no lanes
   function automatic longint phy_range_front(input int unsigned first, input int unsigned count,
                                              input longint t);
-    longint front = -1;
+    longint front = 0;
     for (int unsigned l = first; l < first + count; l++) begin
       longint lane_front = phy_lane_front(l, t);
-      if (front < 0 || lane_front < front) front = lane_front;
+      if (l == first || lane_front < front) front = lane_front;
     end
     return front;
   endfunction
 
-  // latest sampling edge, over the lanes of group g, of the copies of tx UI ui, or -1 while a
-  // lane has not sampled it
-  function automatic longint phy_sampled_edge(input int unsigned g, input longint ui);
+  // latest sampling edge, over lanes first to first + count - 1, of the copies of tx UI ui, or -1
+  // while a lane has not sampled it
+  function automatic longint phy_range_sampled(input int unsigned first, input int unsigned count,
+                                               input longint ui);
     longint latest = -1;
-    for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      longint sampled;
-      if (!model.align.in_group(g, l)) continue;
-      sampled = phy_lane_sampled(l, ui);
+    for (int unsigned l = first; l < first + count; l++) begin
+      longint sampled = phy_lane_sampled(l, ui);
       if (sampled < 0) return -1;
       if (sampled > latest) latest = sampled;
     end
     return latest;
   endfunction
 
-  // first tx UI that edge t has not sampled on every lane of group g
+  // the same over the lanes of group g as the model holds them
+  function automatic longint phy_sampled_edge(input int unsigned g, input longint ui);
+    return phy_range_sampled(model.align.cfg[g].first_lane, model.align.cfg[g].lane_count, ui);
+  endfunction
+
+  // first tx UI that edge t has not sampled on every lane of group g as the model holds them
   function automatic longint phy_front(input int unsigned g, input longint t);
-    longint front = 0;
-    bit first = 1'b1;
-    for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      longint lane_front;
-      if (!model.align.in_group(g, l)) continue;
-      lane_front = phy_lane_front(l, t);
-      if (first || lane_front < front) front = lane_front;
-      first = 1'b0;
-    end
-    return front;
+    return phy_range_front(model.align.cfg[g].first_lane, model.align.cfg[g].lane_count, t);
   endfunction
 
   // offset of tx UI ui in its ingress word on lane l, whose word boundaries are the aligned ones

@@ -27,17 +27,6 @@
     return (r < 0) ? -1 : r + 1;
   endfunction
 
-  // latest sampling edge over the group's lanes of the copies of tx UI ui, or -1
-  function automatic longint derived_sampled(input derived_group_t group, input longint ui);
-    longint latest = -1;
-    for (int unsigned l = group.first; l < group.first + group.count; l++) begin
-      longint sampled = phy_lane_sampled(l, ui);
-      if (sampled < 0) return -1;
-      if (sampled > latest) latest = sampled;
-    end
-    return latest;
-  endfunction
-
   // trigger entry rule of one pulse: the cycle from which the entry is taken, whether the
   // trigger lies beyond the word of its cycle, and the reference-lane word that holds its UI
   function automatic bit derived_entry(input derived_group_t group, input pho_ref_top::trigger_t pulse,
@@ -181,7 +170,7 @@
       // the first word of the distance group from the marked record on holds the trigger's UI
       if (group.locked) begin
         longint ui = phy.forced_lanes[group.ref_lane].tx_of(32 * word + 31);
-        longint due = derived_sampled(group, ui);
+        longint due = phy_range_sampled(group.first, group.count, ui);
         for (int r = marker; r <= int'(last) && holder < 0; r++) if (metas[r][16+pulse.group] === 1'b1) holder = r;
         checks++;
         if (holder < 0 || cycles[holder] != due) begin

@@ -52,6 +52,11 @@
     if (err !== 1'b0) fail($sformatf("read of %04h answered with pslverr", addr));
   endtask
 
+  // hit counter register of lane matcher m
+  function automatic logic [15:0] match_hit_count_addr(input int unsigned m);
+    return 16'(pho_ref_top::REG_MATCH_BASE + pho_ref_top::MATCH_STRIDE * m + pho_ref_top::MATCH_HIT_COUNT);
+  endfunction
+
   task automatic wait_cycles(input int unsigned cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -315,8 +320,7 @@
     for (int m = 0; m < 4 * NUM_LANES; m++) begin
       longint unsigned low;
       longint unsigned high;
-      read_reg(16'(pho_ref_top::REG_MATCH_BASE + pho_ref_top::MATCH_STRIDE * m + 'h14), data,
-               setup_edge, done_edge);
+      read_reg(match_hit_count_addr(m), data, setup_edge, done_edge);
       low  = model.hit_count_at(m, setup_edge - 12);
       high = model.hit_count_at(m, done_edge - 12);
       checks++;

@@ -46,7 +46,7 @@
     logic [31:0] data;
     longint setup_edge;
     longint done_edge;
-    read_reg(16'(pho_ref_top::REG_MATCH_BASE + pho_ref_top::MATCH_STRIDE * m + 'h14), data, setup_edge, done_edge);
+    read_reg(match_hit_count_addr(m), data, setup_edge, done_edge);
     checks++;
     if (data != want) fail($sformatf("hit counter of lane matcher %0d reads %0d, %0d hits were placed", m, data, want));
   endtask

@@ -173,14 +173,7 @@
       end
       if (xtrig_in[1:0] !== want) frontier_xtrig_faults++;
       if (edge_count == target - 5) begin
-        apb_request.write       = 1'b1;
-        apb_request.addr        = pho_ref_top::REG_CONTROL;
-        apb_request.data        = CMD_COMMIT;
-        apb_request.strb        = 4'hF;
-        apb_request.after_reset = 1'b0;
-        apb_request.follow      = 1'b0;
-        apb_request.done        = 1'b0;
-        apb_request.valid       = 1'b1;
+        pho_apb_host::post(apb_request, 1'b1, pho_ref_top::REG_CONTROL, CMD_COMMIT, 4'hF, 1'b0);
         issued = 1'b1;
       end
       @(negedge clk);
@@ -396,7 +389,7 @@
   task automatic frontier_read_counter(input int unsigned g, output logic [31:0] data, output longint setup_edge,
                                        output longint done_edge);
     int unsigned m = 4 * frontier_lane(g);
-    read_reg(16'(pho_ref_top::REG_MATCH_BASE + pho_ref_top::MATCH_STRIDE * m + 'h14), data, setup_edge, done_edge);
+    read_reg(match_hit_count_addr(m), data, setup_edge, done_edge);
   endtask
 
   function automatic void frontier_check_counter(input int unsigned g, input longint clear_edge, input logic [31:0] data,

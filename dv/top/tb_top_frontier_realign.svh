@@ -48,11 +48,8 @@
 
   // record word of lane 0 sampled at edge t, or -1
   function automatic int partial_lane0_word_at(input longint t);
-    for (int w = int'(phy.lanes[0].words()) - 1; w >= 0; w--) begin
-      if (phy.lanes[0].word_cycle[w] == t) return w;
-      if (phy.lanes[0].word_cycle[w] < t) break;
-    end
-    return -1;
+    int w = int'(phy_words_by(0, t)) - 1;
+    return (w >= 0 && phy.lanes[0].word_cycle[w] == t) ? w : -1;
   endfunction
 
   // group 0 on lanes 0 and 1 with lane 1 8 UI ahead, and group 1 on lanes 2 and 3 where the build
@@ -405,7 +402,7 @@
 
     // hits of the delivered patterns only, none suppressed
     wait_cycles(20);
-    read_reg(16'(pho_ref_top::REG_MATCH_BASE + 'h14), data, setup_edge, done_edge);
+    read_reg(match_hit_count_addr(0), data, setup_edge, done_edge);
     checks++;
     if (data != fires) fail($sformatf("%s: matcher 0 counted %0d hits, %0d patterns were delivered", label, data, fires));
     read_reg(16'(pho_ref_top::REG_GROUP_BASE + 'h24), data, setup_edge, done_edge);
