@@ -133,7 +133,7 @@ on their final RTL (table below).
 | Covergroup bins of the top-level testbench | every bin reached or listed with its reason | 291 of 291 bins reached, the frontier covergroups included; the listed bin `wrap_in_window` is reported reached by the bench's count of written entries (see Known issues) | `make coverage`, 1b0074b |
 | Formal proofs | complete, every planted fault caught | 11 proofs and 38 planted faults, 49 passed and 0 failed on 388ebad. On the frontier RTL the three proofs over changed units ran again, 18 passed and 0 failed: `deskew_fifo` with the third FIFO read (complete, k-induction at depth 4, its planted faults caught, two of them new), `latency_merge` with the stage-4 error windows and the new position fields (complete, k-induction at depth 10, both faults caught) and `capture_segments` with the trigger entry beyond the popped word (complete, property directed reachability, 396 s, 5 faults caught). The other eight proofs cover units that did not change and were not run again | `make formal`, 388ebad; `make formal FORMAL_ARGS="--only deskew_fifo latency_merge capture_segments"`, dc7d68e |
 | Mutants | every row killed | 81 rows. The 13 new rows M086 to M098 were drawn by the script over the lines changed for the frontier and added before any run: 12 are killed and M094 is equivalent (see Known issues). M024, M047, M055, M067 and M082 left the table because their lines are gone. In `make mutants-ci` on dc7d68e every active row but the five listed equivalents (M011, M012, M015, M028, M094) was killed; M015 was proved equivalent again on the matcher with its 160-bit history (complete, 8.8 minutes) | `make mutants-ci`, dc7d68e; `dv/equiv/miter.sh` and `dv/equiv/match.eqy` for M011, M012, M015 and M028 |
-| CI on a clean clone | passes | `.ci/run` on a clean clone of a159064 with an empty HOME, on 8 cores: lint and elab clean, `make test` 1088 runs passed and none failed, `make mutants-ci` 76 killed and the five listed equivalents reported; 1166 passed, 0 failed in 21 minutes, with a build folder of 3.0 GB at the end. The same run on dc8853e, beside the regression and coverage runs, took 33 minutes. Of the later commits one changes only this row and one shares the testbench's lane front and sampling-edge functions among its frontier checks, after which `make lint`, `make elab`, all 1088 test runs of `make test` and `make mutants-ci` (76 killed, the five equivalents reported) passed | `.ci/run`, a159064 |
+| CI on a clean clone | passes | `.ci/run` on a clean clone of 1b76996 with an empty HOME, on 8 cores: lint and elab clean, `make test` 1088 runs passed and none failed, `make mutants-ci` 76 killed and the five listed equivalents reported; 1166 passed, 0 failed in 19 minutes, with a build folder of 3.8 GB at the end. The same run on a159064, the release commit, passed the same 1166 in 21 minutes; the commits between them change the testbench (shared PHY functions, the APB request, a named register offset of the reference model) and the specification's text, not the RTL | `.ci/run`, 1b76996 |
 | Setup slack, default build | 0 ps or more | before repair -183.0 ps (TNS -29,645.5 ps), on the deskew FIFO level of lane 6 from a group's check flag of many loads (see Known issues); layout estimate met with 17 ps to spare | `make synth`, dc7d68e |
 | Size, default build | none | 1,279,702 cells, 164,152 registers (47,711 with reset, 116,441 without), 259,069.8 µm² | `make synth`, dc7d68e |
 | Setup slack, trigger-only build | 0 ps or more | before repair -106.1 ps (TNS -5,034.2 ps), in the sequencer loop window from the loop's level copy for the reduction (see Known issues); layout estimate met with 11 ps to spare | `make synth-trig-only`, dc7d68e |
